@@ -1,0 +1,22 @@
+rtl/common/bmj_pkg.sv
+rtl/common/bmj_ram_1r1w.sv
+rtl/common/bmj_ram_1rw.sv
+rtl/common/bmj_fifo.sv
+rtl/common/bmj_rr_arb.sv
+rtl/common/bmj_csum_tree.sv
+rtl/common/bmj_hash.sv
+rtl/rx/bmj_rx_parse.sv
+rtl/rx/bmj_lookup.sv
+rtl/rx/bmj_rx_place.sv
+rtl/ctx/bmj_ctx.sv
+rtl/ctx/bmj_rx_tcp.sv
+rtl/ctx/bmj_conn.sv
+rtl/tx/bmj_tx_compute.sv
+rtl/tx/bmj_tx_sched.sv
+rtl/tx/bmj_tx_build.sv
+rtl/timer/bmj_timer.sv
+rtl/dma/bmj_dma.sv
+rtl/host/bmj_host.sv
+rtl/host/bmj_exc.sv
+rtl/host/bmj_stats.sv
+rtl/top/bmj_top.sv

@@ -1,0 +1,1 @@
+-f rtl/bmj_files.f

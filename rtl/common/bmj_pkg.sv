@@ -1,0 +1,747 @@
+// Shared types, sizes and message formats of Bemidji-TOE
+package bmj_pkg;
+
+  // Field widths sized for the large build; the small build leaves upper bits zero
+  localparam int CONN_W = 13;
+  localparam int INC_W = 8;
+  localparam int QP_W = 6;
+  localparam int RTAG_W = 6;
+  localparam int WTAG_W = 7;
+  localparam int SLOT_W = 5;
+  localparam int SSLOT_W = 4;
+  localparam int LISTEN_W = 6;
+  localparam int RING_IDX_W = 3;
+  localparam int STAMP_W = 16;
+  localparam int GEN_W = 4;
+  localparam int EPOCH_W = 4;
+  localparam int TICK_W = 32;
+  localparam int IRQ_VEC_W = 11;
+  localparam int LITE_ADDR_W = 16;
+  localparam int HOST_ADDR_W = 64;
+  localparam int AXI_ID_W = 6;
+
+  // Build defaults (large); the small build overrides these at bmj_top
+  localparam int LARGE_DATA_W = 256;
+  localparam int LARGE_N_CONN = 8192;
+  localparam int LARGE_N_QP = 64;
+  localparam int LARGE_N_RTAG = 64;
+  localparam int LARGE_N_WBURST = 128;
+  localparam int LARGE_N_LISTEN = 64;
+  localparam int LARGE_N_RING = 8;
+  localparam int SMALL_DATA_W = 64;
+  localparam int SMALL_N_CONN = 1024;
+  localparam int SMALL_N_QP = 16;
+  localparam int SMALL_N_RTAG = 16;
+  localparam int SMALL_N_WBURST = 32;
+  localparam int SMALL_N_LISTEN = 16;
+  localparam int SMALL_N_RING = 4;
+
+  // Fixed sizes shared by both builds
+  localparam int N_RX_SLOT = 32;
+  localparam int RX_SLOT_BYTES = 2048;
+  localparam int N_SEG_SLOT = 16;
+  localparam int SEG_SLOT_BYTES = 1536;
+  localparam int HDR_CAPTURE_BYTES = 128;
+  localparam int CAM_DEPTH = 32;
+  localparam int CUCKOO_WAYS = 4;
+  localparam int OOO_RANGES = 4;
+  localparam int SACK_BLOCKS = 4;
+  localparam int TIMER_SLOTS = 2048;
+  localparam int TIMER_LEVELS = 3;
+  localparam int RELEASE_BINS = 64;
+  localparam int MAX_FRAME_BYTES = 1522;
+
+  // Fixed latencies, in cycles, that the specification publishes
+  localparam int RX_EVENT_DELAY = 12;
+  localparam int CSUM_VERDICT_DELAY = 6;
+  localparam int ACK_LATENCY = 40;
+  localparam int CTX_STAGES = 7;
+
+  function automatic int width_of(input int count);
+    return (count <= 1) ? 1 : $clog2(count);
+  endfunction
+
+  typedef logic [CONN_W-1:0] conn_id_t;
+  typedef logic [INC_W-1:0] inc_t;
+  typedef logic [QP_W-1:0] qp_id_t;
+  typedef logic [31:0] seq_t;
+  typedef logic [STAMP_W-1:0] stamp_t;
+  typedef logic [127:0] ip_addr_t;
+  typedef logic [47:0] mac_addr_t;
+  typedef logic [HOST_ADDR_W-1:0] host_addr_t;
+
+  // TCP connection states (RFC 9293 section 3.3.2)
+  typedef enum logic [3:0] {
+    TCP_CLOSED = 4'd0,
+    TCP_LISTEN = 4'd1,
+    TCP_SYN_SENT = 4'd2,
+    TCP_SYN_RCVD = 4'd3,
+    TCP_ESTABLISHED = 4'd4,
+    TCP_FIN_WAIT_1 = 4'd5,
+    TCP_FIN_WAIT_2 = 4'd6,
+    TCP_CLOSE_WAIT = 4'd7,
+    TCP_CLOSING = 4'd8,
+    TCP_LAST_ACK = 4'd9,
+    TCP_TIME_WAIT = 4'd10
+  } tcp_state_e;
+
+  // TCP header flag bits, in header order
+  typedef struct packed {
+    logic cwr;
+    logic ece;
+    logic urg;
+    logic ack;
+    logic psh;
+    logic rst;
+    logic syn;
+    logic fin;
+  } tcp_flags_t;
+
+  typedef enum logic [1:0] {
+    CC_NEWRENO = 2'd0,
+    CC_CUBIC = 2'd1,
+    CC_DCTCP = 2'd2
+  } cc_algo_e;
+
+  // Connection 4-tuple, seen from the block; IPv4 addresses sit in bits 31:0
+  typedef struct packed {
+    logic v6;
+    ip_addr_t remote_ip;
+    ip_addr_t local_ip;
+    logic [15:0] remote_port;
+    logic [15:0] local_port;
+  } tuple_t;
+
+  typedef struct packed {
+    logic [31:0] left;
+    logic [31:0] right;
+  } seq_range_t;
+
+  // Parsed TCP options
+  typedef struct packed {
+    logic mss_present;
+    logic [15:0] mss;
+    logic ws_present;
+    logic [3:0] ws;
+    logic sack_ok;
+    logic ts_present;
+    logic [31:0] tsval;
+    logic [31:0] tsecr;
+    logic [2:0] sack_count;
+    seq_range_t [SACK_BLOCKS-1:0] sack;
+  } tcp_opts_t;
+
+  // Exception reason codes
+  typedef enum logic [3:0] {
+    EXC_NONE = 4'd0,
+    EXC_ARP = 4'd1,
+    EXC_ICMP = 4'd2,
+    EXC_NON_TCP = 4'd3,
+    EXC_NOT_LOCAL = 4'd4,
+    EXC_IP_FRAGMENT = 4'd5,
+    EXC_IPV6_EXT = 4'd6,
+    EXC_BAD_ETH = 4'd7,
+    EXC_BAD_IP = 4'd8,
+    EXC_BAD_IP_CSUM = 4'd9,
+    EXC_BAD_TCP = 4'd10,
+    EXC_OTHER_ETHERTYPE = 4'd11
+  } exc_reason_e;
+
+  // Segment as parsed by bmj_rx_parse, passed to bmj_lookup with its key
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    stamp_t stamp;
+    tuple_t tuple;
+    mac_addr_t remote_mac;
+    logic vlan_present;
+    logic [15:0] vlan_tci;
+    logic [1:0] ip_ecn;
+    logic [7:0] ip_ttl;
+    seq_t seq;
+    seq_t ack;
+    tcp_flags_t flags;
+    logic [15:0] wnd;
+    logic [15:0] payload_len;
+    logic [10:0] payload_off;
+    tcp_opts_t opts;
+  } rx_seg_t;
+
+  // Receive event: the parsed segment with its lookup result
+  typedef struct packed {
+    logic hit;
+    conn_id_t conn;
+    inc_t inc;
+    logic listen_hit;
+    logic [LISTEN_W-1:0] listen_idx;
+    rx_seg_t seg;
+  } rx_event_t;
+
+  // Exception frame notice from bmj_rx_parse to bmj_exc
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [10:0] len;
+    exc_reason_e reason;
+  } exc_notice_t;
+
+  // Lookup table maintenance, issued from the pipeline's W stage
+  typedef enum logic [1:0] {
+    LK_INSERT = 2'd0,
+    LK_DELETE = 2'd1,
+    LK_LISTEN_ADD = 2'd2,
+    LK_LISTEN_DEL = 2'd3
+  } lookup_op_e;
+
+  typedef struct packed {
+    lookup_op_e op;
+    tuple_t tuple;
+    conn_id_t conn;
+    inc_t inc;
+    logic [LISTEN_W-1:0] listen_idx;
+  } lookup_cmd_t;
+
+  typedef struct packed {
+    lookup_op_e op;
+    logic ok;
+    conn_id_t conn;
+    inc_t inc;
+  } lookup_resp_t;
+
+  // Template bank: written only by the receive compute (connection part)
+  typedef struct packed {
+    inc_t inc;
+    logic in_use;
+    logic v6;
+    mac_addr_t remote_mac;
+    logic vlan_present;
+    logic [15:0] vlan_tci;
+    ip_addr_t local_ip;
+    ip_addr_t remote_ip;
+    logic [15:0] local_port;
+    logic [15:0] remote_port;
+    logic [7:0] ttl;
+    logic [7:0] tclass;
+    logic [19:0] flow_label;
+    logic [15:0] mss;
+    logic [3:0] snd_wscale;
+    logic [3:0] rcv_wscale;
+    logic ts_ok;
+    logic sack_ok;
+    logic ecn_ok;
+    logic delack_en;
+    cc_algo_e cc_algo;
+    qp_id_t qp;
+    logic pace_en;
+    logic [23:0] pace_ps_per_byte;
+  } tmpl_t;
+
+  // Receive-state bank: written only by the receive compute
+  typedef struct packed {
+    tcp_state_e state;
+    seq_t rcv_nxt;
+    seq_t ts_recent;
+    logic [OOO_RANGES-1:0] ooo_valid;
+    seq_range_t [OOO_RANGES-1:0] ooo;
+    seq_t rcv_edge;
+    seq_t posted_edge;
+    logic fin_rcvd;
+    seq_t fin_seq;
+    seq_t snd_una;
+    logic [31:0] snd_wnd;
+    seq_t snd_wl1;
+    seq_t snd_wl2;
+    logic [3:0] dupacks;
+    logic [SACK_BLOCKS-1:0] sacked_valid;
+    seq_range_t [SACK_BLOCKS-1:0] sacked;
+    logic in_recovery;
+    seq_t recover;
+    logic [EPOCH_W-1:0] epoch;
+    logic [2:0] ptimer_kind;
+    logic ptimer_armed;
+    logic [TICK_W-1:0] ptimer_deadline;
+    logic [GEN_W-1:0] ptimer_gen;
+    logic dtimer_armed;
+    logic [TICK_W-1:0] dtimer_deadline;
+    logic [GEN_W-1:0] dtimer_gen;
+    logic [1:0] ack_owed;
+    logic ece_pending;
+    logic [3:0] retries;
+    logic close_requested;
+    logic abort_requested;
+  } rxs_t;
+
+  // Congestion bank: written only by the receive compute (congestion part)
+  typedef struct packed {
+    logic [31:0] cwnd;
+    logic [31:0] ssthresh;
+    logic [31:0] bytes_acked;
+    logic [23:0] srtt_us8;
+    logic [23:0] rttvar_us4;
+    logic [23:0] rto_us;
+    logic rtt_valid;
+    logic [31:0] cubic_wmax;
+    logic [31:0] cubic_origin;
+    logic [31:0] cubic_epoch_us;
+    logic [15:0] cubic_k_ms;
+    logic [9:0] dctcp_alpha;
+    logic [31:0] dctcp_ce_bytes;
+    logic [31:0] dctcp_total_bytes;
+    seq_t dctcp_window_end;
+  } cong_t;
+
+  // Transmit-state bank: written only by the transmit compute
+  typedef struct packed {
+    seq_t snd_nxt;
+    seq_t rtx_next;
+    logic [EPOCH_W-1:0] rtx_epoch;
+    logic [15:0] ip_id;
+    seq_t last_ack_sent;
+    logic [15:0] last_wnd_sent;
+    logic fin_sent;
+    seq_t fin_seq;
+    logic [39:0] pace_ideal_ns;
+    logic [15:0] pace_frac;
+  } txs_t;
+
+  localparam int TMPL_W = $bits(tmpl_t);
+  localparam int RXS_W = $bits(rxs_t);
+  localparam int CONG_W = $bits(cong_t);
+  localparam int TXS_W = $bits(txs_t);
+
+  // Pipeline event kinds
+  typedef enum logic [2:0] {
+    EV_RX = 3'd0,
+    EV_TIMER = 3'd1,
+    EV_TX = 3'd2,
+    EV_HOST = 3'd3,
+    EV_CONN = 3'd4
+  } ev_kind_e;
+
+  // Timer records
+  typedef enum logic [0:0] {
+    TMR_PROTO = 1'b0,
+    TMR_DELACK = 1'b1
+  } tmr_which_e;
+
+  typedef enum logic [2:0] {
+    PT_NONE = 3'd0,
+    PT_RTX = 3'd1,
+    PT_PERSIST = 3'd2,
+    PT_KEEPALIVE = 3'd3,
+    PT_SYN = 3'd4,
+    PT_TIME_WAIT = 3'd5
+  } ptimer_kind_e;
+
+  typedef enum logic [0:0] {
+    TMR_ARM = 1'b0,
+    TMR_CANCEL = 1'b1
+  } tmr_op_e;
+
+  // Arm, rearm or cancel, from the receive compute at W
+  typedef struct packed {
+    tmr_op_e op;
+    tmr_which_e which;
+    conn_id_t conn;
+    inc_t inc;
+    logic [GEN_W-1:0] gen;
+    logic [TICK_W-1:0] deadline_us;
+    logic [15:0] deadline_frac_ns;
+  } tmr_cmd_t;
+
+  // Expiry, into the pipeline
+  typedef struct packed {
+    tmr_which_e which;
+    conn_id_t conn;
+    inc_t inc;
+    logic [GEN_W-1:0] gen;
+    logic [TICK_W-1:0] deadline_us;
+  } tmr_event_t;
+
+  // Control requests carried by a TX event
+  typedef struct packed {
+    logic ack;
+    logic wnd_update;
+    logic probe;
+    logic rst;
+    logic syn;
+    logic [2:0] dupacks;
+  } ctrl_bits_t;
+
+  typedef enum logic [1:0] {
+    GRANT_DATA = 2'd0,
+    GRANT_CTRL = 2'd1,
+    GRANT_PACED = 2'd2
+  } grant_kind_e;
+
+  // TX event: a tx_sched grant after tx_build has read the send ring
+  typedef struct packed {
+    conn_id_t conn;
+    inc_t inc;
+    grant_kind_e kind;
+    ctrl_bits_t ctrl;
+    seq_t queued_end;
+    logic fin_marked;
+    logic [39:0] depart_ns;
+  } tx_event_t;
+
+  // Host command opcodes (submission entry byte 0)
+  typedef enum logic [7:0] {
+    OP_NOP = 8'h00,
+    OP_LISTEN = 8'h01,
+    OP_CONNECT = 8'h02,
+    OP_OFFLOAD = 8'h03,
+    OP_SEND = 8'h04,
+    OP_POST_RECV = 8'h05,
+    OP_CLOSE = 8'h06,
+    OP_ABORT = 8'h07,
+    OP_RAW_SEND = 8'h08,
+    OP_RAW_POST_RECV = 8'h09,
+    OP_UNLISTEN = 8'h0A
+  } opcode_e;
+
+  // Completion status codes
+  typedef enum logic [7:0] {
+    ST_OK = 8'h00,
+    ST_UNKNOWN_CONN = 8'h01,
+    ST_WRONG_STATE = 8'h02,
+    ST_RING_FULL = 8'h03,
+    ST_NO_CONTEXT = 8'h04,
+    ST_TUPLE_IN_USE = 8'h05,
+    ST_LISTEN_FULL = 8'h06,
+    ST_ABORTED = 8'h07,
+    ST_BAD_OPCODE = 8'h08,
+    ST_DMA_ERROR = 8'h09,
+    ST_RESET = 8'h0A,
+    ST_TIMEOUT = 8'h0B,
+    ST_BAD_PARAM = 8'h0C
+  } status_e;
+
+  // Completion entry kinds (completion entry byte 0)
+  typedef enum logic [7:0] {
+    CQ_CMD = 8'h01,
+    CQ_SEND = 8'h02,
+    CQ_RECV = 8'h03,
+    CQ_STATE = 8'h04,
+    CQ_RAW_SEND = 8'h05,
+    CQ_RAW_RECV = 8'h06
+  } cq_kind_e;
+
+  // Offload parameters, from the two-entry offload command
+  typedef struct packed {
+    tuple_t tuple;
+    mac_addr_t remote_mac;
+    logic vlan_present;
+    logic [15:0] vlan_tci;
+    logic [7:0] ttl;
+    logic [7:0] tclass;
+    logic [19:0] flow_label;
+    logic [15:0] mss;
+    logic [3:0] snd_wscale;
+    logic [3:0] rcv_wscale;
+    logic ts_ok;
+    logic sack_ok;
+    logic ecn_ok;
+    logic delack_en;
+    cc_algo_e cc_algo;
+    logic pace_en;
+    logic [23:0] pace_ps_per_byte;
+    seq_t snd_nxt;
+    seq_t rcv_nxt;
+    logic [31:0] snd_wnd;
+    seq_t ts_recent;
+  } offload_t;
+
+  // Host and connection events into the pipeline
+  typedef struct packed {
+    opcode_e op;
+    qp_id_t qp;
+    conn_id_t conn;
+    inc_t inc;
+    logic alloc;
+    host_addr_t addr;
+    logic [31:0] len;
+    offload_t offload;
+  } host_event_t;
+
+  // Placement command from W: len zero only frees the frame slot
+  typedef struct packed {
+    conn_id_t conn;
+    inc_t inc;
+    logic [SLOT_W-1:0] slot;
+    logic [10:0] frame_off;
+    seq_t seq;
+    logic [15:0] len;
+    seq_t rcv_nxt;
+    qp_id_t qp;
+  } place_cmd_t;
+
+  // Posted receive buffer, appended to the connection's receive ring at W
+  typedef struct packed {
+    conn_id_t conn;
+    inc_t inc;
+    qp_id_t qp;
+    host_addr_t addr;
+    logic [31:0] len;
+    seq_t seq_start;
+  } rxbuf_post_t;
+
+  // Pure ACK request to the ACK lane, built in the receive event
+  typedef struct packed {
+    conn_id_t conn;
+    stamp_t stamp;
+    tmpl_t tmpl;
+    seq_t seq;
+    seq_t ack;
+    logic [15:0] wnd;
+    tcp_flags_t flags;
+    logic [15:0] ip_id;
+    logic ts_present;
+    logic [31:0] tsval;
+    logic [31:0] tsecr;
+    logic [2:0] sack_count;
+    seq_range_t [SACK_BLOCKS-1:0] sack;
+    logic dupack;
+  } ack_req_t;
+
+  // Segment to fetch and build, from the transmit compute at W
+  typedef struct packed {
+    conn_id_t conn;
+    inc_t inc;
+    tmpl_t tmpl;
+    seq_t seq;
+    seq_t ack;
+    logic [15:0] wnd;
+    tcp_flags_t flags;
+    logic [15:0] len;
+    logic [15:0] ip_id;
+    logic ts_present;
+    logic [31:0] tsval;
+    logic [31:0] tsecr;
+    logic [2:0] sack_count;
+    seq_range_t [SACK_BLOCKS-1:0] sack;
+    logic paced;
+    logic [39:0] depart_ns;
+  } seg_cmd_t;
+
+  // Scheduler messages from W
+  typedef enum logic [2:0] {
+    SM_LIMIT = 3'd0,
+    SM_QUEUED = 3'd1,
+    SM_CTRL = 3'd2,
+    SM_INELIGIBLE = 3'd3,
+    SM_RTX = 3'd4,
+    SM_RELEASE = 3'd5,
+    SM_INIT = 3'd6
+  } sched_op_e;
+
+  typedef struct packed {
+    sched_op_e op;
+    conn_id_t conn;
+    inc_t inc;
+    seq_t snd_limit;
+    seq_t snd_nxt;
+    seq_t queued_end;
+    logic [EPOCH_W-1:0] epoch;
+    ctrl_bits_t ctrl;
+    logic pace_en;
+    logic [23:0] pace_ps_per_byte;
+  } sched_msg_t;
+
+  // Send-ring retire notice: latest snd_una per connection
+  typedef struct packed {
+    conn_id_t conn;
+    inc_t inc;
+    seq_t snd_una;
+  } retire_t;
+
+  // Completion request to bmj_host
+  typedef struct packed {
+    cq_kind_e kind;
+    status_e status;
+    qp_id_t qp;
+    conn_id_t conn;
+    inc_t inc;
+    logic [63:0] cookie;
+    logic [31:0] value0;
+    logic [31:0] value1;
+  } cpl_req_t;
+
+  // Close barrier acknowledgements, one bit per unit
+  typedef struct packed {
+    logic timer;
+    logic tx_sched;
+    logic tx_build;
+    logic rx_place;
+  } barrier_t;
+
+  // Block configuration from registers, held stable while traffic runs
+  typedef struct packed {
+    logic enable;
+    mac_addr_t local_mac;
+    logic [31:0] local_ipv4;
+    ip_addr_t local_ipv6;
+    logic [23:0] rto_min_us;
+    logic [23:0] rto_max_us;
+    logic [23:0] delack_us;
+    logic [15:0] pace_lead_ns;
+    logic [31:0] time_wait_us;
+    logic [31:0] keepalive_us;
+    logic [3:0] rtx_retries;
+    logic [3:0] syn_retries;
+    logic [3:0] keepalive_probes;
+    logic [3:0] dupack_threshold;
+    qp_id_t raw_qp;
+  } cfg_t;
+
+  // One pipeline event; kind selects which member is meaningful
+  typedef struct packed {
+    ev_kind_e kind;
+    conn_id_t conn;
+    inc_t inc;
+    rx_event_t rx;
+    tmr_event_t tmr;
+    tx_event_t tx;
+    host_event_t host;
+  } pipe_ev_t;
+
+  // Receive-compute results that the transmit compute uses in the same event
+  typedef struct packed {
+    logic ack_now;
+    logic dupack;
+    logic rst_now;
+    seq_t rcv_nxt;
+    logic [15:0] wnd;
+    seq_t snd_una;
+    logic [31:0] snd_wnd;
+    logic [31:0] cwnd;
+    logic [EPOCH_W-1:0] epoch;
+    logic ece;
+    seq_t tsecr;
+    logic [2:0] sack_count;
+    seq_range_t [SACK_BLOCKS-1:0] sack;
+    tcp_state_e state;
+  } rx2tx_t;
+
+  // Host send appended to the send ring; fin marks a close at the end of queued data
+  typedef struct packed {
+    conn_id_t conn;
+    inc_t inc;
+    qp_id_t qp;
+    host_addr_t addr;
+    logic [31:0] len;
+    logic [63:0] cookie;
+    logic fin;
+  } send_req_t;
+
+  // Scheduler grant to tx_build
+  typedef struct packed {
+    conn_id_t conn;
+    inc_t inc;
+    grant_kind_e kind;
+    ctrl_bits_t ctrl;
+    logic [39:0] depart_ns;
+  } grant_t;
+
+  // DMA read request: len bytes from addr land at byte dst_off of the client buffer
+  typedef struct packed {
+    host_addr_t addr;
+    logic [15:0] len;
+    logic [10:0] dst_off;
+    logic [7:0] user;
+  } dma_rd_req_t;
+
+  // DMA write request: source is the frame buffer or one inline 32-byte entry
+  typedef struct packed {
+    host_addr_t addr;
+    logic [15:0] len;
+    logic src_inline;
+    logic [SLOT_W-1:0] fb_slot;
+    logic [10:0] fb_off;
+    logic [255:0] inline_data;
+    logic [7:0] user;
+  } dma_wr_req_t;
+
+  // Read data returned to a client, in its issue order
+  typedef struct packed {
+    logic last;
+    logic err;
+    logic [7:0] user;
+  } dma_rd_meta_t;
+
+  typedef struct packed {
+    logic err;
+    logic [7:0] user;
+  } dma_wr_resp_t;
+
+  // Context release request from the receive compute to bmj_conn
+  typedef struct packed {
+    conn_id_t conn;
+    inc_t inc;
+    tuple_t tuple;
+    qp_id_t qp;
+  } release_t;
+
+  // Stateless RST for a segment that matches no connection
+  typedef struct packed {
+    tuple_t tuple;
+    mac_addr_t remote_mac;
+    logic vlan_present;
+    logic [15:0] vlan_tci;
+    seq_t seq;
+    seq_t ack;
+    logic ack_flag;
+  } rst_req_t;
+
+  // Raw queue requests from the host
+  typedef struct packed {
+    host_addr_t addr;
+    logic [15:0] len;
+    logic [63:0] cookie;
+  } raw_req_t;
+
+  // Close barrier request, broadcast to the units that hold per-connection state
+  typedef struct packed {
+    conn_id_t conn;
+    inc_t inc;
+  } barrier_req_t;
+
+  // Global statistics counter indices
+  typedef enum logic [4:0] {
+    STAT_RX_FRAMES = 5'd0,
+    STAT_RX_DROP_NO_SLOT = 5'd1,
+    STAT_RX_DROP_ERR = 5'd2,
+    STAT_RX_DROP_INIT = 5'd3,
+    STAT_RX_CSUM_FAIL = 5'd4,
+    STAT_RX_EXC = 5'd5,
+    STAT_RX_EXC_DROP = 5'd6,
+    STAT_RX_RST_SENT = 5'd7,
+    STAT_TX_FRAMES = 5'd8,
+    STAT_TX_DATA_SEGS = 5'd9,
+    STAT_TX_PURE_ACKS = 5'd10,
+    STAT_TX_RTX_SEGS = 5'd11,
+    STAT_TX_RAW = 5'd12,
+    STAT_RX_SEGS = 5'd13,
+    STAT_RX_OOO = 5'd14,
+    STAT_RX_DUP = 5'd15
+  } stat_e;
+
+  localparam int N_STATS = 16;
+
+  // 32-bit serial number comparison (RFC 1982)
+  function automatic logic seq_lt(input seq_t a, input seq_t b);
+    seq_t diff;
+    diff = a - b;
+    return diff[31];
+  endfunction
+
+  function automatic logic seq_le(input seq_t a, input seq_t b);
+    return !seq_lt(b, a);
+  endfunction
+
+  // Ones'-complement 16-bit add with end-around carry
+  function automatic logic [15:0] csum_add(input logic [15:0] a, input logic [15:0] b);
+    logic [16:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[15:0] + {15'd0, sum[16]};
+  endfunction
+
+endpackage

@@ -1,0 +1,49 @@
+// One-read one-write RAM wrapper with a behavioural model
+module bmj_ram_1r1w #(
+    parameter int WIDTH = 32,
+    parameter int DEPTH = 64,
+    parameter int OUT_REG = 1,
+    localparam int ADDR_W = (DEPTH <= 1) ? 1 : $clog2(DEPTH)
+) (
+    input  logic              i_clk,
+    input  logic              i_wr_en,
+    input  logic [ADDR_W-1:0] i_wr_addr,
+    input  logic [ WIDTH-1:0] i_wr_data,
+    input  logic              i_rd_en,
+    input  logic [ADDR_W-1:0] i_rd_addr,
+    output logic [ WIDTH-1:0] o_rd_data
+);
+
+  // A read of the address being written returns the old word. Callers that need
+  // the new word forward it themselves.
+  logic [WIDTH-1:0] mem_r[DEPTH];
+  logic [WIDTH-1:0] rd_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_wr_en) begin
+      mem_r[i_wr_addr] <= i_wr_data;
+    end
+    if (i_rd_en) begin
+      rd_data_r <= mem_r[i_rd_addr];
+    end
+  end
+
+  if (OUT_REG != 0) begin : g_out_reg
+    logic [WIDTH-1:0] out_r;
+    always_ff @(posedge i_clk) begin
+      out_r <= rd_data_r;
+    end
+    assign o_rd_data = out_r;
+  end else begin : g_out_comb
+    assign o_rd_data = rd_data_r;
+  end
+
+  // Checks
+`ifndef SYNTHESIS
+  a_wr_addr_range :
+  assert property (@(posedge i_clk) i_wr_en |-> (int'(i_wr_addr) < DEPTH));
+  a_rd_addr_range :
+  assert property (@(posedge i_clk) i_rd_en |-> (int'(i_rd_addr) < DEPTH));
+`endif
+
+endmodule
