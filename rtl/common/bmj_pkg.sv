@@ -52,7 +52,9 @@ package bmj_pkg;
   localparam int MAX_FRAME_BYTES = 1522;
 
   // Fixed latencies, in cycles, that the specification publishes
-  localparam int RX_EVENT_DELAY = 12;
+  localparam int PARSE_LATENCY = 6;
+  localparam int LOOKUP_LATENCY = 6;
+  localparam int RX_EVENT_DELAY = PARSE_LATENCY + LOOKUP_LATENCY;
   localparam int CSUM_VERDICT_DELAY = 6;
   localparam int ACK_LATENCY = 40;
   localparam int CTX_STAGES = 7;
@@ -457,6 +459,8 @@ package bmj_pkg;
     conn_id_t conn;
     inc_t inc;
     logic alloc;
+    logic silent;
+    logic [63:0] cookie;
     host_addr_t addr;
     logic [31:0] len;
     offload_t offload;

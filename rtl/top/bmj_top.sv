@@ -535,6 +535,8 @@ module bmj_top
       .o_txev           (tx_ev),
       .o_sched_valid    (build_sched_valid),
       .o_sched          (build_sched),
+      .i_snoop_valid    (tx_sched_valid),
+      .i_snoop          (tx_sched_msg),
       .i_seg_valid      (seg_cmd_valid),
       .i_seg            (seg_cmd),
       .o_seg_space_ok   (seg_space_ok),

@@ -25,6 +25,8 @@ module bmj_tx_build
     output tx_event_t o_txev,
     output logic o_sched_valid,
     output sched_msg_t o_sched,
+    input logic i_snoop_valid,
+    input sched_msg_t i_snoop,
     input logic i_seg_valid,
     input seg_cmd_t i_seg,
     output logic o_seg_space_ok,
