@@ -1,0 +1,757 @@
+Bemidji-TOE interface specification
+====================================
+
+Bemidji-TOE terminates TCP for a storage adapter. The host keeps its sockets
+and talks to the block through queue pairs in host memory: it writes
+submission entries, rings a doorbell, and reaps completion entries. The block
+moves payload between the wire and host buffers by DMA with no copy, and runs
+the TCP state machine, acknowledgements, retransmission, congestion control and
+timers itself. This document specifies everything seen at the ports and
+registers, so that the block can be verified from it alone.
+
+Two builds are shipped. Both are the same RTL with different top-level
+parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - large (default)
+     - small
+   * - ``DATA_W``, network and host data width (bits)
+     - 256
+     - 64
+   * - ``N_CONN``, connections
+     - 8,192
+     - 1,024
+   * - ``N_QP``, queue pairs
+     - 64
+     - 16
+   * - ``N_RTAG``, outstanding DMA read bursts
+     - 64
+     - 16
+   * - ``N_WBURST``, outstanding DMA write bursts
+     - 128
+     - 32
+   * - ``N_LISTEN``, listen table entries
+     - 64
+     - 16
+   * - ``N_RING``, posted receive buffers and sends per connection
+     - 8
+     - 4
+
+Ports
+-----
+
+Everything runs on one clock, ``i_clk``, with one synchronous active-low reset,
+``i_rst_n``. There is no clock crossing inside the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - signals
+     - direction
+     - notes
+   * - network receive
+     - ``i_rx_tdata``, ``i_rx_tkeep``, ``i_rx_tlast``, ``i_rx_tuser``,
+       ``i_rx_tvalid``, ``o_rx_tready``
+     - from the MAC
+     - AXI4-Stream, FCS already stripped
+   * - network transmit
+     - ``o_tx_tdata``, ``o_tx_tkeep``, ``o_tx_tlast``, ``o_tx_tuser``,
+       ``o_tx_tvalid``, ``i_tx_tready``
+     - to the MAC
+     - AXI4-Stream, the MAC appends the FCS
+   * - host memory
+     - ``o_m_aw*``, ``o_m_w*``, ``i_m_b*``, ``o_m_ar*``, ``i_m_r*``
+     - manager
+     - AXI4, ``DATA_W`` data, 64-bit address, 6-bit ID
+   * - registers
+     - ``i_s_aw*``, ``i_s_w*``, ``o_s_b*``, ``i_s_ar*``, ``o_s_r*``
+     - subordinate
+     - AXI4-Lite, 32-bit data, 16-bit address
+   * - interrupts
+     - ``o_irq_vector`` (11 bits), ``o_irq_valid``, ``i_irq_ready``
+     - to the interrupt controller
+     - one transfer per interrupt message
+   * - time
+     - ``i_time_ns`` (64 bits)
+     - input
+     - nanoseconds, synchronous to ``i_clk``, monotonic, may jump forward
+
+Network streams
+~~~~~~~~~~~~~~~
+
+Byte 0 of a frame is carried in ``tdata[7:0]`` of its first beat, and byte ``k``
+of a beat in ``tdata[8k+7:8k]``. Every beat but the last has all ``tkeep`` bits
+set. The last beat has ``tlast`` and a contiguous run of ``tkeep`` bits from bit
+0. On receive, ``tuser`` on the last beat marks a frame with a MAC error, which
+is dropped and counted. On transmit, ``tuser`` is always 0.
+
+The block keeps ``o_rx_tready`` high from the first cycle after reset and
+never back-pressures the MAC, so the MAC may present frames at wire timing
+(a 64-byte frame occupies 3.2 cycles at 100 Gb/s and 480 MHz) or bunched
+closer. The transmit side honours ``i_tx_tready`` on every beat and sends one
+beat per cycle while the MAC accepts them. A frame, once started, is sent
+without gaps of its own making.
+
+Host memory
+~~~~~~~~~~~
+
+The block issues INCR bursts (``awburst``/``arburst`` = 1) of at most 8 beats
+with full-width beats (``awsize``/``arsize`` = log2(``DATA_W``/8)). A burst
+starts at a beat-aligned address and never crosses a 4 KB boundary. Partial
+first and last beats of a write use ``wstrb``, and reads fetch whole beats and
+drop the bytes they do not need. At most ``N_RTAG`` read bursts are
+outstanding, each with its own ARID. Read data of different IDs may return
+out of order and interleaved. Write responses may return in any order across
+IDs. The block does not use ``awlock``, ``awcache``, ``awprot``, ``awqos`` or
+their read equivalents, which an integrator ties to 0 (normal, non-secure,
+unprivileged data access).
+
+An ``SLVERR`` or ``DECERR`` response is handled by the transfer it belongs to:
+
+.. list-table::
+   :header-rows: 1
+
+   * - transfer
+     - outcome
+   * - submission fetch or completion write
+     - the queue pair enters its error state (``QP_STATUS.ERROR``) and its
+       interrupt is raised
+   * - transmit payload
+     - the send completes with ``DMA_ERROR``
+   * - receive payload
+     - a receive completion with ``DMA_ERROR`` is written
+   * - raw frame
+     - the raw command completes with ``DMA_ERROR``
+
+Registers
+---------
+
+Registers are 32 bits wide at 4-byte aligned offsets. A write with any
+``wstrb`` bit clear is ignored for the bytes whose bit is clear. Reads of
+unused offsets return 0 and writes to them are ignored. Every access answers
+``OKAY``. The subordinate accepts one write and one read at a time. If a write
+and a read arrive in the same cycle, the write is performed first.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - contents
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x424D4A31
+     - block identifier
+   * - 0x0004
+     - ``BUILD``
+     - RO
+     - build
+     - [31:16] connections / 64, [15:8] queue pairs, [7:0] data width in bytes
+   * - 0x0008
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``: frames are accepted and submission entries are fetched
+       only while set
+   * - 0x000C
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] ``INIT_DONE``: the initialization sweep has finished
+   * - 0x0010
+     - ``MAC_LO``
+     - RW
+     - 0
+     - local MAC address bytes 2 to 5 (byte 5 in [7:0])
+   * - 0x0014
+     - ``MAC_HI``
+     - RW
+     - 0
+     - [15:0] local MAC address bytes 0 and 1 (byte 0 in [15:8])
+   * - 0x0018
+     - ``IPV4``
+     - RW
+     - 0
+     - local IPv4 address (a.b.c.d reads as 0xaabbccdd)
+   * - 0x0020 to 0x002C
+     - ``IPV6_0`` to ``IPV6_3``
+     - RW
+     - 0
+     - local IPv6 address, ``IPV6_0`` holds its first four bytes
+   * - 0x0030
+     - ``RTO_MIN``
+     - RW
+     - 200,000
+     - [23:0] minimum retransmission timeout in microseconds
+   * - 0x0034
+     - ``RTO_MAX``
+     - RW
+     - 16,000,000
+     - [23:0] maximum retransmission timeout in microseconds
+   * - 0x0038
+     - ``DELACK``
+     - RW
+     - 1,000
+     - [23:0] delayed-ACK timeout in microseconds
+   * - 0x003C
+     - ``PACE_LEAD``
+     - RW
+     - 1,200
+     - [15:0] pacing fetch lead in nanoseconds
+   * - 0x0040
+     - ``TIME_WAIT``
+     - RW
+     - 60,000,000
+     - TIME_WAIT duration in microseconds
+   * - 0x0044
+     - ``KEEPALIVE``
+     - RW
+     - 0
+     - keepalive idle time in microseconds, 0 turns keepalive off
+   * - 0x0048
+     - ``RETRY``
+     - RW
+     - 0x396F
+     - [3:0] retransmission retries (15), [7:4] SYN retries (6), [11:8]
+       keepalive probes (9), [15:12] duplicate-ACK threshold (3)
+   * - 0x004C
+     - ``RAW_QP``
+     - RW
+     - 0
+     - queue pair whose completion ring receives raw receive completions
+   * - 0x0080 + 8 i
+     - ``STAT_LO[i]``
+     - RO
+     - 0
+     - global counter i, bits [31:0]; the read also captures bits [63:32]
+   * - 0x0084 + 8 i
+     - ``STAT_HI[i]``
+     - RO
+     - 0
+     - bits [63:32] captured by the last read of any ``STAT_LO``
+
+Configuration registers (0x0010 to 0x004C) may be written at any time. A
+connection takes its RTO limits, delayed-ACK time and retry counts from the
+registers when it uses them, so a change applies to every connection from
+then on.
+
+Global counters
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - counts
+   * - 0
+     - frames received (every frame whose last beat was accepted)
+   * - 1
+     - frames dropped because no receive frame slot was free
+   * - 2
+     - frames dropped for a MAC error, a runt or an oversize frame
+   * - 3
+     - frames dropped before ``INIT_DONE`` or while ``ENABLE`` is clear
+   * - 4
+     - TCP segments dropped for a checksum failure
+   * - 5
+     - frames delivered to the raw receive queue
+   * - 6
+     - exception frames dropped (no raw buffer posted or queue full)
+   * - 7
+     - stateless RST segments sent
+   * - 8
+     - frames transmitted
+   * - 9
+     - data segments transmitted
+   * - 10
+     - pure ACK segments transmitted
+   * - 11
+     - retransmitted segments
+   * - 12
+     - raw frames transmitted
+   * - 13 to 15
+     - reserved, read as 0
+
+Queue-pair registers
+~~~~~~~~~~~~~~~~~~~~
+
+Queue pair q has its registers at 0x1000 + 0x40 q.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - contents
+   * - 0x00
+     - ``SQ_BASE_LO``
+     - RW
+     - submission ring base [31:0], 64-byte aligned
+   * - 0x04
+     - ``SQ_BASE_HI``
+     - RW
+     - submission ring base [63:32]
+   * - 0x08
+     - ``SQ_SIZE``
+     - RW
+     - [4:0] log2 of the number of entries (1 to 16); 0 disables the queue pair
+   * - 0x0C
+     - ``SQ_TAIL``
+     - RW
+     - doorbell: index of the next entry the host will write
+   * - 0x10
+     - ``SQ_HEAD``
+     - RO
+     - index of the next entry the block will fetch
+   * - 0x14
+     - ``CQ_BASE_LO``
+     - RW
+     - completion ring base [31:0], 32-byte aligned
+   * - 0x18
+     - ``CQ_BASE_HI``
+     - RW
+     - completion ring base [63:32]
+   * - 0x1C
+     - ``CQ_SIZE``
+     - RW
+     - [4:0] log2 of the number of entries (1 to 16)
+   * - 0x20
+     - ``CQ_HEAD``
+     - RW
+     - doorbell: index of the next entry the host will read
+   * - 0x24
+     - ``CQ_TAIL``
+     - RO
+     - index of the next entry the block will write
+   * - 0x28
+     - ``IRQ_VECTOR``
+     - RW
+     - [10:0] interrupt vector of this queue pair
+   * - 0x2C
+     - ``COAL_COUNT``
+     - RW
+     - [15:0] completions that raise an interrupt (0 and 1 both mean every
+       completion)
+   * - 0x30
+     - ``COAL_TIME``
+     - RW
+     - [23:0] microseconds after the first unsignalled completion that raise an
+       interrupt (0 turns the timer off)
+   * - 0x34
+     - ``IRQ_ARM``
+     - WO
+     - writing 1 to bit 0 arms one interrupt message
+   * - 0x38
+     - ``QP_STATUS``
+     - RW1C
+     - [0] ``ERROR``: an AXI error on a ring access; writing 1 clears it
+       and resumes the queue pair
+
+Writing ``SQ_SIZE`` or ``CQ_SIZE`` resets that ring's head and tail to 0.
+Indices count entries modulo the ring size. The submission ring is empty when
+``SQ_HEAD`` equals ``SQ_TAIL``, so at most size - 1 entries are outstanding.
+The completion ring is full when ``CQ_TAIL`` + 1 equals ``CQ_HEAD``, and the
+block then holds further completions of that queue pair (see Completions).
+
+Submission entries
+------------------
+
+A submission entry is 64 bytes. Integers are little-endian. MAC and IP
+addresses are in network byte order, as on the wire (an IPv4 address takes
+the first four bytes of its field). Every entry starts with the same header.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bytes
+     - field
+   * - 0
+     - opcode
+   * - 1
+     - flags, 0 unless stated
+   * - 2 to 3
+     - reserved, 0
+   * - 4 to 7
+     - connection handle: [12:0] context ID, [23:16] incarnation, other bits 0
+   * - 8 to 15
+     - cookie, returned unchanged in the completion
+   * - 16 to 63
+     - command fields
+
+.. list-table::
+   :header-rows: 1
+
+   * - opcode
+     - command
+     - command fields
+     - completion
+   * - 0x01
+     - ``LISTEN``
+     - 16: [0] IPv6, [2] timestamps, [3] SACK, [4] ECN, [5] delayed ACK;
+       17: backlog; 18 to 19: local port; 20: receive window scale; 21:
+       congestion algorithm; 22 to 23: MSS
+     - ``CMD``
+   * - 0x02
+     - ``CONNECT``
+     - two entries, laid out as ``OFFLOAD`` with the sequence fields ignored
+     - ``CMD``, then ``STATE`` when established
+   * - 0x03
+     - ``OFFLOAD``
+     - two entries, see below
+     - ``CMD`` with the new handle
+   * - 0x04
+     - ``SEND``
+     - 16 to 23: buffer address; 24 to 27: length (1 to 2\ :sup:`31`)
+     - ``SEND`` once every byte is acknowledged
+   * - 0x05
+     - ``POST_RECV``
+     - 16 to 23: buffer address; 24 to 27: length (1 to 2\ :sup:`31`)
+     - ``CMD`` when posted; the data is reported by ``RECV``
+   * - 0x06
+     - ``CLOSE``
+     - none
+     - ``CMD``, then ``STATE`` when closed
+   * - 0x07
+     - ``ABORT``
+     - none
+     - ``CMD``, then ``STATE`` when closed
+   * - 0x08
+     - ``RAW_SEND``
+     - 16 to 23: frame address; 24 to 25: frame length (60 to 1,518)
+     - ``RAW_SEND``
+   * - 0x09
+     - ``RAW_POST_RECV``
+     - 16 to 23: buffer address; 24 to 25: buffer length (at least 1,522)
+     - ``RAW_RECV`` when a frame has been written into it
+   * - 0x0A
+     - ``UNLISTEN``
+     - 18 to 19: local port; 16: [0] IPv6
+     - ``CMD``
+
+``OFFLOAD`` installs a connection that the host has already established. It
+takes two consecutive entries. The first has opcode 0x03 and the second
+opcode 0x83. The block fetches and dispatches both together, and waits for the
+second if the tail covers only the first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry, bytes
+     - field
+   * - 1, 16
+     - [0] IPv6, [1] VLAN tag present, [2] timestamps, [3] SACK permitted,
+       [4] ECN, [5] delayed ACK, [6] paced
+   * - 1, 17
+     - [3:0] send window scale (the peer's shift), [7:4] receive window scale
+       (ours)
+   * - 1, 18
+     - congestion algorithm: 0 NewReno, 1 CUBIC, 2 DCTCP
+   * - 1, 19
+     - IPv4 TTL or IPv6 hop limit
+   * - 1, 20 to 21
+     - VLAN tag control information
+   * - 1, 22 to 23
+     - MSS, the peer's maximum segment size (RFC 6691: option bytes are taken
+       out of it)
+   * - 1, 24 to 29
+     - peer MAC address
+   * - 1, 30 to 31
+     - local port
+   * - 1, 32 to 33
+     - peer port
+   * - 1, 34
+     - IPv4 type of service or IPv6 traffic class
+   * - 1, 36 to 39
+     - [19:0] IPv6 flow label
+   * - 1, 40 to 43
+     - ``SND.NXT``, the next sequence number to send
+   * - 1, 44 to 47
+     - ``RCV.NXT``, the next sequence number expected
+   * - 1, 48 to 51
+     - ``SND.WND`` in bytes, already scaled
+   * - 1, 52 to 55
+     - ``TS.Recent``
+   * - 1, 56 to 58
+     - pacing interval in picoseconds per byte (8.0 ns per byte is 1 Gb/s)
+   * - 2, 16 to 31
+     - local IP address
+   * - 2, 32 to 47
+     - peer IP address
+
+Completion entries
+------------------
+
+A completion entry is 32 bytes. The block writes each entry once, and its
+last byte's bit 7 is the phase bit, which is 1 on the first pass through the
+ring, 0 on the second, and so on. The host clears the ring before use, so an
+entry whose phase bit differs from the host's expected phase has not been
+written yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bytes
+     - field
+   * - 0
+     - kind: 1 ``CMD``, 2 ``SEND``, 3 ``RECV``, 4 ``STATE``, 5 ``RAW_SEND``,
+       6 ``RAW_RECV``
+   * - 1
+     - status
+   * - 2
+     - opcode of the command, for ``CMD``
+   * - 4 to 7
+     - connection handle
+   * - 8 to 15
+     - cookie of the command, 0 for ``RECV`` and ``STATE``
+   * - 16 to 19
+     - value 0
+   * - 20 to 23
+     - value 1
+   * - 31
+     - [7] phase
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - value 0
+     - value 1
+   * - ``CMD``
+     - 0
+     - 0
+   * - ``SEND``
+     - bytes of the send
+     - 0
+   * - ``RECV``
+     - in-order edge: the sequence number up to which every byte has been
+       written to host buffers
+     - buffers completed on this connection so far (cumulative)
+   * - ``STATE``
+     - 1 peer closed its side (FIN received), 2 connection closed and its
+       handle released, 3 established
+     - 0
+   * - ``RAW_SEND``
+     - frame length
+     - 0
+   * - ``RAW_RECV``
+     - frame length
+     - exception reason code
+
+.. list-table::
+   :header-rows: 1
+
+   * - status
+     - name
+     - meaning
+   * - 0x00
+     - ``OK``
+     -
+   * - 0x01
+     - ``UNKNOWN_CONN``
+     - the handle names no live connection (or an old incarnation)
+   * - 0x02
+     - ``WRONG_STATE``
+     - the command is not allowed in the connection's state
+   * - 0x03
+     - ``RING_FULL``
+     - the connection already has ``N_RING`` sends or posted buffers
+   * - 0x04
+     - ``NO_CONTEXT``
+     - every context ID is in use
+   * - 0x05
+     - ``TUPLE_IN_USE``
+     - another connection has the same 4-tuple
+   * - 0x06
+     - ``LISTEN_FULL``
+     - the listen table is full
+   * - 0x07
+     - ``ABORTED``
+     - the connection was aborted or reset before this completed
+   * - 0x08
+     - ``BAD_OPCODE``
+     - the opcode is not defined
+   * - 0x09
+     - ``DMA_ERROR``
+     - a host memory access for this work failed
+   * - 0x0A
+     - ``RESET``
+     - the peer reset the connection
+   * - 0x0B
+     - ``TIMEOUT``
+     - retries were exhausted
+   * - 0x0C
+     - ``BAD_PARAM``
+     - a length or field is out of range
+
+A ``SEND`` that cannot be accepted (unknown connection, wrong state, ring
+full, bad length) completes at once with kind ``SEND`` and its status. Sends
+of one connection complete in the order they were submitted. Posted buffers
+of a connection are laid end to end in sequence space in posting order, so
+the host finds its completed buffers from value 1 and the data in them from
+value 0 of ``RECV``. A buffer is reported as done exactly once. ``RECV``
+reports may be coalesced, so one entry can cover several segments and
+buffers. When a connection is aborted or reset, its outstanding sends and
+buffers complete with ``ABORTED`` before its ``STATE`` entry with value 0 = 2.
+
+Completions are derived from state. When a completion ring is full, the
+block keeps what it must report in per-connection state and writes it when
+the host frees entries, so a full completion ring stalls neither the receive
+path nor other queue pairs.
+
+Interrupts
+~~~~~~~~~~
+
+Each queue pair counts the completions written since its last interrupt. An
+interrupt message carrying ``IRQ_VECTOR`` is sent when the queue pair is armed
+and either the count reaches ``COAL_COUNT`` or ``COAL_TIME`` microseconds have
+passed since the first completion counted. Sending the message disarms the
+queue pair and clears the count. A queue pair entering its error state sends
+its interrupt as soon as it is armed. Messages wait for ``i_irq_ready``, and
+messages of different queue pairs are sent in any order.
+
+TCP behaviour
+-------------
+
+The block behaves as a TCP endpoint per RFC 9293 with window scaling and
+timestamps (RFC 7323), SACK (RFC 2018), congestion control per RFC 5681 and
+RFC 6582, and the retransmission timer per RFC 6298. The following figures
+and rules are specific to it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - rule
+   * - ACK latency
+     - With the transmit side idle and delayed ACK off, the first beat of the
+       pure ACK for an in-order data segment leaves exactly 40 cycles after the
+       cycle in which the segment's last beat was accepted, for every payload
+       length and option mix.
+   * - advertised window
+     - The free posted space (end of the last posted buffer minus
+       ``RCV.NXT``) shifted right by the receive window scale, but at least 1
+       whenever any posted space is free. The right edge never moves left.
+   * - segment size
+     - At most the MSS minus 12 bytes when timestamps are on, else the MSS.
+   * - send limit
+     - A new data byte is sent only while its sequence number is below
+       ``SND.UNA`` + min(cwnd, ``SND.WND``).
+   * - initial cwnd
+     - 10 MSS (RFC 6928).
+   * - duplicate ACKs
+     - Every out-of-order or unacceptable data segment is answered at once by
+       a pure ACK.
+   * - bytes past the posted space
+     - Trimmed. The peer retransmits them once buffers are posted.
+   * - timestamps clock
+     - ``TSval`` counts units of 1,024 microseconds.
+   * - timers
+     - No timer fires before it is due, and none fires more than 1 µs late
+       while at most 256 expire in one microsecond.
+   * - zero window
+     - Probes are zero-length segments with sequence number ``SND.UNA`` - 1.
+
+Frames that the block does not terminate
+----------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - frame
+     - outcome
+   * - MAC error, runt, longer than 1,522 bytes, or no free frame slot
+     - dropped, counted
+   * - TCP checksum failure
+     - dropped, counted, not acknowledged
+   * - TCP for the local address with no connection and no listener
+     - answered with a RST (RFC 9293 section 3.10.7.1) unless it is a RST
+   * - ARP, ICMP, other IP protocols, other ethertypes, frames for other
+     addresses, IPv4 fragments, IPv6 extension headers, malformed headers
+     - written to the next raw receive buffer with its reason code, or
+       dropped and counted when none is posted
+
+.. list-table::
+   :header-rows: 1
+
+   * - reason code
+     - frame
+   * - 1
+     - ARP
+   * - 2
+     - ICMP or ICMPv6
+   * - 3
+     - IP protocol other than TCP
+   * - 4
+     - not for the local MAC or IP address
+   * - 5
+     - IPv4 fragment
+   * - 6
+     - IPv6 extension header
+   * - 7
+     - malformed Ethernet header
+   * - 8
+     - malformed IP header
+   * - 9
+     - bad IPv4 header checksum
+   * - 10
+     - malformed TCP header or options
+   * - 11
+     - other ethertype
+
+Reset and initialization
+------------------------
+
+While ``i_rst_n`` is low, every ready output (``o_rx_tready``,
+``o_s_awready``, ``o_s_wready``, ``o_s_arready``) and every valid output is
+low, and the AXI manager issues nothing. The block has one clock domain, so a
+reset always resets all of it. From the first cycle after reset, register
+accesses are served and ``o_rx_tready`` is high. An initialization sweep then
+clears the lookup tables, timer wheel, rings and free list, and sets
+``STATUS.INIT_DONE`` when it ends (at most 20,000 cycles). Frames received
+before then are dropped and counted, and doorbells written before then take
+effect after it. A reset in mid-traffic abandons every connection without
+sending anything, and outstanding AXI transfers are not waited for, so the
+host must quiesce its memory system around a reset.
+
+Ordering where requests meet
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - entries of one submission ring
+     - dispatched in ring order, and a ``SEND`` or ``CLOSE`` is queued on its
+       connection before the next entry of that ring is dispatched
+   * - entries of different submission rings
+     - order is free
+   * - commands on one connection from different queue pairs
+     - order is free
+   * - a ``CLOSE`` after ``SEND`` on the same ring
+     - the FIN follows every byte of the earlier sends
+   * - ``SQ_TAIL`` written while entries are being fetched
+     - the new entries are fetched after the ones in flight
+   * - a register write and a read in the same cycle
+     - the write is performed first
+   * - ``ABORT`` while a segment of that connection is being received
+     - the segment is discarded, and nothing of it reaches any later
+       connection on the same context ID
+   * - a posted buffer and data arriving for it in the same cycle
+     - bytes beyond the posted space at the moment the segment is processed
+       are trimmed
+   * - completions of one queue pair
+     - written in the order they became ready; ``SEND`` entries of one
+       connection in submission order, ``RECV`` edges of one connection never
+       decrease
