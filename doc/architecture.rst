@@ -1,0 +1,282 @@
+Bemidji-TOE microarchitecture
+=============================
+
+Bemidji-TOE terminates TCP beneath a host socket layer. It parses frames,
+finds their connection, runs the TCP state machine in both directions, and
+moves payload between the wire and host buffers by DMA. Everything runs on
+one clock (480 MHz in the ASAP7 reference flow) with one synchronous
+active-low reset.
+
+The design rests on one rule, taken from "An Efficient Architecture for a TCP
+Offload Engine Based on Hardware/Software Co-design" (section 3.2.3, design of
+the coprocessing control module): every per-connection field has exactly one
+writer. We push it further than the
+paper does. All protocol state lives in one context store, every change to
+it goes through one read-modify-write pipeline, and the logic that owns a
+field computes its new value there. A unit that does not own a field sends its
+owner a message. This removes the races between the receive path, the
+transmit path, the timers and the host.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - job
+   * - ``bmj_rx_parse``
+     - header capture, Ethernet, one VLAN tag, IPv4, IPv6, TCP options,
+       pipelined checksum, receive frame buffer, exception classification
+   * - ``bmj_lookup``
+     - 4-tuple lookup in a 4-way cuckoo hash with a 32-entry overflow CAM,
+       listen table, insert and delete engine
+   * - ``bmj_ctx``
+     - context banks, four-port arbiter, read-modify-write pipeline with
+       interlock and forwarding
+   * - ``bmj_rx_tcp``
+     - receive compute: acceptance, PAWS, RST and SYN checks, ACK
+       processing, out-of-order list, ACK decision, state transitions
+   * - ``bmj_cc``
+     - RTT and RTO, NewReno, CUBIC and DCTCP inside the receive compute
+   * - ``bmj_tx_compute``
+     - transmit compute: segment sizing, retransmission frontier, pure ACKs
+   * - ``bmj_conn``
+     - context ID free list, allocation, close barrier
+   * - ``bmj_rx_place``
+     - receive buffer rings, placement at the stream offset, receive
+       completions
+   * - ``bmj_tx_sched``
+     - send eligibility, control class, pacing calendar, deficit round robin
+   * - ``bmj_tx_build``
+     - send rings, payload fetch with checksum, header build, segment store,
+       pure-ACK lane, transmit mux
+   * - ``bmj_timer``
+     - three-level timing wheel with a 1 µs tick and the microsecond clock
+   * - ``bmj_dma``
+     - AXI4 read and write engines, tags, burst splitting, lane rotation,
+       in-order return per queue
+   * - ``bmj_host``
+     - registers, queue pairs, submission fetch and dispatch, completions,
+       coalescing, interrupts
+   * - ``bmj_exc``
+     - raw receive and raw transmit between the wire and the host raw queue
+   * - ``bmj_stats``
+     - global counters
+
+The shared modules sit in ``rtl/common``: the package ``bmj_pkg`` with every
+type and message format, the RAM wrappers ``bmj_ram_1r1w`` and
+``bmj_ram_1rw``, the FIFO, the round-robin arbiter, the ones'-complement
+adder tree and the lookup hash.
+
+.. code-block:: text
+
+    MAC rx -> rx_parse -key-> lookup -RX event FIFO-+
+                |  frame buffer                    v
+                |           timer -expiry----> ctx pipeline <- conn <- host <- SQ/CQ rings
+                |                                | X: rx_tcp, cc (receive compute)
+                |                                | X: tx_compute (transmit compute)
+                v           placement <----------+-- pure ACK lane ------------+
+             rx_place -writes-> dma <------------+-- control, eligibility -> tx_sched
+                ^                | reads         |                        | grants
+                +-- payload -----+               +------ TX event <--- tx_build -> MAC tx
+    exc: exception frames from rx_parse to the raw queue, raw frames from the host to the mux
+
+The context and its pipeline
+----------------------------
+
+The context is split into four banks, each a ``bmj_ram_1r1w`` with
+``N_CONN`` words and one writer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bank
+     - holds
+     - written by
+   * - template
+     - incarnation, addresses, ports, VLAN, TTL, traffic class, MSS, window
+       scales, option flags, congestion algorithm, queue pair, pacing rate
+     - receive compute
+   * - receive state
+     - TCP state, ``RCV.NXT``, ``TS.Recent``, out-of-order ranges, posted
+       edge, ``SND.UNA``, ``SND.WND``, ``SND.WL1``/``WL2``, duplicate ACKs,
+       SACK scoreboard, recovery point and epoch, timer deadlines and
+       generations, delayed-ACK state, retries
+     - receive compute
+   * - congestion
+     - cwnd, ssthresh, srtt, rttvar, RTO, CUBIC and DCTCP state
+     - receive compute
+   * - transmit state
+     - ``SND.NXT`` (never rewound), retransmission frontier and its epoch,
+       IPv4 ID, last ACK and window sent, FIN sent, pacing departure
+     - transmit compute
+
+Four ports feed the pipeline: receive events, timer expiries, TX events and
+host events. One event enters per cycle. The stages are A (arbitrate and
+check hazards), R1 and R2 (RAM read, registered on both sides), F (forward),
+X1 and X2 (compute) and W (write back). Receive events win arbitration, timer
+expiries come next, and TX and host events share the rest in round robin.
+
+Two events of one connection must see each other's writes. We hold an event
+at A while another event of its connection is in R1 or R2, so two events of
+one connection are at least three cycles apart. The later event's read then
+misses at most the writes in W and the two cycles after it, and F replaces
+the RAM data with the newest of those. Events of different connections issue
+every cycle.
+
+Nothing stalls after A. A receive event never waits for queue space, because
+every queue it can feed has room for the worst case by construction or keeps
+one pending bit per connection. Other events are admitted at A only when
+every queue they may use has room for all events in flight.
+
+Every context ID has an incarnation number, bumped when the ID is allocated.
+It is stored in the lookup entry and the template and carried by every event
+and message. An event whose incarnation differs from the template's belongs
+to no connection. For example, a long frame looked up before an abort still
+carries the old incarnation when its event reaches the pipeline after the ID
+was reused, so nothing of it reaches the new connection.
+
+Receive path
+------------
+
+``bmj_rx_parse`` captures the first 128 bytes of each frame and parses from
+that register, so one parser serves both data widths. The checksum runs over
+the whole frame as it streams, and its verdict is ready a fixed number of
+cycles after the last beat. The frame is written into one 2 KB slot of the
+receive frame buffer (32 slots), and a frame that finds no free slot is
+dropped at its first beat and counted.
+
+Every latency on this path is fixed. The parsed segment reaches the lookup
+6 cycles after the last beat, and the receive event leaves the lookup 6
+cycles later, stamped with the cycle of the last beat. The event waits in a
+FIFO with one entry per frame slot, so it cannot overflow. At wire timing two
+minimum frames are 3 or 4 cycles apart, which the three-cycle distance of the
+interlock never delays.
+
+The event issues before its checksum verdict is known. The verdict joins at
+W, where a failed segment's writes are dropped, and its ACK and placement
+never leave, because they leave only from W. This is how the ACK is built in
+parallel with checksum verification and discarded on failure (the same
+paper, section 3.2.2).
+
+The receive compute checks acceptance with 32-bit serial arithmetic, PAWS,
+and RST and SYN in the window, then processes the ACK and the out-of-order
+list. Bytes below ``RCV.NXT`` and past the posted receive space are trimmed.
+``bmj_rx_place`` keeps up to ``N_RING`` posted buffers per connection in one
+wide RAM word, each with its starting sequence number, so the buffers that a
+segment touches are found by parallel compares. It splits a segment at buffer
+boundaries, writes each piece by DMA, and reports the in-order edge only
+after the write responses of all data below it have arrived.
+
+ACKs
+----
+
+An ACK that is due when its receive event reaches W is built in that event.
+The transmit compute hands the header fields to the pure-ACK lane, which adds
+the checksum and starts the first beat exactly 40 cycles after the segment's
+last-beat stamp. With the transmitter idle, that gives one latency for every
+payload length and option mix. If a data segment of the same connection waits
+unstarted and unpaced in the segment store, the ACK rides on it instead: its
+ACK number, window, timestamp echo and ECN echo are patched at release with
+an incremental checksum update (RFC 1624), and no pure ACK is sent. Duplicate
+ACKs are always sent pure, because a peer counts only dataless ACKs as
+duplicates. Header fields split into a per-connection template written at
+establishment and per-segment fields computed in hardware, and the payload
+checksum accumulated during the DMA fetch, also follow the paper (section
+3.2.1).
+
+Transmit path
+-------------
+
+``bmj_tx_sched`` keeps a small table per connection (send limit, end of
+queued data, next sequence, deficit, list links, pending control bits) that
+messages keep current. A connection may send new data while it has queued
+data below its send limit ``SND.UNA`` + min(cwnd, scaled window), or while it
+has retransmission work. Control segments go first, raw frames next, and
+data last, by deficit round robin among connections. The scheduler's view is
+only a hint, and the TX event decides what is sent. When the event finds
+nothing, it reports the connection ineligible together with the values it
+used, and the scheduler clears eligibility only if those still match, so a
+send that arrived in between is never lost.
+
+``bmj_tx_build`` owns the send rings, which map sequence numbers to host
+addresses. Data stays in host memory until acknowledged, and a retransmission
+is fetched again from there. Payload is fetched by DMA straight into a
+segment-store slot reserved when the read is issued, the checksum accumulates
+as the data arrives, and it is folded into the header when the last beat
+lands. A send completes only when every byte is acknowledged and no fetch of
+its buffer is outstanding, so the host never reuses a buffer that a
+retransmission is still reading.
+
+Retransmission is never a rewind of ``SND.NXT``. The receive compute starts a
+new recovery epoch on fast retransmit or RTO, and the transmit compute resets
+its retransmission frontier to ``SND.UNA`` when it sees the new epoch, then
+sends holes before new data.
+
+A close is a FIN mark at the end of queued data. The data class sends the FIN
+on the segment that reaches it, under the same send limit and pacing, so a
+FIN never overtakes data.
+
+Connections and timers
+----------------------
+
+Context IDs come from a free list. An allocating event runs both computes, so
+every bank is written at its W, and the lookup insert is issued from that W.
+No segment can reach the ID before its context is complete. A closed
+connection frees its ID only after the close barrier, in which the timer,
+``bmj_tx_sched``, ``bmj_tx_build``, ``bmj_rx_place`` and the lookup delete
+each confirm that they hold nothing for it.
+
+Each connection has two timer records, the protocol timer (retransmission,
+persist, keepalive, SYN retry or TIME_WAIT) and the delayed-ACK timer. Only
+the receive compute arms, rearms or cancels them, and every arm bumps the
+record's generation. An expiry carries its generation and deadline, and the
+receive compute drops one that no longer matches.
+
+Host interface and DMA
+----------------------
+
+Each queue pair has a submission ring and a completion ring in host memory.
+``bmj_host`` fetches up to four submission entries per read, round robin
+across queue pairs, and dispatches the entries of one queue in order.
+Completions are derived from state: a connection with something to report
+keeps it pending and is written when its ring has room, so a full completion
+ring never stops the receive path.
+
+``bmj_dma`` serves three read queues (submission fetch, transmit payload, raw
+transmit) and three write queues (receive payload, raw receive,
+completions). It splits transfers at 4 KB boundaries into bursts of up to 8
+beats aligned to the beat, and returns read data to each queue in its issue
+order, even though the memory may reorder and interleave IDs.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - figure
+     - how it is met
+   * - receive frame rate
+     - 148.8 Mpps, 3.2 cycles per minimum frame
+     - lookup one key every 2 cycles, pipeline one event per cycle, no
+       credit waits for receive events
+   * - transmit line rate
+     - a 1,514-byte frame is 48 beats in a 59-cycle wire slot
+     - one beat per cycle, segment store decouples fetch from output
+   * - host reads at 1 µs
+     - about 57 tags for 100 Gb/s of 1,448-byte segments
+     - 64 tags, beat-aligned 8-beat bursts, tags freed at the last beat
+   * - ACK latency
+     - one fixed count, at most 48 cycles
+     - ACK built in the receive event, released 40 cycles after the stamp
+   * - timers
+     - none early, at most 1 µs late at 256 per µs, 8,192 in a tick within
+       40 µs
+     - release stage of 16 ns bins, balanced lists, priority below receive
+   * - clock
+     - 480 MHz, 2.08 ns
+     - at most one 32-bit add or one 16x16 multiply per stage, RAM reads
+       registered on both sides

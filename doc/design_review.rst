@@ -1,0 +1,158 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported only faults they could
+show. A second reading of the plan against the requirements added cases
+R1 to R6. Each row gives the failing case, its severity, the fix now in the
+design, and the test or run that covers it. A test named here that does not
+exist yet, or fails, says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - O1
+     - The host sends 64 KB and closes while cwnd holds most of it back. A
+       FIN sent as a control segment took a sequence number past unsent bytes.
+     - high
+     - A close is a FIN mark at the end of queued data, sent by the data
+       class under the same send limit.
+     - not yet tested
+   * - O2
+     - An offload on a reused ID kept ``SND.NXT`` and the epoch of the old
+       connection, so the peer's first ACK seemed to cover unsent data.
+     - high
+     - Every allocating event runs both computes and writes all four banks,
+       and the lookup insert leaves from its W.
+     - top-level test ``abort_reoffload`` (status in the README)
+   * - O3
+     - A piggybacked ACK was lost when the promoted segment had nothing to
+       send, paced connections sent one segment per ACK, and duplicate ACKs
+       rode on data.
+     - high
+     - ACKs are built in the receive event, piggybacking only patches a
+       waiting unpaced segment, duplicate ACKs are pure, and a TX event that
+       finds nothing still sends its control bits.
+     - top-level test ``dupack_ooo`` (status in the README)
+   * - O4
+     - The walk unlinked an RTO record and queued its expiry, then an ACK
+       rearmed it. The old generation fired early, a new one lost the timer.
+     - high
+     - Linked bit per record, every arm bumps the generation, an expiry
+       carries generation and deadline and is checked in the receive
+       compute.
+     - not yet tested
+   * - O5
+     - The ACK passed through the arbiter a second time, so its latency
+       varied with other traffic.
+     - medium
+     - The ACK is built in the receive event and released 40 cycles after
+       the segment's last-beat stamp.
+     - top-level test ``ack_latency`` (status in the README)
+   * - L1
+     - One full or failed completion ring refused every receive event.
+     - high
+     - Receive events never wait for space, and completions are derived
+       from state with a pending bit per connection.
+     - top-level test ``completion_ring_full`` (status in the README)
+   * - L2
+     - A timer expiry racing a rearm gave a lost or early timer (as O4).
+     - high
+     - As O4.
+     - not yet tested
+   * - L3
+     - A long frame looked up before an abort reached the reused ID.
+     - high
+     - Incarnation number in the lookup entry, the template and every event.
+     - top-level test ``abort_reoffload`` (status in the README)
+   * - L4
+     - A piggybacked ACK vanished when the promoted event found a zero
+       window (part of O3).
+     - medium
+     - As O3.
+     - top-level test ``zero_window`` (status in the README)
+   * - L5
+     - Minimum segments of one connection on consecutive beats waited at A.
+     - medium
+     - A FIFO in front of A with one entry per frame slot keeps them in
+       order and cannot overflow.
+     - top-level test ``min_segments`` (status in the README)
+   * - B1
+     - Records not due shared level-0 slots with due ones and delayed them
+       by 17 to 35 µs.
+     - high
+     - Separate level-0 heads for this revolution and the next, and level-0
+       rearms move the node.
+     - not yet tested
+   * - B2
+     - Tick rounding and list imbalance were missing from the lateness
+       budget.
+     - high
+     - Release stage of 16 ns bins fed one tick ahead, alternating inserts,
+       timer priority just below receive events.
+     - not yet tested
+   * - B3
+     - ACK latency varied with arbitration and credits (as O5).
+     - high
+     - As O5 and L1.
+     - top-level test ``ack_latency`` (status in the README)
+   * - B4
+     - Paced segments of different connections delayed each other by up to
+       113 ns when departures met on the port.
+     - high
+     - Wire-time reservations in the calendar, departure is the later of
+       ideal time and previous reservation.
+     - not yet tested
+   * - B5
+     - Read tags fell short at 100 Gb/s with 256-byte alignment.
+     - medium
+     - Beat-aligned 8-beat bursts, payload written straight into a reserved
+       slot, four submission entries per fetch.
+     - top-level test ``throughput`` (status in the README)
+   * - R1
+     - Paced rates summing to the line rate leave no gap between
+       reservations, so ACKs, control segments and unpaced data starve.
+     - high
+     - Control, raw and unpaced frames take calendar reservations too,
+       control first.
+     - not yet tested
+   * - R2
+     - A TX event that found an empty ring reported the connection
+       ineligible after a new send had arrived, and the send hung.
+     - high
+     - The report carries the queue end, send limit and epoch it used, and
+       the scheduler clears eligibility only if they still match.
+     - not yet tested
+   * - R3
+     - A send completed while a retransmission was still reading its
+       buffer, so a reused buffer could leave in a valid frame.
+     - high
+     - A fetch count per send-ring entry, and a send completes only when
+       acknowledged with no fetch outstanding.
+     - not yet tested
+   * - R4
+     - With window scale 7, a 48-byte posted buffer rounded the window to 0
+       and the connection hung.
+     - high
+     - The advertised window is at least one scaled unit whenever posted
+       space is free.
+     - not yet tested
+   * - R5
+     - A paced connection idle for 10 ms sent its next 691 segments back to
+       back.
+     - medium
+     - A connection that becomes eligible after having nothing to send has
+       its ideal departure raised to at least now plus the fetch lead.
+     - not yet tested
+   * - R6
+     - A piggybacked ACK carried a stale timestamp echo and no ECN echo.
+     - medium
+     - TSecr and ECE are patched with the ACK number and window, and a pure
+       ACK is sent if the SACK option would change.
+     - not yet tested
