@@ -14,6 +14,8 @@ rtl/ctx/bmj_conn.sv
 rtl/tx/bmj_tx_compute.sv
 rtl/tx/bmj_tx_sched.sv
 rtl/tx/bmj_tx_build.sv
+rtl/timer/bmj_timer_release.sv
+rtl/timer/bmj_timer_wheel.sv
 rtl/timer/bmj_timer.sv
 rtl/dma/bmj_dma.sv
 rtl/host/bmj_host.sv

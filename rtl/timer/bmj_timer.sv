@@ -1,4 +1,10 @@
-// Placeholder for bmj_timer with its final ports
+// Connection timers: microsecond clock, command intake, timing wheel and release stage
+//
+// Each connection has two records (protocol timer and delayed ACK). Commands
+// from the receive compute are kept as the latest value per record, with a
+// queue of record numbers that holds each record at most once, so the intake
+// never refuses a command. The wheel files records by deadline, and the release
+// stage fires each one once the time input has passed its own deadline.
 module bmj_timer
   import bmj_pkg::*;
 #(
@@ -20,11 +26,270 @@ module bmj_timer
     output logic o_barrier_ack
 );
 
-  assign o_init_done = '0;
-  assign o_now_us = '0;
-  assign o_space_ok = '0;
-  assign o_exp_valid = '0;
-  assign o_exp = '0;
-  assign o_barrier_ack = '0;
+  localparam int N_REC = 2 * N_CONN;
+  localparam int REC_W = $clog2(N_REC);
+  localparam int CONN_IDX_W = REC_W - 1;
+  localparam int PEND_W = $bits(tmr_cmd_t);
+
+  // Microsecond clock
+  logic [63:0] time_r;
+  logic [63:0] next_tick_ns_r;
+  logic [TICK_W-1:0] now_us_r;
+  logic started_r;
+  logic start;
+  logic wheel_ready;
+
+  // Intake
+  logic [N_REC-1:0] pending_r;
+  logic [REC_W-1:0] in_rec;
+  logic in_push;
+  logic [1:0] barrier_left_r;
+  barrier_req_t barrier_r;
+  logic barrier_slot;
+  logic [REC_W-1:0] barrier_rec;
+  logic pend_wr_en;
+  logic [REC_W-1:0] pend_wr_addr;
+  tmr_cmd_t pend_wr_data;
+  tmr_cmd_t pend_rd_data;
+  logic ack_r;
+
+  // Record queue
+  logic [REC_W:0] q_count_r;
+  logic [REC_W-1:0] q_wr_ptr_r;
+  logic [REC_W-1:0] q_rd_ptr_r;
+  logic q_push;
+  logic [REC_W-1:0] q_push_rec;
+  logic [REC_W-1:0] q_head;
+  logic q_head_valid_r;
+  logic [REC_W-1:0] q_rd_data;
+  logic q_fetch;
+  logic q_fetch_r;
+  logic cmd_pop;
+  logic cmd_defer;
+  logic [REC_W-1:0] defer_rec_r;
+  logic defer_hold_r;
+  logic [REC_W-1:0] engine_rec_r;
+
+  // Wheel and release links
+  logic rel_valid;
+  logic [REC_W-1:0] rel_rec;
+  logic [TICK_W-1:0] rel_tick;
+  logic [5:0] rel_bin;
+  logic [GEN_W-1:0] rel_gen;
+  logic [INC_W-1:0] rel_inc;
+  logic [TICK_W-1:0] release_tick;
+  logic [REC_W-1:0] query_rec;
+  logic query_full;
+
+  // Tick counting starts from the first time sample after the sweep
+  always_ff @(posedge i_clk) begin
+    time_r <= i_time_ns;
+    if (!i_rst_n) begin
+      started_r <= 1'b0;
+      now_us_r <= '0;
+      next_tick_ns_r <= '0;
+    end else if (start) begin
+      started_r <= 1'b1;
+      next_tick_ns_r <= time_r + 64'd1000;
+    end else if (started_r && (time_r >= next_tick_ns_r)) begin
+      now_us_r <= now_us_r + 1'b1;
+      next_tick_ns_r <= next_tick_ns_r + 64'd1000;
+    end
+  end
+
+  assign start = wheel_ready && !started_r;
+  assign o_now_us = now_us_r;
+  assign o_init_done = started_r;
+  assign o_space_ok = 1'b1;
+
+  // Latest command per record; a barrier cancels both records in free cycles
+  assign barrier_slot = !i_cmd_valid && (barrier_left_r != '0);
+  assign barrier_rec = {barrier_r.conn[CONN_IDX_W-1:0], barrier_left_r == 2'd1};
+  assign in_rec = i_cmd_valid ? {i_cmd.conn[CONN_IDX_W-1:0], i_cmd.which} : barrier_rec;
+  assign pend_wr_en = i_cmd_valid || barrier_slot;
+  assign pend_wr_addr = in_rec;
+
+  always_comb begin
+    pend_wr_data = i_cmd;
+    if (!i_cmd_valid) begin
+      pend_wr_data = '0;
+      pend_wr_data.op = TMR_CANCEL;
+      pend_wr_data.which = tmr_which_e'(barrier_left_r == 2'd1);
+      pend_wr_data.conn = barrier_r.conn;
+      pend_wr_data.inc = barrier_r.inc;
+    end
+  end
+
+  // A command for the record being popped needs a fresh queue entry
+  assign in_push = pend_wr_en && (!pending_r[in_rec] || (cmd_pop && (q_head == in_rec)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      barrier_left_r <= '0;
+      ack_r <= 1'b0;
+    end else begin
+      ack_r <= 1'b0;
+      if (i_barrier_valid) begin
+        barrier_r <= i_barrier;
+        barrier_left_r <= 2'd2;
+      end else if (barrier_slot) begin
+        barrier_left_r <= barrier_left_r - 1'b1;
+        ack_r <= (barrier_left_r == 2'd1);
+      end
+    end
+  end
+
+  assign o_barrier_ack = ack_r;
+
+  // A deferred record is pushed again in the next cycle that has no intake
+  assign q_push = in_push || (defer_hold_r && !in_push && !pending_r[defer_rec_r]);
+  assign q_push_rec = in_push ? in_rec : defer_rec_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      /* verilator lint_off WIDTHCONCAT */
+      // One bit per record, cleared by a single reset assignment
+      pending_r <= '0;
+      /* verilator lint_on WIDTHCONCAT */
+      defer_hold_r <= 1'b0;
+    end else begin
+      if (cmd_pop) begin
+        pending_r[q_head] <= 1'b0;
+      end
+      if (pend_wr_en) begin
+        pending_r[in_rec] <= 1'b1;
+      end
+      if (cmd_defer) begin
+        defer_hold_r <= 1'b1;
+        defer_rec_r  <= engine_rec_r;
+      end else if (defer_hold_r && !in_push) begin
+        defer_hold_r <= 1'b0;
+        if (!pending_r[defer_rec_r]) begin
+          pending_r[defer_rec_r] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cmd_pop) begin
+      engine_rec_r <= q_head;
+    end
+  end
+
+  bmj_ram_1r1w #(
+      .WIDTH  (PEND_W),
+      .DEPTH  (N_REC),
+      .OUT_REG(0)
+  ) u_pend_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (pend_wr_en),
+      .i_wr_addr(pend_wr_addr),
+      .i_wr_data(pend_wr_data),
+      .i_rd_en  (cmd_pop),
+      .i_rd_addr(q_head),
+      .o_rd_data(pend_rd_data)
+  );
+
+  // Record number queue; each record is in it at most once
+  assign q_fetch = !q_head_valid_r && !q_fetch_r && (q_count_r != '0);
+  assign q_head  = q_rd_data;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q_count_r <= '0;
+      q_wr_ptr_r <= '0;
+      q_rd_ptr_r <= '0;
+      q_head_valid_r <= 1'b0;
+      q_fetch_r <= 1'b0;
+    end else begin
+      q_fetch_r <= q_fetch;
+      if (q_push) begin
+        q_wr_ptr_r <= q_wr_ptr_r + 1'b1;
+      end
+      if (q_fetch) begin
+        q_rd_ptr_r <= q_rd_ptr_r + 1'b1;
+      end
+      q_count_r <= q_count_r + (REC_W + 1)'(q_push) - (REC_W + 1)'(q_fetch);
+      if (q_fetch_r) begin
+        q_head_valid_r <= 1'b1;
+      end else if (cmd_pop) begin
+        q_head_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  bmj_ram_1r1w #(
+      .WIDTH  (REC_W),
+      .DEPTH  (N_REC),
+      .OUT_REG(0)
+  ) u_queue_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (q_push),
+      .i_wr_addr(q_wr_ptr_r),
+      .i_wr_data(q_push_rec),
+      .i_rd_en  (q_fetch),
+      .i_rd_addr(q_rd_ptr_r),
+      .o_rd_data(q_rd_data)
+  );
+
+  bmj_timer_wheel #(
+      .N_REC(N_REC)
+  ) u_wheel (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_run         (started_r),
+      .i_now_us      (now_us_r),
+      .i_cmd_valid   (q_head_valid_r && !defer_hold_r),
+      .o_cmd_pop     (cmd_pop),
+      .i_cmd_rec     (q_head),
+      .i_cmd         (pend_rd_data),
+      .o_cmd_defer   (cmd_defer),
+      .o_rel_valid   (rel_valid),
+      .o_rel_rec     (rel_rec),
+      .o_rel_tick    (rel_tick),
+      .o_rel_bin     (rel_bin),
+      .o_rel_gen     (rel_gen),
+      .o_rel_inc     (rel_inc),
+      .i_release_tick(release_tick),
+      .o_query_rec   (query_rec),
+      .i_query_full  (query_full),
+      .o_init_done   (wheel_ready)
+  );
+
+  bmj_timer_release #(
+      .N_REC(N_REC)
+  ) u_release (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_time_ns   (time_r),
+      .i_start     (start),
+      .i_start_ns  (time_r),
+      .i_add_valid (rel_valid),
+      .i_add_rec   (rel_rec),
+      .i_add_tick  (rel_tick),
+      .i_add_bin   (rel_bin),
+      .i_add_gen   (rel_gen),
+      .i_add_inc   (rel_inc),
+      .o_rel_tick  (release_tick),
+      .i_query_rec (query_rec),
+      .o_query_full(query_full),
+      .o_exp_valid (o_exp_valid),
+      .i_exp_ready (i_exp_ready),
+      .o_exp       (o_exp)
+  );
+
+  // Checks
+`ifndef SYNTHESIS
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(q_count_r) <= N_REC);
+  a_deadline_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_cmd_valid && i_cmd.op == TMR_ARM && started_r) |->
+      !(i_cmd.deadline_us - now_us_r >= 32'h8000_0000 && now_us_r - i_cmd.deadline_us >= 32'h8000_0000));
+  a_barrier_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_barrier_valid |-> (barrier_left_r == '0));
+`endif
 
 endmodule

@@ -1,0 +1,334 @@
+// Timer unit testbench: deadlines, lateness figures and exactly-once firing
+module tb_timer;
+  import bmj_pkg::*;
+
+  localparam int N_CONN = 8192;
+  localparam int N_REC = 2 * N_CONN;
+  localparam longint PS_PER_CYCLE = 2083;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [63:0] time_ns;
+  logic init_done;
+  logic [TICK_W-1:0] now_us;
+  logic cmd_valid = 1'b0;
+  tmr_cmd_t cmd;
+  logic space_ok;
+  logic exp_valid;
+  logic exp_ready = 1'b1;
+  tmr_event_t exp;
+  logic barrier_valid = 1'b0;
+  barrier_req_t barrier;
+  logic barrier_ack;
+
+  bmj_timer #(
+      .N_CONN(N_CONN)
+  ) dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .o_init_done    (init_done),
+      .i_time_ns      (time_ns),
+      .o_now_us       (now_us),
+      .i_cmd_valid    (cmd_valid),
+      .i_cmd          (cmd),
+      .o_space_ok     (space_ok),
+      .o_exp_valid    (exp_valid),
+      .i_exp_ready    (exp_ready),
+      .o_exp          (exp),
+      .i_barrier_valid(barrier_valid),
+      .i_barrier      (barrier),
+      .o_barrier_ack  (barrier_ack)
+  );
+
+  // Time base: 480 MHz, or faster in the long-range phase
+  longint time_ps = 64'd5_000_000_000;
+  longint step_ps = PS_PER_CYCLE;
+  longint cycle = 0;
+  longint time_hist[3];
+  longint t0_ns = -1;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    time_ps <= time_ps + step_ps;
+    cycle <= cycle + 1;
+    time_hist[2] <= time_hist[1];
+    time_hist[1] <= time_hist[0];
+    time_hist[0] <= longint'(time_ns);
+  end
+
+  assign time_ns = 64'(time_ps / 1000);
+
+  // Reference model of every record
+  typedef struct {
+    bit armed;
+    bit fired;
+    logic [GEN_W-1:0] gen;
+    logic [TICK_W-1:0] deadline_us;
+    int frac_ns;
+    int arms;
+    longint armed_ns;
+  } rec_model_t;
+
+  rec_model_t model[N_REC];
+  int errors = 0;
+  int fired_total = 0;
+  int stale_total = 0;
+  longint max_late_ns = 0;
+  longint late_limit_ns = 1000;
+  bit check_late = 1'b1;
+  longint watchdog_cycles = 60_000_000;
+
+  function automatic longint due_ns(input logic [TICK_W-1:0] deadline_us, input int frac_ns);
+    return t0_ns + longint'(deadline_us) * 1000 + longint'(frac_ns);
+  endfunction
+
+  task automatic fail(input string msg);
+    $display("TEST FAILED: cycle %0d: %s", cycle, msg);
+    errors++;
+    $fatal(1, msg);
+  endtask
+
+  // Expiry checker
+  always @(posedge clk) begin
+    if (rst_n && exp_valid && exp_ready) begin
+      int rec;
+      longint now_ns;
+      longint late;
+      rec = {exp.conn[12:0], exp.which};
+      now_ns = longint'(time_ns);
+      if (now_ns < t0_ns + longint'(exp.deadline_us) * 1000) begin
+        fail($sformatf("record %0d fired at %0d before its tick %0d", rec, now_ns, exp.deadline_us
+             ));
+      end
+      if (model[rec].armed && !model[rec].fired && (exp.gen == model[rec].gen) &&
+          (exp.deadline_us == model[rec].deadline_us)) begin
+        late = now_ns - due_ns(model[rec].deadline_us, model[rec].frac_ns);
+        if (late < 0) begin
+          fail($sformatf("record %0d fired %0d ns early", rec, -late));
+        end
+        // A deadline already past when armed counts its lateness from the arm
+        if (now_ns - model[rec].armed_ns < late) begin
+          late = now_ns - model[rec].armed_ns;
+        end
+        if (late > max_late_ns) begin
+          max_late_ns = late;
+        end
+        if (check_late && late > late_limit_ns) begin
+          fail($sformatf("record %0d fired %0d ns late (limit %0d)", rec, late, late_limit_ns));
+        end
+        model[rec].fired = 1'b1;
+        fired_total++;
+      end else if (model[rec].armed && model[rec].fired && (exp.gen == model[rec].gen) &&
+                   (exp.deadline_us == model[rec].deadline_us)) begin
+        fail($sformatf("record %0d fired twice", rec));
+      end else if (model[rec].arms == 0) begin
+        fail($sformatf("record %0d fired without ever being armed", rec));
+      end else begin
+        stale_total++;
+      end
+    end
+  end
+
+  task automatic arm(input int rec, input logic [TICK_W-1:0] deadline_us, input int frac_ns);
+    cmd = '0;
+    cmd.op = TMR_ARM;
+    cmd.which = tmr_which_e'(rec[0]);
+    cmd.conn = conn_id_t'(rec >> 1);
+    cmd.inc = 8'(rec * 7);
+    model[rec].gen = model[rec].gen + 1'b1;
+    model[rec].armed = 1'b1;
+    model[rec].fired = 1'b0;
+    model[rec].deadline_us = deadline_us;
+    model[rec].frac_ns = frac_ns;
+    model[rec].arms++;
+    model[rec].armed_ns = longint'(time_ns);
+    cmd.gen = model[rec].gen;
+    cmd.deadline_us = deadline_us;
+    cmd.deadline_frac_ns = 16'(frac_ns);
+    cmd_valid = 1'b1;
+    @(posedge clk);
+    #0 cmd_valid = 1'b0;
+  endtask
+
+  task automatic cancel(input int rec);
+    cmd = '0;
+    cmd.op = TMR_CANCEL;
+    cmd.which = tmr_which_e'(rec[0]);
+    cmd.conn = conn_id_t'(rec >> 1);
+    model[rec].armed = 1'b0;
+    cmd_valid = 1'b1;
+    @(posedge clk);
+    #0 cmd_valid = 1'b0;
+  endtask
+
+  task automatic wait_us(input int us);
+    logic [TICK_W-1:0] target;
+    target = now_us + TICK_W'(us);
+    while (now_us != target) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #0 rst_n = 1'b1;
+    foreach (model[i]) begin
+      model[i].armed = 1'b0;
+      model[i].fired = 1'b0;
+      model[i].arms  = 0;
+    end
+    while (!init_done) begin
+      @(posedge clk);
+    end
+    t0_ns = time_hist[1];
+  endtask
+
+  task automatic check_all_fired(input string phase);
+    int missing = 0;
+    foreach (model[i]) begin
+      if (model[i].armed && !model[i].fired &&
+          (t0_ns + longint'(model[i].deadline_us) * 1000 + model[i].frac_ns + 2000 <
+           longint'(time_ns))) begin
+        missing++;
+        if (missing < 5) begin
+          $display("missing: record %0d deadline %0d.%0d", i, model[i].deadline_us,
+                   model[i].frac_ns);
+        end
+      end
+    end
+    if (missing != 0) begin
+      $display("now_us %0d walk_next %0d release_tick %0d", now_us, dut.u_wheel.walk_next_r,
+               dut.u_release.rel_tick_r);
+      fail($sformatf("%s: %0d armed records did not fire", phase, missing));
+    end
+  endtask
+
+  // Random arms, rearms and cancels over three revolutions, with back-pressure
+  task automatic phase_random();
+    for (int i = 0; i < 4000; i++) begin
+      int rec;
+      int action;
+      rec = $urandom_range(0, 255);
+      action = $urandom_range(0, 9);
+      if (action < 7) begin
+        arm(rec, now_us + TICK_W'($urandom_range(1, 5000)), $urandom_range(0, 999));
+      end else if (action < 9) begin
+        cancel(rec);
+      end else begin
+        arm(rec, now_us + TICK_W'($urandom_range(0, 2)), $urandom_range(0, 999));
+      end
+      repeat ($urandom_range(0, 40)) @(posedge clk);
+    end
+    wait_us(5100);
+    check_all_fired("random");
+  endtask
+
+  // Rearms aimed at the cycles between the walk of a slot and its delivery
+  task automatic phase_rearm_race();
+    for (int i = 0; i < 300; i++) begin
+      int rec;
+      logic [TICK_W-1:0] deadline;
+      rec = 1000 + $urandom_range(0, 63);
+      deadline = now_us + 2;
+      arm(rec, deadline, $urandom_range(0, 999));
+      repeat ($urandom_range(0, 600)) @(posedge clk);
+      if ($urandom_range(0, 1) == 1) begin
+        arm(rec, now_us + TICK_W'($urandom_range(0, 3)), $urandom_range(0, 999));
+      end else begin
+        cancel(rec);
+      end
+    end
+    wait_us(10);
+    check_all_fired("rearm race");
+  endtask
+
+  // 256 due in one microsecond, sharing level-0 slots with 8,192 due a revolution later
+  task automatic phase_figure_256();
+    logic [TICK_W-1:0] base;
+    base = now_us + 300;
+    for (int i = 0; i < 8192; i++) begin
+      arm(2 * i + 1, base + 2048, $urandom_range(0, 999));
+    end
+    for (int i = 0; i < 256; i++) begin
+      arm(2 * i, base, $urandom_range(0, 999));
+    end
+    max_late_ns = 0;
+    wait_us(int'(base - now_us) + 5);
+    check_all_fired("256 per microsecond");
+    $display("256 due per microsecond: worst lateness %0d ns", max_late_ns);
+    late_limit_ns = 40_000;
+    wait_us(2100);
+    check_all_fired("8192 next revolution");
+    late_limit_ns = 1000;
+  endtask
+
+  // 8,192 expiring in one tick must all fire within 40 us
+  task automatic phase_figure_8192();
+    logic [TICK_W-1:0] base;
+    base = now_us + 300;
+    for (int i = 0; i < 8192; i++) begin
+      arm(2 * i, base, $urandom_range(0, 999));
+    end
+    max_late_ns   = 0;
+    late_limit_ns = 40_000;
+    wait_us(int'(base - now_us) + 60);
+    check_all_fired("8192 in one tick");
+    $display("8192 due in one tick: worst lateness %0d ns", max_late_ns);
+    late_limit_ns = 1000;
+  endtask
+
+  // Deadlines in levels 1 and 2, with the time input running fast
+  task automatic phase_long_range();
+    check_late = 1'b0;
+    step_ps = 200_000;
+    for (int i = 0; i < 200; i++) begin
+      arm(12000 + i, now_us + TICK_W'($urandom_range(3000, 4_400_000)), $urandom_range(0, 999));
+    end
+    wait_us(4_500_000);
+    check_all_fired("long range");
+    step_ps = PS_PER_CYCLE;
+    check_late = 1'b1;
+  endtask
+
+  initial begin
+    cmd = '0;
+    barrier = '0;
+    foreach (model[i]) begin
+      model[i].gen = '0;
+    end
+    do_reset();
+    phase_random();
+    phase_rearm_race();
+    phase_figure_256();
+    phase_figure_8192();
+
+    // Reset in mid-traffic, then a command in the first cycle after the sweep
+    for (int i = 0; i < 100; i++) begin
+      arm(i, now_us + 5, 0);
+    end
+    do_reset();
+    arm(3, now_us + 2, 500);
+    wait_us(5);
+    check_all_fired("after reset");
+
+    phase_long_range();
+
+    if (fired_total == 0) begin
+      fail("nothing fired");
+    end
+    $display("fired %0d, stale %0d", fired_total, stale_total);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    while (cycle < watchdog_cycles) begin
+      @(posedge clk);
+    end
+    $display("TEST FAILED: watchdog at cycle %0d", cycle);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -1,0 +1,379 @@
+// Timer release stage: 16 ns bins for the current and next tick, plus a list of overdue records
+//
+// The wheel walk hands over each record of the next tick with its bin. We keep
+// two sets of 64 bins, one per tick parity, each bin as two linked lists that
+// take appends in turn, so a pop every cycle never waits on the RAM. A bin is
+// popped once the time input has passed its end, so nothing fires early. Each
+// record has two release entries, because a record rearmed just after its walk
+// can be due again while its stale copy still waits here.
+module bmj_timer_release
+  import bmj_pkg::*;
+#(
+    parameter  int N_REC = 16384,
+    localparam int REC_W = $clog2(N_REC),
+    localparam int N_ENT = 2 * N_REC,
+    localparam int ENT_W = REC_W + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic [63:0] i_time_ns,
+    input logic i_start,
+    input logic [63:0] i_start_ns,
+
+    // Appends from the wheel
+    input logic i_add_valid,
+    input logic [REC_W-1:0] i_add_rec,
+    input logic [TICK_W-1:0] i_add_tick,
+    input logic [5:0] i_add_bin,
+    input logic [GEN_W-1:0] i_add_gen,
+    input logic [INC_W-1:0] i_add_inc,
+
+    // Release position, read by the wheel
+    output logic [TICK_W-1:0] o_rel_tick,
+    input logic [REC_W-1:0] i_query_rec,
+    output logic o_query_full,
+
+    // Expiries
+    output logic o_exp_valid,
+    input logic i_exp_ready,
+    output tmr_event_t o_exp
+);
+
+  localparam int BINS = RELEASE_BINS;
+  localparam int SETS = 2;
+  localparam int SUBS = 2;
+  localparam int OUT_DEPTH = 4;
+  localparam int REL_INFO_W = GEN_W + INC_W + TICK_W;
+
+  typedef struct packed {
+    logic valid;
+    logic [ENT_W-1:0] head;
+    logic [ENT_W-1:0] tail;
+  } sublist_t;
+
+  // List state
+  sublist_t bin_r[SETS][BINS][SUBS];
+  logic bin_alt_r[SETS][BINS];
+  sublist_t late_r[SUBS];
+  logic late_alt_r;
+  logic [N_ENT-1:0] busy_r;
+  logic [ENT_W-1:0] add_ent;
+  logic add_sub;
+  logic add_link;
+  logic [ENT_W-1:0] add_tail;
+
+  // Release position
+  logic [TICK_W-1:0] rel_tick_r;
+  logic [5:0] rel_bin_r;
+  logic [63:0] bin_end_r;
+  logic [63:0] tick_end_r;
+  logic [ENT_W:0] set_count_r[SETS];
+  logic skip_tick;
+  logic [63:0] time_r;
+  logic started_r;
+  logic passed;
+
+  // Append routing
+  logic add_late;
+  logic add_set;
+  logic [TICK_W-1:0] tick_delta;
+
+  // Pop
+  logic pop_valid;
+  logic pop_late;
+  logic pop_sub;
+  logic [ENT_W-1:0] pop_rec;
+  logic pop_last;
+  logic pend_valid_r;
+  logic pend_late_r;
+  logic pend_sub_r;
+  logic [5:0] pend_bin_r;
+  logic pend_set_r;
+  logic out_valid_r;
+  logic [ENT_W-1:0] out_rec_r;
+  logic [ENT_W-1:0] next_rd_data;
+  logic [REL_INFO_W-1:0] info_rd_data;
+  logic [2:0] out_count;
+  logic out_fifo_ready;
+  logic out_ready;
+  logic cur_set;
+  logic cur_empty;
+  logic [SUBS-1:0] cur_can_pop;
+  logic [SUBS-1:0] late_can_pop;
+  logic [$bits(tmr_event_t)-1:0] out_data;
+
+  assign cur_set = rel_tick_r[0];
+  assign passed = started_r && (time_r >= bin_end_r);
+  assign tick_delta = i_add_tick - rel_tick_r;
+  assign o_rel_tick = rel_tick_r;
+  assign o_query_full = busy_r[{i_query_rec, 1'b0}] && busy_r[{i_query_rec, 1'b1}];
+  assign add_ent = {i_add_rec, busy_r[{i_add_rec, 1'b0}]};
+
+  // An append to a bin the release position has reached goes to the late list
+  always_comb begin
+    add_late = 1'b0;
+    add_set  = i_add_tick[0];
+    if (tick_delta[TICK_W-1]) begin
+      add_late = 1'b1;
+    end else if (tick_delta == '0) begin
+      if ((i_add_bin < rel_bin_r) || ((i_add_bin == rel_bin_r) && passed)) begin
+        add_late = 1'b1;
+      end
+    end
+  end
+
+  // Pop choice: late lists first, then the current bin once it has passed
+  always_comb begin
+    for (int s = 0; s < SUBS; s++) begin
+      late_can_pop[s] = late_r[s].valid && !(pend_valid_r && pend_late_r && (pend_sub_r == s[0]));
+      cur_can_pop[s] = passed && bin_r[cur_set][rel_bin_r][s].valid &&
+          !(pend_valid_r && !pend_late_r && (pend_sub_r == s[0]));
+    end
+    pop_valid = 1'b0;
+    pop_late  = 1'b0;
+    pop_sub   = 1'b0;
+    pop_rec   = '0;
+    pop_last  = 1'b0;
+    if (out_ready) begin
+      if (late_can_pop != '0) begin
+        pop_valid = 1'b1;
+        pop_late  = 1'b1;
+        pop_sub   = late_can_pop[0] ? 1'b0 : 1'b1;
+        pop_rec   = late_r[pop_sub].head;
+        pop_last  = (late_r[pop_sub].head == late_r[pop_sub].tail);
+      end else if (cur_can_pop != '0) begin
+        pop_valid = 1'b1;
+        pop_sub = cur_can_pop[0] ? 1'b0 : 1'b1;
+        pop_rec = bin_r[cur_set][rel_bin_r][pop_sub].head;
+        pop_last = (bin_r[cur_set][rel_bin_r][pop_sub].head ==
+                    bin_r[cur_set][rel_bin_r][pop_sub].tail);
+      end
+    end
+  end
+
+  // Append position: the sublist whose turn it is, linked behind its tail
+  always_comb begin
+    if (add_late) begin
+      add_sub = late_alt_r;
+      add_tail = late_r[add_sub].tail;
+      add_link = late_r[add_sub].valid && !(pop_valid && pop_late && (pop_sub == add_sub) && pop_last);
+    end else begin
+      add_sub = bin_alt_r[add_set][i_add_bin];
+      add_tail = bin_r[add_set][i_add_bin][add_sub].tail;
+      add_link = bin_r[add_set][i_add_bin][add_sub].valid &&
+          !(pop_valid && !pop_late && (add_set == cur_set) && (i_add_bin == rel_bin_r) &&
+            (pop_sub == add_sub) && pop_last);
+    end
+  end
+
+  // An empty tick that has ended is skipped in one step, which matters after a time jump
+  assign skip_tick = started_r && (set_count_r[cur_set] == '0) && !(pend_valid_r && !pend_late_r) &&
+      (time_r >= tick_end_r);
+
+  assign cur_empty = !bin_r[cur_set][rel_bin_r][0].valid && !bin_r[cur_set][rel_bin_r][1].valid &&
+      !(pend_valid_r && !pend_late_r);
+
+  // Next pointers and record data
+  bmj_ram_1r1w #(
+      .WIDTH  (ENT_W),
+      .DEPTH  (N_ENT),
+      .OUT_REG(0)
+  ) u_next_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_add_valid && add_link),
+      .i_wr_addr(add_tail),
+      .i_wr_data(add_ent),
+      .i_rd_en  (pop_valid),
+      .i_rd_addr(pop_rec),
+      .o_rd_data(next_rd_data)
+  );
+
+  bmj_ram_1r1w #(
+      .WIDTH  (REL_INFO_W),
+      .DEPTH  (N_ENT),
+      .OUT_REG(0)
+  ) u_info_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_add_valid),
+      .i_wr_addr(add_ent),
+      .i_wr_data({i_add_gen, i_add_inc, i_add_tick}),
+      .i_rd_en  (pop_valid),
+      .i_rd_addr(pop_rec),
+      .o_rd_data(info_rd_data)
+  );
+
+  // List updates
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int set = 0; set < SETS; set++) begin
+        for (int bin = 0; bin < BINS; bin++) begin
+          for (int s = 0; s < SUBS; s++) begin
+            bin_r[set][bin][s].valid <= 1'b0;
+          end
+          bin_alt_r[set][bin] <= 1'b0;
+        end
+      end
+      for (int s = 0; s < SUBS; s++) begin
+        late_r[s].valid <= 1'b0;
+      end
+      late_alt_r <= 1'b0;
+      /* verilator lint_off WIDTHCONCAT */
+      // One bit per record, cleared by a single reset assignment
+      busy_r <= '0;
+      /* verilator lint_on WIDTHCONCAT */
+      pend_valid_r <= 1'b0;
+      pend_late_r <= 1'b0;
+      pend_sub_r <= 1'b0;
+      pend_bin_r <= '0;
+      pend_set_r <= 1'b0;
+    end else begin
+      // Head follows the next pointer read in the previous cycle
+      if (pend_valid_r) begin
+        if (pend_late_r) begin
+          late_r[pend_sub_r].head <= next_rd_data;
+        end else begin
+          bin_r[pend_set_r][pend_bin_r][pend_sub_r].head <= next_rd_data;
+        end
+      end
+
+      pend_valid_r <= 1'b0;
+      if (pop_valid) begin
+        busy_r[pop_rec] <= 1'b0;
+        if (pop_last) begin
+          if (pop_late) begin
+            late_r[pop_sub].valid <= 1'b0;
+          end else begin
+            bin_r[cur_set][rel_bin_r][pop_sub].valid <= 1'b0;
+          end
+        end else begin
+          pend_valid_r <= 1'b1;
+          pend_late_r  <= pop_late;
+          pend_sub_r   <= pop_sub;
+          pend_bin_r   <= rel_bin_r;
+          pend_set_r   <= cur_set;
+        end
+      end
+
+      if (i_add_valid) begin
+        busy_r[add_ent] <= 1'b1;
+        if (add_late) begin
+          late_alt_r <= !late_alt_r;
+          late_r[add_sub].tail <= add_ent;
+          if (!add_link) begin
+            late_r[add_sub].valid <= 1'b1;
+            late_r[add_sub].head  <= add_ent;
+          end
+        end else begin
+          bin_alt_r[add_set][i_add_bin] <= !add_sub;
+          bin_r[add_set][i_add_bin][add_sub].tail <= add_ent;
+          if (!add_link) begin
+            bin_r[add_set][i_add_bin][add_sub].valid <= 1'b1;
+            bin_r[add_set][i_add_bin][add_sub].head  <= add_ent;
+          end
+        end
+      end
+    end
+  end
+
+  // Release position: bins advance once passed and empty, ticks follow
+  always_ff @(posedge i_clk) begin
+    time_r <= i_time_ns;
+    if (!i_rst_n) begin
+      started_r  <= 1'b0;
+      rel_tick_r <= '0;
+      rel_bin_r  <= '0;
+      bin_end_r  <= '0;
+    end else if (i_start) begin
+      started_r  <= 1'b1;
+      rel_tick_r <= '0;
+      rel_bin_r  <= '0;
+      bin_end_r  <= i_start_ns + 64'd16;
+      tick_end_r <= i_start_ns + 64'd1000;
+    end else if (skip_tick) begin
+      rel_bin_r  <= '0;
+      rel_tick_r <= rel_tick_r + 1'b1;
+      bin_end_r  <= tick_end_r + 64'd16;
+      tick_end_r <= tick_end_r + 64'd1000;
+    end else if (passed && cur_empty && !(pop_valid && !pop_late)) begin
+      if (rel_bin_r == 6'(BINS - 2)) begin
+        rel_bin_r  <= '0;
+        rel_tick_r <= rel_tick_r + 1'b1;
+        bin_end_r  <= bin_end_r + 64'd8;
+        tick_end_r <= tick_end_r + 64'd1000;
+      end else begin
+        rel_bin_r <= rel_bin_r + 1'b1;
+        bin_end_r <= bin_end_r + 64'd16;
+      end
+    end
+  end
+
+  // Entries per bin set
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      set_count_r[0] <= '0;
+      set_count_r[1] <= '0;
+    end else begin
+      for (int set = 0; set < SETS; set++) begin
+        set_count_r[set] <= set_count_r[set] + (ENT_W + 1)'(i_add_valid && !add_late && (add_set == set[0])) -
+            (ENT_W + 1)'(pop_valid && !pop_late && (cur_set == set[0]));
+      end
+    end
+  end
+
+  // Expiry output
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else begin
+      out_valid_r <= pop_valid;
+    end
+    out_rec_r <= pop_rec;
+  end
+
+  tmr_event_t out_event;
+
+  always_comb begin
+    out_event.which = tmr_which_e'(out_rec_r[1]);
+    out_event.conn = conn_id_t'(out_rec_r[ENT_W-1:2]);
+    out_event.gen = info_rd_data[REL_INFO_W-1-:GEN_W];
+    out_event.inc = info_rd_data[TICK_W+:INC_W];
+    out_event.deadline_us = info_rd_data[TICK_W-1:0];
+  end
+
+  assign out_ready = (int'(out_count) + int'(out_valid_r) + int'(pend_valid_r) < OUT_DEPTH - 1);
+
+  bmj_fifo #(
+      .WIDTH($bits(tmr_event_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(out_valid_r),
+      .o_ready(out_fifo_ready),
+      .i_data (out_event),
+      .o_valid(o_exp_valid),
+      .i_ready(i_exp_ready),
+      .o_data (out_data),
+      .o_count(out_count)
+  );
+
+  assign o_exp = tmr_event_t'(out_data);
+
+  // Checks
+`ifndef SYNTHESIS
+  a_pop_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_valid |-> busy_r[pop_rec]);
+  a_add_has_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_add_valid |-> !busy_r[add_ent]);
+  a_add_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_add_valid |-> (tick_delta[TICK_W-1] || (tick_delta <= 1)));
+  a_add_bin_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_add_valid |-> (i_add_bin < 6'(BINS - 1)));
+  a_out_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid_r |-> out_fifo_ready);
+  a_out_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid_r |-> (int'(out_count) < OUT_DEPTH));
+`endif
+
+endmodule
