@@ -16,7 +16,10 @@ fail=0
 for m in "${models[@]}"; do
   name=$(basename "$m" .m)
   log="$out/$name.log"
-  if ! rumur --output "$out/$name.c" "$m" >"$log" 2>&1; then
+  # A model may name extra rumur options on a line starting with "-- rumur-flags:"
+  flags=$(sed -n 's/^-- rumur-flags://p' "$m")
+  # shellcheck disable=SC2086
+  if ! rumur $flags --output "$out/$name.c" "$m" >"$log" 2>&1; then
     echo "FAIL $name (rumur, see $log)"
     fail=1
     continue
