@@ -9,6 +9,7 @@ rtl/rx/bmj_rx_parse.sv
 rtl/rx/bmj_lookup.sv
 rtl/rx/bmj_rx_place.sv
 rtl/ctx/bmj_ctx.sv
+rtl/ctx/bmj_cc.sv
 rtl/ctx/bmj_rx_tcp.sv
 rtl/ctx/bmj_conn.sv
 rtl/tx/bmj_tx_compute.sv

@@ -255,6 +255,7 @@ package bmj_pkg;
     logic [SACK_BLOCKS-1:0] sacked_valid;
     seq_range_t [SACK_BLOCKS-1:0] sacked;
     logic in_recovery;
+    logic recover_valid;
     seq_t recover;
     logic [EPOCH_W-1:0] epoch;
     logic [2:0] ptimer_kind;

@@ -1,0 +1,3 @@
+rtl/common/bmj_pkg.sv
+rtl/ctx/bmj_cc.sv
+dv/unit/cc/tb_cc.sv

@@ -1,0 +1,927 @@
+// Directed testbench of the protocol computes (bmj_rx_tcp with bmj_cc and bmj_tx_compute)
+//
+// We stand in for bmj_ctx: the testbench holds the four banks of each
+// connection, presents an event with its banks in X1 and applies the bank
+// writes it sees at W two cycles later. Expected values come from the RFC rules
+// worked out here, never from the design.
+module tb_rx_tcp;
+  import bmj_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 20000;
+  localparam int N_MODEL = 16;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  int unsigned cycles = 0;
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: watchdog");
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // DUT connections
+  cfg_t cfg;
+  logic [TICK_W-1:0] now_us;
+  logic [63:0] time_ns;
+  logic x_valid;
+  pipe_ev_t x_ev;
+  tmpl_t x_tmpl;
+  rxs_t x_rxs;
+  cong_t x_cong;
+  txs_t x_txs;
+  logic x_stale;
+  logic w_squash;
+  rx2tx_t rx2tx;
+  logic w_tmpl_we;
+  tmpl_t w_tmpl;
+  logic w_rxs_we;
+  rxs_t w_rxs;
+  logic w_cong_we;
+  cong_t w_cong;
+  logic w_txs_we;
+  txs_t w_txs;
+  logic place_valid;
+  place_cmd_t place;
+  logic rxbuf_valid;
+  rxbuf_post_t rxbuf;
+  logic tmr_valid;
+  tmr_cmd_t tmr_cmd;
+  logic retire_valid;
+  retire_t retire;
+  logic cpl_valid;
+  cpl_req_t cpl;
+  logic ins_valid;
+  lookup_cmd_t ins_cmd;
+  logic rx_sched_valid;
+  sched_msg_t rx_sched;
+  logic release_valid;
+  release_t release_req;
+  logic rst_valid;
+  rst_req_t rst_req;
+  logic seg_valid;
+  seg_cmd_t seg_cmd;
+  logic ack_valid;
+  ack_req_t ack_req;
+  logic tx_sched_valid;
+  sched_msg_t tx_sched;
+
+  bmj_rx_tcp u_rx_tcp (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cfg          (cfg),
+      .i_now_us       (now_us),
+      .i_x_valid      (x_valid),
+      .i_x_ev         (x_ev),
+      .i_x_tmpl       (x_tmpl),
+      .i_x_rxs        (x_rxs),
+      .i_x_cong       (x_cong),
+      .i_x_txs        (x_txs),
+      .i_x_stale      (x_stale),
+      .i_w_squash     (w_squash),
+      .o_rx2tx        (rx2tx),
+      .o_w_tmpl_we    (w_tmpl_we),
+      .o_w_tmpl       (w_tmpl),
+      .o_w_rxs_we     (w_rxs_we),
+      .o_w_rxs        (w_rxs),
+      .o_w_cong_we    (w_cong_we),
+      .o_w_cong       (w_cong),
+      .o_place_valid  (place_valid),
+      .o_place        (place),
+      .o_rxbuf_valid  (rxbuf_valid),
+      .o_rxbuf        (rxbuf),
+      .o_tmr_valid    (tmr_valid),
+      .o_tmr_cmd      (tmr_cmd),
+      .o_retire_valid (retire_valid),
+      .o_retire       (retire),
+      .o_cpl_valid    (cpl_valid),
+      .o_cpl          (cpl),
+      .o_ins_valid    (ins_valid),
+      .o_ins_cmd      (ins_cmd),
+      .o_sched_valid  (rx_sched_valid),
+      .o_sched        (rx_sched),
+      .o_release_valid(release_valid),
+      .o_release      (release_req),
+      .o_rst_valid    (rst_valid),
+      .o_rst          (rst_req)
+  );
+
+  bmj_tx_compute u_tx_compute (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_cfg        (cfg),
+      .i_now_us     (now_us),
+      .i_time_ns    (time_ns),
+      .i_x_valid    (x_valid),
+      .i_x_ev       (x_ev),
+      .i_x_tmpl     (x_tmpl),
+      .i_x_rxs      (x_rxs),
+      .i_x_cong     (x_cong),
+      .i_x_txs      (x_txs),
+      .i_x_stale    (x_stale),
+      .i_w_squash   (w_squash),
+      .i_rx2tx      (rx2tx),
+      .o_w_txs_we   (w_txs_we),
+      .o_w_txs      (w_txs),
+      .o_seg_valid  (seg_valid),
+      .o_seg        (seg_cmd),
+      .o_ack_valid  (ack_valid),
+      .o_ack        (ack_req),
+      .o_sched_valid(tx_sched_valid),
+      .o_sched      (tx_sched)
+  );
+
+  // Bank model
+  tmpl_t m_tmpl[N_MODEL];
+  rxs_t  m_rxs [N_MODEL];
+  cong_t m_cong[N_MODEL];
+  txs_t  m_txs [N_MODEL];
+
+  // What W produced for the last event
+  typedef struct {
+    bit place_v;
+    place_cmd_t place;
+    bit rxbuf_v;
+    rxbuf_post_t rxbuf;
+    bit tmr_v;
+    tmr_cmd_t tmr;
+    bit retire_v;
+    retire_t retire;
+    bit cpl_v;
+    cpl_req_t cpl;
+    bit ins_v;
+    lookup_cmd_t ins;
+    bit rx_sched_v;
+    sched_msg_t rx_sched;
+    bit release_v;
+    release_t release_msg;
+    bit rst_v;
+    rst_req_t rst;
+    bit seg_v;
+    seg_cmd_t seg;
+    bit ack_v;
+    ack_req_t ack;
+    bit tx_sched_v;
+    sched_msg_t tx_sched;
+    bit tmpl_we;
+    bit rxs_we;
+    bit cong_we;
+    bit txs_we;
+  } result_t;
+
+  result_t r;
+  int errors = 0;
+  string step = "";
+
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      $display("TEST FAILED: [%s] %s", step, what);
+      $fatal(1, "mismatch");
+    end
+  endtask
+
+  task automatic check_eq(input longint got, input longint exp, input string what);
+    if (got != exp) begin
+      errors++;
+      $display("TEST FAILED: [%s] %s: got %0d (0x%0h), expected %0d (0x%0h)", step, what, got, got,
+               exp, exp);
+      $fatal(1, "mismatch");
+    end
+  endtask
+
+  // One event through X1, X2 and W
+  task automatic run(input pipe_ev_t ev, input bit stale = 1'b0, input bit squash = 1'b0);
+    int c;
+    c = int'(ev.conn);
+    @(negedge clk);
+    x_valid = 1'b1;
+    x_ev = ev;
+    x_tmpl = m_tmpl[c];
+    x_rxs = m_rxs[c];
+    x_cong = m_cong[c];
+    x_txs = m_txs[c];
+    x_stale = stale;
+    @(negedge clk);
+    x_valid = 1'b0;
+    x_ev = '0;
+    @(negedge clk);
+    w_squash = squash;
+    #1;
+    r.place_v = place_valid;
+    r.place = place;
+    r.rxbuf_v = rxbuf_valid;
+    r.rxbuf = rxbuf;
+    r.tmr_v = tmr_valid;
+    r.tmr = tmr_cmd;
+    r.retire_v = retire_valid;
+    r.retire = retire;
+    r.cpl_v = cpl_valid;
+    r.cpl = cpl;
+    r.ins_v = ins_valid;
+    r.ins = ins_cmd;
+    r.rx_sched_v = rx_sched_valid;
+    r.rx_sched = rx_sched;
+    r.release_v = release_valid;
+    r.release_msg = release_req;
+    r.rst_v = rst_valid;
+    r.rst = rst_req;
+    r.seg_v = seg_valid;
+    r.seg = seg_cmd;
+    r.ack_v = ack_valid;
+    r.ack = ack_req;
+    r.tx_sched_v = tx_sched_valid;
+    r.tx_sched = tx_sched;
+    r.tmpl_we = w_tmpl_we;
+    r.rxs_we = w_rxs_we;
+    r.cong_we = w_cong_we;
+    r.txs_we = w_txs_we;
+    if (w_tmpl_we) m_tmpl[c] = w_tmpl;
+    if (w_rxs_we) m_rxs[c] = w_rxs;
+    if (w_cong_we) m_cong[c] = w_cong;
+    if (w_txs_we) m_txs[c] = w_txs;
+    @(posedge clk);
+    #1;
+    w_squash = 1'b0;
+  endtask
+
+  // Two events of different connections in consecutive cycles; the banks of
+  // each are presented as the model holds them
+  result_t r_first;
+
+  task automatic run_pair(input pipe_ev_t ev_a, input pipe_ev_t ev_b);
+    int a;
+    int b;
+    a = int'(ev_a.conn);
+    b = int'(ev_b.conn);
+    @(negedge clk);
+    x_valid = 1'b1;
+    x_ev = ev_a;
+    x_tmpl = m_tmpl[a];
+    x_rxs = m_rxs[a];
+    x_cong = m_cong[a];
+    x_txs = m_txs[a];
+    x_stale = 1'b0;
+    @(negedge clk);
+    x_ev   = ev_b;
+    x_tmpl = m_tmpl[b];
+    x_rxs  = m_rxs[b];
+    x_cong = m_cong[b];
+    x_txs  = m_txs[b];
+    @(negedge clk);
+    x_valid = 1'b0;
+    x_ev = '0;
+    #1;
+    r_first.place_v = place_valid;
+    r_first.place = place;
+    r_first.ack_v = ack_valid;
+    r_first.ack = ack_req;
+    if (w_rxs_we) m_rxs[a] = w_rxs;
+    if (w_txs_we) m_txs[a] = w_txs;
+    if (w_cong_we) m_cong[a] = w_cong;
+    @(negedge clk);
+    #1;
+    r.place_v = place_valid;
+    r.place = place;
+    r.ack_v = ack_valid;
+    r.ack = ack_req;
+    if (w_rxs_we) m_rxs[b] = w_rxs;
+    if (w_txs_we) m_txs[b] = w_txs;
+    if (w_cong_we) m_cong[b] = w_cong;
+  endtask
+
+  // Event builders
+  function automatic pipe_ev_t ev_offload(
+      input int conn, input int qp, input seq_t snd_nxt, input seq_t rcv_nxt, input int snd_wnd,
+      input seq_t ts_recent, input logic [3:0] sws, input logic [3:0] rws, input bit delack);
+    pipe_ev_t ev;
+    ev = '0;
+    ev.kind = EV_HOST;
+    ev.conn = conn_id_t'(conn);
+    ev.host.op = OP_OFFLOAD;
+    ev.host.qp = qp_id_t'(qp);
+    ev.host.conn = conn_id_t'(conn);
+    ev.host.alloc = 1'b1;
+    ev.host.cookie = 64'hC0FF_EE00 + 64'(conn);
+    ev.host.offload.tuple.local_ip = 128'h0A00_0001;
+    ev.host.offload.tuple.remote_ip = 128'h0A00_0002 + 128'(conn);
+    ev.host.offload.tuple.local_port = 16'd4420;
+    ev.host.offload.tuple.remote_port = 16'd40000 + 16'(conn);
+    ev.host.offload.remote_mac = 48'h02_00_00_00_00_02;
+    ev.host.offload.ttl = 8'd64;
+    ev.host.offload.mss = 16'd1460;
+    ev.host.offload.snd_wscale = sws;
+    ev.host.offload.rcv_wscale = rws;
+    ev.host.offload.ts_ok = 1'b1;
+    ev.host.offload.sack_ok = 1'b1;
+    ev.host.offload.delack_en = delack;
+    ev.host.offload.cc_algo = CC_NEWRENO;
+    ev.host.offload.snd_nxt = snd_nxt;
+    ev.host.offload.rcv_nxt = rcv_nxt;
+    ev.host.offload.snd_wnd = snd_wnd;
+    ev.host.offload.ts_recent = ts_recent;
+    return ev;
+  endfunction
+
+  function automatic pipe_ev_t ev_host(input int conn, input opcode_e op, input int len = 0,
+                                       input bit silent = 1'b0);
+    pipe_ev_t ev;
+    ev = '0;
+    ev.kind = EV_HOST;
+    ev.conn = conn_id_t'(conn);
+    ev.inc = m_tmpl[conn].inc;
+    ev.host.op = op;
+    ev.host.qp = m_tmpl[conn].qp;
+    ev.host.conn = conn_id_t'(conn);
+    ev.host.inc = m_tmpl[conn].inc;
+    ev.host.cookie = 64'h1234_0000 + 64'(op);
+    ev.host.addr = 64'h8000_0000 + 64'(len);
+    ev.host.len = len;
+    ev.host.silent = silent;
+    return ev;
+  endfunction
+
+  function automatic pipe_ev_t ev_seg(
+      input int conn, input seq_t seq, input seq_t ack, input tcp_flags_t flags, input int wnd,
+      input int len, input bit ts = 1'b1, input int tsval = 0, input int tsecr = 0);
+    pipe_ev_t ev;
+    ev = '0;
+    ev.kind = EV_RX;
+    ev.conn = conn_id_t'(conn);
+    ev.inc = m_tmpl[conn].inc;
+    ev.rx.hit = 1'b1;
+    ev.rx.conn = conn_id_t'(conn);
+    ev.rx.inc = m_tmpl[conn].inc;
+    ev.rx.seg.slot = 5'd17;
+    ev.rx.seg.stamp = 16'hBEE0 + 16'(len);
+    ev.rx.seg.tuple.local_ip = 128'h0A00_0001;
+    ev.rx.seg.tuple.remote_ip = 128'h0A00_0002 + 128'(conn);
+    ev.rx.seg.tuple.local_port = 16'd4420;
+    ev.rx.seg.tuple.remote_port = 16'd40000 + 16'(conn);
+    ev.rx.seg.remote_mac = 48'h02_00_00_00_00_02;
+    ev.rx.seg.seq = seq;
+    ev.rx.seg.ack = ack;
+    ev.rx.seg.flags = flags;
+    ev.rx.seg.wnd = 16'(wnd);
+    ev.rx.seg.payload_len = 16'(len);
+    ev.rx.seg.payload_off = 11'd66;
+    ev.rx.seg.opts.ts_present = ts;
+    ev.rx.seg.opts.tsval = tsval;
+    ev.rx.seg.opts.tsecr = tsecr;
+    return ev;
+  endfunction
+
+  function automatic pipe_ev_t ev_tx(
+      input int conn, input seq_t queued_end, input bit fin_marked = 1'b0,
+      input grant_kind_e kind = GRANT_DATA, input ctrl_bits_t ctrl = '0);
+    pipe_ev_t ev;
+    ev = '0;
+    ev.kind = EV_TX;
+    ev.conn = conn_id_t'(conn);
+    ev.inc = m_tmpl[conn].inc;
+    ev.tx.conn = conn_id_t'(conn);
+    ev.tx.inc = m_tmpl[conn].inc;
+    ev.tx.kind = kind;
+    ev.tx.ctrl = ctrl;
+    ev.tx.queued_end = queued_end;
+    ev.tx.fin_marked = fin_marked;
+    return ev;
+  endfunction
+
+  function automatic pipe_ev_t ev_timer(input int conn, input tmr_which_e which,
+                                        input logic [GEN_W-1:0] gen,
+                                        input logic [TICK_W-1:0] deadline);
+    pipe_ev_t ev;
+    ev = '0;
+    ev.kind = EV_TIMER;
+    ev.conn = conn_id_t'(conn);
+    ev.inc = m_tmpl[conn].inc;
+    ev.tmr.which = which;
+    ev.tmr.conn = conn_id_t'(conn);
+    ev.tmr.inc = m_tmpl[conn].inc;
+    ev.tmr.gen = gen;
+    ev.tmr.deadline_us = deadline;
+    return ev;
+  endfunction
+
+  localparam tcp_flags_t F_ACK = '{ack: 1'b1, default: 1'b0};
+  localparam tcp_flags_t F_FIN_ACK = '{ack: 1'b1, fin: 1'b1, default: 1'b0};
+  localparam tcp_flags_t F_RST = '{rst: 1'b1, default: 1'b0};
+  localparam tcp_flags_t F_SYN = '{syn: 1'b1, default: 1'b0};
+
+  // Reference rules, written from the specification
+  function automatic longint unsigned mod32(input longint value);
+    return longint'(value) & 64'hFFFF_FFFF;
+  endfunction
+
+  // Advertised window: free posted space >> scale, at least one unit when any
+  // space is free, and never left of the edge already offered
+  function automatic int exp_wnd(input seq_t posted, input seq_t rcv_nxt, input seq_t right_edge,
+                                 input int ws);
+    longint unsigned avail;
+    longint unsigned gap;
+    longint unsigned unit;
+    longint unsigned by_space;
+    longint unsigned by_edge;
+    longint unsigned unit_count;
+    unit  = 64'd1 << ws;
+    avail = mod32(longint'(posted) - longint'(rcv_nxt));
+    if (avail >= 64'h8000_0000) avail = 0;
+    gap = mod32(longint'(right_edge) - longint'(rcv_nxt));
+    if (gap >= 64'h8000_0000) gap = 0;
+    by_space = avail / unit;
+    if (by_space == 0 && avail > 0) by_space = 1;
+    by_edge = (gap + unit - 1) / unit;
+    unit_count = (by_edge > by_space) ? by_edge : by_space;
+    if (unit_count > 65535) unit_count = 65535;
+    return int'(unit_count);
+  endfunction
+
+  function automatic longint unsigned lmin(input longint unsigned a, input longint unsigned b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic longint unsigned lmax(input longint unsigned a, input longint unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+  localparam int MSS = 1460 - 12;
+  localparam int RWS = 7;
+  localparam int SWS = 2;
+
+  seq_t rn;
+  seq_t posted;
+  seq_t right_edge;
+  seq_t una;
+  seq_t nxt;
+  seq_t qend;
+  int exp_w;
+  longint unsigned exp_cwnd;
+  longint unsigned exp_ssthresh;
+  logic [GEN_W-1:0] gen;
+  logic [TICK_W-1:0] deadline;
+  seq_t fin_seq;
+
+  initial begin
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.rto_min_us = 24'd200_000;
+    cfg.rto_max_us = 24'd16_000_000;
+    cfg.delack_us = 24'd1_000;
+    cfg.time_wait_us = 32'd60_000_000;
+    cfg.rtx_retries = 4'd15;
+    cfg.dupack_threshold = 4'd3;
+    now_us = 32'd50_000_000;
+    time_ns = 64'd50_000_000_000;
+    x_valid = 1'b0;
+    x_ev = '0;
+    x_tmpl = '0;
+    x_rxs = '0;
+    x_cong = '0;
+    x_txs = '0;
+    x_stale = 1'b0;
+    w_squash = 1'b0;
+    for (int i = 0; i < N_MODEL; i++) begin
+      m_tmpl[i] = '0;
+      m_rxs[i] = '0;
+      m_cong[i] = '0;
+      m_txs[i] = '0;
+      m_tmpl[i].inc = 8'd41;
+      m_rxs[i].ptimer_gen = 4'(i);
+      m_rxs[i].dtimer_gen = 4'(i + 3);
+    end
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+
+    // ------------------------------------------------------------------------
+    step = "offload";
+    rn   = 32'hFFFF_FF00;
+    una  = 32'hFFFF_F000;
+    run(ev_offload(5, 3, una, rn, 8000, 32'd100, SWS, RWS, 1'b0));
+    check(r.tmpl_we && r.rxs_we && r.cong_we && r.txs_we, "every bank written");
+    check_eq(m_tmpl[5].inc, 42, "incarnation bumped");
+    check(m_tmpl[5].in_use, "in use");
+    check_eq(m_tmpl[5].qp, 3, "queue pair from the event");
+    check_eq(m_rxs[5].state, TCP_ESTABLISHED, "state");
+    check_eq(m_rxs[5].rcv_nxt, rn, "rcv_nxt");
+    check_eq(m_rxs[5].posted_edge, rn, "posted right_edge");
+    check_eq(m_rxs[5].rcv_edge, rn, "window right_edge");
+    check_eq(m_rxs[5].snd_una, una, "snd_una");
+    check_eq(m_rxs[5].snd_wnd, 8000, "snd_wnd");
+    check_eq(m_rxs[5].ts_recent, 100, "ts_recent");
+    check_eq(m_cong[5].cwnd, 10 * MSS, "initial window of RFC 6928");
+    check(m_cong[5].ssthresh >= 32'h7FFF_FFFF, "ssthresh large");
+    check_eq(m_cong[5].rto_us, 1_000_000, "initial RTO of RFC 6298");
+    check_eq(m_txs[5].snd_nxt, una, "snd_nxt");
+    check_eq(m_txs[5].rtx_next, una, "rtx_next");
+    check_eq(m_txs[5].ip_id, 0, "ip_id");
+    check_eq(m_txs[5].last_ack_sent, rn, "last_ack_sent");
+    check(!m_txs[5].fin_sent, "fin_sent clear");
+    check(r.ins_v && r.ins.op == LK_INSERT && r.ins.conn == 5 && r.ins.inc == 42,
+          "lookup insert with the new incarnation");
+    check(r.ins.tuple.remote_port == 40005, "insert tuple");
+    check(r.tx_sched_v && r.tx_sched.op == SM_INIT, "SM_INIT");
+    check_eq(r.tx_sched.snd_nxt, una, "SM_INIT snd_nxt");
+    check_eq(r.tx_sched.queued_end, una, "SM_INIT queued_end");
+    check_eq(r.tx_sched.snd_limit, mod32(longint'(una) + 8000), "SM_INIT limit");
+    check_eq(r.tx_sched.inc, 42, "SM_INIT incarnation");
+    check(!r.place_v && !r.ack_v && !r.seg_v && !r.cpl_v, "nothing else");
+
+    // ------------------------------------------------------------------------
+    step   = "post_recv";
+    posted = rn + 3000;
+    run(ev_host(5, OP_POST_RECV, 3000));
+    check(r.rxbuf_v, "buffer posted");
+    check_eq(r.rxbuf.seq_start, rn, "buffer starts at the posted right_edge");
+    check_eq(r.rxbuf.len, 3000, "buffer length");
+    check_eq(m_rxs[5].posted_edge, posted, "posted right_edge advanced");
+    check(r.rx_sched_v && r.rx_sched.op == SM_CTRL && r.rx_sched.ctrl.wnd_update,
+          "window update from a closed window");
+    check(r.cpl_v && r.cpl.kind == CQ_CMD && r.cpl.status == ST_OK, "command completion");
+    check_eq(r.cpl.cookie, 64'h1234_0000 + OP_POST_RECV, "cookie");
+    right_edge = rn + 32'(exp_wnd(posted, rn, rn, RWS) << RWS);
+    check_eq(m_rxs[5].rcv_edge, right_edge, "right_edge after posting");
+
+    // ------------------------------------------------------------------------
+    step   = "in-order data across 2^32";
+    now_us = 32'd50_001_000;
+    run(ev_seg(5, rn, una, F_ACK, 2000, 1000, 1'b1, 5000, 0));
+    check(r.place_v, "placement");
+    check_eq(r.place.seq, rn, "place seq");
+    check_eq(r.place.len, 1000, "place len");
+    check_eq(r.place.frame_off, 66, "frame offset");
+    check_eq(r.place.slot, 17, "slot");
+    check_eq(r.place.qp, 3, "qp");
+    rn = rn + 1000;
+    check_eq(rn, 32'h0000_02E8, "sequence wrapped");
+    check_eq(r.place.rcv_nxt, rn, "place rcv_nxt");
+    check_eq(m_rxs[5].rcv_nxt, rn, "rcv_nxt advanced");
+    check_eq(m_rxs[5].ts_recent, 5000, "TS.Recent updated");
+    check_eq(m_rxs[5].snd_wnd, 2000 << SWS, "peer window scaled");
+    check(!r.rx_sched_v, "no limit message while nothing changed");
+    check(r.ack_v && !r.ack.dupack, "immediate ACK with delayed ACK off");
+    check_eq(r.ack.ack, rn, "ACK number");
+    check_eq(r.ack.stamp, 16'hBEE0 + 1000, "ACK stamp is the segment stamp");
+    check_eq(r.ack.tsecr, 5000, "TSecr echoes TSval");
+    check_eq(r.ack.tsval, 50_001_000 >> 10, "TSval in 1,024 us unit_count");
+    check_eq(r.ack.seq, una, "ACK seq is snd_nxt");
+    exp_w = exp_wnd(posted, rn, right_edge, RWS);
+    check_eq(r.ack.wnd, exp_w, "advertised window never shrinks");
+    check(exp_w == 16, "window rounded up to hold the old right_edge");
+    right_edge = rn + 32'(exp_w << RWS);
+    check_eq(m_rxs[5].rcv_edge, right_edge, "right_edge");
+    check(r.txs_we && m_txs[5].ip_id == 1, "IPv4 ID advanced by the ACK");
+    check_eq(m_txs[5].last_ack_sent, rn, "last ACK sent");
+
+    // ------------------------------------------------------------------------
+    step = "out of order";
+    run(ev_seg(5, rn + 2000, una, F_ACK, 2000, 500, 1'b1, 5001, 0));
+    check(r.place_v && r.place.len == 0, "zero-length placement frees the slot");
+    check(r.ack_v && r.ack.dupack, "duplicate ACK");
+    check_eq(r.ack.ack, rn, "dupack carries rcv_nxt");
+    check_eq(m_rxs[5].rcv_nxt, rn, "rcv_nxt unchanged");
+
+    step = "old duplicate";
+    run(ev_seg(5, rn - 1000, una, F_ACK, 2000, 1000, 1'b1, 5001, 0));
+    check(r.place_v && r.place.len == 0, "nothing placed");
+    check(r.ack_v && r.ack.dupack, "duplicate ACK for an unacceptable segment");
+
+    step = "overlap trimmed in front";
+    run(ev_seg(5, rn - 100, una, F_ACK, 2000, 600, 1'b1, 5002, 0));
+    check_eq(r.place.seq, rn, "placement starts at rcv_nxt");
+    check_eq(r.place.len, 500, "front trimmed");
+    check_eq(r.place.frame_off, 66 + 100, "frame offset moved past the trimmed bytes");
+    rn = rn + 500;
+    check_eq(m_rxs[5].rcv_nxt, rn, "rcv_nxt");
+    exp_w = exp_wnd(posted, rn, right_edge, RWS);
+    check_eq(r.ack.wnd, exp_w, "window");
+    right_edge = rn + 32'(exp_w << RWS);
+
+    step = "PAWS";
+    run(ev_seg(5, rn, una, F_ACK, 2000, 100, 1'b1, 4000, 0));
+    check(r.place_v && r.place.len == 0, "PAWS failure places nothing");
+    check(r.ack_v && r.ack.dupack, "PAWS failure is answered by a duplicate ACK");
+    check_eq(m_rxs[5].ts_recent, 5002, "TS.Recent kept");
+
+    step = "in order up to the posted right_edge";
+    run(ev_seg(5, rn, una, F_ACK, 2000, MSS, 1'b1, 5003, 0));
+    check_eq(r.place.len, MSS, "full segment");
+    rn = rn + MSS;
+    exp_w = exp_wnd(posted, rn, right_edge, RWS);
+    check_eq(r.ack.wnd, exp_w, "window");
+    right_edge = rn + 32'(exp_w << RWS);
+    run(ev_seg(5, rn, una, F_ACK, 2000, MSS, 1'b1, 5004, 0));
+    check_eq(r.place.len, mod32(longint'(posted) - longint'(rn)),
+             "trimmed at the posted right_edge");
+    rn = posted;
+    check_eq(m_rxs[5].rcv_nxt, rn, "rcv_nxt at the posted right_edge");
+    exp_w = exp_wnd(posted, rn, right_edge, RWS);
+    check_eq(r.ack.wnd, exp_w, "window keeps its right right_edge");
+    right_edge = rn + 32'(exp_w << RWS);
+    check(r.ack_v && !r.ack.dupack, "ACK for the placed part");
+    run(ev_seg(5, rn, una, F_ACK, 2000, MSS, 1'b1, 5005, 0));
+    check(r.place_v && r.place.len == 0, "no posted space, nothing placed");
+    check(r.ack_v && r.ack.dupack, "answered at once");
+
+    // ------------------------------------------------------------------------
+    step = "send into an empty flight";
+    nxt  = una;
+    qend = una + 5000;
+    gen  = m_rxs[5].ptimer_gen;
+    run(ev_tx(5, qend));
+    check(r.seg_v, "segment sent");
+    check_eq(r.seg.seq, una, "from snd_nxt");
+    check_eq(r.seg.len, MSS, "MSS minus timestamp option");
+    check(r.seg.flags.ack && !r.seg.flags.psh && !r.seg.flags.fin, "flags");
+    check_eq(r.seg.ack, rn, "ack = rcv_nxt");
+    check_eq(r.seg.tsecr, 5005, "TSecr = TS.Recent");
+    check(r.seg.ts_present, "TS option");
+    check_eq(r.seg.ip_id, 8, "IPv4 ID counts the eight ACKs before");
+    nxt = nxt + MSS;
+    check_eq(m_txs[5].snd_nxt, nxt, "snd_nxt committed");
+    check(r.tx_sched_v && r.tx_sched.op == SM_LIMIT, "SM_LIMIT after sending");
+    check_eq(r.tx_sched.snd_nxt, nxt, "SM_LIMIT snd_nxt");
+    check(r.tmr_v && r.tmr.op == TMR_ARM && r.tmr.which == TMR_PROTO, "RTX timer armed");
+    check_eq(r.tmr.gen, 4'(gen + 1), "generation bumped");
+    check_eq(r.tmr.deadline_us, now_us + 1_000_000, "deadline now + RTO");
+    check(m_rxs[5].ptimer_armed && m_rxs[5].ptimer_kind == PT_RTX, "context records the arm");
+    gen = r.tmr.gen;
+    deadline = r.tmr.deadline_us;
+
+    step = "send more";
+    run(ev_tx(5, qend));
+    check(!r.tmr_v, "no rearm with data in flight");
+    nxt = nxt + MSS;
+    run(ev_tx(5, qend));
+    nxt = nxt + MSS;
+    run(ev_tx(5, qend));
+    check_eq(r.seg.len, 5000 - 3 * MSS, "tail segment");
+    check(r.seg.flags.psh, "PSH on the last queued byte");
+    nxt = qend;
+    check_eq(m_txs[5].snd_nxt, nxt, "all queued data sent");
+    run(ev_tx(5, qend));
+    check(!r.seg_v, "nothing left");
+    check(r.tx_sched_v && r.tx_sched.op == SM_INELIGIBLE, "ineligible report");
+    check_eq(r.tx_sched.queued_end, qend, "with the queued_end used");
+    check_eq(r.tx_sched.snd_limit, mod32(longint'(una) + lmin(10 * MSS, 8000)), "and limit");
+
+    step = "send limit";
+    qend = una + 20000;
+    run(ev_tx(5, qend));
+    check_eq(r.seg.len, MSS, "full segment");
+    run(ev_tx(5, qend));
+    check_eq(r.seg.len, MSS, "full segment");
+    run(ev_tx(5, qend));
+    check_eq(r.seg.len, 8000 - 5000 - 2 * MSS, "new data stops at snd_una + min(cwnd, wnd)");
+    nxt = una + 8000;
+    run(ev_tx(5, qend));
+    check(!r.seg_v && r.tx_sched.op == SM_INELIGIBLE, "window full");
+
+    // ------------------------------------------------------------------------
+    step   = "new ACK with RTT sample";
+    now_us = 32'd50_102_400;
+    run(ev_seg(5, rn, una + MSS, F_ACK, 3000, 0, 1'b1, 5006, (50_102_400 >> 10) - 50));
+    una = una + MSS;
+    check(r.retire_v && r.retire.snd_una == una, "retire");
+    check_eq(m_rxs[5].snd_una, una, "snd_una");
+    check_eq(m_rxs[5].snd_wnd, 3000 << SWS, "window scaled");
+    exp_cwnd = 10 * MSS + lmin(MSS, 2 * MSS);
+    check_eq(m_cong[5].cwnd, exp_cwnd, "slow start with ABC");
+    check_eq(r.rx_sched.snd_limit, mod32(longint'(una) + lmin(exp_cwnd, 12000)), "limit");
+    // First sample R = 50 ticks: SRTT = R, RTTVAR = R/2, RTO = SRTT + max(G, 4 RTTVAR)
+    check_eq(m_cong[5].srtt_us8, 8 * 51200, "SRTT");
+    check_eq(m_cong[5].rttvar_us4, 4 * 25600, "RTTVAR");
+    check_eq(m_cong[5].rto_us, 200_000, "RTO clamped to the minimum");
+    check(r.tmr_v && r.tmr.op == TMR_ARM && r.tmr.gen == 4'(gen + 1), "RTX rearmed");
+    gen = r.tmr.gen;
+    check(!r.ack_v, "pure ACK is not acknowledged");
+
+    step = "duplicate ACKs";
+    for (int i = 1; i <= 3; i++) begin
+      run(ev_seg(5, rn, una, F_ACK, 3000, 0, 1'b1, 5006, 0));
+      check_eq(m_rxs[5].dupacks, i, "duplicate ACK counted");
+      if (i < 3) check(!r.rx_sched_v, "no message below the threshold");
+    end
+    exp_ssthresh = lmax((8000 - MSS) / 2, 2 * MSS);
+    check_eq(m_cong[5].ssthresh, exp_ssthresh, "ssthresh = max(flight/2, 2 MSS)");
+    check_eq(m_cong[5].cwnd, exp_ssthresh + 3 * MSS, "cwnd = ssthresh + 3 MSS");
+    check(r.rx_sched_v && r.rx_sched.op == SM_RTX, "SM_RTX");
+    check_eq(m_rxs[5].epoch, 1, "new epoch");
+    check(m_rxs[5].in_recovery, "fast recovery");
+    check_eq(m_rxs[5].recover, nxt, "recover = snd_nxt");
+
+    step = "fast retransmit";
+    run(ev_tx(5, qend));
+    check(r.seg_v && r.seg.seq == una && r.seg.len == MSS, "hole resent from snd_una");
+    check_eq(m_txs[5].rtx_epoch, 1, "epoch taken");
+    check_eq(m_txs[5].snd_nxt, nxt, "snd_nxt never rewound");
+    run(ev_seg(5, rn, una, F_ACK, 3000, 0, 1'b1, 5006, 0));
+    check_eq(m_cong[5].cwnd, exp_ssthresh + 4 * MSS, "inflated by MSS");
+    check(r.rx_sched_v && r.rx_sched.op == SM_LIMIT, "limit after inflation");
+
+    step = "full ACK";
+    run(ev_seg(5, rn, nxt, F_ACK, 3000, 0, 1'b1, 5006, 0));
+    una = nxt;
+    check(!m_rxs[5].in_recovery, "recovery over");
+    check_eq(m_cong[5].cwnd, exp_ssthresh, "cwnd = ssthresh");
+    check(r.tmr_v && r.tmr.op == TMR_CANCEL, "RTX cancelled with nothing in flight");
+    check(!m_rxs[5].ptimer_armed, "context disarmed");
+
+    // ------------------------------------------------------------------------
+    step = "peer FIN";
+    run(ev_seg(5, rn, una, F_FIN_ACK, 3000, 0, 1'b1, 5007, 0));
+    check_eq(m_rxs[5].state, TCP_CLOSE_WAIT, "CLOSE_WAIT");
+    rn = rn + 1;
+    check_eq(m_rxs[5].rcv_nxt, rn, "FIN takes one sequence number");
+    check(r.cpl_v && r.cpl.kind == CQ_STATE && r.cpl.value0 == 1, "peer closed");
+    check(r.ack_v && r.ack.ack == rn, "FIN acknowledged at once");
+
+    step = "close from CLOSE_WAIT";
+    run(ev_host(5, OP_CLOSE));
+    check_eq(m_rxs[5].state, TCP_LAST_ACK, "LAST_ACK");
+    check(r.cpl_v && r.cpl.kind == CQ_CMD && r.cpl.status == ST_OK, "command done");
+    qend = una + 1;
+    run(ev_tx(5, qend, 1'b1));
+    check(r.seg_v && r.seg.flags.fin && r.seg.len == 0 && r.seg.seq == una, "FIN alone");
+    fin_seq = una;
+    check(m_txs[5].fin_sent && m_txs[5].fin_seq == fin_seq, "FIN recorded");
+    check_eq(m_txs[5].snd_nxt, una + 1, "FIN takes a sequence number");
+    check(r.tmr_v && r.tmr.op == TMR_ARM, "RTX armed for the FIN");
+    run(ev_seg(5, rn, una + 1, F_ACK, 3000, 0, 1'b1, 5008, 0));
+    check_eq(m_rxs[5].state, TCP_CLOSED, "CLOSED");
+    check(r.release_v && r.release_msg.conn == 5 && r.release_msg.inc == 42, "released");
+    check(r.cpl_v && r.cpl.kind == CQ_STATE && r.cpl.value0 == 2, "closed reported");
+    check(!m_tmpl[5].in_use, "template freed");
+
+    step = "stale segment";
+    run(ev_seg(5, 32'h1000, 32'h2000, F_ACK, 100, 10), 1'b1);
+    check(r.place_v && r.place.len == 0, "slot freed");
+    check(r.rst_v && r.rst.seq == 32'h2000 && !r.rst.ack_flag, "RST <SEQ=SEG.ACK>");
+    check(!r.rxs_we && !r.ack_v, "no state change");
+    run(ev_seg(5, 32'h1000, 0, F_SYN, 100, 0), 1'b1);
+    check(r.rst_v && r.rst.ack_flag && r.rst.seq == 0 && r.rst.ack == 32'h1001,
+          "RST <SEQ=0><ACK=SEG.SEQ+SEG.LEN>");
+    run(ev_seg(5, 32'h1000, 0, F_RST, 100, 0), 1'b1);
+    check(!r.rst_v, "no RST for a RST");
+
+    // ------------------------------------------------------------------------
+    // Second connection: RST checks, squash, delayed ACK, timers, abort
+    step = "offload 9";
+    rn   = 32'h7FFF_FFF0;
+    una  = 32'h1000;
+    run(ev_offload(9, 1, una, rn, 65535, 32'd0, 0, 0, 1'b1));
+    run(ev_host(9, OP_POST_RECV, 10000));
+    posted = rn + 10000;
+
+    step   = "squash";
+    run(ev_seg(9, rn, una, F_ACK, 65535, 100), 1'b0, 1'b1);
+    check(r.place_v && r.place.len == 0, "squashed placement is zero length");
+    check(!r.ack_v && !r.rxs_we && !r.txs_we && !r.cpl_v, "squash drops writes and ACK");
+    check_eq(m_rxs[9].rcv_nxt, rn, "rcv_nxt unchanged");
+
+    step = "delayed ACK";
+    gen  = m_rxs[9].dtimer_gen;
+    run(ev_seg(9, rn, una, F_ACK, 65535, 100, 1'b0));
+    rn = rn + 100;
+    check(r.place.len == 100 && !r.ack_v, "first segment not acknowledged at once");
+    check(r.tmr_v && r.tmr.which == TMR_DELACK && r.tmr.op == TMR_ARM, "delayed-ACK timer");
+    check_eq(r.tmr.deadline_us, now_us + 1000, "deadline now + delack_us");
+    check_eq(r.tmr.gen, 4'(gen + 1), "generation bumped");
+    gen = r.tmr.gen;
+    deadline = r.tmr.deadline_us;
+    run(ev_seg(9, rn, una, F_ACK, 65535, 100, 1'b0));
+    rn = rn + 100;
+    check(r.ack_v && !r.ack.dupack && r.ack.ack == rn, "second segment acknowledged");
+    run(ev_timer(9, TMR_DELACK, gen, deadline));
+    check(!r.rx_sched_v, "expiry of a timer already served is discarded");
+    run(ev_seg(9, rn, una, F_ACK, 65535, 100, 1'b0));
+    rn = rn + 100;
+    gen = r.tmr.gen;
+    deadline = r.tmr.deadline_us;
+    run(ev_timer(9, TMR_DELACK, gen, deadline));
+    check(r.rx_sched_v && r.rx_sched.op == SM_CTRL && r.rx_sched.ctrl.ack,
+          "delayed ACK sent through the control class");
+
+    step = "RST";
+    run(ev_seg(9, rn + 5, una, F_RST, 0, 0, 1'b0));
+    check(r.ack_v && r.ack.dupack && r.ack.ack == rn, "challenge ACK for an inexact RST");
+    check_eq(m_rxs[9].state, TCP_ESTABLISHED, "still established");
+    run(ev_seg(9, rn + 20000, una, F_RST, 0, 0, 1'b0));
+    check(!r.ack_v && !r.release_v, "RST out of window ignored");
+    run(ev_seg(9, rn, una, F_SYN, 0, 0, 1'b0));
+    check(r.ack_v && r.ack.dupack, "challenge ACK for a SYN");
+
+    step = "RTO";
+    qend = una + 3000;
+    run(ev_tx(9, qend));
+    check(r.tmr_v && r.tmr.op == TMR_ARM, "armed");
+    gen = r.tmr.gen;
+    deadline = r.tmr.deadline_us;
+    run(ev_tx(9, qend));
+    run(ev_timer(9, TMR_PROTO, gen - 1'b1, deadline));
+    check(!r.rxs_we && !r.rx_sched_v, "expiry with an old generation discarded");
+    run(ev_timer(9, TMR_PROTO, gen, deadline + 1));
+    check(!r.rx_sched_v, "expiry with another deadline discarded");
+    now_us = deadline;
+    run(ev_timer(9, TMR_PROTO, gen, deadline));
+    check(r.rx_sched_v && r.rx_sched.op == SM_RTX, "SM_RTX");
+    check_eq(m_cong[9].cwnd, MSS, "loss window of one MSS");
+    check_eq(m_cong[9].ssthresh, lmax(2 * MSS / 2, 2 * MSS), "ssthresh");
+    check_eq(m_cong[9].rto_us, 2_000_000, "RTO doubled");
+    check(r.tmr_v && r.tmr.op == TMR_ARM && r.tmr.gen == 4'(gen + 1), "rearmed");
+    check_eq(r.tmr.deadline_us, now_us + 2_000_000, "with the backed-off RTO");
+    check_eq(m_rxs[9].retries, 1, "retry counted");
+    run(ev_tx(9, qend));
+    check(r.seg_v && r.seg.seq == una && r.seg.len == MSS, "go back to snd_una");
+    check_eq(m_txs[9].snd_nxt, una + 2 * MSS, "snd_nxt kept");
+
+    step = "abort";
+    run(ev_host(9, OP_ABORT));
+    check(r.seg_v && r.seg.flags.rst && r.seg.len == 0, "RST sent");
+    check(r.release_v, "released");
+    check(r.cpl_v && r.cpl.kind == CQ_CMD && r.cpl.status == ST_OK, "command done");
+    check_eq(m_rxs[9].state, TCP_CLOSED, "CLOSED");
+    run(ev_host(9, OP_ABORT), 1'b1);
+    check(r.cpl_v && r.cpl.status == ST_UNKNOWN_CONN, "stale handle");
+
+    // ------------------------------------------------------------------------
+    step = "one scaled unit for a small free space";
+    rn   = 32'h100;
+    run(ev_offload(11, 2, 32'h5000, rn, 65535, 32'd0, 0, 7, 1'b0));
+    run(ev_host(11, OP_POST_RECV, 100));
+    check_eq(m_rxs[11].rcv_edge, rn + 128, "right_edge one unit out");
+    run(ev_tx(11, 32'h5000, 1'b0, GRANT_CTRL, '{wnd_update: 1'b1, default: '0}));
+    check(r.seg_v && r.seg.len == 0 && r.seg.wnd == 1, "window of one unit for 100 bytes");
+
+    step = "active close to TIME_WAIT";
+    run(ev_host(11, OP_CLOSE));
+    check_eq(m_rxs[11].state, TCP_FIN_WAIT_1, "FIN_WAIT_1");
+    run(ev_tx(11, 32'h5001, 1'b1));
+    check(r.seg_v && r.seg.flags.fin, "FIN");
+    run(ev_seg(11, rn, 32'h5001, F_ACK, 1000, 0, 1'b0));
+    check_eq(m_rxs[11].state, TCP_FIN_WAIT_2, "FIN_WAIT_2");
+    run(ev_seg(11, rn, 32'h5001, F_FIN_ACK, 1000, 0, 1'b0));
+    check_eq(m_rxs[11].state, TCP_TIME_WAIT, "TIME_WAIT");
+    check(r.tmr_v && r.tmr.op == TMR_ARM && r.tmr.deadline_us == now_us + 60_000_000,
+          "TIME_WAIT timer");
+    gen = r.tmr.gen;
+    deadline = r.tmr.deadline_us;
+    run(ev_timer(11, TMR_PROTO, gen, deadline));
+    check_eq(m_rxs[11].state, TCP_CLOSED, "CLOSED");
+    check(r.release_v && r.cpl_v && r.cpl.value0 == 2, "released and reported");
+
+    step = "back to back";
+    run(ev_offload(13, 4, 32'h9000, 32'h100, 65535, 32'd0, 0, 0, 1'b0));
+    run(ev_offload(14, 5, 32'hA000, 32'h200, 65535, 32'd0, 0, 0, 1'b0));
+    run(ev_host(13, OP_POST_RECV, 5000));
+    run(ev_host(14, OP_POST_RECV, 5000));
+    run_pair(ev_seg(13, 32'h100, 32'h9000, F_ACK, 1000, 300, 1'b0), ev_seg(
+             14, 32'h200, 32'hA000, F_ACK, 1000, 700, 1'b0));
+    check(r_first.place_v && r_first.place.conn == 13 && r_first.place.len == 300,
+          "first placement");
+    check(r.place_v && r.place.conn == 14 && r.place.len == 700, "second placement");
+    check(r_first.ack_v && r_first.ack.conn == 13 && r_first.ack.ack == 32'h100 + 300, "first ACK");
+    check(r.ack_v && r.ack.conn == 14 && r.ack.ack == 32'h200 + 700, "second ACK");
+    check_eq(r_first.ack.wnd, 5000 - 300, "first window");
+    check_eq(r.ack.wnd, 5000 - 700, "second window");
+    check_eq(m_rxs[13].rcv_nxt, 32'h100 + 300, "first rcv_nxt");
+    check_eq(m_rxs[14].rcv_nxt, 32'h200 + 700, "second rcv_nxt");
+
+    step = "control bits of an empty data grant";
+    run(ev_tx(13, 32'h9000, 1'b0, GRANT_DATA, '{ack: 1'b1, default: '0}));
+    check(r.seg_v && r.seg.len == 0 && r.seg.flags.ack && r.seg.seq == 32'h9000,
+          "pure segment carries the ACK");
+    check_eq(r.seg.ack, 32'h100 + 300, "with rcv_nxt");
+    check(r.tx_sched_v && r.tx_sched.op == SM_INELIGIBLE, "and the grant is reported ineligible");
+    check_eq(r.tx_sched.queued_end, 32'h9000, "with its queued_end");
+    run(ev_tx(13, 32'h9000, 1'b0, GRANT_CTRL, '{probe: 1'b1, default: '0}));
+    check(r.seg_v && r.seg.len == 0 && r.seg.seq == 32'h9000 - 1, "probe at snd_una - 1");
+    check(!r.tx_sched_v, "a control grant is not reported ineligible");
+    check_eq(m_txs[13].snd_nxt, 32'h9000, "probe leaves snd_nxt");
+
+    step = "zero window";
+    run(ev_seg(13, 32'h100 + 300, 32'h9000, F_ACK, 0, 0, 1'b0));
+    check_eq(m_rxs[13].snd_wnd, 0, "peer closed its window");
+    check(r.rx_sched_v && r.rx_sched.op == SM_LIMIT && r.rx_sched.snd_limit == 32'h9000,
+          "limit at snd_una");
+    run(ev_tx(13, 32'h9000 + 100));
+    check(!r.seg_v && !r.tmr_v, "nothing sent and no timer into a zero window");
+
+    step = "no connection";
+    begin
+      pipe_ev_t ev;
+      ev = ev_seg(12, 32'h10, 32'h20, F_ACK, 10, 5);
+      ev.rx.hit = 1'b0;
+      run(ev);
+      check(r.rst_v && r.place_v && r.place.len == 0, "RST and slot freed");
+    end
+
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
