@@ -6,6 +6,9 @@ rtl/common/bmj_rr_arb.sv
 rtl/common/bmj_csum_tree.sv
 rtl/common/bmj_hash.sv
 rtl/rx/bmj_rx_parse.sv
+rtl/rx/bmj_lookup_cam.sv
+rtl/rx/bmj_lookup_listen.sv
+rtl/rx/bmj_lookup_engine.sv
 rtl/rx/bmj_lookup.sv
 rtl/rx/bmj_rx_place.sv
 rtl/ctx/bmj_ctx.sv
