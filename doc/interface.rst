@@ -99,8 +99,8 @@ without gaps of its own making.
 Host memory
 ~~~~~~~~~~~
 
-The block issues INCR bursts (``awburst``/``arburst`` = 1) of at most 8 beats
-with full-width beats (``awsize``/``arsize`` = log2(``DATA_W``/8)). A burst
+The block issues INCR bursts (``awburst``/``arburst`` = 1) of at most 256
+bytes (8 beats in the large build, 32 in the small build) with full-width beats (``awsize``/``arsize`` = log2(``DATA_W``/8)). A burst
 starts at a beat-aligned address and never crosses a 4 KB boundary. Partial
 first and last beats of a write use ``wstrb``, and reads fetch whole beats and
 drop the bytes they do not need. At most ``N_RTAG`` read bursts are

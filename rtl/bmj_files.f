@@ -10,6 +10,9 @@ rtl/rx/bmj_lookup_cam.sv
 rtl/rx/bmj_lookup_listen.sv
 rtl/rx/bmj_lookup_engine.sv
 rtl/rx/bmj_lookup.sv
+rtl/rx/bmj_rx_place_pkg.sv
+rtl/rx/bmj_rx_place_idq.sv
+rtl/rx/bmj_rx_place_split.sv
 rtl/rx/bmj_rx_place.sv
 rtl/ctx/bmj_ctx.sv
 rtl/ctx/bmj_cc.sv
@@ -21,6 +24,9 @@ rtl/tx/bmj_tx_build.sv
 rtl/timer/bmj_timer_release.sv
 rtl/timer/bmj_timer_wheel.sv
 rtl/timer/bmj_timer.sv
+rtl/dma/bmj_dma_align.sv
+rtl/dma/bmj_dma_rd.sv
+rtl/dma/bmj_dma_wr.sv
 rtl/dma/bmj_dma.sv
 rtl/host/bmj_host.sv
 rtl/host/bmj_exc.sv

@@ -1,4 +1,4 @@
-// Placeholder for bmj_dma with its final ports
+// DMA engines between the block's clients and the AXI4 host port
 module bmj_dma
   import bmj_pkg::*;
 #(
@@ -57,33 +57,74 @@ module bmj_dma
     output logic o_m_rready
 );
 
-  assign o_rd_ready = '0;
-  assign o_rdd_valid = '0;
-  assign o_rdd_data = '0;
-  assign o_rdd_keep = '0;
-  assign o_rdd_meta = '0;
-  assign o_wr_ready = '0;
-  assign o_wrr_valid = '0;
-  assign o_wrr = '0;
-  assign o_fb_rd_en = '0;
-  assign o_fb_rd_addr = '0;
-  assign o_m_awid = '0;
-  assign o_m_awaddr = '0;
-  assign o_m_awlen = '0;
-  assign o_m_awsize = '0;
-  assign o_m_awburst = '0;
-  assign o_m_awvalid = '0;
-  assign o_m_wdata = '0;
-  assign o_m_wstrb = '0;
-  assign o_m_wlast = '0;
-  assign o_m_wvalid = '0;
-  assign o_m_bready = '0;
-  assign o_m_arid = '0;
-  assign o_m_araddr = '0;
-  assign o_m_arlen = '0;
-  assign o_m_arsize = '0;
-  assign o_m_arburst = '0;
-  assign o_m_arvalid = '0;
-  assign o_m_rready = '0;
+  bmj_dma_rd #(
+      .DATA_W(DATA_W),
+      .N_RTAG(N_RTAG),
+      .N_RDQ (N_RDQ)
+  ) u_rd (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_rd_valid (i_rd_valid),
+      .o_rd_ready (o_rd_ready),
+      .i_rd_req   (i_rd_req),
+      .o_rdd_valid(o_rdd_valid),
+      .o_rdd_data (o_rdd_data),
+      .o_rdd_keep (o_rdd_keep),
+      .o_rdd_meta (o_rdd_meta),
+      .o_m_arid   (o_m_arid),
+      .o_m_araddr (o_m_araddr),
+      .o_m_arlen  (o_m_arlen),
+      .o_m_arsize (o_m_arsize),
+      .o_m_arburst(o_m_arburst),
+      .o_m_arvalid(o_m_arvalid),
+      .i_m_arready(i_m_arready),
+      .i_m_rid    (i_m_rid),
+      .i_m_rdata  (i_m_rdata),
+      .i_m_rresp  (i_m_rresp),
+      .i_m_rlast  (i_m_rlast),
+      .i_m_rvalid (i_m_rvalid),
+      .o_m_rready (o_m_rready)
+  );
+
+  bmj_dma_wr #(
+      .DATA_W   (DATA_W),
+      .N_WBURST (N_WBURST),
+      .N_WRQ    (N_WRQ),
+      .FB_ADDR_W(FB_ADDR_W)
+  ) u_wr (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_wr_valid  (i_wr_valid),
+      .o_wr_ready  (o_wr_ready),
+      .i_wr_req    (i_wr_req),
+      .o_wrr_valid (o_wrr_valid),
+      .o_wrr       (o_wrr),
+      .o_fb_rd_en  (o_fb_rd_en),
+      .o_fb_rd_addr(o_fb_rd_addr),
+      .i_fb_rd_data(i_fb_rd_data),
+      .o_m_awid    (o_m_awid),
+      .o_m_awaddr  (o_m_awaddr),
+      .o_m_awlen   (o_m_awlen),
+      .o_m_awsize  (o_m_awsize),
+      .o_m_awburst (o_m_awburst),
+      .o_m_awvalid (o_m_awvalid),
+      .i_m_awready (i_m_awready),
+      .o_m_wdata   (o_m_wdata),
+      .o_m_wstrb   (o_m_wstrb),
+      .o_m_wlast   (o_m_wlast),
+      .o_m_wvalid  (o_m_wvalid),
+      .i_m_wready  (i_m_wready),
+      .i_m_bid     (i_m_bid),
+      .i_m_bresp   (i_m_bresp),
+      .i_m_bvalid  (i_m_bvalid),
+      .o_m_bready  (o_m_bready)
+  );
+
+  // Checks
+`ifndef SYNTHESIS
+  a_params :
+  assert property (@(posedge i_clk) ((DATA_W == 256) || (DATA_W == 64)) && (N_RTAG <= 64) &&
+      (N_WRQ <= 64));
+`endif
 
 endmodule

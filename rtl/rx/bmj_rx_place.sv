@@ -1,6 +1,14 @@
-// Placeholder for bmj_rx_place with its final ports
+// Receive rings, direct placement and receive completions
+//
+// Every connection has one ring word holding its posted buffers, the last
+// in-order edge and its completion state. Posts, edge updates, barriers and
+// completion reads change the word through one read-modify-write pipeline
+// with a same-connection hold and one write forwarded. Placements only read
+// the word, are cut into one DMA write per buffer, and report their in-order
+// edge once the response of their last write has come back.
 module bmj_rx_place
   import bmj_pkg::*;
+  import bmj_rx_place_pkg::*;
 #(
     parameter int N_CONN = 8192,
     parameter int N_RING = 8
@@ -28,14 +36,822 @@ module bmj_rx_place
     output logic o_barrier_ack
 );
 
-  assign o_init_done = '0;
-  assign o_space_ok = '0;
-  assign o_wr_valid = '0;
-  assign o_wr_req = '0;
-  assign o_free_valid = '0;
-  assign o_free_slot = '0;
-  assign o_cpl_valid = '0;
-  assign o_cpl = '0;
-  assign o_barrier_ack = '0;
+  // FIFO counts and ready flags stay open where the depth covers the worst case
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  localparam int IDX_W = width_of(N_RING);
+  localparam int CNT_W = $clog2(N_RING + 1);
+  localparam int CONN_AW = width_of(N_CONN);
+  localparam int POST_DEPTH = 16;
+  localparam int POST_CNT_W = $clog2(POST_DEPTH + 1);
+  localparam int REFUSE_DEPTH = 16;
+  localparam int REFUSE_CNT_W = $clog2(REFUSE_DEPTH + 1);
+  localparam int POSTS_IN_FLIGHT = 8;
+  localparam int EDGE_DEPTH = N_RX_SLOT;
+  localparam int SPLIT_DEPTH = 4;
+  localparam int CREDIT_W = $clog2(SPLIT_DEPTH + 1);
+  localparam int LAST_BIT = 7;
+
+  typedef struct packed {
+    logic live;
+    inc_t inc;
+    qp_id_t qp;
+    logic [IDX_W-1:0] head;
+    logic [CNT_W-1:0] count;
+    seq_t in_order;
+    logic [31:0] done;
+    logic pend_ok;
+    logic err;
+    logic pend_abort;
+    logic [CNT_W-1:0] abort_count;
+    rbuf_t [N_RING-1:0] ring;
+  } ring_t;
+
+  typedef enum logic [2:0] {
+    RING_IDLE = 3'd0,
+    RING_EDGE = 3'd1,
+    RING_BARRIER = 3'd2,
+    RING_CPL = 3'd3,
+    RING_POST = 3'd4,
+    RING_PLACE = 3'd5
+  } ring_op_e;
+
+  typedef enum logic [2:0] {
+    BAR_IDLE = 3'd0,
+    BAR_DRAIN = 3'd1,
+    BAR_WRITES = 3'd2,
+    BAR_OP = 3'd3,
+    BAR_EXEC = 3'd4,
+    BAR_REPORT = 3'd5,
+    BAR_FLUSH = 3'd6
+  } bar_state_e;
+
+  localparam int RING_W = $bits(ring_t);
+
+  // Initialization sweep
+  logic init_active_r;
+  logic [CONN_AW-1:0] init_conn_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_active_r <= 1'b1;
+      init_conn_r   <= '0;
+      o_init_done   <= 1'b0;
+    end else if (init_active_r) begin
+      init_conn_r <= init_conn_r + 1'b1;
+      if (int'(init_conn_r) == N_CONN - 1) begin
+        init_active_r <= 1'b0;
+        o_init_done   <= 1'b1;
+      end
+    end
+  end
+
+  // Input queues
+  logic place_valid;
+  logic place_pop;
+  place_cmd_t place_head;
+  logic place_in_ready;
+  logic post_valid;
+  logic post_pop;
+  rxbuf_post_t post_head;
+  logic [POST_CNT_W-1:0] post_count;
+  logic [7:0] place_in_cnt_r;
+  logic [7:0] place_out_cnt_r;
+  logic [7:0] post_in_cnt_r;
+  logic [7:0] post_out_cnt_r;
+
+  bmj_fifo #(
+      .WIDTH($bits(place_cmd_t)),
+      .DEPTH(N_RX_SLOT)
+  ) u_place_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_place_valid),
+      .o_ready(place_in_ready),
+      .i_data (i_place),
+      .o_valid(place_valid),
+      .i_ready(place_pop),
+      .o_data (place_head),
+      .o_count()
+  );
+
+  bmj_fifo #(
+      .WIDTH($bits(rxbuf_post_t)),
+      .DEPTH(POST_DEPTH)
+  ) u_post_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_rxbuf_valid),
+      .o_ready(),
+      .i_data (i_rxbuf),
+      .o_valid(post_valid),
+      .i_ready(post_pop),
+      .o_data (post_head),
+      .o_count(post_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_space_ok <= 1'b0;
+    end else begin
+      o_space_ok <= !init_active_r && (int'(post_count) + POSTS_IN_FLIGHT + 1 <= POST_DEPTH);
+    end
+  end
+
+  // Edge updates from the last write response of each placement
+  logic  edge_push;
+  edge_t edge_in;
+  logic  edge_valid;
+  logic  edge_pop;
+  edge_t edge_head;
+  logic  edge_in_ready;
+
+  bmj_fifo #(
+      .WIDTH($bits(edge_t)),
+      .DEPTH(EDGE_DEPTH)
+  ) u_edge_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(edge_push),
+      .o_ready(edge_in_ready),
+      .i_data (edge_in),
+      .o_valid(edge_valid),
+      .i_ready(edge_pop),
+      .o_data (edge_head),
+      .o_count()
+  );
+
+  // Pending completion list
+  logic idq_push;
+  conn_id_t idq_push_conn;
+  logic idq_valid;
+  logic idq_pop;
+  conn_id_t idq_head;
+
+  bmj_rx_place_idq #(
+      .WIDTH($bits(conn_id_t)),
+      .DEPTH(N_CONN)
+  ) u_idq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (idq_push),
+      .i_data (idq_push_conn),
+      .o_valid(idq_valid),
+      .i_pop  (idq_pop),
+      .o_data (idq_head)
+  );
+
+  // Refused posts
+  logic refuse_push;
+  cpl_req_t refuse_in;
+  logic refuse_valid;
+  logic refuse_pop;
+  cpl_req_t refuse_head;
+  logic [REFUSE_CNT_W-1:0] refuse_count;
+
+  bmj_fifo #(
+      .WIDTH($bits(cpl_req_t)),
+      .DEPTH(REFUSE_DEPTH)
+  ) u_refuse_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(refuse_push),
+      .o_ready(),
+      .i_data (refuse_in),
+      .o_valid(refuse_valid),
+      .i_ready(refuse_pop),
+      .o_data (refuse_head),
+      .o_count(refuse_count)
+  );
+
+  // Ring pipeline, S0 picks one operation
+  bar_state_e bar_state_r;
+  conn_id_t bar_conn_r;
+  inc_t bar_inc_r;
+  logic [CREDIT_W-1:0] split_credit_r;
+  logic cpl_hold_valid_r;
+  logic s1_valid_r;
+  ring_op_e s1_op_r;
+  conn_id_t s1_conn_r;
+  logic s2_valid_r;
+  ring_op_e s2_op_r;
+  logic cpl_busy;
+  logic post_room;
+  ring_op_e s0_op;
+  conn_id_t s0_conn;
+  logic s0_hold;
+  logic s0_issue;
+
+  assign cpl_busy = cpl_hold_valid_r || (s1_valid_r && (s1_op_r == RING_CPL)) ||
+      (s2_valid_r && (s2_op_r == RING_CPL));
+  assign post_room = (int'(refuse_count) + 2 < REFUSE_DEPTH);
+
+  always_comb begin
+    s0_op   = RING_IDLE;
+    s0_conn = '0;
+    if (init_active_r) begin
+      s0_op = RING_IDLE;
+    end else if (edge_valid) begin
+      s0_op   = RING_EDGE;
+      s0_conn = edge_head.conn;
+    end else if (bar_state_r == BAR_OP) begin
+      s0_op   = RING_BARRIER;
+      s0_conn = bar_conn_r;
+    end else if (idq_valid && !cpl_busy) begin
+      s0_op   = RING_CPL;
+      s0_conn = idq_head;
+    end else if (post_valid && post_room) begin
+      s0_op   = RING_POST;
+      s0_conn = post_head.conn;
+    end else if (place_valid && (split_credit_r != '0)) begin
+      s0_op   = RING_PLACE;
+      s0_conn = place_head.conn;
+    end
+  end
+
+  // Hold one cycle behind a write of the same connection still in S1, whose
+  // result is not ready to forward yet
+  assign s0_hold   = s1_valid_r && (s1_op_r != RING_PLACE) && (s1_conn_r == s0_conn);
+  assign s0_issue  = (s0_op != RING_IDLE) && !s0_hold;
+  assign edge_pop  = s0_issue && (s0_op == RING_EDGE);
+  assign idq_pop   = s0_issue && (s0_op == RING_CPL);
+  assign post_pop  = s0_issue && (s0_op == RING_POST);
+  assign place_pop = s0_issue && (s0_op == RING_PLACE);
+
+  logic ram_we;
+  logic [CONN_AW-1:0] ram_wr_addr;
+  ring_t ram_wr_data;
+  ring_t ram_rd_data;
+  logic s2_write;
+  conn_id_t s2_conn_r;
+  ring_t s2_new;
+
+  assign ram_we = init_active_r || s2_write;
+  assign ram_wr_addr = init_active_r ? init_conn_r : CONN_AW'(s2_conn_r);
+  assign ram_wr_data = init_active_r ? '0 : s2_new;
+
+  bmj_ram_1r1w #(
+      .WIDTH  (RING_W),
+      .DEPTH  (N_CONN),
+      .OUT_REG(0)
+  ) u_ring (
+      .i_clk    (i_clk),
+      .i_wr_en  (ram_we),
+      .i_wr_addr(ram_wr_addr),
+      .i_wr_data(ram_wr_data),
+      .i_rd_en  (s0_issue),
+      .i_rd_addr(CONN_AW'(s0_conn)),
+      .o_rd_data(ram_rd_data)
+  );
+
+  // S1: ring word with the last write forwarded
+  place_cmd_t s1_place_r;
+  seq_t s1_end_r;
+  rxbuf_post_t s1_post_r;
+  edge_t s1_edge_r;
+  logic fwd_valid_r;
+  conn_id_t fwd_conn_r;
+  ring_t fwd_word_r;
+  ring_t s1_word;
+  logic [N_RING-1:0] s1_live;
+  logic [N_RING-1:0] s1_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= s0_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_op_r <= s0_op;
+    s1_conn_r <= s0_conn;
+    s1_place_r <= place_head;
+    s1_end_r <= place_head.seq + seq_t'(place_head.len);
+    s1_post_r <= post_head;
+    s1_edge_r <= edge_head;
+  end
+
+  assign s1_word = (fwd_valid_r && (fwd_conn_r == s1_conn_r)) ? fwd_word_r : ram_rd_data;
+
+  always_comb begin
+    for (int i = 0; i < N_RING; i++) begin
+      logic [IDX_W-1:0] pos;
+      pos = IDX_W'(i) - s1_word.head;
+      s1_live[i] = (CNT_W'(pos) < s1_word.count);
+      s1_done[i] = s1_live[i] && seq_le(s1_word.ring[i].stop, s1_edge_r.rcv_nxt);
+    end
+  end
+
+  // Placement cut
+  logic split_valid;
+  place_cmd_t split_cmd;
+  logic [N_RING-1:0] split_mask;
+  piece_t [N_RING-1:0] split_piece;
+
+  bmj_rx_place_split #(
+      .N_RING(N_RING)
+  ) u_split (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(s1_valid_r && (s1_op_r == RING_PLACE)),
+      .i_cmd  (s1_place_r),
+      .i_end  (s1_end_r),
+      .i_match(s1_word.live && (s1_word.inc == s1_place_r.inc)),
+      .i_live (s1_live),
+      .i_buf  (s1_word.ring),
+      .o_valid(split_valid),
+      .o_cmd  (split_cmd),
+      .o_mask (split_mask),
+      .o_piece(split_piece)
+  );
+
+  // S2: new ring word
+  ring_t s2_word_r;
+  logic [N_RING-1:0] s2_done_r;
+  inc_t s2_inc_r;
+  rxbuf_post_t s2_post_r;
+  edge_t s2_edge_r;
+  logic [IDX_W-1:0] s2_tail;
+  logic [CNT_W-1:0] s2_done_count;
+  logic s2_match;
+  logic s2_listed;
+  logic cpl_load;
+  cpl_req_t cpl_next;
+  logic bar_exec_done;
+  logic bar_exec_wait;
+  logic bar_report_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_valid_r && (s1_op_r != RING_PLACE);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_op_r   <= s1_op_r;
+    s2_conn_r <= s1_conn_r;
+    s2_word_r <= s1_word;
+    s2_done_r <= s1_done;
+    s2_post_r <= s1_post_r;
+    s2_edge_r <= s1_edge_r;
+    case (s1_op_r)
+      RING_EDGE: s2_inc_r <= s1_edge_r.inc;
+      RING_POST: s2_inc_r <= s1_post_r.inc;
+      RING_BARRIER: s2_inc_r <= bar_inc_r;
+      default: s2_inc_r <= s1_word.inc;
+    endcase
+  end
+
+  assign s2_tail   = s2_word_r.head + IDX_W'(s2_word_r.count);
+  assign s2_match  = s2_word_r.live && (s2_word_r.inc == s2_inc_r);
+  assign s2_listed = s2_word_r.pend_ok || s2_word_r.pend_abort;
+
+  always_comb begin
+    s2_done_count = '0;
+    for (int i = 0; i < N_RING; i++) begin
+      s2_done_count = s2_done_count + CNT_W'(s2_done_r[i]);
+    end
+  end
+
+  always_comb begin
+    s2_new = s2_word_r;
+    s2_write = 1'b0;
+    idq_push = 1'b0;
+    idq_push_conn = s2_conn_r;
+    refuse_push = 1'b0;
+    refuse_in = '0;
+    refuse_in.kind = CQ_CMD;
+    refuse_in.status = ST_RING_FULL;
+    refuse_in.qp = s2_post_r.qp;
+    refuse_in.conn = s2_post_r.conn;
+    refuse_in.inc = s2_post_r.inc;
+    cpl_load = 1'b0;
+    cpl_next = '0;
+    cpl_next.kind = CQ_RECV;
+    cpl_next.qp = s2_word_r.qp;
+    cpl_next.conn = s2_conn_r;
+    cpl_next.inc = s2_word_r.inc;
+    cpl_next.value0 = s2_word_r.in_order;
+    bar_exec_done = 1'b0;
+    bar_exec_wait = 1'b0;
+    bar_report_done = 1'b0;
+
+    if (s2_valid_r) begin
+      case (s2_op_r)
+        // In-order edge passed after its writes completed
+        RING_EDGE: begin
+          if (s2_match) begin
+            s2_write = 1'b1;
+            s2_new.head = s2_word_r.head + IDX_W'(s2_done_count);
+            s2_new.count = s2_word_r.count - s2_done_count;
+            s2_new.done = s2_word_r.done + 32'(s2_done_count);
+            s2_new.in_order = s2_edge_r.rcv_nxt;
+            s2_new.err = s2_word_r.err || s2_edge_r.err;
+            if ((s2_done_count != '0) || (s2_edge_r.rcv_nxt != s2_word_r.in_order) ||
+                s2_edge_r.err) begin
+              s2_new.pend_ok = 1'b1;
+              idq_push = !s2_listed;
+            end
+          end
+        end
+
+        RING_POST: begin
+          s2_write = 1'b1;
+          if (!s2_match) begin
+            s2_new = '0;
+            s2_new.live = 1'b1;
+            s2_new.inc = s2_post_r.inc;
+            s2_new.qp = s2_post_r.qp;
+            s2_new.count = CNT_W'(1);
+            s2_new.in_order = s2_post_r.seq_start;
+            s2_new.ring[0].addr = s2_post_r.addr;
+            s2_new.ring[0].start = s2_post_r.seq_start;
+            s2_new.ring[0].stop = s2_post_r.seq_start + s2_post_r.len;
+          end else if (int'(s2_word_r.count) == N_RING) begin
+            s2_write = 1'b0;
+            refuse_push = 1'b1;
+          end else begin
+            s2_new.count = s2_word_r.count + 1'b1;
+            s2_new.ring[s2_tail].addr = s2_post_r.addr;
+            s2_new.ring[s2_tail].start = s2_post_r.seq_start;
+            s2_new.ring[s2_tail].stop = s2_post_r.seq_start + s2_post_r.len;
+          end
+        end
+
+        // Remaining buffers are dropped and reported as aborted
+        RING_BARRIER: begin
+          bar_exec_done = 1'b1;
+          if (s2_match) begin
+            s2_write = 1'b1;
+            s2_new.live = 1'b0;
+            s2_new.count = '0;
+            if (s2_word_r.count != '0) begin
+              s2_new.pend_abort = 1'b1;
+              s2_new.abort_count = s2_word_r.count;
+              idq_push = !s2_listed;
+            end
+          end
+          bar_exec_wait = s2_new.pend_ok || s2_new.pend_abort;
+        end
+
+        RING_CPL: begin
+          s2_write = 1'b1;
+          if (s2_word_r.pend_ok) begin
+            cpl_load = 1'b1;
+            cpl_next.status = s2_word_r.err ? ST_DMA_ERROR : ST_OK;
+            cpl_next.value1 = s2_word_r.done;
+            s2_new.pend_ok = 1'b0;
+            s2_new.err = 1'b0;
+            idq_push = s2_word_r.pend_abort;
+          end else if (s2_word_r.pend_abort) begin
+            cpl_load = 1'b1;
+            cpl_next.status = ST_ABORTED;
+            cpl_next.value1 = 32'(s2_word_r.abort_count);
+            s2_new.pend_abort = 1'b0;
+            s2_new.abort_count = '0;
+          end
+          bar_report_done = (bar_state_r == BAR_REPORT) && (s2_conn_r == bar_conn_r) &&
+              !s2_new.pend_ok && !s2_new.pend_abort;
+        end
+
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fwd_valid_r <= 1'b0;
+    end else begin
+      fwd_valid_r <= s2_write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fwd_conn_r <= s2_conn_r;
+    fwd_word_r <= s2_new;
+  end
+
+  // Completion output; refused posts go first
+  cpl_req_t cpl_hold_r;
+  logic cpl_out_load;
+  logic bar_hold_r;
+  logic bar_out_r;
+
+  assign cpl_out_load = !o_cpl_valid || i_cpl_ready;
+  assign refuse_pop   = cpl_out_load && refuse_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cpl_hold_valid_r <= 1'b0;
+      o_cpl_valid <= 1'b0;
+    end else begin
+      if (cpl_load) begin
+        cpl_hold_valid_r <= 1'b1;
+      end else if (cpl_out_load && !refuse_valid) begin
+        cpl_hold_valid_r <= 1'b0;
+      end
+      if (cpl_out_load) begin
+        o_cpl_valid <= refuse_valid || cpl_hold_valid_r;
+      end
+    end
+  end
+
+  // The barrier is acknowledged only once its last report has left, so the
+  // ABORTED entry is ahead of the connection's closing state entry
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bar_hold_r <= 1'b0;
+      bar_out_r  <= 1'b0;
+    end else begin
+      if (cpl_load) begin
+        bar_hold_r <= bar_report_done;
+      end else if (cpl_out_load && !refuse_valid) begin
+        bar_hold_r <= 1'b0;
+      end
+      if (cpl_out_load) begin
+        bar_out_r <= !refuse_valid && bar_hold_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cpl_load) begin
+      cpl_hold_r <= cpl_next;
+    end
+    if (cpl_out_load) begin
+      o_cpl <= refuse_valid ? refuse_head : cpl_hold_r;
+    end
+  end
+
+  // Pieces to DMA, one per cycle
+  typedef struct packed {
+    place_cmd_t cmd;
+    logic [N_RING-1:0] mask;
+    piece_t [N_RING-1:0] piece;
+  } split_t;
+
+  split_t split_in;
+  split_t split_head;
+  logic split_q_valid;
+  logic split_q_pop;
+  logic [N_RING-1:0] sent_r;
+  logic [N_RING-1:0] unsent;
+  logic [N_RING-1:0] pick;
+  logic [IDX_W-1:0] pick_idx;
+  logic pick_last;
+  logic wr_load;
+  logic wr_issue;
+  logic free_by_resp;
+  logic free_by_cmd;
+  logic [SLOT_W-1:0] resp_slot;
+
+  assign split_in.cmd   = split_cmd;
+  assign split_in.mask  = split_mask;
+  assign split_in.piece = split_piece;
+
+  bmj_fifo #(
+      .WIDTH($bits(split_t)),
+      .DEPTH(SPLIT_DEPTH)
+  ) u_split_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(split_valid),
+      .o_ready(),
+      .i_data (split_in),
+      .o_valid(split_q_valid),
+      .i_ready(split_q_pop),
+      .o_data (split_head),
+      .o_count()
+  );
+
+  assign unsent = split_head.mask & ~sent_r;
+  assign pick = unsent & (~unsent + 1'b1);
+  assign pick_last = ((unsent & ~pick) == '0);
+
+  always_comb begin
+    pick_idx = '0;
+    for (int i = 0; i < N_RING; i++) begin
+      if (pick[i]) begin
+        pick_idx = IDX_W'(i);
+      end
+    end
+  end
+
+  assign wr_load = !o_wr_valid || i_wr_ready;
+  assign wr_issue = split_q_valid && (unsent != '0) && wr_load;
+  assign free_by_cmd = split_q_valid && (unsent == '0) && !free_by_resp;
+  assign split_q_pop = (wr_issue && pick_last) || free_by_cmd;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_r <= '0;
+      split_credit_r <= CREDIT_W'(SPLIT_DEPTH);
+      place_out_cnt_r <= '0;
+    end else begin
+      if (split_q_pop) begin
+        sent_r <= '0;
+      end else if (wr_issue) begin
+        sent_r <= sent_r | pick;
+      end
+      split_credit_r  <= split_credit_r - CREDIT_W'(place_pop) + CREDIT_W'(split_q_pop);
+      place_out_cnt_r <= place_out_cnt_r + 8'(split_q_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_wr_valid <= 1'b0;
+    end else if (wr_load) begin
+      o_wr_valid <= wr_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wr_issue) begin
+      o_wr_req <= '0;
+      o_wr_req.addr <= split_head.piece[pick_idx].addr;
+      o_wr_req.len <= split_head.piece[pick_idx].len;
+      o_wr_req.src_inline <= 1'b0;
+      o_wr_req.fb_slot <= split_head.cmd.slot;
+      o_wr_req.fb_off <= split_head.piece[pick_idx].fb_off;
+      o_wr_req.user <= {pick_last, 2'b00, split_head.cmd.slot};
+    end
+  end
+
+  // Slot records until the last write response
+  edge_t slot_rec_r[N_RX_SLOT];
+  logic [N_RX_SLOT-1:0] slot_err_r;
+  logic resp_last;
+
+  assign resp_slot = i_wrr.user[SLOT_W-1:0];
+  assign resp_last = i_wrr.user[LAST_BIT];
+  assign free_by_resp = i_wrr_valid && resp_last;
+
+  always_ff @(posedge i_clk) begin
+    if (split_q_valid && (sent_r == '0) && (unsent != '0)) begin
+      slot_rec_r[split_head.cmd.slot].conn <= split_head.cmd.conn;
+      slot_rec_r[split_head.cmd.slot].inc <= split_head.cmd.inc;
+      slot_rec_r[split_head.cmd.slot].qp <= split_head.cmd.qp;
+      slot_rec_r[split_head.cmd.slot].rcv_nxt <= split_head.cmd.rcv_nxt;
+      slot_rec_r[split_head.cmd.slot].err <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_err_r <= '0;
+    end else if (i_wrr_valid) begin
+      slot_err_r[resp_slot] <= resp_last ? 1'b0 : (slot_err_r[resp_slot] || i_wrr.err);
+    end
+  end
+
+  always_comb begin
+    edge_in = slot_rec_r[resp_slot];
+    edge_in.err = slot_err_r[resp_slot] || i_wrr.err;
+  end
+
+  assign edge_push = free_by_resp;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_free_valid <= 1'b0;
+    end else begin
+      o_free_valid <= free_by_resp || free_by_cmd;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_free_slot <= free_by_resp ? resp_slot : split_head.cmd.slot;
+  end
+
+  // Close barrier
+  logic [15:0] pieces_issued_r;
+  logic [15:0] pieces_done_r;
+  logic [15:0] pieces_target_r;
+  logic [ 7:0] place_target_r;
+  logic [ 7:0] post_target_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      place_in_cnt_r  <= '0;
+      post_in_cnt_r   <= '0;
+      post_out_cnt_r  <= '0;
+      pieces_issued_r <= '0;
+      pieces_done_r   <= '0;
+    end else begin
+      place_in_cnt_r  <= place_in_cnt_r + 8'(i_place_valid);
+      post_in_cnt_r   <= post_in_cnt_r + 8'(i_rxbuf_valid);
+      post_out_cnt_r  <= post_out_cnt_r + 8'(s2_valid_r && (s2_op_r == RING_POST));
+      pieces_issued_r <= pieces_issued_r + 16'(wr_issue);
+      pieces_done_r   <= pieces_done_r + 16'(i_wrr_valid);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bar_state_r   <= BAR_IDLE;
+      o_barrier_ack <= 1'b0;
+    end else begin
+      o_barrier_ack <= 1'b0;
+      case (bar_state_r)
+        BAR_IDLE: begin
+          if (i_barrier_valid) begin
+            bar_state_r <= BAR_DRAIN;
+          end
+        end
+        BAR_DRAIN: begin
+          if ((place_out_cnt_r == place_target_r) && (post_out_cnt_r == post_target_r)) begin
+            bar_state_r <= BAR_WRITES;
+          end
+        end
+        BAR_WRITES: begin
+          if (pieces_done_r == pieces_target_r) begin
+            bar_state_r <= BAR_OP;
+          end
+        end
+        BAR_OP: begin
+          if (s0_issue && (s0_op == RING_BARRIER)) begin
+            bar_state_r <= BAR_EXEC;
+          end
+        end
+        BAR_EXEC: begin
+          if (bar_exec_done) begin
+            if (bar_exec_wait) begin
+              bar_state_r <= BAR_REPORT;
+            end else begin
+              bar_state_r   <= BAR_IDLE;
+              o_barrier_ack <= 1'b1;
+            end
+          end
+        end
+        BAR_REPORT: begin
+          if (bar_report_done) begin
+            bar_state_r <= BAR_FLUSH;
+          end
+        end
+        BAR_FLUSH: begin
+          if (!bar_hold_r && !bar_out_r) begin
+            bar_state_r   <= BAR_IDLE;
+            o_barrier_ack <= 1'b1;
+          end
+        end
+        default: bar_state_r <= BAR_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((bar_state_r == BAR_IDLE) && i_barrier_valid) begin
+      bar_conn_r <= i_barrier.conn;
+      bar_inc_r <= i_barrier.inc;
+      place_target_r <= place_in_cnt_r + 8'(i_place_valid);
+      post_target_r <= post_in_cnt_r + 8'(i_rxbuf_valid);
+    end
+    if (bar_state_r == BAR_DRAIN) begin
+      pieces_target_r <= pieces_issued_r + 16'(wr_issue);
+    end
+  end
+
+  // Checks
+`ifndef SYNTHESIS
+  a_place_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_place_valid |-> place_in_ready);
+  a_post_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rxbuf_valid |-> (int'(post_count) < POST_DEPTH));
+  a_refuse_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      refuse_push |-> (int'(refuse_count) < REFUSE_DEPTH));
+  a_edge_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) edge_push |-> edge_in_ready);
+  a_split_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(split_credit_r) <= SPLIT_DEPTH);
+  a_cpl_hold_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cpl_load |-> (!cpl_hold_valid_r || (cpl_out_load && !refuse_valid)));
+  a_barrier_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_barrier_valid |-> (bar_state_r == BAR_IDLE));
+  a_wr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_wr_valid && !i_wr_ready) |=> (o_wr_valid && $stable(
+      o_wr_req
+  )));
+  a_cpl_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_cpl_valid && !i_cpl_ready) |=> (o_cpl_valid && $stable(
+      o_cpl
+  )));
+  a_piece_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_valid |-> (o_wr_req.len != '0));
+  a_ring_pow2 :
+  assert property (@(posedge i_clk) (N_RING & (N_RING - 1)) == 0);
+`endif
 
 endmodule

@@ -1,0 +1,503 @@
+// Testbench for bmj_rx_place with DMA write and frame buffer models
+module tb_rx_place
+  import bmj_pkg::*;
+#(
+    parameter int N_CONN = 64,
+    parameter int N_RING = 8
+);
+
+  localparam int NC = 4;
+  localparam int QP = 5;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  int unsigned n_segs;
+  int unsigned max_cycles;
+  int unsigned err_on;
+
+  initial begin
+    if (!$value$plusargs("segs=%d", n_segs)) n_segs = 2000;
+    if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 300000;
+    if (!$value$plusargs("err=%d", err_on)) err_on = 0;
+  end
+
+  logic init_done;
+  logic place_valid;
+  place_cmd_t place;
+  logic rxbuf_valid;
+  rxbuf_post_t rxbuf;
+  logic space_ok;
+  logic wr_valid;
+  logic wr_ready;
+  dma_wr_req_t wr_req;
+  logic wrr_valid;
+  dma_wr_resp_t wrr;
+  logic free_valid;
+  logic [SLOT_W-1:0] free_slot;
+  logic cpl_valid;
+  logic cpl_ready;
+  cpl_req_t cpl;
+  logic barrier_valid;
+  barrier_req_t barrier;
+  logic barrier_ack;
+
+  bmj_rx_place #(
+      .N_CONN(N_CONN),
+      .N_RING(N_RING)
+  ) dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .o_init_done    (init_done),
+      .i_place_valid  (place_valid),
+      .i_place        (place),
+      .i_rxbuf_valid  (rxbuf_valid),
+      .i_rxbuf        (rxbuf),
+      .o_space_ok     (space_ok),
+      .o_wr_valid     (wr_valid),
+      .i_wr_ready     (wr_ready),
+      .o_wr_req       (wr_req),
+      .i_wrr_valid    (wrr_valid),
+      .i_wrr          (wrr),
+      .o_free_valid   (free_valid),
+      .o_free_slot    (free_slot),
+      .o_cpl_valid    (cpl_valid),
+      .i_cpl_ready    (cpl_ready),
+      .o_cpl          (cpl),
+      .i_barrier_valid(barrier_valid),
+      .i_barrier      (barrier),
+      .o_barrier_ack  (barrier_ack)
+  );
+
+  int unsigned cycle;
+
+  function automatic void fail(input string msg);
+    $display("ERROR at cycle %0d: %s", cycle, msg);
+    $display("TEST FAILED");
+    $fatal(1, msg);
+  endfunction
+
+  function automatic logic [7:0] stream_byte(input int c, input logic [31:0] seq);
+    logic [31:0] x;
+    x = (seq ^ (32'(c) << 24)) * 32'h9E37_79B1;
+    return x[23:16];
+  endfunction
+
+  // Connection model
+  typedef struct {
+    longint unsigned addr;
+    logic [31:0] start;
+    logic [31:0] len;
+  } buf_t;
+
+  buf_t bufs[NC][$];
+  int unsigned posted[NC];
+  int unsigned done_reported[NC];
+  int unsigned conn_id[NC];
+  inc_t conn_inc[NC];
+  logic [31:0] posted_edge[NC];
+  logic [31:0] rcv_nxt[NC];
+  logic [31:0] edge_reported[NC];
+  bit got[NC][logic [31:0]];
+  int unsigned refusals_expected;
+  int unsigned refusals_seen;
+  int unsigned aborts_expected[NC];
+  int unsigned aborts_seen[NC];
+  int unsigned cpl_count;
+  int unsigned err_cpl_count;
+  int unsigned err_responses[NC];
+  int unsigned err_reports[NC];
+  longint unsigned host_ptr;
+
+  // Frame slots
+  bit slot_busy[N_RX_SLOT];
+  int slot_conn[N_RX_SLOT];
+  logic [31:0] slot_seq[N_RX_SLOT];
+  int unsigned slot_off[N_RX_SLOT];
+  int unsigned slot_writes[N_RX_SLOT];
+
+  // Host image and write responses
+  logic [7:0] hmem[longint unsigned];
+  bit responded[longint unsigned];
+
+  function automatic int find_conn(input conn_id_t c);
+    for (int i = 0; i < NC; i++) if (conn_id[i] == c) return i;
+    return -1;
+  endfunction
+
+  // DMA write model: copies at acceptance, answers in issue order
+  typedef struct {
+    longint unsigned addr;
+    int unsigned len;
+    int unsigned slot;
+    int unsigned due;
+    bit err;
+    logic [7:0] user;
+  } wr_t;
+
+  wr_t wq[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ready  <= 1'b0;
+      wrr_valid <= 1'b0;
+      wq.delete();
+    end else begin
+      wrr_valid <= 1'b0;
+      if (wr_valid && wr_ready) begin
+        wr_t w;
+        int  c;
+        int  s;
+        if (wr_req.len == 0) fail("zero-length write");
+        if (wr_req.src_inline) fail("inline write from placement");
+        s = wr_req.fb_slot;
+        if (!slot_busy[s]) fail("write from a free frame slot");
+        c = slot_conn[s];
+        if ((wr_req.fb_off < slot_off[s]) || (wr_req.fb_off + wr_req.len > 2048)) begin
+          fail("frame offset outside the segment");
+        end
+        for (int i = 0; i < int'(wr_req.len); i++) begin
+          logic [31:0] seq;
+          longint unsigned a;
+          bit mapped;
+          seq = slot_seq[s] + (wr_req.fb_off - slot_off[s]) + i;
+          a = wr_req.addr + i;
+          mapped = 1'b0;
+          foreach (bufs[c][k]) begin
+            if ((a >= bufs[c][k].addr) && (a < bufs[c][k].addr + bufs[c][k].len)) begin
+              mapped = 1'b1;
+              if (bufs[c][k].start + 32'(a - bufs[c][k].addr) != seq) begin
+                fail($sformatf("byte of sequence %0d placed at the wrong offset", seq));
+              end
+            end
+          end
+          if (!mapped) fail($sformatf("write to %h outside every posted buffer", a));
+          hmem[a] = stream_byte(c, seq);
+        end
+        if ($test$plusargs("trace"))
+          $display(
+              "%0d write slot %0d conn %0d seq %0d len %0d user %h",
+              cycle,
+              s,
+              c,
+              slot_seq[s] + (wr_req.fb_off - slot_off[s]),
+              wr_req.len,
+              wr_req.user
+          );
+        w.addr = wr_req.addr;
+        w.len  = wr_req.len;
+        w.slot = s;
+        w.due  = cycle + 5 + $urandom % 60;
+        w.err  = (err_on != 0) && ($urandom % 50 == 0);
+        w.user = wr_req.user;
+        slot_writes[s]++;
+        wq.push_back(w);
+      end
+      wr_ready <= ($urandom % 100 < 70);
+      if ((wq.size() != 0) && (wq[0].due <= cycle) && ($urandom % 4 != 0)) begin
+        wr_t w;
+        w = wq.pop_front();
+        for (int i = 0; i < int'(w.len); i++) responded[w.addr+i] = 1'b1;
+        slot_writes[w.slot]--;
+        wrr_valid <= 1'b1;
+        wrr.err   <= w.err;
+        if (w.err) err_responses[slot_conn[w.slot]]++;
+        wrr.user <= w.user;
+      end
+    end
+  end
+
+  // Frees and completions
+  bit bar_wait;
+  int bar_conn;
+  bit bar_acked;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (free_valid) begin
+        if (!slot_busy[free_slot]) fail("slot freed twice");
+        if (slot_writes[free_slot] != 0) fail("slot freed before its write responses");
+        slot_busy[free_slot] = 1'b0;
+      end
+      if (barrier_ack) begin
+        if (!bar_wait) fail("barrier ack without a barrier");
+        bar_acked = 1'b1;
+      end
+      if (cpl_valid && cpl_ready) begin
+        int c;
+        c = find_conn(cpl.conn);
+        cpl_count++;
+        if (cpl.cookie != 0) fail("completion cookie not 0");
+        if (cpl.kind == CQ_CMD) begin
+          if (cpl.status != ST_RING_FULL) fail("unexpected command completion");
+          refusals_seen++;
+          if (refusals_seen > refusals_expected) fail("post refused while the ring had room");
+        end else begin
+          if (cpl.kind != CQ_RECV) fail("unexpected completion kind");
+          if (c < 0) fail("completion for an unknown connection");
+          if (cpl.inc != conn_inc[c]) fail("completion incarnation");
+          if (cpl.qp != QP_W'(QP)) fail("completion queue pair");
+          if (cpl.status == ST_ABORTED) begin
+            if (!bar_wait || (bar_conn != c)) fail("abort outside a barrier");
+            if (cpl.value1 != aborts_expected[c]) begin
+              fail($sformatf("aborted %0d buffers, expected %0d", cpl.value1, aborts_expected[c]));
+            end
+            aborts_seen[c]++;
+          end else begin
+            int unsigned expect_done;
+            logic [31:0] e;
+            e = cpl.value0;
+            if (cpl.status == ST_DMA_ERROR) begin
+              err_reports[c]++;
+              if (err_reports[c] > err_responses[c]) begin
+                fail("DMA error reported without an error response");
+              end
+              err_cpl_count++;
+            end else if (cpl.status != ST_OK) begin
+              fail("unexpected receive status");
+            end
+            if (seq_lt(e, edge_reported[c])) fail("in-order edge went back");
+            if (seq_lt(rcv_nxt[c], e)) fail("edge beyond the placed data");
+            // Every byte below the edge has its write response
+            foreach (bufs[c][k]) begin
+              for (
+                  logic [31:0] s = bufs[c][k].start;
+                  seq_lt(s, bufs[c][k].start + bufs[c][k].len) && seq_lt(s, e);
+                  s++
+              ) begin
+                logic [31:0] off;
+                off = s - bufs[c][k].start;
+                if (!responded[bufs[c][k].addr+off]) begin
+                  fail($sformatf(
+                       "edge %0d reported before the write of %0d (buffer %0d start %0d len %0d, written %0d, got %0d)",
+                       e,
+                       s,
+                       k,
+                       bufs[c][k].start,
+                       bufs[c][k].len,
+                       hmem.exists(
+                           bufs[c][k].addr + off
+                       ),
+                       got[c].exists(
+                           s
+                       )
+                       ));
+                end
+              end
+            end
+            expect_done = 0;
+            foreach (bufs[c][k]) begin
+              if (seq_le(bufs[c][k].start + bufs[c][k].len, e)) expect_done++;
+            end
+            if (cpl.value1 != expect_done) begin
+              fail($sformatf("buffers done %0d, expected %0d", cpl.value1, expect_done));
+            end
+            edge_reported[c] = e;
+            done_reported[c] = cpl.value1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) cpl_ready <= ($urandom % 100 < 40);
+
+  // Stimulus
+  task automatic post(input int c, input int unsigned len);
+    buf_t b;
+    b.addr = host_ptr + $urandom % 64;
+    b.start = posted_edge[c];
+    b.len = len;
+    host_ptr = b.addr + len + $urandom % 200;
+    @(negedge clk);
+    while (!space_ok) @(negedge clk);
+    rxbuf.conn <= conn_id_t'(conn_id[c]);
+    rxbuf.inc <= conn_inc[c];
+    rxbuf.qp <= QP_W'(QP);
+    rxbuf.addr <= b.addr;
+    rxbuf.len <= len;
+    rxbuf.seq_start <= b.start;
+    rxbuf_valid <= 1'b1;
+    @(posedge clk);
+    rxbuf_valid <= 1'b0;
+    bufs[c].push_back(b);
+    posted_edge[c] += len;
+    posted[c]++;
+  endtask
+
+  task automatic place_cmd(input int c, input logic [31:0] seq, input int unsigned len);
+    int s;
+    int unsigned off;
+    @(negedge clk);
+    s = -1;
+    while (s < 0) begin
+      for (int i = 0; i < N_RX_SLOT; i++) begin
+        if (!slot_busy[i] && (s < 0) && ($urandom % 3 == 0)) s = i;
+      end
+      if (s < 0) @(negedge clk);
+    end
+    off = 54 + $urandom % (2048 - 54 - len + 1);
+    slot_busy[s] = 1'b1;
+    slot_conn[s] = c;
+    slot_seq[s] = seq;
+    slot_off[s] = off;
+    slot_writes[s] = 0;
+    for (int i = 0; i < int'(len); i++) got[c][seq+i] = 1'b1;
+    while (got[c].exists(rcv_nxt[c])) rcv_nxt[c]++;
+    place.conn <= conn_id_t'(conn_id[c]);
+    place.inc <= conn_inc[c];
+    place.slot <= SLOT_W'(s);
+    place.frame_off <= 11'(off);
+    place.seq <= seq;
+    place.len <= 16'(len);
+    place.rcv_nxt <= rcv_nxt[c];
+    place.qp <= QP_W'(QP);
+    place_valid <= 1'b1;
+    if ($test$plusargs("trace"))
+      $display(
+          "%0d place slot %0d conn %0d seq %0d len %0d rcv_nxt %0d",
+          cycle,
+          s,
+          c,
+          seq,
+          len,
+          rcv_nxt[c]
+      );
+    @(posedge clk);
+    place_valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  initial begin
+    place_valid = 1'b0;
+    rxbuf_valid = 1'b0;
+    barrier_valid = 1'b0;
+    place = '0;
+    rxbuf = '0;
+    barrier = '0;
+    cycle = 0;
+    host_ptr = 64'h0000_0007_FFFF_0000;
+    for (int c = 0; c < NC; c++) begin
+      conn_id[c] = 3 + 7 * c;
+      conn_inc[c] = inc_t'(c + 1);
+      posted_edge[c] = 32'hFFFF_0000 + 32'($urandom % 60000);
+      rcv_nxt[c] = posted_edge[c];
+      edge_reported[c] = posted_edge[c];
+    end
+    for (int i = 0; i < N_RX_SLOT; i++) slot_busy[i] = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    fork
+      begin
+        while (cycle < max_cycles) @(posedge clk);
+        fail("watchdog: test did not finish");
+      end
+      begin
+        while (!init_done) @(posedge clk);
+
+        // Ring full: N_RING posts fill connection 0, the next is refused
+        for (int k = 0; k < N_RING; k++) post(0, 100 + $urandom % 3000);
+        refusals_expected = 1;
+        begin
+          buf_t b;
+          @(negedge clk);
+          rxbuf.conn <= conn_id_t'(conn_id[0]);
+          rxbuf.inc <= conn_inc[0];
+          rxbuf.qp <= QP_W'(QP);
+          rxbuf.addr <= 64'h1234;
+          rxbuf.len <= 32'd100;
+          rxbuf.seq_start <= posted_edge[0];
+          rxbuf_valid <= 1'b1;
+          @(posedge clk);
+          rxbuf_valid <= 1'b0;
+        end
+        for (int c = 1; c < NC; c++) begin
+          for (int k = 0; k < N_RING / 2; k++) post(c, 1 + $urandom % 4000);
+        end
+
+        // Segments, some out of order and some ending on buffer ends
+        for (int n = 0; n < int'(n_segs); n++) begin
+          int c;
+          logic [31:0] seq;
+          int unsigned len;
+          int unsigned room;
+          c = $urandom % NC;
+          if ($urandom % 10 == 0) begin
+            place_cmd(c, rcv_nxt[c], 0);
+            continue;
+          end
+          seq = rcv_nxt[c];
+          if ($urandom % 5 == 0) seq += $urandom % 3000;
+          if (!seq_lt(seq, posted_edge[c])) seq = rcv_nxt[c];
+          room = posted_edge[c] - seq;
+          if (room == 0) begin
+            if (posted[c] - done_reported[c] < N_RING) post(c, 1 + $urandom % 5000);
+            continue;
+          end
+          len = 1 + $urandom % 1460;
+          if ($urandom % 4 == 0) begin
+            foreach (bufs[c][k]) begin
+              logic [31:0] stop;
+              stop = bufs[c][k].start + bufs[c][k].len;
+              if (seq_lt(seq, stop) && (stop - seq <= 1460)) len = stop - seq;
+            end
+          end
+          if (len > room) len = room;
+          place_cmd(c, seq, len);
+          if ((posted[c] - done_reported[c] < N_RING) && ($urandom % 3 == 0)) begin
+            post(c, 1 + $urandom % 5000);
+          end
+        end
+
+        // Drain, then check the image and close every connection
+        while ((wq.size() != 0) || wr_valid) @(posedge clk);
+        repeat (300) @(posedge clk);
+        for (int c = 0; c < NC; c++) begin
+          foreach (bufs[c][k]) begin
+            for (int i = 0; i < int'(bufs[c][k].len); i++) begin
+              logic [31:0] s;
+              s = bufs[c][k].start + i;
+              if (got[c].exists(s) && (hmem[bufs[c][k].addr+i] !== stream_byte(c, s))) begin
+                fail($sformatf("host byte of connection %0d sequence %0d wrong", c, s));
+              end
+            end
+          end
+          if (edge_reported[c] != rcv_nxt[c]) begin
+            fail($sformatf(
+                 "connection %0d edge %0d never reported (at %0d)", c, rcv_nxt[c], edge_reported[c]
+                 ));
+          end
+        end
+        if (refusals_seen != refusals_expected) fail("ring-full post not refused");
+        for (int c = 0; c < NC; c++) begin
+          if ((err_responses[c] != 0) && (err_reports[c] == 0)) fail("DMA error never reported");
+        end
+        for (int c = 0; c < NC; c++) begin
+          aborts_expected[c] = posted[c] - done_reported[c];
+          bar_wait = 1'b1;
+          bar_conn = c;
+          bar_acked = 1'b0;
+          @(negedge clk);
+          barrier.conn  <= conn_id_t'(conn_id[c]);
+          barrier.inc   <= conn_inc[c];
+          barrier_valid <= 1'b1;
+          @(posedge clk);
+          barrier_valid <= 1'b0;
+          while (!bar_acked) @(posedge clk);
+          if ((aborts_expected[c] != 0) && (aborts_seen[c] != 1)) fail("no abort completion");
+          bar_wait = 1'b0;
+          repeat (5) @(posedge clk);
+        end
+        $display("segments %0d, completions %0d (%0d with DMA_ERROR), %0d host bytes placed",
+                 n_segs, cpl_count, err_cpl_count, hmem.size());
+        $display("TEST PASSED");
+        $finish;
+      end
+    join_any
+  end
+
+endmodule

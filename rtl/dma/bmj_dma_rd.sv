@@ -1,0 +1,608 @@
+// DMA read engine: burst split, read tags and in-order return per queue
+//
+// Each queue owns one request being split; the queues take turns issuing one
+// burst per cycle, and every burst holds a read tag (its ARID) and eight beats
+// of the reorder RAM. Read data is written at {tag, beat} as it arrives in any
+// order, and each queue walks its own bursts in issue order, rotating the
+// bytes to the client's offset and freeing each tag when its last beat is read.
+module bmj_dma_rd
+  import bmj_pkg::*;
+#(
+    parameter  int DATA_W = 256,
+    parameter  int N_RTAG = 64,
+    parameter  int N_RDQ  = 3,
+    localparam int KEEP_W = DATA_W / 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Client requests and data
+    input  logic         [ N_RDQ-1:0] i_rd_valid,
+    output logic         [ N_RDQ-1:0] o_rd_ready,
+    input  dma_rd_req_t  [ N_RDQ-1:0] i_rd_req,
+    output logic         [ N_RDQ-1:0] o_rdd_valid,
+    output logic         [DATA_W-1:0] o_rdd_data,
+    output logic         [KEEP_W-1:0] o_rdd_keep,
+    output dma_rd_meta_t              o_rdd_meta,
+
+    // AXI4 read channels
+    output logic [AXI_ID_W-1:0] o_m_arid,
+    output logic [        63:0] o_m_araddr,
+    output logic [         7:0] o_m_arlen,
+    output logic [         2:0] o_m_arsize,
+    output logic [         1:0] o_m_arburst,
+    output logic                o_m_arvalid,
+    input  logic                i_m_arready,
+    input  logic [AXI_ID_W-1:0] i_m_rid,
+    input  logic [  DATA_W-1:0] i_m_rdata,
+    input  logic [         1:0] i_m_rresp,
+    input  logic                i_m_rlast,
+    input  logic                i_m_rvalid,
+    output logic                o_m_rready
+);
+
+  // FIFO counts and ready flags stay open where the depth covers the worst case
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  localparam int LANE_W = $clog2(KEEP_W);
+  localparam int BEAT_ADDR_W = HOST_ADDR_W - LANE_W;
+  localparam int BEATS_W = 18 - LANE_W;
+  localparam int BURST_MAX = 256 / (DATA_W / 8);
+  localparam int BURST_W = $clog2(BURST_MAX);
+  localparam int PAGE_BEATS = 4096 / KEEP_W;
+  localparam int PAGE_W = $clog2(PAGE_BEATS);
+  localparam int TAG_W = width_of(N_RTAG);
+  localparam int TAG_COUNT_W = $clog2(N_RTAG + 1);
+  localparam int ROB_DEPTH = N_RTAG * BURST_MAX;
+  localparam int ROB_ADDR_W = TAG_W + BURST_W;
+  localparam int Q_W = width_of(N_RDQ);
+  localparam int RQ_DEPTH = 16;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+
+  // Request as the delivery side needs it
+  typedef struct packed {
+    logic [BEATS_W-1:0] src_beats;
+    logic [BEATS_W-1:0] dst_beats;
+    logic               lead;
+    logic [LANE_W-1:0]  rot;
+    logic [LANE_W-1:0]  first_lane;
+    logic [LANE_W-1:0]  last_lane;
+    logic [7:0]         user;
+  } rinfo_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]   tag;
+    logic [BURST_W-1:0] len_m1;
+  } burst_t;
+
+  localparam int RINFO_W = $bits(rinfo_t);
+  localparam int BURST_REC_W = $bits(burst_t);
+
+  logic run_r;
+  logic tags_ready_r;
+  logic [TAG_W-1:0] tag_init_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+      tags_ready_r <= 1'b0;
+      tag_init_r <= '0;
+    end else begin
+      run_r <= 1'b1;
+      if (!tags_ready_r) begin
+        tag_init_r <= tag_init_r + 1'b1;
+        if (int'(tag_init_r) == N_RTAG - 1) begin
+          tags_ready_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Free tags, filled once after reset
+  logic tag_push;
+  logic [TAG_W-1:0] tag_push_data;
+  logic tag_avail;
+  logic tag_pop;
+  logic [TAG_W-1:0] tag_head;
+  logic [TAG_COUNT_W-1:0] tag_free_count;
+  logic release_valid;
+  logic [TAG_W-1:0] release_tag;
+
+  assign tag_push = !tags_ready_r || release_valid;
+  assign tag_push_data = !tags_ready_r ? tag_init_r : release_tag;
+
+  bmj_fifo #(
+      .WIDTH(TAG_W),
+      .DEPTH(N_RTAG)
+  ) u_tag_free (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(tag_push),
+      .o_ready(),
+      .i_data (tag_push_data),
+      .o_valid(tag_avail),
+      .i_ready(tag_pop),
+      .o_data (tag_head),
+      .o_count(tag_free_count)
+  );
+
+  // Request intake
+  logic [N_RDQ-1:0] split_valid_r;
+  logic [N_RDQ-1:0] rinfo_ready;
+  logic [N_RDQ-1:0] accept;
+  rinfo_t [N_RDQ-1:0] rinfo_in;
+  logic [N_RDQ-1:0][BEAT_ADDR_W-1:0] split_addr_r;
+  logic [N_RDQ-1:0][BEATS_W-1:0] split_left_r;
+
+  always_comb begin
+    for (int q = 0; q < N_RDQ; q++) begin
+      logic [LANE_W-1:0] src_lane;
+      logic [LANE_W-1:0] dst_lane;
+      logic [17:0] src_end;
+      logic [17:0] dst_end;
+      logic [LANE_W-1:0] last_lane;
+
+      src_lane = i_rd_req[q].addr[LANE_W-1:0];
+      dst_lane = i_rd_req[q].dst_off[LANE_W-1:0];
+      src_end = 18'(src_lane) + 18'(i_rd_req[q].len) + 18'(KEEP_W - 1);
+      dst_end = 18'(dst_lane) + 18'(i_rd_req[q].len) + 18'(KEEP_W - 1);
+      last_lane = dst_end[LANE_W-1:0];
+
+      o_rd_ready[q] = tags_ready_r && !split_valid_r[q] && rinfo_ready[q];
+      accept[q] = i_rd_valid[q] && o_rd_ready[q];
+      rinfo_in[q].src_beats = src_end[17:LANE_W];
+      rinfo_in[q].dst_beats = dst_end[17:LANE_W];
+      rinfo_in[q].lead = (src_lane > dst_lane);
+      rinfo_in[q].rot = dst_lane - src_lane;
+      rinfo_in[q].first_lane = dst_lane;
+      rinfo_in[q].last_lane = last_lane;
+      rinfo_in[q].user = i_rd_req[q].user;
+    end
+  end
+
+  // Burst split
+  logic [N_RDQ-1:0] split_req;
+  logic split_any;
+  logic [N_RDQ-1:0] split_grant;
+  logic [Q_W-1:0] split_q;
+  logic ar_free;
+  logic issue;
+  logic [BEAT_ADDR_W-1:0] issue_addr;
+  logic [BEATS_W-1:0] issue_left;
+  logic [PAGE_W:0] to_page;
+  logic [BURST_W:0] issue_len;
+
+  assign ar_free = !o_m_arvalid || i_m_arready;
+  assign split_req = split_valid_r & {N_RDQ{tag_avail && ar_free}};
+  assign issue = split_any;
+  assign tag_pop = issue;
+  assign issue_addr = split_addr_r[split_q];
+  assign issue_left = split_left_r[split_q];
+  assign to_page = (PAGE_W + 1)'(PAGE_BEATS) - (PAGE_W + 1)'(issue_addr[PAGE_W-1:0]);
+
+  always_comb begin
+    issue_len = (BURST_W + 1)'(BURST_MAX);
+    if (to_page < (PAGE_W + 1)'(issue_len)) begin
+      issue_len = to_page[BURST_W:0];
+    end
+    if (issue_left < BEATS_W'(issue_len)) begin
+      issue_len = issue_left[BURST_W:0];
+    end
+  end
+
+  bmj_rr_arb #(
+      .N(N_RDQ)
+  ) u_split_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (split_req),
+      .i_advance  (issue),
+      .o_valid    (split_any),
+      .o_grant    (split_grant),
+      .o_grant_idx(split_q)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      split_valid_r <= '0;
+    end else begin
+      for (int q = 0; q < N_RDQ; q++) begin
+        if (accept[q]) begin
+          split_valid_r[q] <= 1'b1;
+        end else if (split_grant[q] && (issue_left == BEATS_W'(issue_len))) begin
+          split_valid_r[q] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int q = 0; q < N_RDQ; q++) begin
+      if (accept[q]) begin
+        split_addr_r[q] <= i_rd_req[q].addr[HOST_ADDR_W-1:LANE_W];
+        split_left_r[q] <= rinfo_in[q].src_beats;
+      end else if (split_grant[q]) begin
+        split_addr_r[q] <= issue_addr + BEAT_ADDR_W'(issue_len);
+        split_left_r[q] <= issue_left - BEATS_W'(issue_len);
+      end
+    end
+  end
+
+  // Address channel
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_m_arvalid <= 1'b0;
+    end else if (ar_free) begin
+      o_m_arvalid <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      o_m_arid   <= AXI_ID_W'(tag_head);
+      o_m_araddr <= {issue_addr, {LANE_W{1'b0}}};
+      o_m_arlen  <= 8'(issue_len - 1'b1);
+    end
+  end
+
+  assign o_m_arsize  = 3'(LANE_W);
+  assign o_m_arburst = BURST_INCR;
+
+  // Per-queue request and burst order
+  logic   [N_RDQ-1:0] rinfo_valid;
+  logic   [N_RDQ-1:0] rinfo_pop;
+  rinfo_t [N_RDQ-1:0] rinfo_head;
+  logic   [N_RDQ-1:0] burst_valid;
+  logic   [N_RDQ-1:0] burst_pop;
+  burst_t [N_RDQ-1:0] burst_head;
+
+  for (genvar q = 0; q < N_RDQ; q++) begin : g_queue
+    burst_t burst_in;
+
+    assign burst_in.tag = tag_head;
+    assign burst_in.len_m1 = BURST_W'(issue_len - 1'b1);
+
+    bmj_fifo #(
+        .WIDTH(RINFO_W),
+        .DEPTH(RQ_DEPTH)
+    ) u_rinfo (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(accept[q]),
+        .o_ready(rinfo_ready[q]),
+        .i_data (rinfo_in[q]),
+        .o_valid(rinfo_valid[q]),
+        .i_ready(rinfo_pop[q]),
+        .o_data (rinfo_head[q]),
+        .o_count()
+    );
+
+    bmj_fifo #(
+        .WIDTH(BURST_REC_W),
+        .DEPTH(N_RTAG)
+    ) u_burst (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(split_grant[q]),
+        .o_ready(),
+        .i_data (burst_in),
+        .o_valid(burst_valid[q]),
+        .i_ready(burst_pop[q]),
+        .o_data (burst_head[q]),
+        .o_count()
+    );
+  end
+
+  // Read data capture
+  logic                  r_valid_r;
+  logic [  AXI_ID_W-1:0] r_id_r;
+  logic [    DATA_W-1:0] r_data_r;
+  logic                  r_err_r;
+  logic [     BURST_W:0] arrived_r   [N_RTAG];
+  logic [     TAG_W-1:0] r_tag;
+  logic                  rob_we;
+  logic [ROB_ADDR_W-1:0] rob_wr_addr;
+
+  assign o_m_rready = run_r;
+  assign r_tag = r_id_r[TAG_W-1:0];
+  assign rob_we = r_valid_r;
+  assign rob_wr_addr = {r_tag, arrived_r[r_tag][BURST_W-1:0]};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_valid_r <= 1'b0;
+    end else begin
+      r_valid_r <= i_m_rvalid && o_m_rready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    r_id_r   <= i_m_rid;
+    r_data_r <= i_m_rdata;
+    r_err_r  <= i_m_rresp[1];
+  end
+
+  // A tag's count is cleared when its last beat is read, and the tag is not
+  // reissued until it has come back through the free list
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int t = 0; t < N_RTAG; t++) begin
+        arrived_r[t] <= '0;
+      end
+    end else begin
+      if (rob_we) begin
+        arrived_r[r_tag] <= arrived_r[r_tag] + 1'b1;
+      end
+      if (release_valid) begin
+        arrived_r[release_tag] <= '0;
+      end
+    end
+  end
+
+  // Delivery step per queue
+  logic [N_RDQ-1:0][BEATS_W-1:0] reads_done_r;
+  logic [N_RDQ-1:0][BEATS_W-1:0] emits_done_r;
+  logic [N_RDQ-1:0][BURST_W-1:0] burst_beat_r;
+  logic [N_RDQ-1:0] step_read;
+  logic [N_RDQ-1:0] step_emit;
+  logic [N_RDQ-1:0] step_ready;
+  logic [N_RDQ-1:0] step_end;
+
+  always_comb begin
+    for (int q = 0; q < N_RDQ; q++) begin
+      logic [TAG_W-1:0] tag;
+      tag = burst_head[q].tag;
+      step_read[q] = (reads_done_r[q] < rinfo_head[q].src_beats);
+      step_emit[q] = (!rinfo_head[q].lead || (reads_done_r[q] != '0)) &&
+          (emits_done_r[q] < rinfo_head[q].dst_beats);
+      step_ready[q] = rinfo_valid[q] && (!step_read[q] || (burst_valid[q] &&
+          (arrived_r[tag] > {1'b0, burst_beat_r[q]})));
+      step_end[q] = (!step_read[q] || (reads_done_r[q] + 1'b1 == rinfo_head[q].src_beats)) &&
+          (step_emit[q] ? (emits_done_r[q] + 1'b1 == rinfo_head[q].dst_beats) :
+          (emits_done_r[q] == rinfo_head[q].dst_beats));
+    end
+  end
+
+  logic deliver;
+  logic [N_RDQ-1:0] deliver_grant;
+  logic [Q_W-1:0] deliver_q;
+  logic deliver_last_beat;
+
+  bmj_rr_arb #(
+      .N(N_RDQ)
+  ) u_deliver_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (step_ready),
+      .i_advance  (deliver),
+      .o_valid    (deliver),
+      .o_grant    (deliver_grant),
+      .o_grant_idx(deliver_q)
+  );
+
+  assign deliver_last_beat = (burst_beat_r[deliver_q] == burst_head[deliver_q].len_m1);
+  assign release_valid = deliver && step_read[deliver_q] && deliver_last_beat;
+  assign release_tag = burst_head[deliver_q].tag;
+
+  always_comb begin
+    for (int q = 0; q < N_RDQ; q++) begin
+      burst_pop[q] = deliver_grant[q] && step_read[q] && deliver_last_beat;
+      rinfo_pop[q] = deliver_grant[q] && step_end[q];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reads_done_r <= '0;
+      emits_done_r <= '0;
+      burst_beat_r <= '0;
+    end else begin
+      for (int q = 0; q < N_RDQ; q++) begin
+        if (deliver_grant[q]) begin
+          if (step_end[q]) begin
+            reads_done_r[q] <= '0;
+            emits_done_r[q] <= '0;
+          end else begin
+            reads_done_r[q] <= reads_done_r[q] + BEATS_W'(step_read[q]);
+            emits_done_r[q] <= emits_done_r[q] + BEATS_W'(step_emit[q]);
+          end
+          if (step_read[q]) begin
+            burst_beat_r[q] <= deliver_last_beat ? '0 : burst_beat_r[q] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Reorder RAM; the top bit carries the beat's error response
+  logic [ROB_ADDR_W-1:0] rob_rd_addr;
+  logic [DATA_W:0] rob_rd_data;
+
+  assign rob_rd_addr = {burst_head[deliver_q].tag, burst_beat_r[deliver_q]};
+
+  bmj_ram_1r1w #(
+      .WIDTH  (DATA_W + 1),
+      .DEPTH  (ROB_DEPTH),
+      .OUT_REG(0)
+  ) u_rob (
+      .i_clk    (i_clk),
+      .i_wr_en  (rob_we),
+      .i_wr_addr(rob_wr_addr),
+      .i_wr_data({r_err_r, r_data_r}),
+      .i_rd_en  (deliver && step_read[deliver_q]),
+      .i_rd_addr(rob_rd_addr),
+      .o_rd_data(rob_rd_data)
+  );
+
+  // Rotate stage
+  logic              d_valid_r;
+  logic [   Q_W-1:0] d_q_r;
+  logic              d_read_r;
+  logic              d_emit_r;
+  logic              d_first_r;
+  logic              d_last_r;
+  logic [LANE_W-1:0] d_rot_r;
+  logic [LANE_W-1:0] d_first_lane_r;
+  logic [LANE_W-1:0] d_last_lane_r;
+  logic [       7:0] d_user_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d_valid_r <= 1'b0;
+    end else begin
+      d_valid_r <= deliver;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    d_q_r <= deliver_q;
+    d_read_r <= step_read[deliver_q];
+    d_emit_r <= step_emit[deliver_q];
+    d_first_r <= (emits_done_r[deliver_q] == '0);
+    d_last_r <= (emits_done_r[deliver_q] + 1'b1 == rinfo_head[deliver_q].dst_beats);
+    d_rot_r <= rinfo_head[deliver_q].rot;
+    d_first_lane_r <= rinfo_head[deliver_q].first_lane;
+    d_last_lane_r <= rinfo_head[deliver_q].last_lane;
+    d_user_r <= rinfo_head[deliver_q].user;
+  end
+
+  logic [N_RDQ-1:0][DATA_W-1:0] prev_r;
+  logic [N_RDQ-1:0] err_acc_r;
+  logic [DATA_W-1:0] rotated;
+  logic beat_err;
+  logic [KEEP_W-1:0] keep;
+
+  assign beat_err = d_read_r && rob_rd_data[DATA_W];
+
+  bmj_dma_align #(
+      .DATA_W(DATA_W)
+  ) u_align (
+      .i_cur (rob_rd_data[DATA_W-1:0]),
+      .i_prev(prev_r[d_q_r]),
+      .i_rot (d_rot_r),
+      .o_data(rotated)
+  );
+
+  always_comb begin
+    keep = '1;
+    if (d_first_r) begin
+      keep = keep & ({KEEP_W{1'b1}} << d_first_lane_r);
+    end
+    if (d_last_r) begin
+      keep = keep & ({KEEP_W{1'b1}} >> (LANE_W'(KEEP_W - 1) - d_last_lane_r));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (d_valid_r && d_read_r) begin
+      prev_r[d_q_r] <= rob_rd_data[DATA_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_acc_r <= '0;
+    end else if (d_valid_r) begin
+      err_acc_r[d_q_r] <= (d_emit_r && d_last_r) ? 1'b0 : (err_acc_r[d_q_r] || beat_err);
+    end
+  end
+
+  // Client data
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rdd_valid <= '0;
+    end else begin
+      o_rdd_valid <= '0;
+      if (d_valid_r && d_emit_r) begin
+        o_rdd_valid[d_q_r] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_rdd_data <= rotated;
+    o_rdd_keep <= keep;
+    o_rdd_meta.last <= d_last_r;
+    o_rdd_meta.err <= err_acc_r[d_q_r] || beat_err;
+    o_rdd_meta.user <= d_user_r;
+  end
+
+  // Checks
+`ifndef SYNTHESIS
+  logic [N_RTAG-1:0] tag_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_busy_r <= '0;
+    end else begin
+      if (tag_pop) begin
+        tag_busy_r[tag_head] <= 1'b1;
+      end
+      if (release_valid) begin
+        tag_busy_r[release_tag] <= 1'b0;
+      end
+    end
+  end
+
+  logic [7:0] tag_arlen_r[N_RTAG];
+  logic [BURST_W:0] tag_seen_r[N_RTAG];
+
+  always_ff @(posedge i_clk) begin
+    if (o_m_arvalid && i_m_arready) begin
+      tag_arlen_r[o_m_arid[TAG_W-1:0]] <= o_m_arlen;
+      tag_seen_r[o_m_arid[TAG_W-1:0]]  <= '0;
+    end
+    if (i_m_rvalid && o_m_rready) begin
+      tag_seen_r[i_m_rid[TAG_W-1:0]] <= tag_seen_r[i_m_rid[TAG_W-1:0]] + 1'b1;
+    end
+  end
+
+  for (genvar q = 0; q < N_RDQ; q++) begin : g_req_check
+    a_req_len :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) accept[q] |-> (i_rd_req[q].len != '0));
+    a_req_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_rd_valid[q] && !o_rd_ready[q]) |=> i_rd_valid[q]);
+  end
+
+  a_r_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_m_rvalid |-> (i_m_rlast == (8'(tag_seen_r[i_m_rid[TAG_W-1:0]]) ==
+      tag_arlen_r[i_m_rid[TAG_W-1:0]])));
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_m_arvalid && !i_m_arready) |=> (o_m_arvalid && $stable(
+      o_m_araddr
+  ) && $stable(
+      o_m_arid
+  ) && $stable(
+      o_m_arlen
+  )));
+  a_ar_burst_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_m_arvalid |-> (o_m_arlen < 8'(BURST_MAX)));
+  a_ar_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_m_arvalid |-> ((13'(o_m_araddr[11:0]) + ((13'(o_m_arlen) + 1'b1) << LANE_W)) <= 13'd4096));
+  a_r_tag_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_m_rvalid |-> ((int'(i_m_rid) < N_RTAG) && tag_busy_r[i_m_rid[TAG_W-1:0]]));
+  a_r_overrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rob_we |-> (arrived_r[r_tag] < (BURST_W + 1)'(BURST_MAX)));
+  a_release_clash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rob_we && release_valid) |-> (r_tag != release_tag));
+  a_issue_tag_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tag_pop |-> (tag_avail && !tag_busy_r[tag_head]));
+  a_tag_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tags_ready_r |-> (int'(tag_free_count) + $countones(
+      tag_busy_r
+  ) == N_RTAG));
+  a_rdd_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rdd_valid));
+`endif
+
+endmodule

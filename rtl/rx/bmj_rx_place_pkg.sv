@@ -1,0 +1,28 @@
+// Receive ring and placement types
+package bmj_rx_place_pkg;
+  import bmj_pkg::*;
+
+  // One posted buffer, as a range of sequence space mapped at addr
+  typedef struct packed {
+    host_addr_t addr;
+    seq_t start;
+    seq_t stop;
+  } rbuf_t;
+
+  // One DMA write of a placement
+  typedef struct packed {
+    host_addr_t  addr;
+    logic [15:0] len;
+    logic [10:0] fb_off;
+  } piece_t;
+
+  // Completion state a placement leaves behind until its last write response
+  typedef struct packed {
+    conn_id_t conn;
+    inc_t inc;
+    qp_id_t qp;
+    seq_t rcv_nxt;
+    logic err;
+  } edge_t;
+
+endpackage
