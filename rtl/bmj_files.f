@@ -5,6 +5,10 @@ rtl/common/bmj_fifo.sv
 rtl/common/bmj_rr_arb.sv
 rtl/common/bmj_csum_tree.sv
 rtl/common/bmj_hash.sv
+rtl/rx/bmj_rx_parse_pkg.sv
+rtl/rx/bmj_rx_parse_csum.sv
+rtl/rx/bmj_rx_parse_hdr.sv
+rtl/rx/bmj_rx_parse_opts.sv
 rtl/rx/bmj_rx_parse.sv
 rtl/rx/bmj_lookup_cam.sv
 rtl/rx/bmj_lookup_listen.sv
