@@ -1,54 +1,64 @@
 -- Context pipeline of bmj_ctx, cycle by cycle
 --
--- We model stages A, R1, R2, F, X1, X2 and W for two connections, with the
--- four banks cut down to one counter each. Every event that runs a compute
--- adds one to each bank that compute owns, from the value it read, so a
--- stale read shows up as a value behind the architectural copy, which is
--- updated at W in event order. Ports: a receive FIFO of two entries, timer,
--- TX and host heads, with arrivals, checksum squash and queue space chosen
--- freely every cycle. Receive events may also carry no connection.
+-- Stages A, R1, R2, F, X1, X2 and W for two connections. The RAM read is
+-- issued in R1 and its data is ready in F, and a write at the end of W is not
+-- seen by a read in the same cycle. Every event that runs a compute flips
+-- the banks that its kind writes, from the value it read, so a stale read
+-- shows up as a value that differs from the RAM once the earlier events have
+-- written back. Ports: a receive FIFO of two entries (first priority, may
+-- carry no connection), then TX and host heads in round robin, admitted only
+-- with queue space. Arrivals, checksum squash at W and queue space are free
+-- choices every cycle.
 --
--- Results. The model as written (hold while the connection is in R1 or R2,
--- forwarding from W and the two write-back cycles before it, per bank with
--- its write enable) passes every invariant and the drain property. The
--- variants below each fail, and their traces are the directed cases of the
--- bmj_ctx testbench:
---   HOLD_DEPTH 1 (hold only on R1): an event two cycles behind another of
---     its connection reads without the first one's write.
---   FWD_DEPTH 2 (no forward from the older write-back cycle): events five
---     cycles apart read the RAM in the cycle it is written and miss it.
---   FWD_GATE_SQUASH false (forward a squashed write): the next event sees
---     a value the RAM never gets.
---   FWD_PER_BANK false (forward the whole word when any bank is written):
---     a TX event followed by a timer event of the same connection takes the
---     template from the TX event, which never computed it.
--- Decisions: the RAM write of W is invisible to a read in the same cycle
--- (old data), so the write-back registers hold the last two cycles' writes.
--- A squashed event forwards nothing. Events without a connection skip the
--- hold and never write. Only the head of a port can issue, so a held event
--- is never overtaken from its own port.
+-- Cut down to finish in about a minute and a half (385,952 states):
+--   at most three events waiting or in flight at once;
+--   only connection 0 carries bank values, connection 1 is traffic whose
+--     forwarded values would be undefined and so caught if ever used;
+--   one bit per bank, and three banks: the congestion bank has the same
+--     writers as the receive-state bank and is folded into it;
+--   no timer port, whose arbitration is the receive port's plus queue space.
+-- Not modelled: fairness between ports over long runs (receive events every
+-- cycle could keep other ports waiting, which the wire rate rules out).
 --
--- Not modelled: fairness between ports over long runs (the receive port can
--- keep the others waiting while receive events arrive every cycle, which the
--- wire rate rules out), per-field forwarding inside a compute, and banks
--- wider than one counter.
+-- Results. As written (hold while the connection is in R1 or R2, forwarding
+-- from W and the two write-back cycles before it, per bank with its write
+-- enable, squashed writes never forwarded) every invariant and the drain
+-- property hold. Each variant below fails, and its trace is a directed case
+-- in the bmj_ctx testbench:
+--   HOLD_DEPTH 1: a host event held by queue space issues two cycles after
+--     a receive event of its connection, which breaks the spacing.
+--   FWD_DEPTH 2: a TX event held by queue space issues five cycles after a
+--     host event of its connection, reads the RAM in the cycle the host
+--     event writes it, and misses the write.
+--   FWD_GATE_SQUASH false: a host event three cycles behind a squashed
+--     receive event of its connection sees the squashed values.
+--   FWD_PER_BANK false: a host event three cycles behind a receive event of
+--     its connection takes a template the receive event never computed.
+-- Decisions: forwarding is per bank and gated by the write enable and the
+-- squash; events without a connection skip the hold and never write; only
+-- the head of a port can issue, so a held event is never overtaken from its
+-- own port.
 
 const
   NCONN: 2;
-  VMOD: 4;
+  VMOD: 2;
+  MAX_EVENTS: 3;
+  -- only connection 0 carries bank values; connection 1 is traffic
+  OBS: 0;
   HOLD_DEPTH: 2;
   FWD_DEPTH: 3;
   FWD_GATE_SQUASH: true;
   FWD_PER_BANK: true;
 
 type
-  conn_t: scalarset(NCONN);
+  conn_t: 0..NCONN-1;
   val_t: 0..VMOD-1;
-  bank_t: enum { TMPL, RXS, CONG, TXS };
-  kind_t: enum { K_RX, K_TMR, K_TX, K_HOST };
+  bank_t: enum { TMPL, RXS, TXS };
+  kind_t: enum { K_RX, K_TX, K_HOST };
   compute_t: enum { RXC, TXC };
-  port_t: enum { P_TMR, P_TX, P_HOST };
-  arrival_t: 0..2;
+  port_t: enum { P_TX, P_HOST };
+  -- 0 none, 1..NCONN the connection plus one, NCONN+1 no connection
+  arrival_t: 0..NCONN+1;
 
   event_t: record
     valid: boolean;
@@ -71,8 +81,7 @@ type
   end;
 
 var
-  ram: array [bank_t] of array [conn_t] of val_t;
-  arch: array [bank_t] of array [conn_t] of val_t;
+  ram: array [bank_t] of val_t;
   rx_fifo: array [0..1] of event_t;
   head: array [port_t] of event_t;
   rr_host_next: boolean;
@@ -94,8 +103,7 @@ end;
 function writes(k: kind_t; b: bank_t): boolean;
 begin
   switch k
-  case K_RX: return b = RXS | b = CONG | b = TXS;
-  case K_TMR: return b = RXS | b = CONG;
+  case K_RX: return b = RXS | b = TXS;
   case K_TX: return b = TXS;
   case K_HOST: return true;
   endswitch;
@@ -104,6 +112,25 @@ end;
 function same(a: event_t; b: event_t): boolean;
 begin
   return a.valid & a.has_conn & b.valid & b.has_conn & a.conn = b.conn;
+end;
+
+-- Events waiting at a port or in flight
+function in_system(): 0..12;
+var n: 0..12;
+begin
+  n := 0;
+  if rx_fifo[0].valid then n := n + 1; endif;
+  if rx_fifo[1].valid then n := n + 1; endif;
+  for p: port_t do
+    if head[p].valid then n := n + 1; endif;
+  endfor;
+  if r1.ev.valid then n := n + 1; endif;
+  if r2.ev.valid then n := n + 1; endif;
+  if f.ev.valid then n := n + 1; endif;
+  if x1.ev.valid then n := n + 1; endif;
+  if x2.ev.valid then n := n + 1; endif;
+  if w.ev.valid then n := n + 1; endif;
+  return n;
 end;
 
 function conflict(e: event_t): boolean;
@@ -141,21 +168,19 @@ begin
   endfor;
 end;
 
-procedure make_event(var e: event_t; a: arrival_t; c: conn_t; k: kind_t);
+procedure make_event(var e: event_t; a: arrival_t; k: kind_t);
 begin
   clear_event(e);
   if a != 0 then
     e.valid := true;
     e.kind := k;
-    e.has_conn := (a = 1);
-    if a = 1 then e.conn := c; endif;
+    e.has_conn := (a <= NCONN);
+    if a <= NCONN then e.conn := a - 1; endif;
   endif;
 end;
 
--- One clock. rx_a and the heads' arrivals: 0 none, 1 with connection,
--- 2 without (receive only)
-procedure clock(rx_a: arrival_t; rx_c: conn_t; tmr_a: arrival_t; tmr_c: conn_t;
-                tx_a: arrival_t; tx_c: conn_t; host_a: arrival_t; host_c: conn_t;
+-- One clock with this cycle's arrivals, squash and queue space
+procedure clock(rx_a: arrival_t; tx_a: arrival_t; host_a: arrival_t;
                 squash: boolean; queues_ok: boolean);
 var
   issue: event_t;
@@ -168,9 +193,26 @@ var
   host_ok: boolean;
   drop: boolean;
 begin
+  -- arbitrate at A: receive first, then TX and host in round robin
+  take_rx := rx_fifo[0].valid & !conflict(rx_fifo[0]);
+  for p: port_t do take[p] := false; endfor;
+  tx_ok := head[P_TX].valid & !conflict(head[P_TX]) & queues_ok;
+  host_ok := head[P_HOST].valid & !conflict(head[P_HOST]) & queues_ok;
+  clear_event(issue);
+  if take_rx then
+    issue := rx_fifo[0];
+  elsif tx_ok & (!host_ok | !rr_host_next) then
+    take[P_TX] := true;
+    issue := head[P_TX];
+    rr_host_next := true;
+  elsif host_ok then
+    take[P_HOST] := true;
+    issue := head[P_HOST];
+    rr_host_next := false;
+  endif;
   -- forward at F, from the writes that its read could not see
   fwd := f;
-  if f.ev.valid & f.ev.has_conn then
+  if f.ev.valid & f.ev.has_conn & f.ev.conn = OBS then
     for b: bank_t do
       drop := w.ev.valid & w.ev.kind = K_RX & squash;
       if FWD_GATE_SQUASH = false then drop := false; endif;
@@ -189,9 +231,9 @@ begin
 
   -- RAM read of R1, which sees writes of earlier cycles only
   nxt_r2 := r1;
-  if r1.ev.valid & r1.ev.has_conn then
+  if r1.ev.valid & r1.ev.has_conn & r1.ev.conn = OBS then
     for b: bank_t do
-      nxt_r2.val[b] := ram[b][r1.ev.conn];
+      nxt_r2.val[b] := ram[b];
     endfor;
   endif;
 
@@ -203,10 +245,11 @@ begin
     for b: bank_t do
       if w.we[b] then
         assert writes(w.ev.kind, b) "write by an event that does not own the bank";
-        ram[b][w.ev.conn] := w.val[b];
-        arch[b][w.ev.conn] := w.val[b];
         wr.we[b] := true;
-        wr.val[b] := w.val[b];
+        if w.ev.conn = OBS then
+          ram[b] := w.val[b];
+          wr.val[b] := w.val[b];
+        endif;
       endif;
     endfor;
   endif;
@@ -216,7 +259,7 @@ begin
     for b: bank_t do
       if w.we[b] then
         wr.we[b] := true;
-        wr.val[b] := w.val[b];
+        if w.ev.conn = OBS then wr.val[b] := w.val[b]; endif;
       endif;
     endfor;
   endif;
@@ -229,41 +272,23 @@ begin
   if x1.ev.valid & x1.ev.has_conn then
     for b: bank_t do
       x2.we[b] := writes(x1.ev.kind, b);
-      if x2.we[b] then
+      if x2.we[b] & x1.ev.conn = OBS then
         x2.val[b] := (x1.val[b] + 1) % VMOD;
+      else
+        undefine x2.val[b];
       endif;
     endfor;
   endif;
   x1 := fwd;
   f := r2;
   r2 := nxt_r2;
-  if !r2.ev.valid | !r2.ev.has_conn then
+  if !r2.ev.valid | !r2.ev.has_conn | r2.ev.conn != OBS then
     for b: bank_t do undefine r2.val[b]; endfor;
   endif;
-  if !x1.ev.valid | !x1.ev.has_conn then
+  if !x1.ev.valid | !x1.ev.has_conn | x1.ev.conn != OBS then
     for b: bank_t do undefine x1.val[b]; endfor;
   endif;
 
-  -- arbitrate at A: receive, timer, then TX and host in round robin
-  take_rx := rx_fifo[0].valid & !conflict(rx_fifo[0]);
-  for p: port_t do take[p] := false; endfor;
-  tx_ok := head[P_TX].valid & !conflict(head[P_TX]) & queues_ok;
-  host_ok := head[P_HOST].valid & !conflict(head[P_HOST]) & queues_ok;
-  clear_event(issue);
-  if take_rx then
-    issue := rx_fifo[0];
-  elsif head[P_TMR].valid & !conflict(head[P_TMR]) & queues_ok then
-    take[P_TMR] := true;
-    issue := head[P_TMR];
-  elsif tx_ok & (!host_ok | !rr_host_next) then
-    take[P_TX] := true;
-    issue := head[P_TX];
-    rr_host_next := true;
-  elsif host_ok then
-    take[P_HOST] := true;
-    issue := head[P_HOST];
-    rr_host_next := false;
-  endif;
   clear_stage(r1);
   r1.ev := issue;
 
@@ -277,24 +302,18 @@ begin
   endfor;
   if rx_a != 0 then
     if !rx_fifo[0].valid then
-      make_event(rx_fifo[0], rx_a, rx_c, K_RX);
-    elsif !rx_fifo[1].valid then
-      make_event(rx_fifo[1], rx_a, rx_c, K_RX);
+      make_event(rx_fifo[0], rx_a, K_RX);
+    else
+      make_event(rx_fifo[1], rx_a, K_RX);
     endif;
   endif;
-  if !head[P_TMR].valid & tmr_a = 1 then make_event(head[P_TMR], 1, tmr_c, K_TMR); endif;
-  if !head[P_TX].valid & tx_a = 1 then make_event(head[P_TX], 1, tx_c, K_TX); endif;
-  if !head[P_HOST].valid & host_a = 1 then make_event(head[P_HOST], 1, host_c, K_HOST); endif;
+  if tx_a != 0 then make_event(head[P_TX], tx_a, K_TX); endif;
+  if host_a != 0 then make_event(head[P_HOST], host_a, K_HOST); endif;
 end;
 
 startstate "reset"
 begin
-  for b: bank_t do
-    for c: conn_t do
-      ram[b][c] := 0;
-      arch[b][c] := 0;
-    endfor;
-  endfor;
+  for b: bank_t do ram[b] := 0; endfor;
   clear_event(rx_fifo[0]);
   clear_event(rx_fifo[1]);
   for p: port_t do clear_event(head[p]); endfor;
@@ -309,24 +328,31 @@ begin
   clear_wb(wb2);
 end;
 
--- Arrivals of timer, TX and host events are 0 or 1; a squash only matters
--- with a receive event in W, and queue space only with a non-receive head
-ruleset rx_a: arrival_t; rx_c: conn_t; tmr_a: 0..1; tmr_c: conn_t;
-        tx_a: 0..1; tx_c: conn_t; host_a: 0..1; host_c: conn_t;
+-- A port takes a new event only when it has room after this cycle's issue,
+-- which we approximate by room at the start of the cycle (the FIFO has two
+-- entries, so the receive port still sees bunched arrivals). A squash only
+-- matters with a receive event in W, and queue space only with a non-receive
+-- head waiting.
+ruleset rx_a: arrival_t; tx_a: 0..NCONN; host_a: 0..NCONN;
         squash: boolean; queues_ok: boolean do
   rule "clock"
+    (rx_a = 0 | !rx_fifo[1].valid) &
+    (tx_a = 0 | !head[P_TX].valid) &
+    (host_a = 0 | !head[P_HOST].valid) &
     (squash = false | (w.ev.valid & w.ev.kind = K_RX)) &
-    (queues_ok = true | head[P_TMR].valid | head[P_TX].valid | head[P_HOST].valid)
+    (queues_ok = true | head[P_TX].valid | head[P_HOST].valid) &
+    in_system() + (rx_a != 0 ? 1 : 0) + (tx_a != 0 ? 1 : 0) + (host_a != 0 ? 1 : 0) <=
+      MAX_EVENTS
   ==>
   begin
-    clock(rx_a, rx_c, tmr_a, tmr_c, tx_a, tx_c, host_a, host_c, squash, queues_ok);
+    clock(rx_a, tx_a, host_a, squash, queues_ok);
   end;
 endruleset;
 
 -- Every event reads the newest value of every bank
 invariant "X1 sees the newest write"
-  x1.ev.valid & x1.ev.has_conn ->
-    forall b: bank_t do x1.val[b] = arch[b][x1.ev.conn] endforall;
+  (x1.ev.valid & x1.ev.has_conn & x1.ev.conn = OBS) ->
+    forall b: bank_t do x1.val[b] = ram[b] endforall;
 
 -- Two events of one connection are at least three cycles apart
 invariant "connection spacing"
@@ -353,5 +379,5 @@ invariant "one forwarding source"
 
 -- With no new arrivals every admitted or waiting event reaches W
 liveness "pipeline drains"
-  !rx_fifo[0].valid & !head[P_TMR].valid & !head[P_TX].valid & !head[P_HOST].valid &
+  !rx_fifo[0].valid & !head[P_TX].valid & !head[P_HOST].valid &
   !r1.ev.valid & !r2.ev.valid & !f.ev.valid & !x1.ev.valid & !x2.ev.valid & !w.ev.valid;

@@ -21,6 +21,7 @@ rtl/rx/bmj_rx_place.sv
 rtl/ctx/bmj_ctx.sv
 rtl/ctx/bmj_cc.sv
 rtl/ctx/bmj_rx_tcp.sv
+rtl/ctx/bmj_conn_queue.sv
 rtl/ctx/bmj_conn.sv
 rtl/tx/bmj_tx_compute.sv
 rtl/tx/bmj_tx_sched.sv

@@ -1,4 +1,10 @@
-// Placeholder for bmj_conn with its final ports
+// Context ID allocation, lookup insert results and the close barrier
+//
+// IDs come from a free list in a RAM, filled by a sweep after reset. An
+// allocating host event takes the next ID and a pending entry that keeps its
+// queue pair and cookie until the lookup answers its insert. A release
+// deletes the tuple, broadcasts the barrier and returns the ID once every
+// unit and the delete have answered, one release at a time.
 module bmj_conn
   import bmj_pkg::*;
 #(
@@ -30,15 +36,476 @@ module bmj_conn
     output cpl_req_t o_cpl
 );
 
-  assign o_init_done = '0;
-  assign o_host_ready = '0;
-  assign o_ev_valid = '0;
-  assign o_ev = '0;
-  assign o_lookup_valid = '0;
-  assign o_lookup_cmd = '0;
-  assign o_barrier_valid = '0;
-  assign o_barrier = '0;
-  assign o_cpl_valid = '0;
-  assign o_cpl = '0;
+  localparam int ID_W = width_of(N_CONN);
+  localparam int ID_COUNT_W = $clog2(N_CONN + 1);
+  localparam int N_PEND = 8;
+  localparam int PEND_W = width_of(N_PEND);
+  localparam int CPL_DEPTH = N_PEND + 4;
+  localparam int CPL_COUNT_W = $clog2(CPL_DEPTH + 1);
+  localparam int ABORT_DEPTH = N_PEND;
+  localparam int ABORT_COUNT_W = $clog2(ABORT_DEPTH + 1);
+  localparam int INS_COUNT_W = $clog2(N_PEND + 1);
+
+  typedef logic [ID_W-1:0] id_t;
+
+  typedef enum logic [2:0] {
+    REL_IDLE = 3'd0,
+    REL_CHECK = 3'd1,
+    REL_DELETE = 3'd2,
+    REL_COLLECT = 3'd3,
+    REL_FREE = 3'd4
+  } rel_state_e;
+
+  // Failed-insert aborts waiting for the pipeline
+  typedef struct packed {
+    conn_id_t conn;
+    inc_t inc;
+    qp_id_t qp;
+  } abort_t;
+
+  // Free list with its initialization sweep
+  logic init_r;
+  id_t sweep_r;
+  logic free_push;
+  id_t free_push_id;
+  logic free_valid;
+  id_t free_head;
+  logic free_pop;
+  logic [ID_COUNT_W-1:0] free_count;
+  logic rel_free;
+  id_t rel_free_id;
+
+  assign free_push = init_r || rel_free;
+  assign free_push_id = init_r ? sweep_r : rel_free_id;
+
+  bmj_conn_queue #(
+      .WIDTH(ID_W),
+      .DEPTH(N_CONN)
+  ) u_free (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (free_push),
+      .i_push_data (free_push_id),
+      .o_head_valid(free_valid),
+      .o_head      (free_head),
+      .i_pop       (free_pop),
+      .o_count     (free_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_r  <= 1'b1;
+      sweep_r <= '0;
+    end else if (init_r) begin
+      sweep_r <= sweep_r + 1'b1;
+      if (int'(sweep_r) == N_CONN - 1) begin
+        init_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_init_done = !init_r;
+
+  // Pending inserts: qp and cookie of the allocating command per connection
+  logic [N_PEND-1:0] pend_valid_r;
+  logic [N_PEND-1:0] pend_failed_r;
+  conn_id_t pend_conn_r[N_PEND];
+  qp_id_t pend_qp_r[N_PEND];
+  logic [63:0] pend_cookie_r[N_PEND];
+  logic [N_PEND-1:0] pend_free;
+  logic [N_PEND-1:0] pend_new;
+  logic [N_PEND-1:0] resp_match;
+  logic [N_PEND-1:0] rel_match;
+  logic [PEND_W-1:0] resp_idx;
+  logic [N_PEND-1:0] pend_waiting;
+  logic [INS_COUNT_W-1:0] waiting_count;
+
+  assign pend_free = ~pend_valid_r;
+  assign pend_new = pend_free & (~pend_free + 1'b1);
+  assign pend_waiting = pend_valid_r & ~pend_failed_r;
+
+  always_comb begin
+    waiting_count = '0;
+    for (int i = 0; i < N_PEND; i++) begin
+      waiting_count = waiting_count + INS_COUNT_W'(pend_waiting[i]);
+    end
+  end
+
+  // Lookup responses
+  logic ins_resp;
+  logic del_resp;
+
+  assign ins_resp = i_lookup_resp_valid && (i_lookup_resp.op == LK_INSERT);
+  assign del_resp = i_lookup_resp_valid && (i_lookup_resp.op == LK_DELETE);
+
+  always_comb begin
+    resp_idx = '0;
+    for (int i = 0; i < N_PEND; i++) begin
+      resp_match[i] = pend_waiting[i] && (pend_conn_r[i] == i_lookup_resp.conn);
+      if (resp_match[i]) begin
+        resp_idx = PEND_W'(i);
+      end
+    end
+  end
+
+  // Completions from the host path and from insert results
+  logic cpl_push;
+  cpl_req_t cpl_push_data;
+  logic cpl_fifo_ready;
+  logic [CPL_COUNT_W-1:0] cpl_count;
+  logic no_context;
+
+  always_comb begin
+    cpl_push_data = '0;
+    cpl_push_data.kind = CQ_CMD;
+    if (ins_resp) begin
+      cpl_push_data.status = i_lookup_resp.ok ? ST_OK : ST_TUPLE_IN_USE;
+      cpl_push_data.qp = pend_qp_r[resp_idx];
+      cpl_push_data.conn = i_lookup_resp.conn;
+      cpl_push_data.inc = i_lookup_resp.inc;
+      cpl_push_data.cookie = pend_cookie_r[resp_idx];
+    end else begin
+      cpl_push_data.status = ST_NO_CONTEXT;
+      cpl_push_data.qp = i_host_event.qp;
+      cpl_push_data.cookie = i_host_event.cookie;
+    end
+  end
+
+  assign cpl_push = ins_resp || no_context;
+
+  bmj_fifo #(
+      .WIDTH($bits(cpl_req_t)),
+      .DEPTH(CPL_DEPTH)
+  ) u_cpl (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(cpl_push),
+      .o_ready(cpl_fifo_ready),
+      .i_data (cpl_push_data),
+      .o_valid(o_cpl_valid),
+      .i_ready(i_cpl_ready),
+      .o_data (o_cpl),
+      .o_count(cpl_count)
+  );
+
+  // Silent aborts for failed inserts
+  logic abort_push;
+  abort_t abort_push_data;
+  logic abort_valid;
+  abort_t abort_head;
+  logic abort_pop;
+  logic abort_fifo_ready;
+  // The abort queue holds at most one entry per pending insert, so its count is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ABORT_COUNT_W-1:0] abort_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign abort_push = ins_resp && !i_lookup_resp.ok;
+  assign abort_push_data.conn = i_lookup_resp.conn;
+  assign abort_push_data.inc = i_lookup_resp.inc;
+  assign abort_push_data.qp = pend_qp_r[resp_idx];
+
+  bmj_fifo #(
+      .WIDTH($bits(abort_t)),
+      .DEPTH(ABORT_DEPTH)
+  ) u_abort (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(abort_push),
+      .o_ready(abort_fifo_ready),
+      .i_data (abort_push_data),
+      .o_valid(abort_valid),
+      .i_ready(abort_pop),
+      .o_data (abort_head),
+      .o_count(abort_count)
+  );
+
+  // Host events to the pipeline; aborts go first
+  logic ev_valid_r;
+  host_event_t ev_r;
+  logic ev_load;
+  logic host_alloc;
+  logic host_take;
+  logic cpl_room;
+  logic free_empty;
+  host_event_t abort_ev;
+
+  assign ev_load = !ev_valid_r || i_ev_ready;
+  assign host_alloc = i_host_event.alloc;
+  assign abort_pop = ev_load && abort_valid;
+
+  // Every allocation keeps room for its completion beside one per insert still waiting
+  assign cpl_room = int'(cpl_count) + int'(waiting_count) < CPL_DEPTH;
+  assign free_empty = (free_count == '0);
+
+  always_comb begin
+    host_take = 1'b0;
+    if (!init_r && i_host_valid && ev_load && !abort_valid) begin
+      if (!host_alloc) begin
+        host_take = 1'b1;
+      end else if (free_valid) begin
+        host_take = (pend_free != '0) && cpl_room;
+      end else begin
+        host_take = free_empty && cpl_room && !ins_resp;
+      end
+    end
+  end
+
+  assign o_host_ready = host_take;
+  assign free_pop = host_take && host_alloc && free_valid;
+  assign no_context = host_take && host_alloc && !free_valid;
+
+  always_comb begin
+    abort_ev = '0;
+    abort_ev.op = OP_ABORT;
+    abort_ev.qp = abort_head.qp;
+    abort_ev.conn = abort_head.conn;
+    abort_ev.inc = abort_head.inc;
+    abort_ev.silent = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_valid_r <= 1'b0;
+    end else if (ev_load) begin
+      ev_valid_r <= abort_valid || (host_take && !no_context);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ev_load) begin
+      if (abort_valid) begin
+        ev_r <= abort_ev;
+      end else begin
+        ev_r <= i_host_event;
+        if (host_alloc) begin
+          ev_r.conn <= conn_id_t'(free_head);
+        end
+      end
+    end
+  end
+
+  assign o_ev_valid = ev_valid_r;
+  assign o_ev = ev_r;
+
+  // Inserts from the pipeline wait here for the lookup
+  logic ins_q_valid;
+  lookup_cmd_t ins_q_cmd;
+  logic ins_q_pop;
+  logic ins_q_ready;
+  logic [INS_COUNT_W-1:0] ins_q_count;
+
+  bmj_fifo #(
+      .WIDTH($bits(lookup_cmd_t)),
+      .DEPTH(N_PEND)
+  ) u_ins (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_ins_valid),
+      .o_ready(ins_q_ready),
+      .i_data (i_ins_cmd),
+      .o_valid(ins_q_valid),
+      .i_ready(ins_q_pop),
+      .o_data (ins_q_cmd),
+      .o_count(ins_q_count)
+  );
+
+  // Release queue, served one at a time
+  logic rel_valid;
+  release_t rel_head;
+  logic rel_pop;
+  logic [ID_COUNT_W-1:0] rel_count;
+  rel_state_e rel_state_r;
+  rel_state_e rel_state_nxt;
+  barrier_t acks_r;
+  logic deleted_r;
+  logic skip_delete_r;
+  logic rel_waiting;
+  logic rel_failed;
+  logic del_issue;
+
+  bmj_conn_queue #(
+      .WIDTH($bits(release_t)),
+      .DEPTH(N_CONN)
+  ) u_release (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (i_release_valid),
+      .i_push_data (i_release),
+      .o_head_valid(rel_valid),
+      .o_head      (rel_head),
+      .i_pop       (rel_pop),
+      .o_count     (rel_count)
+  );
+
+  always_comb begin
+    for (int i = 0; i < N_PEND; i++) begin
+      rel_match[i] = pend_valid_r[i] && (pend_conn_r[i] == rel_head.conn);
+    end
+  end
+
+  assign rel_waiting = (rel_match & ~pend_failed_r) != '0;
+  assign rel_failed  = (rel_match & pend_failed_r) != '0;
+
+  // Lookup commands: inserts first, then the release's delete. A command
+  // offered and not taken stays offered, so the choice is held.
+  logic sel_del;
+  logic hold_r;
+  logic held_del_r;
+
+  assign sel_del = hold_r ? held_del_r : (!ins_q_valid && rel_state_r == REL_DELETE);
+  assign del_issue = sel_del && i_lookup_ready;
+  assign ins_q_pop = !sel_del && ins_q_valid && i_lookup_ready;
+  assign o_lookup_valid = sel_del || ins_q_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= 1'b0;
+      held_del_r <= 1'b0;
+    end else begin
+      hold_r <= o_lookup_valid && !i_lookup_ready;
+      held_del_r <= sel_del;
+    end
+  end
+
+  always_comb begin
+    o_lookup_cmd = ins_q_cmd;
+    if (sel_del) begin
+      o_lookup_cmd = '0;
+      o_lookup_cmd.op = LK_DELETE;
+      o_lookup_cmd.tuple = rel_head.tuple;
+      o_lookup_cmd.conn = rel_head.conn;
+      o_lookup_cmd.inc = rel_head.inc;
+    end
+  end
+
+  always_comb begin
+    rel_state_nxt = rel_state_r;
+    case (rel_state_r)
+      REL_IDLE: begin
+        if (rel_valid) begin
+          rel_state_nxt = REL_CHECK;
+        end
+      end
+      REL_CHECK: begin
+        if (!rel_waiting) begin
+          rel_state_nxt = rel_failed ? REL_COLLECT : REL_DELETE;
+        end
+      end
+      REL_DELETE: begin
+        if (del_issue) begin
+          rel_state_nxt = REL_COLLECT;
+        end
+      end
+      REL_COLLECT: begin
+        if ((&(acks_r | i_barrier_ack)) && (deleted_r || del_resp)) begin
+          rel_state_nxt = REL_FREE;
+        end
+      end
+      default: begin
+        rel_state_nxt = REL_IDLE;
+      end
+    endcase
+  end
+
+  // The barrier goes out as the check ends; acks may come in that same cycle
+  assign o_barrier_valid = (rel_state_r == REL_CHECK) && !rel_waiting;
+  assign o_barrier.conn = rel_head.conn;
+  assign o_barrier.inc = rel_head.inc;
+  assign rel_free = (rel_state_r == REL_FREE);
+  assign rel_free_id = id_t'(rel_head.conn);
+  assign rel_pop = rel_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_state_r <= REL_IDLE;
+      acks_r <= '0;
+      deleted_r <= 1'b0;
+      skip_delete_r <= 1'b0;
+    end else begin
+      rel_state_r <= rel_state_nxt;
+      if (o_barrier_valid) begin
+        acks_r <= i_barrier_ack;
+        deleted_r <= rel_failed;
+        skip_delete_r <= rel_failed;
+      end else if (rel_state_r != REL_IDLE) begin
+        acks_r <= acks_r | i_barrier_ack;
+        deleted_r <= deleted_r || del_resp;
+      end
+    end
+  end
+
+  // Pending entries: taken at allocation, closed by the insert result or the release
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r  <= '0;
+      pend_failed_r <= '0;
+    end else begin
+      for (int i = 0; i < N_PEND; i++) begin
+        if (free_pop && pend_new[i]) begin
+          pend_valid_r[i]  <= 1'b1;
+          pend_failed_r[i] <= 1'b0;
+        end else if (ins_resp && resp_match[i]) begin
+          pend_valid_r[i]  <= !i_lookup_resp.ok;
+          pend_failed_r[i] <= !i_lookup_resp.ok;
+        end else if (o_barrier_valid && rel_match[i]) begin
+          pend_valid_r[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < N_PEND; i++) begin
+      if (free_pop && pend_new[i]) begin
+        pend_conn_r[i] <= conn_id_t'(free_head);
+        pend_qp_r[i] <= i_host_event.qp;
+        pend_cookie_r[i] <= i_host_event.cookie;
+      end
+    end
+  end
+
+  // Checks
+`ifndef SYNTHESIS
+  a_ins_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ins_valid |-> ins_q_ready);
+  a_cpl_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cpl_push |-> cpl_fifo_ready);
+  a_abort_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_push |-> abort_fifo_ready);
+  a_release_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release_valid |-> (int'(rel_count) < N_CONN));
+  a_free_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      free_push |-> (int'(free_count) < N_CONN));
+  a_ins_resp_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ins_resp |-> $onehot(resp_match));
+  a_del_resp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      del_resp |-> (rel_state_r == REL_COLLECT && !deleted_r && !skip_delete_r));
+  a_ack_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_barrier_ack != '0) |->
+      (o_barrier_valid || rel_state_r == REL_DELETE || rel_state_r == REL_COLLECT));
+  a_ack_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rel_state_r == REL_DELETE || rel_state_r == REL_COLLECT) |->
+      ((acks_r & i_barrier_ack) == '0));
+  a_ev_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_ev_valid && !i_ev_ready) |=> (o_ev_valid && $stable(
+      o_ev
+  )));
+  a_lookup_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_lookup_valid && !i_lookup_ready) |=> o_lookup_valid);
+  a_ins_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ins_q_count <= waiting_count);
+  a_pend_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_state_r == REL_CHECK |-> $onehot0(
+      rel_match
+  ));
+`endif
 
 endmodule

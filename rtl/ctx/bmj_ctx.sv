@@ -1,4 +1,11 @@
-// Placeholder for bmj_ctx with its final ports
+// Context banks and their read-modify-write pipeline
+//
+// Four ports feed one event per cycle into stages A, R1, R2, F, X1, X2 and W.
+// A holds an event whose connection is still in R1 or R2, the banks are read
+// in R1 and R2, and F replaces the RAM data, bank by bank, with the newest
+// write of the same connection from W or the two write-back cycles before it.
+// The computes see the event in X1 and hand back bank writes in W, which we
+// drop when the receive checksum failed.
 module bmj_ctx
   import bmj_pkg::*;
 #(
@@ -39,16 +46,570 @@ module bmj_ctx
     input txs_t i_w_txs
 );
 
-  assign o_tmr_ready = '0;
-  assign o_tx_ready = '0;
-  assign o_host_ready = '0;
-  assign o_x_valid = '0;
-  assign o_x_ev = '0;
-  assign o_x_tmpl = '0;
-  assign o_x_rxs = '0;
-  assign o_x_cong = '0;
-  assign o_x_txs = '0;
-  assign o_x_stale = '0;
-  assign o_w_squash = '0;
+  localparam int ADDR_W = width_of(N_CONN);
+  localparam int RXQ_COUNT_W = $clog2(N_RX_SLOT + 1);
+  localparam int PORT_TX = 0;
+  localparam int PORT_HOST = 1;
+
+  typedef logic [ADDR_W-1:0] addr_t;
+
+  // Where an event stands in the pipeline beyond X1
+  typedef struct packed {
+    logic valid;
+    logic has_conn;
+    conn_id_t conn;
+    ev_kind_e kind;
+    logic alloc;
+    logic [SLOT_W-1:0] slot;
+  } tag_t;
+
+  // Bank write of one cycle, kept for forwarding
+  typedef struct packed {
+    conn_id_t conn;
+    logic tmpl_we;
+    logic rxs_we;
+    logic cong_we;
+    logic txs_we;
+    tmpl_t tmpl;
+    rxs_t rxs;
+    cong_t cong;
+    txs_t txs;
+  } wb_t;
+
+  function automatic pipe_ev_t from_rx(input rx_event_t ev);
+    pipe_ev_t p;
+    p = '0;
+    p.kind = EV_RX;
+    p.conn = ev.conn;
+    p.inc = ev.inc;
+    p.rx = ev;
+    return p;
+  endfunction
+
+  function automatic pipe_ev_t from_tmr(input tmr_event_t ev);
+    pipe_ev_t p;
+    p = '0;
+    p.kind = EV_TIMER;
+    p.conn = ev.conn;
+    p.inc = ev.inc;
+    p.tmr = ev;
+    return p;
+  endfunction
+
+  function automatic pipe_ev_t from_tx(input tx_event_t ev);
+    pipe_ev_t p;
+    p = '0;
+    p.kind = EV_TX;
+    p.conn = ev.conn;
+    p.inc = ev.inc;
+    p.tx = ev;
+    return p;
+  endfunction
+
+  function automatic pipe_ev_t from_host(input host_event_t ev);
+    pipe_ev_t p;
+    p = '0;
+    p.kind = EV_HOST;
+    p.conn = ev.conn;
+    p.inc = ev.inc;
+    p.host = ev;
+    return p;
+  endfunction
+
+  // Listen commands belong to the lookup table, not to a context
+  function automatic logic host_has_conn(input opcode_e op);
+    return !(op inside {OP_NOP, OP_LISTEN, OP_UNLISTEN});
+  endfunction
+
+  function automatic logic same_conn(input logic a_valid, input conn_id_t a_conn,
+                                     input logic b_valid, input conn_id_t b_conn);
+    return a_valid && b_valid && (a_conn == b_conn);
+  endfunction
+
+  // Receive event FIFO
+  logic rxq_valid;
+  rx_event_t rxq_event;
+  logic rxq_ready;
+  logic rxq_take;
+  logic [RXQ_COUNT_W-1:0] rxq_count;
+
+  bmj_fifo #(
+      .WIDTH($bits(rx_event_t)),
+      .DEPTH(N_RX_SLOT)
+  ) u_rxq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_rx_valid),
+      .o_ready(rxq_ready),
+      .i_data (i_rx_event),
+      .o_valid(rxq_valid),
+      .i_ready(rxq_take),
+      .o_data (rxq_event),
+      .o_count(rxq_count)
+  );
+
+  // Stage registers
+  logic live_r;
+  logic r1_valid_r;
+  logic r1_has_conn_r;
+  pipe_ev_t r1_ev_r;
+  logic r2_valid_r;
+  logic r2_has_conn_r;
+  pipe_ev_t r2_ev_r;
+  logic f_valid_r;
+  logic f_has_conn_r;
+  pipe_ev_t f_ev_r;
+  logic x1_valid_r;
+  logic x1_has_conn_r;
+  pipe_ev_t x1_ev_r;
+  tmpl_t x1_tmpl_r;
+  rxs_t x1_rxs_r;
+  cong_t x1_cong_r;
+  txs_t x1_txs_r;
+  logic x1_stale_r;
+  tag_t x2_r;
+  tag_t w_r;
+  logic w_squash_r;
+  wb_t wb1_r;
+  wb_t wb2_r;
+
+  // Hazard check at A
+  logic rx_conflict;
+  logic tmr_conflict;
+  logic tx_conflict;
+  logic host_conflict;
+
+  function automatic logic held(input logic has_conn, input conn_id_t conn);
+    return has_conn && (same_conn(r1_valid_r && r1_has_conn_r, r1_ev_r.conn, 1'b1, conn) ||
+                        same_conn(r2_valid_r && r2_has_conn_r, r2_ev_r.conn, 1'b1, conn));
+  endfunction
+
+  assign rx_conflict   = held(rxq_event.hit, rxq_event.conn);
+  assign tmr_conflict  = held(1'b1, i_tmr_event.conn);
+  assign tx_conflict   = held(1'b1, i_tx_event.conn);
+  assign host_conflict = held(host_has_conn(i_host_event.op), i_host_event.conn);
+
+  // Arbiter: receive, timer, then TX and host in round robin
+  logic rx_go;
+  logic tmr_go;
+  logic rr_go;
+  logic [1:0] rr_req;
+  logic rr_valid;
+  logic [1:0] rr_grant;
+  logic rr_idx;
+
+  assign rx_go = live_r && rxq_valid && !rx_conflict;
+  assign tmr_go = live_r && !rx_go && i_tmr_valid && !tmr_conflict && i_queues_ok;
+  assign rr_req[PORT_TX] = live_r && i_tx_valid && !tx_conflict && i_queues_ok;
+  assign rr_req[PORT_HOST] = live_r && i_host_valid && !host_conflict && i_queues_ok;
+  assign rr_go = !rx_go && !tmr_go && rr_valid;
+
+  bmj_rr_arb #(
+      .N(2)
+  ) u_rr (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (rr_req),
+      .i_advance  (rr_go),
+      .o_valid    (rr_valid),
+      .o_grant    (rr_grant),
+      .o_grant_idx(rr_idx)
+  );
+
+  assign rxq_take = rx_go;
+  assign o_tmr_ready = tmr_go;
+  assign o_tx_ready = rr_go && rr_grant[PORT_TX];
+  assign o_host_ready = rr_go && rr_grant[PORT_HOST];
+
+  logic a_valid;
+  logic a_has_conn;
+  pipe_ev_t a_ev;
+
+  always_comb begin
+    a_valid = 1'b1;
+    a_has_conn = 1'b1;
+    a_ev = from_host(i_host_event);
+    if (rx_go) begin
+      a_has_conn = rxq_event.hit;
+      a_ev = from_rx(rxq_event);
+    end else if (tmr_go) begin
+      a_ev = from_tmr(i_tmr_event);
+    end else if (rr_go && rr_idx == 1'(PORT_TX)) begin
+      a_ev = from_tx(i_tx_event);
+    end else begin
+      a_valid = rr_go;
+      a_has_conn = host_has_conn(i_host_event.op);
+    end
+  end
+
+  // Bank RAMs, read in R1 with data in F
+  logic  w_write;
+  logic  tmpl_wr;
+  logic  rxs_wr;
+  logic  cong_wr;
+  logic  txs_wr;
+  addr_t rd_addr;
+  addr_t wr_addr;
+  tmpl_t ram_tmpl;
+  rxs_t  ram_rxs;
+  cong_t ram_cong;
+  txs_t  ram_txs;
+
+  assign rd_addr = addr_t'(r1_ev_r.conn);
+  assign wr_addr = addr_t'(w_r.conn);
+  assign w_write = w_r.valid && w_r.has_conn && !w_squash_r;
+  assign tmpl_wr = w_write && i_w_tmpl_we;
+  assign rxs_wr  = w_write && i_w_rxs_we;
+  assign cong_wr = w_write && i_w_cong_we;
+  assign txs_wr  = w_write && i_w_txs_we;
+
+  bmj_ram_1r1w #(
+      .WIDTH(TMPL_W),
+      .DEPTH(N_CONN)
+  ) u_tmpl (
+      .i_clk    (i_clk),
+      .i_wr_en  (tmpl_wr),
+      .i_wr_addr(wr_addr),
+      .i_wr_data(i_w_tmpl),
+      .i_rd_en  (r1_valid_r),
+      .i_rd_addr(rd_addr),
+      .o_rd_data(ram_tmpl)
+  );
+
+  bmj_ram_1r1w #(
+      .WIDTH(RXS_W),
+      .DEPTH(N_CONN)
+  ) u_rxs (
+      .i_clk    (i_clk),
+      .i_wr_en  (rxs_wr),
+      .i_wr_addr(wr_addr),
+      .i_wr_data(i_w_rxs),
+      .i_rd_en  (r1_valid_r),
+      .i_rd_addr(rd_addr),
+      .o_rd_data(ram_rxs)
+  );
+
+  bmj_ram_1r1w #(
+      .WIDTH(CONG_W),
+      .DEPTH(N_CONN)
+  ) u_cong (
+      .i_clk    (i_clk),
+      .i_wr_en  (cong_wr),
+      .i_wr_addr(wr_addr),
+      .i_wr_data(i_w_cong),
+      .i_rd_en  (r1_valid_r),
+      .i_rd_addr(rd_addr),
+      .o_rd_data(ram_cong)
+  );
+
+  bmj_ram_1r1w #(
+      .WIDTH(TXS_W),
+      .DEPTH(N_CONN)
+  ) u_txs (
+      .i_clk    (i_clk),
+      .i_wr_en  (txs_wr),
+      .i_wr_addr(wr_addr),
+      .i_wr_data(i_w_txs),
+      .i_rd_en  (r1_valid_r),
+      .i_rd_addr(rd_addr),
+      .o_rd_data(ram_txs)
+  );
+
+  // Forwarding at F, newest first: W, then one and two cycles after W
+  wb_t   w_wb;
+  logic  fwd_w;
+  logic  fwd_wb1;
+  logic  fwd_wb2;
+  tmpl_t f_tmpl;
+  rxs_t  f_rxs;
+  cong_t f_cong;
+  txs_t  f_txs;
+  logic  f_alloc;
+  logic  f_stale;
+
+  always_comb begin
+    w_wb.conn = w_r.conn;
+    w_wb.tmpl_we = tmpl_wr;
+    w_wb.rxs_we = rxs_wr;
+    w_wb.cong_we = cong_wr;
+    w_wb.txs_we = txs_wr;
+    w_wb.tmpl = i_w_tmpl;
+    w_wb.rxs = i_w_rxs;
+    w_wb.cong = i_w_cong;
+    w_wb.txs = i_w_txs;
+  end
+
+  assign fwd_w   = f_has_conn_r && (w_wb.conn == f_ev_r.conn);
+  assign fwd_wb1 = f_has_conn_r && (wb1_r.conn == f_ev_r.conn);
+  assign fwd_wb2 = f_has_conn_r && (wb2_r.conn == f_ev_r.conn);
+
+  always_comb begin
+    f_tmpl = ram_tmpl;
+    if (fwd_w && w_wb.tmpl_we) begin
+      f_tmpl = w_wb.tmpl;
+    end else if (fwd_wb1 && wb1_r.tmpl_we) begin
+      f_tmpl = wb1_r.tmpl;
+    end else if (fwd_wb2 && wb2_r.tmpl_we) begin
+      f_tmpl = wb2_r.tmpl;
+    end
+
+    f_rxs = ram_rxs;
+    if (fwd_w && w_wb.rxs_we) begin
+      f_rxs = w_wb.rxs;
+    end else if (fwd_wb1 && wb1_r.rxs_we) begin
+      f_rxs = wb1_r.rxs;
+    end else if (fwd_wb2 && wb2_r.rxs_we) begin
+      f_rxs = wb2_r.rxs;
+    end
+
+    f_cong = ram_cong;
+    if (fwd_w && w_wb.cong_we) begin
+      f_cong = w_wb.cong;
+    end else if (fwd_wb1 && wb1_r.cong_we) begin
+      f_cong = wb1_r.cong;
+    end else if (fwd_wb2 && wb2_r.cong_we) begin
+      f_cong = wb2_r.cong;
+    end
+
+    f_txs = ram_txs;
+    if (fwd_w && w_wb.txs_we) begin
+      f_txs = w_wb.txs;
+    end else if (fwd_wb1 && wb1_r.txs_we) begin
+      f_txs = wb1_r.txs;
+    end else if (fwd_wb2 && wb2_r.txs_we) begin
+      f_txs = wb2_r.txs;
+    end
+  end
+
+  // Staleness against the forwarded template
+  assign f_alloc = (f_ev_r.kind == EV_HOST) && f_ev_r.host.alloc;
+  assign f_stale = !f_has_conn_r || (((f_ev_r.inc != f_tmpl.inc) || !f_tmpl.in_use) && !f_alloc);
+
+  // Checksum verdict per frame slot, read in X2 for the squash in W
+  logic [N_RX_SLOT-1:0] verdict_ok_r;
+  logic squash_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (i_verdict_valid) begin
+      verdict_ok_r[i_verdict_slot] <= i_verdict_ok;
+    end
+  end
+
+  assign squash_nxt = x2_r.valid && (x2_r.kind == EV_RX) && !verdict_ok_r[x2_r.slot];
+
+  // Pipeline control
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= 1'b0;
+      r1_valid_r <= 1'b0;
+      r2_valid_r <= 1'b0;
+      f_valid_r <= 1'b0;
+      x1_valid_r <= 1'b0;
+      x2_r.valid <= 1'b0;
+      x2_r.has_conn <= 1'b0;
+      w_r.valid <= 1'b0;
+      w_r.has_conn <= 1'b0;
+      w_squash_r <= 1'b0;
+      wb1_r.tmpl_we <= 1'b0;
+      wb1_r.rxs_we <= 1'b0;
+      wb1_r.cong_we <= 1'b0;
+      wb1_r.txs_we <= 1'b0;
+      wb2_r.tmpl_we <= 1'b0;
+      wb2_r.rxs_we <= 1'b0;
+      wb2_r.cong_we <= 1'b0;
+      wb2_r.txs_we <= 1'b0;
+    end else begin
+      live_r <= 1'b1;
+      r1_valid_r <= a_valid;
+      r2_valid_r <= r1_valid_r;
+      f_valid_r <= r2_valid_r;
+      x1_valid_r <= f_valid_r;
+      x2_r.valid <= x1_valid_r;
+      x2_r.has_conn <= x1_valid_r && x1_has_conn_r;
+      w_r.valid <= x2_r.valid;
+      w_r.has_conn <= x2_r.has_conn;
+      w_squash_r <= squash_nxt;
+      wb1_r.tmpl_we <= w_wb.tmpl_we;
+      wb1_r.rxs_we <= w_wb.rxs_we;
+      wb1_r.cong_we <= w_wb.cong_we;
+      wb1_r.txs_we <= w_wb.txs_we;
+      wb2_r.tmpl_we <= wb1_r.tmpl_we;
+      wb2_r.rxs_we <= wb1_r.rxs_we;
+      wb2_r.cong_we <= wb1_r.cong_we;
+      wb2_r.txs_we <= wb1_r.txs_we;
+    end
+  end
+
+  // Pipeline data
+  always_ff @(posedge i_clk) begin
+    r1_has_conn_r <= a_has_conn;
+    r1_ev_r <= a_ev;
+    r2_has_conn_r <= r1_has_conn_r;
+    r2_ev_r <= r1_ev_r;
+    f_has_conn_r <= r2_has_conn_r && r2_valid_r;
+    f_ev_r <= r2_ev_r;
+    x1_has_conn_r <= f_has_conn_r;
+    x1_ev_r <= f_ev_r;
+    x1_tmpl_r <= f_tmpl;
+    x1_rxs_r <= f_rxs;
+    x1_cong_r <= f_cong;
+    x1_txs_r <= f_txs;
+    x1_stale_r <= f_stale;
+    x2_r.conn <= x1_ev_r.conn;
+    x2_r.kind <= x1_ev_r.kind;
+    x2_r.alloc <= (x1_ev_r.kind == EV_HOST) && x1_ev_r.host.alloc;
+    x2_r.slot <= x1_ev_r.rx.seg.slot;
+    w_r.conn <= x2_r.conn;
+    w_r.kind <= x2_r.kind;
+    w_r.alloc <= x2_r.alloc;
+    w_r.slot <= x2_r.slot;
+    wb1_r.conn <= w_wb.conn;
+    wb1_r.tmpl <= w_wb.tmpl;
+    wb1_r.rxs <= w_wb.rxs;
+    wb1_r.cong <= w_wb.cong;
+    wb1_r.txs <= w_wb.txs;
+    wb2_r.conn <= wb1_r.conn;
+    wb2_r.tmpl <= wb1_r.tmpl;
+    wb2_r.rxs <= wb1_r.rxs;
+    wb2_r.cong <= wb1_r.cong;
+    wb2_r.txs <= wb1_r.txs;
+  end
+
+  // Outputs
+  assign o_x_valid = x1_valid_r;
+  assign o_x_ev = x1_ev_r;
+  assign o_x_tmpl = x1_tmpl_r;
+  assign o_x_rxs = x1_rxs_r;
+  assign o_x_cong = x1_cong_r;
+  assign o_x_txs = x1_txs_r;
+  assign o_x_stale = x1_stale_r;
+  assign o_w_squash = w_r.valid && w_squash_r;
+
+  // Checks
+`ifndef SYNTHESIS
+  logic [N_RX_SLOT-1:0] verdict_known_r;
+  logic x1_conn;
+  logic x2_conn;
+  logic w_conn;
+  logic f_conn;
+  logic r2_conn;
+  logic r1_conn;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      verdict_known_r <= '0;
+    end else begin
+      if (w_r.valid && w_r.kind == EV_RX) begin
+        verdict_known_r[w_r.slot] <= 1'b0;
+      end
+      if (i_verdict_valid) begin
+        verdict_known_r[i_verdict_slot] <= 1'b1;
+      end
+    end
+  end
+
+  assign r1_conn = r1_valid_r && r1_has_conn_r;
+  assign r2_conn = r2_valid_r && r2_has_conn_r;
+  assign f_conn  = f_valid_r && f_has_conn_r;
+  assign x1_conn = x1_valid_r && x1_has_conn_r;
+  assign x2_conn = x2_r.valid && x2_r.has_conn;
+  assign w_conn  = w_r.valid && w_r.has_conn;
+
+  a_rxq_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rx_valid |-> rxq_ready);
+  a_rxq_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(rxq_count) <= N_RX_SLOT);
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {rxq_take, o_tmr_ready, o_tx_ready, o_host_ready}
+  ));
+  a_tmr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_tmr_valid && !o_tmr_ready) |=> (i_tmr_valid && $stable(
+      i_tmr_event
+  )));
+  a_tx_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_tx_valid && !o_tx_ready) |=> (i_tx_valid && $stable(
+      i_tx_event
+  )));
+  a_host_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_host_valid && !o_host_ready) |=> (i_host_valid && $stable(
+      i_host_event
+  )));
+  a_queues_gate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_tmr_ready || o_tx_ready || o_host_ready) |-> i_queues_ok);
+
+  // Two events of one connection are at least three cycles apart
+  a_spacing_r1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !same_conn(
+      r1_conn, r1_ev_r.conn, r2_conn, r2_ev_r.conn
+  ) && !same_conn(
+      r1_conn, r1_ev_r.conn, f_conn, f_ev_r.conn
+  ));
+  a_spacing_r2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !same_conn(
+      r2_conn, r2_ev_r.conn, f_conn, f_ev_r.conn
+  ) && !same_conn(
+      r2_conn, r2_ev_r.conn, x1_conn, x1_ev_r.conn
+  ));
+  a_spacing_f :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !same_conn(
+      f_conn, f_ev_r.conn, x1_conn, x1_ev_r.conn
+  ) && !same_conn(
+      f_conn, f_ev_r.conn, x2_conn, x2_r.conn
+  ));
+  a_spacing_x :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !same_conn(
+      x1_conn, x1_ev_r.conn, x2_conn, x2_r.conn
+  ) && !same_conn(
+      x1_conn, x1_ev_r.conn, w_conn, w_r.conn
+  ) && !same_conn(
+      x2_conn, x2_r.conn, w_conn, w_r.conn
+  ));
+
+  // Bank writes come only in W of an event with a connection
+  a_tmpl_we_at_w :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_w_tmpl_we |-> w_conn);
+  a_rxs_we_at_w :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_w_rxs_we |-> w_conn);
+  a_cong_we_at_w :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_w_cong_we |-> w_conn);
+  a_txs_we_at_w :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_w_txs_we |-> w_conn);
+  a_no_write_on_squash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_w_squash |-> !(tmpl_wr || rxs_wr || cong_wr || txs_wr));
+  a_alloc_writes_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (w_conn && w_r.alloc) |-> (tmpl_wr && rxs_wr && cong_wr && txs_wr));
+
+  // Forwarding has one source at most, and the newest write wins
+  a_fwd_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_conn |-> $onehot0(
+      {
+        fwd_w && (w_wb.tmpl_we || w_wb.rxs_we || w_wb.cong_we || w_wb.txs_we),
+        fwd_wb1 && (wb1_r.tmpl_we || wb1_r.rxs_we || wb1_r.cong_we || wb1_r.txs_we),
+        fwd_wb2 && (wb2_r.tmpl_we || wb2_r.rxs_we || wb2_r.cong_we || wb2_r.txs_we)
+      }
+  ));
+  a_fwd_w_rxs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (f_conn && fwd_w && w_wb.rxs_we) |=> (x1_rxs_r == $past(
+      i_w_rxs
+  )));
+  a_fwd_w_txs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (f_conn && fwd_w && w_wb.txs_we) |=> (x1_txs_r == $past(
+      i_w_txs
+  )));
+
+  // Every receive event finds its checksum verdict
+  a_verdict_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (x2_r.valid && x2_r.kind == EV_RX) |-> verdict_known_r[x2_r.slot]);
+`endif
 
 endmodule

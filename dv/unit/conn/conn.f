@@ -1,0 +1,6 @@
+rtl/common/bmj_pkg.sv
+rtl/common/bmj_ram_1r1w.sv
+rtl/common/bmj_fifo.sv
+rtl/ctx/bmj_conn_queue.sv
+rtl/ctx/bmj_conn.sv
+dv/unit/conn/tb_conn.sv

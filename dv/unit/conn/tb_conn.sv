@@ -1,0 +1,448 @@
+// Testbench for bmj_conn: free list sweep, allocation, insert results and the close barrier
+module tb_conn;
+  import bmj_pkg::*;
+
+  localparam int N_CONN = 16;
+  localparam int WATCHDOG_CYCLES = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  always #1 clk = !clk;
+
+  logic init_done;
+  logic host_valid;
+  logic host_ready;
+  host_event_t host_event;
+  logic ev_valid;
+  logic ev_ready;
+  host_event_t ev;
+  logic ins_valid;
+  lookup_cmd_t ins_cmd;
+  logic release_valid;
+  release_t release_req;
+  logic lookup_valid;
+  logic lookup_ready;
+  lookup_cmd_t lookup_cmd;
+  logic lookup_resp_valid;
+  lookup_resp_t lookup_resp;
+  logic barrier_valid;
+  barrier_req_t barrier;
+  barrier_t barrier_ack;
+  logic cpl_valid;
+  logic cpl_ready;
+  cpl_req_t cpl;
+
+  bmj_conn #(
+      .N_CONN(N_CONN)
+  ) dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .o_init_done        (init_done),
+      .i_host_valid       (host_valid),
+      .o_host_ready       (host_ready),
+      .i_host_event       (host_event),
+      .o_ev_valid         (ev_valid),
+      .i_ev_ready         (ev_ready),
+      .o_ev               (ev),
+      .i_ins_valid        (ins_valid),
+      .i_ins_cmd          (ins_cmd),
+      .i_release_valid    (release_valid),
+      .i_release          (release_req),
+      .o_lookup_valid     (lookup_valid),
+      .i_lookup_ready     (lookup_ready),
+      .o_lookup_cmd       (lookup_cmd),
+      .i_lookup_resp_valid(lookup_resp_valid),
+      .i_lookup_resp      (lookup_resp),
+      .o_barrier_valid    (barrier_valid),
+      .o_barrier          (barrier),
+      .i_barrier_ack      (barrier_ack),
+      .o_cpl_valid        (cpl_valid),
+      .i_cpl_ready        (cpl_ready),
+      .o_cpl              (cpl)
+  );
+
+  typedef struct {
+    cq_kind_e kind;
+    status_e status;
+    qp_id_t qp;
+    int conn;
+    inc_t inc;
+  } exp_cpl_t;
+
+  typedef struct {
+    longint at;
+    lookup_resp_t resp;
+  } timed_resp_t;
+
+  typedef struct {
+    longint at;
+    lookup_cmd_t cmd;
+  } timed_ins_t;
+
+  typedef struct {
+    longint   at;
+    release_t rel;
+  } timed_rel_t;
+
+  longint cycle;
+  int errors;
+  host_event_t host_q[$];
+  host_event_t fwd_q[$];
+  exp_cpl_t exp_cpl[longint];
+  timed_resp_t resp_q[$];
+  timed_ins_t ins_q[$];
+  timed_rel_t rel_q[$];
+  longint ack_at[4];
+  bit conn_busy[int];
+  bit conn_fail[int];
+  inc_t conn_inc[int];
+  qp_id_t conn_qp[int];
+  bit conn_returning[int];
+  bit fail_plan[longint];
+  bit delete_done[int];
+  int acks_left[int];
+  int allocated;
+  int no_context_seen;
+  int released;
+  int failed_inserts;
+  int barrier_conn;
+  longint next_cookie;
+  bit expect_no_context;
+  int ev_ready_pct;
+  int cpl_ready_pct;
+  int lookup_ready_pct;
+
+  function automatic void fail(input string msg);
+    $display("ERROR at cycle %0d: %s", cycle, msg);
+    errors++;
+    $display("TEST FAILED");
+    $fatal(1, msg);
+  endfunction
+
+  function automatic tuple_t tuple_of(input int conn, input inc_t inc);
+    tuple_t t;
+    t = '0;
+    t.remote_ip = 128'(32'hc0a8_0000 + conn);
+    t.local_port = 16'(1000 + conn);
+    t.remote_port = 16'(inc);
+    return t;
+  endfunction
+
+  // Host commands: an allocating offload, or an event that goes through untouched
+  task automatic queue_offload(input bit insert_fails);
+    host_event_t h;
+    h = '0;
+    h.op = OP_OFFLOAD;
+    h.alloc = 1'b1;
+    h.qp = qp_id_t'($urandom_range(0, 63));
+    h.cookie = 64'(next_cookie);
+    h.conn = conn_id_t'($urandom);
+    h.inc = inc_t'($urandom);
+    fail_plan[next_cookie] = insert_fails;
+    next_cookie++;
+    host_q.push_back(h);
+  endtask
+
+  task automatic queue_plain(input int conn);
+    host_event_t h;
+    h = '0;
+    h.op = OP_POST_RECV;
+    h.qp = qp_id_t'($urandom_range(0, 63));
+    h.cookie = 64'(next_cookie++);
+    h.conn = conn_id_t'(conn);
+    h.len = $urandom;
+    host_q.push_back(h);
+  endtask
+
+  // Host side
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_valid <= 1'b0;
+    end else begin
+      if (host_valid && host_ready) begin
+        if (!init_done) fail("host event taken before init done");
+        if (!(host_q[0].alloc && expect_no_context)) fwd_q.push_back(host_q[0]);
+        void'(host_q.pop_front());
+      end
+      host_valid <= (host_q.size() != 0);
+      if (host_q.size() != 0) host_event <= host_q[0];
+    end
+  end
+
+  // Pipeline side: allocations, plain events and silent aborts
+  always @(posedge clk) begin
+    host_event_t h;
+    timed_ins_t  ti;
+    if (rst_n && ev_valid && ev_ready) begin
+      if (ev.op == OP_ABORT && ev.silent) begin
+        if (!conn_fail.exists(int'(ev.conn)) || ev.inc != conn_inc[int'(ev.conn)]) begin
+          fail($sformatf("unexpected silent abort for %0d", ev.conn));
+        end
+        rel_q.push_back('{cycle + $urandom_range(2, 40),
+                        '{ev.conn, ev.inc, tuple_of(ev.conn, ev.inc), ev.qp}});
+      end else begin
+        if (fwd_q.size() == 0) fail("event that the host never sent");
+        h = fwd_q.pop_front();
+        if (h.alloc) begin
+          if (ev.op != h.op || ev.cookie != h.cookie || ev.qp != h.qp) begin
+            fail("allocating event changed");
+          end
+          if (int'(ev.conn) >= N_CONN) fail("ID out of range");
+          if (conn_busy.exists(int'(ev.conn))) fail($sformatf("ID %0d given twice", ev.conn));
+          if (conn_returning.exists(int'(ev.conn))) begin
+            fail($sformatf("ID %0d reused before its barrier ended", ev.conn));
+          end
+          conn_busy[int'(ev.conn)] = 1'b1;
+          conn_inc[int'(ev.conn)]  = inc_t'($urandom);
+          conn_qp[int'(ev.conn)]   = ev.qp;
+          allocated++;
+          ti.at = cycle + $urandom_range(7, 20);
+          ti.cmd = '0;
+          ti.cmd.op = LK_INSERT;
+          ti.cmd.conn = ev.conn;
+          ti.cmd.inc = conn_inc[int'(ev.conn)];
+          ti.cmd.tuple = tuple_of(int'(ev.conn), conn_inc[int'(ev.conn)]);
+          ins_q.push_back(ti);
+          exp_cpl[longint'(ev.cookie)] = '{
+              CQ_CMD,
+              fail_plan[longint'(ev.cookie)] ? ST_TUPLE_IN_USE : ST_OK,
+              ev.qp,
+              int'(ev.conn),
+              conn_inc[int'(ev.conn)]
+          };
+          if (fail_plan[longint'(ev.cookie)]) begin
+            conn_fail[int'(ev.conn)] = 1'b1;
+          end
+        end else if (ev != h) begin
+          fail("plain host event changed");
+        end
+      end
+    end
+    ev_ready <= $urandom_range(0, 99) < ev_ready_pct;
+  end
+
+  // Inserts from the pipeline's W, in order, no ready
+  always @(posedge clk) begin
+    ins_valid <= 1'b0;
+    if (rst_n && ins_q.size() != 0 && ins_q[0].at <= cycle) begin
+      ins_valid <= 1'b1;
+      ins_cmd   <= ins_q.pop_front().cmd;
+    end
+  end
+
+  // Lookup model: answers every command after a delay, in order
+  always @(posedge clk) begin
+    timed_resp_t tr;
+    lookup_resp_valid <= 1'b0;
+    if (rst_n && lookup_valid && lookup_ready) begin
+      tr.at = (resp_q.size() != 0 ? resp_q[$].at : cycle) + $urandom_range(1, 12);
+      tr.resp.op = lookup_cmd.op;
+      tr.resp.conn = lookup_cmd.conn;
+      tr.resp.inc = lookup_cmd.inc;
+      tr.resp.ok = 1'b1;
+      if (lookup_cmd.op == LK_INSERT) begin
+        if (conn_fail.exists(int'(lookup_cmd.conn))) tr.resp.ok = 1'b0;
+      end else if (lookup_cmd.op == LK_DELETE) begin
+        if (conn_fail.exists(int'(lookup_cmd.conn))) fail("delete after a failed insert");
+        if (lookup_cmd.conn != barrier_conn || barrier_conn < 0) fail("delete for another ID");
+        if (lookup_cmd.tuple != tuple_of(int'(lookup_cmd.conn), lookup_cmd.inc)) begin
+          fail("delete with the wrong tuple");
+        end
+      end else begin
+        fail("unexpected lookup command");
+      end
+      resp_q.push_back(tr);
+    end
+    if (rst_n && resp_q.size() != 0 && resp_q[0].at <= cycle) begin
+      tr = resp_q.pop_front();
+      lookup_resp_valid <= 1'b1;
+      lookup_resp <= tr.resp;
+      if (tr.resp.op == LK_DELETE) delete_done[int'(tr.resp.conn)] = 1'b1;
+    end
+    lookup_ready <= $urandom_range(0, 99) < lookup_ready_pct;
+  end
+
+  // Releases from the pipeline's W
+  always @(posedge clk) begin
+    release_valid <= 1'b0;
+    if (rst_n && rel_q.size() != 0 && rel_q[0].at <= cycle) begin
+      release_valid <= 1'b1;
+      release_req   <= rel_q.pop_front().rel;
+    end
+  end
+
+  // Barrier: each unit acks once, in the request cycle or later
+  logic [3:0] same_cycle_mask;
+  logic [3:0] late_ack;
+
+  assign barrier_ack = (barrier_valid ? same_cycle_mask : 4'b0) | late_ack;
+
+  always @(posedge clk) begin
+    late_ack <= '0;
+    if (rst_n && barrier_valid) begin
+      if (barrier_conn >= 0) fail("barrier while another is open");
+      if (!conn_busy.exists(
+              int'(barrier.conn)
+          ) || barrier.inc != conn_inc[int'(barrier.conn)]) begin
+        fail($sformatf("barrier for %0d that was not released", barrier.conn));
+      end
+      barrier_conn = int'(barrier.conn);
+      conn_returning[barrier_conn] = 1'b1;
+      conn_busy.delete(barrier_conn);
+      for (int u = 0; u < 4; u++) begin
+        ack_at[u] = same_cycle_mask[u] ? -1 : cycle + $urandom_range(1, 60);
+      end
+    end
+    for (int u = 0; u < 4; u++) begin
+      if (rst_n && ack_at[u] >= 0 && ack_at[u] == cycle + 1) begin
+        late_ack[u] <= 1'b1;
+        ack_at[u] = -1;
+      end
+    end
+    same_cycle_mask <= 4'($urandom);
+  end
+
+  // The ID may come back once every ack and the delete are in
+  always @(posedge clk) begin
+    if (rst_n && barrier_conn >= 0 && ack_at[0] < 0 && ack_at[1] < 0 && ack_at[2] < 0 &&
+        ack_at[3] < 0 && late_ack == '0 &&
+        (delete_done.exists(
+            barrier_conn
+        ) || conn_fail.exists(
+            barrier_conn
+        ))) begin
+      conn_returning.delete(barrier_conn);
+      delete_done.delete(barrier_conn);
+      conn_fail.delete(barrier_conn);
+      released++;
+      barrier_conn = -1;
+    end
+  end
+
+  // Completions
+  always @(posedge clk) begin
+    exp_cpl_t e;
+    if (rst_n && cpl_valid && cpl_ready) begin
+      if (!exp_cpl.exists(longint'(cpl.cookie))) fail("unexpected completion");
+      e = exp_cpl[longint'(cpl.cookie)];
+      if (cpl.kind != e.kind || cpl.status != e.status || cpl.qp != e.qp ||
+          (e.status != ST_NO_CONTEXT && (int'(cpl.conn) != e.conn || cpl.inc != e.inc))) begin
+        fail($sformatf("completion %0d status %0d", cpl.cookie, cpl.status));
+      end
+      if (e.status == ST_NO_CONTEXT) no_context_seen++;
+      if (e.status == ST_TUPLE_IN_USE) failed_inserts++;
+      exp_cpl.delete(longint'(cpl.cookie));
+    end
+    cpl_ready <= $urandom_range(0, 99) < cpl_ready_pct;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED");
+      $fatal(1, "watchdog: cycle limit reached");
+    end
+  end
+
+  task automatic wait_quiet(input int limit);
+    int n;
+    n = 0;
+    while ((host_q.size() != 0 || fwd_q.size() != 0 || ins_q.size() != 0 || resp_q.size() != 0 ||
+            rel_q.size() != 0 || exp_cpl.size() != 0 || barrier_conn >= 0) && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    if (n >= limit) fail("no progress");
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Release every live ID in random order, as the pipeline would at CLOSED
+  task automatic release_all();
+    int ids[$];
+    foreach (conn_busy[c]) begin
+      if (!conn_fail.exists(c)) ids.push_back(c);
+    end
+    ids.shuffle();
+    foreach (ids[i]) begin
+      rel_q.push_back('{cycle + i * $urandom_range(0, 5),
+                      '{
+                          conn_id_t'(ids[i]),
+                          conn_inc[ids[i]],
+                          tuple_of(ids[i], conn_inc[ids[i]]),
+                          conn_qp[ids[i]]
+                      }
+                      });
+    end
+  endtask
+
+  initial begin
+    longint t0;
+    errors = 0;
+    cycle = 0;
+    next_cookie = 1;
+    allocated = 0;
+    released = 0;
+    no_context_seen = 0;
+    failed_inserts = 0;
+    barrier_conn = -1;
+    expect_no_context = 1'b0;
+    for (int u = 0; u < 4; u++) ack_at[u] = -1;
+    ev_ready_pct = 70;
+    cpl_ready_pct = 60;
+    lookup_ready_pct = 60;
+    rst_n = 1'b0;
+    host_valid = 1'b0;
+    ins_valid = 1'b0;
+    release_valid = 1'b0;
+    lookup_resp_valid = 1'b0;
+    late_ack = '0;
+    repeat (4) @(posedge clk);
+
+    // Sweep, with an offload already waiting
+    queue_offload(1'b0);
+    rst_n <= 1'b1;
+    t0 = cycle;
+    while (!init_done) @(posedge clk);
+    if (cycle - t0 < N_CONN) fail("sweep shorter than the free list");
+    wait_quiet(5000);
+
+    // Allocate until the list is empty, with plain events between, then one too many
+    for (int i = 1; i < N_CONN; i++) begin
+      queue_offload(1'b0);
+      if ($urandom_range(0, 2) == 0) queue_plain($urandom_range(0, N_CONN - 1));
+    end
+    wait_quiet(20000);
+    if (allocated != N_CONN) fail($sformatf("%0d IDs allocated", allocated));
+    next_cookie = 1000;
+    expect_no_context = 1'b1;
+    queue_offload(1'b0);
+    exp_cpl[1000] = '{CQ_CMD, ST_NO_CONTEXT, host_q[0].qp, 0, '0};
+    wait_quiet(5000);
+    expect_no_context = 1'b0;
+    if (no_context_seen != 1) fail("no ST_NO_CONTEXT completion");
+
+    // Release everything with acks in random order and delay, then allocate again
+    for (int round = 0; round < 3; round++) begin
+      release_all();
+      t0 = cycle;
+      while (conn_busy.size() != 0 && cycle - t0 < 50000) @(posedge clk);
+      wait_quiet(50000);
+      if (conn_busy.size() != 0) fail($sformatf("%0d IDs never released", conn_busy.size()));
+      next_cookie = 2000 + round * 100;
+      allocated   = 0;
+      for (int i = 0; i < N_CONN; i++) begin
+        queue_offload($urandom_range(0, 5) == 0);
+        if ($urandom_range(0, 1) == 0) queue_plain($urandom_range(0, N_CONN - 1));
+      end
+      cpl_ready_pct = 10 + round * 40;
+      wait_quiet(50000);
+      if (allocated != N_CONN) fail($sformatf("round %0d: %0d IDs allocated", round, allocated));
+    end
+
+    $display("%0d releases, %0d failed inserts", released, failed_inserts);
+    if (released < 2 * N_CONN || failed_inserts == 0) fail("too little exercised");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

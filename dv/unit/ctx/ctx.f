@@ -1,0 +1,6 @@
+rtl/common/bmj_pkg.sv
+rtl/common/bmj_ram_1r1w.sv
+rtl/common/bmj_fifo.sv
+rtl/common/bmj_rr_arb.sv
+rtl/ctx/bmj_ctx.sv
+dv/unit/ctx/tb_ctx.sv
