@@ -665,21 +665,105 @@ and rules are specific to it.
 Frames that the block does not terminate
 ----------------------------------------
 
+Every frame is first checked for length and errors. A frame is dropped,
+counted in counter 2 and never seen by the host when any of these holds:
+
+* the MAC error bit is set on its last beat (``tuser`` on other beats is
+  ignored)
+* it is longer than 1,522 bytes
+* it is shorter than its Ethernet header (14 bytes, 18 with a VLAN tag)
+* it is ARP and shorter than the Ethernet header plus 28 bytes
+* it is IPv4 and shorter than the Ethernet header plus the IPv4 header
+  (at least 20 bytes), or IPv6 and shorter than the Ethernet header plus 40
+* it is TCP with a valid IP header and shorter than the Ethernet, IP and TCP
+  headers together
+
+Frames that pass go either to a connection, as a TCP segment for the local
+addresses, or to the raw receive queue with a reason code. The first rule
+that matches decides:
+
+.. list-table::
+   :header-rows: 1
+
+   * - order
+     - condition
+     - outcome
+   * - 1
+     - group bit set in the source MAC, or a second VLAN tag (0x8100 or
+       0x88A8)
+     - reason 7
+   * - 2
+     - ARP
+     - reason 1
+   * - 3
+     - destination MAC is not ``MAC_HI``/``MAC_LO``
+     - reason 4
+   * - 4
+     - ethertype other than IPv4, IPv6 or ARP
+     - reason 11
+   * - 5
+     - IP version wrong, IHL below 5, total length below the header, or the
+       IP length past the end of the frame
+     - reason 8
+   * - 6
+     - IPv4 header checksum wrong
+     - reason 9
+   * - 7
+     - destination IP is not ``IPV4`` or ``IPV6_0`` to ``IPV6_3``
+     - reason 4
+   * - 8
+     - IPv4 fragment (MF set or a non-zero offset)
+     - reason 5
+   * - 9
+     - IPv6 next header 0, 43, 44, 50, 51, 60, 135, 139, 140, 253 or 254
+     - reason 6
+   * - 10
+     - ICMP or ICMPv6
+     - reason 2
+   * - 11
+     - any other protocol than TCP
+     - reason 3
+   * - 12
+     - headers running past the first 128 bytes (only possible with both
+       IPv4 options and TCP options)
+     - reason 8
+   * - 13
+     - TCP data offset below 5 or past the IP payload, or malformed options
+     - reason 10
+   * - 14
+     - none of the above
+     - TCP segment for the block
+
+The payload length comes from the IP length, so Ethernet padding is ignored.
+TCP options are read as follows. An option of a known kind with the wrong
+length is skipped. The first instance of each kind is used. A window scale
+above 14 is taken as 14. A kind byte in the last byte of the option space, or
+a length that runs past it, makes the options malformed (reason 10). A TCP
+checksum failure is not an exception: the segment is dropped, counted in
+counter 4 and not acknowledged.
+
 .. list-table::
    :header-rows: 1
 
    * - frame
      - outcome
-   * - MAC error, runt, longer than 1,522 bytes, or no free frame slot
-     - dropped, counted
-   * - TCP checksum failure
-     - dropped, counted, not acknowledged
    * - TCP for the local address with no connection and no listener
      - answered with a RST (RFC 9293 section 3.10.7.1) unless it is a RST
-   * - ARP, ICMP, other IP protocols, other ethertypes, frames for other
-     addresses, IPv4 fragments, IPv6 extension headers, malformed headers
-     - written to the next raw receive buffer with its reason code, or
-       dropped and counted when none is posted
+   * - exception frame with a raw receive buffer posted
+     - written to the buffer, up to the buffer length, and completed with
+       ``RAW_RECV`` (value 0 is the whole frame length, so a truncated frame
+       shows, and value 1 the reason code), counted in counter 5
+   * - exception frame with no raw buffer posted
+     - dropped, counted in counter 6
+
+Counter 0 counts every frame at its last beat, dropped ones included.
+Counters 1 and 3 count a frame at its first beat. Counter 5 counts every
+``RAW_RECV`` completion, including those with ``DMA_ERROR``.
+
+A ``RAW_SEND`` of length 0 or above 1,518 completes with ``BAD_PARAM`` and
+is not fetched. Otherwise its ``RAW_SEND`` completion is written after the
+frame's last beat has left. When raw receive and raw send completions are
+both waiting, they are written in turn.
 
 .. list-table::
    :header-rows: 1
