@@ -40,7 +40,9 @@ module bmj_timer
   logic wheel_ready;
 
   // Intake
-  logic [N_REC-1:0] pending_r;
+  logic pending_r[N_REC];
+  logic sweep_valid;
+  logic [REC_W-1:0] sweep_rec;
   logic [REC_W-1:0] in_rec;
   logic in_push;
   logic [1:0] barrier_left_r;
@@ -147,11 +149,21 @@ module bmj_timer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      /* verilator lint_off WIDTHCONCAT */
-      // One bit per record, cleared by a single reset assignment
-      pending_r <= '0;
-      /* verilator lint_on WIDTHCONCAT */
       defer_hold_r <= 1'b0;
+    end else begin
+      if (cmd_defer) begin
+        defer_hold_r <= 1'b1;
+        defer_rec_r  <= engine_rec_r;
+      end else if (defer_hold_r && !in_push) begin
+        defer_hold_r <= 1'b0;
+      end
+    end
+  end
+
+  // Queued bits, cleared by the wheel's initialization sweep rather than by reset
+  always_ff @(posedge i_clk) begin
+    if (sweep_valid) begin
+      pending_r[sweep_rec] <= 1'b0;
     end else begin
       if (cmd_pop) begin
         pending_r[q_head] <= 1'b0;
@@ -159,14 +171,8 @@ module bmj_timer
       if (pend_wr_en) begin
         pending_r[in_rec] <= 1'b1;
       end
-      if (cmd_defer) begin
-        defer_hold_r <= 1'b1;
-        defer_rec_r  <= engine_rec_r;
-      end else if (defer_hold_r && !in_push) begin
-        defer_hold_r <= 1'b0;
-        if (!pending_r[defer_rec_r]) begin
-          pending_r[defer_rec_r] <= 1'b1;
-        end
+      if (!cmd_defer && defer_hold_r && !in_push && !pending_r[defer_rec_r]) begin
+        pending_r[defer_rec_r] <= 1'b1;
       end
     end
   end
@@ -254,29 +260,33 @@ module bmj_timer
       .i_release_tick(release_tick),
       .o_query_rec   (query_rec),
       .i_query_full  (query_full),
+      .o_sweep_valid (sweep_valid),
+      .o_sweep_rec   (sweep_rec),
       .o_init_done   (wheel_ready)
   );
 
   bmj_timer_release #(
       .N_REC(N_REC)
   ) u_release (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_time_ns   (time_r),
-      .i_start     (start),
-      .i_start_ns  (time_r),
-      .i_add_valid (rel_valid),
-      .i_add_rec   (rel_rec),
-      .i_add_tick  (rel_tick),
-      .i_add_bin   (rel_bin),
-      .i_add_gen   (rel_gen),
-      .i_add_inc   (rel_inc),
-      .o_rel_tick  (release_tick),
-      .i_query_rec (query_rec),
-      .o_query_full(query_full),
-      .o_exp_valid (o_exp_valid),
-      .i_exp_ready (i_exp_ready),
-      .o_exp       (o_exp)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_time_ns    (time_r),
+      .i_start      (start),
+      .i_sweep_valid(sweep_valid),
+      .i_sweep_rec  (sweep_rec),
+      .i_start_ns   (time_r),
+      .i_add_valid  (rel_valid),
+      .i_add_rec    (rel_rec),
+      .i_add_tick   (rel_tick),
+      .i_add_bin    (rel_bin),
+      .i_add_gen    (rel_gen),
+      .i_add_inc    (rel_inc),
+      .o_rel_tick   (release_tick),
+      .i_query_rec  (query_rec),
+      .o_query_full (query_full),
+      .o_exp_valid  (o_exp_valid),
+      .i_exp_ready  (i_exp_ready),
+      .o_exp        (o_exp)
   );
 
   // Checks

@@ -18,6 +18,8 @@ module bmj_timer_release
     input logic i_rst_n,
     input logic [63:0] i_time_ns,
     input logic i_start,
+    input logic i_sweep_valid,
+    input logic [REC_W-1:0] i_sweep_rec,
     input logic [63:0] i_start_ns,
 
     // Appends from the wheel
@@ -56,7 +58,7 @@ module bmj_timer_release
   logic bin_alt_r[SETS][BINS];
   sublist_t late_r[SUBS];
   logic late_alt_r;
-  logic [N_ENT-1:0] busy_r;
+  logic busy_r[N_ENT];
   logic [ENT_W-1:0] add_ent;
   logic add_sub;
   logic add_link;
@@ -216,16 +218,12 @@ module bmj_timer_release
       for (int s = 0; s < SUBS; s++) begin
         late_r[s].valid <= 1'b0;
       end
-      late_alt_r <= 1'b0;
-      /* verilator lint_off WIDTHCONCAT */
-      // One bit per record, cleared by a single reset assignment
-      busy_r <= '0;
-      /* verilator lint_on WIDTHCONCAT */
+      late_alt_r   <= 1'b0;
       pend_valid_r <= 1'b0;
-      pend_late_r <= 1'b0;
-      pend_sub_r <= 1'b0;
-      pend_bin_r <= '0;
-      pend_set_r <= 1'b0;
+      pend_late_r  <= 1'b0;
+      pend_sub_r   <= 1'b0;
+      pend_bin_r   <= '0;
+      pend_set_r   <= 1'b0;
     end else begin
       // Head follows the next pointer read in the previous cycle
       if (pend_valid_r) begin
@@ -238,7 +236,6 @@ module bmj_timer_release
 
       pend_valid_r <= 1'b0;
       if (pop_valid) begin
-        busy_r[pop_rec] <= 1'b0;
         if (pop_last) begin
           if (pop_late) begin
             late_r[pop_sub].valid <= 1'b0;
@@ -255,7 +252,6 @@ module bmj_timer_release
       end
 
       if (i_add_valid) begin
-        busy_r[add_ent] <= 1'b1;
         if (add_late) begin
           late_alt_r <= !late_alt_r;
           late_r[add_sub].tail <= add_ent;
@@ -271,6 +267,21 @@ module bmj_timer_release
             bin_r[add_set][i_add_bin][add_sub].head  <= add_ent;
           end
         end
+      end
+    end
+  end
+
+  // Entry use bits, cleared by the wheel's initialization sweep rather than by reset
+  always_ff @(posedge i_clk) begin
+    if (i_sweep_valid) begin
+      busy_r[{i_sweep_rec, 1'b0}] <= 1'b0;
+      busy_r[{i_sweep_rec, 1'b1}] <= 1'b0;
+    end else begin
+      if (pop_valid) begin
+        busy_r[pop_rec] <= 1'b0;
+      end
+      if (i_add_valid) begin
+        busy_r[add_ent] <= 1'b1;
       end
     end
   end

@@ -36,6 +36,8 @@ module bmj_timer_wheel
     input logic i_query_full,
 
     // Sweep
+    output logic o_sweep_valid,
+    output logic [REC_W-1:0] o_sweep_rec,
     output logic o_init_done
 );
 
@@ -190,6 +192,8 @@ module bmj_timer_wheel
   assign o_cmd_pop = do_cmd;
   assign o_query_rec = rec_r;
   assign o_init_done = (state_r != ST_SWEEP);
+  assign o_sweep_valid = (state_r == ST_SWEEP) && (int'(sweep_r) < N_REC);
+  assign o_sweep_rec = REC_W'(sweep_r);
 
   // RAM port use by state
   always_comb begin
