@@ -5,10 +5,7 @@ package bmj_pkg;
   localparam int CONN_W = 13;
   localparam int INC_W = 8;
   localparam int QP_W = 6;
-  localparam int RTAG_W = 6;
-  localparam int WTAG_W = 7;
   localparam int SLOT_W = 5;
-  localparam int SSLOT_W = 4;
   localparam int LISTEN_W = 6;
   localparam int RING_IDX_W = 3;
   localparam int STAMP_W = 16;
@@ -20,7 +17,7 @@ package bmj_pkg;
   localparam int HOST_ADDR_W = 64;
   localparam int AXI_ID_W = 6;
 
-  // Build defaults (large); the small build overrides these at bmj_top
+  // Build defaults (large); rtl/bmj_small.f overrides them at bmj_top
   localparam int LARGE_DATA_W = 256;
   localparam int LARGE_N_CONN = 8192;
   localparam int LARGE_N_QP = 64;
@@ -28,13 +25,6 @@ package bmj_pkg;
   localparam int LARGE_N_WBURST = 128;
   localparam int LARGE_N_LISTEN = 64;
   localparam int LARGE_N_RING = 8;
-  localparam int SMALL_DATA_W = 64;
-  localparam int SMALL_N_CONN = 1024;
-  localparam int SMALL_N_QP = 16;
-  localparam int SMALL_N_RTAG = 16;
-  localparam int SMALL_N_WBURST = 32;
-  localparam int SMALL_N_LISTEN = 16;
-  localparam int SMALL_N_RING = 4;
 
   // Fixed sizes shared by both builds
   localparam int N_RX_SLOT = 32;
@@ -47,7 +37,6 @@ package bmj_pkg;
   localparam int OOO_RANGES = 4;
   localparam int SACK_BLOCKS = 4;
   localparam int TIMER_SLOTS = 2048;
-  localparam int TIMER_LEVELS = 3;
   localparam int RELEASE_BINS = 64;
   localparam int MAX_FRAME_BYTES = 1522;
 
@@ -270,6 +259,7 @@ package bmj_pkg;
     logic [3:0] retries;
     logic close_requested;
     logic abort_requested;
+    logic [3:0] persist_shift;
   } rxs_t;
 
   // Congestion bank: written only by the receive compute (congestion part)
@@ -733,9 +723,7 @@ package bmj_pkg;
 
   // 32-bit serial number comparison (RFC 1982)
   function automatic logic seq_lt(input seq_t a, input seq_t b);
-    seq_t diff;
-    diff = a - b;
-    return diff[31];
+    return 1'((a - b) >> 31);
   endfunction
 
   function automatic logic seq_le(input seq_t a, input seq_t b);

@@ -43,7 +43,7 @@ module bmj_timer_wheel
 
   localparam int HEAD_ADDR_W = 13;
   localparam int HEAD_DEPTH = 1 << HEAD_ADDR_W;
-  localparam int SLOT_BITS = 11;
+  localparam int SLOT_BITS = $clog2(TIMER_SLOTS);
   localparam int SWEEP_DEPTH = (N_REC > HEAD_DEPTH) ? N_REC : HEAD_DEPTH;
   localparam int SWEEP_W = $clog2(SWEEP_DEPTH);
 
