@@ -20,6 +20,11 @@ rtl/rx/bmj_rx_place_split.sv
 rtl/rx/bmj_rx_place.sv
 rtl/ctx/bmj_ctx.sv
 rtl/ctx/bmj_cc.sv
+rtl/ctx/bmj_rx_tcp_pkg.sv
+rtl/ctx/bmj_rx_tcp_seg.sv
+rtl/ctx/bmj_rx_tcp_ack.sv
+rtl/ctx/bmj_rx_tcp_wb.sv
+rtl/ctx/bmj_rx_tcp_msg.sv
 rtl/ctx/bmj_rx_tcp.sv
 rtl/ctx/bmj_conn_queue.sv
 rtl/ctx/bmj_conn.sv

@@ -1,11 +1,12 @@
 // Transmit part of the protocol compute
 //
-// In X1 we size what a TX event may send from the banks as read: the
-// retransmission hole of the current epoch first, else new data from SND.NXT
-// under SND.UNA + min(cwnd, SND.WND), else a pure control segment. In X2 the
-// receive compute's results (RCV.NXT, window, TSecr) complete the headers, and
-// the segment or pure ACK command, the scheduler message and the transmit-state
-// write are registered for W.
+// In X1 we size what a TX event may send from the banks as read: the next
+// retransmission hole at or above the frontier first, else new data from
+// SND.NXT under SND.UNA + min(cwnd, SND.WND), else a pure control segment.
+// Holes skip the ranges on the SACK scoreboard (RFC 6675), and without one a
+// recovery epoch resends one segment at SND.UNA (RFC 6582). In X2 the receive
+// compute's results complete the headers, and every message and the
+// transmit-state write are registered for W.
 module bmj_tx_compute
   import bmj_pkg::*;
 (
@@ -53,6 +54,25 @@ module bmj_tx_compute
     return (a < b) ? a : b;
   endfunction
 
+  // Timestamp clock: TSval counts 1,024 us units in 32 bits, so we extend the
+  // 32-bit microsecond count by counting its wraps
+  localparam int TS_HIGH_W = TS_TICK_SHIFT;
+
+  logic [TS_HIGH_W-1:0] ts_high_r;
+  logic now_top_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ts_high_r <= '0;
+      now_top_r <= 1'b0;
+    end else begin
+      now_top_r <= i_now_us[TICK_W-1];
+      if (now_top_r && !i_now_us[TICK_W-1]) begin
+        ts_high_r <= ts_high_r + 1'b1;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // X1 decode
 
@@ -85,9 +105,59 @@ module bmj_tx_compute
   assign send_limit = snd_una + send_window;
   assign room = seq_lt(snd_nxt, send_limit) ? send_limit - snd_nxt : '0;
 
-  // Retransmission hole of the current epoch. Fast recovery resends one segment
-  // per epoch, and after a timeout everything up to the recovery point goes again.
+  // Retransmission frontier of the current epoch
   logic new_epoch;
+  seq_t frontier;
+  logic sack_mode;
+  logic newreno_recovery;
+
+  assign new_epoch = i_x_rxs.epoch != i_x_txs.rtx_epoch;
+  assign frontier = (new_epoch || seq_lt(i_x_txs.rtx_next, snd_una)) ? snd_una : i_x_txs.rtx_next;
+  assign sack_mode = i_x_tmpl.sack_ok && i_x_rxs.sacked_valid != '0;
+  assign newreno_recovery = i_x_rxs.in_recovery && !sack_mode;
+
+  // Scoreboard ranges against the frontier; every compare works on the bank
+  // values so the hole bounds need no chained compares
+  logic [SACK_BLOCKS-1:0] holds_frontier;
+  logic [SACK_BLOCKS-1:0] above_frontier;
+  logic [SACK_BLOCKS-1:0] nearest;
+  logic [SACK_BLOCKS-1:0] highest;
+
+  always_comb begin
+    for (int i = 0; i < SACK_BLOCKS; i++) begin
+      holds_frontier[i] = i_x_rxs.sacked_valid[i] && seq_le(i_x_rxs.sacked[i].left, frontier) &&
+          seq_lt(frontier, i_x_rxs.sacked[i].right);
+      above_frontier[i] = i_x_rxs.sacked_valid[i] && seq_lt(frontier, i_x_rxs.sacked[i].left);
+    end
+    for (int i = 0; i < SACK_BLOCKS; i++) begin
+      nearest[i] = above_frontier[i];
+      highest[i] = i_x_rxs.sacked_valid[i];
+      for (int j = 0; j < SACK_BLOCKS; j++) begin
+        if (j < i) begin
+          if (above_frontier[j] && seq_le(i_x_rxs.sacked[j].left, i_x_rxs.sacked[i].left)) begin
+            nearest[i] = 1'b0;
+          end
+          if (i_x_rxs.sacked_valid[j] && seq_le(
+                  i_x_rxs.sacked[i].right, i_x_rxs.sacked[j].right
+              )) begin
+            highest[i] = 1'b0;
+          end
+        end else if (j > i) begin
+          if (above_frontier[j] && seq_lt(i_x_rxs.sacked[j].left, i_x_rxs.sacked[i].left)) begin
+            nearest[i] = 1'b0;
+          end
+          if (i_x_rxs.sacked_valid[j] && seq_lt(
+                  i_x_rxs.sacked[i].right, i_x_rxs.sacked[j].right
+              )) begin
+            highest[i] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Hole bounds: past a SACKed range that holds the frontier, up to the next
+  // SACKed range, and in SACK recovery not past the highest SACKed byte
   seq_t rtx_start;
   seq_t rtx_end;
   logic rtx_work;
@@ -97,22 +167,44 @@ module bmj_tx_compute
   logic [31:0] rtx_len;
   logic rtx_fin;
 
-  assign new_epoch = i_x_rxs.epoch != i_x_txs.rtx_epoch;
-  assign rtx_start = (new_epoch || seq_lt(i_x_txs.rtx_next, snd_una)) ? snd_una : i_x_txs.rtx_next;
-  assign rtx_end = i_x_rxs.in_recovery ? seq_min(
-      snd_una + eff_mss, i_x_rxs.recover
-  ) : i_x_rxs.recover;
+  always_comb begin
+    seq_t bound;
+    logic bounded;
+    rtx_start = frontier;
+    bound = i_x_rxs.recover;
+    bounded = 1'b0;
+    for (int i = 0; i < SACK_BLOCKS; i++) begin
+      if (sack_mode && holds_frontier[i]) begin
+        rtx_start = i_x_rxs.sacked[i].right;
+      end
+      if (sack_mode && nearest[i]) begin
+        bound   = i_x_rxs.sacked[i].left;
+        bounded = 1'b1;
+      end
+    end
+    for (int i = 0; i < SACK_BLOCKS; i++) begin
+      if (sack_mode && !bounded && i_x_rxs.in_recovery && highest[i]) begin
+        bound = i_x_rxs.sacked[i].right;
+      end
+    end
+    if (newreno_recovery) begin
+      rtx_end = seq_min(snd_una + eff_mss, i_x_rxs.recover);
+    end else begin
+      rtx_end = seq_min(bound, i_x_rxs.recover);
+    end
+  end
+
   assign rtx_work = i_x_rxs.recover_valid && seq_lt(
       rtx_start, rtx_end
   ) && seq_le(
       rtx_end, snd_nxt
-  ) && (i_x_rxs.in_recovery || seq_lt(
+  ) && (newreno_recovery || seq_lt(
       rtx_start, send_limit
   ));
 
   always_comb begin
     rtx_cap = len_min(eff_mss, rtx_end - rtx_start);
-    if (!i_x_rxs.in_recovery) begin
+    if (!newreno_recovery) begin
       rtx_cap = len_min(rtx_cap, send_limit - rtx_start);
     end
   end
@@ -148,6 +240,7 @@ module bmj_tx_compute
   logic ineligible_nxt;
   logic init_nxt;
   logic abort_rst_nxt;
+  ctrl_bits_t built_nxt;
   seq_t seg_seq_nxt;
   logic [15:0] seg_len_nxt;
   tcp_flags_t seg_flags_nxt;
@@ -168,6 +261,7 @@ module bmj_tx_compute
     ineligible_nxt = 1'b0;
     init_nxt = 1'b0;
     abort_rst_nxt = 1'b0;
+    built_nxt = '0;
     seg_seq_nxt = snd_nxt;
     seg_len_nxt = '0;
     seg_flags_nxt = '0;
@@ -190,6 +284,10 @@ module bmj_tx_compute
         txs_nxt.rtx_next  = snd_una;
       end
 
+      // Any data segment carries the ACK and window, and makes a probe needless
+      built_nxt.ack = txev.ctrl.ack;
+      built_nxt.wnd_update = txev.ctrl.wnd_update;
+      built_nxt.probe = txev.ctrl.probe;
       if (data_grant && is_sending(i_x_rxs.state) && rtx_work) begin
         send_nxt = 1'b1;
         send_rtx_nxt = 1'b1;
@@ -211,12 +309,18 @@ module bmj_tx_compute
         ineligible_nxt = data_grant;
         if (ctrl_any || !data_grant) begin
           send_ctrl_nxt = 1'b1;
+          built_nxt.dupacks = (txev.ctrl.dupacks != '0) ? 3'd1 : 3'd0;
+          built_nxt.syn = txev.ctrl.syn;
           if (txev.ctrl.rst) begin
             seg_flags_nxt.rst = 1'b1;
+            built_nxt.rst = 1'b1;
+            built_nxt.probe = 1'b0;
           end else if (txev.ctrl.probe) begin
             // Zero-window probe below SND.UNA, so SND.NXT is never moved
             seg_seq_nxt = snd_una - 1'b1;
           end
+        end else begin
+          built_nxt = '0;
         end
       end
 
@@ -235,6 +339,8 @@ module bmj_tx_compute
   logic x2_ineligible_r;
   logic x2_init_r;
   logic x2_abort_rst_r;
+  logic x2_reply_r;
+  ctrl_bits_t x2_built_r;
   logic x2_txs_we_r;
   txs_t x2_txs_r;
   conn_id_t x2_conn_r;
@@ -259,6 +365,7 @@ module bmj_tx_compute
       x2_ineligible_r <= 1'b0;
       x2_init_r <= 1'b0;
       x2_abort_rst_r <= 1'b0;
+      x2_reply_r <= 1'b0;
       x2_txs_we_r <= 1'b0;
     end else begin
       x2_ev_rx_r <= ev_rx && live;
@@ -267,6 +374,7 @@ module bmj_tx_compute
       x2_ineligible_r <= ineligible_nxt;
       x2_init_r <= init_nxt;
       x2_abort_rst_r <= abort_rst_nxt;
+      x2_reply_r <= ev_tx && live;
       x2_txs_we_r <= txs_we_nxt;
     end
   end
@@ -289,7 +397,8 @@ module bmj_tx_compute
     x2_epoch_r <= alloc ? '0 : i_x_rxs.epoch;
     x2_paced_r <= txev.kind == GRANT_PACED;
     x2_depart_r <= txev.depart_ns;
-    x2_tsval_r <= {{TS_TICK_SHIFT{1'b0}}, i_now_us[TICK_W-1:TS_TICK_SHIFT]};
+    x2_built_r <= built_nxt;
+    x2_tsval_r <= {ts_high_r, i_now_us[TICK_W-1:TS_TICK_SHIFT]};
   end
 
   // ---------------------------------------------------------------------------
@@ -336,7 +445,7 @@ module bmj_tx_compute
       w_txs_we_r <= x2_txs_we_r || ack_nxt || seg_out_nxt;
       w_seg_valid_r <= seg_out_nxt;
       w_ack_valid_r <= ack_nxt;
-      w_sched_valid_r <= x2_init_r || x2_send_r || x2_ineligible_r;
+      w_sched_valid_r <= x2_init_r || x2_reply_r;
     end
   end
 
@@ -355,8 +464,8 @@ module bmj_tx_compute
     o_seg.ts_present <= x2_tmpl_r.ts_ok && !x2_flags_r.rst;
     o_seg.tsval <= x2_tsval_r;
     o_seg.tsecr <= i_rx2tx.tsecr;
-    o_seg.sack_count <= '0;
-    o_seg.sack <= '0;
+    o_seg.sack_count <= i_rx2tx.sack_count;
+    o_seg.sack <= i_rx2tx.sack;
     o_seg.paced <= x2_paced_r && x2_send_r;
     o_seg.depart_ns <= x2_depart_r;
 
@@ -377,12 +486,12 @@ module bmj_tx_compute
 
     o_sched.conn <= x2_conn_r;
     o_sched.inc <= x2_inc_r;
-    o_sched.op <= x2_init_r ? SM_INIT : (x2_send_r ? SM_LIMIT : SM_INELIGIBLE);
+    o_sched.op <= x2_init_r ? SM_INIT : (x2_ineligible_r ? SM_INELIGIBLE : SM_LIMIT);
     o_sched.snd_limit <= x2_init_r ? init_limit : x2_limit_r;
     o_sched.snd_nxt <= x2_txs_r.snd_nxt;
     o_sched.queued_end <= x2_queued_end_r;
     o_sched.epoch <= x2_epoch_r;
-    o_sched.ctrl <= '0;
+    o_sched.ctrl <= x2_init_r ? '0 : x2_built_r;
     o_sched.pace_en <= x2_tmpl_r.pace_en;
     o_sched.pace_ps_per_byte <= x2_tmpl_r.pace_ps_per_byte;
   end

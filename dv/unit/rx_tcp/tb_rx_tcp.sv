@@ -464,6 +464,415 @@ module tb_rx_tcp;
   logic [GEN_W-1:0] gen;
   logic [TICK_W-1:0] deadline;
   seq_t fin_seq;
+  string scenario;
+
+  // ==========================================================================
+  // Feature scenarios, selected with +test=NAME
+
+  function automatic pipe_ev_t with_sack(input pipe_ev_t ev, input int count, input seq_t l0 = 0,
+                                         input seq_t r0 = 0, input seq_t l1 = 0, input seq_t r1 = 0,
+                                         input seq_t l2 = 0, input seq_t r2 = 0);
+    ev.rx.seg.opts.sack_count = 3'(count);
+    ev.rx.seg.opts.sack[0] = '{left: l0, right: r0};
+    ev.rx.seg.opts.sack[1] = '{left: l1, right: r1};
+    ev.rx.seg.opts.sack[2] = '{left: l2, right: r2};
+    return ev;
+  endfunction
+
+  task automatic check_range(input seq_range_t got, input seq_t left, input seq_t right,
+                             input string what);
+    check_eq(got.left, left, {what, " left"});
+    check_eq(got.right, right, {what, " right"});
+  endtask
+
+  // Out-of-order receive: held ranges, merging, the fifth range, filling holes
+  // and the SACK option, with RCV.NXT wrapping past 2^32
+  task automatic scenario_ooo();
+    seq_t base;
+    seq_t post_end;
+    int   tsv;
+    base = 32'hFFFF_F000;
+    tsv  = 2000;
+    run(ev_offload(3, 1, 32'h1000_0000, base, 65535, 32'd1000, 0, 0, 1'b0));
+    run(ev_host(3, OP_POST_RECV, 20000));
+    post_end = base + 20000;
+
+    step = "first out-of-order segment";
+    run(ev_seg(3, base + 2000, 32'h1000_0000, F_ACK, 65535, 1000, 1'b1, tsv, 0));
+    check(r.place_v && r.place.len == 1000, "held data is placed");
+    check_eq(r.place.seq, seq_t'(base + 2000), "at its own sequence number");
+    check_eq(r.place.frame_off, 66, "from the start of the payload");
+    check_eq(r.place.rcv_nxt, base, "rcv_nxt does not move");
+    check(r.ack_v && r.ack.dupack, "answered at once by a duplicate ACK");
+    check_eq(r.ack.ack, base, "acknowledging rcv_nxt");
+    check_eq(r.ack.tsecr, 1000, "TS.Recent kept for a segment past the last ACK");
+    check_eq(r.ack.sack_count, 1, "one SACK block");
+    check_range(r.ack.sack[0], base + 2000, base + 3000, "block 0");
+    check_eq(m_rxs[3].ooo_valid, 4'b0001, "one range held");
+
+    step = "second range past 2^32";
+    tsv++;
+    run(ev_seg(3, base + 6000, 32'h1000_0000, F_ACK, 65535, 1000, 1'b1, tsv, 0));
+    check_eq(seq_t'(base + 6000), 32'h0000_0770, "range starts past the wrap");
+    check(r.ack_v && r.ack.dupack && r.ack.sack_count == 2, "two blocks");
+    check_range(r.ack.sack[0], base + 6000, base + 7000, "newest first");
+    check_range(r.ack.sack[1], base + 2000, base + 3000, "older second");
+
+    step = "adjacent segment merges";
+    tsv++;
+    run(ev_seg(3, base + 3000, 32'h1000_0000, F_ACK, 65535, 500, 1'b1, tsv, 0));
+    check(r.place.len == 500 && r.place.seq == base + 3000, "placed");
+    check_eq(r.ack.sack_count, 2, "still two blocks");
+    check_range(r.ack.sack[0], base + 2000, base + 3500, "merged range moves to the front");
+    check_range(r.ack.sack[1], base + 6000, base + 7000, "other range");
+
+    step = "third and fourth ranges";
+    tsv++;
+    run(ev_seg(3, base + 9000, 32'h1000_0000, F_ACK, 65535, 1000, 1'b1, tsv, 0));
+    tsv++;
+    run(ev_seg(3, base + 12000, 32'h1000_0000, F_ACK, 65535, 1000, 1'b1, tsv, 0));
+    check_eq(m_rxs[3].ooo_valid, 4'b1111, "four ranges held");
+    check_eq(r.ack.sack_count, 3, "three blocks fit beside timestamps");
+    check_range(r.ack.sack[0], base + 12000, base + 13000, "block 0");
+    check_range(r.ack.sack[1], base + 9000, base + 10000, "block 1");
+    check_range(r.ack.sack[2], base + 2000, base + 3500, "block 2");
+    check_range(m_rxs[3].ooo[3], base + 6000, base + 7000, "oldest range kept in the list");
+
+    step = "fifth range dropped";
+    tsv++;
+    run(ev_seg(3, base + 15000, 32'h1000_0000, F_ACK, 65535, 1000, 1'b1, tsv, 0));
+    check(r.place_v && r.place.len == 0, "not placed");
+    check(r.ack_v && r.ack.dupack, "still answered by a duplicate ACK");
+    check_eq(r.ack.sack_count, 3, "blocks unchanged");
+    check_range(r.ack.sack[0], base + 12000, base + 13000, "and not SACKed");
+    check_eq(m_rxs[3].ooo_valid, 4'b1111, "list unchanged");
+    check_range(m_rxs[3].ooo[3], base + 6000, base + 7000, "oldest range unchanged");
+
+    step = "overlap written again";
+    tsv++;
+    run(ev_seg(3, base + 6500, 32'h1000_0000, F_ACK, 65535, 1000, 1'b1, tsv, 0));
+    check(r.place.seq == base + 6500 && r.place.len == 1000, "whole segment placed");
+    check_range(r.ack.sack[0], base + 6000, base + 7500, "range grown and moved first");
+    check_range(r.ack.sack[1], base + 12000, base + 13000, "block 1");
+    check_range(r.ack.sack[2], base + 9000, base + 10000, "block 2");
+
+    step = "segment joins two ranges";
+    tsv++;
+    run(ev_seg(3, base + 7500, 32'h1000_0000, F_ACK, 65535, 1500, 1'b1, tsv, 0));
+    check_eq(m_rxs[3].ooo_valid, 4'b0111, "three ranges left");
+    check_range(r.ack.sack[0], base + 6000, base + 10000, "joined");
+    check_range(r.ack.sack[1], base + 12000, base + 13000, "block 1");
+    check_range(r.ack.sack[2], base + 2000, base + 3500, "block 2");
+
+    step = "hole at rcv_nxt filled";
+    tsv++;
+    run(ev_seg(3, base, 32'h1000_0000, F_ACK, 65535, 2000, 1'b1, tsv, 0));
+    check(r.place.seq == base && r.place.len == 2000, "in-order part placed");
+    check_eq(r.place.rcv_nxt, seq_t'(base + 3500), "rcv_nxt jumps over the held range");
+    check_eq(m_rxs[3].rcv_nxt, seq_t'(base + 3500), "context rcv_nxt");
+    check(r.ack_v && !r.ack.dupack, "ACK at once for a filled hole");
+    check_eq(r.ack.ack, seq_t'(base + 3500), "ACK number");
+    check_eq(r.ack.tsecr, tsv, "TS.Recent taken from the in-order segment");
+    check_eq(r.ack.wnd, 20000 - 3500, "window from the posted space");
+    check_eq(r.ack.sack_count, 2, "two blocks left");
+    check_range(r.ack.sack[0], base + 6000, base + 10000, "order kept");
+    check_range(r.ack.sack[1], base + 12000, base + 13000, "order kept");
+
+    step = "second hole filled past 2^32";
+    tsv++;
+    run(ev_seg(3, base + 3500, 32'h1000_0000, F_ACK, 65535, 3000, 1'b1, tsv, 0));
+    check(r.place.seq == base + 3500 && r.place.len == 3000, "placed");
+    check_eq(r.place.rcv_nxt, seq_t'(base + 10000), "rcv_nxt jumps");
+    check_eq(r.place.rcv_nxt, 32'h0000_1710, "and wraps");
+    check_eq(r.ack.sack_count, 1, "one block left");
+    check_range(r.ack.sack[0], base + 12000, base + 13000, "block 0");
+
+    step = "in-order segment covers a range";
+    tsv++;
+    run(ev_seg(3, base + 10000, 32'h1000_0000, F_ACK, 65535, 3500, 1'b1, tsv, 0));
+    check_eq(r.place.rcv_nxt, seq_t'(base + 13500), "rcv_nxt at the segment end");
+    check_eq(m_rxs[3].ooo_valid, 4'b0000, "list empty");
+    check(r.ack_v && !r.ack.dupack && r.ack.sack_count == 0, "no SACK option");
+
+    step = "held segment trimmed at the posted edge";
+    tsv++;
+    run(ev_seg(3, post_end - 500, 32'h1000_0000, F_ACK, 65535, 1000, 1'b1, tsv, 0));
+    check(r.place.seq == post_end - 500 && r.place.len == 500, "trimmed to the posted space");
+    check_range(r.ack.sack[0], post_end - 500, post_end, "range ends at the posted edge");
+    tsv++;
+    run(ev_seg(3, post_end, 32'h1000_0000, F_ACK, 65535, 100, 1'b1, tsv, 0));
+    check(r.place.len == 0 && r.ack.dupack, "nothing past the posted edge");
+
+    // Without timestamps four blocks fit; without SACK none is sent
+    step = "four blocks without timestamps";
+    begin
+      pipe_ev_t ev;
+      ev = ev_offload(6, 1, 32'h2000, 32'h0, 65535, 32'd0, 0, 0, 1'b0);
+      ev.host.offload.ts_ok = 1'b0;
+      run(ev);
+      run(ev_host(6, OP_POST_RECV, 20000));
+      for (int k = 1; k <= 4; k++) begin
+        run(ev_seg(6, 32'(k * 2000), 32'h2000, F_ACK, 65535, 100, 1'b0));
+      end
+      check_eq(r.ack.sack_count, 4, "four blocks");
+      for (int k = 0; k < 4; k++) begin
+        check_range(r.ack.sack[k], 32'((4 - k) * 2000), 32'((4 - k) * 2000 + 100), "block");
+      end
+      ev = ev_offload(7, 1, 32'h2000, 32'h0, 65535, 32'd0, 0, 0, 1'b0);
+      ev.host.offload.sack_ok = 1'b0;
+      run(ev);
+      run(ev_host(7, OP_POST_RECV, 20000));
+      run(ev_seg(7, 32'd2000, 32'h2000, F_ACK, 65535, 100, 1'b1, 5, 0));
+      check(r.ack_v && r.ack.dupack && r.ack.sack_count == 0, "no SACK without sack_ok");
+      check(r.place.len == 100 && m_rxs[7].ooo_valid == 4'b0001, "data still held");
+    end
+  endtask
+
+  // Send-side scoreboard and hole choice (RFC 6675), SND.UNA near 2^32.
+  // Segments 0, 2 and 5 of ten are lost.
+  task automatic scenario_sack();
+    seq_t u;
+    seq_t q;
+    int tsv;
+    longint unsigned ssthresh_exp;
+    longint unsigned cwnd_exp;
+    u   = 32'hFFFF_F800;
+    q   = u + 20000;
+    tsv = 100;
+    run(ev_offload(2, 1, u, 32'h100, 60000, 32'd50, 0, 0, 1'b0));
+    for (int i = 0; i < 10; i++) begin
+      run(ev_tx(2, q));
+      check(r.seg_v && r.seg.seq == u + 32'(i * MSS) && r.seg.len == MSS, "flight of ten");
+    end
+    check_eq(m_txs[2].snd_nxt, seq_t'(u + 10 * MSS), "snd_nxt wrapped");
+    run(ev_tx(2, q));
+    check(!r.seg_v, "cwnd full");
+
+    step = "SACK blocks fill the scoreboard";
+    tsv++;
+    run(with_sack(ev_seg(2, 32'h100, u, F_ACK, 60000, 0, 1'b1, tsv, 0), 1, u + MSS, u + 2 * MSS));
+    check_eq(m_rxs[2].dupacks, 1, "duplicate ACK");
+    check_eq(m_rxs[2].sacked_valid, 4'b0001, "one range");
+    check_range(m_rxs[2].sacked[0], u + MSS, u + 2 * MSS, "range 0");
+    tsv++;
+    run(with_sack(
+        ev_seg(
+            2, 32'h100, u, F_ACK, 60000, 0, 1'b1, tsv, 0
+        ),
+        2,
+        u + 3 * MSS,
+        u + 5 * MSS,
+        u + MSS,
+        u + 2 * MSS
+        ));
+    check_eq(m_rxs[2].sacked_valid, 4'b0011, "two ranges");
+    check_range(m_rxs[2].sacked[0], u + 3 * MSS, u + 5 * MSS, "peer's first block first");
+    tsv++;
+    run(with_sack(
+        ev_seg(
+            2, 32'h100, u, F_ACK, 60000, 0, 1'b1, tsv, 0
+        ),
+        3,
+        u + 6 * MSS,
+        u + 7 * MSS,
+        u + 3 * MSS,
+        u + 5 * MSS,
+        u + MSS,
+        u + 2 * MSS
+        ));
+    check(m_rxs[2].in_recovery && r.rx_sched_v && r.rx_sched.op == SM_RTX, "fast retransmit");
+    check_eq(m_rxs[2].sacked_valid, 4'b0111, "three ranges");
+    check_range(m_rxs[2].sacked[0], u + 6 * MSS, u + 7 * MSS, "range 0");
+    check_range(m_rxs[2].sacked[1], u + 3 * MSS, u + 5 * MSS, "range 1");
+    check_range(m_rxs[2].sacked[2], u + MSS, u + 2 * MSS, "range 2");
+    ssthresh_exp = 10 * MSS / 2;
+    cwnd_exp = ssthresh_exp + 3 * MSS;
+    check_eq(m_cong[2].cwnd, cwnd_exp, "cwnd = ssthresh + 3 MSS");
+
+    step = "first hole";
+    run(ev_tx(2, q));
+    check(r.seg_v && r.seg.seq == u && r.seg.len == MSS, "segment 0 resent");
+    check_eq(m_txs[2].rtx_next, seq_t'(u + MSS), "frontier");
+    check_eq(m_txs[2].snd_nxt, seq_t'(u + 10 * MSS), "snd_nxt kept");
+
+    step = "second hole skips a SACKed range";
+    run(ev_tx(2, q));
+    check(r.seg_v && r.seg.seq == u + 2 * MSS && r.seg.len == MSS, "segment 2 resent");
+    check_eq(m_txs[2].rtx_next, seq_t'(u + 3 * MSS), "frontier");
+
+    step = "more duplicate ACKs open room for new data";
+    for (int i = 0; i < 3; i++) begin
+      tsv++;
+      run(with_sack(
+          ev_seg(
+              2, 32'h100, u, F_ACK, 60000, 0, 1'b1, tsv, 0
+          ),
+          3,
+          u + 6 * MSS,
+          u + 10 * MSS,
+          u + 3 * MSS,
+          u + 5 * MSS,
+          u + MSS,
+          u + 2 * MSS
+          ));
+      cwnd_exp = cwnd_exp + MSS;
+    end
+    check_eq(m_cong[2].cwnd, cwnd_exp, "inflated by one MSS per duplicate ACK");
+    check_range(m_rxs[2].sacked[0], u + 6 * MSS, u + 10 * MSS, "grown range replaces the old");
+    check(r.rx_sched_v && r.rx_sched.snd_limit == mod32(longint'(u) + cwnd_exp), "limit");
+
+    step = "third hole before new data";
+    run(ev_tx(2, q));
+    check(r.seg_v && r.seg.seq == u + 5 * MSS && r.seg.len == MSS, "segment 5 resent first");
+    check_eq(m_txs[2].snd_nxt, seq_t'(u + 10 * MSS), "no new data yet");
+    run(ev_tx(2, q));
+    check(r.seg_v && r.seg.seq == u + 10 * MSS && r.seg.len == MSS, "then new data");
+    check_eq(m_txs[2].snd_nxt, seq_t'(u + 11 * MSS), "snd_nxt advanced");
+    check(r.tx_sched_v && r.tx_sched.op == SM_LIMIT, "reported");
+    run(ev_tx(2, q));
+    check(!r.seg_v && r.tx_sched.op == SM_INELIGIBLE, "nothing above the highest SACK");
+
+    step = "partial ACK keeps the epoch";
+    tsv++;
+    run(with_sack(
+        ev_seg(
+            2, 32'h100, u + 2 * MSS, F_ACK, 60000, 0, 1'b1, tsv, 0
+        ),
+        2,
+        u + 6 * MSS,
+        u + 10 * MSS,
+        u + 3 * MSS,
+        u + 5 * MSS
+        ));
+    check(r.retire_v && r.retire.snd_una == u + 2 * MSS, "retire");
+    check_eq(m_rxs[2].epoch, 1, "no new epoch with a scoreboard");
+    check(m_rxs[2].in_recovery, "still in recovery");
+    check_eq(m_rxs[2].sacked_valid, 4'b0011, "range below snd_una gone");
+    cwnd_exp = cwnd_exp - 2 * MSS + MSS;
+    check_eq(m_cong[2].cwnd, cwnd_exp, "partial window deflation of RFC 6582");
+
+    step = "full ACK";
+    tsv++;
+    run(ev_seg(2, 32'h100, u + 11 * MSS, F_ACK, 60000, 0, 1'b1, tsv, 0));
+    check(!m_rxs[2].in_recovery, "recovery over");
+    check_eq(m_cong[2].cwnd, ssthresh_exp, "cwnd = ssthresh");
+    check_eq(m_rxs[2].sacked_valid, 4'b0000, "scoreboard empty");
+    check(r.tmr_v && r.tmr.op == TMR_CANCEL, "RTX cancelled");
+  endtask
+
+  // Persist timer: arm at a zero window, probe at SND.UNA - 1 with backoff,
+  // cancel when the window opens
+  task automatic scenario_persist();
+    seq_t u;
+    seq_t q;
+    logic [GEN_W-1:0] g;
+    logic [TICK_W-1:0] d;
+    u = 32'hFFFF_FFF0;
+    q = u + 5000;
+    run(ev_offload(8, 1, u, 32'h5000, 3000, 32'd50, 0, 0, 1'b0));
+    run(ev_tx(8, q));
+    run(ev_tx(8, q));
+    run(ev_tx(8, q));
+    check_eq(r.seg.len, 3000 - 2 * MSS, "window-limited tail");
+    check_eq(m_txs[8].snd_nxt, seq_t'(u + 3000), "snd_nxt past 2^32");
+
+    step = "zero window arms persist";
+    g = m_rxs[8].ptimer_gen;
+    run(ev_seg(8, 32'h5000, u + 3000, F_ACK, 0, 0, 1'b1, 60, 0));
+    check_eq(m_rxs[8].snd_wnd, 0, "zero window");
+    check(r.tmr_v && r.tmr.op == TMR_ARM && r.tmr.which == TMR_PROTO, "persist armed");
+    check_eq(r.tmr.gen, 4'(g + 1), "generation bumped");
+    check_eq(r.tmr.deadline_us, TICK_W'(now_us + 1_000_000), "first interval is the RTO");
+    check(m_rxs[8].ptimer_armed && m_rxs[8].ptimer_kind == PT_PERSIST, "recorded");
+    g = r.tmr.gen;
+    d = r.tmr.deadline_us;
+    run(ev_tx(8, q));
+    check(!r.seg_v && !r.tmr_v, "blocked, persist left running");
+
+    step   = "first probe";
+    now_us = d;
+    run(ev_timer(8, TMR_PROTO, g, d));
+    check(r.rx_sched_v && r.rx_sched.op == SM_CTRL && r.rx_sched.ctrl.probe, "probe requested");
+    check(!r.tmr_v && !m_rxs[8].ptimer_armed, "no rearm before the probe goes");
+    check_eq(m_rxs[8].persist_shift, 1, "backoff");
+    run(ev_tx(8, q, 1'b0, GRANT_CTRL, '{probe: 1'b1, default: '0}));
+    check(r.seg_v && r.seg.len == 0 && r.seg.seq == u + 3000 - 1, "probe at snd_una - 1");
+    check(r.seg.flags.ack && !r.seg.flags.rst, "probe flags");
+    check(r.tx_sched_v && r.tx_sched.op == SM_LIMIT && r.tx_sched.ctrl.probe, "probe built");
+    check(r.tmr_v && r.tmr.op == TMR_ARM && r.tmr.gen == 4'(g + 1), "rearmed");
+    check_eq(r.tmr.deadline_us, TICK_W'(now_us + 2_000_000), "twice the interval");
+    g = r.tmr.gen;
+    d = r.tmr.deadline_us;
+    run(ev_seg(8, 32'h5000, u + 3000, F_ACK, 0, 0, 1'b1, 61, 0));
+    check(!r.tmr_v && m_rxs[8].ptimer_armed, "answer to the probe leaves the timer");
+
+    step   = "second probe";
+    now_us = d;
+    run(ev_timer(8, TMR_PROTO, g, d));
+    check(r.rx_sched_v && r.rx_sched.ctrl.probe, "probe requested");
+    run(ev_tx(8, q, 1'b0, GRANT_CTRL, '{probe: 1'b1, default: '0}));
+    check_eq(r.tmr.deadline_us, TICK_W'(now_us + 4_000_000), "four times the interval");
+    g = r.tmr.gen;
+    d = r.tmr.deadline_us;
+
+    step = "window opens";
+    run(ev_seg(8, 32'h5000, u + 3000, F_ACK, 2000, 0, 1'b1, 62, 0));
+    check(r.tmr_v && r.tmr.op == TMR_CANCEL && r.tmr.which == TMR_PROTO, "persist cancelled");
+    check_eq(r.tmr.gen, g, "cancel names the armed record");
+    check(!m_rxs[8].ptimer_armed && m_rxs[8].persist_shift == 0, "context cleared");
+    check(r.rx_sched_v && r.rx_sched.snd_limit == u + 3000 + 2000, "limit");
+    run(ev_tx(8, q));
+    check(r.seg_v && r.seg.seq == u + 3000 && r.seg.len == MSS, "data flows");
+    check(r.tmr_v && r.tmr.op == TMR_ARM && m_rxs[8].ptimer_kind == PT_RTX, "RTX armed");
+    run(ev_timer(8, TMR_PROTO, g, d));
+    check(!r.rx_sched_v && !r.seg_v, "old persist expiry discarded");
+  endtask
+
+  // TIME_WAIT restarts on a retransmitted FIN, RCV.NXT wrapping to zero
+  task automatic scenario_time_wait();
+    seq_t u;
+    seq_t n;
+    logic [GEN_W-1:0] g;
+    logic [TICK_W-1:0] d;
+    u = 32'h7000;
+    n = 32'hFFFF_FF9C;
+    run(ev_offload(10, 1, u, n, 5000, 32'd10, 0, 0, 1'b0));
+    run(ev_host(10, OP_POST_RECV, 1000));
+    run(ev_host(10, OP_CLOSE));
+    run(ev_tx(10, u + 1, 1'b1));
+    check(r.seg_v && r.seg.flags.fin && r.seg.seq == u, "our FIN");
+    run(ev_seg(10, n, u + 1, F_ACK, 5000, 0, 1'b1, 20, 0));
+    check_eq(m_rxs[10].state, TCP_FIN_WAIT_2, "FIN_WAIT_2");
+    run(ev_seg(10, n, u + 1, F_ACK, 5000, 100, 1'b1, 21, 0));
+    check_eq(m_rxs[10].rcv_nxt, 32'h0, "data up to 2^32");
+
+    step = "peer FIN";
+    run(ev_seg(10, 32'h0, u + 1, F_FIN_ACK, 5000, 0, 1'b1, 22, 0));
+    check_eq(m_rxs[10].state, TCP_TIME_WAIT, "TIME_WAIT");
+    check_eq(m_rxs[10].rcv_nxt, 32'h1, "FIN takes one sequence number");
+    check(r.tmr_v && r.tmr.op == TMR_ARM, "2 MSL timer");
+    g = r.tmr.gen;
+    d = r.tmr.deadline_us;
+    check_eq(d, TICK_W'(now_us + 60_000_000), "deadline");
+
+    step   = "retransmitted FIN";
+    now_us = now_us + 5_000_000;
+    run(ev_seg(10, 32'h0, u + 1, F_FIN_ACK, 5000, 0, 1'b1, 23, 0));
+    check(r.ack_v && r.ack.ack == 32'h1, "acknowledged again");
+    check(r.tmr_v && r.tmr.op == TMR_ARM && r.tmr.gen == 4'(g + 1), "timer restarted");
+    check_eq(r.tmr.deadline_us, TICK_W'(now_us + 60_000_000), "full 2 MSL from now");
+    check_eq(m_rxs[10].state, TCP_TIME_WAIT, "still TIME_WAIT");
+    run(ev_seg(10, 32'h0, u + 1, F_FIN_ACK, 5000, 0, 1'b1, 5, 0));
+    check(r.ack_v && !r.tmr_v, "a FIN failing PAWS is acknowledged but restarts nothing");
+
+    step = "old expiry";
+    run(ev_timer(10, TMR_PROTO, g, d));
+    check(!r.release_v && m_rxs[10].state == TCP_TIME_WAIT, "discarded");
+    g = m_rxs[10].ptimer_gen;
+    d = m_rxs[10].ptimer_deadline;
+    run(ev_timer(10, TMR_PROTO, g, d));
+    check(r.release_v && m_rxs[10].state == TCP_CLOSED, "closed at the restarted deadline");
+  endtask
 
   initial begin
     cfg = '0;
@@ -496,6 +905,18 @@ module tb_rx_tcp;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
+
+    if ($value$plusargs("test=%s", scenario)) begin
+      case (scenario)
+        "ooo": scenario_ooo();
+        "sack": scenario_sack();
+        "persist": scenario_persist();
+        "time_wait": scenario_time_wait();
+        default: check(1'b0, {"unknown scenario ", scenario});
+      endcase
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // ------------------------------------------------------------------------
     step = "offload";
@@ -793,9 +1214,20 @@ module tb_rx_tcp;
     check_eq(r.tmr.gen, 4'(gen + 1), "generation bumped");
     gen = r.tmr.gen;
     deadline = r.tmr.deadline_us;
+    // RFC 5681 section 4.2: at least every second full-size segment is acknowledged
     run(ev_seg(9, rn, una, F_ACK, 65535, 100, 1'b0));
     rn = rn + 100;
-    check(r.ack_v && !r.ack.dupack && r.ack.ack == rn, "second segment acknowledged");
+    check(!r.ack_v && !r.tmr_v, "second small segment waits on the running timer");
+    check_eq(m_rxs[9].ack_owed, 1, "small segments owed");
+    run(ev_seg(9, rn, una, F_ACK, 65535, MSS, 1'b0));
+    rn = rn + MSS;
+    check(!r.ack_v && !r.tmr_v, "first full-size segment waits");
+    check_eq(m_rxs[9].ack_owed, 2, "a full-size segment owed");
+    run(ev_seg(9, rn, una, F_ACK, 65535, MSS, 1'b0));
+    rn = rn + MSS;
+    check(r.ack_v && !r.ack.dupack && r.ack.ack == rn, "second full-size segment acknowledged");
+    check_eq(m_rxs[9].ack_owed, 0, "nothing owed");
+    check(!m_rxs[9].dtimer_armed, "delayed-ACK timer served");
     run(ev_timer(9, TMR_DELACK, gen, deadline));
     check(!r.rx_sched_v, "expiry of a timer already served is discarded");
     run(ev_seg(9, rn, una, F_ACK, 65535, 100, 1'b0));
@@ -900,7 +1332,8 @@ module tb_rx_tcp;
     check_eq(r.tx_sched.queued_end, 32'h9000, "with its queued_end");
     run(ev_tx(13, 32'h9000, 1'b0, GRANT_CTRL, '{probe: 1'b1, default: '0}));
     check(r.seg_v && r.seg.len == 0 && r.seg.seq == 32'h9000 - 1, "probe at snd_una - 1");
-    check(!r.tx_sched_v, "a control grant is not reported ineligible");
+    check(r.tx_sched_v && r.tx_sched.op == SM_LIMIT, "a control grant is not reported ineligible");
+    check(r.tx_sched.ctrl.probe && !r.tx_sched.ctrl.rst, "but answered with the probe it built");
     check_eq(m_txs[13].snd_nxt, 32'h9000, "probe leaves snd_nxt");
 
     step = "zero window";

@@ -1,0 +1,110 @@
+// ACK field processing and the send-side SACK scoreboard
+//
+// We compare the segment's ACK and window with SND.UNA, SND.NXT and the
+// window-update sequence, and build the scoreboard the ACK leaves behind. The
+// peer's blocks come first, in the order it sent them, followed by the ranges
+// we held that none of them touches. Ranges at or below the new SND.UNA and
+// blocks outside (SND.UNA, SND.NXT] are left out, so the result stays
+// disjoint and every range lies in flight.
+module bmj_rx_tcp_ack
+  import bmj_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input rx_seg_t i_seg,
+    input rxs_t i_rxs,
+    input txs_t i_txs,
+    input logic [3:0] i_snd_ws,
+    input logic i_sack_ok,
+    output logic [31:0] o_acked,
+    output logic o_ack_beyond,
+    output logic o_ack_new,
+    output logic o_ack_all,
+    output logic [31:0] o_wnd_scaled,
+    output logic o_wnd_update_ok,
+    output logic o_dup_candidate,
+    output logic o_fin_acked,
+    output logic o_recover_reached,
+    output logic [SACK_BLOCKS-1:0] o_sacked_valid,
+    output seq_range_t [SACK_BLOCKS-1:0] o_sacked
+);
+
+  seq_t snd_una;
+  seq_t snd_nxt;
+  seq_t una_after;
+
+  assign snd_una = i_rxs.snd_una;
+  assign snd_nxt = i_txs.snd_nxt;
+  assign o_acked = i_seg.ack - snd_una;
+  assign o_ack_beyond = seq_lt(snd_nxt, i_seg.ack);
+  assign o_ack_new = seq_lt(snd_una, i_seg.ack);
+  assign o_ack_all = i_seg.ack == snd_nxt;
+  assign una_after = o_ack_new ? i_seg.ack : snd_una;
+  assign o_wnd_scaled = {16'd0, i_seg.wnd} << i_snd_ws;
+
+  // Window update rule of RFC 9293 section 3.10.7.4
+  assign o_wnd_update_ok = seq_le(
+      snd_una, i_seg.ack
+  ) && (seq_lt(
+      i_rxs.snd_wl1, i_seg.seq
+  ) || (i_rxs.snd_wl1 == i_seg.seq && seq_le(
+      i_rxs.snd_wl2, i_seg.ack
+  )));
+
+  assign o_dup_candidate = i_seg.ack == snd_una && i_seg.payload_len == '0 && !i_seg.flags.fin &&
+      o_wnd_scaled == i_rxs.snd_wnd && snd_una != snd_nxt;
+  assign o_fin_acked = i_txs.fin_sent && seq_lt(i_txs.fin_seq, i_seg.ack);
+  assign o_recover_reached = !seq_lt(i_seg.ack, i_rxs.recover);
+
+  // Blocks of this ACK and the ranges already held
+  logic [SACK_BLOCKS-1:0] block_ok;
+  logic [SACK_BLOCKS-1:0] held_ok;
+
+  always_comb begin
+    for (int k = 0; k < SACK_BLOCKS; k++) begin
+      block_ok[k] = i_sack_ok && k < int'(i_seg.opts.sack_count) &&
+          seq_lt(i_seg.opts.sack[k].left, i_seg.opts.sack[k].right) &&
+          seq_lt(una_after, i_seg.opts.sack[k].right) && seq_le(i_seg.opts.sack[k].right, snd_nxt);
+    end
+    for (int j = 0; j < SACK_BLOCKS; j++) begin
+      held_ok[j] = i_sack_ok && i_rxs.sacked_valid[j] && seq_lt(una_after, i_rxs.sacked[j].right);
+      for (int k = 0; k < SACK_BLOCKS; k++) begin
+        if (block_ok[k] && seq_le(
+                i_seg.opts.sack[k].left, i_rxs.sacked[j].right
+            ) && seq_le(
+                i_rxs.sacked[j].left, i_seg.opts.sack[k].right
+            )) begin
+          held_ok[j] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Packed scoreboard: new blocks first, then the held ranges in their order
+  always_comb begin
+    int unsigned count;
+    o_sacked_valid = '0;
+    o_sacked = i_rxs.sacked;
+    count = 0;
+    for (int k = 0; k < SACK_BLOCKS; k++) begin
+      if (block_ok[k]) begin
+        o_sacked_valid[count] = 1'b1;
+        o_sacked[count] = i_seg.opts.sack[k];
+        count = count + 1;
+      end
+    end
+    for (int j = 0; j < SACK_BLOCKS; j++) begin
+      if (held_ok[j] && count < SACK_BLOCKS) begin
+        o_sacked_valid[count] = 1'b1;
+        o_sacked[count] = i_rxs.sacked[j];
+        count = count + 1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_scoreboard_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_sacked_valid + 1'b1));
+`endif
+
+endmodule

@@ -1,0 +1,63 @@
+// Types passed between the parts of the receive compute
+package bmj_rx_tcp_pkg;
+  import bmj_pkg::*;
+
+  localparam int RTT_W = 20;
+
+  // Congestion-control request, classified in X1 and applied by bmj_cc in X2
+  typedef struct packed {
+    logic init;
+    logic ack_new;
+    logic dup_inflate;
+    logic recovery_enter;
+    logic partial_ack;
+    logic full_ack;
+    logic timeout;
+    logic rtt_valid;
+    logic [31:0] acked;
+    logic [31:0] flight;
+    logic [RTT_W-1:0] rtt_us;
+  } cc_req_t;
+
+  // Timer command; an arm takes its deadline from the clock in X2
+  typedef struct packed {
+    logic valid;
+    tmr_cmd_t cmd;
+    logic [TICK_W-1:0] interval_us;
+  } tmr_plan_t;
+
+  // Template of a connection offloaded by the host
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The sequence numbers and window of the offload go to the other banks
+  function automatic tmpl_t tmpl_from_offload(input host_event_t host, input inc_t inc);
+    tmpl_t tmpl;
+    tmpl = '0;
+    tmpl.inc = inc;
+    tmpl.in_use = 1'b1;
+    tmpl.v6 = host.offload.tuple.v6;
+    tmpl.remote_mac = host.offload.remote_mac;
+    tmpl.vlan_present = host.offload.vlan_present;
+    tmpl.vlan_tci = host.offload.vlan_tci;
+    tmpl.local_ip = host.offload.tuple.local_ip;
+    tmpl.remote_ip = host.offload.tuple.remote_ip;
+    tmpl.local_port = host.offload.tuple.local_port;
+    tmpl.remote_port = host.offload.tuple.remote_port;
+    tmpl.ttl = host.offload.ttl;
+    tmpl.tclass = host.offload.tclass;
+    tmpl.flow_label = host.offload.flow_label;
+    tmpl.mss = host.offload.mss;
+    tmpl.snd_wscale = host.offload.snd_wscale;
+    tmpl.rcv_wscale = host.offload.rcv_wscale;
+    tmpl.ts_ok = host.offload.ts_ok;
+    tmpl.sack_ok = host.offload.sack_ok;
+    tmpl.ecn_ok = host.offload.ecn_ok;
+    tmpl.delack_en = host.offload.delack_en;
+    tmpl.cc_algo = host.offload.cc_algo;
+    tmpl.qp = host.qp;
+    tmpl.pace_en = host.offload.pace_en;
+    tmpl.pace_ps_per_byte = host.offload.pace_ps_per_byte;
+    return tmpl;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage

@@ -1,0 +1,203 @@
+// Receive sequence space: acceptance, PAWS, trimming and the out-of-order list
+//
+// We test a segment against RCV.NXT and the advertised edge, trim it to the
+// posted space, and either take it in order (closing any held range it reaches)
+// or hold it as an out-of-order range. The list keeps up to four disjoint,
+// non-adjacent ranges with the most recently updated one first, which is the
+// order of the SACK option. Every range compare is made against the
+// segment's own end rather than the trimmed end, which keeps them parallel.
+module bmj_rx_tcp_seg
+  import bmj_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input rx_seg_t i_seg,
+    input rxs_t i_rxs,
+    input logic i_ts_ok,
+    input seq_t i_last_ack_sent,
+    output seq_t o_seg_len,
+    output seq_t o_data_end,
+    output logic o_seq_in_wnd,
+    output logic o_acceptable,
+    output logic o_zero_wnd_ack_ok,
+    output logic o_paws_fail,
+    output logic o_ts_update,
+    output logic o_in_order,
+    output logic o_ooo_take,
+    output logic o_ooo_drop,
+    output logic o_hole_filled,
+    output seq_t o_place_seq,
+    output logic [15:0] o_place_len,
+    output logic [10:0] o_frame_off,
+    output seq_t o_rcv_nxt,
+    output logic o_fin_fits,
+    output logic [OOO_RANGES-1:0] o_ooo_valid,
+    output seq_range_t [OOO_RANGES-1:0] o_ooo
+);
+
+  function automatic seq_t seq_min(input seq_t a, input seq_t b);
+    return seq_lt(a, b) ? a : b;
+  endfunction
+
+  // Segment arithmetic
+  seq_t seg_last;
+  logic wnd_zero;
+  logic last_in_wnd;
+
+  assign o_seg_len = {16'd0, i_seg.payload_len} + {31'd0, i_seg.flags.syn} +
+      {31'd0, i_seg.flags.fin};
+  assign o_data_end = i_seg.seq + {16'd0, i_seg.payload_len};
+  assign seg_last = i_seg.seq + o_seg_len - 1'b1;
+  assign wnd_zero = seq_le(i_rxs.rcv_edge, i_rxs.rcv_nxt);
+  assign o_seq_in_wnd = seq_le(i_rxs.rcv_nxt, i_seg.seq) && seq_lt(i_seg.seq, i_rxs.rcv_edge);
+  assign last_in_wnd = seq_le(i_rxs.rcv_nxt, seg_last) && seq_lt(seg_last, i_rxs.rcv_edge);
+
+  // Acceptance test of RFC 9293 section 3.10.7.4
+  always_comb begin
+    if (o_seg_len == '0) begin
+      o_acceptable = wnd_zero ? (i_seg.seq == i_rxs.rcv_nxt) : o_seq_in_wnd;
+    end else begin
+      o_acceptable = !wnd_zero && (o_seq_in_wnd || last_in_wnd);
+    end
+  end
+
+  // A closed window still takes the ACK of a segment at RCV.NXT
+  assign o_zero_wnd_ack_ok = wnd_zero && i_seg.seq == i_rxs.rcv_nxt;
+
+  // PAWS and TS.Recent (RFC 7323 sections 4.3 and 5.3)
+  assign o_paws_fail = i_ts_ok && i_seg.opts.ts_present && !i_seg.flags.rst && seq_lt(
+      i_seg.opts.tsval, i_rxs.ts_recent
+  );
+  assign o_ts_update = i_ts_ok && i_seg.opts.ts_present && !seq_lt(
+      i_seg.opts.tsval, i_rxs.ts_recent
+  ) && seq_le(
+      i_seg.seq, i_last_ack_sent
+  );
+
+  // Placement bounds
+  seq_t place_end;
+  seq_t trim_front;
+  logic has_data;
+  logic ooo_candidate;
+
+  assign place_end = seq_min(o_data_end, i_rxs.posted_edge);
+  assign trim_front = i_rxs.rcv_nxt - i_seg.seq;
+  assign has_data = i_seg.payload_len != '0;
+  assign o_in_order = seq_le(i_seg.seq, i_rxs.rcv_nxt) && seq_lt(i_rxs.rcv_nxt, place_end);
+  assign ooo_candidate = has_data && seq_lt(
+      i_rxs.rcv_nxt, i_seg.seq
+  ) && seq_lt(
+      i_seg.seq, i_rxs.posted_edge
+  );
+
+  // Held ranges against the segment
+  logic [OOO_RANGES-1:0] reaches;
+  logic [OOO_RANGES-1:0] beyond_end;
+  logic [OOO_RANGES-1:0] touches;
+  logic [OOO_RANGES-1:0] covers_start;
+
+  always_comb begin
+    for (int i = 0; i < OOO_RANGES; i++) begin
+      reaches[i] = i_rxs.ooo_valid[i] && seq_le(i_rxs.ooo[i].left, o_data_end);
+      beyond_end[i] = seq_lt(o_data_end, i_rxs.ooo[i].right);
+      touches[i] = reaches[i] && seq_le(i_seg.seq, i_rxs.ooo[i].right);
+      covers_start[i] = seq_lt(i_rxs.ooo[i].left, i_seg.seq);
+    end
+  end
+
+  // In-order data: RCV.NXT jumps over a range the segment reaches
+  logic jump;
+  seq_t jump_to;
+
+  always_comb begin
+    jump = 1'b0;
+    jump_to = place_end;
+    for (int i = 0; i < OOO_RANGES; i++) begin
+      if (reaches[i] && beyond_end[i]) begin
+        jump = 1'b1;
+        jump_to = i_rxs.ooo[i].right;
+      end
+    end
+  end
+
+  // Out-of-order data: merge with every range it touches
+  seq_range_t merged;
+  logic no_room;
+
+  always_comb begin
+    merged.left  = i_seg.seq;
+    merged.right = place_end;
+    for (int i = 0; i < OOO_RANGES; i++) begin
+      if (touches[i] && covers_start[i]) begin
+        merged.left = i_rxs.ooo[i].left;
+      end
+      if (touches[i] && beyond_end[i]) begin
+        merged.right = i_rxs.ooo[i].right;
+      end
+    end
+  end
+
+  assign no_room = &i_rxs.ooo_valid && touches == '0;
+  assign o_ooo_take = ooo_candidate && !no_room;
+  assign o_ooo_drop = ooo_candidate && no_room;
+  assign o_hole_filled = o_in_order && i_rxs.ooo_valid != '0;
+
+  // New list, most recent first, valid entries packed low
+  always_comb begin
+    int unsigned count;
+    logic [OOO_RANGES-1:0] keep;
+    o_ooo_valid = '0;
+    o_ooo = i_rxs.ooo;
+    count = 0;
+    keep = i_rxs.ooo_valid;
+    if (o_in_order) begin
+      keep = i_rxs.ooo_valid & ~reaches;
+    end else if (o_ooo_take) begin
+      keep = i_rxs.ooo_valid & ~touches;
+      o_ooo_valid[0] = 1'b1;
+      o_ooo[0] = merged;
+      count = 1;
+    end
+    for (int i = 0; i < OOO_RANGES; i++) begin
+      if (keep[i] && count < OOO_RANGES) begin
+        o_ooo_valid[count] = 1'b1;
+        o_ooo[count] = i_rxs.ooo[i];
+        count = count + 1;
+      end
+    end
+  end
+
+  // Placement command and the new RCV.NXT
+  always_comb begin
+    o_place_seq = i_rxs.rcv_nxt;
+    o_place_len = '0;
+    o_frame_off = i_seg.payload_off;
+    o_rcv_nxt   = i_rxs.rcv_nxt;
+    if (o_in_order) begin
+      o_place_len = 16'(place_end - i_rxs.rcv_nxt);
+      o_frame_off = i_seg.payload_off + trim_front[10:0];
+      o_rcv_nxt   = jump ? jump_to : place_end;
+    end else if (o_ooo_take) begin
+      o_place_seq = i_seg.seq;
+      o_place_len = 16'(place_end - i_seg.seq);
+    end
+  end
+
+  // A FIN is taken only in order, inside the posted space, and with nothing held past it
+  assign o_fin_fits = seq_le(
+      i_seg.seq, i_rxs.rcv_nxt
+  ) && seq_le(
+      i_rxs.rcv_nxt, o_data_end
+  ) && seq_le(
+      o_data_end, i_rxs.posted_edge
+  ) && !jump;
+
+`ifndef SYNTHESIS
+  a_list_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_ooo_valid + 1'b1));
+
+  a_fifth_range_only_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ooo_drop |-> &i_rxs.ooo_valid);
+`endif
+
+endmodule

@@ -1,0 +1,315 @@
+// X2 and W stages of the receive compute
+//
+// We register the X1 results, run congestion control, form the send limit and
+// add timer deadlines to the clock during X2, then register every bank write
+// and message for W. A squashed receive event keeps only its placement
+// command, cut to zero length so the frame slot is still freed.
+module bmj_rx_tcp_wb
+  import bmj_pkg::*;
+  import bmj_rx_tcp_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_t i_cfg,
+    input logic [TICK_W-1:0] i_now_us,
+    input logic i_valid,
+    input logic i_ev_rx,
+    input rx2tx_t i_rx2tx,
+    input logic i_tmpl_we,
+    input tmpl_t i_tmpl,
+    input logic i_rxs_we,
+    input rxs_t i_rxs,
+    input cong_t i_cong,
+    input logic [15:0] i_mss,
+    input cc_algo_e i_algo,
+    input cc_req_t i_cc,
+    input logic i_place_valid,
+    input place_cmd_t i_place,
+    input logic i_rxbuf_valid,
+    input rxbuf_post_t i_rxbuf,
+    input tmr_plan_t i_tmr,
+    input logic i_retire_valid,
+    input retire_t i_retire,
+    input logic i_cpl_valid,
+    input cpl_req_t i_cpl,
+    input logic i_ins_valid,
+    input lookup_cmd_t i_ins,
+    input logic i_sched_valid,
+    input sched_msg_t i_sched,
+    input logic i_release_valid,
+    input release_t i_release,
+    input logic i_rst_valid,
+    input rst_req_t i_rst,
+    input logic i_w_squash,
+    output rx2tx_t o_rx2tx,
+    output logic o_w_tmpl_we,
+    output tmpl_t o_w_tmpl,
+    output logic o_w_rxs_we,
+    output rxs_t o_w_rxs,
+    output logic o_w_cong_we,
+    output cong_t o_w_cong,
+    output logic o_place_valid,
+    output place_cmd_t o_place,
+    output logic o_rxbuf_valid,
+    output rxbuf_post_t o_rxbuf,
+    output logic o_tmr_valid,
+    output tmr_cmd_t o_tmr_cmd,
+    output logic o_retire_valid,
+    output retire_t o_retire,
+    output logic o_cpl_valid,
+    output cpl_req_t o_cpl,
+    output logic o_ins_valid,
+    output lookup_cmd_t o_ins_cmd,
+    output logic o_sched_valid,
+    output sched_msg_t o_sched,
+    output logic o_release_valid,
+    output release_t o_release,
+    output logic o_rst_valid,
+    output rst_req_t o_rst
+);
+
+  // X1 to X2 registers
+  logic x2_valid_r;
+  logic x2_ev_rx_r;
+  logic x2_tmpl_we_r;
+  logic x2_rxs_we_r;
+  logic x2_place_valid_r;
+  logic x2_rxbuf_valid_r;
+  logic x2_tmr_valid_r;
+  logic x2_retire_valid_r;
+  logic x2_cpl_valid_r;
+  logic x2_ins_valid_r;
+  logic x2_sched_valid_r;
+  logic x2_release_valid_r;
+  logic x2_rst_valid_r;
+  cc_req_t x2_cc_r;
+  tmpl_t x2_tmpl_r;
+  rxs_t x2_rxs_r;
+  cong_t x2_cong_r;
+  logic [15:0] x2_mss_r;
+  cc_algo_e x2_algo_r;
+  place_cmd_t x2_place_r;
+  rxbuf_post_t x2_rxbuf_r;
+  tmr_cmd_t x2_tmr_r;
+  logic [TICK_W-1:0] x2_interval_r;
+  retire_t x2_retire_r;
+  cpl_req_t x2_cpl_r;
+  lookup_cmd_t x2_ins_r;
+  sched_msg_t x2_sched_r;
+  release_t x2_release_r;
+  rst_req_t x2_rst_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      x2_valid_r <= 1'b0;
+      x2_ev_rx_r <= 1'b0;
+      x2_tmpl_we_r <= 1'b0;
+      x2_rxs_we_r <= 1'b0;
+      x2_place_valid_r <= 1'b0;
+      x2_rxbuf_valid_r <= 1'b0;
+      x2_tmr_valid_r <= 1'b0;
+      x2_retire_valid_r <= 1'b0;
+      x2_cpl_valid_r <= 1'b0;
+      x2_ins_valid_r <= 1'b0;
+      x2_sched_valid_r <= 1'b0;
+      x2_release_valid_r <= 1'b0;
+      x2_rst_valid_r <= 1'b0;
+      x2_cc_r <= '0;
+      o_rx2tx <= '0;
+    end else begin
+      x2_valid_r <= i_valid;
+      x2_ev_rx_r <= i_ev_rx;
+      x2_tmpl_we_r <= i_tmpl_we;
+      x2_rxs_we_r <= i_rxs_we;
+      x2_place_valid_r <= i_place_valid;
+      x2_rxbuf_valid_r <= i_rxbuf_valid;
+      x2_tmr_valid_r <= i_tmr.valid;
+      x2_retire_valid_r <= i_retire_valid;
+      x2_cpl_valid_r <= i_cpl_valid;
+      x2_ins_valid_r <= i_ins_valid;
+      x2_sched_valid_r <= i_sched_valid;
+      x2_release_valid_r <= i_release_valid;
+      x2_rst_valid_r <= i_rst_valid;
+      x2_cc_r <= i_cc;
+      o_rx2tx <= i_rx2tx;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    x2_tmpl_r <= i_tmpl;
+    x2_rxs_r <= i_rxs;
+    x2_cong_r <= i_cong;
+    x2_mss_r <= i_mss;
+    x2_algo_r <= i_algo;
+    x2_place_r <= i_place;
+    x2_rxbuf_r <= i_rxbuf;
+    x2_tmr_r <= i_tmr.cmd;
+    x2_interval_r <= i_tmr.interval_us;
+    x2_retire_r <= i_retire;
+    x2_cpl_r <= i_cpl;
+    x2_ins_r <= i_ins;
+    x2_sched_r <= i_sched;
+    x2_release_r <= i_release;
+    x2_rst_r <= i_rst;
+  end
+
+  // Congestion control
+  cong_t cong_nxt;
+  logic  cong_changed;
+
+  bmj_cc u_cc (
+      .i_cfg           (i_cfg),
+      .i_cong          (x2_cong_r),
+      .i_mss           (x2_mss_r),
+      .i_algo          (x2_algo_r),
+      .i_init          (x2_cc_r.init),
+      .i_ack_new       (x2_cc_r.ack_new),
+      .i_acked         (x2_cc_r.acked),
+      .i_dup_inflate   (x2_cc_r.dup_inflate),
+      .i_recovery_enter(x2_cc_r.recovery_enter),
+      .i_partial_ack   (x2_cc_r.partial_ack),
+      .i_full_ack      (x2_cc_r.full_ack),
+      .i_timeout       (x2_cc_r.timeout),
+      .i_flight        (x2_cc_r.flight),
+      .i_rtt_valid     (x2_cc_r.rtt_valid),
+      .i_rtt_us        (x2_cc_r.rtt_us),
+      .o_cong          (cong_nxt),
+      .o_changed       (cong_changed)
+  );
+
+  // Send limit
+  logic [31:0] send_window;
+  seq_t send_limit;
+
+  assign send_window = (cong_nxt.cwnd < x2_rxs_r.snd_wnd) ? cong_nxt.cwnd : x2_rxs_r.snd_wnd;
+  assign send_limit  = x2_rxs_r.snd_una + send_window;
+
+  // Timer deadlines
+  logic [TICK_W-1:0] deadline;
+  tmr_cmd_t tmr_x2;
+  rxs_t rxs_x2;
+
+  assign deadline = i_now_us + x2_interval_r;
+
+  always_comb begin
+    tmr_x2 = x2_tmr_r;
+    rxs_x2 = x2_rxs_r;
+    if (x2_tmr_r.op == TMR_ARM) begin
+      tmr_x2.deadline_us = deadline;
+      if (x2_tmr_valid_r && x2_tmr_r.which == TMR_PROTO) begin
+        rxs_x2.ptimer_deadline = deadline;
+      end
+      if (x2_tmr_valid_r && x2_tmr_r.which == TMR_DELACK) begin
+        rxs_x2.dtimer_deadline = deadline;
+      end
+    end
+  end
+
+  // X2 to W registers
+  logic w_ev_rx_r;
+  logic w_tmpl_we_r;
+  logic w_rxs_we_r;
+  logic w_cong_we_r;
+  logic w_rxbuf_valid_r;
+  logic w_tmr_valid_r;
+  logic w_retire_valid_r;
+  logic w_cpl_valid_r;
+  logic w_ins_valid_r;
+  logic w_sched_valid_r;
+  logic w_release_valid_r;
+  logic w_rst_valid_r;
+  place_cmd_t w_place_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_ev_rx_r <= 1'b0;
+      w_tmpl_we_r <= 1'b0;
+      w_rxs_we_r <= 1'b0;
+      w_cong_we_r <= 1'b0;
+      o_place_valid <= 1'b0;
+      w_rxbuf_valid_r <= 1'b0;
+      w_tmr_valid_r <= 1'b0;
+      w_retire_valid_r <= 1'b0;
+      w_cpl_valid_r <= 1'b0;
+      w_ins_valid_r <= 1'b0;
+      w_sched_valid_r <= 1'b0;
+      w_release_valid_r <= 1'b0;
+      w_rst_valid_r <= 1'b0;
+    end else begin
+      w_ev_rx_r <= x2_valid_r && x2_ev_rx_r;
+      w_tmpl_we_r <= x2_tmpl_we_r;
+      w_rxs_we_r <= x2_rxs_we_r;
+      w_cong_we_r <= x2_valid_r && cong_changed;
+      o_place_valid <= x2_place_valid_r;
+      w_rxbuf_valid_r <= x2_rxbuf_valid_r;
+      w_tmr_valid_r <= x2_tmr_valid_r;
+      w_retire_valid_r <= x2_retire_valid_r;
+      w_cpl_valid_r <= x2_cpl_valid_r;
+      w_ins_valid_r <= x2_ins_valid_r;
+      w_sched_valid_r <= x2_sched_valid_r;
+      w_release_valid_r <= x2_release_valid_r;
+      w_rst_valid_r <= x2_rst_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_w_tmpl <= x2_tmpl_r;
+    o_w_rxs <= rxs_x2;
+    o_w_cong <= cong_nxt;
+    w_place_r <= x2_place_r;
+    o_rxbuf <= x2_rxbuf_r;
+    o_tmr_cmd <= tmr_x2;
+    o_retire <= x2_retire_r;
+    o_cpl <= x2_cpl_r;
+    o_ins_cmd <= x2_ins_r;
+    o_sched <= x2_sched_r;
+    o_sched.snd_limit <= send_limit;
+    o_release <= x2_release_r;
+    o_rst <= x2_rst_r;
+  end
+
+  // W outputs
+  logic w_keep;
+
+  assign w_keep = !(w_ev_rx_r && i_w_squash);
+  assign o_w_tmpl_we = w_tmpl_we_r && w_keep;
+  assign o_w_rxs_we = w_rxs_we_r && w_keep;
+  assign o_w_cong_we = w_cong_we_r && w_keep;
+  assign o_rxbuf_valid = w_rxbuf_valid_r && w_keep;
+  assign o_tmr_valid = w_tmr_valid_r && w_keep;
+  assign o_retire_valid = w_retire_valid_r && w_keep;
+  assign o_cpl_valid = w_cpl_valid_r && w_keep;
+  assign o_ins_valid = w_ins_valid_r && w_keep;
+  assign o_sched_valid = w_sched_valid_r && w_keep;
+  assign o_release_valid = w_release_valid_r && w_keep;
+  assign o_rst_valid = w_rst_valid_r && w_keep;
+
+  always_comb begin
+    o_place = w_place_r;
+    if (!w_keep) begin
+      o_place.len = '0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_place_only_rx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_place_valid |-> w_ev_rx_r);
+
+  a_no_write_when_squashed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (w_ev_rx_r && i_w_squash) |-> !(o_w_rxs_we || o_w_tmpl_we || o_w_cong_we));
+
+  a_place_within_posted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_place_valid && o_place.len != '0) |->
+      seq_le(
+      o_place.seq + {16'd0, o_place.len}, o_w_rxs.posted_edge
+  ));
+
+  a_timer_deadline_recorded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_tmr_valid && o_tmr_cmd.op == TMR_ARM && o_tmr_cmd.which == TMR_PROTO) |->
+      (o_w_rxs.ptimer_deadline == o_tmr_cmd.deadline_us && o_w_rxs.ptimer_armed));
+`endif
+
+endmodule
