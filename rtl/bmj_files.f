@@ -29,7 +29,15 @@ rtl/ctx/bmj_rx_tcp.sv
 rtl/ctx/bmj_conn_queue.sv
 rtl/ctx/bmj_conn.sv
 rtl/tx/bmj_tx_compute.sv
+rtl/tx/bmj_tx_sched_list.sv
 rtl/tx/bmj_tx_sched.sv
+rtl/tx/bmj_tx_build_pkg.sv
+rtl/tx/bmj_tx_build_hdr.sv
+rtl/tx/bmj_tx_build_piece.sv
+rtl/tx/bmj_tx_build_ring.sv
+rtl/tx/bmj_tx_build_seg.sv
+rtl/tx/bmj_tx_build_lane.sv
+rtl/tx/bmj_tx_build_out.sv
 rtl/tx/bmj_tx_build.sv
 rtl/timer/bmj_timer_release.sv
 rtl/timer/bmj_timer_wheel.sv

@@ -1,6 +1,13 @@
-// Placeholder for bmj_tx_build with its final ports
+// Transmit builder: send rings, segment store, pure ACK lane and transmit mux
+//
+// Host sends are appended to per-connection send rings, and scheduler grants
+// read the ring into TX events. Segment commands from the transmit compute
+// fetch their payload into the segment store behind headers built from the
+// template, pure ACKs and stateless RSTs take their own lane, and the mux sends
+// lane frames, control segments, raw frames and data in that order.
 module bmj_tx_build
   import bmj_pkg::*;
+  import bmj_tx_build_pkg::*;
 #(
     parameter int DATA_W = 256,
     parameter int N_CONN = 8192,
@@ -63,27 +70,286 @@ module bmj_tx_build
     output logic [N_STATS-1:0] o_stat_inc
 );
 
-  assign o_init_done = '0;
-  assign o_send_ready = '0;
-  assign o_send_resp_valid = '0;
-  assign o_send_resp_ok = '0;
-  assign o_grant_ready = '0;
-  assign o_txev_valid = '0;
-  assign o_txev = '0;
-  assign o_sched_valid = '0;
-  assign o_sched = '0;
-  assign o_seg_space_ok = '0;
-  assign o_cpl_valid = '0;
-  assign o_cpl = '0;
-  assign o_rd_valid = '0;
-  assign o_rd_req = '0;
-  assign o_raw_ready = '0;
-  assign o_tx_tdata = '0;
-  assign o_tx_tkeep = '0;
-  assign o_tx_tlast = '0;
-  assign o_tx_tuser = '0;
-  assign o_tx_tvalid = '0;
-  assign o_barrier_ack = '0;
-  assign o_stat_inc = '0;
+  localparam int BEAT_BYTES = DATA_W / 8;
+  localparam int SLOT_BEATS = SEG_SLOT_BYTES / BEAT_BYTES;
+  localparam int STORE_ADDR_W = $clog2(N_SEG_SLOT * SLOT_BEATS);
+  localparam int N_LANE = 8;
+  localparam int LANE_W = $clog2(N_LANE);
+  localparam int OUT_LEAD = 3;
+  localparam int CTRL_DEPTH = 4;
+  localparam int STAT_IDX_W = $clog2(N_STATS);
+
+  // Send rings
+  logic map_valid;
+  logic map_ready;
+  map_req_t map_req;
+  logic pieces_valid;
+  logic [SEG_SLOT_W-1:0] pieces_slot;
+  piece_t [N_RING-1:0] pieces;
+  logic done_valid;
+  fetch_done_t done;
+  logic ring_sched_valid;
+  sched_msg_t ring_sched;
+  logic ring_barrier_done;
+
+  bmj_tx_build_ring #(
+      .N_CONN(N_CONN),
+      .N_RING(N_RING)
+  ) u_ring (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .o_init_done      (o_init_done),
+      .i_snoop_valid    (i_snoop_valid),
+      .i_snoop          (i_snoop),
+      .i_send_valid     (i_send_valid),
+      .o_send_ready     (o_send_ready),
+      .i_send           (i_send),
+      .o_send_resp_valid(o_send_resp_valid),
+      .o_send_resp_ok   (o_send_resp_ok),
+      .o_sched_valid    (ring_sched_valid),
+      .o_sched          (ring_sched),
+      .i_grant_valid    (i_grant_valid),
+      .o_grant_ready    (o_grant_ready),
+      .i_grant          (i_grant),
+      .o_txev_valid     (o_txev_valid),
+      .i_txev_ready     (i_txev_ready),
+      .o_txev           (o_txev),
+      .i_map_valid      (map_valid),
+      .o_map_ready      (map_ready),
+      .i_map            (map_req),
+      .o_pieces_valid   (pieces_valid),
+      .o_pieces_slot    (pieces_slot),
+      .o_pieces         (pieces),
+      .i_done_valid     (done_valid),
+      .i_done           (done),
+      .i_retire_valid   (i_retire_valid),
+      .i_retire         (i_retire),
+      .o_cpl_valid      (o_cpl_valid),
+      .i_cpl_ready      (i_cpl_ready),
+      .o_cpl            (o_cpl),
+      .i_barrier_valid  (i_barrier_valid),
+      .i_barrier        (i_barrier),
+      .o_barrier_done   (ring_barrier_done)
+  );
+
+  // Segment store
+  logic piggy_valid;
+  logic piggy_hit;
+  logic ctrl_ready;
+  logic data_ready;
+  logic [SEG_SLOT_W-1:0] ctrl_slot;
+  logic [SEG_SLOT_W-1:0] data_slot;
+  logic take_ctrl;
+  logic take_data;
+  slot_info_t info_ctrl;
+  slot_info_t info_data;
+  logic hdr_rd_en;
+  logic [SEG_SLOT_W-1:0] hdr_rd_slot;
+  logic [HDR_BYTES*8-1:0] hdr_rd_data;
+  logic store_rd_en;
+  logic [STORE_ADDR_W-1:0] store_rd_addr;
+  logic [DATA_W-1:0] store_rd_data;
+  logic free_valid;
+  logic [SEG_SLOT_W-1:0] free_slot;
+  logic stat_rtx;
+
+  bmj_tx_build_seg #(
+      .DATA_W(DATA_W),
+      .N_CONN(N_CONN),
+      .N_RING(N_RING)
+  ) u_seg (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (i_cfg),
+      .i_seg_valid    (i_seg_valid),
+      .i_seg          (i_seg),
+      .o_seg_space_ok (o_seg_space_ok),
+      .o_map_valid    (map_valid),
+      .i_map_ready    (map_ready),
+      .o_map          (map_req),
+      .i_pieces_valid (pieces_valid),
+      .i_pieces_slot  (pieces_slot),
+      .i_pieces       (pieces),
+      .o_done_valid   (done_valid),
+      .o_done         (done),
+      .o_rd_valid     (o_rd_valid),
+      .i_rd_ready     (i_rd_ready),
+      .o_rd_req       (o_rd_req),
+      .i_rdd_valid    (i_rdd_valid),
+      .i_rdd_data     (i_rdd_data),
+      .i_rdd_keep     (i_rdd_keep),
+      .i_rdd_meta     (i_rdd_meta),
+      .i_ack_valid    (i_ack_valid),
+      .i_ack          (i_ack),
+      .o_piggy_valid  (piggy_valid),
+      .o_piggy_hit    (piggy_hit),
+      .o_ctrl_ready   (ctrl_ready),
+      .o_data_ready   (data_ready),
+      .o_ctrl_slot    (ctrl_slot),
+      .o_data_slot    (data_slot),
+      .i_take_ctrl    (take_ctrl),
+      .i_take_data    (take_data),
+      .o_info_ctrl    (info_ctrl),
+      .o_info_data    (info_data),
+      .i_hdr_rd_en    (hdr_rd_en),
+      .i_hdr_rd_slot  (hdr_rd_slot),
+      .o_hdr_rd_data  (hdr_rd_data),
+      .i_store_rd_en  (store_rd_en),
+      .i_store_rd_addr(store_rd_addr),
+      .o_store_rd_data(store_rd_data),
+      .i_free_valid   (free_valid),
+      .i_free_slot    (free_slot),
+      .i_barrier_valid(i_barrier_valid),
+      .i_barrier      (i_barrier),
+      .o_stat_rtx     (stat_rtx)
+  );
+
+  // Pure ACK lane
+  logic lane_ctrl_valid;
+  sched_msg_t lane_ctrl;
+  logic lane_due;
+  logic lane_drop;
+  logic lane_rst;
+  logic [HDR_LEN_W-1:0] lane_len;
+  logic [LANE_W-1:0] lane_idx;
+  logic lane_take;
+  logic lane_rd_en;
+  logic [LANE_W-1:0] lane_rd_idx;
+  logic [HDR_BYTES*8-1:0] lane_rd_data;
+
+  bmj_tx_build_lane #(
+      .OUT_LEAD(OUT_LEAD),
+      .N_LANE  (N_LANE)
+  ) u_lane (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (i_cfg),
+      .i_cycle        (i_cycle),
+      .i_ack_valid    (i_ack_valid),
+      .i_ack          (i_ack),
+      .i_piggy_valid  (piggy_valid),
+      .i_piggy_hit    (piggy_hit),
+      .i_rst_valid    (i_rst_valid),
+      .i_rst          (i_rst),
+      .o_ctrl_valid   (lane_ctrl_valid),
+      .o_ctrl         (lane_ctrl),
+      .o_head_due     (lane_due),
+      .o_head_drop    (lane_drop),
+      .o_head_rst     (lane_rst),
+      .o_head_len     (lane_len),
+      .o_head_idx     (lane_idx),
+      .i_take         (lane_take),
+      .i_rd_en        (lane_rd_en),
+      .i_rd_idx       (lane_rd_idx),
+      .o_rd_data      (lane_rd_data),
+      .i_barrier_valid(i_barrier_valid),
+      .i_barrier      (i_barrier)
+  );
+
+  // Transmit mux
+  logic stat_frame;
+  logic stat_data;
+  logic stat_ack;
+  logic stat_rst;
+  logic stat_raw;
+
+  bmj_tx_build_out #(
+      .DATA_W(DATA_W),
+      .N_LANE(N_LANE)
+  ) u_out (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_lane_due     (lane_due),
+      .i_lane_drop    (lane_drop),
+      .i_lane_rst     (lane_rst),
+      .i_lane_len     (lane_len),
+      .i_lane_idx     (lane_idx),
+      .o_lane_take    (lane_take),
+      .o_lane_rd_en   (lane_rd_en),
+      .o_lane_rd_idx  (lane_rd_idx),
+      .i_lane_rd_data (lane_rd_data),
+      .i_ctrl_ready   (ctrl_ready),
+      .i_data_ready   (data_ready),
+      .i_ctrl_slot    (ctrl_slot),
+      .i_data_slot    (data_slot),
+      .o_take_ctrl    (take_ctrl),
+      .o_take_data    (take_data),
+      .i_info_ctrl    (info_ctrl),
+      .i_info_data    (info_data),
+      .o_hdr_rd_en    (hdr_rd_en),
+      .o_hdr_rd_slot  (hdr_rd_slot),
+      .i_hdr_rd_data  (hdr_rd_data),
+      .o_store_rd_en  (store_rd_en),
+      .o_store_rd_addr(store_rd_addr),
+      .i_store_rd_data(store_rd_data),
+      .o_free_valid   (free_valid),
+      .o_free_slot    (free_slot),
+      .i_raw_valid    (i_raw_valid),
+      .o_raw_ready    (o_raw_ready),
+      .i_raw_data     (i_raw_data),
+      .i_raw_keep     (i_raw_keep),
+      .i_raw_last     (i_raw_last),
+      .o_tx_tdata     (o_tx_tdata),
+      .o_tx_tkeep     (o_tx_tkeep),
+      .o_tx_tlast     (o_tx_tlast),
+      .o_tx_tuser     (o_tx_tuser),
+      .o_tx_tvalid    (o_tx_tvalid),
+      .i_tx_tready    (i_tx_tready),
+      .o_stat_frame   (stat_frame),
+      .o_stat_data    (stat_data),
+      .o_stat_ack     (stat_ack),
+      .o_stat_rst     (stat_rst),
+      .o_stat_raw     (stat_raw)
+  );
+
+  // Scheduler messages, queue ends ahead of lane overflow
+  logic ctrl_q_ready;
+  logic ctrl_q_valid;
+  logic [$bits(sched_msg_t)-1:0] ctrl_q_bits;
+  logic [$clog2(CTRL_DEPTH+1)-1:0] ctrl_q_count;
+
+  bmj_fifo #(
+      .WIDTH($bits(sched_msg_t)),
+      .DEPTH(CTRL_DEPTH)
+  ) u_ctrl_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(lane_ctrl_valid),
+      .o_ready(ctrl_q_ready),
+      .i_data (lane_ctrl),
+      .o_valid(ctrl_q_valid),
+      .i_ready(!ring_sched_valid),
+      .o_data (ctrl_q_bits),
+      .o_count(ctrl_q_count)
+  );
+
+  assign o_sched_valid = ring_sched_valid || ctrl_q_valid;
+  assign o_sched = ring_sched_valid ? ring_sched : sched_msg_t'(ctrl_q_bits);
+
+  // The ring finishes the barrier last, after every read of the connection
+  assign o_barrier_ack = ring_barrier_done;
+
+  // Statistics
+  always_comb begin
+    o_stat_inc = '0;
+    o_stat_inc[STAT_IDX_W'(STAT_TX_FRAMES)] = stat_frame;
+    o_stat_inc[STAT_IDX_W'(STAT_TX_DATA_SEGS)] = stat_data;
+    o_stat_inc[STAT_IDX_W'(STAT_TX_PURE_ACKS)] = stat_ack;
+    o_stat_inc[STAT_IDX_W'(STAT_TX_RTX_SEGS)] = stat_rtx;
+    o_stat_inc[STAT_IDX_W'(STAT_TX_RAW)] = stat_raw;
+    o_stat_inc[STAT_IDX_W'(STAT_RX_RST_SENT)] = stat_rst;
+  end
+
+  // Time is used only by pacing, which the scheduler does not grant yet
+  logic unused_time;
+  assign unused_time = ^i_time_ns;
+
+  // Checks
+`ifndef SYNTHESIS
+  a_ctrl_q_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_ctrl_valid |-> ctrl_q_ready);
+  a_ctrl_q_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(ctrl_q_count) <= CTRL_DEPTH);
+`endif
 
 endmodule

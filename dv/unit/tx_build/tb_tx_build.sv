@@ -1,0 +1,938 @@
+// Directed testbench of bmj_tx_build with a DMA read model and its own frame builder
+module tb_tx_build;
+  import bmj_pkg::*;
+
+  parameter int DATA_W = 256;
+  localparam int N_CONN = 64;
+  parameter int N_RING = 8;
+  localparam int BEAT_BYTES = DATA_W / 8;
+  localparam int WATCHDOG = 400000;
+  localparam int ACK_LATEST = 29;
+
+  logic clk;
+  logic rst_n;
+  logic init_done;
+  cfg_t cfg;
+  stamp_t cycle;
+  logic send_valid;
+  logic send_ready;
+  send_req_t send;
+  logic send_resp_valid;
+  logic send_resp_ok;
+  logic grant_valid;
+  logic grant_ready;
+  grant_t grant;
+  logic txev_valid;
+  logic txev_ready;
+  tx_event_t txev;
+  logic sched_valid;
+  sched_msg_t sched;
+  logic snoop_valid;
+  sched_msg_t snoop;
+  logic seg_valid;
+  seg_cmd_t seg;
+  logic seg_space_ok;
+  logic ack_valid;
+  ack_req_t ack;
+  logic rst_valid;
+  rst_req_t rst;
+  logic retire_valid;
+  retire_t retire;
+  logic cpl_valid;
+  logic cpl_ready;
+  cpl_req_t cpl;
+  logic rd_valid;
+  logic rd_ready;
+  dma_rd_req_t rd_req;
+  logic rdd_valid;
+  logic [DATA_W-1:0] rdd_data;
+  logic [DATA_W/8-1:0] rdd_keep;
+  dma_rd_meta_t rdd_meta;
+  logic raw_valid;
+  logic raw_ready;
+  logic [DATA_W-1:0] tx_tdata;
+  logic [DATA_W/8-1:0] tx_tkeep;
+  logic tx_tlast;
+  logic tx_tuser;
+  logic tx_tvalid;
+  logic tx_tready;
+  logic barrier_valid;
+  barrier_req_t barrier;
+  logic barrier_ack;
+  logic [N_STATS-1:0] stat_inc;
+
+  bmj_tx_build #(
+      .DATA_W(DATA_W),
+      .N_CONN(N_CONN),
+      .N_RING(N_RING)
+  ) dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .o_init_done      (init_done),
+      .i_cfg            (cfg),
+      .i_cycle          (cycle),
+      .i_time_ns        (64'd0),
+      .i_send_valid     (send_valid),
+      .o_send_ready     (send_ready),
+      .i_send           (send),
+      .o_send_resp_valid(send_resp_valid),
+      .o_send_resp_ok   (send_resp_ok),
+      .i_grant_valid    (grant_valid),
+      .o_grant_ready    (grant_ready),
+      .i_grant          (grant),
+      .o_txev_valid     (txev_valid),
+      .i_txev_ready     (txev_ready),
+      .o_txev           (txev),
+      .o_sched_valid    (sched_valid),
+      .o_sched          (sched),
+      .i_snoop_valid    (snoop_valid),
+      .i_snoop          (snoop),
+      .i_seg_valid      (seg_valid),
+      .i_seg            (seg),
+      .o_seg_space_ok   (seg_space_ok),
+      .i_ack_valid      (ack_valid),
+      .i_ack            (ack),
+      .i_rst_valid      (rst_valid),
+      .i_rst            (rst),
+      .i_retire_valid   (retire_valid),
+      .i_retire         (retire),
+      .o_cpl_valid      (cpl_valid),
+      .i_cpl_ready      (cpl_ready),
+      .o_cpl            (cpl),
+      .o_rd_valid       (rd_valid),
+      .i_rd_ready       (rd_ready),
+      .o_rd_req         (rd_req),
+      .i_rdd_valid      (rdd_valid),
+      .i_rdd_data       (rdd_data),
+      .i_rdd_keep       (rdd_keep),
+      .i_rdd_meta       (rdd_meta),
+      .i_raw_valid      (raw_valid),
+      .o_raw_ready      (raw_ready),
+      .i_raw_data       ('0),
+      .i_raw_keep       ('0),
+      .i_raw_last       (1'b0),
+      .o_tx_tdata       (tx_tdata),
+      .o_tx_tkeep       (tx_tkeep),
+      .o_tx_tlast       (tx_tlast),
+      .o_tx_tuser       (tx_tuser),
+      .o_tx_tvalid      (tx_tvalid),
+      .i_tx_tready      (tx_tready),
+      .i_barrier_valid  (barrier_valid),
+      .i_barrier        (barrier),
+      .o_barrier_ack    (barrier_ack),
+      .o_stat_inc       (stat_inc)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  int cyc;
+  bit dma_hold;
+  bit dma_err_next;
+  bit cpl_block;
+  int tready_pct;
+
+  task automatic fail(input string what);
+    $display("TEST FAILED: %s (cycle %0d)", what, cyc);
+    $fatal(1, "TEST FAILED");
+  endtask
+
+  // Host memory: every byte is a function of its address
+  function automatic logic [7:0] host_byte(input logic [63:0] addr);
+    logic [63:0] h;
+    h = addr * 64'h9E37_79B9_7F4A_7C15;
+    return h[47:40] ^ addr[7:0];
+  endfunction
+
+  // DMA read model: in issue order, random gaps, no back-pressure on data
+  dma_rd_req_t rd_q[$];
+  int rd_beat;
+  int rd_gap;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdd_valid <= 1'b0;
+      rd_ready  <= 1'b0;
+      rd_beat = 0;
+      rd_gap  = 0;
+    end else begin
+      if (rd_valid && rd_ready) rd_q.push_back(rd_req);
+      rd_ready  <= ($urandom_range(0, 3) != 0);
+      rdd_valid <= 1'b0;
+      if (rd_gap > 0) begin
+        rd_gap--;
+      end else if (!dma_hold && rd_q.size() != 0) begin
+        dma_rd_req_t r;
+        int first;
+        int nbeats;
+        r = rd_q[0];
+        first = (int'(r.dst_off) / BEAT_BYTES) * BEAT_BYTES;
+        nbeats = (int'(r.dst_off) + int'(r.len) - first + BEAT_BYTES - 1) / BEAT_BYTES;
+        for (int j = 0; j < BEAT_BYTES; j++) begin
+          int off;
+          off = first + rd_beat * BEAT_BYTES + j;
+          if (off >= int'(r.dst_off) && off < int'(r.dst_off) + int'(r.len)) begin
+            rdd_keep[j] <= 1'b1;
+            rdd_data[8*j+:8] <= host_byte(r.addr + 64'(off - int'(r.dst_off)));
+          end else begin
+            rdd_keep[j] <= 1'b0;
+            rdd_data[8*j+:8] <= 8'($urandom);
+          end
+        end
+        rdd_valid <= 1'b1;
+        rdd_meta.user <= r.user;
+        rdd_meta.err <= dma_err_next && (rd_beat == nbeats - 1);
+        if (rd_beat == nbeats - 1) dma_err_next = 0;
+        rdd_meta.last <= (rd_beat == nbeats - 1);
+        if (rd_beat == nbeats - 1) begin
+          rd_beat = 0;
+          void'(rd_q.pop_front());
+          rd_gap = int'($urandom_range(0, 6));
+        end else begin
+          rd_beat++;
+          if ($urandom_range(0, 3) == 0) rd_gap = int'($urandom_range(1, 3));
+        end
+      end
+    end
+  end
+
+  // Independent frame builder
+  typedef logic [7:0] bytes_t[$];
+
+  function automatic void put16(ref bytes_t b, input logic [15:0] v);
+    b.push_back(v[15:8]);
+    b.push_back(v[7:0]);
+  endfunction
+
+  function automatic void put32(ref bytes_t b, input logic [31:0] v);
+    put16(b, v[31:16]);
+    put16(b, v[15:0]);
+  endfunction
+
+  function automatic logic [15:0] ones_sum(input bytes_t b, input logic [31:0] start);
+    logic [31:0] s;
+    s = start;
+    for (int i = 0; i < b.size(); i += 2) begin
+      s += {b[i], (i + 1 < b.size()) ? b[i+1] : 8'd0};
+    end
+    while (s[31:16] != 0) s = s[15:0] + s[31:16];
+    return s[15:0];
+  endfunction
+
+  function automatic bytes_t frame_of(
+      input tmpl_t t, input seq_t sq, input seq_t ak, input logic [15:0] wnd,
+      input tcp_flags_t flags, input logic [15:0] ip_id, input logic ts, input logic [31:0] tsval,
+      input logic [31:0] tsecr, input int nsack, input seq_range_t [SACK_BLOCKS-1:0] sack,
+      input bytes_t payload);
+    bytes_t f;
+    bytes_t tcp;
+    bytes_t ip;
+    bytes_t pseudo;
+    logic [15:0] c;
+    int tcp_len;
+    if (ts && nsack > 3) nsack = 3;
+    // TCP header and options
+    put16(tcp, t.local_port);
+    put16(tcp, t.remote_port);
+    put32(tcp, sq);
+    put32(tcp, ak);
+    tcp.push_back(8'h00);
+    tcp.push_back(flags);
+    put16(tcp, wnd);
+    put16(tcp, 16'h0000);
+    put16(tcp, 16'h0000);
+    if (ts) begin
+      put32(tcp, 32'h0101_080A);
+      put32(tcp, tsval);
+      put32(tcp, tsecr);
+    end
+    if (nsack > 0) begin
+      put16(tcp, 16'h0101);
+      tcp.push_back(8'd5);
+      tcp.push_back(8'(2 + 8 * nsack));
+      for (int k = 0; k < nsack; k++) begin
+        put32(tcp, sack[k].left);
+        put32(tcp, sack[k].right);
+      end
+    end
+    tcp[12] = 8'((tcp.size() / 4) << 4);
+    foreach (payload[i]) tcp.push_back(payload[i]);
+    tcp_len = tcp.size();
+    // Pseudo-header and checksum
+    if (t.v6) begin
+      for (int k = 15; k >= 0; k--) pseudo.push_back(t.local_ip[8*k+:8]);
+      for (int k = 15; k >= 0; k--) pseudo.push_back(t.remote_ip[8*k+:8]);
+      put32(pseudo, 32'(tcp_len));
+      put32(pseudo, 32'd6);
+    end else begin
+      put32(pseudo, t.local_ip[31:0]);
+      put32(pseudo, t.remote_ip[31:0]);
+      put16(pseudo, 16'd6);
+      put16(pseudo, 16'(tcp_len));
+    end
+    c = ~ones_sum(tcp, 32'(ones_sum(pseudo, 0)));
+    tcp[16] = c[15:8];
+    tcp[17] = c[7:0];
+    // Network header
+    if (t.v6) begin
+      put32(ip, {4'd6, t.tclass, t.flow_label});
+      put16(ip, 16'(tcp_len));
+      ip.push_back(8'd6);
+      ip.push_back(t.ttl);
+      for (int k = 15; k >= 0; k--) ip.push_back(t.local_ip[8*k+:8]);
+      for (int k = 15; k >= 0; k--) ip.push_back(t.remote_ip[8*k+:8]);
+    end else begin
+      ip.push_back(8'h45);
+      ip.push_back(t.tclass);
+      put16(ip, 16'(20 + tcp_len));
+      put16(ip, ip_id);
+      put16(ip, 16'h4000);
+      ip.push_back(t.ttl);
+      ip.push_back(8'd6);
+      put16(ip, 16'h0000);
+      put32(ip, t.local_ip[31:0]);
+      put32(ip, t.remote_ip[31:0]);
+      c = ~ones_sum(ip, 0);
+      ip[10] = c[15:8];
+      ip[11] = c[7:0];
+    end
+    // Ethernet
+    for (int k = 5; k >= 0; k--) f.push_back(t.remote_mac[8*k+:8]);
+    for (int k = 5; k >= 0; k--) f.push_back(cfg.local_mac[8*k+:8]);
+    if (t.vlan_present) begin
+      put16(f, 16'h8100);
+      put16(f, t.vlan_tci);
+    end
+    put16(f, t.v6 ? 16'h86DD : 16'h0800);
+    foreach (ip[i]) f.push_back(ip[i]);
+    foreach (tcp[i]) f.push_back(tcp[i]);
+    return f;
+  endfunction
+
+  // Expected frames and the monitor
+  bytes_t expect_q[$];
+  string expect_name[$];
+  bytes_t cur;
+  int frames_seen;
+  stamp_t last_first_stamp;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tx_tready <= 1'b1;
+      frames_seen = 0;
+    end else begin
+      if (tx_tvalid && tx_tready) begin
+        if (cur.size() == 0) last_first_stamp = cycle;
+        for (int j = 0; j < BEAT_BYTES; j++) begin
+          if (tx_tkeep[j]) cur.push_back(tx_tdata[8*j+:8]);
+        end
+        if (tx_tuser) fail("tuser set");
+        if (tx_tlast) begin
+          int hit;
+          hit = -1;
+          for (int k = 0; k < expect_q.size() && hit < 0; k++) begin
+            if (expect_q[k] == cur) hit = k;
+          end
+          if (hit < 0) begin
+            $display("unexpected frame of %0d bytes", cur.size());
+            for (int i = 0; i < cur.size(); i++) begin
+              if (expect_q.size() != 0 && i < expect_q[0].size() && cur[i] != expect_q[0][i])
+                $display(
+                    "  byte %0d: got %02x expected %02x (%s)",
+                    i,
+                    cur[i],
+                    expect_q[0][i],
+                    expect_name[0]
+                );
+            end
+            if (expect_q.size() != 0) $display("  head expected %0d bytes", expect_q[0].size());
+            fail("frame differs from the reference builder");
+          end
+          $display("frame %0d matched: %s", frames_seen, expect_name[hit]);
+          expect_q.delete(hit);
+          expect_name.delete(hit);
+          frames_seen++;
+          cur.delete();
+        end
+      end
+      tx_tready <= ($urandom_range(0, 99) < tready_pct);
+    end
+  end
+
+  // Completions and scheduler messages
+  cpl_req_t   cpl_q  [$];
+  sched_msg_t sched_q[$];
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > WATCHDOG) fail("watchdog");
+    if (rst_n) begin
+      if (cpl_valid && cpl_ready) cpl_q.push_back(cpl);
+      if (sched_valid) sched_q.push_back(sched);
+      cpl_ready <= !cpl_block && ($urandom_range(0, 2) != 0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) cycle <= '0;
+    else cycle <= cycle + 1'b1;
+  end
+
+  task automatic step(input int n = 1);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Stimulus helpers
+  tmpl_t tmpl[N_CONN];
+  seq_t base_seq[N_CONN];
+  logic [63:0] send_addr[N_CONN][$];
+  int send_len[N_CONN][$];
+  seq_t send_start[N_CONN][$];
+
+  task automatic do_snoop_init(input int c, input seq_t s);
+    @(posedge clk);
+    snoop_valid <= 1'b1;
+    snoop <= '0;
+    snoop.op <= SM_INIT;
+    snoop.conn <= conn_id_t'(c);
+    snoop.inc <= tmpl[c].inc;
+    snoop.snd_nxt <= s;
+    snoop.queued_end <= s;
+    @(posedge clk);
+    snoop_valid <= 1'b0;
+    base_seq[c] = s;
+    step(4);
+  endtask
+
+  task automatic do_send(input int c, input logic [63:0] addr, input int len, input bit fin,
+                         input bit expect_ok);
+    seq_t start;
+    start = base_seq[c];
+    for (int i = 0; i < send_len[c].size(); i++) start += seq_t'(send_len[c][i]);
+    @(posedge clk);
+    send_valid <= 1'b1;
+    send <= '0;
+    send.conn <= conn_id_t'(c);
+    send.inc <= tmpl[c].inc;
+    send.qp <= qp_id_t'(c % 7);
+    send.addr <= addr;
+    send.len <= 32'(len);
+    send.cookie <= {32'(c), addr[31:0]};
+    send.fin <= fin;
+    do @(posedge clk); while (!send_ready);
+    send_valid <= 1'b0;
+    while (!send_resp_valid) @(posedge clk);
+    if (send_resp_ok != expect_ok)
+      fail($sformatf("send response %0d, expected %0d", send_resp_ok, expect_ok));
+    if (expect_ok) begin
+      send_addr[c].push_back(addr);
+      send_len[c].push_back(len + int'(fin));
+      send_start[c].push_back(start);
+      step(2);
+      if (sched_q.size() == 0) fail("no SM_QUEUED after a send");
+      if (sched_q[$].op != SM_QUEUED || sched_q[$].queued_end != start + seq_t'(len + int'(fin)))
+        fail("SM_QUEUED carries a wrong queue end");
+    end
+  endtask
+
+  // Payload bytes of [sq, sq+len) through the testbench's own copy of the ring
+  function automatic bytes_t payload_of(input int c, input seq_t sq, input int len);
+    bytes_t p;
+    for (int k = 0; k < len; k++) begin
+      seq_t s;
+      bit   found;
+      s = sq + seq_t'(k);
+      found = 0;
+      for (int i = 0; i < send_start[c].size() && !found; i++) begin
+        seq_t d;
+        d = s - send_start[c][i];
+        if (!d[31] && int'(d) < send_len[c][i]) begin
+          p.push_back(host_byte(send_addr[c][i] + 64'(d)));
+          found = 1;
+        end
+      end
+      if (!found) p.push_back(8'hxx);
+    end
+    return p;
+  endfunction
+
+  task automatic do_seg(input int c, input seq_t sq, input int len, input tcp_flags_t flags,
+                        input bit ts, input int nsack, input bit paced, input string name);
+    seg_cmd_t s;
+    seq_range_t [SACK_BLOCKS-1:0] blocks;
+    s = '0;
+    s.conn = conn_id_t'(c);
+    s.inc = tmpl[c].inc;
+    s.tmpl = tmpl[c];
+    s.seq = sq;
+    s.ack = $urandom();
+    s.wnd = 16'($urandom);
+    s.flags = flags;
+    s.len = 16'(len);
+    s.ip_id = 16'($urandom);
+    s.ts_present = ts;
+    s.tsval = $urandom();
+    s.tsecr = $urandom();
+    s.sack_count = 3'(nsack);
+    for (int k = 0; k < SACK_BLOCKS; k++) begin
+      blocks[k].left  = $urandom();
+      blocks[k].right = $urandom();
+    end
+    s.sack  = blocks;
+    s.paced = paced;
+    while (!seg_space_ok) @(posedge clk);
+    @(posedge clk);
+    seg_valid <= 1'b1;
+    seg <= s;
+    @(posedge clk);
+    seg_valid <= 1'b0;
+    expect_q.push_back(frame_of(
+                       tmpl[c],
+                       sq,
+                       s.ack,
+                       s.wnd,
+                       flags,
+                       s.ip_id,
+                       ts,
+                       s.tsval,
+                       s.tsecr,
+                       nsack,
+                       blocks,
+                       payload_of(
+                           c, sq, len)
+                       ));
+    expect_name.push_back(name);
+    last_seg = s;
+  endtask
+
+  seg_cmd_t last_seg;
+
+  // The ACK reaches the design age + 1 cycles after its stamp
+  function automatic ack_req_t make_ack(input int c, input bit dupack, input int age = 20);
+    ack_req_t a;
+    a = '0;
+    a.conn = conn_id_t'(c);
+    a.stamp = cycle - stamp_t'(age);
+    a.tmpl = tmpl[c];
+    a.seq = $urandom();
+    a.ack = $urandom();
+    a.wnd = 16'($urandom);
+    a.flags.ack = 1'b1;
+    a.ip_id = 16'($urandom);
+    a.ts_present = tmpl[c].ts_ok;
+    a.tsval = $urandom();
+    a.tsecr = $urandom();
+    a.dupack = dupack;
+    return a;
+  endfunction
+
+  task automatic drain_frames(input int limit);
+    int t;
+    t = 0;
+    while (expect_q.size() != 0) begin
+      @(posedge clk);
+      if (++t > limit)
+        fail($sformatf("%0d expected frames never sent, next: %s", expect_q.size(), expect_name[0]
+             ));
+    end
+  endtask
+
+  task automatic do_retire(input int c, input seq_t una);
+    @(posedge clk);
+    retire_valid <= 1'b1;
+    retire.conn <= conn_id_t'(c);
+    retire.inc <= tmpl[c].inc;
+    retire.snd_una <= una;
+    @(posedge clk);
+    retire_valid <= 1'b0;
+  endtask
+
+  task automatic expect_cpl(input int c, input int index, input status_e st);
+    int t;
+    t = 0;
+    while (cpl_q.size() == 0) begin
+      @(posedge clk);
+      if (++t > 500) fail($sformatf("no completion for send %0d of connection %0d", index, c));
+    end
+    if (cpl_q[0].kind != CQ_SEND || cpl_q[0].status != st || cpl_q[0].conn != conn_id_t'(c) ||
+        cpl_q[0].cookie != {32'(c), send_addr[c][index][31:0]} ||
+        cpl_q[0].value0 != 32'(send_len[c][index]))
+      fail($sformatf(
+           "completion of send %0d of connection %0d is wrong (status %0d)",
+           index,
+           c,
+           cpl_q[0].status
+           ));
+    void'(cpl_q.pop_front());
+  endtask
+
+  function automatic tmpl_t make_tmpl(input bit v6, input bit vlan, input bit ts);
+    tmpl_t t;
+    t = '0;
+    t.inc = 8'($urandom_range(1, 200));
+    t.in_use = 1'b1;
+    t.v6 = v6;
+    t.remote_mac = {$urandom(), 16'($urandom)};
+    t.vlan_present = vlan;
+    t.vlan_tci = 16'($urandom);
+    t.local_ip = {$urandom(), $urandom(), $urandom(), $urandom()};
+    t.remote_ip = {$urandom(), $urandom(), $urandom(), $urandom()};
+    if (!v6) begin
+      t.local_ip[127:32]  = '0;
+      t.remote_ip[127:32] = '0;
+    end
+    t.local_port = 16'($urandom);
+    t.remote_port = 16'($urandom);
+    t.ttl = 8'($urandom_range(1, 255));
+    t.tclass = 8'($urandom);
+    t.flow_label = 20'($urandom);
+    t.mss = 16'd1448;
+    t.ts_ok = ts;
+    return t;
+  endfunction
+
+  tcp_flags_t fl_ack;
+  tcp_flags_t fl_fin;
+  bytes_t no_payload;
+
+  initial begin
+    rst_n = 1'b0;
+    cyc = 0;
+    cfg = '0;
+    cfg.local_mac = 48'h02_00_5E_10_20_30;
+    send_valid = 0;
+    grant_valid = 0;
+    txev_ready = 1;
+    snoop_valid = 0;
+    seg_valid = 0;
+    ack_valid = 0;
+    rst_valid = 0;
+    retire_valid = 0;
+    raw_valid = 0;
+    barrier_valid = 0;
+    cpl_ready = 1;
+    send = '0;
+    grant = '0;
+    snoop = '0;
+    seg = '0;
+    ack = '0;
+    rst = '0;
+    retire = '0;
+    barrier = '0;
+    dma_hold = 0;
+    dma_err_next = 0;
+    cpl_block = 0;
+    tready_pct = 100;
+    fl_ack = '0;
+    fl_ack.ack = 1'b1;
+    fl_ack.psh = 1'b1;
+    fl_fin = fl_ack;
+    fl_fin.fin = 1'b1;
+    step(4);
+    rst_n = 1'b1;
+    while (!init_done) @(posedge clk);
+    step(2);
+
+    // Connections: IPv4, IPv4 with VLAN and timestamps, IPv6 with timestamps
+    tmpl[3]  = make_tmpl(0, 0, 0);
+    tmpl[7]  = make_tmpl(0, 1, 1);
+    tmpl[12] = make_tmpl(1, 0, 1);
+    do_snoop_init(3, 32'hFFFF_FE00);
+    do_snoop_init(7, 32'h1000_0000);
+    do_snoop_init(12, 32'h7FFF_FFF0);
+
+    // Sends and ring capacity
+    do_send(3, 64'h0000_0001_0000_0003, 700, 0, 1);
+    do_send(3, 64'h0000_0002_0000_1001, 300, 0, 1);
+    do_send(3, 64'h0000_0003_0000_0FFF, 3000, 0, 1);
+    do_send(7, 64'h0000_0010_0000_0000, 5000, 0, 1);
+    do_send(12, 64'h0000_0020_0000_0011, 4000, 0, 1);
+    for (int i = 0; i < N_RING - 3; i++)
+    do_send(3, 64'h0000_0030_0000_0000 + 64'(i * 4096), 100, 0, 1);
+    do_send(3, 64'h0000_0040_0000_0000, 100, 0, 0);
+    $display("send ring: appends, queue ends and the full ring checked");
+
+    // Grant to TX event
+    @(posedge clk);
+    grant_valid <= 1'b1;
+    grant <= '0;
+    grant.conn <= conn_id_t'(7);
+    grant.inc <= tmpl[7].inc;
+    grant.kind <= GRANT_DATA;
+    do @(posedge clk); while (!grant_ready);
+    grant_valid <= 1'b0;
+    while (!txev_valid) @(posedge clk);
+    if (txev.conn != 7 || txev.queued_end != 32'h1000_0000 + 32'd5000 || txev.fin_marked)
+      fail("TX event carries a wrong queue end");
+    step(2);
+    $display("grant: TX event checked");
+
+    // Segments across send boundaries, with options, on both families
+    tready_pct = 70;
+    do_seg(3, 32'hFFFF_FE00, 1000, fl_ack, 0, 0, 0, "IPv4 segment over two sends");
+    do_seg(3, 32'hFFFF_FE00 + 32'd1000, 1448, fl_ack, 0, 2, 0, "IPv4 segment with SACK");
+    do_seg(7, 32'h1000_0000, 1408, fl_ack, 1, 3, 0, "VLAN segment with timestamps and SACK");
+    do_seg(7, 32'h1000_0000 + 32'd1408, 1, fl_ack, 1, 0, 0, "one-byte segment");
+    do_seg(12, 32'h7FFF_FFF0, 1387, fl_ack, 1, 1, 0, "IPv6 segment across the sequence sign");
+    do_seg(12, 32'h7FFF_FFF0 + 32'd1387, 0, fl_ack, 1, 0, 0, "IPv6 pure control segment");
+    drain_frames(5000);
+    $display("segments: frames match the reference builder");
+
+    // Pure ACK released exactly ACK_LATENCY after its stamp
+    tready_pct = 100;
+    step(20);
+    for (int n = 0; n < 6; n++) begin
+      ack_req_t a;
+      int c;
+      c = (n % 3 == 0) ? 3 : ((n % 3 == 1) ? 7 : 12);
+      // The last one arrives at the latest cycle that still meets its release
+      a = make_ack(c, 0, (n == 5) ? ACK_LATEST - 1 : 20);
+      a.sack_count = 3'(n % 3);
+      a.sack[0] = '{left: 32'd100, right: 32'd200};
+      a.sack[1] = '{left: 32'd300, right: 32'd400};
+      @(posedge clk);
+      ack_valid <= 1'b1;
+      ack <= a;
+      @(posedge clk);
+      ack_valid <= 1'b0;
+      expect_q.push_back(frame_of(
+                         tmpl[c],
+                         a.seq,
+                         a.ack,
+                         a.wnd,
+                         a.flags,
+                         a.ip_id,
+                         a.ts_present,
+                         a.tsval,
+                         a.tsecr,
+                         int'(a.sack_count),
+                         a.sack,
+                         no_payload
+                         ));
+      expect_name.push_back("pure ACK");
+      drain_frames(200);
+      if (last_first_stamp != a.stamp + stamp_t'(ACK_LATENCY))
+        fail($sformatf("pure ACK first beat at cycle %0d, stamp %0d", last_first_stamp, a.stamp));
+      step(10);
+    end
+    $display("ACK lane: first beat exactly %0d cycles after the stamp", ACK_LATENCY);
+
+    // Piggyback: an unpaced segment still fetching takes the ACK
+    begin
+      ack_req_t a;
+      bytes_t   f;
+      dma_hold = 1;
+      do_seg(7, 32'h1000_0000 + 32'd1409, 1200, fl_ack, 1, 0, 0, "piggybacked segment");
+      void'(expect_q.pop_back());
+      void'(expect_name.pop_back());
+      step(30);
+      a = make_ack(7, 0);
+      a.flags.ece = 1'b1;
+      @(posedge clk);
+      ack_valid <= 1'b1;
+      ack <= a;
+      @(posedge clk);
+      ack_valid <= 1'b0;
+      f = frame_of(
+          tmpl[7],
+          last_seg.seq,
+          a.ack,
+          a.wnd,
+          {
+            last_seg.flags[7], 1'b1, last_seg.flags[5:0]
+          },
+          last_seg.ip_id,
+          1,
+          last_seg.tsval,
+          a.tsecr,
+          0,
+          last_seg.sack,
+          payload_of(
+              7, last_seg.seq, 1200)
+      );
+      expect_q.push_back(f);
+      expect_name.push_back("piggybacked segment with patched ACK, window, TSecr and ECE");
+      step(60);
+      dma_hold = 0;
+      drain_frames(3000);
+      // A duplicate ACK stays pure
+      dma_hold = 1;
+      do_seg(7, 32'h1000_0000 + 32'd2609, 500, fl_ack, 1, 0, 0, "segment beside a dupack");
+      step(30);
+      a = make_ack(7, 1);
+      @(posedge clk);
+      ack_valid <= 1'b1;
+      ack <= a;
+      @(posedge clk);
+      ack_valid <= 1'b0;
+      expect_q.push_back(
+          frame_of(
+          tmpl[7], a.seq, a.ack, a.wnd, a.flags, a.ip_id, 1, a.tsval, a.tsecr, 0, a.sack, no_payload
+          ));
+      expect_name.push_back("duplicate ACK sent pure");
+      step(80);
+      dma_hold = 0;
+      drain_frames(3000);
+    end
+    $display("piggyback: patched frame and checksum match, duplicate ACK pure");
+
+    // Completion waits for both the retire and the last fetch of the send
+    begin
+      cpl_q.delete();
+      // sends 0 and 1 of connection 3 were fetched by the first two segments
+      do_retire(3, send_start[3][1] + 32'd300);
+      expect_cpl(3, 0, ST_OK);
+      expect_cpl(3, 1, ST_OK);
+      dma_hold = 1;
+      do_seg(3, send_start[3][2] + 32'd100, 800, fl_ack, 0, 0, 0, "retransmission read");
+      step(40);
+      do_retire(3, send_start[3][2] + 32'd3000);
+      step(100);
+      if (cpl_q.size() != 0) fail("send completed while its payload read was outstanding");
+      dma_hold = 0;
+      expect_cpl(3, 2, ST_OK);
+      drain_frames(3000);
+    end
+    $display("retire: completion only after acknowledgment and fetch");
+
+    // Stateless RST
+    begin
+      rst_req_t r;
+      tmpl_t t;
+      r = '0;
+      r.tuple.v6 = 1'b0;
+      r.tuple.local_ip = 128'h0A00_0001;
+      r.tuple.remote_ip = 128'h0A00_0002;
+      r.tuple.local_port = 16'd80;
+      r.tuple.remote_port = 16'd40000;
+      r.remote_mac = 48'h0200_0000_0042;
+      r.seq = 32'd0;
+      r.ack = 32'h1234_5678;
+      r.ack_flag = 1'b1;
+      @(posedge clk);
+      rst_valid <= 1'b1;
+      rst <= r;
+      @(posedge clk);
+      rst_valid <= 1'b0;
+      t = '0;
+      t.remote_mac = r.remote_mac;
+      t.local_ip = r.tuple.local_ip;
+      t.remote_ip = r.tuple.remote_ip;
+      t.local_port = r.tuple.local_port;
+      t.remote_port = r.tuple.remote_port;
+      t.ttl = 8'd64;
+      expect_q.push_back(frame_of(t, r.seq, r.ack, 16'd0, 8'h14, 16'd0, 0, 0, 0, 0, '0, no_payload
+                         ));
+      expect_name.push_back("stateless RST");
+      drain_frames(300);
+    end
+    $display("RST: frame matches");
+
+    // DMA error: the segment is dropped and its send completes with an error
+    begin
+      int c;
+      c = 30;
+      tmpl[c] = make_tmpl(0, 0, 0);
+      do_snoop_init(c, 32'h0000_1000);
+      do_send(c, 64'h0000_0050_0000_0000, 600, 0, 1);
+      do_send(c, 64'h0000_0051_0000_0000, 600, 0, 1);
+      cpl_q.delete();
+      dma_hold = 1;
+      do_seg(c, 32'h0000_1000, 600, fl_ack, 0, 0, 0, "segment whose read fails");
+      void'(expect_q.pop_back());
+      void'(expect_name.pop_back());
+      do_seg(c, 32'h0000_1000 + 32'd600, 600, fl_ack, 0, 0, 0, "segment after the failed one");
+      step(20);
+      dma_err_next = 1;
+      dma_hold = 0;
+      drain_frames(3000);
+      do_retire(c, 32'h0000_1000 + 32'd1200);
+      expect_cpl(c, 0, ST_DMA_ERROR);
+      expect_cpl(c, 1, ST_OK);
+    end
+    $display("DMA error: segment dropped, send completed with ST_DMA_ERROR");
+
+    // Random traffic on two connections with back-pressure everywhere
+    begin
+      int   conns[2];
+      seq_t nxt  [2];
+      seq_t stop [2];
+      conns[0] = 20;
+      conns[1] = 21;
+      tmpl[20] = make_tmpl(0, 0, 1);
+      tmpl[21] = make_tmpl(1, 1, 0);
+      do_snoop_init(20, $urandom());
+      do_snoop_init(21, $urandom());
+      for (int k = 0; k < 2; k++) begin
+        int c;
+        c = conns[k];
+        for (int i = 0; i < N_RING; i++) begin
+          do_send(c, {$urandom(), $urandom()} & 64'h0000_FFFF_FFFF_FFFF, int'($urandom_range(1, 4000
+                  )), 0, 1);
+        end
+        nxt[k]  = base_seq[c];
+        stop[k] = send_start[c][N_RING-1] + seq_t'(send_len[c][N_RING-1]);
+      end
+      tready_pct = 60;
+      cpl_q.delete();
+      while (nxt[0] != stop[0] || nxt[1] != stop[1]) begin
+        int k;
+        int c;
+        int len;
+        int room;
+        int nsack;
+        k = int'($urandom_range(0, 1));
+        if (nxt[k] == stop[k]) k = 1 - k;
+        c = conns[k];
+        nsack = int'($urandom_range(0, 2));
+        room = 1448 - (tmpl[c].ts_ok ? 12 : 0) - (nsack != 0 ? 4 + 8 * nsack : 0) -
+            (tmpl[c].v6 ? 20 : 0);
+        len = int'($urandom_range(1, room));
+        if (seq_t'(len) > stop[k] - nxt[k]) len = int'(stop[k] - nxt[k]);
+        do_seg(c, nxt[k], len, fl_ack, tmpl[c].ts_ok, nsack, 0, "random segment");
+        nxt[k] += seq_t'(len);
+        if ($urandom_range(0, 3) == 0) step(int'($urandom_range(1, 40)));
+      end
+      drain_frames(20000);
+      // Retires keep flowing while the host takes no completions
+      cpl_block = 1;
+      for (int i = 0; i < 40; i++)
+      do_retire(
+          20,
+          nxt[0] - stop[0] + base_seq[20] + seq_t'((int'(stop[0] - base_seq[20]) * (i + 1)) / 40));
+      step(200);
+      cpl_block = 0;
+      for (int i = 0; i < N_RING; i++) expect_cpl(20, i, ST_OK);
+      do_retire(21, stop[1]);
+      for (int i = 0; i < N_RING; i++) expect_cpl(21, i, ST_OK);
+      tready_pct = 100;
+    end
+    $display("random: segments, frames and completions match");
+
+    // Barrier: remaining sends complete aborted, then one acknowledgement
+    begin
+      int acks;
+      acks = 0;
+      cpl_q.delete();
+      @(posedge clk);
+      barrier_valid <= 1'b1;
+      barrier.conn  <= conn_id_t'(3);
+      barrier.inc   <= tmpl[3].inc;
+      for (int t = 0; t < 400; t++) begin
+        @(posedge clk);
+        if (t == 3) barrier_valid <= 1'b0;
+        if (barrier_ack) acks++;
+      end
+      if (acks != 1) fail($sformatf("barrier acknowledged %0d times", acks));
+      for (int i = 3; i < send_len[3].size(); i++) expect_cpl(3, i, ST_ABORTED);
+      if (cpl_q.size() != 0) fail("extra completions after the barrier");
+    end
+    $display("barrier: aborted completions and one acknowledgement");
+
+    step(50);
+    if (expect_q.size() != 0) fail("frames left unsent");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,15 @@
+rtl/common/bmj_pkg.sv
+rtl/common/bmj_ram_1r1w.sv
+rtl/common/bmj_fifo.sv
+rtl/common/bmj_csum_tree.sv
+rtl/tx/bmj_tx_sched_list.sv
+rtl/tx/bmj_tx_build_pkg.sv
+rtl/tx/bmj_tx_build_hdr.sv
+rtl/tx/bmj_tx_build_piece.sv
+rtl/tx/bmj_tx_build_ring.sv
+rtl/tx/bmj_tx_build_seg.sv
+rtl/tx/bmj_tx_build_lane.sv
+rtl/tx/bmj_tx_build_out.sv
+rtl/tx/bmj_tx_build.sv
+dv/unit/tx_build/tb_tx_build.sv
+dv/unit/tx_build/tb_tx_build_w64.sv

@@ -1,0 +1,6 @@
+rtl/common/bmj_pkg.sv
+rtl/common/bmj_ram_1r1w.sv
+rtl/common/bmj_fifo.sv
+rtl/tx/bmj_tx_sched_list.sv
+rtl/tx/bmj_tx_sched.sv
+dv/unit/tx_sched/tb_tx_sched.sv

@@ -1,0 +1,322 @@
+// Pure ACK lane and stateless RST queue of bmj_tx_build
+//
+// Pure ACKs and RSTs are built by their own header builder, checksummed and
+// written whole into a small lane RAM in arrival order. The head ACK asks the
+// output to start exactly OUT_LEAD cycles before stamp + ACK_LATENCY, and an RST
+// asks as soon as it is built. A full lane turns the ACK into a control
+// request to the scheduler, and a full RST queue drops the RST.
+module bmj_tx_build_lane
+  import bmj_pkg::*;
+  import bmj_tx_build_pkg::*;
+#(
+    parameter  int OUT_LEAD = 3,
+    parameter  int N_LANE   = 8,
+    localparam int LANE_W   = $clog2(N_LANE)
+) (
+    input logic   i_clk,
+    input logic   i_rst_n,
+    input cfg_t   i_cfg,
+    input stamp_t i_cycle,
+
+    input logic i_ack_valid,
+    input ack_req_t i_ack,
+    input logic i_piggy_valid,
+    input logic i_piggy_hit,
+    input logic i_rst_valid,
+    input rst_req_t i_rst,
+
+    output logic o_ctrl_valid,
+    output sched_msg_t o_ctrl,
+
+    output logic o_head_due,
+    output logic o_head_drop,
+    output logic o_head_rst,
+    output logic [HDR_LEN_W-1:0] o_head_len,
+    output logic [LANE_W-1:0] o_head_idx,
+    input logic i_take,
+    input logic i_rd_en,
+    input logic [LANE_W-1:0] i_rd_idx,
+    output logic [HDR_BYTES*8-1:0] o_rd_data,
+
+    input logic i_barrier_valid,
+    input barrier_req_t i_barrier
+);
+
+  localparam int RST_DEPTH = 4;
+  localparam int RST_COUNT_W = $clog2(RST_DEPTH + 1);
+  localparam int COUNT_W = $clog2(N_LANE + 1);
+  localparam logic [7:0] RST_TTL = 8'd64;
+
+  // ACK held one cycle for the piggyback verdict
+  logic ack_valid_r;
+  ack_req_t ack_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_valid_r <= 1'b0;
+    end else begin
+      ack_valid_r <= i_ack_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ack_r <= i_ack;
+  end
+
+  // Entries
+  logic [N_LANE-1:0] used_r;
+  logic [N_LANE-1:0] built_r;
+  logic [N_LANE-1:0] timed_r;
+  logic [N_LANE-1:0] rst_r;
+  logic [N_LANE-1:0] drop_r;
+  stamp_t [N_LANE-1:0] due_r;
+  conn_id_t [N_LANE-1:0] conn_r;
+  logic [N_LANE-1:0][HDR_LEN_W-1:0] len_r;
+  logic [LANE_W-1:0] head_r;
+  logic [LANE_W-1:0] tail_r;
+  logic [COUNT_W-1:0] count_r;
+  logic lane_room;
+
+  assign lane_room = int'(count_r) < N_LANE;
+
+  // RST queue
+  logic rst_in_ready;
+  logic rst_valid;
+  logic rst_pop;
+  logic [$bits(rst_req_t)-1:0] rst_bits;
+  rst_req_t rst_head;
+  logic [RST_COUNT_W-1:0] rst_count;
+
+  bmj_fifo #(
+      .WIDTH($bits(rst_req_t)),
+      .DEPTH(RST_DEPTH)
+  ) u_rst_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_rst_valid && rst_in_ready),
+      .o_ready(rst_in_ready),
+      .i_data (i_rst),
+      .o_valid(rst_valid),
+      .i_ready(rst_pop),
+      .o_data (rst_bits),
+      .o_count(rst_count)
+  );
+
+  assign rst_head = rst_req_t'(rst_bits);
+
+  // Builder input: the ACK goes first, an RST takes a free cycle
+  logic ack_enter;
+  logic ack_overflow;
+  logic build_valid;
+  hdr_req_t build_req;
+
+  assign ack_enter = ack_valid_r && !(i_piggy_valid && i_piggy_hit) && lane_room;
+  assign ack_overflow = ack_valid_r && !(i_piggy_valid && i_piggy_hit) && !lane_room;
+  assign rst_pop = rst_valid && !ack_valid_r && lane_room;
+  assign build_valid = ack_enter || rst_pop;
+
+  always_comb begin
+    build_req = '0;
+    if (ack_valid_r) begin
+      build_req.v6 = ack_r.tmpl.v6;
+      build_req.remote_mac = ack_r.tmpl.remote_mac;
+      build_req.vlan_present = ack_r.tmpl.vlan_present;
+      build_req.vlan_tci = ack_r.tmpl.vlan_tci;
+      build_req.local_ip = ack_r.tmpl.local_ip;
+      build_req.remote_ip = ack_r.tmpl.remote_ip;
+      build_req.local_port = ack_r.tmpl.local_port;
+      build_req.remote_port = ack_r.tmpl.remote_port;
+      build_req.ttl = ack_r.tmpl.ttl;
+      build_req.tclass = ack_r.tmpl.tclass;
+      build_req.flow_label = ack_r.tmpl.flow_label;
+      build_req.seq = ack_r.seq;
+      build_req.ack = ack_r.ack;
+      build_req.flags = ack_r.flags;
+      build_req.wnd = ack_r.wnd;
+      build_req.ip_id = ack_r.ip_id;
+      build_req.ts_present = ack_r.ts_present;
+      build_req.tsval = ack_r.tsval;
+      build_req.tsecr = ack_r.tsecr;
+      build_req.sack_count = ack_r.sack_count;
+      build_req.sack = ack_r.sack;
+    end else begin
+      // The request already holds the sequence, acknowledgment and ACK bit of
+      // RFC 9293 section 3.10.7.1
+      build_req.v6 = rst_head.tuple.v6;
+      build_req.remote_mac = rst_head.remote_mac;
+      build_req.vlan_present = rst_head.vlan_present;
+      build_req.vlan_tci = rst_head.vlan_tci;
+      build_req.local_ip = rst_head.tuple.local_ip;
+      build_req.remote_ip = rst_head.tuple.remote_ip;
+      build_req.local_port = rst_head.tuple.local_port;
+      build_req.remote_port = rst_head.tuple.remote_port;
+      build_req.ttl = RST_TTL;
+      build_req.seq = rst_head.seq;
+      build_req.ack = rst_head.ack_flag ? rst_head.ack : 32'd0;
+      build_req.flags.rst = 1'b1;
+      build_req.flags.ack = rst_head.ack_flag;
+    end
+  end
+
+  logic built_valid;
+  logic [HDR_BYTES*8-1:0] built_hdr;
+  logic [HDR_LEN_W-1:0] built_len;
+  logic [HDR_LEN_W-1:0] built_tcp_off;
+  logic [15:0] built_sum;
+  logic [LANE_W-1:0] built_idx;
+
+  bmj_tx_build_hdr #(
+      .TAG_W(LANE_W)
+  ) u_hdr (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_local_mac(i_cfg.local_mac),
+      .i_valid    (build_valid),
+      .i_req      (build_req),
+      .i_tag      (tail_r),
+      .o_valid    (built_valid),
+      .o_hdr      (built_hdr),
+      .o_hdr_len  (built_len),
+      .o_tcp_off  (built_tcp_off),
+      .o_tcp_sum  (built_sum),
+      .o_tag      (built_idx)
+  );
+
+  // Checksum insert and lane write
+  logic wr_valid_r;
+  logic [LANE_W-1:0] wr_idx_r;
+  logic [HDR_BYTES*8-1:0] wr_hdr_r;
+  logic [HDR_LEN_W-1:0] wr_len_r;
+  logic [HDR_BYTES*8-1:0] with_csum;
+  logic [15:0] tcp_csum;
+
+  assign tcp_csum = ~built_sum;
+
+  always_comb begin
+    with_csum = built_hdr;
+    for (int b = 0; b < HDR_BYTES - 1; b++) begin
+      if (b == int'(built_tcp_off) + 16) begin
+        with_csum[8*b+:8] = tcp_csum[15:8];
+        with_csum[8*(b+1)+:8] = tcp_csum[7:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_valid_r <= 1'b0;
+    end else begin
+      wr_valid_r <= built_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_idx_r <= built_idx;
+    wr_hdr_r <= with_csum;
+    wr_len_r <= built_len;
+  end
+
+  bmj_ram_1r1w #(
+      .WIDTH  (HDR_BYTES * 8),
+      .DEPTH  (N_LANE),
+      .OUT_REG(0)
+  ) u_lane_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (wr_valid_r),
+      .i_wr_addr(wr_idx_r),
+      .i_wr_data(wr_hdr_r),
+      .i_rd_en  (i_rd_en),
+      .i_rd_addr(i_rd_idx),
+      .o_rd_data(o_rd_data)
+  );
+
+  // Bookkeeping
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r  <= '0;
+      built_r <= '0;
+      head_r  <= '0;
+      tail_r  <= '0;
+      count_r <= '0;
+    end else begin
+      if (build_valid) begin
+        used_r[tail_r] <= 1'b1;
+        built_r[tail_r] <= 1'b0;
+        tail_r <= tail_r + 1'b1;
+      end
+      if (wr_valid_r) begin
+        built_r[wr_idx_r] <= 1'b1;
+      end
+      if (i_take) begin
+        used_r[head_r] <= 1'b0;
+        head_r <= head_r + 1'b1;
+      end
+      if (build_valid && !i_take) begin
+        count_r <= count_r + 1'b1;
+      end else if (i_take && !build_valid) begin
+        count_r <= count_r - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (build_valid) begin
+      timed_r[tail_r] <= ack_enter;
+      rst_r[tail_r]   <= !ack_enter;
+      drop_r[tail_r]  <= 1'b0;
+      due_r[tail_r]   <= ack_r.stamp + stamp_t'(ACK_LATENCY - OUT_LEAD);
+      conn_r[tail_r]  <= ack_enter ? ack_r.conn : '0;
+    end
+    if (wr_valid_r) begin
+      len_r[wr_idx_r] <= wr_len_r;
+    end
+    if (i_barrier_valid) begin
+      for (int i = 0; i < N_LANE; i++) begin
+        if (used_r[i] && timed_r[i] && conn_r[i] == i_barrier.conn) begin
+          drop_r[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Head release. An ACK that is already late leaves at once.
+  stamp_t wait_left;
+
+  assign wait_left = due_r[head_r] - i_cycle;
+  assign o_head_due = used_r[head_r] && built_r[head_r] &&
+      (!timed_r[head_r] || drop_r[head_r] || wait_left == '0 || wait_left[STAMP_W-1]);
+  assign o_head_drop = drop_r[head_r];
+  assign o_head_rst = rst_r[head_r];
+  assign o_head_len = len_r[head_r];
+  assign o_head_idx = head_r;
+
+  // Lane full: the ACK becomes a control request
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ctrl_valid <= 1'b0;
+    end else begin
+      o_ctrl_valid <= ack_overflow;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_ctrl <= '0;
+    o_ctrl.op <= SM_CTRL;
+    o_ctrl.conn <= ack_r.conn;
+    o_ctrl.inc <= ack_r.tmpl.inc;
+    o_ctrl.ctrl.ack <= 1'b1;
+  end
+
+  // Checks
+`ifndef SYNTHESIS
+  a_take_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_head_due);
+  a_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= N_LANE);
+  a_rst_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(rst_count) <= RST_DEPTH);
+  a_built_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_valid_r |-> used_r[wr_idx_r]);
+`endif
+
+endmodule

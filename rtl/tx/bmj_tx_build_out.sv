@@ -1,0 +1,364 @@
+// Transmit mux of bmj_tx_build
+//
+// At each frame boundary we pick, in order, a due lane frame (pure ACK or
+// RST), a control segment, a raw frame and a data segment, and stream it one
+// beat per cycle. A lane frame's first beat leaves OUT_LEAD cycles after it is
+// picked. A segment first gets its TCP checksum and piggyback patch applied to
+// the header register, then merges header and store beats.
+module bmj_tx_build_out
+  import bmj_pkg::*;
+  import bmj_tx_build_pkg::*;
+#(
+    parameter int DATA_W = 256,
+    parameter int N_LANE = 8,
+    localparam int BEAT_BYTES = DATA_W / 8,
+    localparam int SLOT_BEATS = SEG_SLOT_BYTES / BEAT_BYTES,
+    localparam int STORE_ADDR_W = $clog2(N_SEG_SLOT * SLOT_BEATS),
+    localparam int LANE_W = $clog2(N_LANE)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic i_lane_due,
+    input logic i_lane_drop,
+    input logic i_lane_rst,
+    input logic [HDR_LEN_W-1:0] i_lane_len,
+    input logic [LANE_W-1:0] i_lane_idx,
+    output logic o_lane_take,
+    output logic o_lane_rd_en,
+    output logic [LANE_W-1:0] o_lane_rd_idx,
+    input logic [HDR_BYTES*8-1:0] i_lane_rd_data,
+
+    input logic i_ctrl_ready,
+    input logic i_data_ready,
+    input logic [SEG_SLOT_W-1:0] i_ctrl_slot,
+    input logic [SEG_SLOT_W-1:0] i_data_slot,
+    output logic o_take_ctrl,
+    output logic o_take_data,
+    input slot_info_t i_info_ctrl,
+    input slot_info_t i_info_data,
+    output logic o_hdr_rd_en,
+    output logic [SEG_SLOT_W-1:0] o_hdr_rd_slot,
+    input logic [HDR_BYTES*8-1:0] i_hdr_rd_data,
+    output logic o_store_rd_en,
+    output logic [STORE_ADDR_W-1:0] o_store_rd_addr,
+    input logic [DATA_W-1:0] i_store_rd_data,
+    output logic o_free_valid,
+    output logic [SEG_SLOT_W-1:0] o_free_slot,
+
+    input logic i_raw_valid,
+    output logic o_raw_ready,
+    input logic [DATA_W-1:0] i_raw_data,
+    input logic [DATA_W/8-1:0] i_raw_keep,
+    input logic i_raw_last,
+
+    output logic [DATA_W-1:0] o_tx_tdata,
+    output logic [DATA_W/8-1:0] o_tx_tkeep,
+    output logic o_tx_tlast,
+    output logic o_tx_tuser,
+    output logic o_tx_tvalid,
+    input logic i_tx_tready,
+
+    output logic o_stat_frame,
+    output logic o_stat_data,
+    output logic o_stat_ack,
+    output logic o_stat_rst,
+    output logic o_stat_raw
+);
+
+  localparam int HDR_BEATS = (HDR_BYTES + BEAT_BYTES - 1) / BEAT_BYTES;
+  localparam int BEAT_W = $clog2(SLOT_BEATS + 1);
+  localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
+  localparam int PATCH_TERMS = 12;
+
+  typedef enum logic [2:0] {
+    ST_IDLE = 3'd0,
+    ST_LOAD = 3'd1,
+    ST_SUM = 3'd2,
+    ST_PATCH = 3'd3,
+    ST_STREAM = 3'd4,
+    ST_RAW = 3'd5
+  } state_e;
+
+  typedef enum logic [1:0] {
+    KIND_LANE = 2'd0,
+    KIND_SEG  = 2'd1
+  } kind_e;
+
+  state_e state_r;
+  kind_e kind_r;
+  logic rst_frame_r;
+  logic data_frame_r;
+  slot_info_t info_r;
+  logic [SEG_SLOT_W-1:0] slot_r;
+  logic [HDR_BYTES*8-1:0] hdr_r;
+  logic [10:0] frame_len_r;
+  logic [BEAT_W-1:0] beat_r;
+  logic [BEAT_W-1:0] last_beat_r;
+  logic advance;
+
+  assign advance = !o_tx_tvalid || i_tx_tready;
+
+  // Frame choice at the boundary
+  logic pick_lane;
+  logic pick_ctrl;
+  logic pick_raw;
+  logic pick_data;
+  logic drop_ctrl;
+  logic drop_data;
+  logic drop_lane;
+
+  always_comb begin
+    pick_lane = 1'b0;
+    pick_ctrl = 1'b0;
+    pick_raw  = 1'b0;
+    pick_data = 1'b0;
+    if (state_r == ST_IDLE) begin
+      if (i_lane_due) begin
+        pick_lane = 1'b1;
+      end else if (i_ctrl_ready) begin
+        pick_ctrl = 1'b1;
+      end else if (i_raw_valid) begin
+        pick_raw = 1'b1;
+      end else if (i_data_ready) begin
+        pick_data = 1'b1;
+      end
+    end
+  end
+
+  assign drop_lane = pick_lane && i_lane_drop;
+  assign drop_ctrl = pick_ctrl && i_info_ctrl.drop;
+  assign drop_data = pick_data && i_info_data.drop;
+  assign o_lane_take = pick_lane;
+  assign o_take_ctrl = pick_ctrl;
+  assign o_take_data = pick_data;
+  assign o_lane_rd_en = pick_lane;
+  assign o_lane_rd_idx = i_lane_idx;
+  assign o_hdr_rd_en = pick_ctrl || pick_data;
+  assign o_hdr_rd_slot = pick_ctrl ? i_ctrl_slot : i_data_slot;
+  assign o_free_valid = drop_ctrl || drop_data ||
+      (state_r == ST_STREAM && kind_r == KIND_SEG && advance && beat_r == last_beat_r);
+  assign o_free_slot = drop_ctrl ? i_ctrl_slot : (drop_data ? i_data_slot : slot_r);
+
+  // Checksum with the piggyback patch as an RFC 1624 update of the words it
+  // changes. The flags word differs only in its low byte.
+  logic [PATCH_TERMS-1:0][15:0] terms;
+  logic [19:0] part_a_r;
+  logic [19:0] part_b_r;
+  logic [15:0] csum_r;
+  logic [20:0] total;
+  logic [16:0] total_once;
+  logic [15:0] total_fold;
+
+  always_comb begin
+    terms = '0;
+    terms[0] = info_r.hdr_sum;
+    terms[1] = info_r.pay_sum;
+    if (info_r.patch) begin
+      terms[2] = ~info_r.ack[31:16];
+      terms[3] = ~info_r.ack[15:0];
+      terms[4] = ~info_r.wnd;
+      terms[5] = ~{8'd0, info_r.flags};
+      terms[6] = info_r.new_ack[31:16];
+      terms[7] = info_r.new_ack[15:0];
+      terms[8] = info_r.new_wnd;
+      terms[9] = {8'd0, info_r.flags[7], info_r.new_ece, info_r.flags[5:0]};
+      if (info_r.ts_present) begin
+        terms[10] = csum_add(~info_r.tsecr[31:16], info_r.new_tsecr[31:16]);
+        terms[11] = csum_add(~info_r.tsecr[15:0], info_r.new_tsecr[15:0]);
+      end
+    end
+  end
+
+  assign total = 21'(part_a_r) + 21'(part_b_r);
+  assign total_once = {1'b0, total[15:0]} + 17'(total[20:16]);
+  assign total_fold = total_once[15:0] + {15'd0, total_once[16]};
+
+  always_ff @(posedge i_clk) begin
+    part_a_r <= 20'(terms[0]) + 20'(terms[1]) + 20'(terms[2]) + 20'(terms[3]) + 20'(terms[4]) +
+        20'(terms[5]);
+    part_b_r <= 20'(terms[6]) + 20'(terms[7]) + 20'(terms[8]) + 20'(terms[9]) + 20'(terms[10]) +
+        20'(terms[11]);
+    csum_r <= ~total_fold;
+  end
+
+  // Header patch at the template's offsets
+  logic [HDR_BYTES*8-1:0] hdr_patched;
+  int tcp_off;
+
+  assign tcp_off = int'(info_r.tcp_off);
+
+  always_comb begin
+    hdr_patched = hdr_r;
+    for (int b = 0; b < HDR_BYTES - 4; b++) begin
+      if (b == tcp_off) begin
+        if (info_r.patch) begin
+          for (int k = 0; k < 4; k++) begin
+            hdr_patched[8*(b+8+k)+:8] = info_r.new_ack[8*(3-k)+:8];
+          end
+          hdr_patched[8*(b+13)+6]  = info_r.new_ece;
+          hdr_patched[8*(b+14)+:8] = info_r.new_wnd[15:8];
+          hdr_patched[8*(b+15)+:8] = info_r.new_wnd[7:0];
+        end
+        hdr_patched[8*(b+16)+:8] = csum_r[15:8];
+        hdr_patched[8*(b+17)+:8] = csum_r[7:0];
+      end
+      if (b == tcp_off + 28 && info_r.patch && info_r.ts_present) begin
+        for (int k = 0; k < 4; k++) begin
+          hdr_patched[8*(b+k)+:8] = info_r.new_tsecr[8*(3-k)+:8];
+        end
+      end
+    end
+  end
+
+  // Sequencer
+  logic [DATA_W-1:0] beat_data;
+  logic [DATA_W/8-1:0] beat_keep;
+  logic [DATA_W-1:0] hdr_beat;
+  logic [10:0] tail_bytes;
+
+  always_comb begin
+    hdr_beat = '0;
+    for (int k = 0; k < HDR_BEATS; k++) begin
+      if (int'(beat_r) == k) begin
+        hdr_beat = hdr_r[k*DATA_W+:DATA_W];
+      end
+    end
+    beat_data = i_store_rd_data;
+    for (int j = 0; j < BEAT_BYTES; j++) begin
+      if (kind_r == KIND_LANE || (int'(beat_r) * BEAT_BYTES + j < int'(info_r.hdr_len))) begin
+        beat_data[8*j+:8] = hdr_beat[8*j+:8];
+      end
+    end
+    tail_bytes = frame_len_r - 11'(int'(beat_r) * BEAT_BYTES);
+    beat_keep  = '1;
+    if (beat_r == last_beat_r) begin
+      for (int j = 0; j < BEAT_BYTES; j++) begin
+        beat_keep[j] = (j < int'(tail_bytes));
+      end
+    end
+  end
+
+  assign o_store_rd_en = (state_r == ST_PATCH) || (state_r == ST_STREAM && advance);
+  assign o_store_rd_addr = STORE_ADDR_W'(int'(slot_r) * SLOT_BEATS +
+      ((state_r == ST_PATCH) ? 0 : int'(beat_r) + 1));
+  assign o_raw_ready = (state_r == ST_RAW) && advance;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+      o_tx_tvalid <= 1'b0;
+      o_tx_tlast <= 1'b0;
+    end else begin
+      if (advance) begin
+        o_tx_tvalid <= 1'b0;
+      end
+      unique case (state_r)
+        ST_IDLE: begin
+          if ((pick_lane && !drop_lane) || ((pick_ctrl || pick_data) && !drop_ctrl && !drop_data)) begin
+            state_r <= ST_LOAD;
+          end else if (pick_raw) begin
+            state_r <= ST_RAW;
+          end
+        end
+        ST_LOAD:  state_r <= (kind_r == KIND_LANE) ? ST_STREAM : ST_SUM;
+        ST_SUM:   state_r <= ST_PATCH;
+        ST_PATCH: state_r <= ST_STREAM;
+        ST_STREAM: begin
+          if (advance) begin
+            o_tx_tvalid <= 1'b1;
+            o_tx_tlast  <= (beat_r == last_beat_r);
+            if (beat_r == last_beat_r) begin
+              state_r <= ST_IDLE;
+            end
+          end
+        end
+        ST_RAW: begin
+          if (advance && i_raw_valid) begin
+            o_tx_tvalid <= 1'b1;
+            o_tx_tlast  <= i_raw_last;
+            if (i_raw_last) begin
+              state_r <= ST_IDLE;
+            end
+          end
+        end
+        default:  state_r <= ST_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_IDLE) begin
+      beat_r <= '0;
+      kind_r <= pick_lane ? KIND_LANE : KIND_SEG;
+      rst_frame_r <= i_lane_rst;
+      data_frame_r <= pick_data && i_info_data.has_payload;
+      slot_r <= pick_ctrl ? i_ctrl_slot : i_data_slot;
+      info_r <= pick_ctrl ? i_info_ctrl : i_info_data;
+      frame_len_r <= pick_lane ? 11'(i_lane_len) : (pick_ctrl ? i_info_ctrl.frame_len :
+          i_info_data.frame_len);
+    end
+    if (state_r == ST_LOAD) begin
+      hdr_r <= (kind_r == KIND_LANE) ? i_lane_rd_data : i_hdr_rd_data;
+      last_beat_r <= BEAT_W'(((int'(frame_len_r) + BEAT_BYTES - 1) >> BEAT_SHIFT) - 1);
+    end
+    if (state_r == ST_PATCH) begin
+      hdr_r <= hdr_patched;
+    end
+    if (state_r == ST_STREAM && advance) begin
+      beat_r <= beat_r + 1'b1;
+    end
+    if (state_r == ST_STREAM && advance) begin
+      o_tx_tdata <= beat_data;
+      o_tx_tkeep <= beat_keep;
+    end else if (state_r == ST_RAW && advance && i_raw_valid) begin
+      o_tx_tdata <= i_raw_data;
+      o_tx_tkeep <= i_raw_keep;
+    end
+  end
+
+  assign o_tx_tuser = 1'b0;
+
+  // Statistics on the last beat of each frame
+  logic frame_end;
+
+  assign frame_end = advance && ((state_r == ST_STREAM && beat_r == last_beat_r) ||
+      (state_r == ST_RAW && i_raw_valid && i_raw_last));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_stat_frame <= 1'b0;
+      o_stat_data  <= 1'b0;
+      o_stat_ack   <= 1'b0;
+      o_stat_rst   <= 1'b0;
+      o_stat_raw   <= 1'b0;
+    end else begin
+      o_stat_frame <= frame_end;
+      o_stat_data  <= frame_end && state_r == ST_STREAM && kind_r == KIND_SEG && data_frame_r;
+      o_stat_ack   <= frame_end && state_r == ST_STREAM && kind_r == KIND_LANE && !rst_frame_r;
+      o_stat_rst   <= frame_end && state_r == ST_STREAM && kind_r == KIND_LANE && rst_frame_r;
+      o_stat_raw   <= frame_end && state_r == ST_RAW;
+    end
+  end
+
+  // Checks
+`ifndef SYNTHESIS
+  a_tx_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_tx_tvalid && !i_tx_tready) |=> (o_tx_tvalid && $stable(
+      o_tx_tdata
+  ) && $stable(
+      o_tx_tkeep
+  ) && $stable(
+      o_tx_tlast
+  )));
+  a_one_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {pick_lane, pick_ctrl, pick_raw, pick_data}
+  ));
+  a_frame_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_STREAM) |-> (int'(last_beat_r) < SLOT_BEATS));
+`endif
+
+endmodule

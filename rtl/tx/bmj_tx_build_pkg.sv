@@ -1,0 +1,98 @@
+// Types shared by the bmj_tx_build submodules
+package bmj_tx_build_pkg;
+  import bmj_pkg::*;
+
+  localparam int HDR_BYTES = 128;
+  localparam int HDR_LEN_W = 8;
+  localparam int SEG_SLOT_W = $clog2(N_SEG_SLOT);
+  localparam int RING_W = RING_IDX_W;
+
+  // Everything the header builder needs for one frame
+  typedef struct packed {
+    logic v6;
+    mac_addr_t remote_mac;
+    logic vlan_present;
+    logic [15:0] vlan_tci;
+    ip_addr_t local_ip;
+    ip_addr_t remote_ip;
+    logic [15:0] local_port;
+    logic [15:0] remote_port;
+    logic [7:0] ttl;
+    logic [7:0] tclass;
+    logic [19:0] flow_label;
+    seq_t seq;
+    seq_t ack;
+    tcp_flags_t flags;
+    logic [15:0] wnd;
+    logic [15:0] ip_id;
+    logic ts_present;
+    logic [31:0] tsval;
+    logic [31:0] tsecr;
+    logic [2:0] sack_count;
+    seq_range_t [SACK_BLOCKS-1:0] sack;
+    logic [15:0] payload_len;
+  } hdr_req_t;
+
+  // One queued host send
+  typedef struct packed {
+    host_addr_t addr;
+    logic [31:0] len;
+    seq_t start;
+    seq_t end_seq;
+    logic [63:0] cookie;
+    qp_id_t qp;
+    logic fin;
+  } ring_entry_t;
+
+  // Segment mapping request to the send ring
+  typedef struct packed {
+    conn_id_t conn;
+    inc_t inc;
+    seq_t seq;
+    seq_t seq_end;
+    logic [HDR_LEN_W-1:0] hdr_len;
+    logic [SEG_SLOT_W-1:0] slot;
+  } map_req_t;
+
+  // Payload read finished for one send-ring entry
+  typedef struct packed {
+    conn_id_t conn;
+    logic [RING_W-1:0] idx;
+    logic err;
+  } fetch_done_t;
+
+  // Send-ring pieces that one segment reads, in sequence order
+  typedef struct packed {
+    logic valid;
+    logic [RING_W-1:0] idx;
+    host_addr_t addr;
+    logic [15:0] len;
+    logic [10:0] dst_off;
+  } piece_t;
+
+  // What the output needs to know about a segment in the store
+  typedef struct packed {
+    conn_id_t conn;
+    inc_t inc;
+    logic has_payload;
+    logic paced;
+    logic drop;
+    logic [10:0] frame_len;
+    logic [HDR_LEN_W-1:0] hdr_len;
+    logic [HDR_LEN_W-1:0] tcp_off;
+    logic [15:0] hdr_sum;
+    logic [15:0] pay_sum;
+    logic ts_present;
+    logic [2:0] sack_count;
+    seq_t ack;
+    logic [15:0] wnd;
+    logic [31:0] tsecr;
+    tcp_flags_t flags;
+    logic patch;
+    seq_t new_ack;
+    logic [15:0] new_wnd;
+    logic [31:0] new_tsecr;
+    logic new_ece;
+  } slot_info_t;
+
+endpackage
