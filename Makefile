@@ -27,5 +27,12 @@ test:
 model:
 	@model/run.sh $(BUILD_DIR)/model
 
+mutants:
+	@MUTANT_DIR=$(BUILD_DIR)/mutants dv/mutants/run.sh $(UNITS)
+
+.PHONY: formal
+formal:
+	@BUILD_DIR=$(BUILD_DIR)/formal formal/run.sh $(FILTER)
+
 clean:
 	rm -rf $(BUILD_DIR)
