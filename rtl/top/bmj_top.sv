@@ -288,6 +288,35 @@ module bmj_top
 
   assign stat_inc = parse_stat_inc | build_stat_inc | exc_stat_inc;
 
+  // Handshake outputs held low in reset, including the cycles before the first reset edge
+  logic rx_tready_unit;
+  logic tx_tvalid_unit;
+  logic m_awvalid_unit;
+  logic m_wvalid_unit;
+  logic m_bready_unit;
+  logic m_arvalid_unit;
+  logic m_rready_unit;
+  logic s_awready_unit;
+  logic s_wready_unit;
+  logic s_bvalid_unit;
+  logic s_arready_unit;
+  logic s_rvalid_unit;
+  logic irq_valid_unit;
+
+  assign o_rx_tready = rx_tready_unit && i_rst_n;
+  assign o_tx_tvalid = tx_tvalid_unit && i_rst_n;
+  assign o_m_awvalid = m_awvalid_unit && i_rst_n;
+  assign o_m_wvalid = m_wvalid_unit && i_rst_n;
+  assign o_m_bready = m_bready_unit && i_rst_n;
+  assign o_m_arvalid = m_arvalid_unit && i_rst_n;
+  assign o_m_rready = m_rready_unit && i_rst_n;
+  assign o_s_awready = s_awready_unit && i_rst_n;
+  assign o_s_wready = s_wready_unit && i_rst_n;
+  assign o_s_bvalid = s_bvalid_unit && i_rst_n;
+  assign o_s_arready = s_arready_unit && i_rst_n;
+  assign o_s_rvalid = s_rvalid_unit && i_rst_n;
+  assign o_irq_valid = irq_valid_unit && i_rst_n;
+
   bmj_rx_parse #(
       .DATA_W(DATA_W)
   ) u_rx_parse (
@@ -301,7 +330,7 @@ module bmj_top
       .i_rx_tlast       (i_rx_tlast),
       .i_rx_tuser       (i_rx_tuser),
       .i_rx_tvalid      (i_rx_tvalid),
-      .o_rx_tready      (o_rx_tready),
+      .o_rx_tready      (rx_tready_unit),
       .o_seg_valid      (seg_valid),
       .o_seg            (seg),
       .o_verdict_valid  (verdict_valid),
@@ -565,7 +594,7 @@ module bmj_top
       .o_tx_tkeep       (o_tx_tkeep),
       .o_tx_tlast       (o_tx_tlast),
       .o_tx_tuser       (o_tx_tuser),
-      .o_tx_tvalid      (o_tx_tvalid),
+      .o_tx_tvalid      (tx_tvalid_unit),
       .i_tx_tready      (i_tx_tready),
       .i_barrier_valid  (barrier_valid),
       .i_barrier        (barrier_req),
@@ -630,30 +659,30 @@ module bmj_top
       .o_m_awlen    (o_m_awlen),
       .o_m_awsize   (o_m_awsize),
       .o_m_awburst  (o_m_awburst),
-      .o_m_awvalid  (o_m_awvalid),
+      .o_m_awvalid  (m_awvalid_unit),
       .i_m_awready  (i_m_awready),
       .o_m_wdata    (o_m_wdata),
       .o_m_wstrb    (o_m_wstrb),
       .o_m_wlast    (o_m_wlast),
-      .o_m_wvalid   (o_m_wvalid),
+      .o_m_wvalid   (m_wvalid_unit),
       .i_m_wready   (i_m_wready),
       .i_m_bid      (i_m_bid),
       .i_m_bresp    (i_m_bresp),
       .i_m_bvalid   (i_m_bvalid),
-      .o_m_bready   (o_m_bready),
+      .o_m_bready   (m_bready_unit),
       .o_m_arid     (o_m_arid),
       .o_m_araddr   (o_m_araddr),
       .o_m_arlen    (o_m_arlen),
       .o_m_arsize   (o_m_arsize),
       .o_m_arburst  (o_m_arburst),
-      .o_m_arvalid  (o_m_arvalid),
+      .o_m_arvalid  (m_arvalid_unit),
       .i_m_arready  (i_m_arready),
       .i_m_rid      (i_m_rid),
       .i_m_rdata    (i_m_rdata),
       .i_m_rresp    (i_m_rresp),
       .i_m_rlast    (i_m_rlast),
       .i_m_rvalid   (i_m_rvalid),
-      .o_m_rready   (o_m_rready)
+      .o_m_rready   (m_rready_unit)
   );
 
   bmj_host #(
@@ -668,23 +697,23 @@ module bmj_top
       .o_cfg           (cfg),
       .i_s_awaddr      (i_s_awaddr),
       .i_s_awvalid     (i_s_awvalid),
-      .o_s_awready     (o_s_awready),
+      .o_s_awready     (s_awready_unit),
       .i_s_wdata       (i_s_wdata),
       .i_s_wstrb       (i_s_wstrb),
       .i_s_wvalid      (i_s_wvalid),
-      .o_s_wready      (o_s_wready),
+      .o_s_wready      (s_wready_unit),
       .o_s_bresp       (o_s_bresp),
-      .o_s_bvalid      (o_s_bvalid),
+      .o_s_bvalid      (s_bvalid_unit),
       .i_s_bready      (i_s_bready),
       .i_s_araddr      (i_s_araddr),
       .i_s_arvalid     (i_s_arvalid),
-      .o_s_arready     (o_s_arready),
+      .o_s_arready     (s_arready_unit),
       .o_s_rdata       (o_s_rdata),
       .o_s_rresp       (o_s_rresp),
-      .o_s_rvalid      (o_s_rvalid),
+      .o_s_rvalid      (s_rvalid_unit),
       .i_s_rready      (i_s_rready),
       .o_irq_vector    (o_irq_vector),
-      .o_irq_valid     (o_irq_valid),
+      .o_irq_valid     (irq_valid_unit),
       .i_irq_ready     (i_irq_ready),
       .o_rd_valid      (dma_rd_valid[RDQ_SQ]),
       .i_rd_ready      (dma_rd_ready[RDQ_SQ]),
