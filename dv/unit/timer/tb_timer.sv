@@ -68,6 +68,7 @@ module tb_timer;
     int frac_ns;
     int arms;
     longint armed_ns;
+    bit barred;
   } rec_model_t;
 
   rec_model_t model[N_REC];
@@ -97,6 +98,9 @@ module tb_timer;
       longint late;
       rec = {exp.conn[12:0], exp.which};
       now_ns = longint'(time_ns);
+      if (model[rec].barred) begin
+        fail($sformatf("record %0d fired after its connection's barrier", rec));
+      end
       if (now_ns < t0_ns + longint'(exp.deadline_us) * 1000) begin
         fail($sformatf("record %0d fired at %0d before its tick %0d", rec, now_ns, exp.deadline_us
              ));
@@ -175,9 +179,10 @@ module tb_timer;
     repeat (4) @(posedge clk);
     #0 rst_n = 1'b1;
     foreach (model[i]) begin
-      model[i].armed = 1'b0;
-      model[i].fired = 1'b0;
-      model[i].arms  = 0;
+      model[i].armed  = 1'b0;
+      model[i].fired  = 1'b0;
+      model[i].arms   = 0;
+      model[i].barred = 1'b0;
     end
     while (!init_done) begin
       @(posedge clk);
@@ -279,6 +284,46 @@ module tb_timer;
     late_limit_ns = 1000;
   endtask
 
+  // Close barrier: both records of a connection are cancelled and the barrier is acknowledged once
+  int acks_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && barrier_ack) begin
+      acks_seen++;
+    end
+  end
+
+  task automatic phase_barrier();
+    int acks_before;
+    for (int c = 0; c < 16; c++) begin
+      arm(2 * (6000 + c), now_us + 200, 0);
+      arm(2 * (6000 + c) + 1, now_us + 150, 0);
+    end
+    wait_us(20);
+    acks_before = acks_seen;
+    for (int c = 0; c < 16; c++) begin
+      barrier.conn  = conn_id_t'(6000 + c);
+      barrier.inc   = 8'(c);
+      barrier_valid <= 1'b1;
+      @(posedge clk);
+      barrier_valid <= 1'b0;
+      model[2*(6000+c)].armed = 1'b0;
+      model[2*(6000+c)].barred = 1'b1;
+      model[2*(6000+c)+1].armed = 1'b0;
+      model[2*(6000+c)+1].barred = 1'b1;
+      repeat (8) @(posedge clk);
+    end
+    repeat (8) @(posedge clk);
+    if (acks_seen - acks_before != 16) begin
+      fail($sformatf("%0d barrier acknowledgements for 16 barriers", acks_seen - acks_before));
+    end
+    wait_us(250);
+    for (int c = 0; c < 16; c++) begin
+      model[2*(6000+c)].barred   = 1'b0;
+      model[2*(6000+c)+1].barred = 1'b0;
+    end
+  endtask
+
   // Deadlines in levels 1 and 2, with the time input running fast
   task automatic phase_long_range();
     check_late = 1'b0;
@@ -303,6 +348,7 @@ module tb_timer;
     phase_rearm_race();
     phase_figure_256();
     phase_figure_8192();
+    phase_barrier();
 
     // Reset in mid-traffic, then a command in the first cycle after the sweep
     for (int i = 0; i < 100; i++) begin

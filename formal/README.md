@@ -1,0 +1,88 @@
+# Formal checks
+
+We prove a handful of properties that random simulation hits only by luck:
+ordering, exclusive ownership of a connection, nothing lost or duplicated, and
+bounded waiting. Each unit gets a harness module under `formal/` that
+instantiates it at a small size, holds the environment assumptions, and states
+every property twice. The `f_` form is a clocked `assert property` of one
+expression, which is what Yosys reads through `read_slang`. The `a_` form is the
+same property as concurrent SVA with implications, for Verilator only, and sits
+under `ifndef SYNTHESIS`. Simulation runs both.
+
+`make formal` runs every `formal/*.sby` and then the fault runs of
+`formal/faults.tsv`. It fails on any failed, undecided or timed-out task. A
+regex (`make formal FILTER=ctx`) restricts the run to matching names.
+The random simulations of the harnesses are part of `make test` through
+`dv/unit/formal/tests.txt`.
+
+## Proofs
+
+| Unit | Size | Engine | Result |
+|---|---|---|---|
+| `bmj_fifo` | DEPTH 4, WIDTH 4 | abc pdr | unbounded |
+| `bmj_rr_arb` | N 4 | abc pdr | unbounded |
+| `bmj_ctx` | N_CONN 4, 4 data bits per bank | smtbmc bitwuzla | bounded, depth 30 |
+| `bmj_timer_release` | N_REC 4 | smtbmc bitwuzla | bounded, depth 12 |
+| `bmj_lookup_cam` | DEPTH 4, 3 key bits | abc pdr | unbounded |
+
+The depth of a bounded proof is the number of cycles from reset, reset cycle
+included.
+
+## Properties
+
+| Property | Meaning |
+|---|---|
+| `bmj_fifo_formal.f_order` | a word comes out exactly once and in push order |
+| `bmj_fifo_formal.f_count` | `o_count` equals pushes minus pops |
+| `bmj_fifo_formal.f_count_bound` | `o_count` never exceeds DEPTH |
+| `bmj_fifo_formal.f_full`, `f_empty` | ready and valid follow the count, so a full FIFO takes no push |
+| `bmj_rr_arb_formal.f_onehot` | at most one grant |
+| `bmj_rr_arb_formal.f_grant_is_req` | a grant goes to a requester |
+| `bmj_rr_arb_formal.f_valid`, `f_idx` | `o_valid` and `o_grant_idx` match the grant |
+| `bmj_rr_arb_formal.f_wait` | an input that keeps requesting is granted before N-1 other grants have passed it |
+| `bmj_ctx_formal.f_spacing` | two events of one connection are at least three cycles apart from X1 to W |
+| `bmj_ctx_formal.f_newest_*` | in X1 every bank shows the last value committed for the connection |
+| `bmj_ctx_formal.f_write_*` | a bank RAM is written exactly when W holds an event with a connection, the compute asks for the write and the event is not squashed, and only at that connection |
+| `bmj_timer_release_formal.f_pop_added` | an entry is popped only after an add, and once per add |
+| `bmj_timer_release_formal.f_add_free` | an add never lands on an entry still waiting |
+| `bmj_timer_release_formal.f_not_early` | an entry is popped only once the release time has passed the end of its bin |
+| `bmj_timer_release_formal.f_info` | the expiry carries the generation, incarnation and deadline of its add |
+| `bmj_timer_release_formal.f_fire_owed` | every expiry at the output matches an add of its record that has not fired yet |
+| `bmj_lookup_cam_formal.f_lookup`, `f_engine` | a held key is found with its owner (and index), and a key not held misses |
+| `bmj_lookup_cam_formal.f_one_match` | at most one entry matches a key |
+| `bmj_lookup_cam_formal.f_free` | `o_full` and `o_free_index` point at a free entry |
+
+## Harness notes
+
+The FIFO harness writes its push number into every word instead of free data.
+The FIFO never looks at its data, so a lost, repeated or reordered word still
+shows up as a tag mismatch.
+
+The context harness stands in for both computes. It writes back the value read
+in X1 plus one, two cycles later in W, with free write enables, and keeps a
+shadow of every bank that it updates only for writes that should commit. Only
+the low four bits of each bank are counted and compared, and the rest is
+written as zero, so the solver can drop the unused RAM bits. The forwarding
+muxes select whole banks, so a wrong source still shows in those bits. The
+receive FIFO keeps its depth of N_RX_SLOT because the depth is a package
+constant. Connection numbers are assumed below N_CONN.
+
+The timer harness drives the entry sweep after reset itself, as the wheel does,
+and adds only while `o_query_full` is low. Time is assumed to run forward and
+is driven through a 20-bit input (about 1 ms), and added ticks stay below 64,
+which the release tick cannot pass within the proof depth. Note that `bmj_timer_release` does not elaborate
+below N_REC = 4.
+
+The CAM harness assumes what the lookup engine guarantees: a write goes to a
+free entry with a key the table does not hold, a clear goes to a held entry, and
+the two never come together. Keys are three bits wide, which gives more distinct
+keys than the table and its ports can hold at once.
+
+## Fault runs
+
+Every `f_` assertion has at least one row in `faults.tsv`. A row names a text
+to replace in an RTL file and the assertion that must fail. The runner puts the
+change into a copy under the build folder, removes every other assertion, and
+requires the named one to fail. Each task with covers also shows that the
+interesting cases are reachable, for example forwarding from W, WB1 and WB2 in
+the context pipeline.
