@@ -358,7 +358,8 @@ Queue pair q has its registers at 0x1000 + 0x40 q.
      - [0] ``ERROR``: an AXI error on a ring access; writing 1 clears it
        and resumes the queue pair
 
-Writing ``SQ_SIZE`` or ``CQ_SIZE`` resets that ring's head and tail to 0.
+Writing ``SQ_SIZE`` or ``CQ_SIZE`` resets that ring's head and tail to 0, and a
+size above 16 is held as 16.
 Indices count entries modulo the ring size. The submission ring is empty when
 ``SQ_HEAD`` equals ``SQ_TAIL``, so at most size - 1 entries are outstanding.
 The completion ring is full when ``CQ_TAIL`` + 1 equals ``CQ_HEAD``, and the
@@ -442,7 +443,9 @@ the first four bytes of its field). Every entry starts with the same header.
 ``OFFLOAD`` installs a connection that the host has already established. It
 takes two consecutive entries. The first has opcode 0x03 and the second
 opcode 0x83. The block fetches and dispatches both together, and waits for the
-second if the tail covers only the first.
+second if the tail covers only the first. A first entry whose next entry is not
+0x83 completes with ``BAD_OPCODE``, and the next entry is then taken on its own,
+as is a 0x83 entry that follows no first entry.
 
 .. list-table::
    :header-rows: 1
@@ -619,6 +622,12 @@ passed since the first completion counted. Sending the message disarms the
 queue pair and clears the count. A queue pair entering its error state sends
 its interrupt as soon as it is armed. Messages wait for ``i_irq_ready``, and
 messages of different queue pairs are sent in any order.
+
+A queue pair in its error state fetches nothing and writes no completions, and
+its completions wait in the block. An entry whose fetch failed is fetched again
+once ``QP_STATUS.ERROR`` is cleared (``SQ_HEAD`` points at it). A completion whose
+write failed is lost, as are completions of that queue pair whose writes were
+still outstanding, and writing resumes at ``CQ_TAIL``.
 
 TCP behaviour
 -------------

@@ -46,6 +46,13 @@ rtl/dma/bmj_dma_align.sv
 rtl/dma/bmj_dma_rd.sv
 rtl/dma/bmj_dma_wr.sv
 rtl/dma/bmj_dma.sv
+rtl/host/bmj_host_pkg.sv
+rtl/host/bmj_host_regs.sv
+rtl/host/bmj_host_usclk.sv
+rtl/host/bmj_host_irq.sv
+rtl/host/bmj_host_fetch.sv
+rtl/host/bmj_host_disp.sv
+rtl/host/bmj_host_cpl.sv
 rtl/host/bmj_host.sv
 rtl/host/bmj_exc.sv
 rtl/host/bmj_stats.sv
