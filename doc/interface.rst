@@ -670,6 +670,11 @@ and rules are specific to it.
        while at most 256 expire in one microsecond.
    * - zero window
      - Probes are zero-length segments with sequence number ``SND.UNA`` - 1.
+   * - pure ACK sequence number
+     - ``SND.NXT`` as committed by the block. Pure ACKs overtake data segments
+       waiting to leave, so this can be ahead of the highest sequence number
+       seen on the wire, but never past ``SND.UNA`` + ``SND.WND`` or the end of
+       the data the host has queued.
 
 Frames that the block does not terminate
 ----------------------------------------

@@ -158,6 +158,8 @@ module bmj_conn
   always_comb begin
     cpl_push_data = '0;
     cpl_push_data.kind = CQ_CMD;
+    // Command completions carry their opcode in value1
+    cpl_push_data.value1 = 32'(OP_OFFLOAD);
     if (ins_resp) begin
       cpl_push_data.status = i_lookup_resp.ok ? ST_OK : ST_TUPLE_IN_USE;
       cpl_push_data.qp = pend_qp_r[resp_idx];
@@ -166,6 +168,7 @@ module bmj_conn
       cpl_push_data.cookie = pend_cookie_r[resp_idx];
     end else begin
       cpl_push_data.status = ST_NO_CONTEXT;
+      cpl_push_data.value1 = 32'(i_host_event.op);
       cpl_push_data.qp = i_host_event.qp;
       cpl_push_data.cookie = i_host_event.cookie;
     end

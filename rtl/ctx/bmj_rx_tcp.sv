@@ -612,6 +612,7 @@ module bmj_rx_tcp
       // Host commands
     end else if (ev_host) begin
       cpl_nxt.kind = CQ_CMD;
+      cpl_nxt.value1 = 32'(host.op);
       cpl_nxt.qp = host.qp;
       cpl_nxt.cookie = host.cookie;
       cpl_nxt.conn = host.conn;

@@ -426,6 +426,7 @@ module bmj_rx_place
     refuse_in = '0;
     refuse_in.kind = CQ_CMD;
     refuse_in.status = ST_RING_FULL;
+    refuse_in.value1 = 32'(OP_POST_RECV);
     refuse_in.qp = s2_post_r.qp;
     refuse_in.conn = s2_post_r.conn;
     refuse_in.inc = s2_post_r.inc;

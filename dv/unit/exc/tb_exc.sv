@@ -134,8 +134,11 @@ module tb_exc;
   } tx_frame_t;
 
   tx_frame_t exp_tx_frames[$];
+  tx_frame_t exp_rd[$];
   int out_beat = 0;
   int tx_beat = 0;
+  int tx_frames_seen = 0;
+  int tx_cpls_seen = 0;
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -185,6 +188,21 @@ module tb_exc;
 
       // Read requests and data
       if (rd_valid && rd_ready) begin
+        // One read per send of a valid length, in request order
+        if (exp_rd.size() == 0) fail($sformatf("unexpected DMA read of %0d bytes", rd_req.len));
+        else begin
+          tx_frame_t want;
+          want = exp_rd.pop_front();
+          if (rd_req.addr != want.addr || int'(rd_req.len) != want.len || rd_req.dst_off != '0) begin
+            fail($sformatf(
+                 "DMA read addr %h len %0d, expected addr %h len %0d",
+                 rd_req.addr,
+                 rd_req.len,
+                 want.addr,
+                 want.len
+                 ));
+          end
+        end
         rd_q.push_back('{due: cycle + $urandom_range(3, 30), req: rd_req,
                        err: (reads_seen == read_err_at)});
         reads_seen++;
@@ -232,6 +250,7 @@ module tb_exc;
           tx_beat++;
           if (raw_last) begin
             tx_beat = 0;
+            tx_frames_seen++;
             void'(exp_tx_frames.pop_front());
           end
         end
@@ -247,6 +266,7 @@ module tb_exc;
           want = cpl;
         end
         if (cpl !== want) fail($sformatf("completion %p, expected %p", cpl, want));
+        if (cpl.kind == CQ_RAW_SEND) tx_cpls_seen++;
       end
     end
   end
@@ -291,8 +311,26 @@ module tb_exc;
     @(negedge clk);
     send_valid = 1'b0;
     if (status == ST_OK) exp_tx_frames.push_back('{addr: addr, len: len});
+    if (status != ST_BAD_PARAM) exp_rd.push_back('{addr: addr, len: len});
     exp_tx_cpl.push_back('{kind: CQ_RAW_SEND, status: status, qp: RAW_QP, conn: '0, inc: '0,
                          cookie: cookie, value0: 32'(len), value1: '0});
+  endtask
+
+  task automatic drain();
+    repeat (20000) begin
+      @(negedge clk);
+      if (exp_rx_cpl.size() == 0 && exp_tx_cpl.size() == 0 && exp_tx_frames.size() == 0) break;
+    end
+    repeat (20) @(negedge clk);
+    if (exp_rx_cpl.size() != 0 || exp_tx_cpl.size() != 0 || exp_tx_frames.size() != 0) begin
+      fail($sformatf(
+           "left over: %0d receive and %0d transmit completions, %0d frames",
+           exp_rx_cpl.size(),
+           exp_tx_cpl.size(),
+           exp_tx_frames.size()
+           ));
+    end
+    if (exp_rd.size() != 0) fail($sformatf("%0d DMA reads missing", exp_rd.size()));
   endtask
 
   initial begin
@@ -347,20 +385,37 @@ module tb_exc;
       end
     end
 
-    // Drain
-    repeat (20000) begin
-      @(negedge clk);
-      if (exp_rx_cpl.size() == 0 && exp_tx_cpl.size() == 0 && exp_tx_frames.size() == 0) break;
+    drain();
+
+    // Sends of length 0 and above 1518 passed over among valid ones: runs of
+    // each, a read error after them, and the limits on both sides
+    begin
+      int n_read;
+      int err_at;
+      int lens[$];
+      n_read = 0;
+      err_at = 5;
+      read_err_at = reads_seen + err_at;
+      lens = '{0, 0, 1519, 100, 0, 1518, 65535, 1519, 1, 0, 1600, 61};
+      for (int i = 0; i < 60; i++) begin
+        int r;
+        r = int'($urandom_range(0, 5));
+        if (r == 0) lens.push_back(0);
+        else if (r == 1) lens.push_back(int'($urandom_range(1519, 65535)));
+        else lens.push_back(int'($urandom_range(1, 1518)));
+      end
+      foreach (lens[i]) begin
+        status_e st;
+        logic [63:0] addr;
+        addr = 64'h5000_0000 + 64'(i * 2048 + $urandom_range(0, 63));
+        if (lens[i] == 0 || lens[i] > 1518) st = ST_BAD_PARAM;
+        else if (n_read++ == err_at) st = ST_DMA_ERROR;
+        else st = ST_OK;
+        raw_send(addr, lens[i], 64'hB000_0000 + 64'(i), st);
+        if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 80)) @(negedge clk);
+      end
     end
-    repeat (20) @(negedge clk);
-    if (exp_rx_cpl.size() != 0 || exp_tx_cpl.size() != 0 || exp_tx_frames.size() != 0) begin
-      fail($sformatf(
-           "left over: %0d receive and %0d transmit completions, %0d frames",
-           exp_rx_cpl.size(),
-           exp_tx_cpl.size(),
-           exp_tx_frames.size()
-           ));
-    end
+    drain();
     if (exp_wr.size() != 0) fail("DMA writes missing");
     frees_seen.sort();
     exp_free.sort();
@@ -374,6 +429,7 @@ module tb_exc;
            exp_drop_stat
            ));
     end
+    $display("%0d raw frames and %0d raw send completions checked", tx_frames_seen, tx_cpls_seen);
     if (errors != 0) begin
       $display("TEST FAILED");
       $fatal(1, "%0d errors", errors);

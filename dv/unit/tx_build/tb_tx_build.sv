@@ -50,6 +50,9 @@ module tb_tx_build;
   dma_rd_meta_t rdd_meta;
   logic raw_valid;
   logic raw_ready;
+  logic [DATA_W-1:0] raw_data;
+  logic [DATA_W/8-1:0] raw_keep;
+  logic raw_last;
   logic [DATA_W-1:0] tx_tdata;
   logic [DATA_W/8-1:0] tx_tkeep;
   logic tx_tlast;
@@ -108,9 +111,9 @@ module tb_tx_build;
       .i_rdd_meta       (rdd_meta),
       .i_raw_valid      (raw_valid),
       .o_raw_ready      (raw_ready),
-      .i_raw_data       ('0),
-      .i_raw_keep       ('0),
-      .i_raw_last       (1'b0),
+      .i_raw_data       (raw_data),
+      .i_raw_keep       (raw_keep),
+      .i_raw_last       (raw_last),
       .o_tx_tdata       (tx_tdata),
       .o_tx_tkeep       (tx_tkeep),
       .o_tx_tlast       (tx_tlast),
@@ -312,6 +315,7 @@ module tb_tx_build;
   // Expected frames and the monitor
   bytes_t expect_q[$];
   string expect_name[$];
+  string sent_name[$];
   bytes_t cur;
   int frames_seen;
   stamp_t last_first_stamp;
@@ -349,6 +353,7 @@ module tb_tx_build;
             fail("frame differs from the reference builder");
           end
           $display("frame %0d matched: %s", frames_seen, expect_name[hit]);
+          sent_name.push_back(expect_name[hit]);
           expect_q.delete(hit);
           expect_name.delete(hit);
           frames_seen++;
@@ -358,6 +363,73 @@ module tb_tx_build;
       tx_tready <= ($urandom_range(0, 99) < tready_pct);
     end
   end
+
+  // Raw frame source: valid held until ready, random gaps between and inside frames
+  bytes_t raw_q[$];
+  int raw_pos;
+  int raw_gap_pct;
+  int raw_queued;
+  int raw_stat;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      raw_valid <= 1'b0;
+      raw_last  <= 1'b0;
+      raw_pos  = 0;
+      raw_stat = 0;
+    end else begin
+      if (stat_inc[STAT_TX_RAW]) raw_stat++;
+      if (raw_valid && raw_ready) begin
+        raw_pos += BEAT_BYTES;
+        if (raw_last) begin
+          void'(raw_q.pop_front());
+          raw_pos = 0;
+        end
+      end
+      if (!raw_valid || raw_ready) begin
+        if (raw_q.size() != 0 && $urandom_range(0, 99) >= raw_gap_pct) begin
+          raw_valid <= 1'b1;
+          raw_last  <= (raw_pos + BEAT_BYTES >= raw_q[0].size());
+          for (int j = 0; j < BEAT_BYTES; j++) begin
+            raw_keep[j] <= (raw_pos + j < raw_q[0].size());
+            raw_data[8*j+:8] <= (raw_pos + j < raw_q[0].size()) ? raw_q[0][raw_pos+j] :
+                8'($urandom);
+          end
+        end else begin
+          // Idle beats carry noise
+          raw_valid <= 1'b0;
+          raw_last  <= 1'($urandom);
+          for (int j = 0; j < BEAT_BYTES; j++) begin
+            raw_keep[j] <= 1'($urandom);
+            raw_data[8*j+:8] <= 8'($urandom);
+          end
+        end
+      end
+    end
+  end
+
+  task automatic queue_raw(input int len, input string name);
+    bytes_t f;
+    for (int i = 0; i < len; i++) f.push_back(8'($urandom));
+    raw_q.push_back(f);
+    expect_q.push_back(f);
+    expect_name.push_back(name);
+    raw_queued++;
+  endtask
+
+  // Lengths of 60 to 1518 bytes, one per tail size, then both limits
+  function automatic void raw_lengths(ref int lens[$]);
+    lens.delete();
+    for (int t = 0; t < BEAT_BYTES; t++) begin
+      int n;
+      n = int'($urandom_range(60, 1518 - BEAT_BYTES));
+      n += (t - n % BEAT_BYTES + BEAT_BYTES) % BEAT_BYTES;
+      lens.push_back(n);
+    end
+    lens.push_back(60);
+    lens.push_back(1518);
+    lens.shuffle();
+  endfunction
 
   // Completions and scheduler messages
   cpl_req_t   cpl_q  [$];
@@ -566,6 +638,72 @@ module tb_tx_build;
     void'(cpl_q.pop_front());
   endtask
 
+  // A pure ACK through the lane, on a connection with no segment to piggyback on
+  task automatic send_ack(input int c, input int age, input string name);
+    ack_req_t a;
+    a = make_ack(c, 0, age);
+    @(posedge clk);
+    ack_valid <= 1'b1;
+    ack <= a;
+    @(posedge clk);
+    ack_valid <= 1'b0;
+    expect_q.push_back(frame_of(
+                       tmpl[c],
+                       a.seq,
+                       a.ack,
+                       a.wnd,
+                       a.flags,
+                       a.ip_id,
+                       a.ts_present,
+                       a.tsval,
+                       a.tsecr,
+                       0,
+                       a.sack,
+                       no_payload
+                       ));
+    expect_name.push_back(name);
+  endtask
+
+  function automatic int pending_acks();
+    int n;
+    n = 0;
+    foreach (expect_name[i]) if (expect_name[i] == "random pure ACK") n++;
+    return n;
+  endfunction
+
+  // Barrier held high until its acknowledgement and `beyond` cycles more
+  int barrier_acks;
+
+  always @(posedge clk) begin
+    if (!rst_n) barrier_acks = 0;
+    else if (barrier_ack) barrier_acks++;
+  end
+
+  task automatic held_barrier(input int c, input inc_t inc, input int beyond);
+    int acks0;
+    int t;
+    acks0 = barrier_acks;
+    @(posedge clk);
+    barrier_valid <= 1'b1;
+    barrier.conn  <= conn_id_t'(c);
+    barrier.inc   <= inc;
+    t = 0;
+    do begin
+      @(posedge clk);
+      if (++t > 2000) fail($sformatf("held barrier of connection %0d never acknowledged", c));
+    end while (barrier_acks == acks0);
+    step(beyond);
+    barrier_valid <= 1'b0;
+    step(400);
+    if (barrier_acks - acks0 != 1)
+      fail($sformatf(
+           "barrier of connection %0d held %0d cycles past its acknowledgement acknowledged %0d times",
+           c,
+           beyond,
+           barrier_acks - acks0
+           ));
+  endtask
+
   function automatic tmpl_t make_tmpl(input bit v6, input bit vlan, input bit ts);
     tmpl_t t;
     t = '0;
@@ -594,6 +732,7 @@ module tb_tx_build;
   tcp_flags_t fl_ack;
   tcp_flags_t fl_fin;
   bytes_t no_payload;
+  int raw_lens[$];
 
   initial begin
     rst_n = 1'b0;
@@ -609,6 +748,8 @@ module tb_tx_build;
     rst_valid = 0;
     retire_valid = 0;
     raw_valid = 0;
+    raw_gap_pct = 25;
+    raw_queued = 0;
     barrier_valid = 0;
     cpl_ready = 1;
     send = '0;
@@ -828,6 +969,17 @@ module tb_tx_build;
     end
     $display("RST: frame matches");
 
+    // Raw frames alone, one of each tail size, with gaps and back-pressure
+    tready_pct = 70;
+    raw_lengths(raw_lens);
+    foreach (raw_lens[i]) queue_raw(raw_lens[i], $sformatf("raw frame of %0d bytes", raw_lens[i]));
+    drain_frames(20000);
+    step(4);
+    if (raw_stat != raw_queued)
+      fail($sformatf("%0d raw frame statistics for %0d raw frames", raw_stat, raw_queued));
+    tready_pct = 100;
+    $display("raw: %0d frames match byte for byte", raw_queued);
+
     // DMA error: the segment is dropped and its send completes with an error
     begin
       int c;
@@ -875,6 +1027,7 @@ module tb_tx_build;
       end
       tready_pct = 60;
       cpl_q.delete();
+      raw_lengths(raw_lens);
       while (nxt[0] != stop[0] || nxt[1] != stop[1]) begin
         int k;
         int c;
@@ -891,9 +1044,19 @@ module tb_tx_build;
         if (seq_t'(len) > stop[k] - nxt[k]) len = int'(stop[k] - nxt[k]);
         do_seg(c, nxt[k], len, fl_ack, tmpl[c].ts_ok, nsack, 0, "random segment");
         nxt[k] += seq_t'(len);
+        if (raw_lens.size() != 0 && $urandom_range(0, 2) != 0)
+          queue_raw(raw_lens.pop_front(), "random raw frame");
+        if ($urandom_range(0, 3) == 0 && pending_acks() < 3) send_ack(12, 20, "random pure ACK");
         if ($urandom_range(0, 3) == 0) step(int'($urandom_range(1, 40)));
       end
+      while (raw_lens.size() != 0) begin
+        queue_raw(raw_lens.pop_front(), "random raw frame");
+        if ($urandom_range(0, 1) == 0 && pending_acks() < 3) send_ack(12, 20, "random pure ACK");
+        step(int'($urandom_range(0, 60)));
+      end
       drain_frames(20000);
+      if (raw_stat != raw_queued)
+        fail($sformatf("%0d raw frame statistics for %0d raw frames", raw_stat, raw_queued));
       // Retires keep flowing while the host takes no completions
       cpl_block = 1;
       for (int i = 0; i < 40; i++)
@@ -907,7 +1070,47 @@ module tb_tx_build;
       for (int i = 0; i < N_RING; i++) expect_cpl(21, i, ST_OK);
       tready_pct = 100;
     end
-    $display("random: segments, frames and completions match");
+    $display("random: segments, raw frames, ACKs, frames and completions match");
+
+    // Order at a frame boundary: lane frame, control segment, raw frame, data segment
+    begin
+      int c;
+      string want[$];
+      c = 33;
+      tmpl[c] = make_tmpl(0, 0, 1);
+      do_snoop_init(c, 32'h0033_0000);
+      do_send(c, 64'h0000_0070_0000_0100, 1000, 0, 1);
+      raw_gap_pct = 0;
+      tready_pct  = 0;
+      step(2);
+      sent_name.delete();
+      queue_raw(1518, "blocking raw frame");
+      // Its first beat waits at the MAC while the others get ready
+      step(20);
+      do_seg(c, 32'h0033_0000, 600, fl_ack, 1, 0, 0, "data segment");
+      do_seg(c, 32'h0033_0000 + 32'd600, 0, fl_ack, 1, 0, 0, "control segment");
+      queue_raw(77, "waiting raw frame");
+      step(300);
+      // Already late, so due at once
+      send_ack(12, 100, "late pure ACK");
+      step(30);
+      tready_pct = 100;
+      drain_frames(3000);
+      want = '{
+          "blocking raw frame",
+          "late pure ACK",
+          "control segment",
+          "waiting raw frame",
+          "data segment"
+      };
+      if (sent_name.size() != want.size()) fail($sformatf("%0d frames sent", sent_name.size()));
+      foreach (want[i]) begin
+        if (sent_name[i] != want[i])
+          fail($sformatf("frame %0d at the boundary is %s, expected %s", i, sent_name[i], want[i]));
+      end
+      raw_gap_pct = 25;
+    end
+    $display("mux order: lane, control, raw, data");
 
     // Barrier: remaining sends complete aborted, then one acknowledgement
     begin
@@ -929,8 +1132,42 @@ module tb_tx_build;
     end
     $display("barrier: aborted completions and one acknowledgement");
 
+    // Barrier held high past its acknowledgement: one run, one acknowledgement
+    begin
+      int c;
+      c = 40;
+      tmpl[c] = make_tmpl(0, 0, 0);
+      do_snoop_init(c, 32'h0040_0000);
+      for (int i = 0; i < 3; i++)
+      do_send(c, 64'h0000_0080_0000_0000 + 64'(i * 8192), 200 + i, 0, 1);
+      cpl_q.delete();
+      held_barrier(c, tmpl[c].inc, 8);
+      for (int i = 0; i < 3; i++) expect_cpl(c, i, ST_ABORTED);
+      if (cpl_q.size() != 0) fail("extra completions after the held barrier");
+      // The ring no longer holds it, and an unknown incarnation: done at once
+      held_barrier(c, tmpl[c].inc, 0);
+      held_barrier(c, tmpl[c].inc + 8'd1, 3);
+      if (cpl_q.size() != 0) fail("completions from a barrier on a closed connection");
+      // One send fetched, sent and retired, two left for the barrier
+      c = 41;
+      tmpl[c] = make_tmpl(1, 0, 1);
+      do_snoop_init(c, 32'hFFFF_FF00);
+      for (int i = 0; i < 3; i++)
+      do_send(c, 64'h0000_0090_0000_0007 + 64'(i * 8192), 300 + 100 * i, 0, 1);
+      do_seg(c, 32'hFFFF_FF00, 300, fl_ack, 1, 0, 0, "segment before a held barrier");
+      drain_frames(3000);
+      do_retire(c, 32'hFFFF_FF00 + 32'd300);
+      expect_cpl(c, 0, ST_OK);
+      held_barrier(c, tmpl[c].inc, 5);
+      for (int i = 1; i < 3; i++) expect_cpl(c, i, ST_ABORTED);
+      if (cpl_q.size() != 0) fail("extra completions after the held barrier");
+    end
+    $display("held barrier: one acknowledgement and one aborted completion per send");
+
     step(50);
     if (expect_q.size() != 0) fail("frames left unsent");
+    if (raw_stat != raw_queued)
+      fail($sformatf("%0d raw frame statistics for %0d raw frames", raw_stat, raw_queued));
     $display("TEST PASSED");
     $finish;
   end

@@ -1,0 +1,899 @@
+// Top-level tests, chosen with +test=NAME
+
+class bmj_test;
+  bmj_env env;
+  string name;
+
+  function new(bmj_env env, string name);
+    this.env = env;
+    this.name = name;
+  endfunction
+
+  virtual task body();
+  endtask
+
+  task run();
+    env.test_name = name;
+    tb_note($sformatf("test %s, DATA_W %0d, %0d connections, %0d queue pairs", name, env.data_w, env.n_conn, env.n_qp));
+    body();
+    env.pass();
+  endtask
+
+  // Offloads a connection and waits for its handle
+  task install(bmj_conn c);
+    longint start = cycle;
+    env.host.offload(c);
+    while (!c.have_handle) begin
+      env.wait_cycles(16);
+      if (cycle - start > 40000) tb_fail($sformatf("%s: OFFLOAD not completed in 40,000 cycles", c.name));
+    end
+  endtask
+
+  task install_all(bmj_conn list[$]);
+    bit all;
+    longint start = cycle;
+    foreach (list[i]) env.host.offload(list[i]);
+    do begin
+      env.wait_cycles(32);
+      all = 1;
+      foreach (list[i]) if (!list[i].have_handle) all = 0;
+      if (cycle - start > 400000) tb_fail("OFFLOAD commands not completed in 400,000 cycles");
+    end while (!all);
+  endtask
+
+  function void traffic(bmj_conn c, longint tx, longint rx);
+    c.tx_target = tx;
+    c.rx_target = rx;
+    c.p_target = rx;
+  endfunction
+
+  task close_all(bmj_conn list[$]);
+    foreach (list[i]) env.host.simple(list[i], OP_CLOSE);
+    env.wait_done(list, "close");
+    foreach (list[i])
+      if (!list[i].fin_reported) tb_fail($sformatf("%s: closed without a peer-closed report", list[i].name));
+  endtask
+endclass
+
+// One connection each way, random send and buffer sizes and alignments, then CLOSE
+class test_smoke extends bmj_test;
+  bit ipv6;
+
+  function new(bmj_env env, string name, bit ipv6);
+    super.new(env, name);
+    this.ipv6 = ipv6;
+  endfunction
+
+  virtual task body();
+    bmj_conn c;
+    bmj_conn list[$];
+    env.host.n_qp_used = 2;
+    env.host.split_offload = 1;
+    env.mem.ready_pct = 70;
+    env.mac_tx.ready_pct = 80;
+    env.bring_up();
+    c = env.new_conn(1, ipv6, 1, 1);
+    c.send_min = 1;
+    c.send_max = 6000;
+    c.post_min = 1;
+    c.post_max = 5000;
+    c.p_seg_min = 1;
+    c.p_seg_max = 1460;
+    traffic(c, 48000, 48000);
+    list.push_back(c);
+    install(c);
+    env.wait_done(list, "data");
+    close_all(list);
+    env.final_checks(1);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// Sixty-four connections at once over eight queue pairs
+class test_multi_conn extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn list[$];
+    int n = 64;
+    longint bytes = 12000;
+    void'($value$plusargs("conns=%d", n));
+    void'($value$plusargs("bytes=%d", bytes));
+    env.host.n_qp_used = 8;
+    env.bring_up();
+    for (int i = 0; i < n; i++) begin
+      bmj_conn c = env.new_conn(i % 8, i % 3 == 2, i % 2 == 0, i % 4 < 2);
+      c.send_max = 4000;
+      c.post_max = 4000;
+      c.p_seg_min = 200;
+      traffic(c, bytes, bytes);
+      list.push_back(c);
+    end
+    install_all(list);
+    env.wait_done(list, "data");
+    env.final_checks(1);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// Cycles from the last beat of an in-order segment to the first beat of its ACK
+class test_ack_latency extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  task background();
+    int unsigned v;
+    while (1) begin
+      env.lite.read(REG_STAT_LO + 8 * ($urandom % 13), v);
+      env.wait_cycles(rand_range(50, 250));
+    end
+  endtask
+
+  task idle_wait();
+    int quiet = 0;
+    longint last = env.tx_frames;
+    while (quiet < 150) begin
+      env.wait_cycles(1);
+      if (env.tx_frames == last && !env.mac_rx.busy() && env.link_in.pending() == 0 && env.link_out.pending() == 0 &&
+          !env.mac_tx.in_frame && !env.mac_tx.vif.tvalid)
+        quiet++;
+      else quiet = 0;
+      last = env.tx_frames;
+    end
+  endtask
+
+  task sample(bmj_conn c, int len, int nsack);
+    bmj_seg s;
+    int count = env.peer.latency_samples.size();
+    longint start;
+    // Buffers are posted between samples only, because a window update would make the transmit side busy
+    c.post_hold = 0;
+    while (c.posted_confirmed_end < c.p_nxt + len || env.host.cmds.num() > 0) env.wait_cycles(16);
+    c.post_hold = 64'h7FFF_FFFF_FFFF;
+    idle_wait();
+    s = env.peer.make_seg(c);
+    s.seq = off_to_seq(c.peer_isn, c.p_nxt);
+    for (int i = 0; i < len; i++) s.payload.push_back(stream_byte(c.rx_salt, c.p_nxt + i));
+    s.flags |= TCP_PSH;
+    // D-SACK blocks over block data the peer already acknowledged, as many as the MTU leaves room for
+    while (nsack > 0 && 20 + 12 + 4 + 8 * nsack + len > 1500 - (c.ipv6 ? 40 : 20)) nsack--;
+    s.nsack = nsack;
+    for (int k = 0; k < nsack; k++) begin
+      s.sack_left[k] = off_to_seq(c.blk_isn, 100 * k);
+      s.sack_right[k] = off_to_seq(c.blk_isn, 100 * k + 50);
+    end
+    env.peer.send_seg(c, s);
+    c.p_nxt += len;
+    c.p_max = c.p_nxt;
+    start = cycle;
+    while (env.peer.latency_samples.size() == count) begin
+      env.wait_cycles(1);
+      if (cycle - start > 3000) tb_fail($sformatf("%s: no pure ACK for a %0d-byte in-order segment", c.name, len));
+    end
+    begin
+      longint got = env.peer.latency_samples[count];
+      if (got != ACK_LATENCY_CYCLES || got > ACK_LATENCY_LIMIT)
+        tb_fail($sformatf("%s: ACK latency %0d cycles for a %0d-byte segment with %0d SACK blocks, expected %0d", c.name,
+                          got, len, nsack, ACK_LATENCY_CYCLES));
+    end
+  endtask
+
+  virtual task body();
+    bmj_conn list[$];
+    int lengths[$];
+    int total = 0;
+    env.host.n_qp_used = 1;
+    env.mac_tx.ready_pct = 100;
+    env.host.qps[0].coal_count = 4;
+    env.bring_up();
+    env.lite.write(qp_reg(0, QP_COAL_TIME), 5);
+    list.push_back(env.new_conn(0, 0, 0, 0));
+    list.push_back(env.new_conn(0, 0, 1, 0));
+    list.push_back(env.new_conn(0, 1, 1, 1));
+    list.push_back(env.new_conn(0, 0, 0, 1));
+    for (int i = 1; i <= 64; i++) lengths.push_back(i);
+    foreach (list[i]) begin
+      bmj_conn c = list[i];
+      c.post_min = 2048;
+      c.post_max = 4096;
+      traffic(c, 400, 0);
+      c.rx_target = 400000;
+    end
+    install_all(list);
+    foreach (list[i]) while (list[i].tx_completed < 400) env.wait_cycles(64);
+    fork
+      background();
+    join_none
+    foreach (list[i]) begin
+      bmj_conn c = list[i];
+      int sl = c.seg_limit();
+      int lens[$] = lengths;
+      int max_sack = !c.sack ? 0 : c.ts ? 3 : 4;
+      int longer[17] = '{65, 95, 96, 97, 127, 128, 129, 255, 256, 257, 511, 512, 513, 1000, 1023, 1024, 1025};
+      foreach (longer[k]) lens.push_back(longer[k]);
+      lens.push_back(sl - 33);
+      lens.push_back(sl - 1);
+      lens.push_back(sl);
+      foreach (lens[k]) begin
+        sample(c, lens[k], max_sack > 0 ? k % (max_sack + 1) : 0);
+        total++;
+      end
+    end
+    tb_note($sformatf("%0d ACK latency samples, all %0d cycles", total, ACK_LATENCY_CYCLES));
+    foreach (list[i]) begin
+      list[i].p_target = list[i].p_nxt;
+      list[i].rx_target = list[i].p_nxt;
+    end
+    env.final_checks(1);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// Every send size through one MSS and around two, three and four, at every alignment
+class test_send_sizes extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn list[$];
+    int sizes[$];
+    int top = 0;
+    void'($value$plusargs("size_top=%d", top));
+    env.host.n_qp_used = 2;
+    env.bring_up();
+    for (int i = 0; i < 8; i++) begin
+      bmj_conn c = env.new_conn(i % 2, i >= 6, i % 2, 1);
+      traffic(c, 0, 2000);
+      list.push_back(c);
+    end
+    if (top == 0) top = list[0].seg_limit() + 64;
+    for (int s = 1; s <= top; s++) sizes.push_back(s);
+    for (int m = 2; m <= 4; m++)
+      for (int d = -2; d <= 2; d++) sizes.push_back(m * 1448 + d);
+    foreach (sizes[i]) begin
+      bmj_conn c = list[i % 8];
+      c.send_len_list.push_back(sizes[i]);
+      c.send_align_list.push_back((sizes[i] * 11) % 64);
+      c.tx_target += sizes[i];
+    end
+    install_all(list);
+    env.wait_done(list, "sends");
+    env.final_checks(1);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// Posted buffers of every small size and alignment, and segments running past the posted space
+class test_recv_buffers extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn list[$];
+    env.host.n_qp_used = 1;
+    env.bring_up();
+    for (int i = 0; i < 3; i++) begin
+      bmj_conn c = env.new_conn(0, 0, i != 1, i == 2);
+      c.post_min = 1;
+      c.post_max = i == 0 ? 300 : 3000;
+      c.post_align = -1;
+      c.p_seg_min = 1;
+      c.p_seg_max = 1460;
+      c.p_overshoot = (i == 2);
+      c.p_rto_cycles = 3000;
+      traffic(c, 1000, 60000);
+      list.push_back(c);
+    end
+    install_all(list);
+    env.wait_done(list, "data");
+    env.final_checks(0);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// Three out-of-order segments while the block has data queued give three pure duplicate ACKs
+class test_dupack_ooo extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  function int dup_acks(bmj_conn c, longint hole, longint from);
+    int n = 0;
+    foreach (c.b_pure_ack_offs[i]) if (c.b_pure_ack_offs[i] == hole && c.b_pure_ack_cycles[i] >= from) n++;
+    return n;
+  endfunction
+
+  virtual task body();
+    bmj_conn c;
+    bmj_conn list[$];
+    bmj_seg s;
+    longint hole, first;
+    env.host.n_qp_used = 1;
+    env.bring_up();
+    c = env.new_conn(0, 0, 1, 1);
+    c.post_min = 4096;
+    c.post_max = 4096;
+    c.send_min = 16384;
+    c.send_max = 16384;
+    traffic(c, 200000, 32768);
+    c.p_hold = 1;
+    list.push_back(c);
+    install(c);
+    while (c.posted_confirmed_end < 32768 || c.b_nxt_max < 8 * 1448) env.wait_cycles(16);
+    env.wait_quiet(300);
+    if (c.tx_submitted <= c.b_nxt_max) tb_fail("block has no queued data for the duplicate-ACK check");
+    s = env.peer.make_seg(c);
+    s.seq = off_to_seq(c.peer_isn, c.p_nxt);
+    for (int i = 0; i < 1000; i++) s.payload.push_back(stream_byte(c.rx_salt, c.p_nxt + i));
+    env.peer.send_seg(c, s);
+    c.p_nxt += 1000;
+    c.p_max = c.p_nxt;
+    env.wait_cycles(300);
+    hole = c.p_nxt;
+    first = cycle;
+    for (int k = 1; k <= 3; k++) begin
+      s = env.peer.make_seg(c);
+      s.seq = off_to_seq(c.peer_isn, hole + 500 * k);
+      for (int i = 0; i < 500; i++) s.payload.push_back(stream_byte(c.rx_salt, hole + 500 * k + i));
+      env.peer.send_seg(c, s);
+      env.wait_cycles(300);
+      if (dup_acks(c, hole, first) != k)
+        tb_fail($sformatf("%0d pure duplicate ACKs after %0d out-of-order segments", dup_acks(c, hole, first), k));
+    end
+    env.wait_cycles(2000);
+    if (dup_acks(c, hole, first) != 3)
+      tb_fail($sformatf("%0d pure duplicate ACKs for 3 out-of-order segments", dup_acks(c, hole, first)));
+    s = env.peer.make_seg(c);
+    s.seq = off_to_seq(c.peer_isn, hole);
+    for (int i = 0; i < 500; i++) s.payload.push_back(stream_byte(c.rx_salt, hole + i));
+    env.peer.send_seg(c, s);
+    env.wait_cycles(400);
+    if (c.b_ack_last < hole + 500) tb_fail($sformatf("ACK %0d after the hole was filled, expected at least %0d", c.b_ack_last, hole + 500));
+    tb_note($sformatf("ACK %0d after the hole was filled; the block %s the out-of-order data", c.b_ack_last,
+                      c.b_ack_last == hole + 2000 ? "kept" : "dropped"));
+    c.p_nxt = c.b_ack_last;
+    c.p_hold = 0;
+    env.wait_done(list, "data");
+    env.final_checks(1);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// Drops, duplicates, reordering, corruption, MAC errors and delay in both directions
+class test_lossy_link extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn list[$];
+    bmj_link links[2] = '{env.link_in, env.link_out};
+    env.host.n_qp_used = 2;
+    env.rto_min_us = 20;
+    env.bring_up();
+    foreach (links[i]) begin
+      links[i].drop_ppm = 20000;
+      links[i].dup_ppm = 10000;
+      links[i].reorder_ppm = 20000;
+      links[i].corrupt_ppm = 10000;
+      links[i].jitter = 40;
+      links[i].delay = 20;
+    end
+    env.link_in.mac_error_ppm = 10000;
+    env.peer.check_cwnd = 1;
+    for (int i = 0; i < 8; i++) begin
+      bmj_conn c = env.new_conn(i % 2, i >= 6, i % 4 != 3, i % 2 == 0);
+      c.p_rto_cycles = 12000;
+      c.send_max = 6000;
+      c.post_max = 6000;
+      c.p_seg_min = 100;
+      traffic(c, 40000, 40000);
+      list.push_back(c);
+    end
+    install_all(list);
+    env.wait_done(list, "data");
+    tb_note($sformatf("link in: %0d dropped, %0d duplicated, %0d reordered, %0d corrupted, %0d MAC errors",
+                      env.link_in.dropped, env.link_in.duplicated, env.link_in.reordered, env.link_in.corrupted,
+                      env.link_in.mac_errors));
+    tb_note($sformatf("link out: %0d dropped, %0d duplicated, %0d reordered, %0d corrupted", env.link_out.dropped,
+                      env.link_out.duplicated, env.link_out.reordered, env.link_out.corrupted));
+    if (env.link_in.corrupted == 0 || env.link_in.dropped == 0 || env.link_out.dropped == 0)
+      tb_fail("the link impairments never fired; lengthen the test");
+    env.final_checks(0);
+    env.tshark_checks(int'(env.rx_corrupt));
+  endtask
+endclass
+
+// Reset in mid-traffic, a register read in the first cycle after it, and a fresh start
+class test_reset_mid_traffic extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn list[$];
+    bmj_conn c;
+    bmj_lite_req first;
+    env.host.n_qp_used = 2;
+    env.bring_up();
+    for (int i = 0; i < 4; i++) begin
+      c = env.new_conn(i % 2, i == 3, 1, 1);
+      traffic(c, 400000, 400000);
+      list.push_back(c);
+    end
+    install_all(list);
+    env.wait_cycles(rand_range(8000, 16000));
+    if (env.tx_frames == 0 || env.rx_frames == 0) tb_fail("no traffic before the reset");
+
+    // reset, with the ID read presented in the first cycle after it
+    env.rst_next = 0;
+    env.wait_cycles(rand_range(2, 40));
+    env.next_pcaps();
+    foreach (list[i]) env.drop_conn(list[i]);
+    env.conns.delete();
+    env.mem.retire_buffers();
+    env.init_done = 0;
+    env.enabled = 0;
+    env.rx_frames = 0;
+    env.tx_frames = 0;
+    env.rx_before_init = 0;
+    env.rx_mac_errors = 0;
+    env.rx_corrupt = 0;
+    env.peer.total_data_segs = 0;
+    env.peer.total_pure_acks = 0;
+    env.peer.total_probes = 0;
+    env.peer.total_rtx_segs = 0;
+    env.mem.reset_bus();
+    env.lite.reset_bus();
+    env.mac_rx.reset_bus();
+    env.mac_tx.reset_bus();
+    env.link_in.clear();
+    env.link_out.clear();
+    foreach (env.host.qps[i]) env.host.clear_qp(env.host.qps[i]);
+    env.host.cmds.delete();
+    env.host.work.delete();
+    first = env.lite.push(0, REG_ID);
+    env.rst_next = 1;
+    while (!first.done) env.wait_cycles(1);
+    if (first.issued != env.reset_released)
+      tb_fail($sformatf("register read presented %0d cycles after reset ended", first.issued - env.reset_released));
+    if (first.rdata != ID_VALUE) tb_fail($sformatf("ID reads 0x%08x in the first access after reset", first.rdata));
+
+    // two frames and a doorbell before the sweep ends
+    c = env.new_conn(0, 0, 1, 0);
+    traffic(c, 30000, 30000);
+    begin
+      bmj_frame f = new();
+      bmj_seg s = env.peer.make_seg(c);
+      s.seq = c.peer_isn;
+      f.seg = s;
+      f.data = s.build();
+      f.conn = null;
+      env.link_in.push(f);
+      f = new();
+      f.seg = s;
+      f.data = s.build();
+      env.link_in.push(f);
+    end
+    env.configure();
+    env.host.offload(c);
+    env.wait_init();
+    if (env.rx_before_init != 2) tb_fail($sformatf("%0d frames delivered before INIT_DONE, expected 2", env.rx_before_init));
+    env.enable();
+    list.delete();
+    list.push_back(c);
+    while (!c.have_handle) env.wait_cycles(16);
+    env.wait_done(list, "data after reset");
+    env.final_checks(1);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// ABORT during a burst of long frames, then OFFLOAD again on the same tuple
+class test_abort_reoffload extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn old_conn, c, other;
+    bmj_conn list[$];
+    bmj_cmd stale;
+    int unsigned old_handle;
+    longint start;
+    env.host.n_qp_used = 1;
+    env.bring_up();
+    old_conn = env.new_conn(0, 0, 1, 1);
+    old_conn.post_min = 8192;
+    old_conn.post_max = 16384;
+    old_conn.p_seg_min = 1448;
+    old_conn.p_seg_max = 1448;
+    traffic(old_conn, 100000, 400000);
+    other = env.new_conn(0, 1, 1, 0);
+    traffic(other, 20000, 20000);
+    install(old_conn);
+    install(other);
+    while (old_conn.p_nxt < 40000) env.wait_cycles(16);
+
+    // abort with long frames back to back on the wire_clock
+    env.mac_rx.back_to_back = 1;
+    env.peer.queue_depth = 8;
+    env.wait_cycles(rand_range(100, 400));
+    old_handle = old_conn.handle;
+    env.host.simple(old_conn, OP_ABORT);
+    start = cycle;
+    while (!old_conn.closed) begin
+      env.wait_cycles(16);
+      if (cycle - start > 100000) tb_fail("ABORT did not reach its closed report");
+    end
+    env.mac_rx.back_to_back = 0;
+    env.peer.queue_depth = 2;
+    env.peer.allow_rst = 1;
+    env.wait_quiet(200);
+    env.next_pcaps();
+
+    // same tuple, new sequence numbers and contents
+    c = env.new_conn(0, 0, 1, 1);
+    c.local_port = old_conn.local_port;
+    c.peer_port = old_conn.peer_port;
+    c.peer_ip = old_conn.peer_ip;
+    c.peer_mac = old_conn.peer_mac;
+    c.blk_isn = old_conn.blk_isn + 32'h4000_0000;
+    c.peer_isn = old_conn.peer_isn + 32'h4000_0000;
+    c.name = "re-offloaded conn";
+    c.restart();
+    c.generation = old_conn.generation + 1;
+    env.peer.remove(old_conn);
+    env.peer.add(c);
+    traffic(c, 30000, 30000);
+    install(c);
+    if (c.handle == old_handle) tb_fail($sformatf("re-offload reused handle 0x%0h", old_handle));
+    tb_note($sformatf("handles: old 0x%0h, new 0x%0h", old_handle, c.handle));
+
+    // the old handle names no connection now
+    old_conn.handle = old_handle;
+    stale = env.host.send(old_conn, 100, 0);
+    stale.exp_status = ST_UNKNOWN_CONN;
+    start = cycle;
+    while (env.host.cmds.exists(stale.cookie)) begin
+      env.wait_cycles(16);
+      if (cycle - start > 20000) tb_fail("SEND on the old handle never completed");
+    end
+    list.push_back(c);
+    list.push_back(other);
+    env.wait_done(list, "data after re-offload");
+    env.final_checks(0);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// One queue pair left unreaped and another in error while the rest run at line rate
+class test_completion_ring_full extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn list[$];
+    bmj_conn rest[$];
+    bmj_conn held[$];
+    bmj_qp stalled, broken;
+    int unsigned v;
+    longint start;
+    env.host.n_qp_used = 6;
+    env.host.qps[0].cq_log = 4;
+    env.mac_rx.back_to_back = 1;
+    env.peer.queue_depth = 4;
+    env.bring_up();
+    stalled = env.host.qps[0];
+    broken = env.host.qps[1];
+    for (int i = 0; i < 12; i++) begin
+      bmj_conn c = env.new_conn(i % 6, 0, 1, 1);
+      c.p_seg_min = 1448;
+      c.p_seg_max = 1448;
+      traffic(c, 30000, 60000);
+      list.push_back(c);
+      if (i % 6 == 0) held.push_back(c);
+      else if (i % 6 != 1) rest.push_back(c);
+      else c.exempt = 1;
+    end
+    install_all(list);
+    stalled.reap = 0;
+    broken.reap = 0;
+    broken.lenient = 1;
+    env.mem.err_lo.push_back(broken.cq_base);
+    env.mem.err_hi.push_back(broken.cq_base + 32 * broken.cq_size());
+    env.wait_done(rest, "queue pairs still served");
+    if (stalled.cq_written - stalled.cq_reaped != stalled.cq_size() - 1)
+      tb_fail($sformatf("unreaped ring holds %0d entries, expected it full at %0d", stalled.cq_written - stalled.cq_reaped,
+                        stalled.cq_size() - 1));
+    env.lite.read(qp_reg(1, QP_STATUS), v);
+    if (!v[0]) tb_fail("QP_STATUS.ERROR clear after an SLVERR on the completion ring");
+    start = cycle;
+    while (broken.irqs == 0) begin
+      env.wait_cycles(16);
+      if (cycle - start > 5000) tb_fail("no interrupt from the queue pair in error");
+    end
+
+    // the held queue pair catches up once it is reaped again
+    stalled.reap = 1;
+    env.wait_done(held, "held completions");
+
+    // the broken one resumes after W1C
+    env.mem.err_lo.delete();
+    env.mem.err_hi.delete();
+    env.lite.write(qp_reg(1, QP_STATUS), 1);
+    env.lite.read(qp_reg(1, QP_STATUS), v);
+    if (v[0]) tb_fail("QP_STATUS.ERROR still set after writing 1");
+    begin
+      int unsigned head;
+      void'(env.host.send(list[1], 64, 0));
+      start = cycle;
+      do begin
+        env.wait_cycles(64);
+        env.lite.read(qp_reg(1, QP_SQ_HEAD), head);
+        if (cycle - start > 20000)
+          tb_fail($sformatf("QP 1 SQ_HEAD stays at %0d, tail %0d, after its error was cleared", head, broken.sq_tail));
+      end while (head != broken.sq_tail);
+    end
+    env.final_checks(1);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// Minimum frames of one connection back to back
+class test_min_segments extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn c;
+    bmj_conn list[$];
+    int n = 2000;
+    env.host.n_qp_used = 1;
+    env.bring_up();
+    c = env.new_conn(0, 0, 0, 0);
+    c.post_min = 2048;
+    c.post_max = 2048;
+    c.p_seg_min = 1;
+    c.p_seg_max = 1;
+    traffic(c, 0, n);
+    list.push_back(c);
+    install(c);
+    while (c.posted_confirmed_end < n || c.blk_right < n) env.wait_cycles(16);
+    env.mac_rx.back_to_back = 1;
+    env.peer.queue_depth = 64;
+    env.wait_done(list, "minimum segments");
+    if (env.mac_rx.accepted_frames < n) tb_fail("fewer frames than segments");
+    env.final_checks(1);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// Peer window closes with data queued, probes follow, then the window opens
+class test_zero_window extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn c;
+    bmj_conn list[$];
+    longint start;
+    env.host.n_qp_used = 1;
+    env.rto_min_us = 20;
+    env.probe_min_gap = 20 * 480;
+    env.bring_up();
+    c = env.new_conn(0, 0, 1, 1);
+    // Whole segments fill the window exactly, so it closes whatever the sender's SWS rules
+    c.send_min = 1448 * 5;
+    c.send_max = 1448 * 5;
+    c.snd_wscale = 0;
+    c.peer_wnd_init = 1448 * 14;
+    c.p_rcv_wnd = 1448 * 14;
+    c.p_adv_right = 1448 * 14;
+    c.p_zero_window = 1;
+    traffic(c, 1448 * 80, 4000);
+    list.push_back(c);
+    install(c);
+    start = cycle;
+    while (c.b_probes < 3) begin
+      env.wait_cycles(64);
+      if (cycle - start > 200000) tb_fail($sformatf("%0d window probes in 200,000 cycles of zero window", c.b_probes));
+    end
+    if (c.b_nxt_max > c.p_adv_right) tb_fail("data sent past the closed window");
+    c.p_zero_window = 0;
+    c.p_ack_pending = 1;
+    env.wait_done(list, "data after the window opened");
+    tb_note($sformatf("%0d window probes", c.b_probes));
+    env.final_checks(1);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// Line rate both ways with 1,024 connections, then minimum-size ACKs at 148.8 Mpps
+class test_throughput extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn list[$];
+    bmj_conn ackers[$];
+    int n = 1024;
+    longint window = 400000;
+    longint ack_cycles = 20000;
+    longint unsigned drop0, drop1, frames0, frames1;
+    longint sent;
+    longint delivered0;
+    real rx_gbps, tx_gbps, rx_good, tx_good;
+    longint rx_payload0, tx_payload0;
+    void'($value$plusargs("conns=%d", n));
+    void'($value$plusargs("window=%d", window));
+    void'($value$plusargs("ack_cycles=%d", ack_cycles));
+    if (!$test$plusargs("max_cycles=")) env.max_cycles = window + ack_cycles + 300000;
+    env.host.n_qp_used = env.n_qp < 64 ? env.n_qp : 64;
+    env.mem.fixed_rd_lat = 480;
+    env.mem.ready_pct = 100;
+    env.mac_rx.back_to_back = 0;
+    env.mac_tx.paced = 1;
+    env.peer.queue_depth = 3;
+    env.bring_up();
+    for (int i = 0; i < n; i++) begin
+      bmj_conn c = env.new_conn(i % env.host.n_qp_used, 0, 1, 1);
+      c.send_min = 1448 * 4;
+      c.send_max = 1448 * 4;
+      c.post_min = 8192;
+      c.post_max = 8192;
+      c.p_seg_min = 1448;
+      c.p_seg_max = 1448;
+      c.snd_wscale = 7;
+      c.rcv_wscale = 7;
+      traffic(c, 1 << 16, 1 << 16);
+      list.push_back(c);
+    end
+    for (int i = 0; i < 16; i++) begin
+      bmj_conn c = env.new_conn(i % env.host.n_qp_used, 0, 0, 0);
+      traffic(c, 0, 0);
+      ackers.push_back(c);
+    end
+    install_all(list);
+    install_all(ackers);
+    tb_note("all connections installed");
+    env.wait_cycles(30000);
+
+    // measured window
+    rx_payload0 = 0;
+    tx_payload0 = 0;
+    foreach (list[i]) begin
+      rx_payload0 += list[i].d_data.front;
+      tx_payload0 += list[i].p_rcv.front;
+    end
+    env.mac_rx.wire_clock.start_window();
+    env.mac_tx.wire_clock.start_window();
+    env.wait_cycles(window);
+    env.mac_rx.wire_clock.measuring = 0;
+    env.mac_tx.wire_clock.measuring = 0;
+    rx_gbps = env.mac_rx.wire_clock.window_gbps();
+    tx_gbps = env.mac_tx.wire_clock.window_gbps();
+    rx_good = 0;
+    tx_good = 0;
+    foreach (list[i]) begin
+      rx_good += list[i].d_data.front;
+      tx_good += list[i].p_rcv.front;
+    end
+    rx_good = (rx_good - rx_payload0) * 8.0 / (real'(window) * 25.0 / 12.0);
+    tx_good = (tx_good - tx_payload0) * 8.0 / (real'(window) * 25.0 / 12.0);
+    $display("THROUGHPUT receive %.3f Gb/s on the wire (%.3f Gb/s payload), transmit %.3f Gb/s on the wire (%.3f Gb/s payload), over %0d cycles",
+             rx_gbps, rx_good, tx_gbps, tx_good, window);
+
+    // minimum-size pure ACKs at line rate
+    foreach (list[i]) list[i].p_hold = 1;
+    env.peer.queue_depth = 0;
+    while (env.link_in.pending() > 0 || env.mac_rx.busy()) env.wait_cycles(1);
+    env.wait_cycles(200);
+    env.read_stat(STAT_RX_DROP_NO_SLOT, drop0);
+    env.read_stat(STAT_RX_FRAMES, frames0);
+    delivered0 = env.rx_frames;
+    sent = 0;
+    env.mac_rx.wire_clock.start_window();
+    for (longint t = 0; t < ack_cycles; t++) begin
+      while (env.link_in.pending() < 2) begin
+        bmj_conn c = ackers[sent % ackers.size()];
+        bmj_seg s = env.peer.make_seg(c);
+        s.seq = off_to_seq(c.peer_isn, c.p_nxt);
+        env.peer.send_seg(c, s);
+        sent++;
+      end
+      env.wait_cycles(1);
+    end
+    while (env.link_in.pending() > 0 || env.mac_rx.busy()) env.wait_cycles(1);
+    env.mac_rx.wire_clock.measuring = 0;
+    env.wait_cycles(200);
+    env.read_stat(STAT_RX_DROP_NO_SLOT, drop1);
+    env.read_stat(STAT_RX_FRAMES, frames1);
+    $display("ACK RATE %.2f Mpps of 64-byte frames, %0d frames, counter 1 from %0d to %0d",
+             real'(env.mac_rx.wire_clock.window_frames) * 1000.0 / (real'(env.mac_rx.wire_clock.free_at - env.mac_rx.wire_clock.window_start) *
+             (25.0 / 12.0) / real'(env.mac_rx.wire_clock.units_per_cycle)), env.mac_rx.wire_clock.window_frames, drop0, drop1);
+    if (drop1 != 0) tb_fail($sformatf("%0d frames dropped for want of a frame slot", drop1));
+    if (frames1 - frames0 != env.rx_frames - delivered0 || env.mac_rx.wire_clock.window_frames != sent)
+      tb_fail($sformatf("counter 0 rose by %0d for %0d minimum frames sent, %0d delivered", frames1 - frames0, sent,
+                        env.rx_frames - delivered0));
+    if (rx_gbps < 100.0) tb_fail($sformatf("receive throughput %.3f Gb/s is below 100 Gb/s", rx_gbps));
+    if (tx_gbps < 100.0) tb_fail($sformatf("transmit throughput %.3f Gb/s is below 100 Gb/s", tx_gbps));
+    env.tshark_checks(0);
+  endtask
+endclass
+
+class bmj_test_factory;
+  static function bmj_test create(bmj_env env);
+    string name;
+    if (!$value$plusargs("test=%s", name)) tb_fail("no +test= given");
+    case (name)
+      "smoke_ipv4": begin
+        test_smoke t = new(env, name, 0);
+        return t;
+      end
+      "smoke_ipv6": begin
+        test_smoke t = new(env, name, 1);
+        return t;
+      end
+      "multi_conn_64": begin
+        test_multi_conn t = new(env, name);
+        return t;
+      end
+      "ack_latency": begin
+        test_ack_latency t = new(env, name);
+        return t;
+      end
+      "send_sizes": begin
+        test_send_sizes t = new(env, name);
+        return t;
+      end
+      "recv_buffers": begin
+        test_recv_buffers t = new(env, name);
+        return t;
+      end
+      "dupack_ooo": begin
+        test_dupack_ooo t = new(env, name);
+        return t;
+      end
+      "lossy_link": begin
+        test_lossy_link t = new(env, name);
+        return t;
+      end
+      "reset_mid_traffic": begin
+        test_reset_mid_traffic t = new(env, name);
+        return t;
+      end
+      "abort_reoffload": begin
+        test_abort_reoffload t = new(env, name);
+        return t;
+      end
+      "completion_ring_full": begin
+        test_completion_ring_full t = new(env, name);
+        return t;
+      end
+      "min_segments": begin
+        test_min_segments t = new(env, name);
+        return t;
+      end
+      "zero_window": begin
+        test_zero_window t = new(env, name);
+        return t;
+      end
+      "throughput": begin
+        test_throughput t = new(env, name);
+        return t;
+      end
+      default: tb_fail($sformatf("unknown test %s", name));
+    endcase
+    return null;
+  endfunction
+endclass

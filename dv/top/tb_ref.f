@@ -1,0 +1,9 @@
++incdir+dv/tb
++incdir+dv/top
++define+BMJ_REF_MODEL
+dv/tb/bmj_tb_if.sv
+dv/tb/bmj_tb_pkg.sv
+dv/tb/bmj_axi_checker.sv
+dv/tb/bmj_ref_top.sv
+dv/tb/bmj_tb_top.sv
+dv/tb/bmj_pcap.cpp

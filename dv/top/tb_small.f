@@ -1,0 +1,8 @@
+-f rtl/bmj_small.f
++incdir+dv/tb
++incdir+dv/top
+dv/tb/bmj_tb_if.sv
+dv/tb/bmj_tb_pkg.sv
+dv/tb/bmj_axi_checker.sv
+dv/tb/bmj_tb_top.sv
+dv/tb/bmj_pcap.cpp

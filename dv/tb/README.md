@@ -1,0 +1,65 @@
+# Top-level testbench
+
+The testbench drives `bmj_top` from its ports alone. A class environment
+(`bmj_tb_pkg`) models everything around the block, and a reference TCP peer
+holds the far end of every connection. Tests live in `dv/top/bmj_tests.svh`
+and are picked with `+test=NAME`.
+
+## Structure
+
+| class or module | role |
+| --- | --- |
+| `bmj_tb_top` | clock, the block, interfaces, checker, environment |
+| `bmj_axi_checker` | SVA on the AXI manager, the transmit stream, interrupts and reset |
+| `bmj_env` | runs every model once a cycle, bring-up, end-of-test checks, tshark |
+| `bmj_mem` | host memory behind an AXI4 subordinate, with latency, reordering, interleaving, back-pressure and SLVERR ranges |
+| `bmj_lite` | AXI4-Lite manager for registers and doorbells |
+| `bmj_host` | queue pairs, submission entries, completion reaping with phase bits, interrupts, send and receive buffers |
+| `bmj_mac_rx`, `bmj_mac_tx` | receive stream at 100GbE (25GbE for the small build) wire timing, transmit stream with back-pressure or line-rate pacing |
+| `bmj_link` | drop, duplicate, reorder, corrupt, delay and MAC-error rates for each direction |
+| `bmj_peer` | the TCP peer: sends the peer's stream, acknowledges, retransmits, and checks every segment the block sends |
+| `bmj_ref_model` | behavioural stand-in for the block, built only by `tb_ref.f` to check the testbench itself |
+
+Every model works from the cycle tick in `bmj_env.tick()`. It samples the
+block's outputs before the clock edge and drives inputs with nonblocking
+assignments, so there are no races with the block's flops. Test sequences run
+as a separate thread and wait on the clock.
+
+## What is checked
+
+Payload bytes are a hash of a per-stream salt and the byte offset, so no
+stream is stored. The peer checks every byte the block sends against the
+host's send buffers, and the memory model checks every byte the block writes
+into a receive buffer against the peer's stream, that it was delivered before
+it was placed, and that it is written once. Writes anywhere else than a
+completion ring or a posted buffer fail at once.
+
+Each segment from the block is checked against the peer's view of what the
+block has been told through the link. The checks cover addresses, TTL and
+traffic class, flags and options, checksums, segment size, the send limit
+(window edge and a congestion window bound of 10 MSS plus the bytes acknowledged
+plus a few MSS for duplicate ACKs), ACKs that never go back or cover bytes that
+were not delivered intact, and the advertised window against the host's posted
+space. Zero-length segments must be pure ACKs or window probes at `SND.UNA` - 1.
+
+The host checks each completion against its command: status, cookie, handle,
+ring order, phase bit, and that a `SEND` completes only after the peer's ACK for
+its last byte reached the block. `RECV` edges must not go back, must be backed
+by bytes in the host buffers, and must count the buffers below them. At the end
+every command must have completed, the streams must be whole, and the global
+counters must equal the testbench's own counts. tshark then checks checksums in
+both capture files and reassembles every stream against the host's bytes.
+
+## Running
+
+From the repository root:
+
+    BUILD_DIR=build/verif dv/run_tests.sh smoke_ipv4
+
+Each test writes `sim.log`, `rxN.pcap` (frames the block accepted) and
+`txN.pcap` (frames the block sent) in its run folder. Useful plusargs are
+`+max_cycles=N` (watchdog), `+mem_mb=N` (host memory), and for the
+throughput test `+conns=N`, `+window=N` and `+ack_cycles=N`.
+
+The `tb_ref_*` entries build the same tests against `bmj_ref_model` instead
+of the RTL. They check the testbench, not the block.
