@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
 # Builds and runs every test listed in dv/**/tests.txt; prints one closing count
 #
-# A tests.txt line is: name top-module file-list [plusargs...]. A test passes when
-# its simulation exits 0 and prints "TEST PASSED". Tests named in
-# dv/known_issues.txt still run, and their result is reported apart from the count.
+# A tests.txt line is: name top-module file-list [plusargs...]. Tests that share
+# a top module and file list share one build. A test passes when its simulation
+# exits 0 and prints "TEST PASSED". Tests named in dv/known_issues.txt still run,
+# and their result is reported apart from the count.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
@@ -14,20 +15,37 @@ mkdir -p "$build"
 
 known=$(grep -v '^#' dv/known_issues.txt 2>/dev/null | awk 'NF {print $1}')
 
+build_one() {
+  local top=$1 flist=$2
+  local key
+  key=$(echo "$top $flist" | tr '/ ' '__')
+  local dir="$build/obj/$key"
+  mkdir -p "$dir"
+  if verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+      -O2 --x-assign unique --x-initial unique \
+      --top-module "$top" -f "$flist" -Mdir "$dir" -o sim >"$dir/build.log" 2>&1; then
+    echo ok >"$dir/status"
+  else
+    echo fail >"$dir/status"
+  fi
+}
+
 run_one() {
   local name=$1 top=$2 flist=$3
   shift 3
+  local key
+  key=$(echo "$top $flist" | tr '/ ' '__')
+  local obj="$build/obj/$key"
   local dir="$build/$name"
   mkdir -p "$dir"
-  if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-      -O2 --x-assign unique --x-initial unique \
-      --top-module "$top" -f "$flist" -Mdir "$dir/obj" -o sim >"$dir/build.log" 2>&1; then
-    echo "FAIL $name (build, see $dir/build.log)"
+  if [ "$(cat "$obj/status" 2>/dev/null)" != ok ]; then
+    echo "FAIL $name (build, see $obj/build.log)"
     return
   fi
-  local seed
+  local seed sim
   seed=$(echo "$name" | cksum | cut -d' ' -f1)
-  if (cd "$dir" && timeout "${TEST_TIMEOUT:-900}" ./obj/sim +verilator+rand+reset+2 \
+  sim="$(cd "$obj" && pwd)/sim"
+  if (cd "$dir" && timeout "${TEST_TIMEOUT:-900}" "$sim" +verilator+rand+reset+2 \
       +verilator+seed+$((seed % 100000 + 1)) "$@" >sim.log 2>&1) &&
       grep -q "TEST PASSED" "$dir/sim.log"; then
     echo "PASS $name"
@@ -35,7 +53,7 @@ run_one() {
     echo "FAIL $name (see $dir/sim.log)"
   fi
 }
-export -f run_one
+export -f build_one run_one
 export build
 
 lines=$(cat dv/*/*/tests.txt dv/*/tests.txt 2>/dev/null | grep -v '^#' | awk 'NF' |
@@ -46,6 +64,7 @@ if [ -z "$lines" ]; then
   exit 1
 fi
 
+echo "$lines" | awk '{print $2, $3}' | sort -u | xargs -P "$jobs" -L 1 bash -c 'build_one "$@"' _
 results=$(echo "$lines" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _)
 echo "$results" | sort
 
