@@ -27,6 +27,7 @@ rows() {
 selected=()
 pending=()
 excused=()
+known_survivors=" "
 waived=0
 while IFS=$'\t' read -r id file line unit class old new test status reason; do
   if [ "$units" != "  " ] && [[ "$units" != *" $unit "* ]]; then
@@ -34,6 +35,11 @@ while IFS=$'\t' read -r id file line unit class old new test status reason; do
   fi
   case "$status" in
     active) selected+=("$id") ;;
+    survivor)
+      # A survivor listed in the known issues still runs, and does not fail the target
+      selected+=("$id")
+      known_survivors+=" $id "
+      ;;
     pending)
       if [ "$all" = 1 ] && [ "$test" != "-" ]; then
         selected+=("$id")
@@ -131,7 +137,13 @@ failed=0
 while read -r id verdict detail; do
   printf '%-4s %-10s %-11s %s:%s %s\n' "$id" "$(field "$id" 4)" "$verdict" "$(field "$id" 2)" \
     "$(field "$id" 3)" "$detail"
-  if [ "$verdict" = killed ]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
+  if [ "$verdict" = killed ]; then
+    passed=$((passed + 1))
+  elif [ "$verdict" = survived ] && [[ "$known_survivors" == *" $id "* ]]; then
+    echo "known issue: $id survives"
+  else
+    failed=$((failed + 1))
+  fi
 done <<<"$results"
 for row in "${excused[@]}"; do echo "not run, $row"; done
 if [ "${#pending[@]}" -gt 0 ]; then
