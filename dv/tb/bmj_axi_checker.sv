@@ -22,14 +22,14 @@ module bmj_axi_checker #(
   // request format
   a_aw_format :
   assert property (@(posedge clk) disable iff (!rst_n)
-      axi.awvalid |-> axi.awburst == 2'b01 && axi.awsize == SIZE && axi.awlen <= 7 &&
+      axi.awvalid |-> axi.awburst == 2'b01 && axi.awsize == SIZE && (axi.awlen + 1) * BEAT <= 256 &&
       axi.awaddr % BEAT == 0 && (axi.awaddr[11:0] + (axi.awlen + 1) * BEAT) <= 4096)
   else tb_fail($sformatf("AW burst addr=0x%0h len=%0d size=%0d burst=%0d breaks the burst rules", axi.awaddr,
                          axi.awlen, axi.awsize, axi.awburst));
 
   a_ar_format :
   assert property (@(posedge clk) disable iff (!rst_n)
-      axi.arvalid |-> axi.arburst == 2'b01 && axi.arsize == SIZE && axi.arlen <= 7 &&
+      axi.arvalid |-> axi.arburst == 2'b01 && axi.arsize == SIZE && (axi.arlen + 1) * BEAT <= 256 &&
       axi.araddr % BEAT == 0 && (axi.araddr[11:0] + (axi.arlen + 1) * BEAT) <= 4096)
   else tb_fail($sformatf("AR burst addr=0x%0h len=%0d size=%0d burst=%0d breaks the burst rules", axi.araddr,
                          axi.arlen, axi.arsize, axi.arburst));

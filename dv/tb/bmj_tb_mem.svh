@@ -159,7 +159,7 @@ class bmj_mem;
     int bytes = (len + 1) * beat_bytes;
     if (burst != 1) tb_fail($sformatf("%s burst type %0d, INCR expected", ch, burst));
     if ((1 << bsize) != beat_bytes) tb_fail($sformatf("%s size %0d for %0d-byte beats", ch, bsize, beat_bytes));
-    if (len > 7) tb_fail($sformatf("%s burst of %0d beats", ch, len + 1));
+    if (bytes > 256) tb_fail($sformatf("%s burst of %0d beats, over 256 bytes", ch, len + 1));
     if (addr % beat_bytes != 0) tb_fail($sformatf("%s address 0x%0h not beat aligned", ch, addr));
     if ((addr & 64'hFFF) + bytes > 4096) tb_fail($sformatf("%s burst at 0x%0h crosses 4 KB", ch, addr));
     if (!in_range(addr, bytes)) tb_fail($sformatf("%s burst at 0x%0h outside host memory", ch, addr));
