@@ -4,9 +4,17 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
 show. A second reading of the plan against the requirements added cases
-R1 to R6. Each row gives the failing case, its severity, the fix now in the
-design, and the test or run that covers it. A test named here that does not
+R1 to R6. Each row gives the failing case, its severity, the fix (in the design
+unless marked planned), and the test or run that covers it. A test named here that does not
 exist yet, or fails, says so.
+
+The rumur model of the context pipeline found no fault in the interlock and
+forwarding as planned. Each rule it was built from was also broken on
+purpose (hold on R1 only, no forward from the older write-back cycle,
+forwarding a squashed write, forwarding a whole word), each broken model
+fails, and each of those traces is a directed case in ``ctx_random``. The
+model of connection states and retransmission against a lossy, reordering
+peer found no fault either.
 
 .. list-table::
    :header-rows: 1
@@ -23,14 +31,14 @@ exist yet, or fails, says so.
      - high
      - A close is a FIN mark at the end of queued data, sent by the data
        class under the same send limit.
-     - not yet tested
+     - not yet tested (no test closes while cwnd holds data back)
    * - O2
      - An offload on a reused ID kept ``SND.NXT`` and the epoch of the old
        connection, so the peer's first ACK seemed to cover unsent data.
      - high
      - Every allocating event runs both computes and writes all four banks,
        and the lookup insert leaves from its W.
-     - top-level test ``abort_reoffload`` (status in the README)
+     - top-level ``abort_reoffload``, which fails earlier (known issue)
    * - O3
      - A piggybacked ACK was lost when the promoted segment had nothing to
        send, paced connections sent one segment per ACK, and duplicate ACKs
@@ -39,7 +47,7 @@ exist yet, or fails, says so.
      - ACKs are built in the receive event, piggybacking only patches a
        waiting unpaced segment, duplicate ACKs are pure, and a TX event that
        finds nothing still sends its control bits.
-     - top-level test ``dupack_ooo`` (status in the README)
+     - unit ``tx_build_w256`` (a duplicate ACK stays pure); top-level ``dupack_ooo`` fails earlier (known issue)
    * - O4
      - The walk unlinked an RTO record and queued its expiry, then an ACK
        rearmed it. The old generation fired early, a new one lost the timer.
@@ -47,112 +55,113 @@ exist yet, or fails, says so.
      - Linked bit per record, every arm bumps the generation, an expiry
        carries generation and deadline and is checked in the receive
        compute.
-     - not yet tested
+     - unit ``timer_unit`` (rearms and cancels in the cycles between walk and delivery, every armed timer fires once); the top-level case is not tested
    * - O5
      - The ACK passed through the arbiter a second time, so its latency
        varied with other traffic.
      - medium
      - The ACK is built in the receive event and released 40 cycles after
        the segment's last-beat stamp.
-     - top-level test ``ack_latency`` (status in the README)
+     - unit ``tx_build_w256`` (first beat at exactly stamp + 40); top-level ``ack_latency`` fails earlier (known issue)
    * - L1
      - One full or failed completion ring refused every receive event.
      - high
      - Receive events never wait for space, and completions are derived
        from state with a pending bit per connection.
-     - top-level test ``completion_ring_full`` (status in the README)
+     - unit ``host_large`` (one ring held full while another completes); top-level ``completion_ring_full`` fails earlier (known issue)
    * - L2
      - A timer expiry racing a rearm gave a lost or early timer (as O4).
      - high
      - As O4.
-     - not yet tested
+     - as O4
    * - L3
      - A long frame looked up before an abort reached the reused ID.
      - high
      - Incarnation number in the lookup entry, the template and every event.
-     - top-level test ``abort_reoffload`` (status in the README)
+     - unit ``ctx_random`` (stale incarnations read as no connection); top-level ``abort_reoffload`` fails earlier (known issue)
    * - L4
      - A piggybacked ACK vanished when the promoted event found a zero
        window (part of O3).
      - medium
      - As O3.
-     - top-level test ``zero_window`` (status in the README)
+     - top-level ``zero_window``, which fails earlier (known issue)
    * - L5
      - Minimum segments of one connection on consecutive beats waited at A.
      - medium
      - A FIFO in front of A with one entry per frame slot keeps them in
        order and cannot overflow.
-     - top-level test ``min_segments`` (status in the README)
+     - top-level ``min_segments``, which fails (known issue)
    * - B1
      - Records not due shared level-0 slots with due ones and delayed them
        by 17 to 35 µs.
      - high
      - Separate level-0 heads for this revolution and the next, and level-0
        rearms move the node.
-     - not yet tested
+     - unit ``timer_unit``: 256 due in one microsecond among 8,192 not due, none early, worst 58 ns late
    * - B2
      - Tick rounding and list imbalance were missing from the lateness
        budget.
      - high
      - Release stage of 16 ns bins fed one tick ahead, alternating inserts,
        timer priority just below receive events.
-     - not yet tested
+     - unit ``timer_unit``: 8,192 in one tick within 23.3 µs; the case of all 256 in one list parity is not forced
    * - B3
      - ACK latency varied with arbitration and credits (as O5).
      - high
      - As O5 and L1.
-     - top-level test ``ack_latency`` (status in the README)
+     - as O5
    * - B4
      - Paced segments of different connections delayed each other by up to
        113 ns when departures met on the port.
      - high
-     - Wire-time reservations in the calendar, departure is the later of
-       ideal time and previous reservation.
-     - not yet tested
+     - Planned, not built: wire-time reservations in the calendar, departure
+       is the later of ideal time and previous reservation.
+     - not built (pacing calendar)
    * - B5
      - Read tags fell short at 100 Gb/s with 256-byte alignment.
      - medium
      - Beat-aligned 8-beat bursts, payload written straight into a reserved
        slot, four submission entries per fetch.
-     - top-level test ``throughput`` (status in the README)
+     - unit ``dma_perf_large``: 115.8 Gb/s of 1,448-byte reads at 1 µs with 64 tags; top-level ``throughput`` not yet run to a verdict
    * - R1
      - Paced rates summing to the line rate leave no gap between
        reservations, so ACKs, control segments and unpaced data starve.
      - high
-     - Control, raw and unpaced frames take calendar reservations too,
-       control first.
-     - not yet tested
+     - Planned, not built: control, raw and unpaced frames take calendar
+       reservations too, control first.
+     - not built (pacing calendar)
    * - R2
      - A TX event that found an empty ring reported the connection
        ineligible after a new send had arrived, and the send hung.
      - high
      - The report carries the queue end, send limit and epoch it used, and
        the scheduler clears eligibility only if they still match.
-     - not yet tested
+     - unit ``tx_sched_basic`` (a stale report leaves the connection eligible, a matching one clears it)
    * - R3
      - A send completed while a retransmission was still reading its
        buffer, so a reused buffer could leave in a valid frame.
      - high
      - A fetch count per send-ring entry, and a send completes only when
        acknowledged with no fetch outstanding.
-     - not yet tested
+     - unit ``tx_build_w256`` (a send completes only when acknowledged with no fetch outstanding)
    * - R4
      - With window scale 7, a 48-byte posted buffer rounded the window to 0
        and the connection hung.
      - high
      - The advertised window is at least one scaled unit whenever posted
        space is free.
-     - not yet tested
+     - unit ``rx_tcp_directed`` (the one-unit minimum window)
    * - R5
      - A paced connection idle for 10 ms sent its next 691 segments back to
        back.
      - medium
-     - A connection that becomes eligible after having nothing to send has
-       its ideal departure raised to at least now plus the fetch lead.
-     - not yet tested
+     - Planned, not built: a connection that becomes eligible after having
+       nothing to send has its ideal departure raised to at least now plus
+       the fetch lead.
+     - not built (pacing calendar)
    * - R6
      - A piggybacked ACK carried a stale timestamp echo and no ECN echo.
      - medium
      - TSecr and ECE are patched with the ACK number and window, and a pure
        ACK is sent if the SACK option would change.
-     - not yet tested
+     - unit ``tx_build_w256`` (ACK number, window, TSecr and ECE patched, checked byte for byte)
