@@ -137,6 +137,21 @@ to no connection. For example, a long frame looked up before an abort still
 carries the old incarnation when its event reaches the pipeline after the ID
 was reused, so nothing of it reaches the new connection.
 
+Two rumur models (``make model``) settled the details of this pipeline and
+of the connection states. A RAM read in the same cycle as a write to that
+word returns the old data, so forwarding covers W and the two write-back
+cycles after it, bank by bank, each gated by its own write enable and by the
+checksum squash. Events without a connection skip the hold and never write.
+Only the head of a port can issue, so a held event is never overtaken by a
+later event of its own port. For the connection states we settled that a
+duplicate ACK is counted only for a pure ACK that acknowledges nothing new
+while data is outstanding, that TIME_WAIT answers a retransmitted FIN with an
+ACK, and that a segment for a closed connection is answered by a RST. The
+pipeline model keeps one bit per bank for one connection and at most three
+events in flight, and the connection model leaves out windows, SACK,
+timestamps, the out-of-order list and context reuse, to stay under five
+minutes each.
+
 Receive path
 ------------
 
