@@ -676,6 +676,22 @@ and rules are specific to it.
        seen on the wire, but never past ``SND.UNA`` + ``SND.WND`` or the end of
        the data the host has queued.
 
+Pacing
+~~~~~~
+
+Pacing is specified here and not built yet, so a paced connection is sent
+unpaced. A paced connection's segment must start on the wire within 16 ns of
+its computed departure, and its long-run rate must stay within 0.1% of the
+rate set by the offload command's pacing interval. The computed departure is
+the later of the connection's ideal departure and the end of the wire time
+already reserved, and the ideal departure advances by the frame's wire
+length times the pacing interval, with the fraction carried. Control
+segments, raw frames and unpaced data take wire reservations too, control
+first, so paced connections whose rates add up to the line rate never
+starve them. A connection that becomes eligible after having nothing it
+could send has its ideal departure raised to at least the current time plus
+``PACE_LEAD``, so it never bursts to catch up.
+
 Frames that the block does not terminate
 ----------------------------------------
 
