@@ -4,7 +4,7 @@ BUILD_DIR := build
 
 .PHONY: ci lint test elab model mutants clean
 
-ci: lint elab test
+ci: lint elab test mutants
 
 lint:
 	@for b in $(BUILDS); do \

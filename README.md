@@ -47,12 +47,26 @@ Host software includes [include/bmj_regs.h](include/bmj_regs.h).
 
 The small build is selected by top-level parameters alone (`rtl/bmj_small.f`).
 
+## Mutants
+
+We check that the unit tests see real faults by planting one-line bugs
+(mutants) in a copy of the RTL. These are deliberate test bugs, and the RTL
+under `rtl/` is never changed. `dv/mutants/draw.py` drew the lines once with
+`shuf`, half from control lines and half from datapath lines, and picked each
+fault from the fixed operator list in the table's header. `make mutants`
+applies each active row to its own copy, runs the named unit test, and counts
+a row as killed when the testbench reports a failure, its watchdog fires or an
+RTL assertion fails. A survivor listed in the known issues has status
+`survivor`; it still runs but does not fail the target. A row leaves the table
+only when its mutant does not build or its line is gone.
+
 ## Running
 
-`.ci/run` installs what it needs and runs `make ci`, which is the test command:
+`.ci/run` installs what it needs and runs `make ci`, which is the test command.
+It takes about half an hour on eight cores.
 
 ```
-make ci        # lint, elab and test
+make ci        # lint, elab, test and mutants
 make lint      # Verilator -Wall and slang on both builds
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
 make test      # every unit and top-level test on fixed seeds
@@ -108,7 +122,7 @@ issues). So no end-to-end figure below is measured yet.
 | `make test` | 35 unit tests and 18 top-level tests on fixed seeds, assertions on | unit tests pass; top-level tests are known issues |
 | `make model` | rumur: context pipeline (385,952 states), connection states and retransmission against a lossy peer (711,081 states) | no error found |
 | `make formal` | SymbiYosys: FIFO order, arbiter fairness and CAM proved unbounded, context pipeline to depth 30, timer release to depth 12 | all proved; not in CI yet |
-| `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy (`dv/mutants/mutants.tsv`) | see the table; not in CI yet |
+| `make mutants` | one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`) | in CI: 18 killed, 2 known survivors, 2 equivalent and 1 waived by argument |
 
 The top-level testbench (`dv/tb`) is class-based SystemVerilog: a MAC model
 at wire timing that writes pcap files, an AXI4 host memory with random
@@ -158,9 +172,12 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    an ACK closes the window with nothing queued.
 8. Several files exceed the 600-line split guideline (`bmj_rx_place.sv`,
    `bmj_tx_build_ring.sv`, `bmj_tx_build_seg.sv`, `bmj_tx_sched.sv`).
-9. Mutant M32 survives: no test uses a connection before its initialization,
-   so the transmit ring state sweep is not observed. M14 is waived as
-   equivalent by argument, not by an eqy proof.
+9. Mutants M32 and M33 survive: no test uses a connection before its
+   initialization, so the transmit ring state sweep is not observed, and the
+   host test writes `IPV6_1` only once from zero. M14 is waived, and M26 and
+   M30 are marked equivalent, by argument from the RTL, not by an eqy proof.
+   Seven rows left the table because edits moved their lines, so it holds 23
+   rows until the next draw adds seven.
 10. The timer takes about six cycles per command. Bursts of commands queue
     (one entry per record, so nothing is lost) and arms are then late.
     Timer and release use bits are memories with several ports.
