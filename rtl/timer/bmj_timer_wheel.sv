@@ -126,7 +126,6 @@ module bmj_timer_wheel
   logic [TICK_W-1:0] walk_next_r;
   link_t [1:0] walk_cur_r;
   logic walk_turn_r;
-  logic [1:0] walk_wait_r;
   logic casc1_pend_r;
   logic casc2_pend_r;
   logic casc_active_r;
@@ -357,7 +356,7 @@ module bmj_timer_wheel
 
       // One record per cycle, alternating lists
       ST_WALK_STEP: begin
-        if (walk_cur_r[walk_turn_r].valid && (walk_wait_r[walk_turn_r] == 1'b0)) begin
+        if (walk_cur_r[walk_turn_r].valid) begin
           next_rd_en   = 1'b1;
           info_rd_en   = 1'b1;
           next_rd_addr = walk_cur_r[walk_turn_r].rec;
@@ -423,7 +422,6 @@ module bmj_timer_wheel
       casc_turn_r <= 1'b0;
       casc_pref_r <= 1'b0;
       walk_got_r <= 1'b0;
-      walk_wait_r <= '0;
       walk_turn_r <= 1'b0;
     end else begin
       walk_got_r <= 1'b0;
@@ -536,7 +534,6 @@ module bmj_timer_wheel
         ST_WALK_DETACH: begin
           walk_cur_r <= head_rd_data.list;
           walk_turn_r <= 1'b0;
-          walk_wait_r <= '0;
           state_r <= ST_WALK_STEP;
           // A new revolution needs the next level-1 slot, and every 2048 the next level-2 slot
           if (walk_next_r[SLOT_BITS-1:0] == 11'd1) begin
@@ -548,12 +545,10 @@ module bmj_timer_wheel
         end
 
         ST_WALK_STEP: begin
-          walk_wait_r <= '0;
-          if (walk_cur_r[walk_turn_r].valid && (walk_wait_r[walk_turn_r] == 1'b0)) begin
+          if (walk_cur_r[walk_turn_r].valid) begin
             walk_got_r <= 1'b1;
             walk_got_list_r <= walk_turn_r;
             walk_rec_r <= walk_cur_r[walk_turn_r].rec;
-            walk_wait_r[walk_turn_r] <= 1'b1;
           end
           if (walk_got_r) begin
             walk_cur_r[walk_got_list_r] <= next_rd_data;
