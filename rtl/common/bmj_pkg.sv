@@ -16,6 +16,7 @@ package bmj_pkg;
   localparam int LITE_ADDR_W = 16;
   localparam int HOST_ADDR_W = 64;
   localparam int AXI_ID_W = 6;
+  localparam int ACK_VER_W = 8;
 
   // Build defaults (large); rtl/bmj_small.f overrides them at bmj_top
   localparam int LARGE_DATA_W = 256;
@@ -495,7 +496,22 @@ package bmj_pkg;
     logic [2:0] sack_count;
     seq_range_t [SACK_BLOCKS-1:0] sack;
     logic dupack;
+    logic required;
+    logic [ACK_VER_W-1:0] version;
   } ack_req_t;
+
+  // Connection's ACK state, sent from the receive compute's W whenever it changes.
+  // hold marks the state of an ACK that must leave with its own fields (CE change)
+  typedef struct packed {
+    conn_id_t conn;
+    inc_t inc;
+    logic [ACK_VER_W-1:0] version;
+    seq_t ack;
+    logic [15:0] wnd;
+    logic [31:0] tsecr;
+    logic ece;
+    logic hold;
+  } ack_state_t;
 
   // Segment to fetch and build, from the transmit compute at W
   typedef struct packed {

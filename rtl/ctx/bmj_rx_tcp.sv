@@ -45,7 +45,9 @@ module bmj_rx_tcp
     output logic o_release_valid,
     output release_t o_release,
     output logic o_rst_valid,
-    output rst_req_t o_rst
+    output rst_req_t o_rst,
+    output logic o_ackst_valid,
+    output ack_state_t o_ackst
 );
 
   localparam int TS_TICK_SHIFT = 10;
@@ -877,5 +879,9 @@ module bmj_rx_tcp
       o_retire.snd_una, $past(i_x_txs.snd_nxt, 2)
   ));
 `endif
+
+  // ACK state at departure is not sent yet
+  assign o_ackst_valid = 1'b0;
+  assign o_ackst = '0;
 
 endmodule

@@ -209,6 +209,8 @@ module bmj_top
   seg_cmd_t seg_cmd;
   logic ack_valid;
   ack_req_t ack_req;
+  logic ackst_valid;
+  ack_state_t ackst;
   logic tx_sched_valid;
   sched_msg_t tx_sched_msg;
 
@@ -441,7 +443,9 @@ module bmj_top
       .o_release_valid(release_valid),
       .o_release      (release_req),
       .o_rst_valid    (rst_valid),
-      .o_rst          (rst_req)
+      .o_rst          (rst_req),
+      .o_ackst_valid  (ackst_valid),
+      .o_ackst        (ackst)
   );
 
   bmj_tx_compute u_tx_compute (
@@ -571,6 +575,8 @@ module bmj_top
       .o_seg_space_ok   (seg_space_ok),
       .i_ack_valid      (ack_valid),
       .i_ack            (ack_req),
+      .i_ackst_valid    (ackst_valid),
+      .i_ackst          (ackst),
       .i_rst_valid      (rst_valid),
       .i_rst            (rst_req),
       .i_retire_valid   (retire_valid),

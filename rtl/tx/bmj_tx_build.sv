@@ -39,6 +39,8 @@ module bmj_tx_build
     output logic o_seg_space_ok,
     input logic i_ack_valid,
     input ack_req_t i_ack,
+    input logic i_ackst_valid,
+    input ack_state_t i_ackst,
     input logic i_rst_valid,
     input rst_req_t i_rst,
     input logic i_retire_valid,
@@ -342,7 +344,7 @@ module bmj_tx_build
 
   // Time is used only by pacing, which the scheduler does not grant yet
   logic unused_time;
-  assign unused_time = ^i_time_ns;
+  assign unused_time = ^{i_time_ns, i_ackst_valid, i_ackst};
 
   // Checks
 `ifndef SYNTHESIS

@@ -483,6 +483,8 @@ module bmj_tx_compute
     o_ack.sack_count <= i_rx2tx.sack_count;
     o_ack.sack <= i_rx2tx.sack;
     o_ack.dupack <= i_rx2tx.dupack;
+    o_ack.required <= 1'b0;
+    o_ack.version <= '0;
 
     o_sched.conn <= x2_conn_r;
     o_sched.inc <= x2_inc_r;
