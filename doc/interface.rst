@@ -646,11 +646,35 @@ and rules are specific to it.
      - With the transmit side idle and delayed ACK off, the first beat of the
        pure ACK for an in-order data segment leaves exactly 40 cycles after the
        cycle in which the segment's last beat was accepted, for every payload
-       length and option mix.
+       length and option mix, segments arriving back to back included.
    * - advertised window
-     - The free posted space (end of the last posted buffer minus
-       ``RCV.NXT``) shifted right by the receive window scale, but at least 1
-       whenever any posted space is free. The right edge never moves left.
+     - The window field is the posted edge (end of the last accepted posted
+       buffer) minus ``RCV.NXT``, shifted right by the receive window scale
+       and rounded down, and 1 when that gives 0 but some posted space is
+       free. Bytes past the posted edge are trimmed. So the right edge
+       (``RCV.NXT`` plus the field shifted left by the scale) never moves left
+       by a whole scale unit or more between any two frames sent, and never
+       passes the posted edge by a scale unit or more.
+   * - ACK fields of departing frames
+     - Data segments, FINs and control-class frames (window updates, delayed
+       ACKs, probes, challenge ACKs) carry the connection's newest ACK number,
+       window, ``TSecr`` and ECE at the moment they start to leave, so the ACK
+       number sent never decreases and the right edge obeys the rule above
+       across every frame of the connection.
+   * - pure ACKs for received segments
+     - An ACK due when a received segment is processed is sent pure with that
+       segment's own ACK number, window and SACK blocks, in the order the
+       segments were received. It is not sent when a frame that already left
+       carried the same or a newer ACK state. A duplicate ACK is not sent when
+       a frame with a higher ACK number already left.
+   * - required replies
+     - The reply to an unacceptable or old segment, to a window probe or a
+       keepalive probe, and a challenge ACK within the RFC 5961 rate limit are
+       always sent, with the newest ACK state, even when they repeat the last
+       ACK sent.
+   * - SYN and SYN-ACK
+     - Carry their own unscaled window and ECN setup flags (RFC 7323 section
+       2.2), and are never given a newer ACK state.
    * - segment size
      - At most the MSS minus 12 bytes when timestamps are on, else the MSS.
    * - send limit
@@ -865,6 +889,10 @@ Ordering where requests meet
    * - a posted buffer and data arriving for it in the same cycle
      - bytes beyond the posted space at the moment the segment is processed
        are trimmed
+   * - a ``POST_RECV`` when the connection already has ``N_RING`` buffers
+       outstanding
+     - completes with ``RING_FULL``, the window is not widened and the buffer
+       is never written
    * - completions of one queue pair
      - written in the order they became ready; ``SEND`` entries of one
        connection in submission order, ``RECV`` edges of one connection never
