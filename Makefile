@@ -29,6 +29,7 @@ model:
 
 mutants:
 	@MUTANT_DIR=$(BUILD_DIR)/mutants dv/mutants/run.sh $(UNITS)
+	@MUTANT_DIR=$(BUILD_DIR)/mutants dv/mutants/equiv.sh
 
 .PHONY: formal
 formal:
