@@ -1127,6 +1127,9 @@ module tb_host
     axil_write(R_MAC_LO, 32'h33445566);
     axil_write(R_MAC_HI, 32'hFFFF1122);
     axil_write(R_IPV4, 32'hC0A80102);
+    for (int i = 0; i < 4; i++) axil_write(R_IPV6_0 + 4 * i, 32'h5A5A5A5A);
+    for (int i = 0; i < 4; i++) axil_write(R_IPV6_0 + 4 * i, 32'h00001234, 4'b0011);
+    for (int i = 0; i < 4; i++) expect_reg(R_IPV6_0 + 4 * i, 32'h5A5A1234);
     for (int i = 0; i < 4; i++) axil_write(R_IPV6_0 + 4 * i, 32'h20010DB8 + i);
     axil_write(R_RTO_MIN, 32'hFF123456);
     axil_write(R_RETRY, 32'h00001234, 4'b0001);
