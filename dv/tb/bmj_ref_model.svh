@@ -1,6 +1,6 @@
 // Behavioural stand-in for the block, used only to check the testbench itself.
 // It follows the interface specification with the simplest choices: go-back-N
-// retransmission, out-of-order data dropped, one DMA read per connection.
+// retransmission, out-of-order data dropped, no SACK, one DMA read per connection.
 
 class bmj_ref_conn;
   int ctx;
@@ -29,6 +29,9 @@ class bmj_ref_conn;
   int unsigned placed;
   int unsigned posted_end;
   int unsigned right_last;
+  bit sent_any;
+  int unsigned ack_sent;
+  int unsigned right_sent;
   int unsigned ts_recent;
   int bufs_done;
   int unsigned buf_seq[$];
@@ -98,6 +101,14 @@ localparam int REF_TX = 3;
 localparam int REF_RX = 4;
 
 class bmj_ref_model;
+  // transmit frame kinds
+  localparam int TX_ACK = 1;
+  localparam int TX_PROBE = 2;
+  localparam int TX_DATA = 3;
+  localparam int TX_DUP = 4;
+  localparam int TX_REPLY = 5;
+  localparam int TX_UPDATE = 6;
+
   int beat_bytes;
   int n_conn;
   int n_qp;
@@ -159,6 +170,9 @@ class bmj_ref_model;
   int unsigned tx_seq_q[$];
   int tx_kind[$];
   bit tx_fin[$];
+  int unsigned tx_ev_ack[$];
+  int unsigned tx_ev_wnd[$];
+  int unsigned tx_ev_tsecr[$];
   bytes_t tx_cur;
   int tx_beat;
   bit tx_busy;
@@ -201,6 +215,9 @@ class bmj_ref_model;
     tx_kind.delete();
     tx_fin.delete();
     tx_seq_q.delete();
+    tx_ev_ack.delete();
+    tx_ev_wnd.delete();
+    tx_ev_tsecr.delete();
     tx_busy = 0;
     ar_q.delete();
     ar_cur = null;
@@ -624,7 +641,7 @@ class bmj_ref_model;
           c.buf_addr.push_back(le64(e, 16));
           c.buf_len.push_back(len);
           c.buf_seq.push_back(c.posted_end);
-          if (int'(c.right_last - c.rcv_nxt) < int'(c.mss)) send_ack(c, cyc);
+          if (int'(c.right_last - c.rcv_nxt) < int'(c.mss)) send_ack(c, cyc, TX_UPDATE);
           c.posted_end += len;
           complete(qp, 1, 0, op, handle, cookie, 0, 0);
         end
@@ -701,12 +718,10 @@ class bmj_ref_model;
     end
   endfunction
 
-  // Transmit: frames queued with the cycle before which they must not start
-  // Headers are built when a frame starts, so sequence, ACK and window are current
-  localparam int TX_ACK = 1;
-  localparam int TX_PROBE = 2;
-  localparam int TX_DATA = 3;
-
+  // Transmit: frames queued with the cycle before which they must not start. Data, probes, window updates
+  // and required replies take the newest ACK fields when they start. The ACK for a received segment keeps
+  // the fields of its own event and is dropped once a frame that already left carried the same or a newer
+  // state, and a duplicate ACK once a higher ACK number left.
   function void queue_frame(bytes_t payload, longint at, bmj_ref_conn c, int kind, int unsigned seq, bit fin);
     int k = tx_q.size();
     while (k > 0 && tx_at[k-1] > at) k--;
@@ -716,33 +731,55 @@ class bmj_ref_model;
     tx_kind.insert(k, kind);
     tx_fin.insert(k, fin);
     tx_seq_q.insert(k, seq);
+    tx_ev_ack.insert(k, c.rcv_nxt + (c.peer_fin ? 1 : 0));
+    tx_ev_wnd.insert(k, window(c));
+    tx_ev_tsecr.insert(k, c.ts_recent);
   endfunction
 
-  function bytes_t launch(bytes_t payload, bmj_ref_conn c, int kind, int unsigned seq, bit fin);
+  function int unsigned window(bmj_ref_conn c);
+    int unsigned free_space = c.posted_end - c.rcv_nxt;
+    int unsigned w = free_space >> c.rcv_ws;
+    if (int'(free_space) <= 0) return 0;
+    if (w == 0) w = 1;
+    if (w > 65535) w = 65535;
+    return w;
+  endfunction
+
+  // Returns an empty frame when the ACK is dropped
+  function bytes_t launch(bytes_t payload, bmj_ref_conn c, int kind, int unsigned seq, bit fin, int unsigned ev_ack,
+                          int unsigned ev_wnd, int unsigned ev_tsecr);
     bmj_seg s = header(c);
-    s.seq = kind == TX_ACK ? c.snd_max : kind == TX_PROBE ? c.snd_una - 1 : seq;
+    bytes_t none;
+    int unsigned right;
+    if (kind == TX_ACK || kind == TX_DUP) begin
+      s.ack = ev_ack;
+      s.wnd = 16'(ev_wnd);
+      s.tsecr = ev_tsecr;
+    end
+    right = s.ack + (int'(s.wnd) << c.rcv_ws);
+    if (c.sent_any && int'(c.ack_sent - s.ack) > 0 && (kind == TX_ACK || kind == TX_DUP)) return none;
+    if (c.sent_any && c.ack_sent == s.ack && int'(c.right_sent - right) >= 0 && (kind == TX_ACK || kind == TX_UPDATE))
+      return none;
+    // A duplicate that would pull the right edge back behind a window update already sent is dropped
+    if (c.sent_any && c.ack_sent == s.ack && int'(c.right_sent - right) > 0 && kind == TX_DUP) return none;
+    s.seq = kind == TX_PROBE ? c.snd_una - 1 : (kind == TX_DATA ? seq : c.snd_max);
     s.payload = payload;
     if (fin) s.flags |= TCP_FIN;
     if (payload.size() > 0) s.flags |= TCP_PSH;
     stats[8]++;
-    if (kind == TX_ACK) stats[10]++;
+    if (kind != TX_DATA && kind != TX_PROBE) stats[10]++;
     if (payload.size() > 0) stats[9]++;
     if (int'(seq - c.snd_max) < 0 && payload.size() > 0) stats[11]++;
     if (kind == TX_DATA && int'(seq + payload.size() + fin - c.snd_max) > 0) c.snd_max = seq + payload.size() + fin;
+    c.sent_any = 1;
+    c.ack_sent = s.ack;
+    c.right_sent = right;
+    if (int'(right - c.right_last) > 0) c.right_last = right;
     return s.build();
   endfunction
 
   function bmj_seg header(bmj_ref_conn c);
     bmj_seg s = new();
-    int unsigned free_space = c.posted_end - c.rcv_nxt;
-    int unsigned w = free_space >> c.rcv_ws;
-    int unsigned keep;
-    if (int'(free_space) > 0 && w == 0) w = 1;
-    if (int'(free_space) <= 0) w = 0;
-    keep = int'(c.right_last - c.rcv_nxt) > 0 ? (c.right_last - c.rcv_nxt + (1 << c.rcv_ws) - 1) >> c.rcv_ws : 0;
-    if (keep > w) w = keep;
-    if (w > 65535) w = 65535;
-    if (int'(c.rcv_nxt + (w << c.rcv_ws) - c.right_last) > 0) c.right_last = c.rcv_nxt + (w << c.rcv_ws);
     s.ipv6 = c.ipv6;
     s.dst_mac = c.peer_mac;
     s.src_mac = mac;
@@ -754,7 +791,7 @@ class bmj_ref_model;
     s.sport = c.local_port;
     s.dport = c.peer_port;
     s.ack = c.rcv_nxt + (c.peer_fin ? 1 : 0);
-    s.wnd = 16'(w);
+    s.wnd = 16'(window(c));
     s.flags = TCP_ACK;
     if (c.ts) begin
       s.has_ts = 1;
@@ -790,7 +827,7 @@ class bmj_ref_model;
           if (len > room) len = room;
           if (longint'(c.snd_nxt - c.snd_una) + len > limit) return;
           c.tx_reading = 1;
-          read_job(c.send_addr[i] + (c.snd_nxt - c.send_seq[i]), len, REF_TX, 0, c, c.snd_nxt);
+          read_job(c.send_addr[i] + 32'(c.snd_nxt - c.send_seq[i]), len, REF_TX, 0, c, c.snd_nxt);
           c.snd_nxt += len;
           return;
         end
@@ -810,8 +847,15 @@ class bmj_ref_model;
     int len = s.payload_len();
     longint ack_at = last_cycle + 39;
     bit fin = (s.flags & TCP_FIN) != 0;
+    // RFC 5961: a RST at exactly RCV.NXT resets, one elsewhere in the window and any SYN get a challenge ACK
     if (s.flags & TCP_RST) begin
-      free_conn(c);
+      if (s.seq == c.rcv_nxt) free_conn(c);
+      else if (int'(s.seq - c.rcv_nxt) > 0 && int'(s.seq - c.rcv_nxt) < int'(c.posted_end - c.rcv_nxt))
+        send_ack(c, ack_at, TX_REPLY);
+      return;
+    end
+    if (s.flags & TCP_SYN) begin
+      send_ack(c, ack_at, TX_REPLY);
       return;
     end
     if (int'(ack - c.snd_una) > 0 && int'(ack - c.snd_max) <= 0) begin
@@ -850,10 +894,12 @@ class bmj_ref_model;
           c.peer_fin = 1;
           complete(c.qp, 4, 0, 0, c.handle, 0, 1, 0);
         end
+        send_ack(c, ack_at, keep > 0 || fin && keep == len ? TX_ACK : TX_REPLY);
+      end else begin
+        send_ack(c, ack_at, int'(s.seq - c.rcv_nxt) > 0 ? TX_DUP : TX_REPLY);
       end
-      send_ack(c, ack_at);
     end else if (s.seq != c.rcv_nxt) begin
-      send_ack(c, ack_at);
+      send_ack(c, ack_at, TX_REPLY);
     end
     if (c.closing && c.fin_sent && c.peer_fin && c.snd_una == c.snd_max && c.close_due < 0)
       c.close_due = cyc + longint'(time_wait) * 480;
@@ -870,7 +916,7 @@ class bmj_ref_model;
           int n = keep - done < room ? keep - done : room;
           bytes_t part;
           for (int k = 0; k < n; k++) part.push_back(data[done+k]);
-          write_job(c.buf_addr[i] + (seq - c.buf_seq[i]), part, REF_RX, c.qp, c, seq + n);
+          write_job(c.buf_addr[i] + 32'(seq - c.buf_seq[i]), part, REF_RX, c.qp, c, seq + n);
           seq += n;
           done += n;
           found = 1;
@@ -960,17 +1006,20 @@ class bmj_ref_model;
       tx_beat++;
       if (tx_beat * beat_bytes >= tx_cur.size()) tx_busy = 0;
     end
-    if (!tx_busy && tx_q.size() > 0 && tx_at[0] <= cyc) begin
+    while (!tx_busy && tx_q.size() > 0 && tx_at[0] <= cyc) begin
       bmj_ref_conn c = tx_conn_q.pop_front();
       int kind = tx_kind.pop_front();
       bit fin = tx_fin.pop_front();
       int unsigned seq = tx_seq_q.pop_front();
+      int unsigned ev_ack = tx_ev_ack.pop_front();
+      int unsigned ev_wnd = tx_ev_wnd.pop_front();
+      int unsigned ev_tsecr = tx_ev_tsecr.pop_front();
       bytes_t payload = tx_q.pop_front();
       void'(tx_at.pop_front());
-      if (conns.exists(c.ctx) && conns[c.ctx] == c) tx_cur = launch(payload, c, kind, seq, fin);
-      else tx_busy = 0;
+      tx_cur.delete();
+      if (conns.exists(c.ctx) && conns[c.ctx] == c) tx_cur = launch(payload, c, kind, seq, fin, ev_ack, ev_wnd, ev_tsecr);
       tx_beat = 0;
-      tx_busy = 1;
+      tx_busy = tx_cur.size() > 0;
     end
     tx_tvalid = tx_busy;
     if (tx_busy) begin

@@ -60,6 +60,8 @@ class bmj_ranges;
   endfunction
 endclass
 
+typedef class bmj_frame;
+
 class bmj_send_rec;
   longint unsigned addr;
   int unsigned len;
@@ -76,6 +78,7 @@ class bmj_post_rec;
   longint unsigned cookie;
   bit confirmed;
   longint confirm_cycle;
+  longint issued;
 endclass
 
 class bmj_conn;
@@ -138,7 +141,9 @@ class bmj_conn;
   int post_min = 1;
   int post_max = 8192;
   int post_align = -1;
+  int post_depth;
   longint post_hold;
+  int refused_posts;
   longint confirm_off[$];
   longint confirm_at[$];
   longint confirmed_old_end;
@@ -163,6 +168,9 @@ class bmj_conn;
   bit p_fin_sent;
   bit p_want_fin;
   bit p_hold;
+  shortint unsigned p_last_wnd;
+  int p_false_dups;
+  longint p_false_dups_total;
   int unsigned p_tsval;
   longint p_probe_at;
 
@@ -185,12 +193,18 @@ class bmj_conn;
   bmj_ranges d_data;
   bit d_fin;
   longint d_zero_since = -1;
+  longint d_rcv_low;
+  longint d_last_data = -1;
+  longint excuse_lo[$];
+  longint excuse_hi[$];
 
   // what the block has sent
   longint b_nxt_max;
   longint b_ack_last;
   longint b_right_last;
+  longint b_right_max;
   bit b_seen;
+  bit b_tsval_wrapped;
   int unsigned b_tsval_last;
   bit b_fin_sent;
   longint b_fin_off = -1;
@@ -201,6 +215,7 @@ class bmj_conn;
   longint b_last_probe = -1;
   longint b_pure_ack_cycles[$];
   longint b_pure_ack_offs[$];
+  bmj_frame b_frames[$];
 
   function new(int index);
     this.index = index;
@@ -244,6 +259,9 @@ class bmj_conn;
     p_nxt = 0;
     p_max = 0;
     p_dupacks = 0;
+    p_false_dups = 0;
+    p_false_dups_total = 0;
+    p_last_wnd = 0;
     p_rto_due = -1;
     blk_right = 0;
     p_probe_at = cycle + 4000;
@@ -263,15 +281,23 @@ class bmj_conn;
     d_data.reset(0);
     d_fin = 0;
     d_zero_since = -1;
+    d_rcv_low = 0;
+    d_last_data = -1;
+    excuse_lo.delete();
+    excuse_hi.delete();
+    refused_posts = 0;
     b_nxt_max = 0;
     b_ack_last = 0;
     b_right_last = 0;
+    b_right_max = 0;
     b_seen = 0;
+    b_tsval_wrapped = 0;
     b_tsval_last = 0;
     b_fin_sent = 0;
     b_fin_off = -1;
     b_last_probe = -1;
     b_pure_ack_cycles.delete();
     b_pure_ack_offs.delete();
+    b_frames.delete();
   endfunction
 endclass

@@ -243,16 +243,31 @@ class bmj_host;
     return k;
   endfunction
 
-  function void post(bmj_conn c, int len, int align);
+  // The block refuses a buffer while N_RING are outstanding, and then it takes no sequence space. The host
+  // counts a buffer as outstanding until a RECV report covers it, which can lag the block, so a refusal is
+  // only predicted when no data has reached the block since the oldest outstanding buffer was posted.
+  function bmj_cmd post(bmj_conn c, int len, int align);
     bmj_cmd k = new_cmd(c, OP_POST_RECV);
     bmj_post_rec p = new();
     bmj_region r = new();
     bytes_t e;
     p.addr = mem.alloc(len, 64, align);
     p.len = len;
+    p.cookie = k.cookie;
+    p.issued = cycle;
+    e = entry(OP_POST_RECV, c.handle, k.cookie);
+    put_le(e, 16, p.addr, 8);
+    put_le(e, 24, len, 4);
+    if (c.posts.size() >= n_ring) begin
+      if (!c.p_hold || env.link_in.pending() > 0 || env.mac_rx.busy() || c.d_last_data + 200 >= c.posts[0].issued)
+        tb_fail($sformatf("%s: POST_RECV beyond N_RING while an outstanding buffer can still fill", c.name));
+      k.exp_status = ST_RING_FULL;
+      c.refused_posts++;
+      submit(c.qp, e);
+      return k;
+    end
     p.off_lo = c.posted_end;
     p.off_hi = c.posted_end + len;
-    p.cookie = k.cookie;
     r.lo = p.addr;
     r.hi = p.addr + len;
     r.kind = REGION_RECV;
@@ -264,10 +279,8 @@ class bmj_host;
     c.posts.push_back(p);
     c.posts_all.push_back(p);
     k.post = p;
-    e = entry(OP_POST_RECV, c.handle, k.cookie);
-    put_le(e, 16, p.addr, 8);
-    put_le(e, 24, len, 4);
     submit(c.qp, e);
+    return k;
   endfunction
 
   function void simple(bmj_conn c, int opcode);
@@ -291,10 +304,11 @@ class bmj_host;
       if (len > c.tx_target - c.tx_submitted) len = c.tx_target - c.tx_submitted;
       void'(send(c, int'(len), c.send_align >= 0 ? c.send_align : rand_range(0, 63)));
     end
-    while (c.posts.size() < n_ring && c.posted_end < c.rx_target && cycle >= c.post_hold) begin
+    while (c.posts.size() < (c.post_depth > 0 && c.post_depth < n_ring ? c.post_depth : n_ring) &&
+           c.posted_end < c.rx_target && cycle >= c.post_hold) begin
       longint len = rand_range(c.post_min, c.post_max);
       if (len > c.rx_target - c.posted_end) len = c.rx_target - c.posted_end;
-      post(c, int'(len), c.post_align >= 0 ? c.post_align : rand_range(0, 63));
+      void'(post(c, int'(len), c.post_align >= 0 ? c.post_align : rand_range(0, 63)));
     end
   endfunction
 
@@ -388,7 +402,7 @@ class bmj_host;
       end else if (handle != c.handle) begin
         tb_fail($sformatf("%s: CMD completion handle 0x%0h, expected 0x%0h", c.name, handle, c.handle));
       end
-      if (k.opcode == OP_POST_RECV) begin
+      if (k.opcode == OP_POST_RECV && k.post != null) begin
         k.post.confirmed = 1;
         k.post.confirm_cycle = cycle;
         if (k.post.off_hi > c.posted_confirmed_end) c.posted_confirmed_end = k.post.off_hi;

@@ -11,6 +11,8 @@ class bmj_link;
   int jitter = 0;
   int reorder_delay = 600;
   bmj_frame q[$];
+  bmj_conn drop_conn;
+  int drop_acks;
 
   longint dropped;
   longint duplicated;
@@ -33,6 +35,7 @@ class bmj_link;
     c.data = f.data;
     c.seg = f.seg;
     c.conn = f.conn;
+    c.link_copy = 1;
     return c;
   endfunction
 
@@ -47,6 +50,13 @@ class bmj_link;
 
   function void push(bmj_frame f);
     longint base = cycle + delay + (jitter > 0 ? rand_range(0, jitter) : 0);
+    // Tests lose chosen pure ACKs here to force a repeat of the last ACK sent
+    if (drop_acks > 0 && f.conn == drop_conn && f.seg != null && f.seg.payload_len() == 0 && !f.probe &&
+        !(f.seg.flags & (TCP_FIN | TCP_RST))) begin
+      drop_acks--;
+      dropped++;
+      return;
+    end
     if (chance(mac_error_ppm)) begin
       bmj_frame e = copy(f);
       e.mac_error = 1;
@@ -60,6 +70,7 @@ class bmj_link;
     end
     if (chance(corrupt_ppm)) begin
       f = copy(f);
+      f.link_copy = 0;
       corrupt(f);
       corrupted++;
     end

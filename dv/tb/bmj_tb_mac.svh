@@ -6,6 +6,8 @@ class bmj_frame;
   bmj_conn conn;
   bit mac_error;
   bit corrupt;
+  bit probe;
+  bit link_copy;
   longint due;
   longint first_cycle;
   longint last_cycle;

@@ -78,6 +78,8 @@ class bmj_mem;
   int wr_id_count[64];
 
   // statistics
+  longint send_reads;
+  longint send_read_at = -1;
   longint rd_bursts;
   longint wr_bursts;
   longint slverr_count;
@@ -277,6 +279,14 @@ class bmj_mem;
       arid_busy[r.id] = 1;
       r_q.push_back(r);
       rd_bursts++;
+      for (int k = 0; k <= r.beats; k++) begin
+        bmj_region hit = find(r.addr + (k < r.beats ? k * beat_bytes : r.beats * beat_bytes - 1));
+        if (hit != null && hit.kind == REGION_SEND) begin
+          send_reads++;
+          send_read_at = cycle;
+          break;
+        end
+      end
       if (r_q.size() > n_rtag) tb_fail($sformatf("%0d read bursts outstanding", r_q.size()));
     end
 

@@ -15,6 +15,8 @@ class bmj_peer;
   int init_cwnd_mss = 10;
   int scan_limit = 64;
   int confirm_margin = 200;
+  bit keep_frames;
+  bit trace = $test$plusargs("trace_frames");
   longint dropped_bad_csum;
   longint latency_samples[$];
   longint pending_end[$];
@@ -198,6 +200,25 @@ class bmj_peer;
     end
   endfunction
 
+  // Upper bound of the block's posted edge: buffers accepted and submitted before the frame started
+  function longint posted_edge_before(bmj_conn c, longint at);
+    for (int i = c.posts_all.size() - 1; i >= 0; i--)
+      if (c.posts_all[i].issued < at) return c.posts_all[i].off_hi;
+    return 0;
+  endfunction
+
+  // A duplicate ACK must answer a received segment that could not move the ACK number it carries
+  function bit explained(bmj_conn c, longint a);
+    while (c.excuse_hi.size() > 0 && c.excuse_hi[0] < a) begin
+      void'(c.excuse_lo.pop_front());
+      void'(c.excuse_hi.pop_front());
+    end
+    if (c.excuse_lo.size() == 0 || c.excuse_lo[0] > a) return 0;
+    void'(c.excuse_lo.pop_front());
+    void'(c.excuse_hi.pop_front());
+    return 1;
+  endfunction
+
   // Checks one segment the block sent, at the MAC, before the link touches it
   function void observe(bmj_frame f);
     bmj_seg s = new();
@@ -305,25 +326,32 @@ class bmj_peer;
     if (a > c.posted_end + (c.d_fin ? 1 : 0))
       tb_fail($sformatf("%s: ACK %0d beyond the posted space %0d", c.name, a, c.posted_end));
     if (!c.d_fin) begin
-      longint free_sub = c.posted_end - a;
+      longint unit = longint'(1) << c.rcv_wscale;
+      longint posted_top = posted_edge_before(c, f.first_cycle);
+      longint limit_w = posted_top <= a ? 0 : ((posted_top - a) >> c.rcv_wscale) > 0 ? (posted_top - a) >> c.rcv_wscale : 1;
       longint free_ok;
-      longint limit_w = free_sub <= 0 ? 0 : (free_sub >> c.rcv_wscale) > 0 ? (free_sub >> c.rcv_wscale) : 1;
       while (c.confirm_off.size() > 0 && c.confirm_at[0] + confirm_margin <= f.first_cycle) begin
         if (c.confirm_off[0] > c.confirmed_old_end) c.confirmed_old_end = c.confirm_off[0];
         void'(c.confirm_off.pop_front());
         void'(c.confirm_at.pop_front());
       end
       free_ok = c.confirmed_old_end - a;
-      // Keeping the right edge from moving left can round the window up by one unit
-      if (c.b_seen && c.b_right_last > a && ((c.b_right_last - a + (1 << c.rcv_wscale) - 1) >> c.rcv_wscale) > limit_w)
-        limit_w = (c.b_right_last - a + (1 << c.rcv_wscale) - 1) >> c.rcv_wscale;
+      right = a + (longint'(s.wnd) << c.rcv_wscale);
+      if (trace)
+        tb_note($sformatf("%s: frame at offset %0d, %0d bytes, ACK %0d, window %0d, right edge %0d, posted edge %0d", c.name,
+                          off, len, a, s.wnd, right, posted_top));
+      if (c.b_seen && c.b_right_max - right >= unit)
+        tb_fail($sformatf("%s: window right edge moved left by a scale unit or more, from %0d to %0d (scale %0d)", c.name,
+                          c.b_right_max, right, c.rcv_wscale));
+      if (right - posted_top >= unit)
+        tb_fail($sformatf("%s: window right edge %0d passes the posted edge %0d by a scale unit or more (scale %0d)", c.name,
+                          right, posted_top, c.rcv_wscale));
       if (s.wnd > limit_w)
-        tb_fail($sformatf("%s: window %0d (scale %0d) with %0d posted bytes free", c.name, s.wnd, c.rcv_wscale, free_sub));
+        tb_fail($sformatf("%s: window %0d (scale %0d) with ACK %0d and the posted edge at %0d, at most %0d", c.name, s.wnd,
+                          c.rcv_wscale, a, posted_top, limit_w));
       if (s.wnd == 0 && free_ok > 0)
         tb_fail($sformatf("%s: zero window with %0d posted bytes free", c.name, free_ok));
-      right = a + (longint'(s.wnd) << c.rcv_wscale);
-      if (c.b_seen && right < c.b_right_last)
-        tb_fail($sformatf("%s: window right edge moved left from %0d to %0d", c.name, c.b_right_last, right));
+      if (right > c.b_right_max) c.b_right_max = right;
       c.b_right_last = right;
     end
     if (c.ts) begin
@@ -331,6 +359,7 @@ class bmj_peer;
         tb_fail($sformatf("%s: TSval went back from %0d to %0d", c.name, c.b_tsval_last, s.tsval));
       if (int'(s.tsecr - c.ts_recent_init) < 0 || int'(s.tsecr - c.d_tsval_max) > 0)
         tb_fail($sformatf("%s: TSecr %0d was never sent by the peer", c.name, s.tsecr));
+      if (c.b_seen && s.tsval < c.b_tsval_last) c.b_tsval_wrapped = 1;
       c.b_tsval_last = s.tsval;
     end
     for (int k = 0; k < s.nsack; k++) begin
@@ -342,6 +371,8 @@ class bmj_peer;
     end
     c.b_ack_last = a;
     c.b_seen = 1;
+    f.probe = probe;
+    if (keep_frames) c.b_frames.push_back(f);
 
     // latency of the ACK for an in-order segment
     if (len == 0 && !fin && !probe) begin
@@ -379,12 +410,23 @@ class bmj_peer;
     if (a > c.p_una) begin
       c.p_una = a;
       c.p_dupacks = 0;
+      c.p_false_dups = 0;
       if (c.p_nxt < a) c.p_nxt = a;
       c.p_rto_due = c.p_una < c.p_nxt ? cycle + c.p_rto_cycles : -1;
-    end else if (a == c.p_una && s.payload_len() == 0 && c.p_una < c.p_nxt) begin
+    end else if (a == c.p_una && s.payload_len() == 0 && !(s.flags & (TCP_FIN | TCP_SYN)) && c.p_una < c.p_nxt &&
+                 s.wnd == c.p_last_wnd && !f.probe) begin
+      // Duplicate ACK as RFC 5681 defines it
       c.p_dupacks++;
+      if (!f.link_copy && !explained(c, a)) begin
+        c.p_false_dups++;
+        c.p_false_dups_total++;
+        if (c.p_false_dups >= 3)
+          tb_fail($sformatf("%s: %0d duplicate ACKs at %0d that no received segment explains (spurious fast retransmit)",
+                            c.name, c.p_false_dups, a));
+      end
       if (c.p_dupacks == 3 && !c.p_overshoot) c.p_rto_due = cycle;
     end
+    if (a >= c.p_una) c.p_last_wnd = s.wnd;
     if (a + (longint'(s.wnd) << c.rcv_wscale) > c.blk_right) c.blk_right = a + (longint'(s.wnd) << c.rcv_wscale);
     c.blk_ack_seen = a;
 
@@ -408,11 +450,28 @@ class bmj_peer;
     end
   endfunction
 
+  // Keeps the range of ACK numbers a duplicate ACK for this segment can carry, unless the segment certainly
+  // advanced RCV.NXT (in order, inside posted space confirmed to the host) or was certainly acceptable
+  function void note_excuse(bmj_conn c, bmj_seg s, longint off, int len, longint front_before);
+    longint low = c.d_rcv_low;
+    longint high = front_before < c.posted_end ? front_before : c.posted_end;
+    longint confirmed = c.posted_confirmed_end;
+    bit other = (s.flags & (TCP_FIN | TCP_SYN | TCP_RST)) != 0;
+    if (c.b_seen && !c.d_fin && c.b_ack_last > low) low = c.b_ack_last;
+    if (!other && len > 0 && off <= low && off + len > high && high < confirmed) begin
+      c.d_rcv_low = off + len < confirmed ? off + len : confirmed;
+      return;
+    end
+    if (!other && len == 0 && off >= high && off < confirmed - (longint'(1) << c.rcv_wscale)) return;
+    c.excuse_lo.push_back(low);
+    c.excuse_hi.push_back(c.d_data.front + 1);
+  endfunction
+
   // Bookkeeping for a frame the block accepted
   function void delivered(bmj_frame f);
     bmj_seg s = f.seg;
     bmj_conn c = f.conn;
-    longint a, off;
+    longint a, off, front_before;
     int len;
     if (f.mac_error || f.corrupt || c == null || s == null) return;
     a = seq_to_off(c.d_ack_max, c.blk_isn, s.ack);
@@ -427,6 +486,8 @@ class bmj_peer;
       if (c.d_zero_since < 0) c.d_zero_since = f.last_cycle;
     end else c.d_zero_since = -1;
     if (s.has_ts && int'(s.tsval - c.d_tsval_max) > 0) c.d_tsval_max = s.tsval;
+    front_before = c.d_data.front;
+    if (len > 0) c.d_last_data = f.last_cycle;
     if (len > 0) begin
       bit in_order = off <= c.d_data.front && off + len > c.d_data.front;
       void'(c.d_data.add(off, off + len));
@@ -437,5 +498,6 @@ class bmj_peer;
       end
     end
     if ((s.flags & TCP_FIN) && c.d_data.front >= off + len) c.d_fin = 1;
+    note_excuse(c, s, off, len, front_before);
   endfunction
 endclass

@@ -41,6 +41,59 @@ class bmj_test;
     end while (!all);
   endtask
 
+  // Waits until nothing has moved in either direction for 150 cycles
+  // Waits until nothing has moved in either direction for 150 cycles
+  task idle_wait();
+    int quiet = 0;
+    longint last = env.tx_frames;
+    while (quiet < 150) begin
+      env.wait_cycles(1);
+      if (env.tx_frames == last && !env.mac_rx.busy() && env.link_in.pending() == 0 && env.link_out.pending() == 0 &&
+          !env.mac_tx.in_frame && !env.mac_tx.vif.tvalid)
+        quiet++;
+      else quiet = 0;
+      last = env.tx_frames;
+    end
+  endtask
+
+  // A segment of the peer's stream built by the test, which keeps the peer's own sender out of the way
+  function bmj_seg peer_segment(bmj_conn c, longint off, int len, byte unsigned flags = 0);
+    bmj_seg s = env.peer.make_seg(c);
+    s.seq = off_to_seq(c.peer_isn, off);
+    for (int i = 0; i < len; i++) s.payload.push_back(stream_byte(c.rx_salt, off + i));
+    s.flags |= flags;
+    if (len > 0) s.flags |= TCP_PSH;
+    if (off + len > c.p_max) c.p_max = off + len;
+    return s;
+  endfunction
+
+  function void advance_peer(bmj_conn c, longint to);
+    if (to > c.p_nxt) c.p_nxt = to;
+    if (to > c.p_max) c.p_max = to;
+    c.p_target = c.p_nxt;
+  endfunction
+
+  function bit posts_open(bmj_conn c);
+    foreach (env.host.cmds[k]) if (env.host.cmds[k].conn == c && env.host.cmds[k].opcode == OP_POST_RECV) return 1;
+    return 0;
+  endfunction
+
+  task wait_posted(bmj_conn c);
+    longint start = cycle;
+    while (posts_open(c)) begin
+      env.wait_cycles(16);
+      if (cycle - start > 20000) tb_fail($sformatf("%s: POST_RECV not completed in 20,000 cycles", c.name));
+    end
+  endtask
+
+  // Pure ACKs (not probes) the block sent on a connection since frame index from
+  function void pure_acks(bmj_conn c, int from, ref bmj_frame acks[$]);
+    acks.delete();
+    for (int i = from; i < c.b_frames.size(); i++)
+      if (c.b_frames[i].seg.payload_len() == 0 && !c.b_frames[i].probe && !(c.b_frames[i].seg.flags & TCP_FIN))
+        acks.push_back(c.b_frames[i]);
+  endfunction
+
   function void traffic(bmj_conn c, longint tx, longint rx);
     c.tx_target = tx;
     c.rx_target = rx;
@@ -120,6 +173,9 @@ endclass
 
 // Cycles from the last beat of an in-order segment to the first beat of its ACK
 class test_ack_latency extends bmj_test;
+  longint lat_min = -1;
+  longint lat_max = -1;
+
   function new(bmj_env env, string name);
     super.new(env, name);
   endfunction
@@ -129,19 +185,6 @@ class test_ack_latency extends bmj_test;
     while (1) begin
       env.lite.read(REG_STAT_LO + 8 * ($urandom % 13), v);
       env.wait_cycles(rand_range(50, 250));
-    end
-  endtask
-
-  task idle_wait();
-    int quiet = 0;
-    longint last = env.tx_frames;
-    while (quiet < 150) begin
-      env.wait_cycles(1);
-      if (env.tx_frames == last && !env.mac_rx.busy() && env.link_in.pending() == 0 && env.link_out.pending() == 0 &&
-          !env.mac_tx.in_frame && !env.mac_tx.vif.tvalid)
-        quiet++;
-      else quiet = 0;
-      last = env.tx_frames;
     end
   endtask
 
@@ -175,6 +218,8 @@ class test_ack_latency extends bmj_test;
     end
     begin
       longint got = env.peer.latency_samples[count];
+      if (lat_min < 0 || got < lat_min) lat_min = got;
+      if (got > lat_max) lat_max = got;
       if (got != ACK_LATENCY_CYCLES || got > ACK_LATENCY_LIMIT)
         tb_fail($sformatf("%s: ACK latency %0d cycles for a %0d-byte segment with %0d SACK blocks, expected %0d", c.name,
                           got, len, nsack, ACK_LATENCY_CYCLES));
@@ -222,7 +267,9 @@ class test_ack_latency extends bmj_test;
         total++;
       end
     end
-    tb_note($sformatf("%0d ACK latency samples, all %0d cycles", total, ACK_LATENCY_CYCLES));
+    if (lat_min != lat_max || total == 0) tb_fail($sformatf("ACK latency not one fixed count: %0d to %0d cycles", lat_min, lat_max));
+    $display("ACK LATENCY %0d cycles from last beat in to first ACK beat out, one count over %0d samples (at most %0d required)",
+             lat_max, total, ACK_LATENCY_LIMIT);
     foreach (list[i]) begin
       list[i].p_target = list[i].p_nxt;
       list[i].rx_target = list[i].p_nxt;
@@ -732,7 +779,7 @@ class test_throughput extends bmj_test;
     longint unsigned drop0, drop1, frames0, frames1;
     longint sent;
     longint delivered0;
-    real rx_gbps, tx_gbps, rx_good, tx_good;
+    real rx_gbps, tx_gbps, rx_good, tx_good, mpps;
     longint rx_payload0, tx_payload0;
     void'($value$plusargs("conns=%d", n));
     void'($value$plusargs("window=%d", window));
@@ -790,8 +837,8 @@ class test_throughput extends bmj_test;
     end
     rx_good = (rx_good - rx_payload0) * 8.0 / (real'(window) * 25.0 / 12.0);
     tx_good = (tx_good - tx_payload0) * 8.0 / (real'(window) * 25.0 / 12.0);
-    $display("THROUGHPUT receive %.3f Gb/s on the wire (%.3f Gb/s payload), transmit %.3f Gb/s on the wire (%.3f Gb/s payload), over %0d cycles",
-             rx_gbps, rx_good, tx_gbps, tx_good, window);
+    $display("THROUGHPUT receive %.3f Gb/s on the wire (%.3f Gb/s payload), transmit %.3f Gb/s on the wire (%.3f Gb/s payload), %0d connections, 1,448-byte payloads, over %0d cycles",
+             rx_gbps, rx_good, tx_gbps, tx_good, n, window);
 
     // minimum-size pure ACKs at line rate
     foreach (list[i]) list[i].p_hold = 1;
@@ -818,15 +865,525 @@ class test_throughput extends bmj_test;
     env.wait_cycles(200);
     env.read_stat(STAT_RX_DROP_NO_SLOT, drop1);
     env.read_stat(STAT_RX_FRAMES, frames1);
-    $display("ACK RATE %.2f Mpps of 64-byte frames, %0d frames, counter 1 from %0d to %0d",
-             real'(env.mac_rx.wire_clock.window_frames) * 1000.0 / (real'(env.mac_rx.wire_clock.free_at - env.mac_rx.wire_clock.window_start) *
-             (25.0 / 12.0) / real'(env.mac_rx.wire_clock.units_per_cycle)), env.mac_rx.wire_clock.window_frames, drop0, drop1);
+    mpps = real'(env.mac_rx.wire_clock.window_frames) * 1000.0 / (real'(env.mac_rx.wire_clock.free_at -
+           env.mac_rx.wire_clock.window_start) * (25.0 / 12.0) / real'(env.mac_rx.wire_clock.units_per_cycle));
+    $display("ACK RATE %.2f Mpps of 64-byte pure ACKs received, %0d frames, %0d dropped (counter 1 from %0d to %0d)", mpps,
+             env.mac_rx.wire_clock.window_frames, drop1 - drop0, drop0, drop1);
     if (drop1 != 0) tb_fail($sformatf("%0d frames dropped for want of a frame slot", drop1));
+    if (mpps < 148.8) tb_fail($sformatf("pure ACKs received at %.2f Mpps, below 148.8 Mpps", mpps));
     if (frames1 - frames0 != env.rx_frames - delivered0 || env.mac_rx.wire_clock.window_frames != sent)
       tb_fail($sformatf("counter 0 rose by %0d for %0d minimum frames sent, %0d delivered", frames1 - frames0, sent,
                         env.rx_frames - delivered0));
     if (rx_gbps < 100.0) tb_fail($sformatf("receive throughput %.3f Gb/s is below 100 Gb/s", rx_gbps));
     if (tx_gbps < 100.0) tb_fail($sformatf("transmit throughput %.3f Gb/s is below 100 Gb/s", tx_gbps));
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// A POST_RECV and a peer segment land while a data segment's payload read is outstanding
+class test_post_recv_during_fetch extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn list[$];
+    int seg = 1200;
+    int rounds = 6;
+    env.host.n_qp_used = 1;
+    env.mem.fixed_rd_lat = 480;
+    env.mac_tx.ready_pct = 100;
+    env.peer.keep_frames = 1;
+    env.bring_up();
+    for (int i = 0; i < 3; i++) begin
+      bmj_conn c = env.new_conn(0, i == 2, i != 1, i != 0);
+      c.rcv_wscale = i == 0 ? 0 : i == 1 ? 3 : 7;
+      c.auto_run = 0;
+      traffic(c, 0, 0);
+      list.push_back(c);
+    end
+    install_all(list);
+    foreach (list[i]) begin
+      void'(env.host.post(list[i], seg, 0));
+      wait_posted(list[i]);
+    end
+    foreach (list[i]) begin
+      bmj_conn c = list[i];
+      for (int r = 0; r < rounds; r++) begin
+        longint reads = env.mem.send_reads;
+        longint start, end_off, posted;
+        int first = c.b_frames.size();
+        bmj_frame acks[$];
+        bmj_frame data;
+        idle_wait();
+
+        // the send and the post share one submission fetch, so the post is taken while the payload is read
+        void'(env.host.send(c, 1000 + 37 * r, r * 5));
+        void'(env.host.post(c, seg, r * 3));
+        posted = c.posted_end;
+        start = cycle;
+        while (env.mem.send_reads == reads) begin
+          env.wait_cycles(1);
+          if (cycle - start > 5000) tb_fail($sformatf("%s: no payload read for a SEND in 5,000 cycles", c.name));
+        end
+        env.peer.send_seg(c, peer_segment(c, c.p_nxt, seg));
+        end_off = c.p_nxt + seg;
+        advance_peer(c, end_off);
+
+        start = cycle;
+        while (c.b_nxt_max < c.tx_submitted) begin
+          env.wait_cycles(1);
+          if (cycle - start > 5000) tb_fail($sformatf("%s: SEND not on the wire 5,000 cycles after its read", c.name));
+        end
+        for (int k = first; k < c.b_frames.size(); k++)
+          if (c.b_frames[k].seg.payload_len() > 0) begin
+            data = c.b_frames[k];
+            break;
+          end
+        pure_acks(c, first, acks);
+        if (acks.size() == 0 || acks[0].first_cycle > data.first_cycle)
+          tb_fail($sformatf("%s: no ACK left while the payload was read, round %0d", c.name, r));
+
+        // the data segment carries the state of the moment it leaves
+        begin
+          longint a = seq_to_off(c.b_ack_last, c.peer_isn, data.seg.ack);
+          longint w = (posted - a) >> c.rcv_wscale;
+          if (w == 0 && posted > a) w = 1;
+          if (w > 65535) w = 65535;
+          if (a != end_off)
+            tb_fail($sformatf("%s: data segment left with ACK %0d, the newest is %0d (round %0d)", c.name, a, end_off, r));
+          if (data.seg.wnd != w)
+            tb_fail($sformatf("%s: data segment left with window %0d, the newest is %0d (round %0d)", c.name, data.seg.wnd, w,
+                              r));
+        end
+        wait_posted(c);
+      end
+
+      // fill the last buffer so every posted byte is reported
+      env.peer.send_seg(c, peer_segment(c, c.p_nxt, seg));
+      advance_peer(c, c.p_nxt + seg);
+      c.tx_target = c.tx_submitted;
+      c.rx_target = c.p_target;
+    end
+    env.wait_done(list, "data");
+    env.final_checks(1);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// In-order minimum segments back to back with the transmitter idle: one ACK each at the fixed count
+class test_ack_back_to_back extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn list[$];
+    int bursts = 6;
+    int burst_len = 16;
+    int total = 0;
+    longint lat_min = -1, lat_max = -1;
+    env.host.n_qp_used = 1;
+    env.mac_tx.ready_pct = 100;
+    env.bring_up();
+    list.push_back(env.new_conn(0, 0, 0, 0));
+    list.push_back(env.new_conn(0, 0, 1, 1));
+    list.push_back(env.new_conn(0, 1, 1, 0));
+    foreach (list[i]) begin
+      list[i].auto_run = 0;
+      traffic(list[i], 0, 0);
+    end
+    install_all(list);
+    foreach (list[i]) begin
+      bmj_conn c = list[i];
+      int lens[$];
+      int bytes = 0;
+      for (int k = 0; k < bursts * burst_len; k++) begin
+        lens.push_back(rand_range(1, 6));
+        bytes += lens[k];
+      end
+      // one buffer for the whole run: a window update during a burst would make the transmitter busy
+      void'(env.host.post(c, bytes, 0));
+      wait_posted(c);
+      for (int b = 0; b < bursts; b++) begin
+        int count = env.peer.latency_samples.size();
+        int acks0 = c.b_pure_acks;
+        idle_wait();
+        env.mac_rx.back_to_back = b % 2 == 0;
+        for (int k = 0; k < burst_len; k++) begin
+          int len = lens[b*burst_len+k];
+          env.peer.send_seg(c, peer_segment(c, c.p_nxt, len));
+          advance_peer(c, c.p_nxt + len);
+        end
+        idle_wait();
+        if (env.peer.latency_samples.size() - count != burst_len || c.b_pure_acks - acks0 != burst_len)
+          tb_fail($sformatf("%s: %0d segments back to back gave %0d pure ACKs, %0d of them carrying their own segment's ACK number",
+                            c.name, burst_len, c.b_pure_acks - acks0, env.peer.latency_samples.size() - count));
+        for (int k = count; k < env.peer.latency_samples.size(); k++) begin
+          longint got = env.peer.latency_samples[k];
+          if (lat_min < 0 || got < lat_min) lat_min = got;
+          if (got > lat_max) lat_max = got;
+          if (got != ACK_LATENCY_CYCLES || got > ACK_LATENCY_LIMIT)
+            tb_fail($sformatf("%s: ACK %0d of a back-to-back burst left after %0d cycles, expected %0d", c.name, k - count, got,
+                              ACK_LATENCY_CYCLES));
+          total++;
+        end
+      end
+      c.rx_target = c.p_target;
+    end
+    env.mac_rx.back_to_back = 0;
+    $display("ACK LATENCY back to back %0d cycles, one count over %0d samples", lat_max, total);
+    env.wait_done(list, "data");
+    env.final_checks(1);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// S2 to S5 before S1: one pure duplicate ACK per out-of-order segment with its own fields, then one new ACK
+class test_reorder_burst extends bmj_test;
+  bit sack;
+
+  function new(bmj_env env, string name, bit sack);
+    super.new(env, name);
+    this.sack = sack;
+  endfunction
+
+  virtual task body();
+    bmj_conn list[$];
+    int sizes[5] = '{1, 40, 100, 300, 600};
+    env.host.n_qp_used = 1;
+    env.mac_tx.ready_pct = 100;
+    env.peer.keep_frames = 1;
+    env.bring_up();
+    list.push_back(env.new_conn(0, 0, 1, sack));
+    list.push_back(env.new_conn(0, 1, 0, sack));
+    foreach (list[i]) begin
+      list[i].auto_run = 0;
+      traffic(list[i], 0, 0);
+    end
+    install_all(list);
+    foreach (list[i]) begin
+      bmj_conn c = list[i];
+      int total = 0;
+      foreach (sizes[r]) total += 5 * sizes[r];
+      void'(env.host.post(c, total, 0));
+      wait_posted(c);
+      foreach (sizes[r]) begin
+        int len = sizes[r];
+        longint hole = c.p_nxt;
+        int first = c.b_frames.size();
+        bmj_frame acks[$];
+        int dups = 0;
+        longint newest = -1;
+        idle_wait();
+        c.p_hold = 1;
+        env.mac_rx.back_to_back = r != 2;
+        for (int k = 1; k <= 5; k++) begin
+          int part = k % 5;
+          env.peer.send_seg(c, peer_segment(c, hole + part * len, len));
+        end
+        advance_peer(c, hole + 5 * len);
+        idle_wait();
+        pure_acks(c, first, acks);
+        foreach (acks[k]) begin
+          longint a = seq_to_off(hole, c.peer_isn, acks[k].seg.ack);
+          if (a == hole) begin
+            if (newest >= 0)
+              tb_fail($sformatf("%s: duplicate ACK at %0d after the ACK moved to %0d (segment size %0d)", c.name, hole, newest,
+                                len));
+            dups++;
+            if (!sack && acks[k].seg.nsack != 0) tb_fail($sformatf("%s: SACK blocks without SACK permitted", c.name));
+            if (sack) begin
+              longint l = seq_to_off(hole, c.peer_isn, acks[k].seg.sack_left[0]);
+              longint rr = seq_to_off(hole, c.peer_isn, acks[k].seg.sack_right[0]);
+              if (acks[k].seg.nsack != 1 || l != hole + len || rr != hole + (dups + 1) * len)
+                tb_fail($sformatf("%s: duplicate ACK %0d carries %0d SACK blocks, first %0d..%0d, expected one block %0d..%0d",
+                                  c.name, dups, acks[k].seg.nsack, l, rr, hole + len, hole + (dups + 1) * len));
+            end
+          end else begin
+            if (newest >= 0 && a == newest)
+              tb_fail($sformatf("%s: pure ACK at %0d repeated after the burst (false duplicate, segment size %0d)", c.name, a,
+                                len));
+            if (a != hole + len && a != hole + 5 * len)
+              tb_fail($sformatf("%s: ACK %0d after the hole was filled, expected %0d or %0d", c.name, a, hole + len,
+                                hole + 5 * len));
+            newest = a;
+          end
+        end
+        if (dups != 4)
+          tb_fail($sformatf("%s: %0d pure duplicate ACKs for 4 out-of-order segments of %0d bytes", c.name, dups, len));
+        if (newest < 0) tb_fail($sformatf("%s: no ACK after the hole was filled", c.name));
+        tb_note($sformatf("%s: %0d-byte segments, 4 duplicates at %0d, then ACK %0d", c.name, len, hole, newest));
+
+        // the peer resends whatever the block did not keep
+        c.p_nxt = c.p_una > newest ? c.p_una : newest;
+        c.p_rto_due = -1;
+        c.p_hold = 0;
+        while (c.p_una < c.p_target) env.wait_cycles(16);
+      end
+      c.rx_target = c.p_target;
+    end
+    env.mac_rx.back_to_back = 0;
+    env.wait_done(list, "data");
+    env.final_checks(1);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// Replies the block must send even when they repeat the last ACK, each after the previous ACK was lost
+class test_required_replies extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Sends one segment and expects exactly one pure ACK carrying the newest ACK number
+  task expect_reply(bmj_conn c, bmj_seg s, string what, longint ack, bit lose);
+    int acks0 = c.b_pure_acks;
+    longint start = cycle;
+    if (lose) begin
+      env.link_out.drop_conn = c;
+      env.link_out.drop_acks = 1;
+    end
+    env.peer.send_seg(c, s);
+    while (c.b_pure_acks == acks0) begin
+      env.wait_cycles(1);
+      if (cycle - start > 3000) tb_fail($sformatf("%s: no reply to %s in 3,000 cycles", c.name, what));
+    end
+    idle_wait();
+    if (c.b_pure_acks - acks0 != 1)
+      tb_fail($sformatf("%s: %0d pure ACKs in reply to %s", c.name, c.b_pure_acks - acks0, what));
+    if (c.b_pure_ack_offs[c.b_pure_ack_offs.size()-1] != ack)
+      tb_fail($sformatf("%s: reply to %s carries ACK %0d, expected %0d", c.name, what, c.b_pure_ack_offs[c.b_pure_ack_offs.size()-1],
+                        ack));
+    if (lose && env.link_out.drop_acks != 0) tb_fail($sformatf("%s: the reply to %s was not the frame lost", c.name, what));
+    env.link_out.drop_acks = 0;
+    if (lose) tb_note($sformatf("%s: reply to %s with ACK %0d, lost on the link", c.name, what, ack));
+    else tb_note($sformatf("%s: reply to %s with ACK %0d", c.name, what, ack));
+  endtask
+
+  virtual task body();
+    bmj_conn list[$];
+    int first = 3000;
+    env.host.n_qp_used = 1;
+    env.mac_tx.ready_pct = 100;
+    env.bring_up();
+    list.push_back(env.new_conn(0, 0, 1, 1));
+    list.push_back(env.new_conn(0, 1, 0, 0));
+    foreach (list[i]) begin
+      list[i].auto_run = 0;
+      list[i].rcv_wscale = 0;
+      traffic(list[i], 0, 0);
+    end
+    install_all(list);
+    foreach (list[i]) begin
+      bmj_conn c = list[i];
+      longint seg_end;
+      bmj_seg s;
+      void'(env.host.post(c, first, 0));
+      wait_posted(c);
+      idle_wait();
+      c.p_hold = 1;
+
+      // old data: its ACK is lost, the peer retransmits
+      s = peer_segment(c, 0, 1000);
+      expect_reply(c, s, "new data", 1000, 1);
+      s = peer_segment(c, 0, 1000);
+      expect_reply(c, s, "old data retransmitted", 1000, 1);
+      s = peer_segment(c, 0, 1000);
+      expect_reply(c, s, "old data retransmitted again", 1000, 0);
+      advance_peer(c, 1000);
+
+      // challenge ACKs for a RST inside the window but not at RCV.NXT (RFC 5961 section 3.2)
+      s = peer_segment(c, 1100, 0, TCP_RST);
+      s.flags = TCP_RST;
+      expect_reply(c, s, "an in-window RST", 1000, 1);
+      s = peer_segment(c, 1200, 0, TCP_RST);
+      s.flags = TCP_RST;
+      expect_reply(c, s, "a second in-window RST", 1000, 0);
+
+      // fill the posted space, so the window closes; that ACK is lost
+      seg_end = first;
+      s = peer_segment(c, 1000, 1000);
+      expect_reply(c, s, "new data", 2000, 0);
+      s = peer_segment(c, 2000, int'(seg_end - 2000));
+      expect_reply(c, s, "data up to the posted edge", seg_end, 1);
+      advance_peer(c, seg_end);
+
+      // zero-window probes: one byte at RCV.NXT, trimmed
+      s = peer_segment(c, seg_end, 1);
+      expect_reply(c, s, "a zero-window probe", seg_end, 1);
+      s = peer_segment(c, seg_end, 1);
+      expect_reply(c, s, "a second zero-window probe", seg_end, 0);
+
+      // keepalive probes at RCV.NXT - 1 with no data
+      s = peer_segment(c, seg_end - 1, 0);
+      expect_reply(c, s, "a keepalive probe", seg_end, 1);
+      s = peer_segment(c, seg_end - 1, 0);
+      expect_reply(c, s, "a second keepalive probe", seg_end, 0);
+
+      // reopen and finish with ordinary traffic
+      c.p_hold = 0;
+      c.auto_run = 1;
+      c.post_min = 1000;
+      c.post_max = 3000;
+      traffic(c, 5000, 12000);
+      c.p_nxt = c.p_una;
+      env.host.poke(c);
+    end
+    env.wait_done(list, "data");
+    env.final_checks(1);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// Sequence numbers of both directions and the peer's timestamps wrap past 2^32
+class test_seq_wrap extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn list[$];
+    // the block's TSval, if taken from i_time_ns, steps from 0xFFFFFFFF to 0 about 50 us in
+    longint unsigned wrap_ns = 64'd4294967296 * 64'd1024000;
+    env.time_base = wrap_ns - 64'd50000;
+    env.host.n_qp_used = 2;
+    env.peer.ts_base = 32'hFFFF_FFFF - 32'd40;
+    env.bring_up();
+    for (int i = 0; i < 3; i++) begin
+      bmj_conn c = env.new_conn(i % 2, i == 1, 1, i != 2);
+      c.blk_isn = 32'hFFFF_FFFF - 32'(20000 + 3001 * i);
+      c.peer_isn = 32'hFFFF_FFFF - 32'(15000 + 2003 * i);
+      c.send_max = 6000;
+      c.post_max = 6000;
+      c.p_seg_min = 100;
+      traffic(c, 60000, 60000);
+      list.push_back(c);
+    end
+    install_all(list);
+    env.wait_done(list, "data");
+    foreach (list[i]) begin
+      bmj_conn c = list[i];
+      if (longint'(c.blk_isn) + c.b_nxt_max < 64'h1_0000_0000 || longint'(c.peer_isn) + c.d_data.front < 64'h1_0000_0000)
+        tb_fail($sformatf("%s: the sequence numbers did not wrap", c.name));
+      tb_note($sformatf("%s: sequence numbers wrapped both ways, block TSval %s", c.name,
+                        c.b_tsval_wrapped ? "wrapped too" : "did not wrap"));
+    end
+    if (env.peer.tsclock() > 32'hFFFF_0000) tb_fail("the peer's TSval did not wrap");
+    env.final_checks(1);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// Posted space ends inside a segment: the head is kept, the rest trimmed; a buffer past N_RING is refused
+class test_buffers_run_out extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  task run_to_edge(bmj_conn c, string what);
+    longint start = cycle;
+    c.p_target = c.posted_end + 1500;
+    c.p_nxt = c.p_una;
+    c.p_hold = 0;
+    while (c.b_ack_last < c.posted_end || c.rx_edge < c.posted_end) begin
+      env.wait_cycles(16);
+      if (cycle - start > 60000)
+        tb_fail($sformatf("%s: %s: ACK %0d and RECV edge %0d, posted edge %0d", c.name, what, c.b_ack_last, c.rx_edge,
+                          c.posted_end));
+    end
+    c.p_hold = 1;
+    idle_wait();
+    if (c.b_ack_last != c.posted_end)
+      tb_fail($sformatf("%s: %s: ACK %0d passes the posted edge %0d", c.name, what, c.b_ack_last, c.posted_end));
+    if (c.bufs_done != c.posts_all.size())
+      tb_fail($sformatf("%s: %s: %0d of %0d buffers reported done", c.name, what, c.bufs_done, c.posts_all.size()));
+    tb_note($sformatf("%s: %s: ACK and RECV edge at the posted edge %0d", c.name, what, c.posted_end));
+  endtask
+
+  virtual task body();
+    bmj_conn list[$];
+    // buffer sizes of each round, rounds separated by 0
+    int plan[$] = '{1000, 0, 1, 2, 3, 517, 0, 1448, 0, 1447, 0, 2897, 0, 63, 64, 65, 0, 5000, 0};
+    env.host.n_qp_used = 1;
+    env.bring_up();
+    for (int i = 0; i < 2; i++) begin
+      bmj_conn c = env.new_conn(0, i == 1, 1, 1);
+      c.rcv_wscale = i == 0 ? 0 : 5;
+      c.auto_run = 0;
+      c.p_overshoot = 1;
+      c.p_seg_min = 1448;
+      c.p_seg_max = 1448;
+      c.p_rto_cycles = 1500;
+      c.p_hold = 1;
+      traffic(c, 0, 0);
+      list.push_back(c);
+    end
+    install_all(list);
+    foreach (list[i]) begin
+      bmj_conn c = list[i];
+      foreach (plan[k]) begin
+        if (plan[k] > 0) begin
+          void'(env.host.post(c, plan[k], (k * 13) % 64));
+          continue;
+        end
+        wait_posted(c);
+        run_to_edge(c, $sformatf("buffers ending at %0d", c.posted_end));
+      end
+
+      // N_RING buffers that cannot fill while the peer is held, then one more
+      env.wait_cycles(300);
+      for (int k = 0; k < env.n_ring; k++) void'(env.host.post(c, 100 + k, k));
+      wait_posted(c);
+      begin
+        bmj_cmd refused = env.host.post(c, 4000, 0);
+        if (refused.exp_status != ST_RING_FULL) tb_fail("host model did not expect RING_FULL past N_RING buffers");
+        wait_posted(c);
+      end
+      run_to_edge(c, "after RING_FULL");
+      c.p_target = c.posted_end;
+      c.p_hold = 0;
+      c.rx_target = c.p_target;
+    end
+    env.wait_done(list, "data");
+    env.final_checks(0);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// A 48-byte posted buffer at window scale 7 still gets the one-unit window
+class test_small_buffer_ws7 extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn list[$];
+    env.host.n_qp_used = 1;
+    env.peer.keep_frames = 1;
+    env.bring_up();
+    for (int i = 0; i < 2; i++) begin
+      bmj_conn c = env.new_conn(0, 0, i == 0, 0);
+      c.rcv_wscale = 7;
+      c.post_min = 48;
+      c.post_max = 48;
+      c.post_depth = 1;
+      c.p_seg_min = 1448;
+      c.p_seg_max = 1448;
+      c.p_rto_cycles = 2000;
+      traffic(c, 0, 48 * 20);
+      list.push_back(c);
+    end
+    install_all(list);
+    env.wait_done(list, "data");
+    foreach (list[i]) begin
+      bmj_conn c = list[i];
+      int ones = 0;
+      foreach (c.b_frames[k]) if (c.b_frames[k].seg.wnd == 1) ones++;
+      if (ones == 0) tb_fail($sformatf("%s: the one-unit window was never advertised", c.name));
+      tb_note($sformatf("%s: %0d frames advertised the one-unit window", c.name, ones));
+    end
+    env.final_checks(1);
     env.tshark_checks(0);
   endtask
 endclass
@@ -890,6 +1447,38 @@ class bmj_test_factory;
       end
       "throughput": begin
         test_throughput t = new(env, name);
+        return t;
+      end
+      "post_recv_during_fetch": begin
+        test_post_recv_during_fetch t = new(env, name);
+        return t;
+      end
+      "ack_back_to_back": begin
+        test_ack_back_to_back t = new(env, name);
+        return t;
+      end
+      "reorder_burst_sack": begin
+        test_reorder_burst t = new(env, name, 1);
+        return t;
+      end
+      "reorder_burst_nosack": begin
+        test_reorder_burst t = new(env, name, 0);
+        return t;
+      end
+      "required_replies": begin
+        test_required_replies t = new(env, name);
+        return t;
+      end
+      "seq_wrap": begin
+        test_seq_wrap t = new(env, name);
+        return t;
+      end
+      "buffers_run_out": begin
+        test_buffers_run_out t = new(env, name);
+        return t;
+      end
+      "small_buffer_ws7": begin
+        test_small_buffer_ws7 t = new(env, name);
         return t;
       end
       default: tb_fail($sformatf("unknown test %s", name));
