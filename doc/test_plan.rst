@@ -21,8 +21,10 @@ Top-level tests
    * - ``multi_conn_64``
      - 64 connections with data both ways
    * - ``ack_latency``
-     - one fixed ACK latency of at most 48 cycles over every payload length
-       and option mix, with host and timer events running
+     - exactly 40 cycles from a segment's last beat to its pure ACK's first
+       beat, measured at the ports over every payload length and option mix
+       with host and timer events running; it prints the count it measured
+       in an ``ACK LATENCY`` line
    * - ``send_sizes``
      - sends of every size from 1 byte to several MSS at every alignment,
        completion only after the peer acknowledged everything
@@ -47,13 +49,87 @@ Top-level tests
    * - ``zero_window``
      - zero window with queued data, persist probes, reopening
    * - ``throughput``
-     - 1,024 connections at 100 Gb/s each way with 1 µs host reads, and
-       64-byte ACKs at 148.8 Mpps
+     - 1,024 connections with 1,448-byte payloads and 1 µs host reads, which
+       must reach 100 Gb/s each way, then 64-byte pure ACKs, which must be
+       received at 148.8 Mpps with none dropped; it prints ``THROUGHPUT`` and
+       ``ACK RATE`` lines with the measured figures
+   * - ``post_recv_during_fetch``
+     - a ``SEND`` and a ``POST_RECV`` fetched together at 1 µs host read
+       latency, and a peer segment landing while the payload is read: an ACK
+       leaves first, and the data segment must then carry exactly the newest
+       ACK number and window
+   * - ``ack_back_to_back``
+     - bursts of 16 in-order minimum segments, back to back and at wire
+       timing, with the transmitter idle: one pure ACK per segment, each with
+       its own segment's ACK number and each exactly 40 cycles after the
+       segment's last beat
+   * - ``reorder_burst_sack``, ``reorder_burst_nosack``
+     - S2 to S5 before S1, for segments of 1 to 600 bytes: exactly four pure
+       duplicates at S1's sequence number, with one SACK block covering the
+       out-of-order data received so far when SACK is on, then one ACK past
+       the hole and no repeat of it
+   * - ``required_replies``
+     - old data retransmitted, an in-window RST (challenge ACK), a zero-window
+       probe and a keepalive probe at ``RCV.NXT`` - 1, each sent after the
+       previous ACK was lost on the link: exactly one pure ACK each, with the
+       newest ACK number
+   * - ``seq_wrap``
+     - both sequence spaces and the peer's ``TSval`` wrap past 2\ :sup:`32`
+       with timestamps on, and ``i_time_ns`` crosses the point where a
+       ``TSval`` taken from it wraps
+   * - ``buffers_run_out``
+     - posted space ending inside a segment at several offsets and scales:
+       the ACK and the ``RECV`` edge stop exactly at the posted edge, then a
+       ``POST_RECV`` past ``N_RING`` outstanding buffers completes with
+       ``RING_FULL`` and widens nothing
+   * - ``small_buffer_ws7``
+     - one 48-byte buffer at a time at receive window scale 7: the one-unit
+       window is advertised and the data keeps flowing
+
+Every top-level test runs the peer's checks on each frame the block sends.
+The ACK number must never go back. The right edge (ACK number plus the window
+shifted by the scale) must never fall a whole scale unit or more below the
+highest edge already sent, and never lie a scale unit or more past the posted
+edge. The window field must not exceed the posted space above the ACK number,
+shifted and rounded down, or 1 when that gives 0 with space free. The posted
+edge here counts only buffers the block accepted and the host had submitted
+before the frame started. The peer also counts duplicate ACKs as RFC 5681
+defines them, and three in a row that no received segment explains
+(out-of-order, old, trimmed or unacceptable data, a RST or a probe) fail the
+test as a spurious fast retransmit.
+
+The ``tb_ref_*`` entries run the same tests on the behavioural stand-in in
+``dv/tb/bmj_ref_model.svh``, which checks the testbench itself. The stand-in
+has no SACK and drops out-of-order data, so ``reorder_burst_sack`` has no
+stand-in run.
+
+Design-review cases
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - test
+   * - K1, data leaving with older ACK fields than a frame already sent
+     - ``post_recv_during_fetch``, and the peer's ACK and right-edge checks in
+       every test
+   * - P1, lane ACKs patched with a newer segment's state
+     - ``ack_back_to_back`` and ``ack_latency``
+   * - P2, duplicate ACKs patched into false duplicates
+     - ``reorder_burst_sack`` and ``reorder_burst_nosack``, and the peer's
+       duplicate-ACK check in every test
+   * - P3, required replies suppressed as repeats
+     - ``required_replies``
+   * - P4, SYN-ACK and the CE-change ACK patched
+     - not tested, because SYN handling, ECN and DCTCP are not built (see
+       Planned tests)
 
 Planned tests
 -------------
 
-These cases wait for the pacing calendar.
+Cases B4, R1 and R5 wait for the pacing calendar, and P4 waits for SYN
+handling, ECN and DCTCP. O1 is not written yet.
 
 .. list-table::
    :header-rows: 1
@@ -73,3 +149,7 @@ These cases wait for the pacing calendar.
    * - O1
      - send 64 KB and close while cwnd holds data back: the FIN follows the
        last byte and no RTO is needed
+   * - P4
+     - passive open with ECN setup: the SYN-ACK keeps its unscaled window and
+       ECN flags, then CE marks toggling with the echoed ECE checked against
+       RFC 8257 section 3.2

@@ -910,12 +910,13 @@ class test_post_recv_during_fetch extends bmj_test;
     foreach (list[i]) begin
       bmj_conn c = list[i];
       for (int r = 0; r < rounds; r++) begin
-        longint reads = env.mem.send_reads;
-        longint start, end_off, posted;
-        int first = c.b_frames.size();
+        longint reads, start, end_off, posted;
+        int first;
         bmj_frame acks[$];
         bmj_frame data;
         idle_wait();
+        reads = env.mem.send_reads;
+        first = c.b_frames.size();
 
         // the send and the post share one submission fetch, so the post is taken while the payload is read
         void'(env.host.send(c, 1000 + 37 * r, r * 5));
@@ -1006,9 +1007,10 @@ class test_ack_back_to_back extends bmj_test;
       void'(env.host.post(c, bytes, 0));
       wait_posted(c);
       for (int b = 0; b < bursts; b++) begin
-        int count = env.peer.latency_samples.size();
-        int acks0 = c.b_pure_acks;
+        int count, acks0;
         idle_wait();
+        count = env.peer.latency_samples.size();
+        acks0 = c.b_pure_acks;
         env.mac_rx.back_to_back = b % 2 == 0;
         for (int k = 0; k < burst_len; k++) begin
           int len = lens[b*burst_len+k];
@@ -1071,11 +1073,12 @@ class test_reorder_burst extends bmj_test;
       foreach (sizes[r]) begin
         int len = sizes[r];
         longint hole = c.p_nxt;
-        int first = c.b_frames.size();
+        int first;
         bmj_frame acks[$];
         int dups = 0;
         longint newest = -1;
         idle_wait();
+        first = c.b_frames.size();
         c.p_hold = 1;
         env.mac_rx.back_to_back = r != 2;
         for (int k = 1; k <= 5; k++) begin
@@ -1244,12 +1247,14 @@ class test_seq_wrap extends bmj_test;
 
   virtual task body();
     bmj_conn list[$];
-    // the block's TSval, if taken from i_time_ns, steps from 0xFFFFFFFF to 0 about 50 us in
     longint unsigned wrap_ns = 64'd4294967296 * 64'd1024000;
-    env.time_base = wrap_ns - 64'd50000;
     env.host.n_qp_used = 2;
-    env.peer.ts_base = 32'hFFFF_FFFF - 32'd40;
     env.bring_up();
+
+    // i_time_ns jumps forward, so a TSval taken from it steps from 0xFFFFFFFF to 0 about 20 us from now,
+    // and the peer's TSval wraps about 10 us from now
+    env.time_base = wrap_ns - 64'd20000 - cycle * 25 / 12;
+    env.peer.ts_base = 32'hFFFF_FFFF - 32'd10 - 32'(cycle / 480);
     for (int i = 0; i < 3; i++) begin
       bmj_conn c = env.new_conn(i % 2, i == 1, 1, i != 2);
       c.blk_isn = 32'hFFFF_FFFF - 32'(20000 + 3001 * i);

@@ -42,6 +42,24 @@ plus a few MSS for duplicate ACKs), ACKs that never go back or cover bytes that
 were not delivered intact, and the advertised window against the host's posted
 space. Zero-length segments must be pure ACKs or window probes at `SND.UNA` - 1.
 
+The window check follows the specification's rounding. The right edge may move
+left by less than one scale unit, because the field is rounded down, but never
+by a whole unit from the highest edge sent, and it may pass the posted edge by
+less than one unit only through the one-unit minimum. The posted edge is taken
+from buffers the block accepted and the host had submitted before the frame
+started. A `POST_RECV` beyond `N_RING` outstanding buffers is expected to
+complete with `RING_FULL`, takes no sequence space and owns no memory, so a
+write into it fails. The host only predicts the refusal when no data has
+reached the block since its oldest outstanding buffer was posted, because its
+own count of outstanding buffers lags the block's.
+
+The peer counts duplicate ACKs as RFC 5681 defines them (same ACK number and
+window, no data, data outstanding). Each segment delivered to the block that
+could not move its ACK number (out of order, old, trimmed, unacceptable, a
+RST) may explain one duplicate carrying an ACK number in the range the block
+could have held then. Three unexplained duplicates in a row fail the test as a
+spurious fast retransmit.
+
 The host checks each completion against its command: status, cookie, handle,
 ring order, phase bit, and that a `SEND` completes only after the peer's ACK for
 its last byte reached the block. `RECV` edges must not go back, must be backed
@@ -58,8 +76,9 @@ From the repository root:
 
 Each test writes `sim.log`, `rxN.pcap` (frames the block accepted) and
 `txN.pcap` (frames the block sent) in its run folder. Useful plusargs are
-`+max_cycles=N` (watchdog), `+mem_mb=N` (host memory), and for the
-throughput test `+conns=N`, `+window=N` and `+ack_cycles=N`.
+`+max_cycles=N` (watchdog), `+mem_mb=N` (host memory), `+trace_frames` (one
+line per frame the block sends, with its ACK number, window and right edge),
+and for the throughput test `+conns=N`, `+window=N` and `+ack_cycles=N`.
 
 The `tb_ref_*` entries build the same tests against `bmj_ref_model` instead
 of the RTL. They check the testbench, not the block.
