@@ -1011,7 +1011,7 @@ class test_ack_back_to_back extends bmj_test;
         idle_wait();
         count = env.peer.latency_samples.size();
         acks0 = c.b_pure_acks;
-        env.mac_rx.back_to_back = b % 2 == 0;
+        env.mac_rx.back_to_back = b % 2 == 1;
         for (int k = 0; k < burst_len; k++) begin
           int len = lens[b*burst_len+k];
           env.peer.send_seg(c, peer_segment(c, c.p_nxt, len));
@@ -1271,8 +1271,8 @@ class test_seq_wrap extends bmj_test;
       bmj_conn c = list[i];
       if (longint'(c.blk_isn) + c.b_nxt_max < 64'h1_0000_0000 || longint'(c.peer_isn) + c.d_data.front < 64'h1_0000_0000)
         tb_fail($sformatf("%s: the sequence numbers did not wrap", c.name));
-      tb_note($sformatf("%s: sequence numbers wrapped both ways, block TSval %s", c.name,
-                        c.b_tsval_wrapped ? "wrapped too" : "did not wrap"));
+      if (c.b_tsval_wrapped) tb_note($sformatf("%s: sequence numbers wrapped both ways, and the block's TSval", c.name));
+      else tb_note($sformatf("%s: sequence numbers wrapped both ways, the block's TSval did not", c.name));
     end
     if (env.peer.tsclock() > 32'hFFFF_0000) tb_fail("the peer's TSval did not wrap");
     env.final_checks(1);
