@@ -262,7 +262,6 @@ class bmj_host;
       if (!c.p_hold || env.link_in.pending() > 0 || env.mac_rx.busy() || c.d_last_data + 200 >= c.posts[0].issued)
         tb_fail($sformatf("%s: POST_RECV beyond N_RING while an outstanding buffer can still fill", c.name));
       k.exp_status = ST_RING_FULL;
-      c.refused_posts++;
       submit(c.qp, e);
       return k;
     end

@@ -419,7 +419,6 @@ class bmj_peer;
       c.p_dupacks++;
       if (!f.link_copy && !explained(c, a)) begin
         c.p_false_dups++;
-        c.p_false_dups_total++;
         if (c.p_false_dups >= 3)
           tb_fail($sformatf("%s: %0d duplicate ACKs at %0d that no received segment explains (spurious fast retransmit)",
                             c.name, c.p_false_dups, a));
