@@ -178,11 +178,31 @@ paper, section 3.2.2).
 The receive compute checks acceptance with 32-bit serial arithmetic, PAWS,
 and RST and SYN in the window, then processes the ACK and the out-of-order
 list. Bytes below ``RCV.NXT`` and past the posted receive space are trimmed.
+Bytes already held out of order are in the host buffer, so they are never
+placed again. An in-order segment that overlaps a held range is placed up to
+the start of that range and ``RCV.NXT`` moves to its end, and anything the
+segment carries past the range is dropped for the peer to send again. An
+out-of-order segment that lies inside a held range places nothing, and one
+that only partly overlaps held data is not taken.
+
 ``bmj_rx_place`` keeps up to ``N_RING`` posted buffers per connection in one
 wide RAM word, each with its starting sequence number, so the buffers that a
 segment touches are found by parallel compares. It splits a segment at buffer
 boundaries, writes each piece by DMA, and reports the in-order edge only
 after the write responses of all data below it have arrived.
+
+The ring is the one place that decides whether a ``POST_RECV`` is taken, in
+the same way as ``bmj_tx_build`` decides for sends. The allocating event opens
+the ring from W with the incarnation, the queue pair and ``RCV.NXT``. Dispatch
+then offers each buffer to ``bmj_rx_place`` before anything else happens, and
+the ring reserves an entry or refuses with ``RING_FULL`` (every entry posted or
+reserved) or ``UNKNOWN_CONN`` (no open ring of that incarnation). A refused
+buffer completes at once from dispatch and never reaches the pipeline. An
+accepted one becomes the ``POST_RECV`` event, whose receive compute widens the
+posted edge, writes the ``CMD`` completion and fills the reserved entry from W
+with the buffer's starting sequence. So the window is widened exactly for the
+buffers that have a ring entry. A reservation whose event finds the connection
+gone is dropped by the close barrier, which reports only filled buffers.
 
 ACKs
 ----
@@ -242,6 +262,18 @@ No segment can reach the ID before its context is complete. A closed
 connection frees its ID only after the close barrier, in which the timer,
 ``bmj_tx_sched``, ``bmj_tx_build``, ``bmj_rx_place`` and the lookup delete
 each confirm that they hold nothing for it.
+
+The closing ``STATE`` entry is written by ``bmj_conn`` at the end of the
+barrier, not by the receive compute at W. The barrier is where
+``bmj_tx_build`` and ``bmj_rx_place`` complete the remaining sends and buffers
+with ``ABORTED``, so writing the entry after it keeps them ahead of it. The
+receive compute still decides the entry's status (``OK``, ``RESET`` or
+``TIMEOUT``) and hands it over with the release, and a host ``ABORT`` owes a
+``STATE`` entry with status ``OK`` after its ``CMD`` completion. A silent abort
+of a failed insert owes none, because the host never got the handle. We also
+wait until the completion queue of ``bmj_tx_build`` is empty, because that unit
+acknowledges the barrier once its ``ABORTED`` entries are queued rather than
+once they have left.
 
 Each connection has two timer records, the protocol timer (retransmission,
 persist, keepalive, SYN retry or TIME_WAIT) and the delayed-ACK timer. Only

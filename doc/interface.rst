@@ -598,7 +598,10 @@ written yet.
      - a length or field is out of range
 
 A ``SEND`` that cannot be accepted (unknown connection, wrong state, ring
-full, bad length) completes at once with kind ``SEND`` and its status. Sends
+full, bad length) completes at once with kind ``SEND`` and its status. A
+``POST_RECV`` for a connection that already has ``N_RING`` buffers posted
+completes at once with ``RING_FULL``, and one for a handle with no live
+connection with ``UNKNOWN_CONN``. Sends
 of one connection complete in the order they were submitted. Posted buffers
 of a connection are laid end to end in sequence space in posting order, so
 the host finds its completed buffers from value 1 and the data in them from
@@ -606,6 +609,11 @@ value 0 of ``RECV``. A buffer is reported as done exactly once. ``RECV``
 reports may be coalesced, so one entry can cover several segments and
 buffers. When a connection is aborted or reset, its outstanding sends and
 buffers complete with ``ABORTED`` before its ``STATE`` entry with value 0 = 2.
+The ``RECV`` entry with ``ABORTED`` counts in value 1 every buffer posted on
+the connection, because all of them are done once it is written. The closing
+``STATE`` entry gives the reason in its status: ``OK`` after ``CLOSE`` or
+``ABORT``, ``RESET`` when the peer reset the connection and ``TIMEOUT`` when
+retries ran out.
 
 Completions are derived from state. When a completion ring is full, the
 block keeps what it must report in per-connection state and writes it when

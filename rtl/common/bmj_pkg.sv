@@ -470,8 +470,10 @@ package bmj_pkg;
     qp_id_t qp;
   } place_cmd_t;
 
-  // Posted receive buffer, appended to the connection's receive ring at W
+  // Posted receive buffer, appended to the connection's receive ring at W.
+  // init comes from an allocating event and opens the ring at seq_start
   typedef struct packed {
+    logic init;
     conn_id_t conn;
     inc_t inc;
     qp_id_t qp;
@@ -714,6 +716,13 @@ package bmj_pkg;
     conn_id_t conn;
     inc_t inc;
   } barrier_req_t;
+
+  // Receive buffer offered by dispatch before its POST_RECV event; rx_place
+  // reserves a ring entry for it or refuses it
+  typedef struct packed {
+    conn_id_t conn;
+    inc_t inc;
+  } rxbuf_offer_t;
 
   // Global statistics counter indices
   typedef enum logic [4:0] {

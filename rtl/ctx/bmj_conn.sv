@@ -4,7 +4,9 @@
 // allocating host event takes the next ID and a pending entry that keeps its
 // queue pair and cookie until the lookup answers its insert. A release
 // deletes the tuple, broadcasts the barrier and returns the ID once every
-// unit and the delete have answered, one release at a time.
+// unit and the delete have answered, one release at a time. The closing STATE
+// entry is written here after the barrier, so the ABORTED entries of the
+// connection's sends and buffers are always ahead of it.
 module bmj_conn
   import bmj_pkg::*;
 #(
@@ -23,6 +25,11 @@ module bmj_conn
     input lookup_cmd_t i_ins_cmd,
     input logic i_release_valid,
     input release_t i_release,
+    input logic i_rx_cpl_valid,
+    input cpl_req_t i_rx_cpl,
+    output logic o_rx_cpl_valid,
+    output cpl_req_t o_rx_cpl,
+    input logic i_tx_cpl_busy,
     output logic o_lookup_valid,
     input logic i_lookup_ready,
     output lookup_cmd_t o_lookup_cmd,
@@ -45,6 +52,7 @@ module bmj_conn
   localparam int ABORT_DEPTH = N_PEND;
   localparam int ABORT_COUNT_W = $clog2(ABORT_DEPTH + 1);
   localparam int INS_COUNT_W = $clog2(N_PEND + 1);
+  localparam logic [31:0] STATE_CLOSED = 32'd2;
 
   typedef logic [ID_W-1:0] id_t;
 
@@ -53,8 +61,16 @@ module bmj_conn
     REL_CHECK = 3'd1,
     REL_DELETE = 3'd2,
     REL_COLLECT = 3'd3,
-    REL_FREE = 3'd4
+    REL_FREE = 3'd4,
+    REL_REPORT = 3'd5
   } rel_state_e;
+
+  // Release with the closing report it owes the host
+  typedef struct packed {
+    release_t rel;
+    logic report;
+    status_e status;
+  } closing_t;
 
   // Failed-insert aborts waiting for the pipeline
   typedef struct packed {
@@ -154,13 +170,23 @@ module bmj_conn
   logic cpl_fifo_ready;
   logic [CPL_COUNT_W-1:0] cpl_count;
   logic no_context;
+  logic report_push;
+  closing_t rel_head;
 
   always_comb begin
     cpl_push_data = '0;
     cpl_push_data.kind = CQ_CMD;
     // Command completions carry their opcode in value1
     cpl_push_data.value1 = 32'(OP_OFFLOAD);
-    if (ins_resp) begin
+    if (report_push) begin
+      cpl_push_data.kind = CQ_STATE;
+      cpl_push_data.status = rel_head.status;
+      cpl_push_data.qp = rel_head.rel.qp;
+      cpl_push_data.conn = rel_head.rel.conn;
+      cpl_push_data.inc = rel_head.rel.inc;
+      cpl_push_data.value0 = STATE_CLOSED;
+      cpl_push_data.value1 = '0;
+    end else if (ins_resp) begin
       cpl_push_data.status = i_lookup_resp.ok ? ST_OK : ST_TUPLE_IN_USE;
       cpl_push_data.qp = pend_qp_r[resp_idx];
       cpl_push_data.conn = i_lookup_resp.conn;
@@ -174,7 +200,7 @@ module bmj_conn
     end
   end
 
-  assign cpl_push = ins_resp || no_context;
+  assign cpl_push = ins_resp || no_context || report_push;
 
   bmj_fifo #(
       .WIDTH($bits(cpl_req_t)),
@@ -313,9 +339,21 @@ module bmj_conn
       .o_count(ins_q_count)
   );
 
+  // Closing completions of the receive compute. A STATE entry that comes with
+  // a release is held back until the barrier is done, and a host abort, which
+  // completes as a command, owes a STATE entry as well. A silent abort owes none.
+  closing_t closing;
+  logic closing_state;
+
+  assign closing_state = i_rx_cpl_valid && (i_rx_cpl.kind == CQ_STATE);
+  assign closing.rel = i_release;
+  assign closing.report = i_rx_cpl_valid;
+  assign closing.status = closing_state ? i_rx_cpl.status : ST_OK;
+  assign o_rx_cpl_valid = i_rx_cpl_valid && !(i_release_valid && closing_state);
+  assign o_rx_cpl = i_rx_cpl;
+
   // Release queue, served one at a time
   logic rel_valid;
-  release_t rel_head;
   logic rel_pop;
   logic [ID_COUNT_W-1:0] rel_count;
   rel_state_e rel_state_r;
@@ -328,13 +366,13 @@ module bmj_conn
   logic del_issue;
 
   bmj_conn_queue #(
-      .WIDTH($bits(release_t)),
+      .WIDTH($bits(closing_t)),
       .DEPTH(N_CONN)
   ) u_release (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push      (i_release_valid),
-      .i_push_data (i_release),
+      .i_push_data (closing),
       .o_head_valid(rel_valid),
       .o_head      (rel_head),
       .i_pop       (rel_pop),
@@ -343,7 +381,7 @@ module bmj_conn
 
   always_comb begin
     for (int i = 0; i < N_PEND; i++) begin
-      rel_match[i] = pend_valid_r[i] && (pend_conn_r[i] == rel_head.conn);
+      rel_match[i] = pend_valid_r[i] && (pend_conn_r[i] == rel_head.rel.conn);
     end
   end
 
@@ -376,9 +414,9 @@ module bmj_conn
     if (sel_del) begin
       o_lookup_cmd = '0;
       o_lookup_cmd.op = LK_DELETE;
-      o_lookup_cmd.tuple = rel_head.tuple;
-      o_lookup_cmd.conn = rel_head.conn;
-      o_lookup_cmd.inc = rel_head.inc;
+      o_lookup_cmd.tuple = rel_head.rel.tuple;
+      o_lookup_cmd.conn = rel_head.rel.conn;
+      o_lookup_cmd.inc = rel_head.rel.inc;
     end
   end
 
@@ -402,6 +440,11 @@ module bmj_conn
       end
       REL_COLLECT: begin
         if ((&(acks_r | i_barrier_ack)) && (deleted_r || del_resp)) begin
+          rel_state_nxt = rel_head.report ? REL_REPORT : REL_FREE;
+        end
+      end
+      REL_REPORT: begin
+        if (report_push) begin
           rel_state_nxt = REL_FREE;
         end
       end
@@ -413,10 +456,16 @@ module bmj_conn
 
   // The barrier goes out as the check ends; acks may come in that same cycle
   assign o_barrier_valid = (rel_state_r == REL_CHECK) && !rel_waiting;
-  assign o_barrier.conn = rel_head.conn;
-  assign o_barrier.inc = rel_head.inc;
+  assign o_barrier.conn = rel_head.rel.conn;
+  assign o_barrier.inc = rel_head.rel.inc;
+  // tx_build acknowledges its barrier when its ABORTED entries are queued, not
+  // when they have left, so the report also waits for its completion output to
+  // drain. The report keeps one entry free beside the reserve of the allocations.
+  assign report_push = (rel_state_r == REL_REPORT) && !i_tx_cpl_busy && !ins_resp &&
+      !no_context && (int'(cpl_count) + int'(waiting_count) + 1 < CPL_DEPTH);
+
   assign rel_free = (rel_state_r == REL_FREE);
-  assign rel_free_id = id_t'(rel_head.conn);
+  assign rel_free_id = id_t'(rel_head.rel.conn);
   assign rel_pop = rel_free;
 
   always_ff @(posedge i_clk) begin
@@ -505,6 +554,13 @@ module bmj_conn
       (o_lookup_valid && !i_lookup_ready) |=> o_lookup_valid);
   a_ins_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ins_q_count <= waiting_count);
+  a_closing_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_release_valid && i_rx_cpl_valid) |->
+      ((i_rx_cpl.kind == CQ_STATE) || (i_rx_cpl.kind == CQ_CMD)));
+  a_report_after_barrier :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      report_push |-> ((&acks_r) && deleted_r));
   a_pend_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_state_r == REL_CHECK |-> $onehot0(
       rel_match

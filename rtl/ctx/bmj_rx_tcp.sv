@@ -338,6 +338,7 @@ module bmj_rx_tcp
       rxs_we_nxt = 1'b1;
       cc_nxt.init = 1'b1;
       ins_valid_nxt = 1'b1;
+      rxbuf_valid_nxt = 1'b1;
       msg_inc_nxt = new_inc;
 
       tmpl_nxt = tmpl_from_offload(host, new_inc);

@@ -97,12 +97,13 @@ module bmj_rx_tcp_msg
 
   // Messages
   always_comb begin
+    o_rxbuf.init = i_alloc;
     o_rxbuf.conn = i_ev.conn;
-    o_rxbuf.inc = i_ev.inc;
-    o_rxbuf.qp = i_tmpl.qp;
+    o_rxbuf.inc = i_msg_inc;
+    o_rxbuf.qp = i_alloc ? i_ev.host.qp : i_tmpl.qp;
     o_rxbuf.addr = i_ev.host.addr;
     o_rxbuf.len = i_ev.host.len;
-    o_rxbuf.seq_start = i_rxs.posted_edge;
+    o_rxbuf.seq_start = i_alloc ? i_rxs_nxt.posted_edge : i_rxs.posted_edge;
 
     o_retire.conn = i_ev.conn;
     o_retire.inc = i_msg_inc;

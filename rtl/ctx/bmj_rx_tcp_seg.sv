@@ -105,6 +105,55 @@ module bmj_rx_tcp_seg
     end
   end
 
+  // Held bytes are already in the host buffer and are never placed again. An
+  // in-order segment stops at the lowest held range it overlaps and RCV.NXT
+  // moves to that range's end, dropping any bytes past it for the peer to
+  // resend. An out-of-order segment places only its bytes outside the one held
+  // range it overlaps, and is not taken when that would leave two pieces or
+  // it overlaps two ranges.
+  logic [OOO_RANGES-1:0] overlaps;
+  logic [OOO_RANGES-1:0] covers;
+  logic [OOO_RANGES-1:0] starts_in;
+  logic [OOO_RANGES-1:0] lowest;
+  logic held_overlap;
+  logic held_inside;
+  logic single_overlap;
+  logic new_tail;
+  logic new_head;
+  seq_range_t lowest_range;
+
+  always_comb begin
+    for (int i = 0; i < OOO_RANGES; i++) begin
+      overlaps[i] = i_rxs.ooo_valid[i] && seq_lt(i_rxs.ooo[i].left, place_end) &&
+          seq_lt(i_seg.seq, i_rxs.ooo[i].right);
+      covers[i] = i_rxs.ooo_valid[i] && seq_le(i_rxs.ooo[i].left, i_seg.seq) &&
+          seq_le(place_end, i_rxs.ooo[i].right);
+      starts_in[i] = i_rxs.ooo_valid[i] && seq_le(i_rxs.ooo[i].left, i_seg.seq) &&
+          seq_lt(i_seg.seq, i_rxs.ooo[i].right);
+    end
+    for (int i = 0; i < OOO_RANGES; i++) begin
+      lowest[i] = overlaps[i];
+      for (int j = 0; j < OOO_RANGES; j++) begin
+        if (j != i && overlaps[j] && !seq_lt(i_rxs.ooo[i].left, i_rxs.ooo[j].left)) begin
+          lowest[i] = 1'b0;
+        end
+      end
+    end
+    lowest_range = i_rxs.ooo[0];
+    for (int i = 0; i < OOO_RANGES; i++) begin
+      if (lowest[i]) begin
+        lowest_range = i_rxs.ooo[i];
+      end
+    end
+  end
+
+  assign held_overlap = overlaps != '0;
+  assign held_inside = covers != '0;
+  assign single_overlap = held_overlap && ((overlaps & (overlaps - 1'b1)) == '0);
+  assign new_tail = single_overlap && !held_inside && ((overlaps & starts_in) != '0);
+  assign new_head = single_overlap && ((overlaps & starts_in) == '0) &&
+      seq_le(place_end, lowest_range.right);
+
   // In-order data: RCV.NXT jumps over a range the segment reaches
   logic jump;
   seq_t jump_to;
@@ -117,6 +166,10 @@ module bmj_rx_tcp_seg
         jump = 1'b1;
         jump_to = i_rxs.ooo[i].right;
       end
+    end
+    if (held_overlap) begin
+      jump = 1'b1;
+      jump_to = lowest_range.right;
     end
   end
 
@@ -138,7 +191,8 @@ module bmj_rx_tcp_seg
   end
 
   assign no_room = &i_rxs.ooo_valid && touches == '0;
-  assign o_ooo_take = ooo_candidate && !no_room;
+  assign o_ooo_take = ooo_candidate && !no_room &&
+      (!held_overlap || held_inside || new_tail || new_head);
   assign o_ooo_drop = ooo_candidate && no_room;
   assign o_hole_filled = o_in_order && i_rxs.ooo_valid != '0;
 
@@ -150,7 +204,9 @@ module bmj_rx_tcp_seg
     o_ooo = i_rxs.ooo;
     count = 0;
     keep = i_rxs.ooo_valid;
-    if (o_in_order) begin
+    if (o_in_order && held_overlap) begin
+      keep = i_rxs.ooo_valid & ~lowest;
+    end else if (o_in_order) begin
       keep = i_rxs.ooo_valid & ~reaches;
     end else if (o_ooo_take) begin
       keep = i_rxs.ooo_valid & ~touches;
@@ -174,10 +230,17 @@ module bmj_rx_tcp_seg
     o_frame_off = i_seg.payload_off;
     o_rcv_nxt   = i_rxs.rcv_nxt;
     if (o_in_order) begin
-      o_place_len = 16'(place_end - i_rxs.rcv_nxt);
+      o_place_len = 16'((held_overlap ? lowest_range.left : place_end) - i_rxs.rcv_nxt);
       o_frame_off = i_seg.payload_off + trim_front[10:0];
       o_rcv_nxt   = jump ? jump_to : place_end;
-    end else if (o_ooo_take) begin
+    end else if (o_ooo_take && new_tail) begin
+      o_place_seq = lowest_range.right;
+      o_place_len = 16'(place_end - lowest_range.right);
+      o_frame_off = i_seg.payload_off + 11'(lowest_range.right - i_seg.seq);
+    end else if (o_ooo_take && new_head) begin
+      o_place_seq = i_seg.seq;
+      o_place_len = 16'(lowest_range.left - i_seg.seq);
+    end else if (o_ooo_take && !held_inside) begin
       o_place_seq = i_seg.seq;
       o_place_len = 16'(place_end - i_seg.seq);
     end
@@ -195,6 +258,12 @@ module bmj_rx_tcp_seg
 `ifndef SYNTHESIS
   a_list_packed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_ooo_valid + 1'b1));
+
+  a_placed_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_in_order || o_ooo_take) && single_overlap && (o_place_len != '0) |->
+      (seq_le(o_place_seq + {16'd0, o_place_len}, lowest_range.left) ||
+      seq_le(lowest_range.right, o_place_seq)));
 
   a_fifth_range_only_when_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ooo_drop |-> &i_rxs.ooo_valid);

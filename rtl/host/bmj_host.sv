@@ -57,6 +57,11 @@ module bmj_host
     output send_req_t o_send,
     input logic i_send_resp_valid,
     input logic i_send_resp_ok,
+    output logic o_offer_valid,
+    input logic i_offer_ready,
+    output rxbuf_offer_t o_offer,
+    input logic i_offer_resp_valid,
+    input status_e i_offer_status,
     output logic o_raw_post_valid,
     input logic i_raw_post_ready,
     output raw_req_t o_raw_post,
@@ -95,6 +100,7 @@ module bmj_host
   logic wr_valid;
   logic ev_valid;
   logic send_valid;
+  logic offer_valid;
   logic raw_post_valid;
   logic raw_send_valid;
   logic irq_valid;
@@ -214,6 +220,11 @@ module bmj_host
       .o_send           (o_send),
       .i_send_resp_valid(i_send_resp_valid),
       .i_send_resp_ok   (i_send_resp_ok),
+      .o_offer_valid    (offer_valid),
+      .i_offer_ready    (i_offer_ready),
+      .o_offer          (o_offer),
+      .i_offer_resp_valid(i_offer_resp_valid),
+      .i_offer_status   (i_offer_status),
       .o_raw_post_valid (raw_post_valid),
       .i_raw_post_ready (i_raw_post_ready),
       .o_raw_post       (o_raw_post),
@@ -300,6 +311,7 @@ module bmj_host
   assign o_wr_valid = i_rst_n && wr_valid;
   assign o_ev_valid = i_rst_n && ev_valid;
   assign o_send_valid = i_rst_n && send_valid;
+  assign o_offer_valid = i_rst_n && offer_valid;
   assign o_raw_post_valid = i_rst_n && raw_post_valid;
   assign o_raw_send_valid = i_rst_n && raw_send_valid;
   assign o_irq_valid = i_rst_n && irq_valid;
@@ -308,7 +320,8 @@ module bmj_host
 `ifndef SYNTHESIS
   a_no_valid_in_reset :
   assert property (@(posedge i_clk)
-      !i_rst_n |-> !(o_rd_valid || o_wr_valid || o_ev_valid || o_send_valid || o_irq_valid));
+      !i_rst_n |-> !(o_rd_valid || o_wr_valid || o_ev_valid || o_send_valid || o_offer_valid ||
+      o_irq_valid));
 `endif
 
 endmodule

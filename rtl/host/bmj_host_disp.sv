@@ -1,9 +1,10 @@
 // Submission dispatch.
 // Filled chunks are taken in fetch order and their entries are decoded one at a
 // time, so each ring's entries leave in ring order. SEND and the FIN mark of
-// CLOSE wait for tx_build's answer before the next entry. An offload or connect
-// whose second entry is not in the chunk is handed back with a rewind, and the
-// fetcher reads both entries again once the tail covers the second.
+// CLOSE wait for tx_build's answer before the next entry, and POST_RECV waits
+// for rx_place's, so only a buffer that has a ring entry becomes an event. An
+// offload or connect whose second entry is not in the chunk is handed back with
+// a rewind, and the fetcher reads both entries again once the tail covers it.
 module bmj_host_disp
   import bmj_pkg::*;
   import bmj_host_pkg::*;
@@ -29,6 +30,11 @@ module bmj_host_disp
     output send_req_t o_send,
     input logic i_send_resp_valid,
     input logic i_send_resp_ok,
+    output logic o_offer_valid,
+    input logic i_offer_ready,
+    output rxbuf_offer_t o_offer,
+    input logic i_offer_resp_valid,
+    input status_e i_offer_status,
     output logic o_raw_post_valid,
     input logic i_raw_post_ready,
     output raw_req_t o_raw_post,
@@ -40,7 +46,7 @@ module bmj_host_disp
     output cpl_req_t o_cpl
 );
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     D_IDLE,
     D_READ,
     D_LATCH,
@@ -51,6 +57,8 @@ module bmj_host_disp
     D_EVENT,
     D_SEND,
     D_SEND_WAIT,
+    D_OFFER,
+    D_OFFER_WAIT,
     D_RAW_SEND,
     D_RAW_POST,
     D_CPL,
@@ -71,6 +79,7 @@ module bmj_host_disp
   logic is_close_r;
   logic redo_r;
   logic send_answer;
+  logic offer_answer;
 
   // Entry fields
   function automatic logic [7:0] byte_at(input logic [SQE_W-1:0] e, input int i);
@@ -175,6 +184,8 @@ module bmj_host_disp
   // The answer may come in the cycle of the handshake or later
   assign send_answer = i_send_resp_valid &&
       ((state_r == D_SEND_WAIT) || ((state_r == D_SEND) && i_send_ready));
+  assign offer_answer = i_offer_resp_valid &&
+      ((state_r == D_OFFER_WAIT) || ((state_r == D_OFFER) && i_offer_ready));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -212,7 +223,7 @@ module bmj_host_disp
               is_close_r <= 1'b1;
               state_r <= D_SEND;
             end
-            OP_POST_RECV: state_r <= bad_len(le32(ent_r, 24)) ? D_CPL : D_EVENT;
+            OP_POST_RECV: state_r <= bad_len(le32(ent_r, 24)) ? D_CPL : D_OFFER;
             OP_ABORT, OP_LISTEN, OP_UNLISTEN: state_r <= D_EVENT;
             OP_RAW_SEND: state_r <= D_RAW_SEND;
             OP_RAW_POST_RECV: state_r <= D_RAW_POST;
@@ -240,6 +251,18 @@ module bmj_host_disp
         D_SEND_WAIT: begin
           if (send_answer) begin
             state_r <= !i_send_resp_ok ? D_CPL : (is_close_r ? D_EVENT : D_NEXT);
+          end
+        end
+        D_OFFER: begin
+          if (offer_answer) begin
+            state_r <= (i_offer_status == ST_OK) ? D_EVENT : D_CPL;
+          end else if (i_offer_ready) begin
+            state_r <= D_OFFER_WAIT;
+          end
+        end
+        D_OFFER_WAIT: begin
+          if (offer_answer) begin
+            state_r <= (i_offer_status == ST_OK) ? D_EVENT : D_CPL;
           end
         end
         D_RAW_SEND: if (i_raw_send_ready) state_r <= D_NEXT;
@@ -311,6 +334,11 @@ module bmj_host_disp
               local_cpl(first_r, chunk_r.qp, CQ_SEND, ST_RING_FULL, send_r.len);
         end
       end
+      D_OFFER, D_OFFER_WAIT: begin
+        if (offer_answer) begin
+          cpl_r <= local_cpl(first_r, chunk_r.qp, CQ_CMD, i_offer_status, '0);
+        end
+      end
       D_NEXT: begin
         release_r.rewind <= 1'b0;
         release_r.need_pair <= 1'b0;
@@ -330,6 +358,9 @@ module bmj_host_disp
   assign o_ev = ev_r;
   assign o_send_valid = (state_r == D_SEND);
   assign o_send = send_r;
+  assign o_offer_valid = (state_r == D_OFFER);
+  assign o_offer.conn = ev_r.conn;
+  assign o_offer.inc = ev_r.inc;
   assign o_raw_send_valid = (state_r == D_RAW_SEND);
   assign o_raw_send = raw_r;
   assign o_raw_post_valid = (state_r == D_RAW_POST);
@@ -359,6 +390,14 @@ module bmj_host_disp
       (o_raw_send_valid && !i_raw_send_ready) |=> o_raw_send_valid);
   a_answer_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_send_resp_valid |-> send_answer);
+  a_offer_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_offer_valid && !i_offer_ready) |=> (o_offer_valid && $stable(
+      o_offer
+  )));
+  a_offer_answer_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_offer_resp_valid |-> offer_answer);
   a_slot_in_chunk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ent_rd_en |-> (3'(slot_r) < chunk_r.count));

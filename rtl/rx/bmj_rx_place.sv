@@ -1,11 +1,13 @@
 // Receive rings, direct placement and receive completions
 //
 // Every connection has one ring word holding its posted buffers, the last
-// in-order edge and its completion state. Posts, edge updates, barriers and
-// completion reads change the word through one read-modify-write pipeline
-// with a same-connection hold and one write forwarded. Placements only read
-// the word, are cut into one DMA write per buffer, and report their in-order
-// edge once the response of their last write has come back.
+// in-order edge and its completion state. We alone decide whether a POST_RECV
+// fits: dispatch offers the buffer first and we reserve an entry or refuse, and
+// the buffer is filled in when its event leaves W. Offers, fills, edge
+// updates, barriers and completion reads go through one read-modify-write
+// pipeline with a same-connection hold and one write forwarded. Placements only
+// read the word, are cut into one DMA write per buffer, and report their
+// in-order edge once the response of their last write has come back.
 module bmj_rx_place
   import bmj_pkg::*;
   import bmj_rx_place_pkg::*;
@@ -21,6 +23,11 @@ module bmj_rx_place
     input logic i_rxbuf_valid,
     input rxbuf_post_t i_rxbuf,
     output logic o_space_ok,
+    input logic i_offer_valid,
+    output logic o_offer_ready,
+    input rxbuf_offer_t i_offer,
+    output logic o_offer_resp_valid,
+    output status_e o_offer_status,
     output logic o_wr_valid,
     input logic i_wr_ready,
     output dma_wr_req_t o_wr_req,
@@ -44,8 +51,6 @@ module bmj_rx_place
   localparam int CONN_AW = width_of(N_CONN);
   localparam int POST_DEPTH = 16;
   localparam int POST_CNT_W = $clog2(POST_DEPTH + 1);
-  localparam int REFUSE_DEPTH = 16;
-  localparam int REFUSE_CNT_W = $clog2(REFUSE_DEPTH + 1);
   localparam int POSTS_IN_FLIGHT = 8;
   localparam int EDGE_DEPTH = N_RX_SLOT;
   localparam int SPLIT_DEPTH = 4;
@@ -58,6 +63,7 @@ module bmj_rx_place
     qp_id_t qp;
     logic [IDX_W-1:0] head;
     logic [CNT_W-1:0] count;
+    logic [CNT_W-1:0] reserved;
     seq_t in_order;
     logic [31:0] done;
     logic pend_ok;
@@ -73,7 +79,8 @@ module bmj_rx_place
     RING_BARRIER = 3'd2,
     RING_CPL = 3'd3,
     RING_POST = 3'd4,
-    RING_PLACE = 3'd5
+    RING_PLACE = 3'd5,
+    RING_OFFER = 3'd6
   } ring_op_e;
 
   typedef enum logic [2:0] {
@@ -201,29 +208,6 @@ module bmj_rx_place
       .o_data (idq_head)
   );
 
-  // Refused posts
-  logic refuse_push;
-  cpl_req_t refuse_in;
-  logic refuse_valid;
-  logic refuse_pop;
-  cpl_req_t refuse_head;
-  logic [REFUSE_CNT_W-1:0] refuse_count;
-
-  bmj_fifo #(
-      .WIDTH($bits(cpl_req_t)),
-      .DEPTH(REFUSE_DEPTH)
-  ) u_refuse_q (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(refuse_push),
-      .o_ready(),
-      .i_data (refuse_in),
-      .o_valid(refuse_valid),
-      .i_ready(refuse_pop),
-      .o_data (refuse_head),
-      .o_count(refuse_count)
-  );
-
   // Ring pipeline, S0 picks one operation
   bar_state_e bar_state_r;
   conn_id_t bar_conn_r;
@@ -236,7 +220,6 @@ module bmj_rx_place
   logic s2_valid_r;
   ring_op_e s2_op_r;
   logic cpl_busy;
-  logic post_room;
   ring_op_e s0_op;
   conn_id_t s0_conn;
   logic s0_hold;
@@ -244,7 +227,6 @@ module bmj_rx_place
 
   assign cpl_busy = cpl_hold_valid_r || (s1_valid_r && (s1_op_r == RING_CPL)) ||
       (s2_valid_r && (s2_op_r == RING_CPL));
-  assign post_room = (int'(refuse_count) + 2 < REFUSE_DEPTH);
 
   always_comb begin
     s0_op   = RING_IDLE;
@@ -260,9 +242,12 @@ module bmj_rx_place
     end else if (idq_valid && !cpl_busy) begin
       s0_op   = RING_CPL;
       s0_conn = idq_head;
-    end else if (post_valid && post_room) begin
+    end else if (post_valid) begin
       s0_op   = RING_POST;
       s0_conn = post_head.conn;
+    end else if (i_offer_valid) begin
+      s0_op   = RING_OFFER;
+      s0_conn = i_offer.conn;
     end else if (place_valid && (split_credit_r != '0)) begin
       s0_op   = RING_PLACE;
       s0_conn = place_head.conn;
@@ -277,6 +262,7 @@ module bmj_rx_place
   assign idq_pop   = s0_issue && (s0_op == RING_CPL);
   assign post_pop  = s0_issue && (s0_op == RING_POST);
   assign place_pop = s0_issue && (s0_op == RING_PLACE);
+  assign o_offer_ready = s0_issue && (s0_op == RING_OFFER);
 
   logic ram_we;
   logic [CONN_AW-1:0] ram_wr_addr;
@@ -308,6 +294,7 @@ module bmj_rx_place
   place_cmd_t s1_place_r;
   seq_t s1_end_r;
   rxbuf_post_t s1_post_r;
+  inc_t s1_offer_inc_r;
   edge_t s1_edge_r;
   logic fwd_valid_r;
   conn_id_t fwd_conn_r;
@@ -330,6 +317,7 @@ module bmj_rx_place
     s1_place_r <= place_head;
     s1_end_r <= place_head.seq + seq_t'(place_head.len);
     s1_post_r <= post_head;
+    s1_offer_inc_r <= i_offer.inc;
     s1_edge_r <= edge_head;
   end
 
@@ -377,6 +365,8 @@ module bmj_rx_place
   logic [CNT_W-1:0] s2_done_count;
   logic s2_match;
   logic s2_listed;
+  logic s2_full;
+  status_e offer_status;
   logic cpl_load;
   cpl_req_t cpl_next;
   logic bar_exec_done;
@@ -401,6 +391,7 @@ module bmj_rx_place
     case (s1_op_r)
       RING_EDGE: s2_inc_r <= s1_edge_r.inc;
       RING_POST: s2_inc_r <= s1_post_r.inc;
+      RING_OFFER: s2_inc_r <= s1_offer_inc_r;
       RING_BARRIER: s2_inc_r <= bar_inc_r;
       default: s2_inc_r <= s1_word.inc;
     endcase
@@ -409,6 +400,7 @@ module bmj_rx_place
   assign s2_tail   = s2_word_r.head + IDX_W'(s2_word_r.count);
   assign s2_match  = s2_word_r.live && (s2_word_r.inc == s2_inc_r);
   assign s2_listed = s2_word_r.pend_ok || s2_word_r.pend_abort;
+  assign s2_full   = (int'(s2_word_r.count) + int'(s2_word_r.reserved) >= N_RING);
 
   always_comb begin
     s2_done_count = '0;
@@ -422,14 +414,7 @@ module bmj_rx_place
     s2_write = 1'b0;
     idq_push = 1'b0;
     idq_push_conn = s2_conn_r;
-    refuse_push = 1'b0;
-    refuse_in = '0;
-    refuse_in.kind = CQ_CMD;
-    refuse_in.status = ST_RING_FULL;
-    refuse_in.value1 = 32'(OP_POST_RECV);
-    refuse_in.qp = s2_post_r.qp;
-    refuse_in.conn = s2_post_r.conn;
-    refuse_in.inc = s2_post_r.inc;
+    offer_status = ST_OK;
     cpl_load = 1'b0;
     cpl_next = '0;
     cpl_next.kind = CQ_RECV;
@@ -460,26 +445,34 @@ module bmj_rx_place
           end
         end
 
+        // Ring opened by an allocation, or a reserved entry filled from W
         RING_POST: begin
-          s2_write = 1'b1;
-          if (!s2_match) begin
+          if (s2_post_r.init) begin
+            s2_write = 1'b1;
             s2_new = '0;
             s2_new.live = 1'b1;
             s2_new.inc = s2_post_r.inc;
             s2_new.qp = s2_post_r.qp;
-            s2_new.count = CNT_W'(1);
             s2_new.in_order = s2_post_r.seq_start;
-            s2_new.ring[0].addr = s2_post_r.addr;
-            s2_new.ring[0].start = s2_post_r.seq_start;
-            s2_new.ring[0].stop = s2_post_r.seq_start + s2_post_r.len;
-          end else if (int'(s2_word_r.count) == N_RING) begin
-            s2_write = 1'b0;
-            refuse_push = 1'b1;
-          end else begin
+          end else if (s2_match && (s2_word_r.reserved != '0)) begin
+            s2_write = 1'b1;
             s2_new.count = s2_word_r.count + 1'b1;
+            s2_new.reserved = s2_word_r.reserved - 1'b1;
             s2_new.ring[s2_tail].addr = s2_post_r.addr;
             s2_new.ring[s2_tail].start = s2_post_r.seq_start;
             s2_new.ring[s2_tail].stop = s2_post_r.seq_start + s2_post_r.len;
+          end
+        end
+
+        // Reservation for a buffer that dispatch offers
+        RING_OFFER: begin
+          if (!s2_match) begin
+            offer_status = ST_UNKNOWN_CONN;
+          end else if (s2_full) begin
+            offer_status = ST_RING_FULL;
+          end else begin
+            s2_write = 1'b1;
+            s2_new.reserved = s2_word_r.reserved + 1'b1;
           end
         end
 
@@ -490,6 +483,7 @@ module bmj_rx_place
             s2_write = 1'b1;
             s2_new.live = 1'b0;
             s2_new.count = '0;
+            s2_new.reserved = '0;
             if (s2_word_r.count != '0) begin
               s2_new.pend_abort = 1'b1;
               s2_new.abort_count = s2_word_r.count;
@@ -511,7 +505,7 @@ module bmj_rx_place
           end else if (s2_word_r.pend_abort) begin
             cpl_load = 1'b1;
             cpl_next.status = ST_ABORTED;
-            cpl_next.value1 = 32'(s2_word_r.abort_count);
+            cpl_next.value1 = s2_word_r.done + 32'(s2_word_r.abort_count);
             s2_new.pend_abort = 1'b0;
             s2_new.abort_count = '0;
           end
@@ -538,14 +532,26 @@ module bmj_rx_place
     fwd_word_r <= s2_new;
   end
 
-  // Completion output; refused posts go first
+  // Offer answer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_offer_resp_valid <= 1'b0;
+    end else begin
+      o_offer_resp_valid <= s2_valid_r && (s2_op_r == RING_OFFER);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_offer_status <= offer_status;
+  end
+
+  // Completion output
   cpl_req_t cpl_hold_r;
   logic cpl_out_load;
   logic bar_hold_r;
   logic bar_out_r;
 
   assign cpl_out_load = !o_cpl_valid || i_cpl_ready;
-  assign refuse_pop   = cpl_out_load && refuse_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -554,17 +560,17 @@ module bmj_rx_place
     end else begin
       if (cpl_load) begin
         cpl_hold_valid_r <= 1'b1;
-      end else if (cpl_out_load && !refuse_valid) begin
+      end else if (cpl_out_load) begin
         cpl_hold_valid_r <= 1'b0;
       end
       if (cpl_out_load) begin
-        o_cpl_valid <= refuse_valid || cpl_hold_valid_r;
+        o_cpl_valid <= cpl_hold_valid_r;
       end
     end
   end
 
-  // The barrier is acknowledged only once its last report has left, so the
-  // ABORTED entry is ahead of the connection's closing state entry
+  // The barrier is acknowledged only once its last report has been taken, so
+  // the ABORTED entry is ahead of the connection's closing state entry
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bar_hold_r <= 1'b0;
@@ -572,11 +578,11 @@ module bmj_rx_place
     end else begin
       if (cpl_load) begin
         bar_hold_r <= bar_report_done;
-      end else if (cpl_out_load && !refuse_valid) begin
+      end else if (cpl_out_load) begin
         bar_hold_r <= 1'b0;
       end
       if (cpl_out_load) begin
-        bar_out_r <= !refuse_valid && bar_hold_r;
+        bar_out_r <= bar_hold_r;
       end
     end
   end
@@ -586,7 +592,7 @@ module bmj_rx_place
       cpl_hold_r <= cpl_next;
     end
     if (cpl_out_load) begin
-      o_cpl <= refuse_valid ? refuse_head : cpl_hold_r;
+      o_cpl <= cpl_hold_r;
     end
   end
 
@@ -826,16 +832,25 @@ module bmj_rx_place
   a_post_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rxbuf_valid |-> (int'(post_count) < POST_DEPTH));
-  a_refuse_room :
+  a_fill_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      refuse_push |-> (int'(refuse_count) < REFUSE_DEPTH));
+      (s2_valid_r && (s2_op_r == RING_POST) && !s2_post_r.init && s2_match) |->
+      (s2_word_r.reserved != '0));
+  a_ring_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_write |-> (int'(s2_new.count) + int'(s2_new.reserved) <= N_RING));
+  a_offer_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_offer_valid && !o_offer_ready) |=> (i_offer_valid && $stable(
+      i_offer
+  )));
   a_edge_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) edge_push |-> edge_in_ready);
   a_split_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(split_credit_r) <= SPLIT_DEPTH);
   a_cpl_hold_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cpl_load |-> (!cpl_hold_valid_r || (cpl_out_load && !refuse_valid)));
+      cpl_load |-> (!cpl_hold_valid_r || cpl_out_load));
   a_barrier_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_barrier_valid |-> (bar_state_r == BAR_IDLE));

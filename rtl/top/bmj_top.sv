@@ -197,6 +197,8 @@ module bmj_top
   retire_t retire;
   logic rx_cpl_valid;
   cpl_req_t rx_cpl;
+  logic host_rx_cpl_valid;
+  cpl_req_t host_rx_cpl;
   logic ins_valid;
   lookup_cmd_t ins_cmd;
   logic rx_sched_valid;
@@ -240,6 +242,11 @@ module bmj_top
   logic host_ev_valid;
   logic host_ev_ready;
   host_event_t host_ev;
+  logic offer_valid;
+  logic offer_ready;
+  rxbuf_offer_t offer;
+  logic offer_resp_valid;
+  status_e offer_status;
   logic raw_post_valid;
   logic raw_post_ready;
   raw_req_t raw_post;
@@ -489,6 +496,11 @@ module bmj_top
       .i_ins_cmd        (ins_cmd),
       .i_release_valid  (release_valid),
       .i_release        (release_req),
+      .i_rx_cpl_valid   (rx_cpl_valid),
+      .i_rx_cpl         (rx_cpl),
+      .o_rx_cpl_valid   (host_rx_cpl_valid),
+      .o_rx_cpl         (host_rx_cpl),
+      .i_tx_cpl_busy    (tx_cpl_valid),
       .o_lookup_valid   (lookup_cmd_valid),
       .i_lookup_ready   (lookup_cmd_ready),
       .o_lookup_cmd     (lookup_cmd),
@@ -620,6 +632,11 @@ module bmj_top
       .i_rxbuf_valid  (rxbuf_valid),
       .i_rxbuf        (rxbuf),
       .o_space_ok     (place_space_ok),
+      .i_offer_valid  (offer_valid),
+      .o_offer_ready  (offer_ready),
+      .i_offer        (offer),
+      .o_offer_resp_valid(offer_resp_valid),
+      .o_offer_status (offer_status),
       .o_wr_valid     (dma_wr_valid[WRQ_RX]),
       .i_wr_ready     (dma_wr_ready[WRQ_RX]),
       .o_wr_req       (dma_wr_req[WRQ_RX]),
@@ -742,14 +759,19 @@ module bmj_top
       .o_send          (send_req),
       .i_send_resp_valid(send_resp_valid),
       .i_send_resp_ok  (send_resp_ok),
+      .o_offer_valid   (offer_valid),
+      .i_offer_ready   (offer_ready),
+      .o_offer         (offer),
+      .i_offer_resp_valid(offer_resp_valid),
+      .i_offer_status  (offer_status),
       .o_raw_post_valid(raw_post_valid),
       .i_raw_post_ready(raw_post_ready),
       .o_raw_post      (raw_post),
       .o_raw_send_valid(raw_send_valid),
       .i_raw_send_ready(raw_send_ready),
       .o_raw_send      (raw_send),
-      .i_rx_cpl_valid  (rx_cpl_valid),
-      .i_rx_cpl        (rx_cpl),
+      .i_rx_cpl_valid  (host_rx_cpl_valid),
+      .i_rx_cpl        (host_rx_cpl),
       .i_place_cpl_valid(place_cpl_valid),
       .o_place_cpl_ready(place_cpl_ready),
       .i_place_cpl     (place_cpl),

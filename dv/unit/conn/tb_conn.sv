@@ -20,6 +20,11 @@ module tb_conn;
   lookup_cmd_t ins_cmd;
   logic release_valid;
   release_t release_req;
+  logic rx_cpl_valid;
+  cpl_req_t rx_cpl;
+  logic host_rx_cpl_valid;
+  cpl_req_t host_rx_cpl;
+  logic tx_cpl_busy;
   logic lookup_valid;
   logic lookup_ready;
   lookup_cmd_t lookup_cmd;
@@ -48,6 +53,11 @@ module tb_conn;
       .i_ins_cmd          (ins_cmd),
       .i_release_valid    (release_valid),
       .i_release          (release_req),
+      .i_rx_cpl_valid     (rx_cpl_valid),
+      .i_rx_cpl           (rx_cpl),
+      .o_rx_cpl_valid     (host_rx_cpl_valid),
+      .o_rx_cpl           (host_rx_cpl),
+      .i_tx_cpl_busy      (tx_cpl_busy),
       .o_lookup_valid     (lookup_valid),
       .i_lookup_ready     (lookup_ready),
       .o_lookup_cmd       (lookup_cmd),
@@ -79,10 +89,26 @@ module tb_conn;
     lookup_cmd_t cmd;
   } timed_ins_t;
 
+  // A release comes with no completion (silent abort), a closing STATE entry,
+  // or the CMD completion of a host abort
+  typedef enum int {
+    CLOSE_SILENT,
+    CLOSE_STATE,
+    CLOSE_ABORT
+  } close_kind_e;
+
   typedef struct {
-    longint   at;
+    longint at;
     release_t rel;
+    close_kind_e kind;
+    status_e status;
   } timed_rel_t;
+
+  typedef struct {
+    status_e status;
+    qp_id_t qp;
+    inc_t inc;
+  } exp_report_t;
 
   longint cycle;
   int errors;
@@ -106,6 +132,11 @@ module tb_conn;
   int released;
   int failed_inserts;
   int barrier_conn;
+  exp_report_t exp_report[int];
+  longint busy_until;
+  longint busy_of[int];
+  int reports_seen;
+  int passed_through;
   longint next_cookie;
   bit expect_no_context;
   int ev_ready_pct;
@@ -179,7 +210,8 @@ module tb_conn;
           fail($sformatf("unexpected silent abort for %0d", ev.conn));
         end
         rel_q.push_back('{cycle + $urandom_range(2, 40),
-                        '{ev.conn, ev.inc, tuple_of(ev.conn, ev.inc), ev.qp}});
+                        '{ev.conn, ev.inc, tuple_of(ev.conn, ev.inc), ev.qp}, CLOSE_SILENT,
+                        ST_OK});
       end else begin
         if (fwd_q.size() == 0) fail("event that the host never sent");
         h = fwd_q.pop_front();
@@ -262,14 +294,72 @@ module tb_conn;
     lookup_ready <= $urandom_range(0, 99) < lookup_ready_pct;
   end
 
-  // Releases from the pipeline's W
+  // Releases from the pipeline's W, with the completion of the same event, and
+  // other receive-compute completions that must pass straight through
+  cpl_req_t rx_cpl_sent;
+  bit rx_cpl_withheld;
+
   always @(posedge clk) begin
+    timed_rel_t r;
     release_valid <= 1'b0;
+    rx_cpl_valid  <= 1'b0;
+    rx_cpl_withheld <= 1'b0;
     if (rst_n && rel_q.size() != 0 && rel_q[0].at <= cycle) begin
+      cpl_req_t c;
+      r = rel_q.pop_front();
       release_valid <= 1'b1;
-      release_req   <= rel_q.pop_front().rel;
+      release_req   <= r.rel;
+      c = '0;
+      c.qp = r.rel.qp;
+      c.conn = r.rel.conn;
+      c.inc = r.rel.inc;
+      if (r.kind == CLOSE_STATE) begin
+        c.kind = CQ_STATE;
+        c.status = r.status;
+        c.value0 = (r.status == ST_OK) ? 32'd2 : 32'd0;
+        rx_cpl_withheld <= 1'b1;
+      end else begin
+        c.kind = CQ_CMD;
+        c.status = ST_OK;
+        c.cookie = 64'hABCD_0000 + 64'(r.rel.conn);
+        c.value1 = 32'(OP_ABORT);
+      end
+      rx_cpl_valid <= (r.kind != CLOSE_SILENT);
+      rx_cpl <= c;
+      if (r.kind != CLOSE_SILENT) begin
+        exp_report[int'(r.rel.conn)] = '{(r.kind == CLOSE_STATE) ? r.status : ST_OK, r.rel.qp,
+                                         r.rel.inc};
+      end
+    end else if (rst_n && $urandom_range(0, 9) == 0) begin
+      cpl_req_t c;
+      c = '0;
+      c.kind = CQ_STATE;
+      c.status = ST_OK;
+      c.qp = qp_id_t'($urandom);
+      c.conn = conn_id_t'($urandom_range(0, N_CONN - 1));
+      c.value0 = 32'd1;
+      rx_cpl_valid <= 1'b1;
+      rx_cpl <= c;
     end
   end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rx_cpl_valid) begin
+        if (rx_cpl_withheld) begin
+          if (host_rx_cpl_valid) fail("closing STATE entry passed to the host at W");
+        end else begin
+          if (!host_rx_cpl_valid || host_rx_cpl != rx_cpl) fail("completion not passed through");
+          passed_through++;
+        end
+      end else if (host_rx_cpl_valid) begin
+        fail("completion to the host from nothing");
+      end
+    end
+  end
+
+  // tx_build's completion output is busy for a while after each barrier
+  always @(posedge clk) tx_cpl_busy <= (cycle < busy_until);
 
   // Barrier: each unit acks once, in the request cycle or later
   logic [3:0] same_cycle_mask;
@@ -287,6 +377,8 @@ module tb_conn;
         fail($sformatf("barrier for %0d that was not released", barrier.conn));
       end
       barrier_conn = int'(barrier.conn);
+      busy_until = cycle + $urandom_range(0, 100);
+      busy_of[int'(barrier.conn)] = busy_until;
       conn_returning[barrier_conn] = 1'b1;
       conn_busy.delete(barrier_conn);
       for (int u = 0; u < 4; u++) begin
@@ -322,7 +414,19 @@ module tb_conn;
   // Completions
   always @(posedge clk) begin
     exp_cpl_t e;
-    if (rst_n && cpl_valid && cpl_ready) begin
+    if (rst_n && cpl_valid && cpl_ready && cpl.kind == CQ_STATE) begin
+      exp_report_t r;
+      if (!exp_report.exists(int'(cpl.conn))) fail($sformatf("unexpected STATE entry for %0d", cpl.conn));
+      r = exp_report[int'(cpl.conn)];
+      if (conn_returning.exists(int'(cpl.conn))) fail("STATE entry before the barrier ended");
+      if (cycle <= busy_of[int'(cpl.conn)]) fail("STATE entry while tx_build still had completions queued");
+      if (cpl.status != r.status || cpl.qp != r.qp || cpl.inc != r.inc || cpl.value0 != 32'd2 ||
+          cpl.value1 != 0 || cpl.cookie != 0) begin
+        fail($sformatf("STATE entry for %0d status %0d value %0d", cpl.conn, cpl.status, cpl.value0));
+      end
+      exp_report.delete(int'(cpl.conn));
+      reports_seen++;
+    end else if (rst_n && cpl_valid && cpl_ready) begin
       if (!exp_cpl.exists(longint'(cpl.cookie))) fail("unexpected completion");
       e = exp_cpl[longint'(cpl.cookie)];
       if (cpl.kind != e.kind || cpl.status != e.status || cpl.qp != e.qp ||
@@ -348,7 +452,8 @@ module tb_conn;
     int n;
     n = 0;
     while ((host_q.size() != 0 || fwd_q.size() != 0 || ins_q.size() != 0 || resp_q.size() != 0 ||
-            rel_q.size() != 0 || exp_cpl.size() != 0 || barrier_conn >= 0) && n < limit) begin
+            rel_q.size() != 0 || exp_cpl.size() != 0 || exp_report.size() != 0 ||
+            barrier_conn >= 0) && n < limit) begin
       @(posedge clk);
       n++;
     end
@@ -364,13 +469,19 @@ module tb_conn;
     end
     ids.shuffle();
     foreach (ids[i]) begin
+      int pick;
+      status_e st;
+      pick = $urandom_range(0, 3);
+      st = (pick == 0) ? ST_RESET : (pick == 1) ? ST_TIMEOUT : ST_OK;
       rel_q.push_back('{cycle + i * $urandom_range(0, 5),
                       '{
                           conn_id_t'(ids[i]),
                           conn_inc[ids[i]],
                           tuple_of(ids[i], conn_inc[ids[i]]),
                           conn_qp[ids[i]]
-                      }
+                      },
+                      (pick == 3) ? CLOSE_ABORT : CLOSE_STATE,
+                      st
                       });
     end
   endtask
@@ -385,6 +496,9 @@ module tb_conn;
     no_context_seen = 0;
     failed_inserts = 0;
     barrier_conn = -1;
+    busy_until = 0;
+    reports_seen = 0;
+    passed_through = 0;
     expect_no_context = 1'b0;
     for (int u = 0; u < 4; u++) ack_at[u] = -1;
     ev_ready_pct = 70;
@@ -394,6 +508,9 @@ module tb_conn;
     host_valid = 1'b0;
     ins_valid = 1'b0;
     release_valid = 1'b0;
+    rx_cpl_valid = 1'b0;
+    rx_cpl_withheld = 1'b0;
+    tx_cpl_busy = 1'b0;
     lookup_resp_valid = 1'b0;
     late_ack = '0;
     repeat (4) @(posedge clk);
@@ -439,8 +556,10 @@ module tb_conn;
       if (allocated != N_CONN) fail($sformatf("round %0d: %0d IDs allocated", round, allocated));
     end
 
-    $display("%0d releases, %0d failed inserts", released, failed_inserts);
+    $display("%0d releases, %0d failed inserts, %0d closing STATE entries, %0d passed through",
+             released, failed_inserts, reports_seen, passed_through);
     if (released < 2 * N_CONN || failed_inserts == 0) fail("too little exercised");
+    if (reports_seen < 2 * N_CONN || passed_through == 0) fail("closing reports too little exercised");
     $display("TEST PASSED");
     $finish;
   end

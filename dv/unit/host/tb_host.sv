@@ -104,6 +104,11 @@ module tb_host
   send_req_t send;
   logic send_resp_valid = 1'b0;
   logic send_resp_ok = 1'b0;
+  logic offer_valid;
+  logic offer_ready = 1'b0;
+  rxbuf_offer_t offer;
+  logic offer_resp_valid = 1'b0;
+  status_e offer_status = ST_OK;
   logic raw_post_valid;
   logic raw_post_ready = 1'b0;
   raw_req_t raw_post;
@@ -169,6 +174,11 @@ module tb_host
       .o_send           (send),
       .i_send_resp_valid(send_resp_valid),
       .i_send_resp_ok   (send_resp_ok),
+      .o_offer_valid    (offer_valid),
+      .i_offer_ready    (offer_ready),
+      .o_offer          (offer),
+      .i_offer_resp_valid(offer_resp_valid),
+      .i_offer_status   (offer_status),
       .o_raw_post_valid (raw_post_valid),
       .i_raw_post_ready (raw_post_ready),
       .o_raw_post       (raw_post),
@@ -334,6 +344,7 @@ module tb_host
     A_SEND,
     A_RAWS,
     A_RAWP,
+    A_OFFER,
     A_LOCAL
   } act_kind_e;
 
@@ -353,6 +364,10 @@ module tb_host
   act_t send_pending;
   int send_pending_qp = -1;
   int send_resp_delay = 0;
+  act_t offer_pending;
+  int offer_pending_qp = -1;
+  int offer_resp_delay = 0;
+  status_e offer_answer;
 
   cpl_req_t cq_exp[N_QP][N_SRC][$];
   int local_entries[N_QP][$];
@@ -360,6 +375,8 @@ module tb_host
   int n_ev = 0;
   int n_send = 0;
   int n_refused = 0;
+  int n_offers = 0;
+  int n_offers_refused = 0;
   int n_raw = 0;
   int n_offload = 0;
   int n_local = 0;
@@ -421,6 +438,19 @@ module tb_host
     c.cookie = le(e, 8, 8);
     c.value0 = v0;
     c.value1 = (kind == CQ_CMD) ? 32'(e[0]) : 32'd0;
+    return c;
+  endfunction
+
+  // Command completion of a refused receive buffer, from its event fields
+  function automatic cpl_req_t local_cpl_of(input host_event_t x, input int q, input status_e st);
+    cpl_req_t c = '0;
+    c.kind = CQ_CMD;
+    c.status = st;
+    c.qp = qp_id_t'(q);
+    c.conn = x.conn;
+    c.inc = x.inc;
+    c.cookie = x.cookie;
+    c.value1 = 32'(OP_POST_RECV);
     return c;
   endfunction
 
@@ -540,7 +570,7 @@ module tb_host
           a.kind = A_LOCAL;
           a.cpl  = local_cpl(e, q, CQ_CMD, ST_BAD_PARAM, 0);
         end else begin
-          a.kind = A_EV;
+          a.kind = A_OFFER;
           a.ev   = exp_event(e, q);
         end
       end
@@ -564,7 +594,7 @@ module tb_host
 
   // Local completions at the head of a ring's actions go to the completion model
   function automatic void settle(input int q);
-    if (send_pending_qp == q) return;
+    if (send_pending_qp == q || offer_pending_qp == q) return;
     while (act_q[q].size() > 0 && act_q[q][0].kind == A_LOCAL) begin
       push_local(q, act_q[q][0].cpl, act_q[q][0].entries);
       void'(act_q[q].pop_front());
@@ -595,6 +625,27 @@ module tb_host
       irq_ready = ($urandom % 100) < ready_pct;
       send_resp_valid = 1'b0;
       send_resp_ok = 1'b0;
+      offer_ready = ($urandom % 100) < ready_pct;
+      offer_resp_valid = 1'b0;
+      offer_status = ST_OK;
+      if (offer_pending_qp >= 0) begin
+        if (offer_resp_delay == 0) begin
+          automatic int q = offer_pending_qp;
+          offer_resp_valid = 1'b1;
+          offer_status = offer_answer;
+          offer_pending_qp = -1;
+          if (offer_answer != ST_OK) begin
+            // A refused buffer becomes no event and completes here with the answer
+            settle(q);
+            if (act_q[q].size() == 0 || act_q[q][0].kind != A_EV) fail("post event missing");
+            void'(act_q[q].pop_front());
+            push_local(q, local_cpl_of(offer_pending.ev, q, offer_answer), 0);
+            n_offers_refused++;
+          end
+        end else begin
+          offer_resp_delay--;
+        end
+      end
       if (send_pending_qp >= 0) begin
         if (send_resp_delay == 0) begin
           automatic bit ok = ($urandom % 100) >= send_refuse_pct;
@@ -640,6 +691,32 @@ module tb_host
         send_pending_qp = q;
         send_resp_delay = $urandom % 4;
         n_send++;
+      end
+      if (offer_valid && offer_ready) begin
+        automatic act_t a;
+        automatic int q = -1;
+        automatic int pick;
+        if (offer_pending_qp >= 0) fail("second offer before the answer");
+        for (int i = 0; i < N_QP; i++) begin
+          settle(i);
+          if (q < 0 && act_q[i].size() > 0 && act_q[i][0].kind == A_OFFER &&
+              act_q[i][0].ev.conn == offer.conn && act_q[i][0].ev.inc == offer.inc)
+            q = i;
+        end
+        if (q < 0) fail("unexpected receive buffer offer");
+        a = take_action(q, A_OFFER, "receive buffer offer");
+        begin
+          automatic act_t b = a;
+          b.kind = A_EV;
+          b.entries = 0;
+          act_q[q].push_front(b);
+        end
+        pick = $urandom % 100;
+        offer_answer = (pick < 70) ? ST_OK : (pick < 90) ? ST_RING_FULL : ST_UNKNOWN_CONN;
+        offer_pending = a;
+        offer_pending_qp = q;
+        offer_resp_delay = $urandom % 4;
+        n_offers++;
       end
       if (raw_send_valid && raw_send_ready) begin
         automatic act_t a;
@@ -1272,8 +1349,10 @@ module tb_host
     $display("bursts of 1..4 entries: %0d %0d %0d %0d", burst_hist[1], burst_hist[2],
              burst_hist[3], burst_hist[4]);
     for (int n = 1; n <= 4; n++) check(burst_hist[n] > 0, $sformatf("no burst of %0d entries", n));
+    $display("%0d receive buffers offered, %0d refused", n_offers, n_offers_refused);
     check(n_offload > 0 && n_refused > 0 && n_raw > 0 && n_local > 0 && n_wraps > 4,
           "traffic coverage");
+    check(n_offers > n_offers_refused && n_offers_refused > 0, "receive buffer offer coverage");
   endtask
 
   // One ring full and unreaped while another keeps completing

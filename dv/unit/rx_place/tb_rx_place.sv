@@ -30,6 +30,11 @@ module tb_rx_place
   logic rxbuf_valid;
   rxbuf_post_t rxbuf;
   logic space_ok;
+  logic offer_valid;
+  logic offer_ready;
+  rxbuf_offer_t offer;
+  logic offer_resp_valid;
+  status_e offer_status;
   logic wr_valid;
   logic wr_ready;
   dma_wr_req_t wr_req;
@@ -56,6 +61,11 @@ module tb_rx_place
       .i_rxbuf_valid  (rxbuf_valid),
       .i_rxbuf        (rxbuf),
       .o_space_ok     (space_ok),
+      .i_offer_valid  (offer_valid),
+      .o_offer_ready  (offer_ready),
+      .i_offer        (offer),
+      .o_offer_resp_valid(offer_resp_valid),
+      .o_offer_status (offer_status),
       .o_wr_valid     (wr_valid),
       .i_wr_ready     (wr_ready),
       .o_wr_req       (wr_req),
@@ -101,8 +111,8 @@ module tb_rx_place
   logic [31:0] rcv_nxt[NC];
   logic [31:0] edge_reported[NC];
   bit got[NC][logic [31:0]];
-  int unsigned refusals_expected;
   int unsigned refusals_seen;
+  int unsigned unknown_seen;
   int unsigned aborts_expected[NC];
   int unsigned aborts_seen[NC];
   int unsigned cpl_count;
@@ -232,9 +242,7 @@ module tb_rx_place
         cpl_count++;
         if (cpl.cookie != 0) fail("completion cookie not 0");
         if (cpl.kind == CQ_CMD) begin
-          if (cpl.status != ST_RING_FULL) fail("unexpected command completion");
-          refusals_seen++;
-          if (refusals_seen > refusals_expected) fail("post refused while the ring had room");
+          fail("command completion from placement");
         end else begin
           if (cpl.kind != CQ_RECV) fail("unexpected completion kind");
           if (c < 0) fail("completion for an unknown connection");
@@ -242,8 +250,10 @@ module tb_rx_place
           if (cpl.qp != QP_W'(QP)) fail("completion queue pair");
           if (cpl.status == ST_ABORTED) begin
             if (!bar_wait || (bar_conn != c)) fail("abort outside a barrier");
-            if (cpl.value1 != aborts_expected[c]) begin
-              fail($sformatf("aborted %0d buffers, expected %0d", cpl.value1, aborts_expected[c]));
+            // value 1 stays cumulative: every buffer ever filled is done once this is written
+            if (aborts_expected[c] == 0) fail("abort report with no buffer outstanding");
+            if (cpl.value1 != posted[c]) begin
+              fail($sformatf("abort report counts %0d buffers, %0d were posted", cpl.value1, posted[c]));
             end
             aborts_seen[c]++;
           end else begin
@@ -306,23 +316,53 @@ module tb_rx_place
   always @(posedge clk) cpl_ready <= ($urandom % 100 < 40);
 
   // Stimulus
+  task automatic send_rxbuf(input bit init, input int c, input longint unsigned addr,
+                            input int unsigned len, input logic [31:0] start);
+    @(negedge clk);
+    while (!space_ok) @(negedge clk);
+    rxbuf.init <= init;
+    rxbuf.conn <= conn_id_t'(conn_id[c]);
+    rxbuf.inc <= conn_inc[c];
+    rxbuf.qp <= QP_W'(QP);
+    rxbuf.addr <= addr;
+    rxbuf.len <= len;
+    rxbuf.seq_start <= start;
+    rxbuf_valid <= 1'b1;
+    @(posedge clk);
+    rxbuf_valid <= 1'b0;
+  endtask
+
+  // Offers a buffer as dispatch does and returns the answer
+  task automatic offer_buf(input int c, input inc_t inc, output status_e status);
+    int unsigned waited;
+    @(negedge clk);
+    offer.conn  <= conn_id_t'(conn_id[c]);
+    offer.inc   <= inc;
+    offer_valid <= 1'b1;
+    @(posedge clk);
+    while (!offer_ready) @(posedge clk);
+    @(negedge clk);
+    offer_valid <= 1'b0;
+    waited = 0;
+    while (!offer_resp_valid) begin
+      @(posedge clk);
+      #0.1;
+      waited++;
+      if (waited > 10) fail("offer never answered");
+    end
+    status = offer_status;
+  endtask
+
   task automatic post(input int c, input int unsigned len);
     buf_t b;
+    status_e status;
+    offer_buf(c, conn_inc[c], status);
+    if (status != ST_OK) fail($sformatf("offer refused with 0x%02x while the ring had room", status));
     b.addr = host_ptr + $urandom % 64;
     b.start = posted_edge[c];
     b.len = len;
     host_ptr = b.addr + len + $urandom % 200;
-    @(negedge clk);
-    while (!space_ok) @(negedge clk);
-    rxbuf.conn <= conn_id_t'(conn_id[c]);
-    rxbuf.inc <= conn_inc[c];
-    rxbuf.qp <= QP_W'(QP);
-    rxbuf.addr <= b.addr;
-    rxbuf.len <= len;
-    rxbuf.seq_start <= b.start;
-    rxbuf_valid <= 1'b1;
-    @(posedge clk);
-    rxbuf_valid <= 1'b0;
+    send_rxbuf(1'b0, c, b.addr, len, b.start);
     bufs[c].push_back(b);
     posted_edge[c] += len;
     posted[c]++;
@@ -374,6 +414,8 @@ module tb_rx_place
   initial begin
     place_valid = 1'b0;
     rxbuf_valid = 1'b0;
+    offer_valid = 1'b0;
+    offer = '0;
     barrier_valid = 1'b0;
     place = '0;
     rxbuf = '0;
@@ -399,23 +441,59 @@ module tb_rx_place
       begin
         while (!init_done) @(posedge clk);
 
-        // Ring full: N_RING posts fill connection 0, the next is refused
-        for (int k = 0; k < N_RING; k++) post(0, 100 + $urandom % 3000);
-        refusals_expected = 1;
+        // Before its ring is opened a connection is unknown
         begin
-          buf_t b;
-          @(negedge clk);
-          rxbuf.conn <= conn_id_t'(conn_id[0]);
-          rxbuf.inc <= conn_inc[0];
-          rxbuf.qp <= QP_W'(QP);
-          rxbuf.addr <= 64'h1234;
-          rxbuf.len <= 32'd100;
-          rxbuf.seq_start <= posted_edge[0];
-          rxbuf_valid <= 1'b1;
-          @(posedge clk);
-          rxbuf_valid <= 1'b0;
+          status_e status;
+          offer_buf(0, conn_inc[0], status);
+          if (status != ST_UNKNOWN_CONN) fail("offer to a ring never opened not refused");
+          unknown_seen++;
         end
-        for (int c = 1; c < NC; c++) begin
+        for (int c = 0; c < NC; c++) send_rxbuf(1'b1, c, 0, 0, posted_edge[c]);
+
+        // Another incarnation is unknown too
+        begin
+          status_e status;
+          offer_buf(1, conn_inc[1] + 1'b1, status);
+          if (status != ST_UNKNOWN_CONN) fail("offer with a stale incarnation not refused");
+          unknown_seen++;
+        end
+
+        // Ring full: N_RING posts fill connection 0, the next offer is refused,
+        // and nothing of it is ever written
+        for (int k = 0; k < N_RING; k++) post(0, 100 + $urandom % 3000);
+        begin
+          status_e status;
+          offer_buf(0, conn_inc[0], status);
+          if (status != ST_RING_FULL) fail("offer to a full ring not refused");
+          refusals_seen++;
+        end
+
+        // A reservation counts against the ring before its buffer is filled
+        for (int k = 0; k < N_RING / 2 - 1; k++) post(1, 1 + $urandom % 4000);
+        begin
+          status_e status;
+          offer_buf(1, conn_inc[1], status);
+          if (status != ST_OK) fail("offer refused while the ring had room");
+          for (int k = N_RING / 2; k < N_RING; k++) begin
+            offer_buf(1, conn_inc[1], status);
+            if (status != ST_OK) fail("offer refused while the ring had room");
+          end
+          offer_buf(1, conn_inc[1], status);
+          if (status != ST_RING_FULL) fail("reserved entries not counted");
+          refusals_seen++;
+          for (int k = N_RING / 2 - 1; k < N_RING; k++) begin
+            buf_t b;
+            b.addr = host_ptr + $urandom % 64;
+            b.start = posted_edge[1];
+            b.len = 1 + $urandom % 4000;
+            host_ptr = b.addr + b.len + $urandom % 200;
+            send_rxbuf(1'b0, 1, b.addr, b.len, b.start);
+            bufs[1].push_back(b);
+            posted_edge[1] += b.len;
+            posted[1]++;
+          end
+        end
+        for (int c = 2; c < NC; c++) begin
           for (int k = 0; k < N_RING / 2; k++) post(c, 1 + $urandom % 4000);
         end
 
@@ -472,11 +550,17 @@ module tb_rx_place
                  ));
           end
         end
-        if (refusals_seen != refusals_expected) fail("ring-full post not refused");
+        if ((refusals_seen != 2) || (unknown_seen != 2)) fail("refusals missing");
         for (int c = 0; c < NC; c++) begin
           if ((err_responses[c] != 0) && (err_reports[c] == 0)) fail("DMA error never reported");
         end
         for (int c = 0; c < NC; c++) begin
+          // A reservation whose event never filled it is dropped by the barrier uncounted
+          if ((c == NC - 1) && (posted[c] - done_reported[c] < N_RING)) begin
+            status_e status;
+            offer_buf(c, conn_inc[c], status);
+            if (status != ST_OK) fail("offer refused while the ring had room");
+          end
           aborts_expected[c] = posted[c] - done_reported[c];
           bar_wait = 1'b1;
           bar_conn = c;
@@ -489,6 +573,11 @@ module tb_rx_place
           barrier_valid <= 1'b0;
           while (!bar_acked) @(posedge clk);
           if ((aborts_expected[c] != 0) && (aborts_seen[c] != 1)) fail("no abort completion");
+          begin
+            status_e status;
+            offer_buf(c, conn_inc[c], status);
+            if (status != ST_UNKNOWN_CONN) fail("offer after the barrier not refused");
+          end
           bar_wait = 1'b0;
           repeat (5) @(posedge clk);
         end
