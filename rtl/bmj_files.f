@@ -17,6 +17,8 @@ rtl/rx/bmj_lookup.sv
 rtl/rx/bmj_rx_place_pkg.sv
 rtl/rx/bmj_rx_place_idq.sv
 rtl/rx/bmj_rx_place_split.sv
+rtl/rx/bmj_rx_place_wr.sv
+rtl/rx/bmj_rx_place_bar.sv
 rtl/rx/bmj_rx_place.sv
 rtl/ctx/bmj_ctx.sv
 rtl/ctx/bmj_cc.sv

@@ -55,7 +55,6 @@ module bmj_rx_place
   localparam int EDGE_DEPTH = N_RX_SLOT;
   localparam int SPLIT_DEPTH = 4;
   localparam int CREDIT_W = $clog2(SPLIT_DEPTH + 1);
-  localparam int LAST_BIT = 7;
 
   typedef struct packed {
     logic live;
@@ -82,16 +81,6 @@ module bmj_rx_place
     RING_PLACE = 3'd5,
     RING_OFFER = 3'd6
   } ring_op_e;
-
-  typedef enum logic [2:0] {
-    BAR_IDLE = 3'd0,
-    BAR_DRAIN = 3'd1,
-    BAR_WRITES = 3'd2,
-    BAR_OP = 3'd3,
-    BAR_EXEC = 3'd4,
-    BAR_REPORT = 3'd5,
-    BAR_FLUSH = 3'd6
-  } bar_state_e;
 
   localparam int RING_W = $bits(ring_t);
 
@@ -122,10 +111,6 @@ module bmj_rx_place
   logic post_pop;
   rxbuf_post_t post_head;
   logic [POST_CNT_W-1:0] post_count;
-  logic [7:0] place_in_cnt_r;
-  logic [7:0] place_out_cnt_r;
-  logic [7:0] post_in_cnt_r;
-  logic [7:0] post_out_cnt_r;
 
   bmj_fifo #(
       .WIDTH($bits(place_cmd_t)),
@@ -209,9 +194,11 @@ module bmj_rx_place
   );
 
   // Ring pipeline, S0 picks one operation
-  bar_state_e bar_state_r;
-  conn_id_t bar_conn_r;
-  inc_t bar_inc_r;
+  logic bar_op_valid;
+  logic bar_reporting;
+  conn_id_t bar_conn;
+  inc_t bar_inc;
+  logic split_pop;
   logic [CREDIT_W-1:0] split_credit_r;
   logic cpl_hold_valid_r;
   logic s1_valid_r;
@@ -236,9 +223,9 @@ module bmj_rx_place
     end else if (edge_valid) begin
       s0_op   = RING_EDGE;
       s0_conn = edge_head.conn;
-    end else if (bar_state_r == BAR_OP) begin
+    end else if (bar_op_valid) begin
       s0_op   = RING_BARRIER;
-      s0_conn = bar_conn_r;
+      s0_conn = bar_conn;
     end else if (idq_valid && !cpl_busy) begin
       s0_op   = RING_CPL;
       s0_conn = idq_head;
@@ -392,7 +379,7 @@ module bmj_rx_place
       RING_EDGE: s2_inc_r <= s1_edge_r.inc;
       RING_POST: s2_inc_r <= s1_post_r.inc;
       RING_OFFER: s2_inc_r <= s1_offer_inc_r;
-      RING_BARRIER: s2_inc_r <= bar_inc_r;
+      RING_BARRIER: s2_inc_r <= bar_inc;
       default: s2_inc_r <= s1_word.inc;
     endcase
   end
@@ -509,7 +496,7 @@ module bmj_rx_place
             s2_new.pend_abort = 1'b0;
             s2_new.abort_count = '0;
           end
-          bar_report_done = (bar_state_r == BAR_REPORT) && (s2_conn_r == bar_conn_r) &&
+          bar_report_done = bar_reporting && (s2_conn_r == bar_conn) &&
               !s2_new.pend_ok && !s2_new.pend_abort;
         end
 
@@ -596,234 +583,64 @@ module bmj_rx_place
     end
   end
 
-  // Pieces to DMA, one per cycle
-  typedef struct packed {
-    place_cmd_t cmd;
-    logic [N_RING-1:0] mask;
-    piece_t [N_RING-1:0] piece;
-  } split_t;
+  // Placement credit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      split_credit_r <= CREDIT_W'(SPLIT_DEPTH);
+    end else begin
+      split_credit_r <= split_credit_r - CREDIT_W'(place_pop) + CREDIT_W'(split_pop);
+    end
+  end
 
-  split_t split_in;
-  split_t split_head;
-  logic split_q_valid;
-  logic split_q_pop;
-  logic [N_RING-1:0] sent_r;
-  logic [N_RING-1:0] unsent;
-  logic [N_RING-1:0] pick;
-  logic [IDX_W-1:0] pick_idx;
-  logic pick_last;
-  logic wr_load;
+  // Placement writes
   logic wr_issue;
-  logic free_by_resp;
-  logic free_by_cmd;
-  logic [SLOT_W-1:0] resp_slot;
 
-  assign split_in.cmd   = split_cmd;
-  assign split_in.mask  = split_mask;
-  assign split_in.piece = split_piece;
-
-  bmj_fifo #(
-      .WIDTH($bits(split_t)),
-      .DEPTH(SPLIT_DEPTH)
-  ) u_split_q (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(split_valid),
-      .o_ready(),
-      .i_data (split_in),
-      .o_valid(split_q_valid),
-      .i_ready(split_q_pop),
-      .o_data (split_head),
-      .o_count()
+  bmj_rx_place_wr #(
+      .N_RING     (N_RING),
+      .SPLIT_DEPTH(SPLIT_DEPTH)
+  ) u_wr (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_split_valid(split_valid),
+      .i_split_cmd  (split_cmd),
+      .i_split_mask (split_mask),
+      .i_split_piece(split_piece),
+      .o_split_pop  (split_pop),
+      .o_wr_valid   (o_wr_valid),
+      .i_wr_ready   (i_wr_ready),
+      .o_wr_req     (o_wr_req),
+      .o_wr_issue   (wr_issue),
+      .i_wrr_valid  (i_wrr_valid),
+      .i_wrr        (i_wrr),
+      .o_edge_valid (edge_push),
+      .o_edge       (edge_in),
+      .o_free_valid (o_free_valid),
+      .o_free_slot  (o_free_slot)
   );
 
-  assign unsent = split_head.mask & ~sent_r;
-  assign pick = unsent & (~unsent + 1'b1);
-  assign pick_last = ((unsent & ~pick) == '0);
-
-  always_comb begin
-    pick_idx = '0;
-    for (int i = 0; i < N_RING; i++) begin
-      if (pick[i]) begin
-        pick_idx = IDX_W'(i);
-      end
-    end
-  end
-
-  assign wr_load = !o_wr_valid || i_wr_ready;
-  assign wr_issue = split_q_valid && (unsent != '0) && wr_load;
-  assign free_by_cmd = split_q_valid && (unsent == '0) && !free_by_resp;
-  assign split_q_pop = (wr_issue && pick_last) || free_by_cmd;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sent_r <= '0;
-      split_credit_r <= CREDIT_W'(SPLIT_DEPTH);
-      place_out_cnt_r <= '0;
-    end else begin
-      if (split_q_pop) begin
-        sent_r <= '0;
-      end else if (wr_issue) begin
-        sent_r <= sent_r | pick;
-      end
-      split_credit_r  <= split_credit_r - CREDIT_W'(place_pop) + CREDIT_W'(split_q_pop);
-      place_out_cnt_r <= place_out_cnt_r + 8'(split_q_pop);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_wr_valid <= 1'b0;
-    end else if (wr_load) begin
-      o_wr_valid <= wr_issue;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (wr_issue) begin
-      o_wr_req <= '0;
-      o_wr_req.addr <= split_head.piece[pick_idx].addr;
-      o_wr_req.len <= split_head.piece[pick_idx].len;
-      o_wr_req.src_inline <= 1'b0;
-      o_wr_req.fb_slot <= split_head.cmd.slot;
-      o_wr_req.fb_off <= split_head.piece[pick_idx].fb_off;
-      o_wr_req.user <= {pick_last, 2'b00, split_head.cmd.slot};
-    end
-  end
-
-  // Slot records until the last write response
-  edge_t slot_rec_r[N_RX_SLOT];
-  logic [N_RX_SLOT-1:0] slot_err_r;
-  logic resp_last;
-
-  assign resp_slot = i_wrr.user[SLOT_W-1:0];
-  assign resp_last = i_wrr.user[LAST_BIT];
-  assign free_by_resp = i_wrr_valid && resp_last;
-
-  always_ff @(posedge i_clk) begin
-    if (split_q_valid && (sent_r == '0) && (unsent != '0)) begin
-      slot_rec_r[split_head.cmd.slot].conn <= split_head.cmd.conn;
-      slot_rec_r[split_head.cmd.slot].inc <= split_head.cmd.inc;
-      slot_rec_r[split_head.cmd.slot].qp <= split_head.cmd.qp;
-      slot_rec_r[split_head.cmd.slot].rcv_nxt <= split_head.cmd.rcv_nxt;
-      slot_rec_r[split_head.cmd.slot].err <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slot_err_r <= '0;
-    end else if (i_wrr_valid) begin
-      slot_err_r[resp_slot] <= resp_last ? 1'b0 : (slot_err_r[resp_slot] || i_wrr.err);
-    end
-  end
-
-  always_comb begin
-    edge_in = slot_rec_r[resp_slot];
-    edge_in.err = slot_err_r[resp_slot] || i_wrr.err;
-  end
-
-  assign edge_push = free_by_resp;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_free_valid <= 1'b0;
-    end else begin
-      o_free_valid <= free_by_resp || free_by_cmd;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_free_slot <= free_by_resp ? resp_slot : split_head.cmd.slot;
-  end
-
   // Close barrier
-  logic [15:0] pieces_issued_r;
-  logic [15:0] pieces_done_r;
-  logic [15:0] pieces_target_r;
-  logic [ 7:0] place_target_r;
-  logic [ 7:0] post_target_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      place_in_cnt_r  <= '0;
-      post_in_cnt_r   <= '0;
-      post_out_cnt_r  <= '0;
-      pieces_issued_r <= '0;
-      pieces_done_r   <= '0;
-    end else begin
-      place_in_cnt_r  <= place_in_cnt_r + 8'(i_place_valid);
-      post_in_cnt_r   <= post_in_cnt_r + 8'(i_rxbuf_valid);
-      post_out_cnt_r  <= post_out_cnt_r + 8'(s2_valid_r && (s2_op_r == RING_POST));
-      pieces_issued_r <= pieces_issued_r + 16'(wr_issue);
-      pieces_done_r   <= pieces_done_r + 16'(i_wrr_valid);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bar_state_r   <= BAR_IDLE;
-      o_barrier_ack <= 1'b0;
-    end else begin
-      o_barrier_ack <= 1'b0;
-      case (bar_state_r)
-        BAR_IDLE: begin
-          if (i_barrier_valid) begin
-            bar_state_r <= BAR_DRAIN;
-          end
-        end
-        BAR_DRAIN: begin
-          if ((place_out_cnt_r == place_target_r) && (post_out_cnt_r == post_target_r)) begin
-            bar_state_r <= BAR_WRITES;
-          end
-        end
-        BAR_WRITES: begin
-          if (pieces_done_r == pieces_target_r) begin
-            bar_state_r <= BAR_OP;
-          end
-        end
-        BAR_OP: begin
-          if (s0_issue && (s0_op == RING_BARRIER)) begin
-            bar_state_r <= BAR_EXEC;
-          end
-        end
-        BAR_EXEC: begin
-          if (bar_exec_done) begin
-            if (bar_exec_wait) begin
-              bar_state_r <= BAR_REPORT;
-            end else begin
-              bar_state_r   <= BAR_IDLE;
-              o_barrier_ack <= 1'b1;
-            end
-          end
-        end
-        BAR_REPORT: begin
-          if (bar_report_done) begin
-            bar_state_r <= BAR_FLUSH;
-          end
-        end
-        BAR_FLUSH: begin
-          if (!bar_hold_r && !bar_out_r) begin
-            bar_state_r   <= BAR_IDLE;
-            o_barrier_ack <= 1'b1;
-          end
-        end
-        default: bar_state_r <= BAR_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if ((bar_state_r == BAR_IDLE) && i_barrier_valid) begin
-      bar_conn_r <= i_barrier.conn;
-      bar_inc_r <= i_barrier.inc;
-      place_target_r <= place_in_cnt_r + 8'(i_place_valid);
-      post_target_r <= post_in_cnt_r + 8'(i_rxbuf_valid);
-    end
-    if (bar_state_r == BAR_DRAIN) begin
-      pieces_target_r <= pieces_issued_r + 16'(wr_issue);
-    end
-  end
+  bmj_rx_place_bar u_bar (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_barrier_valid(i_barrier_valid),
+      .i_barrier      (i_barrier),
+      .o_barrier_ack  (o_barrier_ack),
+      .i_place_valid  (i_place_valid),
+      .i_rxbuf_valid  (i_rxbuf_valid),
+      .i_place_done   (split_pop),
+      .i_post_done    (s2_valid_r && (s2_op_r == RING_POST)),
+      .i_wr_issue     (wr_issue),
+      .i_wrr_valid    (i_wrr_valid),
+      .o_op_valid     (bar_op_valid),
+      .o_reporting    (bar_reporting),
+      .o_conn         (bar_conn),
+      .o_inc          (bar_inc),
+      .i_op_issue     (s0_issue && (s0_op == RING_BARRIER)),
+      .i_exec_done    (bar_exec_done),
+      .i_exec_wait    (bar_exec_wait),
+      .i_report_done  (bar_report_done),
+      .i_report_busy  (bar_hold_r || bar_out_r)
+  );
 
   // Checks
 `ifndef SYNTHESIS
@@ -851,21 +668,11 @@ module bmj_rx_place
   a_cpl_hold_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cpl_load |-> (!cpl_hold_valid_r || cpl_out_load));
-  a_barrier_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_barrier_valid |-> (bar_state_r == BAR_IDLE));
-  a_wr_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_wr_valid && !i_wr_ready) |=> (o_wr_valid && $stable(
-      o_wr_req
-  )));
   a_cpl_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_cpl_valid && !i_cpl_ready) |=> (o_cpl_valid && $stable(
       o_cpl
   )));
-  a_piece_len :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_valid |-> (o_wr_req.len != '0));
   a_ring_pow2 :
   assert property (@(posedge i_clk) (N_RING & (N_RING - 1)) == 0);
 `endif

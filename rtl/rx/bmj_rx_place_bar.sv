@@ -1,0 +1,154 @@
+// Close barrier of bmj_rx_place
+//
+// A barrier first lets every placement and post that arrived before it leave
+// the ring pipeline, then waits for the write responses of the pieces issued
+// so far. Only then does it run its own ring operation, which drops the
+// remaining buffers, and it is acknowledged once their report has been taken.
+module bmj_rx_place_bar
+  import bmj_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic         i_barrier_valid,
+    input barrier_req_t i_barrier,
+    output logic        o_barrier_ack,
+
+    input logic i_place_valid,
+    input logic i_rxbuf_valid,
+    input logic i_place_done,
+    input logic i_post_done,
+    input logic i_wr_issue,
+    input logic i_wrr_valid,
+
+    output logic     o_op_valid,
+    output logic     o_reporting,
+    output conn_id_t o_conn,
+    output inc_t     o_inc,
+    input  logic     i_op_issue,
+    input  logic     i_exec_done,
+    input  logic     i_exec_wait,
+    input  logic     i_report_done,
+    input  logic     i_report_busy
+);
+
+  typedef enum logic [2:0] {
+    BAR_IDLE = 3'd0,
+    BAR_DRAIN = 3'd1,
+    BAR_WRITES = 3'd2,
+    BAR_OP = 3'd3,
+    BAR_EXEC = 3'd4,
+    BAR_REPORT = 3'd5,
+    BAR_FLUSH = 3'd6
+  } bar_state_e;
+
+  bar_state_e state_r;
+
+  // Counts of work in and out, compared at the barrier
+  logic [7:0] place_in_cnt_r;
+  logic [7:0] place_out_cnt_r;
+  logic [7:0] post_in_cnt_r;
+  logic [7:0] post_out_cnt_r;
+  logic [15:0] pieces_issued_r;
+  logic [15:0] pieces_done_r;
+  logic [15:0] pieces_target_r;
+  logic [7:0] place_target_r;
+  logic [7:0] post_target_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      place_in_cnt_r  <= '0;
+      place_out_cnt_r <= '0;
+      post_in_cnt_r   <= '0;
+      post_out_cnt_r  <= '0;
+      pieces_issued_r <= '0;
+      pieces_done_r   <= '0;
+    end else begin
+      place_in_cnt_r  <= place_in_cnt_r + 8'(i_place_valid);
+      place_out_cnt_r <= place_out_cnt_r + 8'(i_place_done);
+      post_in_cnt_r   <= post_in_cnt_r + 8'(i_rxbuf_valid);
+      post_out_cnt_r  <= post_out_cnt_r + 8'(i_post_done);
+      pieces_issued_r <= pieces_issued_r + 16'(i_wr_issue);
+      pieces_done_r   <= pieces_done_r + 16'(i_wrr_valid);
+    end
+  end
+
+  // Sequence
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= BAR_IDLE;
+      o_barrier_ack <= 1'b0;
+    end else begin
+      o_barrier_ack <= 1'b0;
+      case (state_r)
+        BAR_IDLE: begin
+          if (i_barrier_valid) begin
+            state_r <= BAR_DRAIN;
+          end
+        end
+        BAR_DRAIN: begin
+          if ((place_out_cnt_r == place_target_r) && (post_out_cnt_r == post_target_r)) begin
+            state_r <= BAR_WRITES;
+          end
+        end
+        BAR_WRITES: begin
+          if (pieces_done_r == pieces_target_r) begin
+            state_r <= BAR_OP;
+          end
+        end
+        BAR_OP: begin
+          if (i_op_issue) begin
+            state_r <= BAR_EXEC;
+          end
+        end
+        BAR_EXEC: begin
+          if (i_exec_done) begin
+            if (i_exec_wait) begin
+              state_r <= BAR_REPORT;
+            end else begin
+              state_r <= BAR_IDLE;
+              o_barrier_ack <= 1'b1;
+            end
+          end
+        end
+        BAR_REPORT: begin
+          if (i_report_done) begin
+            state_r <= BAR_FLUSH;
+          end
+        end
+        BAR_FLUSH: begin
+          if (!i_report_busy) begin
+            state_r <= BAR_IDLE;
+            o_barrier_ack <= 1'b1;
+          end
+        end
+        default: state_r <= BAR_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == BAR_IDLE) && i_barrier_valid) begin
+      o_conn <= i_barrier.conn;
+      o_inc <= i_barrier.inc;
+      place_target_r <= place_in_cnt_r + 8'(i_place_valid);
+      post_target_r <= post_in_cnt_r + 8'(i_rxbuf_valid);
+    end
+    if (state_r == BAR_DRAIN) begin
+      pieces_target_r <= pieces_issued_r + 16'(i_wr_issue);
+    end
+  end
+
+  assign o_op_valid  = (state_r == BAR_OP);
+  assign o_reporting = (state_r == BAR_REPORT);
+
+  // Checks
+`ifndef SYNTHESIS
+  a_barrier_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_barrier_valid |-> (state_r == BAR_IDLE));
+  a_issue_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_issue |-> o_op_valid);
+`endif
+
+endmodule

@@ -1,0 +1,196 @@
+// Placement writes of bmj_rx_place
+//
+// Cut placements wait in a small queue and leave as one DMA write per buffer
+// piece, one a cycle. Each frame slot keeps its connection and in-order edge
+// until the response of its last write, which frees the slot and hands the
+// edge back to the ring. A placement with no piece frees its slot at once.
+module bmj_rx_place_wr
+  import bmj_pkg::*;
+  import bmj_rx_place_pkg::*;
+#(
+    parameter int N_RING = 8,
+    parameter int SPLIT_DEPTH = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic                    i_split_valid,
+    input place_cmd_t              i_split_cmd,
+    input logic       [N_RING-1:0] i_split_mask,
+    input piece_t     [N_RING-1:0] i_split_piece,
+    output logic                   o_split_pop,
+
+    output logic         o_wr_valid,
+    input  logic         i_wr_ready,
+    output dma_wr_req_t  o_wr_req,
+    output logic         o_wr_issue,
+    input  logic         i_wrr_valid,
+    input  dma_wr_resp_t i_wrr,
+
+    output logic              o_edge_valid,
+    output edge_t             o_edge,
+    output logic              o_free_valid,
+    output logic [SLOT_W-1:0] o_free_slot
+);
+
+  // The queue depth is the placement credit of the ring, so its count stays open
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  localparam int IDX_W = width_of(N_RING);
+  localparam int LAST_BIT = 7;
+
+  typedef struct packed {
+    place_cmd_t cmd;
+    logic [N_RING-1:0] mask;
+    piece_t [N_RING-1:0] piece;
+  } split_t;
+
+  // Cut placements
+  split_t split_in;
+  split_t split_head;
+  logic split_q_valid;
+  logic split_q_pop;
+  logic split_in_ready;
+
+  assign split_in.cmd   = i_split_cmd;
+  assign split_in.mask  = i_split_mask;
+  assign split_in.piece = i_split_piece;
+
+  bmj_fifo #(
+      .WIDTH($bits(split_t)),
+      .DEPTH(SPLIT_DEPTH)
+  ) u_split_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_split_valid),
+      .o_ready(split_in_ready),
+      .i_data (split_in),
+      .o_valid(split_q_valid),
+      .i_ready(split_q_pop),
+      .o_data (split_head),
+      .o_count()
+  );
+
+  // Pieces to DMA, lowest buffer first
+  logic [N_RING-1:0] sent_r;
+  logic [N_RING-1:0] unsent;
+  logic [N_RING-1:0] pick;
+  logic [IDX_W-1:0] pick_idx;
+  logic pick_last;
+  logic wr_load;
+  logic wr_issue;
+  logic free_by_resp;
+  logic free_by_cmd;
+  logic [SLOT_W-1:0] resp_slot;
+
+  assign unsent = split_head.mask & ~sent_r;
+  assign pick = unsent & (~unsent + 1'b1);
+  assign pick_last = ((unsent & ~pick) == '0);
+
+  always_comb begin
+    pick_idx = '0;
+    for (int i = 0; i < N_RING; i++) begin
+      if (pick[i]) begin
+        pick_idx = IDX_W'(i);
+      end
+    end
+  end
+
+  assign wr_load = !o_wr_valid || i_wr_ready;
+  assign wr_issue = split_q_valid && (unsent != '0) && wr_load;
+  assign free_by_cmd = split_q_valid && (unsent == '0) && !free_by_resp;
+  assign split_q_pop = (wr_issue && pick_last) || free_by_cmd;
+  assign o_split_pop = split_q_pop;
+  assign o_wr_issue = wr_issue;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_r <= '0;
+    end else if (split_q_pop) begin
+      sent_r <= '0;
+    end else if (wr_issue) begin
+      sent_r <= sent_r | pick;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_wr_valid <= 1'b0;
+    end else if (wr_load) begin
+      o_wr_valid <= wr_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wr_issue) begin
+      o_wr_req <= '0;
+      o_wr_req.addr <= split_head.piece[pick_idx].addr;
+      o_wr_req.len <= split_head.piece[pick_idx].len;
+      o_wr_req.src_inline <= 1'b0;
+      o_wr_req.fb_slot <= split_head.cmd.slot;
+      o_wr_req.fb_off <= split_head.piece[pick_idx].fb_off;
+      o_wr_req.user <= {pick_last, 2'b00, split_head.cmd.slot};
+    end
+  end
+
+  // Slot records until the last write response
+  edge_t slot_rec_r[N_RX_SLOT];
+  logic [N_RX_SLOT-1:0] slot_err_r;
+  logic resp_last;
+
+  assign resp_slot = i_wrr.user[SLOT_W-1:0];
+  assign resp_last = i_wrr.user[LAST_BIT];
+  assign free_by_resp = i_wrr_valid && resp_last;
+
+  always_ff @(posedge i_clk) begin
+    if (split_q_valid && (sent_r == '0) && (unsent != '0)) begin
+      slot_rec_r[split_head.cmd.slot].conn <= split_head.cmd.conn;
+      slot_rec_r[split_head.cmd.slot].inc <= split_head.cmd.inc;
+      slot_rec_r[split_head.cmd.slot].qp <= split_head.cmd.qp;
+      slot_rec_r[split_head.cmd.slot].rcv_nxt <= split_head.cmd.rcv_nxt;
+      slot_rec_r[split_head.cmd.slot].err <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_err_r <= '0;
+    end else if (i_wrr_valid) begin
+      slot_err_r[resp_slot] <= resp_last ? 1'b0 : (slot_err_r[resp_slot] || i_wrr.err);
+    end
+  end
+
+  always_comb begin
+    o_edge = slot_rec_r[resp_slot];
+    o_edge.err = slot_err_r[resp_slot] || i_wrr.err;
+  end
+
+  assign o_edge_valid = free_by_resp;
+
+  // Frame slot frees
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_free_valid <= 1'b0;
+    end else begin
+      o_free_valid <= free_by_resp || free_by_cmd;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_free_slot <= free_by_resp ? resp_slot : split_head.cmd.slot;
+  end
+
+  // Checks
+`ifndef SYNTHESIS
+  a_split_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_split_valid |-> split_in_ready);
+  a_wr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_wr_valid && !i_wr_ready) |=> (o_wr_valid && $stable(
+      o_wr_req
+  )));
+  a_piece_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_valid |-> (o_wr_req.len != '0));
+`endif
+
+endmodule
