@@ -182,8 +182,10 @@ Bytes already held out of order are in the host buffer, so they are never
 placed again. An in-order segment that overlaps a held range is placed up to
 the start of that range and ``RCV.NXT`` moves to its end, and anything the
 segment carries past the range is dropped for the peer to send again. An
-out-of-order segment that lies inside a held range places nothing, and one
-that only partly overlaps held data is not taken.
+out-of-order segment places only its bytes outside the one held range it
+overlaps. It is not taken when those bytes would form two pieces or when it
+overlaps two ranges. For example, with 6000 to 7000 held, a segment from 6500
+to 7500 places 7000 to 7500, and the held range grows to 6000 to 7500.
 
 ``bmj_rx_place`` keeps up to ``N_RING`` posted buffers per connection in one
 wide RAM word, each with its starting sequence number, so the buffers that a

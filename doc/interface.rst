@@ -601,8 +601,8 @@ A ``SEND`` that cannot be accepted (unknown connection, wrong state, ring
 full, bad length) completes at once with kind ``SEND`` and its status. A
 ``POST_RECV`` for a connection that already has ``N_RING`` buffers posted
 completes at once with ``RING_FULL``, and one for a handle with no live
-connection with ``UNKNOWN_CONN``. Sends
-of one connection complete in the order they were submitted. Posted buffers
+connection with ``UNKNOWN_CONN``. Sends of one connection complete in the
+order they were submitted. Posted buffers
 of a connection are laid end to end in sequence space in posting order, so
 the host finds its completed buffers from value 1 and the data in them from
 value 0 of ``RECV``. A buffer is reported as done exactly once. ``RECV``

@@ -234,6 +234,10 @@ module tb_rx_place
       end
       if (barrier_ack) begin
         if (!bar_wait) fail("barrier ack without a barrier");
+        // The closing STATE entry follows the ack, so the report must be out first
+        if ((aborts_expected[bar_conn] != 0) && (aborts_seen[bar_conn] == 0)) begin
+          fail("barrier acknowledged before its ABORTED report was taken");
+        end
         bar_acked = 1'b1;
       end
       if (cpl_valid && cpl_ready) begin
