@@ -557,6 +557,14 @@ module tb_rx_tcp;
     check_range(r.ack.sack[1], base + 12000, base + 13000, "block 1");
     check_range(r.ack.sack[2], base + 9000, base + 10000, "block 2");
 
+    step = "held bytes sent again";
+    tsv++;
+    run(ev_seg(3, base + 6000, 32'h1000_0000, F_ACK, 65535, 1000, 1'b1, tsv, 0));
+    check(r.place_v && r.place.len == 0, "nothing placed twice");
+    check(r.ack_v && r.ack.dupack, "answered by a duplicate ACK");
+    check_range(r.ack.sack[0], base + 6000, base + 7500, "held range unchanged");
+    check_eq(m_rxs[3].ooo_valid, 4'b1111, "list unchanged");
+
     step = "segment joins two ranges";
     tsv++;
     run(ev_seg(3, base + 7500, 32'h1000_0000, F_ACK, 65535, 1500, 1'b1, tsv, 0));
@@ -628,6 +636,12 @@ module tb_rx_tcp;
       run(ev_seg(7, 32'd2000, 32'h2000, F_ACK, 65535, 100, 1'b1, 5, 0));
       check(r.ack_v && r.ack.dupack && r.ack.sack_count == 0, "no SACK without sack_ok");
       check(r.place.len == 100 && m_rxs[7].ooo_valid == 4'b0001, "data still held");
+
+      // A segment that runs into a held range from below places only its new bytes
+      run(ev_seg(7, 32'd1950, 32'h2000, F_ACK, 65535, 100, 1'b1, 6, 0));
+      check(r.place.seq == 32'd1950 && r.place.len == 50, "placed up to the held range");
+      check(m_rxs[7].ooo_valid == 4'b0001 && m_rxs[7].ooo[0].left == 32'd1950 &&
+            m_rxs[7].ooo[0].right == 32'd2100, "held range grown downwards");
     end
   endtask
 
