@@ -29,7 +29,13 @@ module bmj_timer
   localparam int N_REC = 2 * N_CONN;
   localparam int REC_W = $clog2(N_REC);
   localparam int CONN_IDX_W = REC_W - 1;
-  localparam int PEND_W = $bits(tmr_cmd_t);
+  localparam int DEFER_DEPTH = 4;
+
+  // A pending entry remembers whether a close barrier wrote it
+  typedef struct packed {
+    logic barrier;
+    tmr_cmd_t cmd;
+  } pend_t;
 
   // Microsecond clock
   logic [63:0] time_r;
@@ -45,14 +51,19 @@ module bmj_timer
   logic [REC_W-1:0] sweep_rec;
   logic [REC_W-1:0] in_rec;
   logic in_push;
+  logic pend_wr_en;
+  logic [REC_W-1:0] pend_wr_addr;
+  pend_t pend_wr_data;
+  pend_t pend_rd_data;
+
+  // Close barrier
+  logic barrier_busy_r;
   logic [1:0] barrier_left_r;
+  logic [1:0] barrier_wait_r;
   barrier_req_t barrier_r;
   logic barrier_slot;
   logic [REC_W-1:0] barrier_rec;
-  logic pend_wr_en;
-  logic [REC_W-1:0] pend_wr_addr;
-  tmr_cmd_t pend_wr_data;
-  tmr_cmd_t pend_rd_data;
+  logic barrier_keep;
   logic ack_r;
 
   // Record queue
@@ -67,10 +78,21 @@ module bmj_timer
   logic q_fetch;
   logic q_fetch_r;
   logic cmd_pop;
+
+  // Deferred records
   logic cmd_defer;
-  logic [REC_W-1:0] defer_rec_r;
-  logic defer_hold_r;
-  logic [REC_W-1:0] engine_rec_r;
+  logic [REC_W-1:0] defer_rec;
+  logic defer_valid;
+  logic [REC_W-1:0] defer_head;
+  logic defer_take;
+  logic defer_requeue;
+  logic [$clog2(DEFER_DEPTH + 1)-1:0] defer_count;
+  logic defer_ready;
+
+  // Filing reports
+  logic filed;
+  logic [REC_W-1:0] filed_rec;
+  logic filed_barrier;
 
   // Wheel and release links
   logic rel_valid;
@@ -104,61 +126,84 @@ module bmj_timer
   assign o_init_done = started_r;
   assign o_space_ok = 1'b1;
 
-  // Latest command per record; a barrier cancels both records in free cycles
+  // Latest command per record; a barrier writes a cancel of each record in free cycles
   assign barrier_slot = !i_cmd_valid && (barrier_left_r != '0);
   assign barrier_rec = {barrier_r.conn[CONN_IDX_W-1:0], barrier_left_r == 2'd1};
   assign in_rec = i_cmd_valid ? {i_cmd.conn[CONN_IDX_W-1:0], i_cmd.which} : barrier_rec;
   assign pend_wr_en = i_cmd_valid || barrier_slot;
   assign pend_wr_addr = in_rec;
 
+  // A command that overtakes a barrier cancel still waiting in the queue inherits its barrier mark
+  assign barrier_keep = barrier_busy_r && (i_cmd.conn == barrier_r.conn) &&
+      barrier_wait_r[i_cmd.which] && (barrier_left_r <= 2'(1 - i_cmd.which));
+
   always_comb begin
-    pend_wr_data = i_cmd;
+    pend_wr_data.cmd = i_cmd;
+    pend_wr_data.barrier = barrier_keep;
     if (!i_cmd_valid) begin
-      pend_wr_data = '0;
-      pend_wr_data.op = TMR_CANCEL;
-      pend_wr_data.which = tmr_which_e'(barrier_left_r == 2'd1);
-      pend_wr_data.conn = barrier_r.conn;
-      pend_wr_data.inc = barrier_r.inc;
+      pend_wr_data.cmd = '0;
+      pend_wr_data.cmd.op = TMR_CANCEL;
+      pend_wr_data.cmd.which = tmr_which_e'(barrier_left_r == 2'd1);
+      pend_wr_data.cmd.conn = barrier_r.conn;
+      pend_wr_data.cmd.inc = barrier_r.inc;
+      pend_wr_data.barrier = 1'b1;
     end
   end
 
   // A command for the record being popped needs a fresh queue entry
   assign in_push = pend_wr_en && (!pending_r[in_rec] || (cmd_pop && (q_head == in_rec)));
 
+  // The barrier is acknowledged once both cancels are in the wheel
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      barrier_busy_r <= 1'b0;
       barrier_left_r <= '0;
+      barrier_wait_r <= '0;
       ack_r <= 1'b0;
     end else begin
       ack_r <= 1'b0;
       if (i_barrier_valid) begin
         barrier_r <= i_barrier;
+        barrier_busy_r <= 1'b1;
         barrier_left_r <= 2'd2;
-      end else if (barrier_slot) begin
-        barrier_left_r <= barrier_left_r - 1'b1;
-        ack_r <= (barrier_left_r == 2'd1);
+        barrier_wait_r <= 2'b11;
+      end else begin
+        if (barrier_slot) begin
+          barrier_left_r <= barrier_left_r - 1'b1;
+        end
+        if (filed && filed_barrier && (filed_rec[REC_W-1:1] == barrier_r.conn[CONN_IDX_W-1:0])) begin
+          barrier_wait_r[filed_rec[0]] <= 1'b0;
+        end
+        if (barrier_busy_r && (barrier_left_r == '0) && (barrier_wait_r == '0)) begin
+          barrier_busy_r <= 1'b0;
+          ack_r <= 1'b1;
+        end
       end
     end
   end
 
   assign o_barrier_ack = ack_r;
 
-  // A deferred record is pushed again in the next cycle that has no intake
-  assign q_push = in_push || (defer_hold_r && !in_push && !pending_r[defer_rec_r]);
-  assign q_push_rec = in_push ? in_rec : defer_rec_r;
+  // Deferred records go back into the queue in cycles without intake, unless a newer command queued them
+  assign defer_take = defer_valid && !in_push;
+  assign defer_requeue = defer_take && !pending_r[defer_head];
+  assign q_push = in_push || defer_requeue;
+  assign q_push_rec = in_push ? in_rec : defer_head;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      defer_hold_r <= 1'b0;
-    end else begin
-      if (cmd_defer) begin
-        defer_hold_r <= 1'b1;
-        defer_rec_r  <= engine_rec_r;
-      end else if (defer_hold_r && !in_push) begin
-        defer_hold_r <= 1'b0;
-      end
-    end
-  end
+  bmj_fifo #(
+      .WIDTH(REC_W),
+      .DEPTH(DEFER_DEPTH)
+  ) u_defer_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(cmd_defer),
+      .o_ready(defer_ready),
+      .i_data (defer_rec),
+      .o_valid(defer_valid),
+      .i_ready(defer_take),
+      .o_data (defer_head),
+      .o_count(defer_count)
+  );
 
   // Queued bits, cleared by the wheel's initialization sweep rather than by reset
   always_ff @(posedge i_clk) begin
@@ -171,20 +216,14 @@ module bmj_timer
       if (pend_wr_en) begin
         pending_r[in_rec] <= 1'b1;
       end
-      if (!cmd_defer && defer_hold_r && !in_push && !pending_r[defer_rec_r]) begin
-        pending_r[defer_rec_r] <= 1'b1;
+      if (defer_requeue) begin
+        pending_r[defer_head] <= 1'b1;
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (cmd_pop) begin
-      engine_rec_r <= q_head;
-    end
-  end
-
   bmj_ram_1r1w #(
-      .WIDTH  (PEND_W),
+      .WIDTH  ($bits(pend_t)),
       .DEPTH  (N_REC),
       .OUT_REG(0)
   ) u_pend_ram (
@@ -242,27 +281,32 @@ module bmj_timer
   bmj_timer_wheel #(
       .N_REC(N_REC)
   ) u_wheel (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_run         (started_r),
-      .i_now_us      (now_us_r),
-      .i_cmd_valid   (q_head_valid_r && !defer_hold_r),
-      .o_cmd_pop     (cmd_pop),
-      .i_cmd_rec     (q_head),
-      .i_cmd         (pend_rd_data),
-      .o_cmd_defer   (cmd_defer),
-      .o_rel_valid   (rel_valid),
-      .o_rel_rec     (rel_rec),
-      .o_rel_tick    (rel_tick),
-      .o_rel_bin     (rel_bin),
-      .o_rel_gen     (rel_gen),
-      .o_rel_inc     (rel_inc),
-      .i_release_tick(release_tick),
-      .o_query_rec   (query_rec),
-      .i_query_full  (query_full),
-      .o_sweep_valid (sweep_valid),
-      .o_sweep_rec   (sweep_rec),
-      .o_init_done   (wheel_ready)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_run          (started_r),
+      .i_now_us       (now_us_r),
+      .i_cmd_valid    (q_head_valid_r && (defer_count <= 1)),
+      .o_cmd_pop      (cmd_pop),
+      .i_cmd_rec      (q_head),
+      .i_cmd          (pend_rd_data.cmd),
+      .i_cmd_barrier  (pend_rd_data.barrier),
+      .o_cmd_defer    (cmd_defer),
+      .o_defer_rec    (defer_rec),
+      .o_filed        (filed),
+      .o_filed_rec    (filed_rec),
+      .o_filed_barrier(filed_barrier),
+      .o_rel_valid    (rel_valid),
+      .o_rel_rec      (rel_rec),
+      .o_rel_tick     (rel_tick),
+      .o_rel_bin      (rel_bin),
+      .o_rel_gen      (rel_gen),
+      .o_rel_inc      (rel_inc),
+      .i_release_tick (release_tick),
+      .o_query_rec    (query_rec),
+      .i_query_full   (query_full),
+      .o_sweep_valid  (sweep_valid),
+      .o_sweep_rec    (sweep_rec),
+      .o_init_done    (wheel_ready)
   );
 
   bmj_timer_release #(
@@ -298,8 +342,9 @@ module bmj_timer
       (i_cmd_valid && i_cmd.op == TMR_ARM && started_r) |->
       !(i_cmd.deadline_us - now_us_r >= 32'h8000_0000 && now_us_r - i_cmd.deadline_us >= 32'h8000_0000));
   a_barrier_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_barrier_valid |-> (barrier_left_r == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_barrier_valid |-> !barrier_busy_r);
+  a_defer_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_defer |-> defer_ready);
 `endif
 
 endmodule

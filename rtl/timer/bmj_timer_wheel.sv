@@ -1,11 +1,11 @@
 // Three-level timing wheel with a 1 us tick
 //
-// Records live in doubly linked lists, two per slot with inserts alternating
-// between them, so the walk of a slot can follow both lists and move one
-// record per cycle into the release stage. Level 0 keeps separate heads for
-// two revolutions (by deadline bit 11), so records cascaded ahead never sit
-// among the records due now. One engine runs commands and cascade steps one at
-// a time, and the walk takes the RAMs whenever the engine is between steps.
+// Commands, cascade re-files and slot detaches pass one at a time through a
+// three-stage pipeline (issue, decide, write) that reads and writes separate
+// head, next-link, previous-link and record RAMs, with forwarding between
+// back-to-back operations. The walk drains a detached level-0 slot from its own
+// copies of the next-link and record RAMs at one record per cycle, so it keeps
+// its rate while commands are filed beside it.
 module bmj_timer_wheel
   import bmj_pkg::*;
 #(
@@ -22,7 +22,14 @@ module bmj_timer_wheel
     output logic o_cmd_pop,
     input logic [REC_W-1:0] i_cmd_rec,
     input tmr_cmd_t i_cmd,
+    input logic i_cmd_barrier,
     output logic o_cmd_defer,
+    output logic [REC_W-1:0] o_defer_rec,
+
+    // A command whose effect is in the wheel
+    output logic o_filed,
+    output logic [REC_W-1:0] o_filed_rec,
+    output logic o_filed_barrier,
 
     // Release stage
     output logic o_rel_valid,
@@ -57,8 +64,12 @@ module bmj_timer_wheel
     logic alt;
   } head_t;
 
+  // A level-0 record counts as linked only while its mark equals the walk's
+  // mark for it, because the walk flips the mark instead of writing the record
   typedef struct packed {
     logic linked;
+    logic mark;
+    logic cancelled;
     logic [TICK_W-1:0] deadline_us;
     logic [9:0] frac_ns;
     logic [GEN_W-1:0] gen;
@@ -67,528 +78,630 @@ module bmj_timer_wheel
     logic list;
   } info_t;
 
-  typedef enum logic [3:0] {
-    ST_SWEEP,
-    ST_IDLE,
-    ST_CMD_READ,
-    ST_UNLINK_HEAD,
-    ST_PLACE,
-    ST_INSERT_READ,
-    ST_INSERT_WRITE,
-    ST_INSERT_LINK,
-    ST_CASCADE_HEAD,
-    ST_CASCADE_DETACH,
-    ST_CASCADE_READ,
-    ST_CASCADE_PLACE,
-    ST_WALK_HEAD,
-    ST_WALK_DETACH,
-    ST_WALK_STEP
-  } state_e;
+  typedef enum logic [2:0] {
+    OP_CMD,
+    OP_REFILE,
+    OP_WALK_DETACH,
+    OP_CASC_DETACH
+  } op_e;
 
-  state_e state_r;
+  typedef enum logic [2:0] {
+    ACT_NONE,
+    ACT_INSERT,
+    ACT_UNLINK,
+    ACT_MOVE,
+    ACT_REWRITE,
+    ACT_RELEASE,
+    ACT_DETACH,
+    ACT_DEFER
+  } act_e;
 
-  // RAM ports
-  logic next_wr_en;
-  logic [REC_W-1:0] next_wr_addr;
-  link_t next_wr_data;
-  logic next_rd_en;
-  logic [REC_W-1:0] next_rd_addr;
-  link_t next_rd_data;
-  logic prev_wr_en;
-  logic [REC_W-1:0] prev_wr_addr;
-  link_t prev_wr_data;
-  logic prev_rd_en;
-  logic [REC_W-1:0] prev_rd_addr;
-  link_t prev_rd_data;
-  logic info_wr_en;
-  logic [REC_W-1:0] info_wr_addr;
-  info_t info_wr_data;
-  logic info_rd_en;
-  logic [REC_W-1:0] info_rd_addr;
-  info_t info_rd_data;
-  logic head_wr_en;
-  logic [HEAD_ADDR_W-1:0] head_wr_addr;
-  head_t head_wr_data;
-  logic head_rd_en;
-  logic [HEAD_ADDR_W-1:0] head_rd_addr;
-  head_t head_rd_data;
+  typedef struct packed {
+    logic en;
+    logic [HEAD_ADDR_W-1:0] addr;
+    head_t data;
+  } head_wr_t;
 
-  // Engine registers
-  logic [REC_W-1:0] rec_r;
-  tmr_cmd_t cmd_r;
-  info_t info_r;
-  link_t next_r;
-  link_t prev_r;
-  logic [HEAD_ADDR_W-1:0] dest_addr_r;
-  link_t old_head_r;
+  typedef struct packed {
+    logic en;
+    logic [REC_W-1:0] addr;
+    link_t data;
+  } link_wr_t;
 
-  // Walk and cascade
-  logic [TICK_W-1:0] walk_next_r;
-  link_t [1:0] walk_cur_r;
-  logic walk_turn_r;
-  logic casc1_pend_r;
-  logic casc2_pend_r;
-  logic casc_active_r;
-  logic casc_level2_r;
-  logic [HEAD_ADDR_W-1:0] casc_addr_r;
-  link_t [1:0] casc_cur_r;
-  logic casc_turn_r;
+  typedef struct packed {
+    logic en;
+    logic [REC_W-1:0] addr;
+    info_t data;
+  } info_wr_t;
 
-  // Placement decision
-  logic [TICK_W-1:0] place_deadline;
-  logic [20:0] delta_rev;
+  // Sweep
+  logic sweeping_r;
+  logic [SWEEP_W-1:0] sweep_r;
+
+  // Issue
+  logic issue_replay;
+  logic issue_walk;
+  logic issue_casc;
+  logic issue_cmd;
+  logic issue_refile;
+  logic issue_valid;
+  op_e issue_op;
+  logic [REC_W-1:0] issue_rec;
+  logic issue_casc_list;
+  logic [HEAD_ADDR_W-1:0] casc_next_addr;
+
+  // Decide stage (A)
+  logic a_valid_r;
+  op_e a_op_r;
+  logic a_replay_r;
+  logic [REC_W-1:0] a_rec_r;
+  tmr_cmd_t a_replay_cmd_r;
+  logic a_replay_barrier_r;
+  logic [HEAD_ADDR_W-1:0] a_addr_r;
+  logic a_walk_seen_r;
+  logic [HEAD_ADDR_W-1:0] a_walk_addr_r;
+  tmr_cmd_t a_cmd;
+  logic a_barrier;
+  info_t a_info;
+  link_t a_next;
+  link_t a_prev;
+  logic a_mark;
+  logic a_linked;
+  logic a_in_walk;
+  logic a_in_casc;
+  act_e a_act;
+  info_t a_new_info;
+  logic [HEAD_ADDR_W-1:0] a_head_addr;
+  logic [TICK_W-1:0] a_deadline;
   logic [TICK_W-1:0] delta_us;
+  logic [20:0] delta_rev;
   logic place_release;
   logic [HEAD_ADDR_W-1:0] place_addr;
+  logic [TICK_W-1:0] rearm_step;
 
-  logic walk_due;
-  logic walk_blocked;
-  logic [TICK_W-1:0] walk_ahead;
-  logic [TICK_W-1:0] release_gap;
-  logic do_walk;
-  logic do_cascade;
-  logic do_cmd;
-  logic casc_avail;
-  logic cmd_defer;
-  logic casc_lists_valid;
-  logic casc_pref_r;
-  logic casc_list_r;
+  // Write stage (B)
+  logic b_valid_r;
+  op_e b_op_r;
+  act_e b_act_r;
+  logic [REC_W-1:0] b_rec_r;
+  logic b_barrier_r;
+  info_t b_info_r;
+  link_t b_next_r;
+  link_t b_prev_r;
+  logic [HEAD_ADDR_W-1:0] b_addr_r;
+  head_t b_head;
+  logic b_was_first;
+  head_wr_t b_head_wr;
+  link_wr_t b_next_wr;
+  link_wr_t b_prev_wr;
+  info_wr_t b_info_wr;
+
+  // Last cycle's writes, for reads that could not see them
+  head_wr_t wb1_head_r;
+  link_wr_t wb1_next_r;
+  link_wr_t wb1_prev_r;
+  info_wr_t wb1_info_r;
+
+  // Replay of the insert half of a move
+  logic replay_r;
+  logic [REC_W-1:0] replay_rec_r;
+  tmr_cmd_t replay_cmd_r;
+  logic replay_barrier_r;
+
+  // Walk
+  logic [TICK_W-1:0] walk_next_r;
+  logic walk_active_r;
+  logic walk_loaded_r;
+  logic [HEAD_ADDR_W-1:0] walk_addr_r;
+  link_t [1:0] walk_cur_r;
+  logic walk_turn_r;
   logic walk_got_r;
   logic walk_got_list_r;
   logic [REC_W-1:0] walk_rec_r;
-  logic [SWEEP_W-1:0] sweep_r;
+  logic walk_due;
+  logic walk_blocked;
+  logic walk_read;
+  logic walk_done;
+  logic [TICK_W-1:0] walk_ahead;
+  logic [TICK_W-1:0] release_gap;
+
+  // Cascade
+  logic casc1_pend_r;
+  logic casc2_pend_r;
+  logic casc_active_r;
+  logic casc_loaded_r;
+  logic [HEAD_ADDR_W-1:0] casc_addr_r;
+  link_t [1:0] casc_cur_r;
+  logic casc_turn_r;
+  logic casc_got_r;
+  logic casc_got_list_r;
+  logic [1:0] casc_can;
+  logic casc_done;
+
+  // RAM ports
+  logic [REC_W-1:0] next_w_rd_addr;
+  link_t next_c_rd_data;
+  link_t next_w_rd_data;
+  link_t prev_rd_data;
+  info_t info_c_rd_data;
+  info_t info_w_rd_data;
+  logic mark_rd_data;
+  head_t head_rd_data;
+  logic head_wr_en;
+  logic [HEAD_ADDR_W-1:0] head_wr_addr;
+  head_t head_wr_data;
+  logic info_wr_en;
+  logic [REC_W-1:0] info_wr_addr;
+  info_t info_wr_data;
 
   function automatic logic [HEAD_ADDR_W-1:0] level0_addr(input logic [TICK_W-1:0] deadline);
     return {1'b0, deadline[SLOT_BITS], deadline[SLOT_BITS-1:0]};
   endfunction
 
-  // Where a deadline is filed, relative to the walk position
-  always_comb begin
-    place_deadline = (state_r == ST_PLACE) ? cmd_r.deadline_us : info_r.deadline_us;
-    delta_us = place_deadline - walk_next_r;
-    delta_rev = place_deadline[31:11] - walk_next_r[31:11];
-    place_release = delta_us[TICK_W-1];
-    if (delta_rev <= 21'd1) begin
-      place_addr = level0_addr(place_deadline);
-    end else if (delta_rev <= 21'd2048) begin
-      place_addr = {2'b10, place_deadline[21:11]};
-    end else begin
-      place_addr = {3'b110, place_deadline[31:22]};
-    end
-  end
+  function automatic logic upper_level(input logic [HEAD_ADDR_W-1:0] haddr);
+    return haddr[HEAD_ADDR_W-1];
+  endfunction
 
-  // Scheduling between walk, cascade steps and commands
+  function automatic link_t fwd_link(input link_t data, input logic [REC_W-1:0] addr,
+                                     input link_wr_t older, input link_wr_t newer);
+    link_t value;
+    value = data;
+    if (older.en && older.addr == addr) begin
+      value = older.data;
+    end
+    if (newer.en && newer.addr == addr) begin
+      value = newer.data;
+    end
+    return value;
+  endfunction
+
+  assign o_init_done = !sweeping_r;
+  assign o_sweep_valid = sweeping_r && (int'(sweep_r) < N_REC);
+  assign o_sweep_rec = REC_W'(sweep_r);
+
+  // Walk and cascade triggers
   assign walk_ahead = walk_next_r - i_now_us;
   assign release_gap = walk_next_r - i_release_tick;
   assign walk_due = i_run && (walk_ahead[TICK_W-1] || (walk_ahead <= 1));
   assign walk_blocked = !release_gap[TICK_W-1] && (release_gap > 1) ||
       ((walk_next_r[SLOT_BITS-1:0] == '0) && (casc1_pend_r || casc2_pend_r || casc_active_r));
-  assign do_walk = (state_r == ST_IDLE) && walk_due && !walk_blocked;
-  assign casc_lists_valid = casc_cur_r[0].valid || casc_cur_r[1].valid;
-  assign casc_avail = (casc_active_r && casc_lists_valid) || (!casc_active_r && (casc1_pend_r || casc2_pend_r));
-  assign do_cascade = (state_r == ST_IDLE) && !do_walk && casc_avail && (!i_cmd_valid || casc_pref_r);
-  assign do_cmd = (state_r == ST_IDLE) && !do_walk && !do_cascade && i_cmd_valid && i_run;
-  assign o_cmd_pop = do_cmd;
-  assign o_query_rec = rec_r;
-  assign o_init_done = (state_r != ST_SWEEP);
-  assign o_sweep_valid = (state_r == ST_SWEEP) && (int'(sweep_r) < N_REC);
-  assign o_sweep_rec = REC_W'(sweep_r);
+  assign casc_next_addr = casc2_pend_r ? {3'b110, walk_next_r[31:22] + 10'd1} :
+      {2'b10, walk_next_r[21:11] + 11'd1};
 
-  // RAM port use by state
+  // Issue order: replay, walk detach, cascade detach, command, cascade re-file.
+  // A record already in the decide stage waits one cycle, so two operations of
+  // one record are always two cycles apart and forward only from last cycle.
   always_comb begin
-    next_wr_en = 1'b0;
-    next_wr_addr = rec_r;
-    next_wr_data = next_r;
-    next_rd_en = 1'b0;
-    next_rd_addr = rec_r;
-    prev_wr_en = 1'b0;
-    prev_wr_addr = rec_r;
-    prev_wr_data = prev_r;
-    prev_rd_en = 1'b0;
-    prev_rd_addr = rec_r;
-    info_wr_en = 1'b0;
-    info_wr_addr = rec_r;
-    info_wr_data = info_r;
-    info_rd_en = 1'b0;
-    info_rd_addr = rec_r;
-    head_wr_en = 1'b0;
-    head_wr_addr = dest_addr_r;
-    head_wr_data = head_rd_data;
-    head_rd_en = 1'b0;
-    head_rd_addr = dest_addr_r;
-    o_rel_valid = 1'b0;
-    o_rel_rec = rec_r;
-    o_rel_tick = info_r.deadline_us;
-    o_rel_bin = info_r.frac_ns[9:4];
-    o_rel_gen = info_r.gen;
-    o_rel_inc = info_r.inc;
-    o_cmd_defer = 1'b0;
-
-    unique case (state_r)
-      ST_SWEEP: begin
-        info_wr_en   = (int'(sweep_r) < N_REC);
-        info_wr_addr = REC_W'(sweep_r);
-        info_wr_data = '0;
-        head_wr_en   = (int'(sweep_r) < HEAD_DEPTH);
-        head_wr_addr = HEAD_ADDR_W'(sweep_r);
-        head_wr_data = '0;
-      end
-
-      ST_IDLE: begin
-        if (do_walk) begin
-          head_rd_en   = 1'b1;
-          head_rd_addr = level0_addr(walk_next_r);
-        end else if (do_cascade && !casc_active_r) begin
-          head_rd_en = 1'b1;
-          head_rd_addr = casc2_pend_r ? {3'b110, walk_next_r[31:22] + 10'd1} :
-              {2'b10, walk_next_r[21:11] + 11'd1};
-        end else if (do_cascade) begin
-          next_rd_en   = 1'b1;
-          info_rd_en   = 1'b1;
-          next_rd_addr = casc_cur_r[casc_pick()].rec;
-          info_rd_addr = casc_cur_r[casc_pick()].rec;
-        end else if (do_cmd) begin
-          next_rd_en   = 1'b1;
-          prev_rd_en   = 1'b1;
-          info_rd_en   = 1'b1;
-          next_rd_addr = i_cmd_rec;
-          prev_rd_addr = i_cmd_rec;
-          info_rd_addr = i_cmd_rec;
-        end
-      end
-
-      // Unlink from the old position
-      ST_CMD_READ: begin
-        if (cmd_defer) begin
-          o_cmd_defer = 1'b1;
-        end else if (info_rd_data.linked) begin
-          if (prev_rd_data.valid) begin
-            next_wr_en   = 1'b1;
-            next_wr_addr = prev_rd_data.rec;
-            next_wr_data = next_rd_data;
-          end else begin
-            head_rd_en   = 1'b1;
-            head_rd_addr = info_rd_data.haddr;
-          end
-          if (next_rd_data.valid) begin
-            prev_wr_en   = 1'b1;
-            prev_wr_addr = next_rd_data.rec;
-            prev_wr_data = prev_rd_data;
-          end
-        end
-      end
-
-      ST_UNLINK_HEAD: begin
-        head_wr_en = 1'b1;
-        head_wr_addr = info_r.haddr;
-        head_wr_data = head_rd_data;
-        head_wr_data.list[info_r.list] = next_r;
-      end
-
-      // New position: the release stage or a wheel list
-      ST_PLACE: begin
-        if (cmd_r.op == TMR_CANCEL) begin
-          info_wr_en = 1'b1;
-          info_wr_data = info_r;
-          info_wr_data.linked = 1'b0;
-        end else if (place_release) begin
-          info_wr_en = 1'b1;
-          info_wr_data = arm_info(1'b0, '0, 1'b0);
-          o_rel_valid = 1'b1;
-          o_rel_tick = cmd_r.deadline_us;
-          o_rel_bin = frac_bin(cmd_r.deadline_frac_ns);
-          o_rel_gen = cmd_r.gen;
-          o_rel_inc = cmd_r.inc;
-        end else begin
-          head_rd_en   = 1'b1;
-          head_rd_addr = place_addr;
-        end
-      end
-
-      ST_CASCADE_PLACE: begin
-        if (place_release) begin
-          info_wr_en = 1'b1;
-          info_wr_data = info_r;
-          info_wr_data.linked = 1'b0;
-          o_rel_valid = 1'b1;
-        end else begin
-          head_rd_en   = 1'b1;
-          head_rd_addr = place_addr;
-        end
-      end
-
-      ST_INSERT_READ: begin
-        head_wr_en = 1'b1;
-        head_wr_addr = dest_addr_r;
-        head_wr_data = head_rd_data;
-        head_wr_data.alt = !head_rd_data.alt;
-        head_wr_data.list[head_rd_data.alt] = '{valid: 1'b1, rec: rec_r};
-        next_wr_en = 1'b1;
-        next_wr_data = head_rd_data.list[head_rd_data.alt];
-        prev_wr_en = 1'b1;
-        prev_wr_data = '0;
-        info_wr_en = 1'b1;
-        info_wr_data = info_r;
-        info_wr_data.linked = 1'b1;
-        info_wr_data.haddr = dest_addr_r;
-        info_wr_data.list = head_rd_data.alt;
-      end
-
-      ST_INSERT_LINK: begin
-        if (old_head_r.valid) begin
-          prev_wr_en   = 1'b1;
-          prev_wr_addr = old_head_r.rec;
-          prev_wr_data = '{valid: 1'b1, rec: rec_r};
-        end
-      end
-
-      ST_CASCADE_DETACH: begin
-        head_wr_en   = 1'b1;
-        head_wr_addr = casc_addr_r;
-        head_wr_data = '0;
-      end
-
-      ST_WALK_DETACH: begin
-        head_wr_en   = 1'b1;
-        head_wr_addr = level0_addr(walk_next_r - 1'b1);
-        head_wr_data = '0;
-      end
-
-      // One record per cycle, alternating lists
-      ST_WALK_STEP: begin
-        if (walk_cur_r[walk_turn_r].valid) begin
-          next_rd_en   = 1'b1;
-          info_rd_en   = 1'b1;
-          next_rd_addr = walk_cur_r[walk_turn_r].rec;
-          info_rd_addr = walk_cur_r[walk_turn_r].rec;
-        end
-        if (walk_got_r) begin
-          info_wr_en = 1'b1;
-          info_wr_addr = walk_rec_r;
-          info_wr_data = info_rd_data;
-          info_wr_data.linked = 1'b0;
-          o_rel_valid = 1'b1;
-          o_rel_rec = walk_rec_r;
-          o_rel_tick = info_rd_data.deadline_us;
-          o_rel_bin = info_rd_data.frac_ns[9:4];
-          o_rel_gen = info_rd_data.gen;
-          o_rel_inc = info_rd_data.inc;
-        end
-      end
-
-      default: begin
-      end
-    endcase
+    for (int l = 0; l < 2; l++) begin
+      casc_can[l] = casc_loaded_r && casc_cur_r[l].valid && !(casc_got_r && casc_got_list_r == l[0]);
+    end
+    issue_casc_list = casc_can[casc_turn_r] ? casc_turn_r : !casc_turn_r;
   end
 
-  // A record in a detached cascade list, or still waiting in the release stage, waits its turn
-  assign cmd_defer = (i_cmd.op == TMR_ARM && i_query_full) ||
-      (info_rd_data.linked && casc_active_r && (info_rd_data.haddr == casc_addr_r));
+  assign walk_read = walk_loaded_r && walk_cur_r[walk_turn_r].valid &&
+      !(a_valid_r && a_act == ACT_RELEASE);
 
-  function automatic logic casc_pick();
-    if (!casc_cur_r[casc_turn_r].valid) begin
-      return !casc_turn_r;
+  assign issue_replay = replay_r;
+  assign issue_walk = !sweeping_r && !issue_replay && walk_due && !walk_blocked && !walk_active_r;
+  assign issue_casc = !sweeping_r && !issue_replay && !issue_walk && i_run &&
+      (casc1_pend_r || casc2_pend_r) && !casc_active_r;
+  assign issue_cmd = !sweeping_r && !issue_replay && !issue_walk && !issue_casc && i_run &&
+      i_cmd_valid && !(a_valid_r && a_op_r != OP_WALK_DETACH && a_op_r != OP_CASC_DETACH &&
+                       a_rec_r == i_cmd_rec);
+  assign issue_refile = !sweeping_r && !issue_replay && !issue_walk && !issue_casc && !issue_cmd &&
+      !walk_read && (casc_can != '0) &&
+      !(a_valid_r && a_op_r != OP_WALK_DETACH && a_op_r != OP_CASC_DETACH &&
+        a_rec_r == casc_cur_r[issue_casc_list].rec);
+  assign issue_valid = issue_replay || issue_walk || issue_casc || issue_cmd || issue_refile;
+  assign o_cmd_pop = issue_cmd;
+
+  always_comb begin
+    issue_op  = OP_CMD;
+    issue_rec = i_cmd_rec;
+    if (issue_replay) begin
+      issue_rec = replay_rec_r;
+    end else if (issue_walk) begin
+      issue_op = OP_WALK_DETACH;
+    end else if (issue_casc) begin
+      issue_op = OP_CASC_DETACH;
+    end else if (issue_refile) begin
+      issue_op  = OP_REFILE;
+      issue_rec = casc_cur_r[issue_casc_list].rec;
     end
-    return casc_turn_r;
-  endfunction
+  end
 
-  function automatic logic [5:0] frac_bin(input logic [15:0] frac_ns);
-    return (frac_ns > 16'd999) ? 6'd62 : frac_ns[9:4];
-  endfunction
+  // Decide stage inputs, with last cycle's writes and this cycle's link writes forwarded
+  always_comb begin
+    a_cmd = a_replay_r ? a_replay_cmd_r : i_cmd;
+    a_barrier = a_replay_r ? a_replay_barrier_r : i_cmd_barrier;
+    a_info = info_c_rd_data;
+    if (wb1_info_r.en && wb1_info_r.addr == a_rec_r) begin
+      a_info = wb1_info_r.data;
+    end
+    a_next = fwd_link(next_c_rd_data, a_rec_r, wb1_next_r, b_next_wr);
+    a_prev = fwd_link(prev_rd_data, a_rec_r, wb1_prev_r, b_prev_wr);
+    a_mark = mark_rd_data;
+    a_linked = a_info.linked && (upper_level(a_info.haddr) || (a_info.mark == a_mark));
+    a_in_walk = a_linked && !upper_level(a_info.haddr) &&
+        ((walk_active_r && a_info.haddr == walk_addr_r) ||
+         (a_walk_seen_r && a_info.haddr == a_walk_addr_r));
+    a_in_casc = a_linked && casc_active_r && (a_info.haddr == casc_addr_r);
+  end
 
-  function automatic info_t arm_info(input logic linked, input logic [HEAD_ADDR_W-1:0] haddr,
-                                     input logic list);
-    info_t info;
-    info.linked = linked;
-    info.deadline_us = cmd_r.deadline_us;
-    info.frac_ns = (cmd_r.deadline_frac_ns > 16'd999) ? 10'd999 : cmd_r.deadline_frac_ns[9:0];
-    info.gen = cmd_r.gen;
-    info.inc = cmd_r.inc;
-    info.haddr = haddr;
-    info.list = list;
-    return info;
-  endfunction
-
-  // Engine sequence
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r <= ST_SWEEP;
-      sweep_r <= '0;
-      walk_next_r <= '0;
-      casc1_pend_r <= 1'b0;
-      casc2_pend_r <= 1'b0;
-      casc_active_r <= 1'b0;
-      casc_level2_r <= 1'b0;
-      casc_turn_r <= 1'b0;
-      casc_pref_r <= 1'b0;
-      walk_got_r <= 1'b0;
-      walk_turn_r <= 1'b0;
+  // Where a deadline is filed, relative to the walk position
+  always_comb begin
+    a_deadline = (a_op_r == OP_REFILE) ? a_info.deadline_us : a_cmd.deadline_us;
+    delta_us = a_deadline - walk_next_r;
+    delta_rev = a_deadline[31:11] - walk_next_r[31:11];
+    place_release = delta_us[TICK_W-1];
+    if (delta_rev <= 21'd1) begin
+      place_addr = level0_addr(a_deadline);
+    end else if (delta_rev <= 21'd2048) begin
+      place_addr = {2'b10, a_deadline[21:11]};
     end else begin
-      walk_got_r <= 1'b0;
+      place_addr = {3'b110, a_deadline[31:22]};
+    end
+  end
 
-      unique case (state_r)
-        ST_SWEEP: begin
-          sweep_r <= sweep_r + 1'b1;
-          if (int'(sweep_r) == SWEEP_DEPTH - 1) begin
-            state_r <= ST_IDLE;
-          end
+  assign rearm_step = a_cmd.deadline_us - a_info.deadline_us;
+
+  // Decision: structural at level 0 and for early arms and barriers, in place otherwise
+  always_comb begin
+    a_act = ACT_NONE;
+    a_new_info = a_info;
+    a_new_info.mark = a_mark;
+    a_head_addr = a_info.haddr;
+    if (a_op_r == OP_WALK_DETACH || a_op_r == OP_CASC_DETACH) begin
+      a_act = ACT_DETACH;
+      a_head_addr = a_addr_r;
+    end else if (a_op_r == OP_REFILE) begin
+      if (a_info.cancelled) begin
+        a_act = ACT_REWRITE;
+        a_new_info.linked = 1'b0;
+      end else if (place_release) begin
+        a_act = ACT_RELEASE;
+        a_new_info.linked = 1'b0;
+      end else begin
+        a_act = ACT_INSERT;
+        a_head_addr = place_addr;
+        a_new_info.haddr = place_addr;
+      end
+    end else if (a_cmd.op == TMR_ARM) begin
+      a_new_info.cancelled = 1'b0;
+      a_new_info.deadline_us = a_cmd.deadline_us;
+      a_new_info.frac_ns = (a_cmd.deadline_frac_ns > 16'd999) ? 10'd999 : a_cmd.deadline_frac_ns[9:0];
+      a_new_info.gen = a_cmd.gen;
+      a_new_info.inc = a_cmd.inc;
+      if (!a_linked) begin
+        a_new_info.linked = 1'b0;
+        if (place_release) begin
+          a_act = i_query_full ? ACT_DEFER : ACT_RELEASE;
+        end else begin
+          a_act = ACT_INSERT;
+          a_head_addr = place_addr;
+          a_new_info.haddr = place_addr;
+        end
+      end else if (a_in_walk) begin
+        a_act = ACT_DEFER;
+      end else if (a_in_casc || (!place_release && place_addr == a_info.haddr) || (upper_level(
+              a_info.haddr
+          ) && !rearm_step[TICK_W-1])) begin
+        a_act = ACT_REWRITE;
+        a_new_info.mark = a_info.mark;
+      end else begin
+        a_act = ACT_MOVE;
+        a_new_info = a_info;
+        a_new_info.linked = 1'b0;
+      end
+    end else begin
+      if (!a_linked) begin
+        a_act = ACT_NONE;
+      end else if (a_in_walk) begin
+        a_act = ACT_DEFER;
+      end else if (a_in_casc || (upper_level(a_info.haddr) && !a_barrier)) begin
+        a_act = ACT_REWRITE;
+        a_new_info.mark = a_info.mark;
+        a_new_info.cancelled = 1'b1;
+      end else begin
+        a_act = ACT_UNLINK;
+        a_new_info.linked = 1'b0;
+      end
+    end
+    if (!a_valid_r) begin
+      a_act = ACT_NONE;
+    end
+  end
+
+  assign o_query_rec = a_rec_r;
+  assign o_cmd_defer = a_valid_r && (a_act == ACT_DEFER);
+  assign o_defer_rec = a_rec_r;
+
+  // Write stage: the head read in the decide stage, with last cycle's head write forwarded
+  always_comb begin
+    b_head = head_rd_data;
+    if (wb1_head_r.en && wb1_head_r.addr == b_addr_r) begin
+      b_head = wb1_head_r.data;
+    end
+    b_was_first = b_head.list[b_info_r.list].valid && (b_head.list[b_info_r.list].rec == b_rec_r);
+  end
+
+  always_comb begin
+    b_head_wr = '0;
+    b_next_wr = '0;
+    b_prev_wr = '0;
+    b_info_wr = '0;
+    b_head_wr.addr = b_addr_r;
+    b_head_wr.data = b_head;
+    b_info_wr.addr = b_rec_r;
+    b_info_wr.data = b_info_r;
+    if (b_valid_r) begin
+      unique case (b_act_r)
+        ACT_INSERT: begin
+          b_head_wr.en = 1'b1;
+          b_head_wr.data.alt = !b_head.alt;
+          b_head_wr.data.list[b_head.alt] = '{valid: 1'b1, rec: b_rec_r};
+          b_next_wr = '{en: 1'b1, addr: b_rec_r, data: b_head.list[b_head.alt]};
+          b_prev_wr = '{
+              en: b_head.list[b_head.alt].valid,
+              addr: b_head.list[b_head.alt].rec,
+              data: '{valid: 1'b1, rec: b_rec_r}
+          };
+          b_info_wr.en = 1'b1;
+          b_info_wr.data.linked = 1'b1;
+          b_info_wr.data.list = b_head.alt;
         end
 
-        ST_IDLE: begin
-          if (do_walk) begin
-            walk_next_r <= walk_next_r + 1'b1;
-            state_r <= ST_WALK_HEAD;
-          end else if (do_cascade && !casc_active_r) begin
-            casc_addr_r <= head_rd_addr;
-            casc_level2_r <= casc2_pend_r;
-            state_r <= ST_CASCADE_HEAD;
-          end else if (do_cascade) begin
-            rec_r <= casc_cur_r[casc_pick()].rec;
-            casc_list_r <= casc_pick();
-            casc_turn_r <= !casc_pick();
-            state_r <= ST_CASCADE_READ;
-          end else if (do_cmd) begin
-            rec_r   <= i_cmd_rec;
-            state_r <= ST_CMD_READ;
-          end
-          if (do_cascade || do_cmd) begin
-            casc_pref_r <= do_cmd;
-          end
-          if (casc_active_r && !casc_lists_valid) begin
-            casc_active_r <= 1'b0;
-          end
-        end
-
-        ST_CMD_READ: begin
-          cmd_r  <= i_cmd;
-          info_r <= info_rd_data;
-          next_r <= next_rd_data;
-          prev_r <= prev_rd_data;
-          if (cmd_defer) begin
-            state_r <= ST_IDLE;
-          end else if (info_rd_data.linked && !prev_rd_data.valid) begin
-            state_r <= ST_UNLINK_HEAD;
+        // A record first in its list has a stale previous link, so the head decides
+        ACT_UNLINK, ACT_MOVE: begin
+          if (b_was_first) begin
+            b_head_wr.en = 1'b1;
+            b_head_wr.data.list[b_info_r.list] = b_next_r;
           end else begin
-            state_r <= ST_PLACE;
+            b_next_wr = '{en: 1'b1, addr: b_prev_r.rec, data: b_next_r};
           end
+          b_prev_wr = '{
+              en: b_next_r.valid,
+              addr: b_next_r.rec,
+              data: b_was_first ? link_t'('0) : b_prev_r
+          };
+          b_info_wr.en = 1'b1;
         end
 
-        ST_UNLINK_HEAD: begin
-          state_r <= ST_PLACE;
+        ACT_REWRITE, ACT_RELEASE: begin
+          b_info_wr.en = 1'b1;
         end
 
-        ST_PLACE: begin
-          if (cmd_r.op == TMR_CANCEL || place_release) begin
-            state_r <= ST_IDLE;
-          end else begin
-            info_r <= arm_info(1'b0, '0, 1'b0);
-            dest_addr_r <= place_addr;
-            state_r <= ST_INSERT_READ;
-          end
-        end
-
-        ST_INSERT_READ: begin
-          old_head_r <= head_rd_data.list[head_rd_data.alt];
-          state_r <= ST_INSERT_LINK;
-        end
-
-        ST_INSERT_LINK: begin
-          state_r <= ST_IDLE;
-        end
-
-        ST_CASCADE_HEAD: begin
-          state_r <= ST_CASCADE_DETACH;
-        end
-
-        ST_CASCADE_DETACH: begin
-          casc_cur_r <= head_rd_data.list;
-          casc_turn_r <= 1'b0;
-          casc_active_r <= 1'b1;
-          if (casc_level2_r) begin
-            casc2_pend_r <= 1'b0;
-          end else begin
-            casc1_pend_r <= 1'b0;
-          end
-          state_r <= ST_IDLE;
-        end
-
-        ST_CASCADE_READ: begin
-          info_r <= info_rd_data;
-          casc_cur_r[casc_list_r] <= next_rd_data;
-          state_r <= ST_CASCADE_PLACE;
-        end
-
-        ST_CASCADE_PLACE: begin
-          if (place_release) begin
-            state_r <= ST_IDLE;
-          end else begin
-            dest_addr_r <= place_addr;
-            state_r <= ST_INSERT_READ;
-          end
-        end
-
-        ST_WALK_HEAD: begin
-          state_r <= ST_WALK_DETACH;
-        end
-
-        ST_WALK_DETACH: begin
-          walk_cur_r <= head_rd_data.list;
-          walk_turn_r <= 1'b0;
-          state_r <= ST_WALK_STEP;
-          // A new revolution needs the next level-1 slot, and every 2048 the next level-2 slot
-          if (walk_next_r[SLOT_BITS-1:0] == 11'd1) begin
-            casc1_pend_r <= 1'b1;
-            if (walk_next_r[21:11] == '1) begin
-              casc2_pend_r <= 1'b1;
-            end
-          end
-        end
-
-        ST_WALK_STEP: begin
-          if (walk_cur_r[walk_turn_r].valid) begin
-            walk_got_r <= 1'b1;
-            walk_got_list_r <= walk_turn_r;
-            walk_rec_r <= walk_cur_r[walk_turn_r].rec;
-          end
-          if (walk_got_r) begin
-            walk_cur_r[walk_got_list_r] <= next_rd_data;
-          end
-          walk_turn_r <= !walk_turn_r;
-          if (walk_done()) begin
-            state_r <= ST_IDLE;
-          end
+        ACT_DETACH: begin
+          b_head_wr.en   = 1'b1;
+          b_head_wr.data = '0;
         end
 
         default: begin
-          state_r <= ST_IDLE;
         end
       endcase
-
     end
   end
 
+  assign o_filed = b_valid_r && (b_op_r == OP_CMD) && (b_act_r != ACT_MOVE);
+  assign o_filed_rec = b_rec_r;
+  assign o_filed_barrier = b_barrier_r;
 
-  // The walk ends when both lists are empty and no read is outstanding
-  function automatic logic walk_done();
-    logic [1:0] remaining;
-    for (int l = 0; l < 2; l++) begin
-      remaining[l] = walk_cur_r[l].valid || (walk_got_r && (walk_got_list_r == l[0]));
+  // Pipeline registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_valid_r <= 1'b0;
+      b_valid_r <= 1'b0;
+      replay_r <= 1'b0;
+      wb1_head_r.en <= 1'b0;
+      wb1_next_r.en <= 1'b0;
+      wb1_prev_r.en <= 1'b0;
+      wb1_info_r.en <= 1'b0;
+    end else begin
+      a_valid_r  <= issue_valid;
+      b_valid_r  <= a_valid_r && (a_act != ACT_DEFER) && (a_act != ACT_NONE || a_op_r == OP_CMD);
+      replay_r   <= a_valid_r && (a_act == ACT_MOVE);
+      wb1_head_r <= b_head_wr;
+      wb1_next_r <= b_next_wr;
+      wb1_prev_r <= b_prev_wr;
+      wb1_info_r <= b_info_wr;
     end
-    return (remaining == '0) && !(walk_got_r && next_rd_data.valid);
-  endfunction
+  end
 
+  always_ff @(posedge i_clk) begin
+    a_op_r <= issue_op;
+    a_replay_r <= issue_replay;
+    a_rec_r <= issue_rec;
+    a_replay_cmd_r <= replay_cmd_r;
+    a_replay_barrier_r <= replay_barrier_r;
+    a_addr_r <= issue_walk ? level0_addr(walk_next_r) : casc_next_addr;
+    a_walk_seen_r <= walk_active_r;
+    a_walk_addr_r <= walk_addr_r;
+
+    b_op_r <= a_op_r;
+    b_act_r <= a_act;
+    b_rec_r <= a_rec_r;
+    b_barrier_r <= a_barrier;
+    b_info_r <= a_new_info;
+    b_next_r <= a_next;
+    b_prev_r <= a_prev;
+    b_addr_r <= a_head_addr;
+
+    replay_rec_r <= a_rec_r;
+    replay_cmd_r <= a_cmd;
+    replay_barrier_r <= a_barrier;
+  end
+
+  // Walk: detach a level-0 slot through the pipeline, then drain both lists
+  assign walk_done = !walk_cur_r[0].valid && !walk_cur_r[1].valid &&
+      !(walk_got_r && next_w_rd_data.valid);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_next_r <= '0;
+      walk_active_r <= 1'b0;
+      walk_loaded_r <= 1'b0;
+      walk_got_r <= 1'b0;
+      walk_turn_r <= 1'b0;
+      casc1_pend_r <= 1'b0;
+      casc2_pend_r <= 1'b0;
+    end else begin
+      walk_got_r <= walk_read;
+      if (walk_read) begin
+        walk_got_list_r <= walk_turn_r;
+        walk_rec_r <= walk_cur_r[walk_turn_r].rec;
+      end
+      walk_turn_r <= !walk_turn_r;
+
+      // A new revolution needs the next level-1 slot, and every 2048 the next level-2 slot
+      if (issue_walk) begin
+        walk_next_r   <= walk_next_r + 1'b1;
+        walk_active_r <= 1'b1;
+        walk_addr_r   <= level0_addr(walk_next_r);
+        if (walk_next_r[SLOT_BITS-1:0] == '0) begin
+          casc1_pend_r <= 1'b1;
+          if (walk_next_r[21:11] == '1) begin
+            casc2_pend_r <= 1'b1;
+          end
+        end
+      end
+
+      if (b_valid_r && b_op_r == OP_WALK_DETACH) begin
+        walk_cur_r <= b_head.list;
+        walk_loaded_r <= 1'b1;
+      end else begin
+        if (walk_got_r) begin
+          walk_cur_r[walk_got_list_r] <= next_w_rd_data;
+        end
+        if (walk_loaded_r && walk_done) begin
+          walk_loaded_r <= 1'b0;
+          walk_active_r <= 1'b0;
+        end
+      end
+
+      if (issue_casc) begin
+        if (casc2_pend_r) begin
+          casc2_pend_r <= 1'b0;
+        end else begin
+          casc1_pend_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Cascade: detach a level-1 or level-2 slot, then re-file each record through the pipeline
+  assign casc_done = !casc_cur_r[0].valid && !casc_cur_r[1].valid &&
+      !(casc_got_r && next_w_rd_data.valid) && !(a_valid_r && a_op_r == OP_REFILE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      casc_active_r <= 1'b0;
+      casc_loaded_r <= 1'b0;
+      casc_got_r <= 1'b0;
+      casc_turn_r <= 1'b0;
+    end else begin
+      casc_got_r <= issue_refile;
+      if (issue_refile) begin
+        casc_got_list_r <= issue_casc_list;
+        casc_turn_r <= !issue_casc_list;
+      end
+      if (issue_casc) begin
+        casc_active_r <= 1'b1;
+        casc_addr_r   <= casc_next_addr;
+      end
+      if (b_valid_r && b_op_r == OP_CASC_DETACH) begin
+        casc_cur_r <= b_head.list;
+        casc_loaded_r <= 1'b1;
+      end else begin
+        if (casc_got_r) begin
+          casc_cur_r[casc_got_list_r] <= next_w_rd_data;
+        end
+        if (casc_loaded_r && casc_done) begin
+          casc_loaded_r <= 1'b0;
+          casc_active_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Release port: the walk yields a cycle to the pipeline when it releases a record
+  always_comb begin
+    o_rel_valid = 1'b0;
+    o_rel_rec   = b_rec_r;
+    o_rel_tick  = b_info_r.deadline_us;
+    o_rel_bin   = b_info_r.frac_ns[9:4];
+    o_rel_gen   = b_info_r.gen;
+    o_rel_inc   = b_info_r.inc;
+    if (walk_got_r) begin
+      o_rel_valid = 1'b1;
+      o_rel_rec   = walk_rec_r;
+      o_rel_tick  = info_w_rd_data.deadline_us;
+      o_rel_bin   = info_w_rd_data.frac_ns[9:4];
+      o_rel_gen   = info_w_rd_data.gen;
+      o_rel_inc   = info_w_rd_data.inc;
+    end else if (b_valid_r && b_act_r == ACT_RELEASE) begin
+      o_rel_valid = 1'b1;
+    end
+  end
+
+  // Sweep of the record and head RAMs after reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweeping_r <= 1'b1;
+      sweep_r <= '0;
+    end else if (sweeping_r) begin
+      sweep_r <= sweep_r + 1'b1;
+      if (int'(sweep_r) == SWEEP_DEPTH - 1) begin
+        sweeping_r <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    head_wr_en   = b_head_wr.en;
+    head_wr_addr = b_head_wr.addr;
+    head_wr_data = b_head_wr.data;
+    info_wr_en   = b_info_wr.en;
+    info_wr_addr = b_info_wr.addr;
+    info_wr_data = b_info_wr.data;
+    if (sweeping_r) begin
+      head_wr_en   = (int'(sweep_r) < HEAD_DEPTH);
+      head_wr_addr = HEAD_ADDR_W'(sweep_r);
+      head_wr_data = '0;
+      info_wr_en   = (int'(sweep_r) < N_REC);
+      info_wr_addr = REC_W'(sweep_r);
+      info_wr_data = '0;
+    end
+  end
+
+  assign next_w_rd_addr = walk_read ? walk_cur_r[walk_turn_r].rec : casc_cur_r[issue_casc_list].rec;
+
+  // Link RAMs; the walk and the cascade read their own copy of the next links
   bmj_ram_1r1w #(
       .WIDTH  ($bits(link_t)),
       .DEPTH  (N_REC),
       .OUT_REG(0)
   ) u_next_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (next_wr_en),
-      .i_wr_addr(next_wr_addr),
-      .i_wr_data(next_wr_data),
-      .i_rd_en  (next_rd_en),
-      .i_rd_addr(next_rd_addr),
-      .o_rd_data(next_rd_data)
+      .i_wr_en  (b_next_wr.en),
+      .i_wr_addr(b_next_wr.addr),
+      .i_wr_data(b_next_wr.data),
+      .i_rd_en  (issue_valid),
+      .i_rd_addr(issue_rec),
+      .o_rd_data(next_c_rd_data)
+  );
+
+  bmj_ram_1r1w #(
+      .WIDTH  ($bits(link_t)),
+      .DEPTH  (N_REC),
+      .OUT_REG(0)
+  ) u_next_walk_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (b_next_wr.en),
+      .i_wr_addr(b_next_wr.addr),
+      .i_wr_data(b_next_wr.data),
+      .i_rd_en  (walk_read || issue_refile),
+      .i_rd_addr(next_w_rd_addr),
+      .o_rd_data(next_w_rd_data)
   );
 
   bmj_ram_1r1w #(
@@ -597,14 +710,15 @@ module bmj_timer_wheel
       .OUT_REG(0)
   ) u_prev_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (prev_wr_en),
-      .i_wr_addr(prev_wr_addr),
-      .i_wr_data(prev_wr_data),
-      .i_rd_en  (prev_rd_en),
-      .i_rd_addr(prev_rd_addr),
+      .i_wr_en  (b_prev_wr.en),
+      .i_wr_addr(b_prev_wr.addr),
+      .i_wr_data(b_prev_wr.data),
+      .i_rd_en  (issue_valid),
+      .i_rd_addr(issue_rec),
       .o_rd_data(prev_rd_data)
   );
 
+  // Record RAMs, the walk again with its own copy
   bmj_ram_1r1w #(
       .WIDTH  ($bits(info_t)),
       .DEPTH  (N_REC),
@@ -614,9 +728,38 @@ module bmj_timer_wheel
       .i_wr_en  (info_wr_en),
       .i_wr_addr(info_wr_addr),
       .i_wr_data(info_wr_data),
-      .i_rd_en  (info_rd_en),
-      .i_rd_addr(info_rd_addr),
-      .o_rd_data(info_rd_data)
+      .i_rd_en  (issue_valid),
+      .i_rd_addr(issue_rec),
+      .o_rd_data(info_c_rd_data)
+  );
+
+  bmj_ram_1r1w #(
+      .WIDTH  ($bits(info_t)),
+      .DEPTH  (N_REC),
+      .OUT_REG(0)
+  ) u_info_walk_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (info_wr_en),
+      .i_wr_addr(info_wr_addr),
+      .i_wr_data(info_wr_data),
+      .i_rd_en  (walk_read),
+      .i_rd_addr(walk_cur_r[walk_turn_r].rec),
+      .o_rd_data(info_w_rd_data)
+  );
+
+  // Walk marks, written by the walk alone
+  bmj_ram_1r1w #(
+      .WIDTH  (1),
+      .DEPTH  (N_REC),
+      .OUT_REG(0)
+  ) u_mark_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (walk_got_r),
+      .i_wr_addr(walk_rec_r),
+      .i_wr_data(!info_w_rd_data.mark),
+      .i_rd_en  (issue_valid),
+      .i_rd_addr(issue_rec),
+      .o_rd_data(mark_rd_data)
   );
 
   bmj_ram_1r1w #(
@@ -628,20 +771,39 @@ module bmj_timer_wheel
       .i_wr_en  (head_wr_en),
       .i_wr_addr(head_wr_addr),
       .i_wr_data(head_wr_data),
-      .i_rd_en  (head_rd_en),
-      .i_rd_addr(head_rd_addr),
+      .i_rd_en  (a_valid_r),
+      .i_rd_addr(a_head_addr),
       .o_rd_data(head_rd_data)
   );
 
   // Checks
 `ifndef SYNTHESIS
-  a_walk_not_during_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) do_walk |-> (state_r == ST_IDLE));
+  a_one_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {issue_replay, issue_walk, issue_casc, issue_cmd, issue_refile}
+  ));
+  a_record_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (issue_cmd || issue_refile || issue_replay) && a_valid_r &&
+      (a_op_r == OP_CMD || a_op_r == OP_REFILE) |-> (a_rec_r != issue_rec));
+  a_refile_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      a_valid_r && a_op_r == OP_REFILE |-> a_info.linked && (a_info.haddr == casc_addr_r));
+  a_refile_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      a_valid_r && a_op_r == OP_REFILE && a_act == ACT_RELEASE |-> !i_query_full);
+  a_unlink_has_prev :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_valid_r && (b_act_r == ACT_UNLINK || b_act_r == ACT_MOVE) && !b_was_first |-> b_prev_r.valid);
+  a_one_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(walk_got_r && b_valid_r && b_act_r == ACT_RELEASE));
   a_release_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rel_valid |-> ((o_rel_tick - i_release_tick) <= 1 || (o_rel_tick - i_release_tick) >= 32'h8000_0000));
-  a_one_engine_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({do_walk, do_cascade, do_cmd}));
+  a_walk_cur_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      walk_got_r |-> (info_w_rd_data.haddr == walk_addr_r));
 `endif
 
 endmodule

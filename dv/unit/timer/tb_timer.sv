@@ -5,6 +5,8 @@ module tb_timer;
   localparam int N_CONN = 8192;
   localparam int N_REC = 2 * N_CONN;
   localparam longint PS_PER_CYCLE = 2083;
+  localparam longint FILE_BOUND = 128;
+  localparam longint BARRIER_BOUND = 256;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -286,6 +288,7 @@ module tb_timer;
 
   // Close barrier: both records of a connection are cancelled and the barrier is acknowledged once
   int acks_seen = 0;
+  longint max_barrier_cycles = 0;
 
   always @(posedge clk) begin
     if (rst_n && barrier_ack) begin
@@ -293,6 +296,33 @@ module tb_timer;
     end
   end
 
+  task automatic barrier_close(input int conn, input logic [INC_W-1:0] inc);
+    longint start;
+    int acks_before;
+    acks_before = acks_seen;
+    barrier.conn = conn_id_t'(conn);
+    barrier.inc = inc;
+    barrier_valid <= 1'b1;
+    start = cycle;
+    @(posedge clk);
+    barrier_valid <= 1'b0;
+    model[2*conn].armed = 1'b0;
+    model[2*conn].barred = 1'b1;
+    model[2*conn+1].armed = 1'b0;
+    model[2*conn+1].barred = 1'b1;
+    while (acks_seen == acks_before) begin
+      @(posedge clk);
+      if (cycle - start > BARRIER_BOUND) begin
+        fail($sformatf("barrier of connection %0d not acknowledged within %0d cycles", conn,
+                       BARRIER_BOUND));
+      end
+    end
+    if (cycle - start > max_barrier_cycles) begin
+      max_barrier_cycles = cycle - start;
+    end
+  endtask
+
+  // One barrier at a time, as bmj_conn issues them, each acknowledged within the bound
   task automatic phase_barrier();
     int acks_before;
     for (int c = 0; c < 16; c++) begin
@@ -302,18 +332,8 @@ module tb_timer;
     wait_us(20);
     acks_before = acks_seen;
     for (int c = 0; c < 16; c++) begin
-      barrier.conn  = conn_id_t'(6000 + c);
-      barrier.inc   = 8'(c);
-      barrier_valid <= 1'b1;
-      @(posedge clk);
-      barrier_valid <= 1'b0;
-      model[2*(6000+c)].armed = 1'b0;
-      model[2*(6000+c)].barred = 1'b1;
-      model[2*(6000+c)+1].armed = 1'b0;
-      model[2*(6000+c)+1].barred = 1'b1;
-      repeat (8) @(posedge clk);
+      barrier_close(6000 + c, 8'(c));
     end
-    repeat (8) @(posedge clk);
     if (acks_seen - acks_before != 16) begin
       fail($sformatf("%0d barrier acknowledgements for 16 barriers", acks_seen - acks_before));
     end
