@@ -30,6 +30,7 @@ module bmj_timer
   localparam int REC_W = $clog2(N_REC);
   localparam int CONN_IDX_W = REC_W - 1;
   localparam int DEFER_DEPTH = 4;
+  localparam int Q_BUF_DEPTH = 4;
 
   // A pending entry remembers whether a close barrier wrote it
   typedef struct packed {
@@ -73,8 +74,10 @@ module bmj_timer
   logic q_push;
   logic [REC_W-1:0] q_push_rec;
   logic [REC_W-1:0] q_head;
-  logic q_head_valid_r;
+  logic q_head_valid;
   logic [REC_W-1:0] q_rd_data;
+  logic q_buf_ready;
+  logic [$clog2(Q_BUF_DEPTH + 1)-1:0] q_buf_count;
   logic q_fetch;
   logic q_fetch_r;
   logic cmd_pop;
@@ -236,17 +239,16 @@ module bmj_timer
       .o_rd_data(pend_rd_data)
   );
 
-  // Record number queue; each record is in it at most once
-  assign q_fetch = !q_head_valid_r && !q_fetch_r && (q_count_r != '0);
-  assign q_head  = q_rd_data;
+  // Record number queue; each record is in it at most once. Reads run ahead into
+  // a small buffer so the wheel can take one record per cycle.
+  assign q_fetch = (q_count_r != '0) && (int'(q_buf_count) + int'(q_fetch_r) < Q_BUF_DEPTH - 1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      q_count_r <= '0;
+      q_count_r  <= '0;
       q_wr_ptr_r <= '0;
       q_rd_ptr_r <= '0;
-      q_head_valid_r <= 1'b0;
-      q_fetch_r <= 1'b0;
+      q_fetch_r  <= 1'b0;
     end else begin
       q_fetch_r <= q_fetch;
       if (q_push) begin
@@ -256,11 +258,6 @@ module bmj_timer
         q_rd_ptr_r <= q_rd_ptr_r + 1'b1;
       end
       q_count_r <= q_count_r + (REC_W + 1)'(q_push) - (REC_W + 1)'(q_fetch);
-      if (q_fetch_r) begin
-        q_head_valid_r <= 1'b1;
-      end else if (cmd_pop) begin
-        q_head_valid_r <= 1'b0;
-      end
     end
   end
 
@@ -278,6 +275,21 @@ module bmj_timer
       .o_rd_data(q_rd_data)
   );
 
+  bmj_fifo #(
+      .WIDTH(REC_W),
+      .DEPTH(Q_BUF_DEPTH)
+  ) u_queue_buf (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(q_fetch_r),
+      .o_ready(q_buf_ready),
+      .i_data (q_rd_data),
+      .o_valid(q_head_valid),
+      .i_ready(cmd_pop),
+      .o_data (q_head),
+      .o_count(q_buf_count)
+  );
+
   bmj_timer_wheel #(
       .N_REC(N_REC)
   ) u_wheel (
@@ -285,7 +297,7 @@ module bmj_timer
       .i_rst_n        (i_rst_n),
       .i_run          (started_r),
       .i_now_us       (now_us_r),
-      .i_cmd_valid    (q_head_valid_r && (defer_count <= 1)),
+      .i_cmd_valid    (q_head_valid && (defer_count <= 1)),
       .o_cmd_pop      (cmd_pop),
       .i_cmd_rec      (q_head),
       .i_cmd          (pend_rd_data.cmd),
@@ -336,7 +348,10 @@ module bmj_timer
   // Checks
 `ifndef SYNTHESIS
   a_queue_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(q_count_r) <= N_REC);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(q_count_r) + int'(q_fetch_r) + int'(q_buf_count) <= N_REC);
+  a_queue_buf_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_fetch_r |-> q_buf_ready);
   a_deadline_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_cmd_valid && i_cmd.op == TMR_ARM && started_r) |->

@@ -4,6 +4,7 @@ module tb_timer;
 
   localparam int N_CONN = 8192;
   localparam int N_REC = 2 * N_CONN;
+  localparam int REC_W_TB = $clog2(N_REC);
   localparam longint PS_PER_CYCLE = 2083;
   localparam longint FILE_BOUND = 128;
   localparam longint BARRIER_BOUND = 256;
@@ -132,6 +133,84 @@ module tb_timer;
         fail($sformatf("record %0d fired without ever being armed", rec));
       end else begin
         stale_total++;
+        if (check_superseded && superseded_ns.exists(stale_key(rec, exp.gen, exp.deadline_us)) &&
+            (superseded_ns[stale_key(
+            rec, exp.gen, exp.deadline_us
+        )] < t0_ns + (longint'(exp.deadline_us) - 3) * 1000)) begin
+          superseded_fires++;
+          $display("record %0d fired on deadline %0d superseded %0d ns before it was due", rec,
+                   exp.deadline_us, t0_ns + longint'(exp.deadline_us) * 1000 - superseded_ns[stale_key(
+                   rec, exp.gen, exp.deadline_us)]);
+        end
+      end
+    end
+  end
+
+  // Superseded deadlines and command filing
+  // Each command is stamped when it enters. A pop of its record reads the
+  // newest command written before the pop cycle, so the filing that follows the
+  // pop covers every command stamped before it; a deferred pop covers none.
+  longint superseded_ns[longint];
+  longint stamps[N_REC][$];
+  longint pops[N_REC][$];
+  bit walk_window[N_REC][$];
+  longint max_file_cycles = 0;
+  longint max_file_cycles_walk = 0;
+  int file_over_bound = 0;
+  int filed_commands = 0;
+  bit check_superseded = 1'b0;
+  int superseded_fires = 0;
+
+  function automatic longint stale_key(input int rec, input logic [GEN_W-1:0] gen,
+                                       input logic [TICK_W-1:0] deadline_us);
+    return (longint'(rec) << 40) | (longint'(gen) << 32) | longint'(deadline_us);
+  endfunction
+
+  function automatic void note_command(input int rec);
+    if (model[rec].armed && !model[rec].fired) begin
+      superseded_ns[stale_key(rec, model[rec].gen, model[rec].deadline_us)] = longint'(time_ns);
+    end
+    stamps[rec].push_back(cycle);
+    // A record whose deadline falls in the walk's look-ahead may wait for the walk of its slot
+    walk_window[rec].push_back(model[rec].armed && !model[rec].fired &&
+                               (model[rec].deadline_us - now_us <= 3 ||
+                                model[rec].deadline_us - now_us >= 32'h8000_0000));
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && dut.cmd_pop) begin
+      pops[int'(dut.q_head)].push_back(cycle);
+    end
+    if (rst_n && dut.cmd_defer) begin
+      void'(pops[int'(dut.defer_rec)].pop_front());
+    end
+    if (rst_n && dut.filed) begin
+      int rec;
+      longint popped;
+      rec = int'(dut.filed_rec);
+      if (pops[rec].size() == 0) begin
+        fail($sformatf("record %0d filed without a pop", rec));
+      end
+      popped = pops[rec].pop_front();
+      while (stamps[rec].size() != 0 && stamps[rec][0] < popped) begin
+        longint waited;
+        bit in_window;
+        waited = cycle - stamps[rec].pop_front();
+        in_window = walk_window[rec].pop_front();
+        filed_commands++;
+        if (in_window) begin
+          if (waited > max_file_cycles_walk) begin
+            max_file_cycles_walk = waited;
+          end
+        end else begin
+          if (waited > max_file_cycles) begin
+            max_file_cycles = waited;
+          end
+          if (check_superseded && waited > FILE_BOUND) begin
+            file_over_bound++;
+            $display("record %0d command filed after %0d cycles", rec, waited);
+          end
+        end
       end
     end
   end
@@ -142,6 +221,7 @@ module tb_timer;
     cmd.which = tmr_which_e'(rec[0]);
     cmd.conn = conn_id_t'(rec >> 1);
     cmd.inc = 8'(rec * 7);
+    note_command(rec);
     model[rec].gen = model[rec].gen + 1'b1;
     model[rec].armed = 1'b1;
     model[rec].fired = 1'b0;
@@ -162,6 +242,7 @@ module tb_timer;
     cmd.op = TMR_CANCEL;
     cmd.which = tmr_which_e'(rec[0]);
     cmd.conn = conn_id_t'(rec >> 1);
+    note_command(rec);
     model[rec].armed = 1'b0;
     cmd_valid = 1'b1;
     @(posedge clk);
@@ -344,6 +425,129 @@ module tb_timer;
     end
   endtask
 
+  // Receive events at 148.8 Mpps on 1,024 connections: each rearms its
+  // retransmission timer and arms or cancels its delayed ACK in turn. Events
+  // come in bursts of 32 from the receive FIFO, one command per cycle, and
+  // average one per 3.2 cycles, while 256 records per microsecond expire.
+  task automatic phase_command_storm();
+    localparam int STORM_CONN = 1024;
+    localparam int EXPIRY_REC = 2 * STORM_CONN;
+    localparam int STORM_US = 50;
+    logic [TICK_W-1:0] base;
+    bit delack_armed[STORM_CONN];
+    int events = 0;
+    int commands_before;
+    base = now_us + 100;
+    for (int i = 0; i < 256 * STORM_US; i++) begin
+      arm(EXPIRY_REC + i, base + TICK_W'(i / 256), $urandom_range(0, 999));
+    end
+    wait_us(int'(base - now_us) - 2);
+    max_late_ns = 0;
+    max_file_cycles = 0;
+    max_file_cycles_walk = 0;
+    file_over_bound = 0;
+    commands_before = filed_commands;
+    check_superseded = 1'b1;
+    while (now_us != base + STORM_US) begin
+      longint burst_start;
+      burst_start = cycle;
+      for (int e = 0; e < 32; e++) begin
+        int conn;
+        int rto_us;
+        conn = $urandom_range(0, STORM_CONN - 1);
+        rto_us = conn[0] ? $urandom_range(4500, 6000) : $urandom_range(1000, 1900);
+        arm(2 * conn, now_us + TICK_W'(rto_us), $urandom_range(0, 999));
+        if (delack_armed[conn]) begin
+          cancel(2 * conn + 1);
+        end else begin
+          arm(2 * conn + 1, now_us + TICK_W'($urandom_range(4, 9)), $urandom_range(0, 999));
+        end
+        delack_armed[conn] = !delack_armed[conn];
+        events++;
+      end
+      // 32 events every 102.4 cycles on average
+      while (cycle - burst_start < ((events % 5 == 0) ? 103 : 102)) begin
+        @(posedge clk);
+      end
+    end
+    wait_us(6200);
+    check_all_fired("command storm");
+    check_superseded = 1'b0;
+    $display("command storm: %0d events, %0d commands filed, worst %0d cycles (%0d for records in the walk window), %0d over %0d",
+             events, filed_commands - commands_before, max_file_cycles, max_file_cycles_walk,
+             file_over_bound, FILE_BOUND);
+    $display("command storm: worst lateness %0d ns, %0d fired on a superseded deadline",
+             max_late_ns, superseded_fires);
+    if (file_over_bound != 0) begin
+      fail($sformatf("%0d commands filed later than %0d cycles", file_over_bound, FILE_BOUND));
+    end
+    if (superseded_fires != 0) begin
+      fail($sformatf("%0d expiries on superseded deadlines", superseded_fires));
+    end
+  endtask
+
+  // Barrier cancel of a keepalive parked in level 2, then the ID reused with a 1 s arm
+  function automatic bit slot_holds(input logic [12:0] haddr, input int rec);
+    for (int l = 0; l < 2; l++) begin
+      logic [REC_W_TB:0] link;
+      link = dut.u_wheel.u_head_ram.mem_r[haddr][1+(REC_W_TB+1)*l+:REC_W_TB+1];
+      for (int step = 0; step < N_REC && link[REC_W_TB]; step++) begin
+        if (int'(link[REC_W_TB-1:0]) == rec) begin
+          return 1'b1;
+        end
+        link = dut.u_wheel.u_next_ram.mem_r[link[REC_W_TB-1:0]];
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic phase_barrier_parked();
+    localparam int CONN = 7000;
+    localparam int KEEPALIVE_US = 1_800_000_000;
+    logic [TICK_W-1:0] deadline;
+    logic [12:0] haddr;
+    longint previous_worst;
+    deadline = now_us + TICK_W'(KEEPALIVE_US);
+    haddr = {3'b110, deadline[31:22]};
+    arm(2 * CONN, deadline, 0);
+    wait_us(5);
+    if (!slot_holds(haddr, 2 * CONN)) begin
+      fail("keepalive record not filed in its level-2 slot");
+    end
+    previous_worst = max_barrier_cycles;
+    max_barrier_cycles = 0;
+    barrier_close(CONN, 8'd1);
+    $display("barrier of a record parked in level 2: acknowledged after %0d cycles",
+             max_barrier_cycles);
+    if (slot_holds(haddr, 2 * CONN)) begin
+      fail("barrier left the keepalive record in its level-2 slot");
+    end
+    if (previous_worst > max_barrier_cycles) begin
+      max_barrier_cycles = previous_worst;
+    end
+    model[2*CONN].barred   = 1'b0;
+    model[2*CONN+1].barred = 1'b0;
+
+    // Reused ID: SYN retry of 1 s, checked for lateness at full speed
+    deadline = now_us + 1_000_000;
+    arm(2 * CONN, deadline, 250);
+    repeat (8) @(posedge clk);
+    if (slot_holds(haddr, 2 * CONN)) begin
+      fail("reused ID's record found in the old level-2 slot");
+    end
+    check_late = 1'b0;
+    step_ps = 200_000;
+    while (now_us - deadline >= 32'h8000_0000 && deadline - now_us > 200) begin
+      @(posedge clk);
+    end
+    step_ps = PS_PER_CYCLE;
+    check_late = 1'b1;
+    wait_us(int'(deadline - now_us) + 3);
+    if (!model[2*CONN].fired) begin
+      fail("reused ID's 1 s arm did not fire");
+    end
+  endtask
+
   // Deadlines in levels 1 and 2, with the time input running fast
   task automatic phase_long_range();
     check_late = 1'b0;
@@ -369,6 +573,8 @@ module tb_timer;
     phase_figure_256();
     phase_figure_8192();
     phase_barrier();
+    phase_command_storm();
+    phase_barrier_parked();
 
     // Reset in mid-traffic, then a command in the first cycle after the sweep
     for (int i = 0; i < 100; i++) begin
@@ -384,7 +590,8 @@ module tb_timer;
     if (fired_total == 0) begin
       fail("nothing fired");
     end
-    $display("fired %0d, stale %0d", fired_total, stale_total);
+    $display("fired %0d, stale %0d, worst barrier %0d cycles", fired_total, stale_total,
+             max_barrier_cycles);
     $display("TEST PASSED");
     $finish;
   end
