@@ -249,6 +249,115 @@ the receive compute arms, rearms or cancels them, and every arm bumps the
 record's generation. An expiry carries its generation and deadline, and the
 receive compute drops one that no longer matches.
 
+Timer wheel
+~~~~~~~~~~~
+
+``bmj_timer`` files records in a wheel of three levels with 2,048 slots each
+and a 1 µs tick. Level 0 has separate heads for this revolution and the next,
+and every slot holds two doubly linked lists that take inserts in turn. During
+tick k the walk moves the records of level-0 slot k + 1 into a release stage
+of 64 bins of 16 ns, which fires each record once the time input has passed
+its own deadline. At the start of a revolution the next level-1 slot is
+cascaded into level 0, and once every 2,048 revolutions the next level-2 slot
+is cascaded into level 1.
+
+The receive compute sends up to two commands per receive event, and events
+drain from the receive FIFO at one per cycle, so the wheel must file commands
+at that rate. The intake keeps the newest command of each record in a RAM and
+queues the record number once, so a command is never refused and a newer one
+replaces an older one still waiting. The queue feeds a pipeline of three
+stages shared by commands, cascade re-files and slot detaches:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - issue
+     - picks one operation and reads the record, its next and previous
+       links and its walk mark
+   * - decide
+     - chooses what to do (table below) and reads the head word of the slot
+       involved
+   * - write
+     - writes at most one word each of the head, next-link, previous-link and
+       record RAMs, or hands the record to the release stage
+
+One operation issues per cycle. A move takes two, because the insert half is
+issued again in the cycle after the unlink. Reads that could not see last
+cycle's writes take them from a register copy, and the decide stage also takes
+this cycle's link writes, so back-to-back operations on neighbouring records
+see each other. We keep two operations of one record two cycles apart, which
+means a record word never needs forwarding from the stage in front. A record
+at the head of its list has a stale previous link, so an unlink compares the
+head word with the record to tell the cases apart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - record in level 0
+     - record in level 1 or 2
+     - record not in the wheel
+   * - arm
+     - move (rewrite in place if the new deadline is in the same slot)
+     - rewrite deadline and generation in place, or move if the new deadline
+       is earlier and in another slot
+     - insert, or hand to the release stage if already due
+   * - cancel
+     - unlink
+     - mark cancelled in place, or unlink if it comes from a close barrier
+     - nothing
+
+The cascade re-files a rewritten record by its new deadline and drops a
+cancelled one. Because rearms to later deadlines and ordinary cancels in
+levels 1 and 2 cost one record write, the retransmission timer rearmed on
+every ACK is cheap. In level 0 we move and unlink for real, so the walk never
+spends a cycle on a record that is not due. A barrier cancel and an arm earlier
+than the record's slot are structural at every level, so a released ID never
+leaves a record parked hours ahead.
+
+The walk does not take pipeline cycles. It detaches its slot through the
+pipeline, then reads its own copies of the next-link and record RAMs at one
+record per cycle, alternating between the two lists. Instead of writing each
+record it flips the record's bit in a walk-mark RAM that only it writes, and a
+level-0 record counts as linked only while its stored mark equals that bit.
+The walk gives up one cycle of the release port when the pipeline hands a due
+arm to the release stage. Issue priority is fixed: the insert half of a move,
+the walk's detach, a cascade's detach, a command, then a cascade re-file.
+Cascades therefore run in cycles that commands leave free, and a revolution
+does not start until the cascade for it has finished.
+
+Two cases wait. A command for a record in the level-0 slot being walked is
+put back into the queue until that walk ends, because the walk may still
+follow the record's next link. A command for a record in a level-1 or level-2
+slot being cascaded is rewritten in place whatever its kind, and the cascade
+files it when it reaches it.
+
+Each command is filed, with its effect written to the wheel RAMs, within
+128 cycles (267 ns) of its arrival. This holds while commands arrive at most
+one per cycle, average no more than two per receive event at 148.8 Mpps, and
+include at most one move per event. A command deferred behind the walk is
+filed within 128 cycles after that walk ends, and the walk of a slot takes one
+cycle per record plus a few. A close barrier is acknowledged once the cancels
+of both records are filed, within 256 cycles at the same load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - bound
+     - measured (``make test``, ``timer_unit``)
+   * - command to filed, receive events at 148.8 Mpps on 1,024 connections
+     - 128 cycles
+     - 65 cycles, and 125 cycles for records due in the walk window
+   * - lateness while 256 expire per µs during that load
+     - 1 µs
+     - 95 ns
+   * - barrier on a record parked in level 2
+     - 256 cycles
+     - 11 cycles
+
 Host interface and DMA
 ----------------------
 

@@ -104,7 +104,7 @@ peer found no fault either.
      - high
      - Release stage of 16 ns bins fed one tick ahead, alternating inserts,
        timer priority just below receive events.
-     - unit ``timer_unit``: 8,192 in one tick within 23.3 µs; the case of all 256 in one list parity is not forced
+     - unit ``timer_unit``: 8,192 in one tick within 23.2 µs; the case of all 256 in one list parity is not forced
    * - B3
      - ACK latency varied with arbitration and credits (as O5).
      - high
@@ -165,3 +165,26 @@ peer found no fault either.
      - TSecr and ECE are patched with the ACK number and window, and a pure
        ACK is sent if the SACK option would change.
      - unit ``tx_build_w256`` (ACK number, window, TSecr and ECE patched, checked byte for byte)
+   * - K2
+     - The timer took one command in about six cycles. Receive events at
+       148.8 Mpps issue up to two commands each, so the backlog grew without
+       bound and arms were filed late.
+     - high
+     - A three-stage command pipeline on separate head, next-link,
+       previous-link and record RAMs with forwarding, rearms to later
+       deadlines and ordinary cancels in levels 1 and 2 done in place, and a
+       walk that reads its own RAM copies.
+     - unit ``timer_unit`` (1,024 connections rearmed on every receive event
+       at 148.8 Mpps while 256 expire per µs: worst 65 cycles to filed against
+       128, worst 95 ns late, no expiry on a superseded deadline)
+   * - P5
+     - A keepalive record sat in a level-2 slot hours ahead and an abort only
+       marked it, so the barrier waited for the cascade, or a reused ID
+       inherited the record.
+     - hang
+     - A barrier cancel, and an arm earlier than the record's slot, unlink or
+       move the record at every level.
+     - unit ``timer_unit`` (barrier on a keepalive 30 minutes ahead in level
+       2: acknowledged after 11 cycles, record gone from its slot, then a 1 s
+       arm of the reused ID fires on time); the 32-bit tick holds deadlines up
+       to about 35 minutes ahead, so 30 minutes stands in for hours

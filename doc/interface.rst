@@ -691,7 +691,11 @@ and rules are specific to it.
      - ``TSval`` counts units of 1,024 microseconds.
    * - timers
      - No timer fires before it is due, and none fires more than 1 µs late
-       while at most 256 expire in one microsecond.
+       while at most 256 expire in one microsecond. Every timer command is
+       filed within 128 cycles of arriving at up to two commands per receive
+       event at 148.8 Mpps, and the timer acknowledges a close barrier within
+       256 cycles at that load. A command for a record due within the next
+       tick can also wait for the walk of its slot.
    * - zero window
      - Probes are zero-length segments with sequence number ``SND.UNA`` - 1.
    * - pure ACK sequence number
