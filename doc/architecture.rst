@@ -356,7 +356,7 @@ of both records are filed, within 256 cycles at the same load.
      - 95 ns
    * - barrier on a record parked in level 2
      - 256 cycles
-     - 11 cycles
+     - 12 cycles
 
 Host interface and DMA
 ----------------------

@@ -185,6 +185,6 @@ peer found no fault either.
      - A barrier cancel, and an arm earlier than the record's slot, unlink or
        move the record at every level.
      - unit ``timer_unit`` (barrier on a keepalive 30 minutes ahead in level
-       2: acknowledged after 11 cycles, record gone from its slot, then a 1 s
+       2: acknowledged after 12 cycles, record gone from its slot, then a 1 s
        arm of the reused ID fires on time); the 32-bit tick holds deadlines up
        to about 35 minutes ahead, so 30 minutes stands in for hours

@@ -38,6 +38,12 @@ module bmj_timer
     tmr_cmd_t cmd;
   } pend_t;
 
+  // A queued record carries the push parity it set, which its pop copies
+  typedef struct packed {
+    logic parity;
+    logic [REC_W-1:0] rec;
+  } queued_t;
+
   // Microsecond clock
   logic [63:0] time_r;
   logic [63:0] next_tick_ns_r;
@@ -47,11 +53,23 @@ module bmj_timer
   logic wheel_ready;
 
   // Intake
-  logic pending_r[N_REC];
   logic sweep_valid;
   logic [REC_W-1:0] sweep_rec;
+  logic in_valid;
   logic [REC_W-1:0] in_rec;
   logic in_push;
+  logic check_valid_r;
+  logic [REC_W-1:0] check_rec_r;
+  logic push_parity_rd;
+  logic pop_parity_rd;
+  logic push_parity;
+  logic pop_parity;
+  logic push_wr_last_r;
+  logic [REC_W-1:0] push_wr_rec_r;
+  logic push_wr_parity_r;
+  logic pop_wr_last_r;
+  logic [REC_W-1:0] pop_wr_rec_r;
+  logic pop_wr_parity_r;
   logic pend_wr_en;
   logic [REC_W-1:0] pend_wr_addr;
   pend_t pend_wr_data;
@@ -72,10 +90,10 @@ module bmj_timer
   logic [REC_W-1:0] q_wr_ptr_r;
   logic [REC_W-1:0] q_rd_ptr_r;
   logic q_push;
-  logic [REC_W-1:0] q_push_rec;
-  logic [REC_W-1:0] q_head;
+  queued_t q_push_entry;
+  queued_t q_head;
   logic q_head_valid;
-  logic [REC_W-1:0] q_rd_data;
+  queued_t q_rd_data;
   logic q_buf_ready;
   logic [$clog2(Q_BUF_DEPTH + 1)-1:0] q_buf_count;
   logic q_fetch;
@@ -88,7 +106,6 @@ module bmj_timer
   logic defer_valid;
   logic [REC_W-1:0] defer_head;
   logic defer_take;
-  logic defer_requeue;
   logic [$clog2(DEFER_DEPTH + 1)-1:0] defer_count;
   logic defer_ready;
 
@@ -132,9 +149,8 @@ module bmj_timer
   // Latest command per record; a barrier writes a cancel of each record in free cycles
   assign barrier_slot = !i_cmd_valid && (barrier_left_r != '0);
   assign barrier_rec = {barrier_r.conn[CONN_IDX_W-1:0], barrier_left_r == 2'd1};
-  assign in_rec = i_cmd_valid ? {i_cmd.conn[CONN_IDX_W-1:0], i_cmd.which} : barrier_rec;
   assign pend_wr_en = i_cmd_valid || barrier_slot;
-  assign pend_wr_addr = in_rec;
+  assign pend_wr_addr = i_cmd_valid ? {i_cmd.conn[CONN_IDX_W-1:0], i_cmd.which} : barrier_rec;
 
   // A command that overtakes a barrier cancel still waiting in the queue inherits its barrier mark
   assign barrier_keep = barrier_busy_r && (i_cmd.conn == barrier_r.conn) &&
@@ -152,9 +168,6 @@ module bmj_timer
       pend_wr_data.barrier = 1'b1;
     end
   end
-
-  // A command for the record being popped needs a fresh queue entry
-  assign in_push = pend_wr_en && (!pending_r[in_rec] || (cmd_pop && (q_head == in_rec)));
 
   // The barrier is acknowledged once both cancels are in the wheel
   always_ff @(posedge i_clk) begin
@@ -187,11 +200,8 @@ module bmj_timer
 
   assign o_barrier_ack = ack_r;
 
-  // Deferred records go back into the queue in cycles without intake, unless a newer command queued them
-  assign defer_take = defer_valid && !in_push;
-  assign defer_requeue = defer_take && !pending_r[defer_head];
-  assign q_push = in_push || defer_requeue;
-  assign q_push_rec = in_push ? in_rec : defer_head;
+  // Deferred records go back through the intake in cycles without a command or barrier write
+  assign defer_take = defer_valid && !pend_wr_en;
 
   bmj_fifo #(
       .WIDTH(REC_W),
@@ -208,22 +218,72 @@ module bmj_timer
       .o_count(defer_count)
   );
 
-  // Queued bits, cleared by the wheel's initialization sweep rather than by reset
-  always_ff @(posedge i_clk) begin
-    if (sweep_valid) begin
-      pending_r[sweep_rec] <= 1'b0;
-    end else begin
-      if (cmd_pop) begin
-        pending_r[q_head] <= 1'b0;
-      end
-      if (pend_wr_en) begin
-        pending_r[in_rec] <= 1'b1;
-      end
-      if (defer_requeue) begin
-        pending_r[defer_head] <= 1'b1;
-      end
+  // Queued state is the push parity XOR the pop parity, each in its own RAM
+  // with one writer. The check runs a cycle after the pending entry is
+  // written, and takes the parities written in between from registers. A pop
+  // in the check cycle already reads the new entry, so it needs no fresh push.
+  assign in_valid = pend_wr_en || defer_take;
+  assign in_rec   = pend_wr_en ? pend_wr_addr : defer_head;
+
+  always_comb begin
+    push_parity = push_parity_rd;
+    if (push_wr_last_r && (push_wr_rec_r == check_rec_r)) begin
+      push_parity = push_wr_parity_r;
+    end
+    pop_parity = pop_parity_rd;
+    if (pop_wr_last_r && (pop_wr_rec_r == check_rec_r)) begin
+      pop_parity = pop_wr_parity_r;
     end
   end
+
+  assign in_push = check_valid_r && (push_parity == pop_parity);
+  assign q_push = in_push;
+  assign q_push_entry = '{parity: !push_parity, rec: check_rec_r};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_valid_r  <= 1'b0;
+      push_wr_last_r <= 1'b0;
+      pop_wr_last_r  <= 1'b0;
+    end else begin
+      check_valid_r  <= in_valid && !sweep_valid;
+      push_wr_last_r <= in_push;
+      pop_wr_last_r  <= cmd_pop;
+    end
+    check_rec_r <= in_rec;
+    push_wr_rec_r <= check_rec_r;
+    push_wr_parity_r <= !push_parity;
+    pop_wr_rec_r <= q_head.rec;
+    pop_wr_parity_r <= q_head.parity;
+  end
+
+  bmj_ram_1r1w #(
+      .WIDTH  (1),
+      .DEPTH  (N_REC),
+      .OUT_REG(0)
+  ) u_push_parity_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (sweep_valid || in_push),
+      .i_wr_addr(sweep_valid ? sweep_rec : check_rec_r),
+      .i_wr_data(!sweep_valid && !push_parity),
+      .i_rd_en  (in_valid),
+      .i_rd_addr(in_rec),
+      .o_rd_data(push_parity_rd)
+  );
+
+  bmj_ram_1r1w #(
+      .WIDTH  (1),
+      .DEPTH  (N_REC),
+      .OUT_REG(0)
+  ) u_pop_parity_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (sweep_valid || cmd_pop),
+      .i_wr_addr(sweep_valid ? sweep_rec : q_head.rec),
+      .i_wr_data(!sweep_valid && q_head.parity),
+      .i_rd_en  (in_valid),
+      .i_rd_addr(in_rec),
+      .o_rd_data(pop_parity_rd)
+  );
 
   bmj_ram_1r1w #(
       .WIDTH  ($bits(pend_t)),
@@ -235,7 +295,7 @@ module bmj_timer
       .i_wr_addr(pend_wr_addr),
       .i_wr_data(pend_wr_data),
       .i_rd_en  (cmd_pop),
-      .i_rd_addr(q_head),
+      .i_rd_addr(q_head.rec),
       .o_rd_data(pend_rd_data)
   );
 
@@ -262,21 +322,21 @@ module bmj_timer
   end
 
   bmj_ram_1r1w #(
-      .WIDTH  (REC_W),
+      .WIDTH  ($bits(queued_t)),
       .DEPTH  (N_REC),
       .OUT_REG(0)
   ) u_queue_ram (
       .i_clk    (i_clk),
       .i_wr_en  (q_push),
       .i_wr_addr(q_wr_ptr_r),
-      .i_wr_data(q_push_rec),
+      .i_wr_data(q_push_entry),
       .i_rd_en  (q_fetch),
       .i_rd_addr(q_rd_ptr_r),
       .o_rd_data(q_rd_data)
   );
 
   bmj_fifo #(
-      .WIDTH(REC_W),
+      .WIDTH($bits(queued_t)),
       .DEPTH(Q_BUF_DEPTH)
   ) u_queue_buf (
       .i_clk  (i_clk),
@@ -299,7 +359,7 @@ module bmj_timer
       .i_now_us       (now_us_r),
       .i_cmd_valid    (q_head_valid && (defer_count <= 1)),
       .o_cmd_pop      (cmd_pop),
-      .i_cmd_rec      (q_head),
+      .i_cmd_rec      (q_head.rec),
       .i_cmd          (pend_rd_data.cmd),
       .i_cmd_barrier  (pend_rd_data.barrier),
       .o_cmd_defer    (cmd_defer),
