@@ -14,6 +14,7 @@ module bmj_timer_release_formal
     input logic i_rst_n,
     input logic [TIME_W-1:0] i_time_ns,
     input logic i_start,
+    input logic [REC_W-1:0] i_next_rec,
     input logic i_add_valid,
     input logic [REC_W-1:0] i_add_rec,
     input logic [TICK_W-1:0] i_add_tick,
@@ -40,6 +41,7 @@ module bmj_timer_release_formal
       .i_sweep_valid(sweeping),
       .i_sweep_rec  (REC_W'(sweep_rec_r)),
       .i_start_ns   (i_time_ns),
+      .i_next_rec   (i_next_rec),
       .i_add_valid  (i_add_valid),
       .i_add_rec    (i_add_rec),
       .i_add_tick   (i_add_tick),
@@ -47,7 +49,7 @@ module bmj_timer_release_formal
       .i_add_gen    (i_add_gen),
       .i_add_inc    (i_add_inc),
       .o_rel_tick   (rel_tick),
-      .i_query_rec  (i_add_rec),
+      .i_query_rec  (i_next_rec),
       .o_query_full (query_full),
       .o_exp_valid  (exp_valid),
       .i_exp_ready  (i_exp_ready),
@@ -70,10 +72,12 @@ module bmj_timer_release_formal
   logic started_r;
   logic [TIME_W-1:0] start_ns_r;
   logic [TIME_W-1:0] last_ns_r;
+  logic [REC_W-1:0] next_rec_r;
 
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
     last_ns_r <= i_time_ns;
+    next_rec_r <= i_next_rec;
     if (!i_rst_n) begin
       started_r <= 1'b0;
     end else if (i_start) begin
@@ -152,6 +156,8 @@ module bmj_timer_release_formal
   assume property (@(posedge i_clk) !i_add_valid || (started_r && !i_start));
   m_start_swept :
   assume property (@(posedge i_clk) !i_start || !sweeping);
+  m_add_announced :
+  assume property (@(posedge i_clk) !i_add_valid || (i_add_rec == next_rec_r));
   m_add_room :
   assume property (@(posedge i_clk) !i_add_valid || !query_full);
   m_add_bin :

@@ -113,6 +113,9 @@ module bmj_timer
   logic filed;
   logic [REC_W-1:0] filed_rec;
   logic filed_barrier;
+  logic filed_armed;
+  logic [GEN_W-1:0] filed_gen;
+  logic [TICK_W-1:0] filed_deadline;
 
   // Wheel and release links
   logic rel_valid;
@@ -123,6 +126,7 @@ module bmj_timer
   logic [INC_W-1:0] rel_inc;
   logic [TICK_W-1:0] release_tick;
   logic [REC_W-1:0] query_rec;
+  logic [REC_W-1:0] next_rel_rec;
   logic query_full;
 
   // Tick counting starts from the first time sample after the sweep
@@ -353,32 +357,36 @@ module bmj_timer
   bmj_timer_wheel #(
       .N_REC(N_REC)
   ) u_wheel (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_run          (started_r),
-      .i_now_us       (now_us_r),
-      .i_cmd_valid    (q_head_valid && (defer_count <= 1)),
-      .o_cmd_pop      (cmd_pop),
-      .i_cmd_rec      (q_head.rec),
-      .i_cmd          (pend_rd_data.cmd),
-      .i_cmd_barrier  (pend_rd_data.barrier),
-      .o_cmd_defer    (cmd_defer),
-      .o_defer_rec    (defer_rec),
-      .o_filed        (filed),
-      .o_filed_rec    (filed_rec),
-      .o_filed_barrier(filed_barrier),
-      .o_rel_valid    (rel_valid),
-      .o_rel_rec      (rel_rec),
-      .o_rel_tick     (rel_tick),
-      .o_rel_bin      (rel_bin),
-      .o_rel_gen      (rel_gen),
-      .o_rel_inc      (rel_inc),
-      .i_release_tick (release_tick),
-      .o_query_rec    (query_rec),
-      .i_query_full   (query_full),
-      .o_sweep_valid  (sweep_valid),
-      .o_sweep_rec    (sweep_rec),
-      .o_init_done    (wheel_ready)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_run           (started_r),
+      .i_now_us        (now_us_r),
+      .i_cmd_valid     (q_head_valid && (defer_count <= 1)),
+      .o_cmd_pop       (cmd_pop),
+      .i_cmd_rec       (q_head.rec),
+      .i_cmd           (pend_rd_data.cmd),
+      .i_cmd_barrier   (pend_rd_data.barrier),
+      .o_cmd_defer     (cmd_defer),
+      .o_defer_rec     (defer_rec),
+      .o_filed         (filed),
+      .o_filed_rec     (filed_rec),
+      .o_filed_barrier (filed_barrier),
+      .o_filed_armed   (filed_armed),
+      .o_filed_gen     (filed_gen),
+      .o_filed_deadline(filed_deadline),
+      .o_rel_valid     (rel_valid),
+      .o_rel_rec       (rel_rec),
+      .o_rel_tick      (rel_tick),
+      .o_rel_bin       (rel_bin),
+      .o_rel_gen       (rel_gen),
+      .o_rel_inc       (rel_inc),
+      .i_release_tick  (release_tick),
+      .o_next_rel_rec  (next_rel_rec),
+      .o_query_rec     (query_rec),
+      .i_query_full    (query_full),
+      .o_sweep_valid   (sweep_valid),
+      .o_sweep_rec     (sweep_rec),
+      .o_init_done     (wheel_ready)
   );
 
   bmj_timer_release #(
@@ -391,6 +399,7 @@ module bmj_timer
       .i_sweep_valid(sweep_valid),
       .i_sweep_rec  (sweep_rec),
       .i_start_ns   (time_r),
+      .i_next_rec   (next_rel_rec),
       .i_add_valid  (rel_valid),
       .i_add_rec    (rel_rec),
       .i_add_tick   (rel_tick),
@@ -405,8 +414,52 @@ module bmj_timer
       .o_exp        (o_exp)
   );
 
+  // Last command wins
+  // One record at a time is watched, from its first command until a filing
+  // that follows a pop taken after its newest command. That filing must leave
+  // the record armed with the newest arm's deadline and generation, or not
+  // armed after a cancel.
+`ifndef SYNTHESIS
+  logic watch_active_r;
+  logic [REC_W-1:0] watch_rec_r;
+  tmr_cmd_t watch_cmd_r;
+  logic watch_covered_r;
+  logic watch_new;
+  logic watch_hit;
+  logic watch_match;
+
+  assign watch_new = pend_wr_en && (!watch_active_r || (pend_wr_addr == watch_rec_r));
+  assign watch_hit = watch_active_r && watch_covered_r && filed && (filed_rec == watch_rec_r);
+  assign watch_match = (watch_cmd_r.op == TMR_ARM) ?
+      (filed_armed && (filed_gen == watch_cmd_r.gen) && (filed_deadline == watch_cmd_r.deadline_us)) :
+      !filed_armed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      watch_active_r  <= 1'b0;
+      watch_covered_r <= 1'b0;
+    end else if (watch_new) begin
+      watch_active_r <= 1'b1;
+      watch_rec_r <= pend_wr_addr;
+      watch_cmd_r <= pend_wr_data.cmd;
+      watch_covered_r <= 1'b0;
+    end else if (watch_hit) begin
+      watch_active_r <= 1'b0;
+    end else if (cmd_pop && (q_head.rec == watch_rec_r)) begin
+      watch_covered_r <= 1'b1;
+    end else if (cmd_defer && (defer_rec == watch_rec_r)) begin
+      watch_covered_r <= 1'b0;
+    end
+  end
+
+  f_last_command_wins :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !watch_hit || watch_match);
+`endif
+
   // Checks
 `ifndef SYNTHESIS
+  a_last_command_wins :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) watch_hit |-> watch_match);
   a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       int'(q_count_r) + int'(q_fetch_r) + int'(q_buf_count) <= N_REC);

@@ -5,7 +5,9 @@
 // take appends in turn, so a pop every cycle never waits on the RAM. A bin is
 // popped once the time input has passed its end, so nothing fires early. Each
 // record has two release entries, because a record rearmed just after its walk
-// can be due again while its stale copy still waits here.
+// can be due again while its stale copy still waits here. An entry is in use
+// while its add parity differs from its pop parity, and each parity RAM has one
+// writer.
 module bmj_timer_release
   import bmj_pkg::*;
 #(
@@ -22,7 +24,8 @@ module bmj_timer_release
     input logic [REC_W-1:0] i_sweep_rec,
     input logic [63:0] i_start_ns,
 
-    // Appends from the wheel
+    // Appends from the wheel, each announced by its record one cycle ahead
+    input logic [REC_W-1:0] i_next_rec,
     input logic i_add_valid,
     input logic [REC_W-1:0] i_add_rec,
     input logic [TICK_W-1:0] i_add_tick,
@@ -45,7 +48,7 @@ module bmj_timer_release
   localparam int SETS = 2;
   localparam int SUBS = 2;
   localparam int OUT_DEPTH = 4;
-  localparam int REL_INFO_W = GEN_W + INC_W + TICK_W;
+  localparam int REL_INFO_W = 1 + GEN_W + INC_W + TICK_W;
 
   typedef struct packed {
     logic valid;
@@ -58,7 +61,26 @@ module bmj_timer_release
   logic bin_alt_r[SETS][BINS];
   sublist_t late_r[SUBS];
   logic late_alt_r;
-  logic busy_r[N_ENT];
+  logic [SUBS-1:0] next_add_par;
+  logic [SUBS-1:0] next_add_par_rd;
+  logic [SUBS-1:0] next_pop_par;
+  logic [SUBS-1:0] next_pop_par_rd;
+  logic [SUBS-1:0] query_add_par;
+  logic [SUBS-1:0] query_add_par_rd;
+  logic [SUBS-1:0] query_pop_par;
+  logic [SUBS-1:0] query_pop_par_rd;
+  logic [SUBS-1:0] next_busy;
+  logic [SUBS-1:0] query_busy;
+  logic [REC_W-1:0] next_rec_r;
+  logic [REC_W-1:0] query_rec_r;
+  logic add_par_last_r;
+  logic [ENT_W-1:0] add_par_ent_r;
+  logic add_par_val_r;
+  logic pop_par_last_r;
+  logic [ENT_W-1:0] pop_par_ent_r;
+  logic pop_par_val_r;
+  logic add_parity;
+  logic pop_par_wr;
   logic [ENT_W-1:0] add_ent;
   logic add_sub;
   logic add_link;
@@ -108,8 +130,125 @@ module bmj_timer_release
   assign passed = started_r && (time_r >= bin_end_r);
   assign tick_delta = i_add_tick - rel_tick_r;
   assign o_rel_tick = rel_tick_r;
-  assign o_query_full = busy_r[{i_query_rec, 1'b0}] && busy_r[{i_query_rec, 1'b1}];
-  assign add_ent = {i_add_rec, busy_r[{i_add_rec, 1'b0}]};
+  assign o_query_full = query_busy[0] && query_busy[1];
+  assign add_ent = {i_add_rec, next_busy[0]};
+  assign add_parity = !next_add_par[add_ent[0]];
+
+  // Entry use: parities read a cycle ahead, with last cycle's writes forwarded.
+  // A pop clears its entry one cycle late, when the parity it stored is read back.
+  always_comb begin
+    next_add_par  = next_add_par_rd;
+    next_pop_par  = next_pop_par_rd;
+    query_add_par = query_add_par_rd;
+    query_pop_par = query_pop_par_rd;
+    for (int k = 0; k < SUBS; k++) begin
+      if (add_par_last_r && (add_par_ent_r == {next_rec_r, k[0]})) begin
+        next_add_par[k] = add_par_val_r;
+      end
+      if (pop_par_last_r && (pop_par_ent_r == {next_rec_r, k[0]})) begin
+        next_pop_par[k] = pop_par_val_r;
+      end
+      if (add_par_last_r && (add_par_ent_r == {query_rec_r, k[0]})) begin
+        query_add_par[k] = add_par_val_r;
+      end
+      if (pop_par_last_r && (pop_par_ent_r == {query_rec_r, k[0]})) begin
+        query_pop_par[k] = pop_par_val_r;
+      end
+    end
+    next_busy  = next_add_par ^ next_pop_par;
+    query_busy = query_add_par ^ query_pop_par;
+  end
+
+  assign pop_par_wr = out_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      add_par_last_r <= 1'b0;
+      pop_par_last_r <= 1'b0;
+    end else begin
+      add_par_last_r <= i_add_valid;
+      pop_par_last_r <= pop_par_wr;
+    end
+    next_rec_r <= i_next_rec;
+    query_rec_r <= i_query_rec;
+    add_par_ent_r <= add_ent;
+    add_par_val_r <= add_parity;
+    pop_par_ent_r <= out_rec_r;
+    pop_par_val_r <= info_rd_data[REL_INFO_W-1];
+  end
+
+  for (genvar k = 0; k < SUBS; k++) begin : g_parity
+    logic add_wr_en;
+    logic pop_wr_en;
+    logic [REC_W-1:0] add_wr_rec;
+    logic [REC_W-1:0] pop_wr_rec;
+    logic add_wr_par;
+    logic pop_wr_par;
+
+    // The sweep clears both parities through the same write ports
+    assign add_wr_en  = i_sweep_valid || (i_add_valid && (add_ent[0] == k[0]));
+    assign add_wr_rec = i_sweep_valid ? i_sweep_rec : i_add_rec;
+    assign add_wr_par = !i_sweep_valid && add_parity;
+    assign pop_wr_en  = i_sweep_valid || (pop_par_wr && (out_rec_r[0] == k[0]));
+    assign pop_wr_rec = i_sweep_valid ? i_sweep_rec : out_rec_r[ENT_W-1:1];
+    assign pop_wr_par = !i_sweep_valid && info_rd_data[REL_INFO_W-1];
+
+    bmj_ram_1r1w #(
+        .WIDTH  (1),
+        .DEPTH  (N_REC),
+        .OUT_REG(0)
+    ) u_add_next_ram (
+        .i_clk    (i_clk),
+        .i_wr_en  (add_wr_en),
+        .i_wr_addr(add_wr_rec),
+        .i_wr_data(add_wr_par),
+        .i_rd_en  (1'b1),
+        .i_rd_addr(i_next_rec),
+        .o_rd_data(next_add_par_rd[k])
+    );
+
+    bmj_ram_1r1w #(
+        .WIDTH  (1),
+        .DEPTH  (N_REC),
+        .OUT_REG(0)
+    ) u_add_query_ram (
+        .i_clk    (i_clk),
+        .i_wr_en  (add_wr_en),
+        .i_wr_addr(add_wr_rec),
+        .i_wr_data(add_wr_par),
+        .i_rd_en  (1'b1),
+        .i_rd_addr(i_query_rec),
+        .o_rd_data(query_add_par_rd[k])
+    );
+
+    bmj_ram_1r1w #(
+        .WIDTH  (1),
+        .DEPTH  (N_REC),
+        .OUT_REG(0)
+    ) u_pop_next_ram (
+        .i_clk    (i_clk),
+        .i_wr_en  (pop_wr_en),
+        .i_wr_addr(pop_wr_rec),
+        .i_wr_data(pop_wr_par),
+        .i_rd_en  (1'b1),
+        .i_rd_addr(i_next_rec),
+        .o_rd_data(next_pop_par_rd[k])
+    );
+
+    bmj_ram_1r1w #(
+        .WIDTH  (1),
+        .DEPTH  (N_REC),
+        .OUT_REG(0)
+    ) u_pop_query_ram (
+        .i_clk    (i_clk),
+        .i_wr_en  (pop_wr_en),
+        .i_wr_addr(pop_wr_rec),
+        .i_wr_data(pop_wr_par),
+        .i_rd_en  (1'b1),
+        .i_rd_addr(i_query_rec),
+        .o_rd_data(query_pop_par_rd[k])
+    );
+  end
 
   // An append to a bin the release position has reached goes to the late list
   always_comb begin
@@ -198,7 +337,7 @@ module bmj_timer_release
       .i_clk    (i_clk),
       .i_wr_en  (i_add_valid),
       .i_wr_addr(add_ent),
-      .i_wr_data({i_add_gen, i_add_inc, i_add_tick}),
+      .i_wr_data({add_parity, i_add_gen, i_add_inc, i_add_tick}),
       .i_rd_en  (pop_valid),
       .i_rd_addr(pop_rec),
       .o_rd_data(info_rd_data)
@@ -271,21 +410,6 @@ module bmj_timer_release
     end
   end
 
-  // Entry use bits, cleared by the wheel's initialization sweep rather than by reset
-  always_ff @(posedge i_clk) begin
-    if (i_sweep_valid) begin
-      busy_r[{i_sweep_rec, 1'b0}] <= 1'b0;
-      busy_r[{i_sweep_rec, 1'b1}] <= 1'b0;
-    end else begin
-      if (pop_valid) begin
-        busy_r[pop_rec] <= 1'b0;
-      end
-      if (i_add_valid) begin
-        busy_r[add_ent] <= 1'b1;
-      end
-    end
-  end
-
   // Release position: bins advance once passed and empty, ticks follow
   always_ff @(posedge i_clk) begin
     time_r <= i_time_ns;
@@ -346,7 +470,7 @@ module bmj_timer_release
   always_comb begin
     out_event.which = tmr_which_e'(out_rec_r[1]);
     out_event.conn = conn_id_t'(out_rec_r[ENT_W-1:2]);
-    out_event.gen = info_rd_data[REL_INFO_W-1-:GEN_W];
+    out_event.gen = info_rd_data[REL_INFO_W-2-:GEN_W];
     out_event.inc = info_rd_data[TICK_W+:INC_W];
     out_event.deadline_us = info_rd_data[TICK_W-1:0];
   end
@@ -372,10 +496,28 @@ module bmj_timer_release
 
   // Checks
 `ifndef SYNTHESIS
+  logic busy_model_r[N_ENT];
+
+  always_ff @(posedge i_clk) begin
+    if (i_sweep_valid) begin
+      busy_model_r[{i_sweep_rec, 1'b0}] <= 1'b0;
+      busy_model_r[{i_sweep_rec, 1'b1}] <= 1'b0;
+    end else begin
+      if (pop_valid) begin
+        busy_model_r[pop_rec] <= 1'b0;
+      end
+      if (i_add_valid) begin
+        busy_model_r[add_ent] <= 1'b1;
+      end
+    end
+  end
+
   a_pop_listed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_valid |-> busy_r[pop_rec]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_valid |-> busy_model_r[pop_rec]);
   a_add_has_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_add_valid |-> !busy_r[add_ent]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_add_valid |-> !busy_model_r[add_ent]);
+  a_add_announced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_add_valid |-> (i_add_rec == next_rec_r));
   a_add_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_add_valid |-> (tick_delta[TICK_W-1] || (tick_delta <= 1)));

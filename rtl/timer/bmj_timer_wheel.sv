@@ -30,6 +30,9 @@ module bmj_timer_wheel
     output logic o_filed,
     output logic [REC_W-1:0] o_filed_rec,
     output logic o_filed_barrier,
+    output logic o_filed_armed,
+    output logic [GEN_W-1:0] o_filed_gen,
+    output logic [TICK_W-1:0] o_filed_deadline,
 
     // Release stage
     output logic o_rel_valid,
@@ -39,6 +42,7 @@ module bmj_timer_wheel
     output logic [GEN_W-1:0] o_rel_gen,
     output logic [INC_W-1:0] o_rel_inc,
     input logic [TICK_W-1:0] i_release_tick,
+    output logic [REC_W-1:0] o_next_rel_rec,
     output logic [REC_W-1:0] o_query_rec,
     input logic i_query_full,
 
@@ -412,7 +416,10 @@ module bmj_timer_wheel
     end
   end
 
-  assign o_query_rec = a_rec_r;
+  // The release stage reads its entry state a cycle ahead: the query for the
+  // record being issued, and the record that may be added in the next cycle
+  assign o_query_rec = issue_rec;
+  assign o_next_rel_rec = walk_read ? walk_cur_r[walk_turn_r].rec : a_rec_r;
   assign o_cmd_defer = a_valid_r && (a_act == ACT_DEFER);
   assign o_defer_rec = a_rec_r;
 
@@ -485,6 +492,10 @@ module bmj_timer_wheel
   assign o_filed = b_valid_r && (b_op_r == OP_CMD) && (b_act_r != ACT_MOVE);
   assign o_filed_rec = b_rec_r;
   assign o_filed_barrier = b_barrier_r;
+  assign o_filed_armed = (b_act_r == ACT_INSERT) || (b_act_r == ACT_RELEASE) ||
+      ((b_act_r == ACT_REWRITE) && b_info_r.linked && !b_info_r.cancelled);
+  assign o_filed_gen = b_info_r.gen;
+  assign o_filed_deadline = b_info_r.deadline_us;
 
   // Pipeline registers
   always_ff @(posedge i_clk) begin

@@ -10,6 +10,8 @@ module tb_timer_release_formal;
   logic rst_n = 1'b0;
   logic [63:0] time_ns = 64'd5000;
   logic start = 1'b0;
+  logic [REC_W-1:0] next_rec = '0;
+  logic add_plan = 1'b0;
   logic add_valid = 1'b0;
   logic [REC_W-1:0] add_rec = '0;
   logic [TICK_W-1:0] add_tick = '0;
@@ -29,6 +31,7 @@ module tb_timer_release_formal;
       .i_rst_n    (rst_n),
       .i_time_ns  (time_ns),
       .i_start    (start),
+      .i_next_rec (next_rec),
       .i_add_valid(add_valid),
       .i_add_rec  (add_rec),
       .i_add_tick (add_tick),
@@ -39,9 +42,10 @@ module tb_timer_release_formal;
   );
 
   // Stimulus
-  // Time moves a few ns a cycle with an occasional jump of several ticks. A
-  // record is added only while one of its two entries is free, which the
-  // harness scoreboard tells us, and the tick lies at most one ahead.
+  // Time moves a few ns a cycle with an occasional jump of several ticks. Each
+  // add is announced by its record a cycle ahead, and goes ahead only while one
+  // of its two entries is free, which the release stage's query tells us. The
+  // tick lies at most one ahead.
   initial begin
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       logic [REC_W-1:0] rec;
@@ -55,10 +59,10 @@ module tb_timer_release_formal;
       start <= !u_formal.sweeping && !u_formal.started_r && !start && rst_n;
 
       rec = REC_W'($urandom_range(N_REC - 1));
-      add_valid <= u_formal.started_r && !start && ($urandom_range(
-          99
-      ) < 20) && !(u_formal.pending_r[{rec, 1'b0}] && u_formal.pending_r[{rec, 1'b1}]);
-      add_rec <= rec;
+      add_valid <= add_plan && u_formal.started_r && !start && !u_formal.query_full;
+      add_rec <= next_rec;
+      add_plan <= ($urandom_range(99) < 20);
+      next_rec <= rec;
       case ($urandom_range(
           9
       ))

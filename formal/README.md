@@ -68,7 +68,8 @@ receive FIFO keeps its depth of N_RX_SLOT because the depth is a package
 constant. Connection numbers are assumed below N_CONN.
 
 The timer harness drives the entry sweep after reset itself, as the wheel does,
-and adds only while `o_query_full` is low. Time is assumed to run forward and
+announces each add a cycle ahead on `i_next_rec`, queries the same record, and
+adds only while `o_query_full` is low. Time is assumed to run forward and
 is driven through a 20-bit input (about 1 ms), and added ticks stay below 64,
 which the release tick cannot pass within the proof depth. Note that `bmj_timer_release` does not elaborate
 below N_REC = 4.
@@ -77,6 +78,14 @@ The CAM harness assumes what the lookup engine guarantees: a write goes to a
 free entry with a key the table does not hold, a clear goes to a held entry, and
 the two never come together. Keys are three bits wide, which gives more distinct
 keys than the table and its ports can hold at once.
+
+The command ordering of the timer (`bmj_timer.f_last_command_wins`, a watched
+record's filing leaves it armed with its newest arm, or not armed after a
+cancel) is stated in the RTL in both forms but only simulated, by `timer_unit`.
+It has no proof. After reset the wheel sweeps 8,192 head words before it takes
+a command, and the head RAM keeps that size at any `N_CONN`, so a bounded proof
+would need a depth above 8,192. A proof needs the wheel geometry made a
+parameter first.
 
 ## Fault runs
 
