@@ -328,6 +328,14 @@ the walk's detach, a cascade's detach, a command, then a cascade re-file.
 Cascades therefore run in cycles that commands leave free, and a revolution
 does not start until the cascade for it has finished.
 
+Every timer memory has one write port and one writer. The queued state of a
+record and the use of each release entry are both kept as a pair of parity
+RAMs, one flipped on the push or add side and one on the pop side, and the
+state is their XOR. For example, a record is queued when its push parity
+differs from its pop parity. Each pop copies the parity that its push stored
+with the queue entry or release entry, so neither side reads the other's RAM
+to write its own.
+
 Two cases wait. A command for a record in the level-0 slot being walked is
 put back into the queue until that walk ends, because the walk may still
 follow the record's next link. A command for a record in a level-1 or level-2
