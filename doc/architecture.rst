@@ -358,11 +358,16 @@ of both records are filed, within 256 cycles at the same load.
      - measured (``make test``, ``timer_unit``)
    * - command to filed, receive events at 148.8 Mpps on 1,024 connections
      - 128 cycles
-     - 65 cycles, and 125 cycles for records due in the walk window
+     - 71 cycles, and 173 cycles for records due in the walk window (not
+       checked against a bound)
    * - lateness while 256 expire per µs during that load
      - 1 µs
-     - 95 ns
-   * - barrier on a record parked in level 2
+     - 90 ns
+   * - close barrier during that load, 16 connections with timers in every
+       level
+     - 256 cycles
+     - 87 cycles
+   * - barrier on a record parked in level 2, no other load
      - 256 cycles
      - 12 cycles
 

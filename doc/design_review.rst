@@ -175,8 +175,9 @@ peer found no fault either.
        deadlines and ordinary cancels in levels 1 and 2 done in place, and a
        walk that reads its own RAM copies.
      - unit ``timer_unit`` (1,024 connections rearmed on every receive event
-       at 148.8 Mpps while 256 expire per µs: worst 65 cycles to filed against
-       128, worst 95 ns late, no expiry on a superseded deadline)
+       at 148.8 Mpps while 256 expire per µs: worst 71 cycles to filed against
+       128, worst 90 ns late, no expiry on a superseded deadline, barriers
+       acknowledged within 87 cycles)
    * - P5
      - A keepalive record sat in a level-2 slot hours ahead and an abort only
        marked it, so the barrier waited for the cascade, or a reused ID

@@ -448,6 +448,19 @@ module tb_timer;
     file_over_bound = 0;
     commands_before = filed_commands;
     check_superseded = 1'b1;
+    max_barrier_cycles = 0;
+
+    // Close barriers during the load, on connections with timers in every level
+    for (int c = 0; c < 16; c++) begin
+      arm(2 * (7100 + c), now_us + TICK_W'(c < 8 ? 1500 : 3_000_000 * (c - 7)), 0);
+      arm(2 * (7100 + c) + 1, now_us + 40, 0);
+    end
+    fork
+      for (int c = 0; c < 16; c++) begin
+        repeat ($urandom_range(200, 2500)) @(posedge clk);
+        barrier_close(7100 + c, 8'(c));
+      end
+    join_none
     while (now_us != base + STORM_US) begin
       longint burst_start;
       burst_start = cycle;
@@ -472,12 +485,20 @@ module tb_timer;
     end
     wait_us(6200);
     check_all_fired("command storm");
+    for (int c = 0; c < 16; c++) begin
+      if (!model[2*(7100+c)].barred) begin
+        fail("barrier under load did not complete");
+      end
+      model[2*(7100+c)].barred   = 1'b0;
+      model[2*(7100+c)+1].barred = 1'b0;
+    end
     check_superseded = 1'b0;
     $display("command storm: %0d events, %0d commands filed, worst %0d cycles (%0d for records in the walk window), %0d over %0d",
              events, filed_commands - commands_before, max_file_cycles, max_file_cycles_walk,
              file_over_bound, FILE_BOUND);
     $display("command storm: worst lateness %0d ns, %0d fired on a superseded deadline",
              max_late_ns, superseded_fires);
+    $display("command storm: 16 barriers, worst %0d cycles to acknowledgement", max_barrier_cycles);
     if (file_over_bound != 0) begin
       fail($sformatf("%0d commands filed later than %0d cycles", file_over_bound, FILE_BOUND));
     end
