@@ -358,8 +358,8 @@ of both records are filed, within 256 cycles at the same load.
      - measured (``make test``, ``timer_unit``)
    * - command to filed, receive events at 148.8 Mpps on 1,024 connections
      - 128 cycles
-     - 71 cycles, and 173 cycles for records due in the walk window (not
-       checked against a bound)
+     - 71 cycles, and 173 cycles for records due in the walk window, which
+       are checked against 160 cycles plus one per record due within 3 µs
    * - lateness while 256 expire per µs during that load
      - 1 µs
      - 90 ns

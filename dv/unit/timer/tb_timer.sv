@@ -8,6 +8,7 @@ module tb_timer;
   localparam longint PS_PER_CYCLE = 2083;
   localparam longint FILE_BOUND = 128;
   localparam longint BARRIER_BOUND = 256;
+  localparam longint WALK_OVERHEAD = 32;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -153,7 +154,7 @@ module tb_timer;
   longint superseded_ns[longint];
   longint stamps[N_REC][$];
   longint pops[N_REC][$];
-  bit walk_window[N_REC][$];
+  longint allowance[N_REC][$];
   longint max_file_cycles = 0;
   longint max_file_cycles_walk = 0;
   int file_over_bound = 0;
@@ -171,10 +172,25 @@ module tb_timer;
       superseded_ns[stale_key(rec, model[rec].gen, model[rec].deadline_us)] = longint'(time_ns);
     end
     stamps[rec].push_back(cycle);
-    // A record whose deadline falls in the walk's look-ahead may wait for the walk of its slot
-    walk_window[rec].push_back(model[rec].armed && !model[rec].fired &&
-                               (model[rec].deadline_us - now_us <= 3 ||
-                                model[rec].deadline_us - now_us >= 32'h8000_0000));
+    // A record whose deadline falls in the walk's look-ahead may wait for the
+    // walk of its slot, which takes a cycle per record due then plus a few
+    if (model[rec].armed && !model[rec].fired &&
+        (model[rec].deadline_us - now_us <= 3 || model[rec].deadline_us - now_us >= 32'h8000_0000)) begin
+      allowance[rec].push_back(FILE_BOUND + WALK_OVERHEAD + longint'(due_soon()));
+    end else begin
+      allowance[rec].push_back(0);
+    end
+  endfunction
+
+  function automatic int due_soon();
+    int count = 0;
+    foreach (model[i]) begin
+      if (model[i].armed && !model[i].fired && (model[i].deadline_us - now_us <= 3 ||
+                                                model[i].deadline_us - now_us >= 32'h8000_0000)) begin
+        count++;
+      end
+    end
+    return count;
   endfunction
 
   always @(posedge clk) begin
@@ -194,13 +210,18 @@ module tb_timer;
       popped = pops[rec].pop_front();
       while (stamps[rec].size() != 0 && stamps[rec][0] < popped) begin
         longint waited;
-        bit in_window;
+        longint walk_allowance;
         waited = cycle - stamps[rec].pop_front();
-        in_window = walk_window[rec].pop_front();
+        walk_allowance = allowance[rec].pop_front();
         filed_commands++;
-        if (in_window) begin
+        if (walk_allowance != 0) begin
           if (waited > max_file_cycles_walk) begin
             max_file_cycles_walk = waited;
+          end
+          if (check_superseded && waited > walk_allowance) begin
+            file_over_bound++;
+            $display("record %0d command in the walk window filed after %0d cycles (allowed %0d)",
+                     rec, waited, walk_allowance);
           end
         end else begin
           if (waited > max_file_cycles) begin
@@ -493,14 +514,15 @@ module tb_timer;
       model[2*(7100+c)+1].barred = 1'b0;
     end
     check_superseded = 1'b0;
-    $display("command storm: %0d events, %0d commands filed, worst %0d cycles (%0d for records in the walk window), %0d over %0d",
-             events, filed_commands - commands_before, max_file_cycles, max_file_cycles_walk,
-             file_over_bound, FILE_BOUND);
+    $display("command storm: %0d events, %0d commands filed, worst %0d cycles against %0d",
+             events, filed_commands - commands_before, max_file_cycles, FILE_BOUND);
+    $display("command storm: worst %0d cycles for records in the walk window, %0d over bound",
+             max_file_cycles_walk, file_over_bound);
     $display("command storm: worst lateness %0d ns, %0d fired on a superseded deadline",
              max_late_ns, superseded_fires);
     $display("command storm: 16 barriers, worst %0d cycles to acknowledgement", max_barrier_cycles);
     if (file_over_bound != 0) begin
-      fail($sformatf("%0d commands filed later than %0d cycles", file_over_bound, FILE_BOUND));
+      fail($sformatf("%0d commands filed later than their bound", file_over_bound));
     end
     if (superseded_fires != 0) begin
       fail($sformatf("%0d expiries on superseded deadlines", superseded_fires));
