@@ -29,7 +29,20 @@ module bmj_timer
   localparam int N_REC = 2 * N_CONN;
   localparam int REC_W = $clog2(N_REC);
   localparam int CONN_IDX_W = REC_W - 1;
-  localparam int PEND_W = $bits(tmr_cmd_t);
+  localparam int DEFER_DEPTH = 4;
+  localparam int Q_BUF_DEPTH = 4;
+
+  // A pending entry remembers whether a close barrier wrote it
+  typedef struct packed {
+    logic barrier;
+    tmr_cmd_t cmd;
+  } pend_t;
+
+  // A queued record carries the push parity it set, which its pop copies
+  typedef struct packed {
+    logic parity;
+    logic [REC_W-1:0] rec;
+  } queued_t;
 
   // Microsecond clock
   logic [63:0] time_r;
@@ -40,19 +53,36 @@ module bmj_timer
   logic wheel_ready;
 
   // Intake
-  logic pending_r[N_REC];
   logic sweep_valid;
   logic [REC_W-1:0] sweep_rec;
+  logic in_valid;
   logic [REC_W-1:0] in_rec;
   logic in_push;
+  logic check_valid_r;
+  logic [REC_W-1:0] check_rec_r;
+  logic push_parity_rd;
+  logic pop_parity_rd;
+  logic push_parity;
+  logic pop_parity;
+  logic push_wr_last_r;
+  logic [REC_W-1:0] push_wr_rec_r;
+  logic push_wr_parity_r;
+  logic pop_wr_last_r;
+  logic [REC_W-1:0] pop_wr_rec_r;
+  logic pop_wr_parity_r;
+  logic pend_wr_en;
+  logic [REC_W-1:0] pend_wr_addr;
+  pend_t pend_wr_data;
+  pend_t pend_rd_data;
+
+  // Close barrier
+  logic barrier_busy_r;
   logic [1:0] barrier_left_r;
+  logic [1:0] barrier_wait_r;
   barrier_req_t barrier_r;
   logic barrier_slot;
   logic [REC_W-1:0] barrier_rec;
-  logic pend_wr_en;
-  logic [REC_W-1:0] pend_wr_addr;
-  tmr_cmd_t pend_wr_data;
-  tmr_cmd_t pend_rd_data;
+  logic barrier_keep;
   logic ack_r;
 
   // Record queue
@@ -60,17 +90,32 @@ module bmj_timer
   logic [REC_W-1:0] q_wr_ptr_r;
   logic [REC_W-1:0] q_rd_ptr_r;
   logic q_push;
-  logic [REC_W-1:0] q_push_rec;
-  logic [REC_W-1:0] q_head;
-  logic q_head_valid_r;
-  logic [REC_W-1:0] q_rd_data;
+  queued_t q_push_entry;
+  queued_t q_head;
+  logic q_head_valid;
+  queued_t q_rd_data;
+  logic q_buf_ready;
+  logic [$clog2(Q_BUF_DEPTH + 1)-1:0] q_buf_count;
   logic q_fetch;
   logic q_fetch_r;
   logic cmd_pop;
+
+  // Deferred records
   logic cmd_defer;
-  logic [REC_W-1:0] defer_rec_r;
-  logic defer_hold_r;
-  logic [REC_W-1:0] engine_rec_r;
+  logic [REC_W-1:0] defer_rec;
+  logic defer_valid;
+  logic [REC_W-1:0] defer_head;
+  logic defer_take;
+  logic [$clog2(DEFER_DEPTH + 1)-1:0] defer_count;
+  logic defer_ready;
+
+  // Filing reports
+  logic filed;
+  logic [REC_W-1:0] filed_rec;
+  logic filed_barrier;
+  logic filed_armed;
+  logic [GEN_W-1:0] filed_gen;
+  logic [TICK_W-1:0] filed_deadline;
 
   // Wheel and release links
   logic rel_valid;
@@ -81,6 +126,7 @@ module bmj_timer
   logic [INC_W-1:0] rel_inc;
   logic [TICK_W-1:0] release_tick;
   logic [REC_W-1:0] query_rec;
+  logic [REC_W-1:0] next_rel_rec;
   logic query_full;
 
   // Tick counting starts from the first time sample after the sweep
@@ -104,87 +150,147 @@ module bmj_timer
   assign o_init_done = started_r;
   assign o_space_ok = 1'b1;
 
-  // Latest command per record; a barrier cancels both records in free cycles
+  // Latest command per record; a barrier writes a cancel of each record in free cycles
   assign barrier_slot = !i_cmd_valid && (barrier_left_r != '0);
   assign barrier_rec = {barrier_r.conn[CONN_IDX_W-1:0], barrier_left_r == 2'd1};
-  assign in_rec = i_cmd_valid ? {i_cmd.conn[CONN_IDX_W-1:0], i_cmd.which} : barrier_rec;
   assign pend_wr_en = i_cmd_valid || barrier_slot;
-  assign pend_wr_addr = in_rec;
+  assign pend_wr_addr = i_cmd_valid ? {i_cmd.conn[CONN_IDX_W-1:0], i_cmd.which} : barrier_rec;
+
+  // A command that overtakes a barrier cancel still waiting in the queue inherits its barrier mark
+  assign barrier_keep = barrier_busy_r && (i_cmd.conn == barrier_r.conn) &&
+      barrier_wait_r[i_cmd.which] && (barrier_left_r <= 2'(1 - i_cmd.which));
 
   always_comb begin
-    pend_wr_data = i_cmd;
+    pend_wr_data.cmd = i_cmd;
+    pend_wr_data.barrier = barrier_keep;
     if (!i_cmd_valid) begin
-      pend_wr_data = '0;
-      pend_wr_data.op = TMR_CANCEL;
-      pend_wr_data.which = tmr_which_e'(barrier_left_r == 2'd1);
-      pend_wr_data.conn = barrier_r.conn;
-      pend_wr_data.inc = barrier_r.inc;
+      pend_wr_data.cmd = '0;
+      pend_wr_data.cmd.op = TMR_CANCEL;
+      pend_wr_data.cmd.which = tmr_which_e'(barrier_left_r == 2'd1);
+      pend_wr_data.cmd.conn = barrier_r.conn;
+      pend_wr_data.cmd.inc = barrier_r.inc;
+      pend_wr_data.barrier = 1'b1;
     end
   end
 
-  // A command for the record being popped needs a fresh queue entry
-  assign in_push = pend_wr_en && (!pending_r[in_rec] || (cmd_pop && (q_head == in_rec)));
-
+  // The barrier is acknowledged once both cancels are in the wheel
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      barrier_busy_r <= 1'b0;
       barrier_left_r <= '0;
+      barrier_wait_r <= '0;
       ack_r <= 1'b0;
     end else begin
       ack_r <= 1'b0;
       if (i_barrier_valid) begin
         barrier_r <= i_barrier;
+        barrier_busy_r <= 1'b1;
         barrier_left_r <= 2'd2;
-      end else if (barrier_slot) begin
-        barrier_left_r <= barrier_left_r - 1'b1;
-        ack_r <= (barrier_left_r == 2'd1);
+        barrier_wait_r <= 2'b11;
+      end else begin
+        if (barrier_slot) begin
+          barrier_left_r <= barrier_left_r - 1'b1;
+        end
+        if (filed && filed_barrier && (filed_rec[REC_W-1:1] == barrier_r.conn[CONN_IDX_W-1:0])) begin
+          barrier_wait_r[filed_rec[0]] <= 1'b0;
+        end
+        if (barrier_busy_r && (barrier_left_r == '0) && (barrier_wait_r == '0)) begin
+          barrier_busy_r <= 1'b0;
+          ack_r <= 1'b1;
+        end
       end
     end
   end
 
   assign o_barrier_ack = ack_r;
 
-  // A deferred record is pushed again in the next cycle that has no intake
-  assign q_push = in_push || (defer_hold_r && !in_push && !pending_r[defer_rec_r]);
-  assign q_push_rec = in_push ? in_rec : defer_rec_r;
+  // Deferred records go back through the intake in cycles without a command or barrier write
+  assign defer_take = defer_valid && !pend_wr_en;
+
+  bmj_fifo #(
+      .WIDTH(REC_W),
+      .DEPTH(DEFER_DEPTH)
+  ) u_defer_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(cmd_defer),
+      .o_ready(defer_ready),
+      .i_data (defer_rec),
+      .o_valid(defer_valid),
+      .i_ready(defer_take),
+      .o_data (defer_head),
+      .o_count(defer_count)
+  );
+
+  // Queued state is the push parity XOR the pop parity, each in its own RAM
+  // with one writer. The check runs a cycle after the pending entry is
+  // written, and takes the parities written in between from registers. A pop
+  // in the check cycle already reads the new entry, so it needs no fresh push.
+  assign in_valid = pend_wr_en || defer_take;
+  assign in_rec   = pend_wr_en ? pend_wr_addr : defer_head;
+
+  always_comb begin
+    push_parity = push_parity_rd;
+    if (push_wr_last_r && (push_wr_rec_r == check_rec_r)) begin
+      push_parity = push_wr_parity_r;
+    end
+    pop_parity = pop_parity_rd;
+    if (pop_wr_last_r && (pop_wr_rec_r == check_rec_r)) begin
+      pop_parity = pop_wr_parity_r;
+    end
+  end
+
+  assign in_push = check_valid_r && (push_parity == pop_parity);
+  assign q_push = in_push;
+  assign q_push_entry = '{parity: !push_parity, rec: check_rec_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      defer_hold_r <= 1'b0;
+      check_valid_r  <= 1'b0;
+      push_wr_last_r <= 1'b0;
+      pop_wr_last_r  <= 1'b0;
     end else begin
-      if (cmd_defer) begin
-        defer_hold_r <= 1'b1;
-        defer_rec_r  <= engine_rec_r;
-      end else if (defer_hold_r && !in_push) begin
-        defer_hold_r <= 1'b0;
-      end
+      check_valid_r  <= in_valid && !sweep_valid;
+      push_wr_last_r <= in_push;
+      pop_wr_last_r  <= cmd_pop;
     end
-  end
-
-  // Queued bits, cleared by the wheel's initialization sweep rather than by reset
-  always_ff @(posedge i_clk) begin
-    if (sweep_valid) begin
-      pending_r[sweep_rec] <= 1'b0;
-    end else begin
-      if (cmd_pop) begin
-        pending_r[q_head] <= 1'b0;
-      end
-      if (pend_wr_en) begin
-        pending_r[in_rec] <= 1'b1;
-      end
-      if (!cmd_defer && defer_hold_r && !in_push && !pending_r[defer_rec_r]) begin
-        pending_r[defer_rec_r] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (cmd_pop) begin
-      engine_rec_r <= q_head;
-    end
+    check_rec_r <= in_rec;
+    push_wr_rec_r <= check_rec_r;
+    push_wr_parity_r <= !push_parity;
+    pop_wr_rec_r <= q_head.rec;
+    pop_wr_parity_r <= q_head.parity;
   end
 
   bmj_ram_1r1w #(
-      .WIDTH  (PEND_W),
+      .WIDTH  (1),
+      .DEPTH  (N_REC),
+      .OUT_REG(0)
+  ) u_push_parity_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (sweep_valid || in_push),
+      .i_wr_addr(sweep_valid ? sweep_rec : check_rec_r),
+      .i_wr_data(!sweep_valid && !push_parity),
+      .i_rd_en  (in_valid),
+      .i_rd_addr(in_rec),
+      .o_rd_data(push_parity_rd)
+  );
+
+  bmj_ram_1r1w #(
+      .WIDTH  (1),
+      .DEPTH  (N_REC),
+      .OUT_REG(0)
+  ) u_pop_parity_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (sweep_valid || cmd_pop),
+      .i_wr_addr(sweep_valid ? sweep_rec : q_head.rec),
+      .i_wr_data(!sweep_valid && q_head.parity),
+      .i_rd_en  (in_valid),
+      .i_rd_addr(in_rec),
+      .o_rd_data(pop_parity_rd)
+  );
+
+  bmj_ram_1r1w #(
+      .WIDTH  ($bits(pend_t)),
       .DEPTH  (N_REC),
       .OUT_REG(0)
   ) u_pend_ram (
@@ -193,21 +299,20 @@ module bmj_timer
       .i_wr_addr(pend_wr_addr),
       .i_wr_data(pend_wr_data),
       .i_rd_en  (cmd_pop),
-      .i_rd_addr(q_head),
+      .i_rd_addr(q_head.rec),
       .o_rd_data(pend_rd_data)
   );
 
-  // Record number queue; each record is in it at most once
-  assign q_fetch = !q_head_valid_r && !q_fetch_r && (q_count_r != '0);
-  assign q_head  = q_rd_data;
+  // Record number queue; each record is in it at most once. Reads run ahead into
+  // a small buffer so the wheel can take one record per cycle.
+  assign q_fetch = (q_count_r != '0) && (int'(q_buf_count) + int'(q_fetch_r) < Q_BUF_DEPTH - 1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      q_count_r <= '0;
+      q_count_r  <= '0;
       q_wr_ptr_r <= '0;
       q_rd_ptr_r <= '0;
-      q_head_valid_r <= 1'b0;
-      q_fetch_r <= 1'b0;
+      q_fetch_r  <= 1'b0;
     end else begin
       q_fetch_r <= q_fetch;
       if (q_push) begin
@@ -217,52 +322,71 @@ module bmj_timer
         q_rd_ptr_r <= q_rd_ptr_r + 1'b1;
       end
       q_count_r <= q_count_r + (REC_W + 1)'(q_push) - (REC_W + 1)'(q_fetch);
-      if (q_fetch_r) begin
-        q_head_valid_r <= 1'b1;
-      end else if (cmd_pop) begin
-        q_head_valid_r <= 1'b0;
-      end
     end
   end
 
   bmj_ram_1r1w #(
-      .WIDTH  (REC_W),
+      .WIDTH  ($bits(queued_t)),
       .DEPTH  (N_REC),
       .OUT_REG(0)
   ) u_queue_ram (
       .i_clk    (i_clk),
       .i_wr_en  (q_push),
       .i_wr_addr(q_wr_ptr_r),
-      .i_wr_data(q_push_rec),
+      .i_wr_data(q_push_entry),
       .i_rd_en  (q_fetch),
       .i_rd_addr(q_rd_ptr_r),
       .o_rd_data(q_rd_data)
   );
 
+  bmj_fifo #(
+      .WIDTH($bits(queued_t)),
+      .DEPTH(Q_BUF_DEPTH)
+  ) u_queue_buf (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(q_fetch_r),
+      .o_ready(q_buf_ready),
+      .i_data (q_rd_data),
+      .o_valid(q_head_valid),
+      .i_ready(cmd_pop),
+      .o_data (q_head),
+      .o_count(q_buf_count)
+  );
+
   bmj_timer_wheel #(
       .N_REC(N_REC)
   ) u_wheel (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_run         (started_r),
-      .i_now_us      (now_us_r),
-      .i_cmd_valid   (q_head_valid_r && !defer_hold_r),
-      .o_cmd_pop     (cmd_pop),
-      .i_cmd_rec     (q_head),
-      .i_cmd         (pend_rd_data),
-      .o_cmd_defer   (cmd_defer),
-      .o_rel_valid   (rel_valid),
-      .o_rel_rec     (rel_rec),
-      .o_rel_tick    (rel_tick),
-      .o_rel_bin     (rel_bin),
-      .o_rel_gen     (rel_gen),
-      .o_rel_inc     (rel_inc),
-      .i_release_tick(release_tick),
-      .o_query_rec   (query_rec),
-      .i_query_full  (query_full),
-      .o_sweep_valid (sweep_valid),
-      .o_sweep_rec   (sweep_rec),
-      .o_init_done   (wheel_ready)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_run           (started_r),
+      .i_now_us        (now_us_r),
+      .i_cmd_valid     (q_head_valid && (defer_count <= 1)),
+      .o_cmd_pop       (cmd_pop),
+      .i_cmd_rec       (q_head.rec),
+      .i_cmd           (pend_rd_data.cmd),
+      .i_cmd_barrier   (pend_rd_data.barrier),
+      .o_cmd_defer     (cmd_defer),
+      .o_defer_rec     (defer_rec),
+      .o_filed         (filed),
+      .o_filed_rec     (filed_rec),
+      .o_filed_barrier (filed_barrier),
+      .o_filed_armed   (filed_armed),
+      .o_filed_gen     (filed_gen),
+      .o_filed_deadline(filed_deadline),
+      .o_rel_valid     (rel_valid),
+      .o_rel_rec       (rel_rec),
+      .o_rel_tick      (rel_tick),
+      .o_rel_bin       (rel_bin),
+      .o_rel_gen       (rel_gen),
+      .o_rel_inc       (rel_inc),
+      .i_release_tick  (release_tick),
+      .o_next_rel_rec  (next_rel_rec),
+      .o_query_rec     (query_rec),
+      .i_query_full    (query_full),
+      .o_sweep_valid   (sweep_valid),
+      .o_sweep_rec     (sweep_rec),
+      .o_init_done     (wheel_ready)
   );
 
   bmj_timer_release #(
@@ -275,6 +399,7 @@ module bmj_timer
       .i_sweep_valid(sweep_valid),
       .i_sweep_rec  (sweep_rec),
       .i_start_ns   (time_r),
+      .i_next_rec   (next_rel_rec),
       .i_add_valid  (rel_valid),
       .i_add_rec    (rel_rec),
       .i_add_tick   (rel_tick),
@@ -289,17 +414,65 @@ module bmj_timer
       .o_exp        (o_exp)
   );
 
+  // Last command wins
+  // One record at a time is watched, from its first command until a filing
+  // that follows a pop taken after its newest command. That filing must leave
+  // the record armed with the newest arm's deadline and generation, or not
+  // armed after a cancel.
+`ifndef SYNTHESIS
+  logic watch_active_r;
+  logic [REC_W-1:0] watch_rec_r;
+  tmr_cmd_t watch_cmd_r;
+  logic watch_covered_r;
+  logic watch_new;
+  logic watch_hit;
+  logic watch_match;
+
+  assign watch_new = pend_wr_en && (!watch_active_r || (pend_wr_addr == watch_rec_r));
+  assign watch_hit = watch_active_r && watch_covered_r && filed && (filed_rec == watch_rec_r);
+  assign watch_match = (watch_cmd_r.op == TMR_ARM) ?
+      (filed_armed && (filed_gen == watch_cmd_r.gen) && (filed_deadline == watch_cmd_r.deadline_us)) :
+      !filed_armed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      watch_active_r  <= 1'b0;
+      watch_covered_r <= 1'b0;
+    end else if (watch_new) begin
+      watch_active_r <= 1'b1;
+      watch_rec_r <= pend_wr_addr;
+      watch_cmd_r <= pend_wr_data.cmd;
+      watch_covered_r <= 1'b0;
+    end else if (watch_hit) begin
+      watch_active_r <= 1'b0;
+    end else if (cmd_pop && (q_head.rec == watch_rec_r)) begin
+      watch_covered_r <= 1'b1;
+    end else if (cmd_defer && (defer_rec == watch_rec_r)) begin
+      watch_covered_r <= 1'b0;
+    end
+  end
+
+  f_last_command_wins :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !watch_hit || watch_match);
+`endif
+
   // Checks
 `ifndef SYNTHESIS
+  a_last_command_wins :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) watch_hit |-> watch_match);
   a_queue_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(q_count_r) <= N_REC);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(q_count_r) + int'(q_fetch_r) + int'(q_buf_count) <= N_REC);
+  a_queue_buf_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_fetch_r |-> q_buf_ready);
   a_deadline_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_cmd_valid && i_cmd.op == TMR_ARM && started_r) |->
       !(i_cmd.deadline_us - now_us_r >= 32'h8000_0000 && now_us_r - i_cmd.deadline_us >= 32'h8000_0000));
   a_barrier_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_barrier_valid |-> (barrier_left_r == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_barrier_valid |-> !barrier_busy_r);
+  a_defer_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_defer |-> defer_ready);
 `endif
 
 endmodule
