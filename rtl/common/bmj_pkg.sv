@@ -235,6 +235,7 @@ package bmj_pkg;
     seq_range_t [OOO_RANGES-1:0] ooo;
     seq_t rcv_edge;
     seq_t posted_edge;
+    logic [ACK_VER_W-1:0] ack_version;
     logic fin_rcvd;
     seq_t fin_seq;
     seq_t snd_una;
@@ -531,6 +532,7 @@ package bmj_pkg;
     seq_range_t [SACK_BLOCKS-1:0] sack;
     logic paced;
     logic [39:0] depart_ns;
+    logic [ACK_VER_W-1:0] version;
   } seg_cmd_t;
 
   // Scheduler messages from W
@@ -630,6 +632,8 @@ package bmj_pkg;
     logic [2:0] sack_count;
     seq_range_t [SACK_BLOCKS-1:0] sack;
     tcp_state_e state;
+    logic required;
+    logic [ACK_VER_W-1:0] version;
   } rx2tx_t;
 
   // Host send appended to the send ring; fin marks a close at the end of queued data

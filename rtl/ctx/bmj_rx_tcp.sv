@@ -253,6 +253,7 @@ module bmj_rx_tcp
   rst_req_t rst_nxt;
   logic ack_now;
   logic dupack;
+  logic required;
   logic rst_now;
   logic edge_update;
 
@@ -314,6 +315,7 @@ module bmj_rx_tcp
 
     ack_now = 1'b0;
     dupack = 1'b0;
+    required = 1'b0;
     rst_now = 1'b0;
     edge_update = 1'b0;
 
@@ -349,6 +351,7 @@ module bmj_rx_tcp
       rxs_nxt.ts_recent = host.offload.ts_recent;
       rxs_nxt.rcv_edge = host.offload.rcv_nxt;
       rxs_nxt.posted_edge = host.offload.rcv_nxt;
+      rxs_nxt.ack_version = i_x_rxs.ack_version;
       rxs_nxt.snd_una = host.offload.snd_nxt;
       rxs_nxt.snd_wnd = host.offload.snd_wnd;
       rxs_nxt.snd_wl1 = host.offload.rcv_nxt;
@@ -382,22 +385,27 @@ module bmj_rx_tcp
           cpl_valid_nxt = 1'b1;
           cpl_nxt.status = ST_RESET;
         end else if (seq_in_wnd) begin
-          dupack = 1'b1;
+          dupack   = 1'b1;
+          required = 1'b1;
         end
       end else if (i_x_rxs.state == TCP_TIME_WAIT && seg.flags.fin && !seg.flags.syn &&
                    !paws_fail && data_end == i_x_rxs.fin_seq) begin
         // Retransmitted FIN: acknowledge it and restart the 2 MSL wait (RFC 9293 section 3.10.7.4)
         dupack = 1'b1;
+        required = 1'b1;
         go_time_wait = 1'b1;
       end else if (paws_fail || !(acceptable || zero_wnd_ack_ok)) begin
-        dupack = 1'b1;
+        dupack   = 1'b1;
+        required = 1'b1;
       end else if (seg.flags.syn) begin
         // SYN in a synchronized state gets a challenge ACK (RFC 5961 section 4.2)
-        dupack = 1'b1;
+        dupack   = 1'b1;
+        required = 1'b1;
       end else if (!seg.flags.ack) begin
         proceed = 1'b0;
       end else if (ack_beyond) begin
-        dupack = 1'b1;
+        dupack   = 1'b1;
+        required = 1'b1;
       end else begin
         proceed = 1'b1;
       end
@@ -695,6 +703,7 @@ module bmj_rx_tcp
       sched_valid_nxt = 1'b0;
       ack_now = 1'b0;
       dupack = 1'b0;
+      required = 1'b0;
       delack_wanted = 1'b0;
       arm_rtx = 1'b0;
       arm_persist = 1'b0;
@@ -779,6 +788,7 @@ module bmj_rx_tcp
       .i_rcv_ws     (rcv_ws),
       .i_ack_now    (ack_now),
       .i_dupack     (dupack),
+      .i_required   (required),
       .i_rst_now    (rst_now),
       .i_msg_inc    (msg_inc_nxt),
       .i_new_inc    (new_inc),
@@ -802,6 +812,10 @@ module bmj_rx_tcp
       .i_now_us       (i_now_us),
       .i_valid        (i_x_valid),
       .i_ev_rx        (ev_rx),
+      .i_alloc        (alloc),
+      .i_conn         (i_x_ev.conn),
+      .i_msg_inc      (msg_inc_nxt),
+      .i_old_rxs      (i_x_rxs),
       .i_rx2tx        (rx2tx_nxt),
       .i_tmpl_we      (tmpl_we_nxt),
       .i_tmpl         (tmpl_nxt),
@@ -853,7 +867,9 @@ module bmj_rx_tcp
       .o_release_valid(o_release_valid),
       .o_release      (o_release),
       .o_rst_valid    (o_rst_valid),
-      .o_rst          (o_rst)
+      .o_rst          (o_rst),
+      .o_ackst_valid  (o_ackst_valid),
+      .o_ackst        (o_ackst)
   );
 
 `ifndef SYNTHESIS
@@ -879,9 +895,5 @@ module bmj_rx_tcp
       o_retire.snd_una, $past(i_x_txs.snd_nxt, 2)
   ));
 `endif
-
-  // ACK state at departure is not sent yet
-  assign o_ackst_valid = 1'b0;
-  assign o_ackst = '0;
 
 endmodule

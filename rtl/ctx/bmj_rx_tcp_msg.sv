@@ -16,6 +16,7 @@ module bmj_rx_tcp_msg
     input logic [3:0] i_rcv_ws,
     input logic i_ack_now,
     input logic i_dupack,
+    input logic i_required,
     input logic i_rst_now,
     input inc_t i_msg_inc,
     input inc_t i_new_inc,
@@ -34,29 +35,21 @@ module bmj_rx_tcp_msg
   localparam int SACK_BLOCKS_WITH_TS = 3;
   localparam logic [31:0] MAX_WND_UNITS = 32'h0000_FFFF;
 
-  // Advertised window: free posted space, at least one unit when any is free,
-  // and never left of the edge already offered (rounded up to a whole unit)
+  // Advertised window: free posted space rounded down to whole units, and one
+  // unit when less than a unit is free. It depends on this event's state only,
+  // so the right edge may fall back by less than a unit (RFC 7323 section 2.4).
   logic [31:0] wnd_avail;
-  logic [31:0] wnd_gap;
-  logic [31:0] wnd_units_floor;
-  logic [31:0] wnd_units_ceil;
   logic [31:0] wnd_units;
   logic [15:0] wnd_field;
   seq_t rcv_edge_nxt;
 
   always_comb begin
-    logic [31:0] unit_mask;
-    unit_mask = ~(32'hFFFF_FFFF << i_rcv_ws);
     wnd_avail = seq_lt(i_rxs_nxt.rcv_nxt, i_rxs_nxt.posted_edge) ?
         i_rxs_nxt.posted_edge - i_rxs_nxt.rcv_nxt : '0;
-    wnd_gap = seq_lt(i_rxs_nxt.rcv_nxt, i_rxs_nxt.rcv_edge) ?
-        i_rxs_nxt.rcv_edge - i_rxs_nxt.rcv_nxt : '0;
-    wnd_units_floor = wnd_avail >> i_rcv_ws;
-    if (wnd_units_floor == '0 && wnd_avail != '0) begin
-      wnd_units_floor = 32'd1;
+    wnd_units = wnd_avail >> i_rcv_ws;
+    if (wnd_units == '0 && wnd_avail != '0) begin
+      wnd_units = 32'd1;
     end
-    wnd_units_ceil = (wnd_gap + unit_mask) >> i_rcv_ws;
-    wnd_units = (wnd_units_ceil > wnd_units_floor) ? wnd_units_ceil : wnd_units_floor;
     if (wnd_units > MAX_WND_UNITS) begin
       wnd_units = MAX_WND_UNITS;
     end
@@ -76,6 +69,7 @@ module bmj_rx_tcp_msg
     o_rx2tx = '0;
     o_rx2tx.ack_now = i_valid && i_ack_now;
     o_rx2tx.dupack = i_valid && i_dupack;
+    o_rx2tx.required = i_valid && i_required;
     o_rx2tx.rst_now = i_valid && i_rst_now;
     o_rx2tx.rcv_nxt = i_rxs_nxt.rcv_nxt;
     o_rx2tx.wnd = wnd_field;
@@ -84,6 +78,7 @@ module bmj_rx_tcp_msg
     o_rx2tx.cwnd = i_alloc ? {16'd0, i_eff_mss} * 10 : i_cwnd;
     o_rx2tx.epoch = i_rxs_nxt.epoch;
     o_rx2tx.tsecr = i_rxs_nxt.ts_recent;
+    o_rx2tx.ece = i_rxs_nxt.ece_pending;
     o_rx2tx.state = i_rxs_nxt.state;
 
     // SACK option (RFC 2018 section 4): the held ranges, most recent first
@@ -135,12 +130,17 @@ module bmj_rx_tcp_msg
   end
 
 `ifndef SYNTHESIS
-  a_rcv_edge_monotonic :
+  // The right edge falls back by less than one unit, and passes the posted
+  // edge only by the one-unit minimum
+  a_rcv_edge_within_unit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_valid && i_edge_update && !i_alloc && i_rxs_nxt.state != TCP_CLOSED) |->
-      seq_le(
-      i_rxs.rcv_edge, o_rxs.rcv_edge
-  ));
+      (i_valid && i_edge_update && !i_alloc && i_rxs_nxt.state != TCP_CLOSED &&
+       wnd_units != MAX_WND_UNITS) |->
+      (seq_lt(
+      i_rxs.rcv_edge, o_rxs.rcv_edge + (32'd1 << i_rcv_ws)
+  ) && seq_lt(
+      o_rxs.rcv_edge, i_rxs_nxt.posted_edge + (32'd1 << i_rcv_ws)
+  )));
 `endif
 
 endmodule

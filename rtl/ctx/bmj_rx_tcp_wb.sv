@@ -3,7 +3,9 @@
 // We register the X1 results, run congestion control, form the send limit and
 // add timer deadlines to the clock during X2, then register every bank write
 // and message for W. A squashed receive event keeps only its placement
-// command, cut to zero length so the frame slot is still freed.
+// command, cut to zero length so the frame slot is still freed. The ACK state
+// (ACK number, window, TSecr, ECE) gets a new version whenever it changes, and
+// the change goes to the transmit builder from W.
 module bmj_rx_tcp_wb
   import bmj_pkg::*;
   import bmj_rx_tcp_pkg::*;
@@ -14,6 +16,10 @@ module bmj_rx_tcp_wb
     input logic [TICK_W-1:0] i_now_us,
     input logic i_valid,
     input logic i_ev_rx,
+    input logic i_alloc,
+    input conn_id_t i_conn,
+    input inc_t i_msg_inc,
+    input rxs_t i_old_rxs,
     input rx2tx_t i_rx2tx,
     input logic i_tmpl_we,
     input tmpl_t i_tmpl,
@@ -65,7 +71,9 @@ module bmj_rx_tcp_wb
     output logic o_release_valid,
     output release_t o_release,
     output logic o_rst_valid,
-    output rst_req_t o_rst
+    output rst_req_t o_rst,
+    output logic o_ackst_valid,
+    output ack_state_t o_ackst
 );
 
   // X1 to X2 registers
@@ -98,6 +106,15 @@ module bmj_rx_tcp_wb
   sched_msg_t x2_sched_r;
   release_t x2_release_r;
   rst_req_t x2_rst_r;
+  rx2tx_t x2_rx2tx_r;
+  logic x2_alloc_r;
+  conn_id_t x2_conn_r;
+  inc_t x2_inc_r;
+  seq_t x2_old_ack_r;
+  seq_t x2_old_edge_r;
+  logic [31:0] x2_old_tsecr_r;
+  logic x2_old_ece_r;
+  logic [ACK_VER_W-1:0] x2_old_version_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -115,7 +132,8 @@ module bmj_rx_tcp_wb
       x2_release_valid_r <= 1'b0;
       x2_rst_valid_r <= 1'b0;
       x2_cc_r <= '0;
-      o_rx2tx <= '0;
+      x2_rx2tx_r <= '0;
+      x2_alloc_r <= 1'b0;
     end else begin
       x2_valid_r <= i_valid;
       x2_ev_rx_r <= i_ev_rx;
@@ -131,7 +149,8 @@ module bmj_rx_tcp_wb
       x2_release_valid_r <= i_release_valid;
       x2_rst_valid_r <= i_rst_valid;
       x2_cc_r <= i_cc;
-      o_rx2tx <= i_rx2tx;
+      x2_rx2tx_r <= i_rx2tx;
+      x2_alloc_r <= i_valid && i_alloc;
     end
   end
 
@@ -151,6 +170,28 @@ module bmj_rx_tcp_wb
     x2_sched_r <= i_sched;
     x2_release_r <= i_release;
     x2_rst_r <= i_rst;
+    x2_conn_r <= i_conn;
+    x2_inc_r <= i_msg_inc;
+    x2_old_ack_r <= i_old_rxs.rcv_nxt;
+    x2_old_edge_r <= i_old_rxs.rcv_edge;
+    x2_old_tsecr_r <= i_old_rxs.ts_recent;
+    x2_old_ece_r <= i_old_rxs.ece_pending;
+    x2_old_version_r <= i_old_rxs.ack_version;
+  end
+
+  // ACK state version. The right edge stands for the window field, which is
+  // a function of it and RCV.NXT. An allocation always starts a new version.
+  logic ackst_changed;
+  logic [ACK_VER_W-1:0] ack_version;
+
+  assign ackst_changed = x2_valid_r && x2_rxs_we_r && (x2_alloc_r ||
+      x2_rxs_r.rcv_nxt != x2_old_ack_r || x2_rxs_r.rcv_edge != x2_old_edge_r ||
+      x2_rxs_r.ts_recent != x2_old_tsecr_r || x2_rxs_r.ece_pending != x2_old_ece_r);
+  assign ack_version = ackst_changed ? x2_old_version_r + 1'b1 : x2_old_version_r;
+
+  always_comb begin
+    o_rx2tx = x2_rx2tx_r;
+    o_rx2tx.version = ack_version;
   end
 
   // Congestion control
@@ -194,6 +235,7 @@ module bmj_rx_tcp_wb
   always_comb begin
     tmr_x2 = x2_tmr_r;
     rxs_x2 = x2_rxs_r;
+    rxs_x2.ack_version = ack_version;
     if (x2_tmr_r.op == TMR_ARM) begin
       tmr_x2.deadline_us = deadline;
       if (x2_tmr_valid_r && x2_tmr_r.which == TMR_PROTO) begin
@@ -218,6 +260,7 @@ module bmj_rx_tcp_wb
   logic w_sched_valid_r;
   logic w_release_valid_r;
   logic w_rst_valid_r;
+  logic w_ackst_valid_r;
   place_cmd_t w_place_r;
 
   always_ff @(posedge i_clk) begin
@@ -235,6 +278,7 @@ module bmj_rx_tcp_wb
       w_sched_valid_r <= 1'b0;
       w_release_valid_r <= 1'b0;
       w_rst_valid_r <= 1'b0;
+      w_ackst_valid_r <= 1'b0;
     end else begin
       w_ev_rx_r <= x2_valid_r && x2_ev_rx_r;
       w_tmpl_we_r <= x2_tmpl_we_r;
@@ -249,6 +293,7 @@ module bmj_rx_tcp_wb
       w_sched_valid_r <= x2_sched_valid_r;
       w_release_valid_r <= x2_release_valid_r;
       w_rst_valid_r <= x2_rst_valid_r;
+      w_ackst_valid_r <= ackst_changed;
     end
   end
 
@@ -266,6 +311,14 @@ module bmj_rx_tcp_wb
     o_sched.snd_limit <= send_limit;
     o_release <= x2_release_r;
     o_rst <= x2_rst_r;
+    o_ackst.conn <= x2_conn_r;
+    o_ackst.inc <= x2_inc_r;
+    o_ackst.version <= ack_version;
+    o_ackst.ack <= x2_rxs_r.rcv_nxt;
+    o_ackst.wnd <= x2_rx2tx_r.wnd;
+    o_ackst.tsecr <= x2_rxs_r.ts_recent;
+    o_ackst.ece <= x2_rxs_r.ece_pending;
+    o_ackst.hold <= 1'b0;
   end
 
   // W outputs
@@ -283,6 +336,7 @@ module bmj_rx_tcp_wb
   assign o_sched_valid = w_sched_valid_r && w_keep;
   assign o_release_valid = w_release_valid_r && w_keep;
   assign o_rst_valid = w_rst_valid_r && w_keep;
+  assign o_ackst_valid = w_ackst_valid_r && w_keep;
 
   always_comb begin
     o_place = w_place_r;
@@ -305,6 +359,11 @@ module bmj_rx_tcp_wb
       seq_le(
       o_place.seq + {16'd0, o_place.len}, o_w_rxs.posted_edge
   ));
+
+  a_ackst_with_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ackst_valid |-> (o_w_rxs_we && o_w_rxs.ack_version == o_ackst.version &&
+      o_w_rxs.rcv_nxt == o_ackst.ack));
 
   a_timer_deadline_recorded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

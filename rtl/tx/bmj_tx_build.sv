@@ -4,7 +4,8 @@
 // read the ring into TX events. Segment commands from the transmit compute
 // fetch their payload into the segment store behind headers built from the
 // template, pure ACKs and stateless RSTs take their own lane, and the mux sends
-// lane frames, control segments, raw frames and data in that order.
+// lane frames, control segments, raw frames and data in that order. Frames
+// take their connection's newest ACK state from a small table when they leave.
 module bmj_tx_build
   import bmj_pkg::*;
   import bmj_tx_build_pkg::*;
@@ -134,9 +135,68 @@ module bmj_tx_build
       .o_barrier_done   (ring_barrier_done)
   );
 
+  // ACK state table. Every command and ACK request takes its entry at W,
+  // except SYN and RST segments, which are never patched.
+  logic seg_takes;
+  logic take_valid;
+  conn_id_t take_conn;
+  inc_t take_inc;
+  ack_fields_t take_fields;
+  logic take_ok;
+  logic [ACKS_W-1:0] take_entry;
+  logic lane_release_valid;
+  logic [ACKS_W-1:0] lane_release_entry;
+  logic depart_valid;
+  ack_done_t depart;
+  ack_fields_t [ACKS_DEPTH-1:0] fresh;
+  logic [ACKS_DEPTH-1:0] sent_valid;
+  logic [ACKS_DEPTH-1:0][ACK_VER_W-1:0] sent_version;
+  seq_t [ACKS_DEPTH-1:0] sent_ack;
+
+  assign seg_takes = i_seg_valid && !i_seg.flags.syn && !i_seg.flags.rst;
+  assign take_valid = seg_takes || i_ack_valid;
+  assign take_conn = i_ack_valid ? i_ack.conn : i_seg.conn;
+  assign take_inc = i_ack_valid ? i_ack.tmpl.inc : i_seg.inc;
+
+  always_comb begin
+    if (i_ack_valid) begin
+      take_fields.version = i_ack.version;
+      take_fields.ack = i_ack.ack;
+      take_fields.wnd = i_ack.wnd;
+      take_fields.tsecr = i_ack.tsecr;
+      take_fields.ece = i_ack.flags.ece;
+    end else begin
+      take_fields.version = i_seg.version;
+      take_fields.ack = i_seg.ack;
+      take_fields.wnd = i_seg.wnd;
+      take_fields.tsecr = i_seg.tsecr;
+      take_fields.ece = i_seg.flags.ece;
+    end
+  end
+
+  bmj_tx_build_acks u_acks (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_ackst_valid  (i_ackst_valid),
+      .i_ackst        (i_ackst),
+      .i_take_valid   (take_valid),
+      .i_take_store   (seg_takes),
+      .i_take_conn    (take_conn),
+      .i_take_inc     (take_inc),
+      .i_take_fields  (take_fields),
+      .o_take_ok      (take_ok),
+      .o_take_entry   (take_entry),
+      .i_release_valid(lane_release_valid),
+      .i_release_entry(lane_release_entry),
+      .i_done_valid   (depart_valid),
+      .i_done         (depart),
+      .o_fresh        (fresh),
+      .o_sent_valid   (sent_valid),
+      .o_sent_version (sent_version),
+      .o_sent_ack     (sent_ack)
+  );
+
   // Segment store
-  logic piggy_valid;
-  logic piggy_hit;
   logic ctrl_ready;
   logic data_ready;
   logic [SEG_SLOT_W-1:0] ctrl_slot;
@@ -165,6 +225,8 @@ module bmj_tx_build
       .i_cfg          (i_cfg),
       .i_seg_valid    (i_seg_valid),
       .i_seg          (i_seg),
+      .i_seg_has_entry(seg_takes && take_ok),
+      .i_seg_entry    (take_entry),
       .o_seg_space_ok (o_seg_space_ok),
       .o_map_valid    (map_valid),
       .i_map_ready    (map_ready),
@@ -181,10 +243,6 @@ module bmj_tx_build
       .i_rdd_data     (i_rdd_data),
       .i_rdd_keep     (i_rdd_keep),
       .i_rdd_meta     (i_rdd_meta),
-      .i_ack_valid    (i_ack_valid),
-      .i_ack          (i_ack),
-      .o_piggy_valid  (piggy_valid),
-      .o_piggy_hit    (piggy_hit),
       .o_ctrl_ready   (ctrl_ready),
       .o_data_ready   (data_ready),
       .o_ctrl_slot    (ctrl_slot),
@@ -214,6 +272,7 @@ module bmj_tx_build
   logic lane_rst;
   logic [HDR_LEN_W-1:0] lane_len;
   logic [LANE_W-1:0] lane_idx;
+  slot_info_t lane_info;
   logic lane_take;
   logic lane_rd_en;
   logic [LANE_W-1:0] lane_rd_idx;
@@ -229,17 +288,23 @@ module bmj_tx_build
       .i_cycle        (i_cycle),
       .i_ack_valid    (i_ack_valid),
       .i_ack          (i_ack),
-      .i_piggy_valid  (piggy_valid),
-      .i_piggy_hit    (piggy_hit),
+      .i_ack_has_entry(take_ok),
+      .i_ack_entry    (take_entry),
       .i_rst_valid    (i_rst_valid),
       .i_rst          (i_rst),
       .o_ctrl_valid   (lane_ctrl_valid),
       .o_ctrl         (lane_ctrl),
+      .o_release_valid(lane_release_valid),
+      .o_release_entry(lane_release_entry),
+      .i_sent_valid   (sent_valid),
+      .i_sent_version (sent_version),
+      .i_sent_ack     (sent_ack),
       .o_head_due     (lane_due),
       .o_head_drop    (lane_drop),
       .o_head_rst     (lane_rst),
       .o_head_len     (lane_len),
       .o_head_idx     (lane_idx),
+      .o_head_info    (lane_info),
       .i_take         (lane_take),
       .i_rd_en        (lane_rd_en),
       .i_rd_idx       (lane_rd_idx),
@@ -266,6 +331,7 @@ module bmj_tx_build
       .i_lane_rst     (lane_rst),
       .i_lane_len     (lane_len),
       .i_lane_idx     (lane_idx),
+      .i_lane_info    (lane_info),
       .o_lane_take    (lane_take),
       .o_lane_rd_en   (lane_rd_en),
       .o_lane_rd_idx  (lane_rd_idx),
@@ -286,6 +352,9 @@ module bmj_tx_build
       .i_store_rd_data(store_rd_data),
       .o_free_valid   (free_valid),
       .o_free_slot    (free_slot),
+      .i_fresh        (fresh),
+      .o_done_valid   (depart_valid),
+      .o_done         (depart),
       .i_raw_valid    (i_raw_valid),
       .o_raw_ready    (o_raw_ready),
       .i_raw_data     (i_raw_data),
@@ -344,12 +413,14 @@ module bmj_tx_build
 
   // Time is used only by pacing, which the scheduler does not grant yet
   logic unused_time;
-  assign unused_time = ^{i_time_ns, i_ackst_valid, i_ackst};
+  assign unused_time = ^i_time_ns;
 
   // Checks
 `ifndef SYNTHESIS
   a_ctrl_q_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_ctrl_valid |-> ctrl_q_ready);
+  a_one_frame_at_w :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_seg_valid && i_ack_valid));
   a_ctrl_q_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(ctrl_q_count) <= CTRL_DEPTH);
 `endif

@@ -4,7 +4,9 @@
 // written whole into a small lane RAM in arrival order. The head ACK asks the
 // output to start exactly OUT_LEAD cycles before stamp + ACK_LATENCY, and an RST
 // asks as soon as it is built. A full lane turns the ACK into a control
-// request to the scheduler, and a full RST queue drops the RST.
+// request to the scheduler, and a full RST queue drops the RST. An ACK keeps
+// its own fields and is dropped at the head once a frame that already left
+// carried its state, except a required reply, which the mux patches instead.
 module bmj_tx_build_lane
   import bmj_pkg::*;
   import bmj_tx_build_pkg::*;
@@ -20,19 +22,26 @@ module bmj_tx_build_lane
 
     input logic i_ack_valid,
     input ack_req_t i_ack,
-    input logic i_piggy_valid,
-    input logic i_piggy_hit,
+    input logic i_ack_has_entry,
+    input logic [ACKS_W-1:0] i_ack_entry,
     input logic i_rst_valid,
     input rst_req_t i_rst,
 
     output logic o_ctrl_valid,
     output sched_msg_t o_ctrl,
+    output logic o_release_valid,
+    output logic [ACKS_W-1:0] o_release_entry,
+
+    input logic [ACKS_DEPTH-1:0] i_sent_valid,
+    input logic [ACKS_DEPTH-1:0][ACK_VER_W-1:0] i_sent_version,
+    input seq_t [ACKS_DEPTH-1:0] i_sent_ack,
 
     output logic o_head_due,
     output logic o_head_drop,
     output logic o_head_rst,
     output logic [HDR_LEN_W-1:0] o_head_len,
     output logic [LANE_W-1:0] o_head_idx,
+    output slot_info_t o_head_info,
     input logic i_take,
     input logic i_rd_en,
     input logic [LANE_W-1:0] i_rd_idx,
@@ -47,9 +56,17 @@ module bmj_tx_build_lane
   localparam int COUNT_W = $clog2(N_LANE + 1);
   localparam logic [7:0] RST_TTL = 8'd64;
 
-  // ACK held one cycle for the piggyback verdict
+  function automatic logic ver_lt(input logic [ACK_VER_W-1:0] a, input logic [ACK_VER_W-1:0] b);
+    logic [ACK_VER_W-1:0] diff;
+    diff = a - b;
+    return diff[ACK_VER_W-1];
+  endfunction
+
+  // ACK registered with its table entry
   logic ack_valid_r;
   ack_req_t ack_r;
+  logic ack_has_entry_r;
+  logic [ACKS_W-1:0] ack_entry_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -61,6 +78,8 @@ module bmj_tx_build_lane
 
   always_ff @(posedge i_clk) begin
     ack_r <= i_ack;
+    ack_has_entry_r <= i_ack_has_entry;
+    ack_entry_r <= i_ack_entry;
   end
 
   // Entries
@@ -72,6 +91,18 @@ module bmj_tx_build_lane
   stamp_t [N_LANE-1:0] due_r;
   conn_id_t [N_LANE-1:0] conn_r;
   logic [N_LANE-1:0][HDR_LEN_W-1:0] len_r;
+  logic [N_LANE-1:0][HDR_LEN_W-1:0] tcp_off_r;
+  logic [N_LANE-1:0][15:0] sum_r;
+  logic [N_LANE-1:0] has_entry_r;
+  logic [N_LANE-1:0][ACKS_W-1:0] entry_r;
+  logic [N_LANE-1:0] required_r;
+  logic [N_LANE-1:0] dupack_r;
+  logic [N_LANE-1:0][ACK_VER_W-1:0] version_r;
+  seq_t [N_LANE-1:0] ack_field_r;
+  logic [N_LANE-1:0][15:0] wnd_r;
+  logic [N_LANE-1:0][31:0] tsecr_r;
+  tcp_flags_t [N_LANE-1:0] flags_r;
+  logic [N_LANE-1:0] ts_present_r;
   logic [LANE_W-1:0] head_r;
   logic [LANE_W-1:0] tail_r;
   logic [COUNT_W-1:0] count_r;
@@ -110,8 +141,8 @@ module bmj_tx_build_lane
   logic build_valid;
   hdr_req_t build_req;
 
-  assign ack_enter = ack_valid_r && !(i_piggy_valid && i_piggy_hit) && lane_room;
-  assign ack_overflow = ack_valid_r && !(i_piggy_valid && i_piggy_hit) && !lane_room;
+  assign ack_enter = ack_valid_r && lane_room;
+  assign ack_overflow = ack_valid_r && !lane_room;
   assign rst_pop = rst_valid && !ack_valid_r && lane_room;
   assign build_valid = ack_enter || rst_pop;
 
@@ -187,6 +218,8 @@ module bmj_tx_build_lane
   logic [LANE_W-1:0] wr_idx_r;
   logic [HDR_BYTES*8-1:0] wr_hdr_r;
   logic [HDR_LEN_W-1:0] wr_len_r;
+  logic [HDR_LEN_W-1:0] wr_tcp_off_r;
+  logic [15:0] wr_sum_r;
   logic [HDR_BYTES*8-1:0] with_csum;
   logic [15:0] tcp_csum;
 
@@ -214,6 +247,8 @@ module bmj_tx_build_lane
     wr_idx_r <= built_idx;
     wr_hdr_r <= with_csum;
     wr_len_r <= built_len;
+    wr_tcp_off_r <= built_tcp_off;
+    wr_sum_r <= built_sum;
   end
 
   bmj_ram_1r1w #(
@@ -266,9 +301,21 @@ module bmj_tx_build_lane
       drop_r[tail_r]  <= 1'b0;
       due_r[tail_r]   <= ack_r.stamp + stamp_t'(ACK_LATENCY - OUT_LEAD);
       conn_r[tail_r]  <= ack_enter ? ack_r.conn : '0;
+      has_entry_r[tail_r] <= ack_enter && ack_has_entry_r;
+      entry_r[tail_r] <= ack_entry_r;
+      required_r[tail_r] <= ack_enter && ack_r.required;
+      dupack_r[tail_r] <= ack_r.dupack;
+      version_r[tail_r] <= ack_r.version;
+      ack_field_r[tail_r] <= ack_r.ack;
+      wnd_r[tail_r] <= ack_r.wnd;
+      tsecr_r[tail_r] <= ack_r.tsecr;
+      flags_r[tail_r] <= ack_r.flags;
+      ts_present_r[tail_r] <= ack_r.ts_present;
     end
     if (wr_valid_r) begin
       len_r[wr_idx_r] <= wr_len_r;
+      tcp_off_r[wr_idx_r] <= wr_tcp_off_r;
+      sum_r[wr_idx_r] <= wr_sum_r;
     end
     if (i_barrier_valid) begin
       for (int i = 0; i < N_LANE; i++) begin
@@ -279,16 +326,65 @@ module bmj_tx_build_lane
     end
   end
 
+  // Head verdict against what already left, one cycle behind the head. A
+  // duplicate ACK goes stale on a higher ACK number, any other ACK on the same
+  // or a newer version.
+  logic stale_r;
+  logic [LANE_W-1:0] stale_idx_r;
+  logic head_stale;
+
+  always_comb begin
+    logic [ACKS_W-1:0] e;
+    e = entry_r[head_r];
+    head_stale = has_entry_r[head_r] && !required_r[head_r] && i_sent_valid[e] &&
+        (dupack_r[head_r] ? seq_lt(ack_field_r[head_r], i_sent_ack[e]) :
+         !ver_lt(i_sent_version[e], version_r[head_r]));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_r <= 1'b0;
+      stale_idx_r <= '0;
+    end else begin
+      stale_r <= head_stale;
+      stale_idx_r <= head_r;
+    end
+  end
+
   // Head release. An ACK that is already late leaves at once.
   stamp_t wait_left;
+  logic verdict_ready;
 
   assign wait_left = due_r[head_r] - i_cycle;
-  assign o_head_due = used_r[head_r] && built_r[head_r] &&
-      (!timed_r[head_r] || drop_r[head_r] || wait_left == '0 || wait_left[STAMP_W-1]);
-  assign o_head_drop = drop_r[head_r];
+  assign verdict_ready = stale_idx_r == head_r;
+  assign o_head_due = used_r[head_r] && built_r[head_r] && (!timed_r[head_r] || (verdict_ready &&
+      (drop_r[head_r] || stale_r || wait_left == '0 || wait_left[STAMP_W-1])));
+  assign o_head_drop = drop_r[head_r] || (timed_r[head_r] && stale_r);
   assign o_head_rst = rst_r[head_r];
   assign o_head_len = len_r[head_r];
   assign o_head_idx = head_r;
+
+  always_comb begin
+    o_head_info = '0;
+    o_head_info.conn = conn_r[head_r];
+    o_head_info.frame_len = 11'(len_r[head_r]);
+    o_head_info.hdr_len = len_r[head_r];
+    o_head_info.tcp_off = tcp_off_r[head_r];
+    o_head_info.hdr_sum = sum_r[head_r];
+    o_head_info.ts_present = ts_present_r[head_r];
+    o_head_info.ack = ack_field_r[head_r];
+    o_head_info.wnd = wnd_r[head_r];
+    o_head_info.tsecr = tsecr_r[head_r];
+    o_head_info.flags = flags_r[head_r];
+    o_head_info.version = version_r[head_r];
+    o_head_info.has_entry = timed_r[head_r] && has_entry_r[head_r];
+    o_head_info.entry = entry_r[head_r];
+    o_head_info.patchable = timed_r[head_r] && has_entry_r[head_r] && required_r[head_r];
+  end
+
+  // An ACK turned into a control request gives its table reference back
+  assign o_release_valid = ack_overflow && ack_has_entry_r;
+  assign o_release_entry = ack_entry_r;
 
   // Lane full: the ACK becomes a control request
   always_ff @(posedge i_clk) begin

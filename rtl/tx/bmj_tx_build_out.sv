@@ -3,8 +3,9 @@
 // At each frame boundary we pick, in order, a due lane frame (pure ACK or
 // RST), a control segment, a raw frame and a data segment, and stream it one
 // beat per cycle. A lane frame's first beat leaves OUT_LEAD cycles after it is
-// picked. A segment first gets its TCP checksum and piggyback patch applied to
-// the header register, then merges header and store beats.
+// picked. A segment, and a required reply from the lane, takes its
+// connection's newest ACK state when picked, gets its TCP checksum and that
+// patch applied to the header register, then merges header and store beats.
 module bmj_tx_build_out
   import bmj_pkg::*;
   import bmj_tx_build_pkg::*;
@@ -24,6 +25,7 @@ module bmj_tx_build_out
     input logic i_lane_rst,
     input logic [HDR_LEN_W-1:0] i_lane_len,
     input logic [LANE_W-1:0] i_lane_idx,
+    input slot_info_t i_lane_info,
     output logic o_lane_take,
     output logic o_lane_rd_en,
     output logic [LANE_W-1:0] o_lane_rd_idx,
@@ -45,6 +47,10 @@ module bmj_tx_build_out
     input logic [DATA_W-1:0] i_store_rd_data,
     output logic o_free_valid,
     output logic [SEG_SLOT_W-1:0] o_free_slot,
+
+    input ack_fields_t [ACKS_DEPTH-1:0] i_fresh,
+    output logic o_done_valid,
+    output ack_done_t o_done,
 
     input logic i_raw_valid,
     output logic o_raw_ready,
@@ -140,7 +146,7 @@ module bmj_tx_build_out
       (state_r == ST_STREAM && kind_r == KIND_SEG && advance && beat_r == last_beat_r);
   assign o_free_slot = drop_ctrl ? i_ctrl_slot : (drop_data ? i_data_slot : slot_r);
 
-  // Checksum with the piggyback patch as an RFC 1624 update of the words it
+  // Checksum with the ACK patch as an RFC 1624 update of the words it
   // changes. The flags word differs only in its low byte.
   logic [PATCH_TERMS-1:0][15:0] terms;
   logic [19:0] part_a_r;
@@ -159,13 +165,13 @@ module bmj_tx_build_out
       terms[3] = ~info_r.ack[15:0];
       terms[4] = ~info_r.wnd;
       terms[5] = ~{8'd0, info_r.flags};
-      terms[6] = info_r.new_ack[31:16];
-      terms[7] = info_r.new_ack[15:0];
-      terms[8] = info_r.new_wnd;
-      terms[9] = {8'd0, info_r.flags[7], info_r.new_ece, info_r.flags[5:0]};
+      terms[6] = info_r.fresh.ack[31:16];
+      terms[7] = info_r.fresh.ack[15:0];
+      terms[8] = info_r.fresh.wnd;
+      terms[9] = {8'd0, info_r.flags[7], info_r.fresh.ece, info_r.flags[5:0]};
       if (info_r.ts_present) begin
-        terms[10] = csum_add(~info_r.tsecr[31:16], info_r.new_tsecr[31:16]);
-        terms[11] = csum_add(~info_r.tsecr[15:0], info_r.new_tsecr[15:0]);
+        terms[10] = csum_add(~info_r.tsecr[31:16], info_r.fresh.tsecr[31:16]);
+        terms[11] = csum_add(~info_r.tsecr[15:0], info_r.fresh.tsecr[15:0]);
       end
     end
   end
@@ -182,6 +188,40 @@ module bmj_tx_build_out
     csum_r <= ~total_fold;
   end
 
+  // What the picked frame carried, reported when it is committed. A dropped
+  // frame reports at its pick, a sent one in the next cycle.
+  slot_info_t pick_info;
+  logic pick_drop;
+  logic load_first_r;
+
+  assign pick_info = pick_lane ? i_lane_info : (pick_ctrl ? i_info_ctrl : i_info_data);
+  assign pick_drop = drop_lane || drop_ctrl || drop_data;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      load_first_r <= 1'b0;
+    end else begin
+      load_first_r <= (pick_lane || pick_ctrl || pick_data) && !pick_drop;
+    end
+  end
+
+  always_comb begin
+    o_done_valid = 1'b0;
+    o_done = '0;
+    if (pick_drop) begin
+      o_done_valid = pick_info.has_entry;
+      o_done.entry = pick_info.entry;
+      o_done.sent = 1'b0;
+    end else if (load_first_r) begin
+      o_done_valid = info_r.has_entry;
+      o_done.entry = info_r.entry;
+      o_done.sent = 1'b1;
+      o_done.own = !info_r.patch;
+      o_done.version = info_r.patch ? info_r.fresh.version : info_r.version;
+      o_done.ack = info_r.patch ? info_r.fresh.ack : info_r.ack;
+    end
+  end
+
   // Header patch at the template's offsets
   logic [HDR_BYTES*8-1:0] hdr_patched;
   int tcp_off;
@@ -194,18 +234,18 @@ module bmj_tx_build_out
       if (b == tcp_off) begin
         if (info_r.patch) begin
           for (int k = 0; k < 4; k++) begin
-            hdr_patched[8*(b+8+k)+:8] = info_r.new_ack[8*(3-k)+:8];
+            hdr_patched[8*(b+8+k)+:8] = info_r.fresh.ack[8*(3-k)+:8];
           end
-          hdr_patched[8*(b+13)+6]  = info_r.new_ece;
-          hdr_patched[8*(b+14)+:8] = info_r.new_wnd[15:8];
-          hdr_patched[8*(b+15)+:8] = info_r.new_wnd[7:0];
+          hdr_patched[8*(b+13)+6]  = info_r.fresh.ece;
+          hdr_patched[8*(b+14)+:8] = info_r.fresh.wnd[15:8];
+          hdr_patched[8*(b+15)+:8] = info_r.fresh.wnd[7:0];
         end
         hdr_patched[8*(b+16)+:8] = csum_r[15:8];
         hdr_patched[8*(b+17)+:8] = csum_r[7:0];
       end
       if (b == tcp_off + 28 && info_r.patch && info_r.ts_present) begin
         for (int k = 0; k < 4; k++) begin
-          hdr_patched[8*(b+k)+:8] = info_r.new_tsecr[8*(3-k)+:8];
+          hdr_patched[8*(b+k)+:8] = info_r.fresh.tsecr[8*(3-k)+:8];
         end
       end
     end
@@ -261,7 +301,7 @@ module bmj_tx_build_out
             state_r <= ST_RAW;
           end
         end
-        ST_LOAD:  state_r <= (kind_r == KIND_LANE) ? ST_STREAM : ST_SUM;
+        ST_LOAD:  state_r <= (kind_r == KIND_LANE && !info_r.patch) ? ST_STREAM : ST_SUM;
         ST_SUM:   state_r <= ST_PATCH;
         ST_PATCH: state_r <= ST_STREAM;
         ST_STREAM: begin
@@ -294,7 +334,9 @@ module bmj_tx_build_out
       rst_frame_r <= i_lane_rst;
       data_frame_r <= pick_data && i_info_data.has_payload;
       slot_r <= pick_ctrl ? i_ctrl_slot : i_data_slot;
-      info_r <= pick_ctrl ? i_info_ctrl : i_info_data;
+      info_r <= pick_info;
+      info_r.patch <= pick_info.patchable;
+      info_r.fresh <= i_fresh[pick_info.entry];
       frame_len_r <= pick_lane ? 11'(i_lane_len) : (pick_ctrl ? i_info_ctrl.frame_len :
           i_info_data.frame_len);
     end
@@ -359,6 +401,12 @@ module bmj_tx_build_out
   a_frame_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == ST_STREAM) |-> (int'(last_beat_r) < SLOT_BEATS));
+  // The lane's verdict on its head sees every departure recorded before it
+  a_done_before_next_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_first_r |-> ##1 !pick_lane);
+  a_drop_not_in_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pick_drop && load_first_r));
 `endif
 
 endmodule

@@ -7,6 +7,31 @@ package bmj_tx_build_pkg;
   localparam int SEG_SLOT_W = $clog2(N_SEG_SLOT);
   localparam int RING_W = RING_IDX_W;
 
+  // ACK state table: one entry per connection with a frame waiting. Up to
+  // 16 commands queued, 16 store slots, 8 lane entries and the lane's input
+  // register can wait, so 41 connections at most.
+  localparam int ACKS_DEPTH = 48;
+  localparam int ACKS_W = $clog2(ACKS_DEPTH);
+  localparam int ACKS_COUNT_W = 6;
+
+  // ACK fields that a departing frame takes
+  typedef struct packed {
+    logic [ACK_VER_W-1:0] version;
+    seq_t ack;
+    logic [15:0] wnd;
+    logic [31:0] tsecr;
+    logic ece;
+  } ack_fields_t;
+
+  // Frame leaving or dropped at the transmit mux, with the state it carried
+  typedef struct packed {
+    logic [ACKS_W-1:0] entry;
+    logic sent;
+    logic own;
+    logic [ACK_VER_W-1:0] version;
+    seq_t ack;
+  } ack_done_t;
+
   // Everything the header builder needs for one frame
   typedef struct packed {
     logic v6;
@@ -88,11 +113,12 @@ package bmj_tx_build_pkg;
     logic [15:0] wnd;
     logic [31:0] tsecr;
     tcp_flags_t flags;
+    logic [ACK_VER_W-1:0] version;
+    logic has_entry;
+    logic [ACKS_W-1:0] entry;
+    logic patchable;
     logic patch;
-    seq_t new_ack;
-    logic [15:0] new_wnd;
-    logic [31:0] new_tsecr;
-    logic new_ece;
+    ack_fields_t fresh;
   } slot_info_t;
 
 endpackage

@@ -5,6 +5,7 @@
 // DMA read per piece with the payload landing right after the headers. The
 // payload checksum is summed as the data lands. Slots are queued for output in
 // command order, control segments apart, and freed when the output is done.
+// Each command carries its ACK state table entry, taken at W.
 module bmj_tx_build_seg
   import bmj_pkg::*;
   import bmj_tx_build_pkg::*;
@@ -23,6 +24,8 @@ module bmj_tx_build_seg
 
     input logic i_seg_valid,
     input seg_cmd_t i_seg,
+    input logic i_seg_has_entry,
+    input logic [ACKS_W-1:0] i_seg_entry,
     output logic o_seg_space_ok,
 
     output logic o_map_valid,
@@ -41,11 +44,6 @@ module bmj_tx_build_seg
     input logic [DATA_W-1:0] i_rdd_data,
     input logic [DATA_W/8-1:0] i_rdd_keep,
     input dma_rd_meta_t i_rdd_meta,
-
-    input logic i_ack_valid,
-    input ack_req_t i_ack,
-    output logic o_piggy_valid,
-    output logic o_piggy_hit,
 
     output logic o_ctrl_ready,
     output logic o_data_ready,
@@ -87,22 +85,24 @@ module bmj_tx_build_seg
   logic seg_in_ready;
   logic seg_head_valid;
   logic seg_pop;
-  logic [$bits(seg_cmd_t)-1:0] seg_head_bits;
+  logic [$bits(seg_cmd_t)+ACKS_W:0] seg_head_bits;
   seg_cmd_t seg_head;
+  logic seg_head_has_entry;
+  logic [ACKS_W-1:0] seg_head_entry;
   logic [SEG_COUNT_W-1:0] seg_count;
 
-  assign seg_head = seg_cmd_t'(seg_head_bits);
+  assign {seg_head_has_entry, seg_head_entry, seg_head} = seg_head_bits;
   assign o_seg_space_ok = int'(seg_count) <= SEG_DEPTH - SEG_RESERVE;
 
   bmj_fifo #(
-      .WIDTH($bits(seg_cmd_t)),
+      .WIDTH($bits(seg_cmd_t) + ACKS_W + 1),
       .DEPTH(SEG_DEPTH)
   ) u_seg_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_seg_valid),
       .o_ready(seg_in_ready),
-      .i_data (i_seg),
+      .i_data ({i_seg_has_entry, i_seg_entry, i_seg}),
       .o_valid(seg_head_valid),
       .i_ready(seg_pop),
       .o_data (seg_head_bits),
@@ -547,51 +547,6 @@ module bmj_tx_build_seg
     end
   end
 
-  // An ACK is piggybacked only on an unpaced data segment of its connection
-  // that is still fetching, so the patch is in place before output can start.
-  logic [N_SEG_SLOT-1:0] piggy_match;
-  logic [SEG_SLOT_W-1:0] piggy_slot;
-  logic piggy_any;
-  logic piggy_valid_r;
-  logic piggy_hit_r;
-  logic [SEG_SLOT_W-1:0] piggy_slot_r;
-  ack_req_t piggy_ack_r;
-
-  always_comb begin
-    piggy_slot = '0;
-    piggy_any  = 1'b0;
-    for (int i = 0; i < N_SEG_SLOT; i++) begin
-      piggy_match[i] = busy_r[i] && !fetch_done_r[i] && !info_r[i].drop &&
-          info_r[i].has_payload && !info_r[i].paced && (info_r[i].conn == i_ack.conn) &&
-          (info_r[i].inc == i_ack.tmpl.inc) && (info_r[i].sack_count == '0) &&
-          (info_r[i].ts_present == i_ack.ts_present);
-    end
-    for (int i = N_SEG_SLOT - 1; i >= 0; i--) begin
-      if (piggy_match[i]) begin
-        piggy_slot = SEG_SLOT_W'(i);
-        piggy_any  = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      piggy_valid_r <= 1'b0;
-      piggy_hit_r   <= 1'b0;
-    end else begin
-      piggy_valid_r <= i_ack_valid;
-      piggy_hit_r   <= i_ack_valid && piggy_any && !i_ack.dupack && (i_ack.sack_count == '0);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    piggy_slot_r <= piggy_slot;
-    piggy_ack_r  <= i_ack;
-  end
-
-  assign o_piggy_valid = piggy_valid_r;
-  assign o_piggy_hit   = piggy_hit_r;
-
   // Retransmission count: a segment that starts below the highest end sent
   logic hi_rd_valid_r;
   conn_id_t hi_conn_r;
@@ -690,6 +645,11 @@ module bmj_tx_build_seg
       info_r[free_slot].wnd <= seg_head.wnd;
       info_r[free_slot].tsecr <= seg_head.tsecr;
       info_r[free_slot].flags <= seg_head.flags;
+      info_r[free_slot].version <= seg_head.version;
+      info_r[free_slot].has_entry <= seg_head_has_entry;
+      info_r[free_slot].entry <= seg_head_entry;
+      info_r[free_slot].patchable <= seg_head_has_entry && !seg_head.flags.syn &&
+          !seg_head.flags.rst;
     end
     if (hdr_out_valid) begin
       info_r[hdr_out_slot].hdr_len <= hdr_out_len;
@@ -704,13 +664,6 @@ module bmj_tx_build_seg
       if (seg_err_r || csum_err_r[1]) begin
         info_r[csum_slot_r[1]].drop <= 1'b1;
       end
-    end
-    if (piggy_hit_r) begin
-      info_r[piggy_slot_r].patch <= 1'b1;
-      info_r[piggy_slot_r].new_ack <= piggy_ack_r.ack;
-      info_r[piggy_slot_r].new_wnd <= piggy_ack_r.wnd;
-      info_r[piggy_slot_r].new_tsecr <= piggy_ack_r.tsecr;
-      info_r[piggy_slot_r].new_ece <= piggy_ack_r.flags.ece;
     end
     if (i_barrier_valid) begin
       for (int i = 0; i < N_SEG_SLOT; i++) begin

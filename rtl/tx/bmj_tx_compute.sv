@@ -468,6 +468,7 @@ module bmj_tx_compute
     o_seg.sack <= i_rx2tx.sack;
     o_seg.paced <= x2_paced_r && x2_send_r;
     o_seg.depart_ns <= x2_depart_r;
+    o_seg.version <= i_rx2tx.version;
 
     o_ack.conn <= x2_conn_r;
     o_ack.stamp <= x2_stamp_r;
@@ -483,8 +484,8 @@ module bmj_tx_compute
     o_ack.sack_count <= i_rx2tx.sack_count;
     o_ack.sack <= i_rx2tx.sack;
     o_ack.dupack <= i_rx2tx.dupack;
-    o_ack.required <= 1'b0;
-    o_ack.version <= '0;
+    o_ack.required <= i_rx2tx.required;
+    o_ack.version <= i_rx2tx.version;
 
     o_sched.conn <= x2_conn_r;
     o_sched.inc <= x2_inc_r;
