@@ -544,7 +544,9 @@ module bmj_rx_tcp
             delack_wanted = 1'b1;
           end
         end else if (seg.payload_len != '0) begin
-          dupack = 1'b1;
+          // Data into a closed window is a window probe, whose reply is required
+          dupack   = 1'b1;
+          required = !acceptable;
         end
       end
 

@@ -6,6 +6,9 @@
 // picked. A segment, and a required reply from the lane, takes its
 // connection's newest ACK state when picked, gets its TCP checksum and that
 // patch applied to the header register, then merges header and store beats.
+// A lane frame that keeps its own fields can also be picked during the last
+// two beats of the frame before it, so ACKs of back-to-back segments follow
+// each other without a gap.
 module bmj_tx_build_out
   import bmj_pkg::*;
   import bmj_tx_build_pkg::*;
@@ -132,13 +135,25 @@ module bmj_tx_build_out
     end
   end
 
+  // Lane frame picked while streaming. On the second-to-last beat its header
+  // waits at the lane RAM output and is loaded with the last beat.
+  logic early_lane;
+  logic early_wait_r;
+  slot_info_t next_info_r;
+  logic [10:0] next_len_r;
+  logic next_rst_r;
+
+  assign early_lane = state_r == ST_STREAM && advance && !early_wait_r && i_lane_due &&
+      !i_lane_drop && !i_lane_info.patchable &&
+      (beat_r == last_beat_r || beat_r + 1'b1 == last_beat_r);
+
   assign drop_lane = pick_lane && i_lane_drop;
   assign drop_ctrl = pick_ctrl && i_info_ctrl.drop;
   assign drop_data = pick_data && i_info_data.drop;
-  assign o_lane_take = pick_lane;
+  assign o_lane_take = pick_lane || early_lane;
   assign o_take_ctrl = pick_ctrl;
   assign o_take_data = pick_data;
-  assign o_lane_rd_en = pick_lane;
+  assign o_lane_rd_en = pick_lane || early_lane;
   assign o_lane_rd_idx = i_lane_idx;
   assign o_hdr_rd_en = pick_ctrl || pick_data;
   assign o_hdr_rd_slot = pick_ctrl ? i_ctrl_slot : i_data_slot;
@@ -188,38 +203,26 @@ module bmj_tx_build_out
     csum_r <= ~total_fold;
   end
 
-  // What the picked frame carried, reported when it is committed. A dropped
-  // frame reports at its pick, a sent one in the next cycle.
+  // What the picked frame carries, reported at its pick
   slot_info_t pick_info;
+  ack_fields_t pick_fresh;
+  logic pick_any;
   logic pick_drop;
-  logic load_first_r;
 
-  assign pick_info = pick_lane ? i_lane_info : (pick_ctrl ? i_info_ctrl : i_info_data);
+  assign pick_info = (pick_lane || early_lane) ? i_lane_info :
+      (pick_ctrl ? i_info_ctrl : i_info_data);
+  assign pick_fresh = i_fresh[pick_info.entry];
+  assign pick_any = pick_lane || early_lane || pick_ctrl || pick_data;
   assign pick_drop = drop_lane || drop_ctrl || drop_data;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      load_first_r <= 1'b0;
-    end else begin
-      load_first_r <= (pick_lane || pick_ctrl || pick_data) && !pick_drop;
-    end
-  end
-
   always_comb begin
-    o_done_valid = 1'b0;
     o_done = '0;
-    if (pick_drop) begin
-      o_done_valid = pick_info.has_entry;
-      o_done.entry = pick_info.entry;
-      o_done.sent = 1'b0;
-    end else if (load_first_r) begin
-      o_done_valid = info_r.has_entry;
-      o_done.entry = info_r.entry;
-      o_done.sent = 1'b1;
-      o_done.own = !info_r.patch;
-      o_done.version = info_r.patch ? info_r.fresh.version : info_r.version;
-      o_done.ack = info_r.patch ? info_r.fresh.ack : info_r.ack;
-    end
+    o_done_valid = pick_any && pick_info.has_entry;
+    o_done.entry = pick_info.entry;
+    o_done.sent = !pick_drop;
+    o_done.own = !pick_info.patchable;
+    o_done.version = pick_info.patchable ? pick_fresh.version : pick_info.version;
+    o_done.ack = pick_info.patchable ? pick_fresh.ack : pick_info.ack;
   end
 
   // Header patch at the template's offsets
@@ -286,6 +289,16 @@ module bmj_tx_build_out
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      early_wait_r <= 1'b0;
+    end else if (early_lane && beat_r != last_beat_r) begin
+      early_wait_r <= 1'b1;
+    end else if (state_r == ST_STREAM && advance && beat_r == last_beat_r) begin
+      early_wait_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       state_r <= ST_IDLE;
       o_tx_tvalid <= 1'b0;
       o_tx_tlast <= 1'b0;
@@ -309,7 +322,13 @@ module bmj_tx_build_out
             o_tx_tvalid <= 1'b1;
             o_tx_tlast  <= (beat_r == last_beat_r);
             if (beat_r == last_beat_r) begin
-              state_r <= ST_IDLE;
+              if (early_wait_r) begin
+                state_r <= ST_STREAM;
+              end else if (early_lane) begin
+                state_r <= ST_LOAD;
+              end else begin
+                state_r <= ST_IDLE;
+              end
             end
           end
         end
@@ -336,7 +355,7 @@ module bmj_tx_build_out
       slot_r <= pick_ctrl ? i_ctrl_slot : i_data_slot;
       info_r <= pick_info;
       info_r.patch <= pick_info.patchable;
-      info_r.fresh <= i_fresh[pick_info.entry];
+      info_r.fresh <= pick_fresh;
       frame_len_r <= pick_lane ? 11'(i_lane_len) : (pick_ctrl ? i_info_ctrl.frame_len :
           i_info_data.frame_len);
     end
@@ -350,6 +369,34 @@ module bmj_tx_build_out
     if (state_r == ST_STREAM && advance) begin
       beat_r <= beat_r + 1'b1;
     end
+
+    // Lane frame picked during the last two beats
+    if (early_lane) begin
+      next_info_r <= i_lane_info;
+      next_len_r <= 11'(i_lane_len);
+      next_rst_r <= i_lane_rst;
+    end
+    if (early_lane && beat_r == last_beat_r) begin
+      beat_r <= '0;
+      kind_r <= KIND_LANE;
+      rst_frame_r <= i_lane_rst;
+      data_frame_r <= 1'b0;
+      info_r <= i_lane_info;
+      info_r.patch <= 1'b0;
+      frame_len_r <= 11'(i_lane_len);
+    end
+    if (state_r == ST_STREAM && advance && beat_r == last_beat_r && early_wait_r) begin
+      beat_r <= '0;
+      kind_r <= KIND_LANE;
+      rst_frame_r <= next_rst_r;
+      data_frame_r <= 1'b0;
+      info_r <= next_info_r;
+      info_r.patch <= 1'b0;
+      frame_len_r <= next_len_r;
+      hdr_r <= i_lane_rd_data;
+      last_beat_r <= BEAT_W'(((int'(next_len_r) + BEAT_BYTES - 1) >> BEAT_SHIFT) - 1);
+    end
+
     if (state_r == ST_STREAM && advance) begin
       o_tx_tdata <= beat_data;
       o_tx_tkeep <= beat_keep;
@@ -401,12 +448,14 @@ module bmj_tx_build_out
   a_frame_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == ST_STREAM) |-> (int'(last_beat_r) < SLOT_BEATS));
-  // The lane's verdict on its head sees every departure recorded before it
+  // The lane's verdict on its next head, registered a cycle after the take,
+  // sees the departure recorded at this pick
   a_done_before_next_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_first_r |-> ##1 !pick_lane);
-  a_drop_not_in_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pick_drop && load_first_r));
+      (o_done_valid && o_done.sent) |=> !(pick_lane || early_lane));
+  a_early_header_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      early_wait_r |-> (state_r == ST_STREAM && !o_lane_rd_en));
 `endif
 
 endmodule

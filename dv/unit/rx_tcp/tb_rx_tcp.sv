@@ -68,6 +68,8 @@ module tb_rx_tcp;
   ack_req_t ack_req;
   logic tx_sched_valid;
   sched_msg_t tx_sched;
+  logic ackst_valid;
+  ack_state_t ackst;
 
   bmj_rx_tcp u_rx_tcp (
       .i_clk          (clk),
@@ -106,7 +108,9 @@ module tb_rx_tcp;
       .o_release_valid(release_valid),
       .o_release      (release_req),
       .o_rst_valid    (rst_valid),
-      .o_rst          (rst_req)
+      .o_rst          (rst_req),
+      .o_ackst_valid  (ackst_valid),
+      .o_ackst        (ackst)
   );
 
   bmj_tx_compute u_tx_compute (
@@ -166,6 +170,8 @@ module tb_rx_tcp;
     ack_req_t ack;
     bit tx_sched_v;
     sched_msg_t tx_sched;
+    bit ackst_v;
+    ack_state_t ackst;
     bit tmpl_we;
     bit rxs_we;
     bit cong_we;
@@ -235,6 +241,8 @@ module tb_rx_tcp;
     r.ack = ack_req;
     r.tx_sched_v = tx_sched_valid;
     r.tx_sched = tx_sched;
+    r.ackst_v = ackst_valid;
+    r.ackst = ackst;
     r.tmpl_we = w_tmpl_we;
     r.rxs_we = w_rxs_we;
     r.cong_we = w_cong_we;
@@ -243,6 +251,7 @@ module tb_rx_tcp;
     if (w_rxs_we) m_rxs[c] = w_rxs;
     if (w_cong_we) m_cong[c] = w_cong;
     if (w_txs_we) m_txs[c] = w_txs;
+    check_ack_state(ev, stale, squash, r);
     @(posedge clk);
     #1;
     w_squash = 1'b0;
@@ -275,22 +284,34 @@ module tb_rx_tcp;
     x_valid = 1'b0;
     x_ev = '0;
     #1;
+    r_first = '{default: 0};
     r_first.place_v = place_valid;
     r_first.place = place;
     r_first.ack_v = ack_valid;
     r_first.ack = ack_req;
+    r_first.seg_v = seg_valid;
+    r_first.seg = seg_cmd;
+    r_first.ackst_v = ackst_valid;
+    r_first.ackst = ackst;
     if (w_rxs_we) m_rxs[a] = w_rxs;
     if (w_txs_we) m_txs[a] = w_txs;
     if (w_cong_we) m_cong[a] = w_cong;
+    check_ack_state(ev_a, 1'b0, 1'b0, r_first);
     @(negedge clk);
     #1;
+    r = '{default: 0};
     r.place_v = place_valid;
     r.place = place;
     r.ack_v = ack_valid;
     r.ack = ack_req;
+    r.seg_v = seg_valid;
+    r.seg = seg_cmd;
+    r.ackst_v = ackst_valid;
+    r.ackst = ackst;
     if (w_rxs_we) m_rxs[b] = w_rxs;
     if (w_txs_we) m_txs[b] = w_txs;
     if (w_cong_we) m_cong[b] = w_cong;
+    check_ack_state(ev_b, 1'b0, 1'b0, r);
   endtask
 
   // Event builders
@@ -417,28 +438,69 @@ module tb_rx_tcp;
     return longint'(value) & 64'hFFFF_FFFF;
   endfunction
 
-  // Advertised window: free posted space >> scale, at least one unit when any
-  // space is free, and never left of the edge already offered
-  function automatic int exp_wnd(input seq_t posted, input seq_t rcv_nxt, input seq_t right_edge,
-                                 input int ws);
+  // Advertised window: free posted space >> scale, rounded down, and one unit
+  // when less than a unit is free
+  function automatic int exp_wnd(input seq_t posted, input seq_t rcv_nxt, input int ws);
     longint unsigned avail;
-    longint unsigned gap;
-    longint unsigned unit;
-    longint unsigned by_space;
-    longint unsigned by_edge;
     longint unsigned unit_count;
-    unit  = 64'd1 << ws;
     avail = mod32(longint'(posted) - longint'(rcv_nxt));
     if (avail >= 64'h8000_0000) avail = 0;
-    gap = mod32(longint'(right_edge) - longint'(rcv_nxt));
-    if (gap >= 64'h8000_0000) gap = 0;
-    by_space = avail / unit;
-    if (by_space == 0 && avail > 0) by_space = 1;
-    by_edge = (gap + unit - 1) / unit;
-    unit_count = (by_edge > by_space) ? by_edge : by_space;
+    unit_count = avail >> ws;
+    if (unit_count == 0 && avail > 0) unit_count = 1;
     if (unit_count > 65535) unit_count = 65535;
     return int'(unit_count);
   endfunction
+
+  // ACK state model: the last state the receive compute sent for each
+  // connection. A message is due exactly when the ACK number, window field,
+  // TSecr or ECE differs from it, or when the connection is allocated, and
+  // each message bumps the version by one. Frames built in the same event
+  // carry that state and version.
+  ack_state_t m_acks[N_MODEL];
+  bit m_acks_known[N_MODEL];
+  int ack_messages = 0;
+
+  task automatic check_ack_state(input pipe_ev_t ev, input bit stale, input bit squash,
+                                 input result_t res);
+    int c;
+    int ws;
+    bit alloc;
+    bit changed;
+    ack_state_t want;
+    c = int'(ev.conn);
+    ws = (m_tmpl[c].rcv_wscale > 14) ? 14 : int'(m_tmpl[c].rcv_wscale);
+    alloc = !stale && !squash && ev.kind == EV_HOST && ev.host.alloc && ev.host.op == OP_OFFLOAD;
+    want = m_acks[c];
+    want.conn = conn_id_t'(c);
+    want.inc = m_tmpl[c].inc;
+    want.ack = m_rxs[c].rcv_nxt;
+    want.wnd = 16'(exp_wnd(m_rxs[c].posted_edge, m_rxs[c].rcv_nxt, ws));
+    want.tsecr = m_rxs[c].ts_recent;
+    want.ece = 1'b0;
+    want.hold = 1'b0;
+    changed = !squash && (alloc || (m_acks_known[c] && (want.ack != m_acks[c].ack ||
+        want.wnd != m_acks[c].wnd || want.tsecr != m_acks[c].tsecr)));
+    if (changed) begin
+      want.version = m_acks[c].version + 1'b1;
+      check(res.ackst_v, "ACK state sent on a change");
+      check(res.ackst == want, $sformatf("ACK state message %p, expected %p", res.ackst, want));
+      m_acks[c] = want;
+      m_acks_known[c] = 1;
+      ack_messages++;
+    end else begin
+      check(!res.ackst_v, "no ACK state message without a change");
+    end
+    if (m_acks_known[c] && res.ack_v) begin
+      check(res.ack.version == m_acks[c].version && res.ack.ack == m_acks[c].ack &&
+            res.ack.wnd == m_acks[c].wnd && res.ack.tsecr == m_acks[c].tsecr,
+            "ACK request carries the event's ACK state and version");
+    end
+    if (m_acks_known[c] && res.seg_v && !res.seg.flags.rst) begin
+      check(res.seg.version == m_acks[c].version && res.seg.ack == m_acks[c].ack &&
+            res.seg.wnd == m_acks[c].wnd && res.seg.tsecr == m_acks[c].tsecr,
+            "segment carries the event's ACK state and version");
+    end
+  endtask
 
   function automatic longint unsigned lmin(input longint unsigned a, input longint unsigned b);
     return (a < b) ? a : b;
@@ -504,6 +566,7 @@ module tb_rx_tcp;
     check_eq(r.place.frame_off, 66, "from the start of the payload");
     check_eq(r.place.rcv_nxt, base, "rcv_nxt does not move");
     check(r.ack_v && r.ack.dupack, "answered at once by a duplicate ACK");
+    check(!r.ack.required, "a duplicate ACK for held data is not a required reply");
     check_eq(r.ack.ack, base, "acknowledging rcv_nxt");
     check_eq(r.ack.tsecr, 1000, "TS.Recent kept for a segment past the last ACK");
     check_eq(r.ack.sack_count, 1, "one SACK block");
@@ -901,6 +964,8 @@ module tb_rx_tcp;
       m_tmpl[i].inc = 8'd41;
       m_rxs[i].ptimer_gen = 4'(i);
       m_rxs[i].dtimer_gen = 4'(i + 3);
+      m_acks[i] = '0;
+      m_acks_known[i] = 0;
     end
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
@@ -964,8 +1029,10 @@ module tb_rx_tcp;
           "window update from a closed window");
     check(r.cpl_v && r.cpl.kind == CQ_CMD && r.cpl.status == ST_OK, "command completion");
     check_eq(r.cpl.cookie, 64'h1234_0000 + OP_POST_RECV, "cookie");
-    right_edge = rn + 32'(exp_wnd(posted, rn, rn, RWS) << RWS);
+    right_edge = rn + 32'(exp_wnd(posted, rn, RWS) << RWS);
     check_eq(m_rxs[5].rcv_edge, right_edge, "right_edge after posting");
+    check(r.ackst_v && r.ackst.wnd == 3000 >> RWS && r.ackst.ack == rn,
+          "a posted buffer sends the wider window with no frame");
 
     // ------------------------------------------------------------------------
     step   = "in-order data across 2^32";
@@ -990,11 +1057,16 @@ module tb_rx_tcp;
     check_eq(r.ack.tsecr, 5000, "TSecr echoes TSval");
     check_eq(r.ack.tsval, 50_001_000 >> 10, "TSval in 1,024 us unit_count");
     check_eq(r.ack.seq, una, "ACK seq is snd_nxt");
-    exp_w = exp_wnd(posted, rn, right_edge, RWS);
-    check_eq(r.ack.wnd, exp_w, "advertised window never shrinks");
-    check(exp_w == 16, "window rounded up to hold the old right_edge");
+    exp_w = exp_wnd(posted, rn, RWS);
+    check_eq(r.ack.wnd, exp_w, "advertised window");
+    check(exp_w == 2000 / 128, "window rounded down to whole units");
+    check(seq_lt(right_edge, rn + 32'(exp_w << RWS) + 128),
+          "right edge fell back by less than one unit");
     right_edge = rn + 32'(exp_w << RWS);
     check_eq(m_rxs[5].rcv_edge, right_edge, "right_edge");
+    check(r.ackst_v && r.ackst.ack == rn && r.ackst.tsecr == 5000 && r.ack.version == r.ackst.version,
+          "ACK state sent with the ACK of the same version");
+    check(!r.ack.required, "an in-order ACK is not a required reply");
     check(r.txs_we && m_txs[5].ip_id == 1, "IPv4 ID advanced by the ACK");
     check_eq(m_txs[5].last_ack_sent, rn, "last ACK sent");
 
@@ -1003,6 +1075,7 @@ module tb_rx_tcp;
     run(ev_seg(5, rn + 2000, una, F_ACK, 2000, 500, 1'b1, 5001, 0));
     check(r.place_v && r.place.len == 0, "zero-length placement frees the slot");
     check(r.ack_v && r.ack.dupack, "duplicate ACK");
+    check(r.ack.required, "a segment past the advertised right edge is unacceptable");
     check_eq(r.ack.ack, rn, "dupack carries rcv_nxt");
     check_eq(m_rxs[5].rcv_nxt, rn, "rcv_nxt unchanged");
 
@@ -1010,6 +1083,7 @@ module tb_rx_tcp;
     run(ev_seg(5, rn - 1000, una, F_ACK, 2000, 1000, 1'b1, 5001, 0));
     check(r.place_v && r.place.len == 0, "nothing placed");
     check(r.ack_v && r.ack.dupack, "duplicate ACK for an unacceptable segment");
+    check(r.ack.required, "the reply to an old segment is required");
 
     step = "overlap trimmed in front";
     run(ev_seg(5, rn - 100, una, F_ACK, 2000, 600, 1'b1, 5002, 0));
@@ -1018,7 +1092,7 @@ module tb_rx_tcp;
     check_eq(r.place.frame_off, 66 + 100, "frame offset moved past the trimmed bytes");
     rn = rn + 500;
     check_eq(m_rxs[5].rcv_nxt, rn, "rcv_nxt");
-    exp_w = exp_wnd(posted, rn, right_edge, RWS);
+    exp_w = exp_wnd(posted, rn, RWS);
     check_eq(r.ack.wnd, exp_w, "window");
     right_edge = rn + 32'(exp_w << RWS);
 
@@ -1026,13 +1100,14 @@ module tb_rx_tcp;
     run(ev_seg(5, rn, una, F_ACK, 2000, 100, 1'b1, 4000, 0));
     check(r.place_v && r.place.len == 0, "PAWS failure places nothing");
     check(r.ack_v && r.ack.dupack, "PAWS failure is answered by a duplicate ACK");
+    check(r.ack.required, "the reply to a PAWS failure is required");
     check_eq(m_rxs[5].ts_recent, 5002, "TS.Recent kept");
 
     step = "in order up to the posted right_edge";
     run(ev_seg(5, rn, una, F_ACK, 2000, MSS, 1'b1, 5003, 0));
     check_eq(r.place.len, MSS, "full segment");
     rn = rn + MSS;
-    exp_w = exp_wnd(posted, rn, right_edge, RWS);
+    exp_w = exp_wnd(posted, rn, RWS);
     check_eq(r.ack.wnd, exp_w, "window");
     right_edge = rn + 32'(exp_w << RWS);
     run(ev_seg(5, rn, una, F_ACK, 2000, MSS, 1'b1, 5004, 0));
@@ -1040,13 +1115,13 @@ module tb_rx_tcp;
              "trimmed at the posted right_edge");
     rn = posted;
     check_eq(m_rxs[5].rcv_nxt, rn, "rcv_nxt at the posted right_edge");
-    exp_w = exp_wnd(posted, rn, right_edge, RWS);
-    check_eq(r.ack.wnd, exp_w, "window keeps its right right_edge");
+    exp_w = exp_wnd(posted, rn, RWS);
+    check_eq(r.ack.wnd, 0, "window closed at the posted edge");
     right_edge = rn + 32'(exp_w << RWS);
     check(r.ack_v && !r.ack.dupack, "ACK for the placed part");
     run(ev_seg(5, rn, una, F_ACK, 2000, MSS, 1'b1, 5005, 0));
     check(r.place_v && r.place.len == 0, "no posted space, nothing placed");
-    check(r.ack_v && r.ack.dupack, "answered at once");
+    check(r.ack_v && r.ack.dupack && r.ack.required, "a probe into a closed window is answered");
 
     // ------------------------------------------------------------------------
     step = "send into an empty flight";
@@ -1202,6 +1277,7 @@ module tb_rx_tcp;
     run(ev_seg(9, rn, una, F_ACK, 65535, 100), 1'b0, 1'b1);
     check(r.place_v && r.place.len == 0, "squashed placement is zero length");
     check(!r.ack_v && !r.rxs_we && !r.txs_we && !r.cpl_v, "squash drops writes and ACK");
+    check(!r.ackst_v, "squash drops the ACK state message");
     check_eq(m_rxs[9].rcv_nxt, rn, "rcv_nxt unchanged");
 
     step = "delayed ACK";
@@ -1241,11 +1317,13 @@ module tb_rx_tcp;
     step = "RST";
     run(ev_seg(9, rn + 5, una, F_RST, 0, 0, 1'b0));
     check(r.ack_v && r.ack.dupack && r.ack.ack == rn, "challenge ACK for an inexact RST");
+    check(r.ack.required, "a challenge ACK is required");
     check_eq(m_rxs[9].state, TCP_ESTABLISHED, "still established");
     run(ev_seg(9, rn + 20000, una, F_RST, 0, 0, 1'b0));
     check(!r.ack_v && !r.release_v, "RST out of window ignored");
     run(ev_seg(9, rn, una, F_SYN, 0, 0, 1'b0));
     check(r.ack_v && r.ack.dupack, "challenge ACK for a SYN");
+    check(r.ack.required, "a challenge ACK for a SYN is required");
 
     step = "RTO";
     qend = una + 3000;
@@ -1353,6 +1431,8 @@ module tb_rx_tcp;
       check(r.rst_v && r.place_v && r.place.len == 0, "RST and slot freed");
     end
 
+    check(ack_messages > 10, "ACK state messages checked");
+    $display("%0d ACK state messages checked", ack_messages);
     $display("TEST PASSED");
     $finish;
   end

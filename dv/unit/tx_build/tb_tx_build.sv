@@ -1,6 +1,7 @@
 // Directed testbench of bmj_tx_build with a DMA read model and its own frame builder
 module tb_tx_build;
   import bmj_pkg::*;
+  import bmj_tx_build_pkg::ack_fields_t;
 
   parameter int DATA_W = 256;
   localparam int N_CONN = 64;
@@ -8,6 +9,10 @@ module tb_tx_build;
   localparam int BEAT_BYTES = DATA_W / 8;
   localparam int WATCHDOG = 400000;
   localparam int ACK_LATEST = 29;
+  // A patched frame is picked five cycles before its first beat
+  localparam int PATCH_LEAD = 5;
+  // Wire bytes per cycle at 480 MHz: 100 Gb/s for the large build, 25 Gb/s for the small
+  localparam real WIRE_BYTES = (DATA_W == 256) ? 100.0e9 / 8.0 / 480.0e6 : 25.0e9 / 8.0 / 480.0e6;
 
   logic clk;
   logic rst_n;
@@ -34,6 +39,8 @@ module tb_tx_build;
   logic seg_space_ok;
   logic ack_valid;
   ack_req_t ack;
+  logic ackst_valid;
+  ack_state_t ackst;
   logic rst_valid;
   rst_req_t rst;
   logic retire_valid;
@@ -95,6 +102,8 @@ module tb_tx_build;
       .o_seg_space_ok   (seg_space_ok),
       .i_ack_valid      (ack_valid),
       .i_ack            (ack),
+      .i_ackst_valid    (ackst_valid),
+      .i_ackst          (ackst),
       .i_rst_valid      (rst_valid),
       .i_rst            (rst),
       .i_retire_valid   (retire_valid),
@@ -312,10 +321,91 @@ module tb_tx_build;
     return f;
   endfunction
 
+  // ACK state model. Every command and ACK request carries its connection's
+  // current state, and every change reaches the design as an ACK state
+  // message in the cycle the receive compute would send it. The history keeps
+  // each state with the cycle the design took it.
+  ack_fields_t acks_now[N_CONN];
+  ack_fields_t acks_hist[N_CONN][$];
+  int acks_when[N_CONN][$];
+  bit wire_seen[N_CONN];
+  seq_t wire_ack[N_CONN];
+
+  always @(posedge clk) begin
+    if (rst_n && ackst_valid) begin
+      ack_fields_t f;
+      f.version = ackst.version;
+      f.ack = ackst.ack;
+      f.wnd = ackst.wnd;
+      f.tsecr = ackst.tsecr;
+      f.ece = ackst.ece;
+      acks_hist[ackst.conn].push_back(f);
+      acks_when[ackst.conn].push_back(cyc);
+    end
+  end
+
+  function automatic logic ver_lt(input logic [ACK_VER_W-1:0] a, input logic [ACK_VER_W-1:0] b);
+    logic [ACK_VER_W-1:0] d;
+    d = a - b;
+    return d[ACK_VER_W-1];
+  endfunction
+
+  // A TCP frame of a connection, rendered with the ACK state it leaves with
+  class frame_recipe;
+    int conn;
+    bit patch;
+    tmpl_t t;
+    seq_t sq;
+    tcp_flags_t flags;
+    logic [15:0] ip_id;
+    logic ts;
+    logic [31:0] tsval;
+    int nsack;
+    seq_range_t [SACK_BLOCKS-1:0] sack;
+    bytes_t payload;
+    ack_fields_t own;
+  endclass
+
+  function automatic bytes_t render(frame_recipe r, ack_fields_t st);
+    return frame_of(r.t, r.sq, st.ack, st.wnd, {r.flags[7], st.ece, r.flags[5:0]}, r.ip_id, r.ts,
+                    r.tsval, st.tsecr, r.nsack, r.sack, r.payload);
+  endfunction
+
+  // The state a patched frame must carry: with the output never stalled it is
+  // the newest one taken before the pick; under back-pressure the pick may be
+  // earlier, so any state taken after the frame's own and before the pick
+  // will do
+  function automatic bit patched_match(frame_recipe r, bytes_t got, int first, bit exact,
+                                       ref ack_fields_t used);
+    ack_fields_t latest;
+    int c;
+    c = r.conn;
+    latest = r.own;
+    for (int i = 0; i < acks_hist[c].size(); i++) begin
+      if (acks_when[c][i] <= first - PATCH_LEAD - 1 && !ver_lt(acks_hist[c][i].version, r.own.version))
+        latest = acks_hist[c][i];
+    end
+    used = latest;
+    if (render(r, latest) == got) return 1;
+    if (exact) return 0;
+    for (int i = 0; i < acks_hist[c].size(); i++) begin
+      if (acks_when[c][i] <= first - PATCH_LEAD - 1 &&
+          !ver_lt(acks_hist[c][i].version, r.own.version) && render(r, acks_hist[c][i]) == got) begin
+        used = acks_hist[c][i];
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   // Expected frames and the monitor
   bytes_t expect_q[$];
   string expect_name[$];
+  frame_recipe expect_recipe[$];
+  int first_cyc;
   string sent_name[$];
+  seq_t sent_ack[$];
+  stamp_t sent_first[$];
   bytes_t cur;
   int frames_seen;
   stamp_t last_first_stamp;
@@ -326,16 +416,27 @@ module tb_tx_build;
       frames_seen = 0;
     end else begin
       if (tx_tvalid && tx_tready) begin
-        if (cur.size() == 0) last_first_stamp = cycle;
+        if (cur.size() == 0) begin
+          last_first_stamp = cycle;
+          first_cyc = cyc;
+        end
         for (int j = 0; j < BEAT_BYTES; j++) begin
           if (tx_tkeep[j]) cur.push_back(tx_tdata[8*j+:8]);
         end
         if (tx_tuser) fail("tuser set");
         if (tx_tlast) begin
           int hit;
+          ack_fields_t used;
           hit = -1;
           for (int k = 0; k < expect_q.size() && hit < 0; k++) begin
-            if (expect_q[k] == cur) hit = k;
+            if (expect_recipe[k] == null || !expect_recipe[k].patch) begin
+              if (expect_q[k] == cur) begin
+                hit = k;
+                if (expect_recipe[k] != null) used = expect_recipe[k].own;
+              end
+            end else if (patched_match(expect_recipe[k], cur, first_cyc, tready_pct == 100, used)) begin
+              hit = k;
+            end
           end
           if (hit < 0) begin
             $display("unexpected frame of %0d bytes", cur.size());
@@ -353,9 +454,21 @@ module tb_tx_build;
             fail("frame differs from the reference builder");
           end
           $display("frame %0d matched: %s", frames_seen, expect_name[hit]);
+          // The ACK number sent on a connection never decreases
+          if (expect_recipe[hit] != null) begin
+            int c;
+            c = expect_recipe[hit].conn;
+            if (wire_seen[c] && seq_lt(used.ack, wire_ack[c]))
+              fail($sformatf("connection %0d sent ACK number %0h after %0h", c, used.ack, wire_ack[c]));
+            if (!wire_seen[c] || seq_lt(wire_ack[c], used.ack)) wire_ack[c] = used.ack;
+            wire_seen[c] = 1;
+          end
           sent_name.push_back(expect_name[hit]);
+          sent_ack.push_back(used.ack);
+          sent_first.push_back(last_first_stamp);
           expect_q.delete(hit);
           expect_name.delete(hit);
+          expect_recipe.delete(hit);
           frames_seen++;
           cur.delete();
         end
@@ -414,6 +527,7 @@ module tb_tx_build;
     raw_q.push_back(f);
     expect_q.push_back(f);
     expect_name.push_back(name);
+    expect_recipe.push_back(null);
     raw_queued++;
   endtask
 
@@ -473,6 +587,17 @@ module tb_tx_build;
     @(posedge clk);
     snoop_valid <= 1'b0;
     base_seq[c] = s;
+    // The connection's first ACK state, as its allocation left it
+    acks_now[c].version = 8'($urandom);
+    acks_now[c].ack = $urandom();
+    acks_now[c].wnd = 16'($urandom);
+    acks_now[c].tsecr = $urandom();
+    acks_now[c].ece = 1'b0;
+    acks_hist[c].delete();
+    acks_when[c].delete();
+    acks_hist[c].push_back(acks_now[c]);
+    acks_when[c].push_back(-1000000);
+    wire_seen[c] = 0;
     step(4);
   endtask
 
@@ -528,24 +653,66 @@ module tb_tx_build;
     return p;
   endfunction
 
+  // ACK state changes: a new ACK number, window and echo, sent as the
+  // receive compute would
+  task automatic new_state(input int c, input bit ece = 0);
+    acks_now[c].version = acks_now[c].version + 1'b1;
+    acks_now[c].ack = acks_now[c].ack + seq_t'($urandom_range(1, 3000));
+    acks_now[c].wnd = 16'($urandom);
+    acks_now[c].tsecr = $urandom();
+    acks_now[c].ece = ece;
+  endtask
+
+  function automatic ack_state_t state_msg(input int c);
+    ack_state_t m;
+    m = '0;
+    m.conn = conn_id_t'(c);
+    m.inc = tmpl[c].inc;
+    m.version = acks_now[c].version;
+    m.ack = acks_now[c].ack;
+    m.wnd = acks_now[c].wnd;
+    m.tsecr = acks_now[c].tsecr;
+    m.ece = acks_now[c].ece;
+    return m;
+  endfunction
+
+  // A change with no frame of its own, such as a posted buffer widening the window
+  task automatic change_state(input int c, input bit ece = 0);
+    new_state(c, ece);
+    @(posedge clk);
+    ackst_valid <= 1'b1;
+    ackst <= state_msg(c);
+    @(posedge clk);
+    ackst_valid <= 1'b0;
+  endtask
+
+  task automatic expect_frame(input frame_recipe r, input string name);
+    expect_q.push_back(render(r, r.own));
+    expect_name.push_back(name);
+    expect_recipe.push_back(r);
+  endtask
+
   task automatic do_seg(input int c, input seq_t sq, input int len, input tcp_flags_t flags,
                         input bit ts, input int nsack, input bit paced, input string name);
     seg_cmd_t s;
     seq_range_t [SACK_BLOCKS-1:0] blocks;
+    frame_recipe r;
     s = '0;
     s.conn = conn_id_t'(c);
     s.inc = tmpl[c].inc;
     s.tmpl = tmpl[c];
     s.seq = sq;
-    s.ack = $urandom();
-    s.wnd = 16'($urandom);
+    s.ack = acks_now[c].ack;
+    s.wnd = acks_now[c].wnd;
     s.flags = flags;
+    s.flags.ece = acks_now[c].ece;
     s.len = 16'(len);
     s.ip_id = 16'($urandom);
     s.ts_present = ts;
     s.tsval = $urandom();
-    s.tsecr = $urandom();
+    s.tsecr = acks_now[c].tsecr;
     s.sack_count = 3'(nsack);
+    s.version = acks_now[c].version;
     for (int k = 0; k < SACK_BLOCKS; k++) begin
       blocks[k].left  = $urandom();
       blocks[k].right = $urandom();
@@ -558,28 +725,27 @@ module tb_tx_build;
     seg <= s;
     @(posedge clk);
     seg_valid <= 1'b0;
-    expect_q.push_back(frame_of(
-                       tmpl[c],
-                       sq,
-                       s.ack,
-                       s.wnd,
-                       flags,
-                       s.ip_id,
-                       ts,
-                       s.tsval,
-                       s.tsecr,
-                       nsack,
-                       blocks,
-                       payload_of(
-                           c, sq, len)
-                       ));
-    expect_name.push_back(name);
+    r = new();
+    r.conn = c;
+    r.patch = !flags.syn && !flags.rst;
+    r.t = tmpl[c];
+    r.sq = sq;
+    r.flags = s.flags;
+    r.ip_id = s.ip_id;
+    r.ts = ts;
+    r.tsval = s.tsval;
+    r.nsack = nsack;
+    r.sack = blocks;
+    r.payload = payload_of(c, sq, len);
+    r.own = acks_now[c];
+    expect_frame(r, name);
     last_seg = s;
   endtask
 
   seg_cmd_t last_seg;
 
-  // The ACK reaches the design age + 1 cycles after its stamp
+  // An ACK request with the connection's current state; the ACK reaches the
+  // design age + 1 cycles after its stamp
   function automatic ack_req_t make_ack(input int c, input bit dupack, input int age = 20);
     ack_req_t a;
     a = '0;
@@ -587,16 +753,48 @@ module tb_tx_build;
     a.stamp = cycle - stamp_t'(age);
     a.tmpl = tmpl[c];
     a.seq = $urandom();
-    a.ack = $urandom();
-    a.wnd = 16'($urandom);
+    a.ack = acks_now[c].ack;
+    a.wnd = acks_now[c].wnd;
     a.flags.ack = 1'b1;
+    a.flags.ece = acks_now[c].ece;
     a.ip_id = 16'($urandom);
     a.ts_present = tmpl[c].ts_ok;
     a.tsval = $urandom();
-    a.tsecr = $urandom();
+    a.tsecr = acks_now[c].tsecr;
     a.dupack = dupack;
+    a.version = acks_now[c].version;
     return a;
   endfunction
+
+  function automatic frame_recipe ack_recipe(input int c, input ack_req_t a);
+    frame_recipe r;
+    r = new();
+    r.conn = c;
+    r.patch = a.required;
+    r.t = tmpl[c];
+    r.sq = a.seq;
+    r.flags = a.flags;
+    r.ip_id = a.ip_id;
+    r.ts = a.ts_present;
+    r.tsval = a.tsval;
+    r.nsack = int'(a.sack_count);
+    r.sack = a.sack;
+    r.own = acks_now[c];
+    return r;
+  endfunction
+
+  // One receive event's ACK request, with the ACK state message of the same
+  // event when the event changed the state
+  task automatic issue_ack(input ack_req_t a, input bit with_state);
+    @(posedge clk);
+    ack_valid <= 1'b1;
+    ack <= a;
+    ackst_valid <= with_state;
+    ackst <= state_msg(int'(a.conn));
+    @(posedge clk);
+    ack_valid <= 1'b0;
+    ackst_valid <= 1'b0;
+  endtask
 
   task automatic drain_frames(input int limit);
     int t;
@@ -639,29 +837,13 @@ module tb_tx_build;
   endtask
 
   // A pure ACK through the lane, on a connection with no segment to piggyback on
+  // The ACK of an in-order segment, which moved the ACK number
   task automatic send_ack(input int c, input int age, input string name);
     ack_req_t a;
+    new_state(c);
     a = make_ack(c, 0, age);
-    @(posedge clk);
-    ack_valid <= 1'b1;
-    ack <= a;
-    @(posedge clk);
-    ack_valid <= 1'b0;
-    expect_q.push_back(frame_of(
-                       tmpl[c],
-                       a.seq,
-                       a.ack,
-                       a.wnd,
-                       a.flags,
-                       a.ip_id,
-                       a.ts_present,
-                       a.tsval,
-                       a.tsecr,
-                       0,
-                       a.sack,
-                       no_payload
-                       ));
-    expect_name.push_back(name);
+    issue_ack(a, 1);
+    expect_frame(ack_recipe(c, a), name);
   endtask
 
   function automatic int pending_acks();
@@ -745,6 +927,7 @@ module tb_tx_build;
     snoop_valid = 0;
     seg_valid = 0;
     ack_valid = 0;
+    ackst_valid = 0;
     rst_valid = 0;
     retire_valid = 0;
     raw_valid = 0;
@@ -757,6 +940,7 @@ module tb_tx_build;
     snoop = '0;
     seg = '0;
     ack = '0;
+    ackst = '0;
     rst = '0;
     retire = '0;
     barrier = '0;
@@ -827,30 +1011,13 @@ module tb_tx_build;
       int c;
       c = (n % 3 == 0) ? 3 : ((n % 3 == 1) ? 7 : 12);
       // The last one arrives at the latest cycle that still meets its release
+      new_state(c);
       a = make_ack(c, 0, (n == 5) ? ACK_LATEST - 1 : 20);
       a.sack_count = 3'(n % 3);
       a.sack[0] = '{left: 32'd100, right: 32'd200};
       a.sack[1] = '{left: 32'd300, right: 32'd400};
-      @(posedge clk);
-      ack_valid <= 1'b1;
-      ack <= a;
-      @(posedge clk);
-      ack_valid <= 1'b0;
-      expect_q.push_back(frame_of(
-                         tmpl[c],
-                         a.seq,
-                         a.ack,
-                         a.wnd,
-                         a.flags,
-                         a.ip_id,
-                         a.ts_present,
-                         a.tsval,
-                         a.tsecr,
-                         int'(a.sack_count),
-                         a.sack,
-                         no_payload
-                         ));
-      expect_name.push_back("pure ACK");
+      issue_ack(a, 1);
+      expect_frame(ack_recipe(c, a), "pure ACK");
       drain_frames(200);
       if (last_first_stamp != a.stamp + stamp_t'(ACK_LATENCY))
         fail($sformatf("pure ACK first beat at cycle %0d, stamp %0d", last_first_stamp, a.stamp));
@@ -858,64 +1025,144 @@ module tb_tx_build;
     end
     $display("ACK lane: first beat exactly %0d cycles after the stamp", ACK_LATENCY);
 
-    // Piggyback: an unpaced segment still fetching takes the ACK
+    // A window update and an in-order ACK land while a segment's payload read
+    // is outstanding, then a newer state with ECE: the segment leaves with the
+    // newest state and a checksum that matches
     begin
       ack_req_t a;
-      bytes_t   f;
       dma_hold = 1;
-      do_seg(7, 32'h1000_0000 + 32'd1409, 1200, fl_ack, 1, 0, 0, "piggybacked segment");
-      void'(expect_q.pop_back());
-      void'(expect_name.pop_back());
+      do_seg(7, 32'h1000_0000 + 32'd1409, 1200, fl_ack, 1, 0, 0, "segment patched at departure");
       step(30);
+      change_state(7);
+      step(10);
+      new_state(7);
       a = make_ack(7, 0);
-      a.flags.ece = 1'b1;
-      @(posedge clk);
-      ack_valid <= 1'b1;
-      ack <= a;
-      @(posedge clk);
-      ack_valid <= 1'b0;
-      f = frame_of(
-          tmpl[7],
-          last_seg.seq,
-          a.ack,
-          a.wnd,
-          {
-            last_seg.flags[7], 1'b1, last_seg.flags[5:0]
-          },
-          last_seg.ip_id,
-          1,
-          last_seg.tsval,
-          a.tsecr,
-          0,
-          last_seg.sack,
-          payload_of(
-              7, last_seg.seq, 1200)
-      );
-      expect_q.push_back(f);
-      expect_name.push_back("piggybacked segment with patched ACK, window, TSecr and ECE");
+      issue_ack(a, 1);
+      expect_frame(ack_recipe(7, a), "in-order ACK while the read is outstanding");
       step(60);
+      change_state(7, 1);
+      step(20);
       dma_hold = 0;
       drain_frames(3000);
-      // A duplicate ACK stays pure
+      if (sent_name[$] != "segment patched at departure" || sent_ack[$] != acks_now[7].ack)
+        fail("the segment did not leave last with the newest ACK number");
+      if (sent_name[$-1] != "in-order ACK while the read is outstanding" ||
+          sent_ack[$-1] != a.ack)
+        fail("the in-order ACK did not keep its own ACK number");
+    end
+    $display("patch at departure: newest ACK number, window, TSecr and ECE, checksum matches");
+
+    // Duplicate ACKs keep their own fields. One is sent beside a fetching
+    // segment; one is dropped because a frame with a higher ACK number left
+    // before it was due.
+    begin
+      ack_req_t a;
       dma_hold = 1;
       do_seg(7, 32'h1000_0000 + 32'd2609, 500, fl_ack, 1, 0, 0, "segment beside a dupack");
       step(30);
       a = make_ack(7, 1);
-      @(posedge clk);
-      ack_valid <= 1'b1;
-      ack <= a;
-      @(posedge clk);
-      ack_valid <= 1'b0;
-      expect_q.push_back(
-          frame_of(
-          tmpl[7], a.seq, a.ack, a.wnd, a.flags, a.ip_id, 1, a.tsval, a.tsecr, 0, a.sack, no_payload
-          ));
-      expect_name.push_back("duplicate ACK sent pure");
+      issue_ack(a, 0);
+      expect_frame(ack_recipe(7, a), "duplicate ACK sent pure");
       step(80);
       dma_hold = 0;
       drain_frames(3000);
+      step(20);
+      a = make_ack(7, 1, 5);
+      issue_ack(a, 0);
+      step(2);
+      change_state(7);
+      step(1);
+      do_seg(7, 32'h1000_0000 + 32'd3109, 0, fl_ack, 1, 0, 0, "control segment past a dupack");
+      step(80);
+      drain_frames(300);
+      if (sent_name[$] != "control segment past a dupack")
+        fail("duplicate ACK sent after a higher ACK number left");
     end
-    $display("piggyback: patched frame and checksum match, duplicate ACK pure");
+    $display("duplicate ACKs: own fields, dropped after a higher ACK number left");
+
+    // An in-order ACK is dropped once a frame carried its state; a required
+    // reply goes even then, with the newest state
+    begin
+      ack_req_t a;
+      int sent0;
+      new_state(7);
+      a = make_ack(7, 0, 5);
+      issue_ack(a, 1);
+      step(2);
+      do_seg(7, 32'h1000_0000 + 32'd3109, 0, fl_ack, 1, 0, 0, "control segment with the ACK");
+      step(80);
+      drain_frames(300);
+      if (sent_name[$] != "control segment with the ACK") fail("ACK sent after a frame carried it");
+      sent0 = sent_name.size();
+      a = make_ack(7, 1, 5);
+      a.required = 1'b1;
+      issue_ack(a, 0);
+      expect_frame(ack_recipe(7, a), "required reply repeating the last state");
+      step(80);
+      drain_frames(300);
+      a = make_ack(7, 1, 5);
+      a.required = 1'b1;
+      issue_ack(a, 0);
+      expect_frame(ack_recipe(7, a), "required reply with a newer state");
+      step(3);
+      change_state(7);
+      step(80);
+      drain_frames(300);
+      if (sent_name.size() != sent0 + 2 || sent_ack[$] != acks_now[7].ack)
+        fail("required reply dropped or sent without the newest state");
+    end
+    $display("required replies: never dropped, newest state");
+
+    // ACKs of back-to-back in-order segments, each at the fixed count
+    begin
+      int conns[2];
+      int lens[4];
+      conns = '{3, 7};
+      lens  = '{1, 64, 512, 1448};
+      foreach (conns[ci]) begin
+        foreach (lens[li]) begin
+          int c;
+          int bytes;
+          int spacing;
+          int sent0;
+          ack_req_t a[4];
+          c = conns[ci];
+          bytes = 14 + (tmpl[c].vlan_present ? 4 : 0) + (tmpl[c].v6 ? 40 : 20) + 20 +
+              (tmpl[c].ts_ok ? 12 : 0) + lens[li];
+          if (bytes < 60) bytes = 60;
+          spacing = int'($floor(real'(bytes + 4 + 20) / WIRE_BYTES));
+          if (spacing < 3) spacing = 3;
+          sent0 = sent_name.size();
+          for (int i = 0; i < 4; i++) begin
+            new_state(c);
+            a[i] = make_ack(c, 0, 20);
+            @(posedge clk);
+            ack_valid <= 1'b1;
+            ack <= a[i];
+            ackst_valid <= 1'b1;
+            ackst <= state_msg(c);
+            expect_frame(ack_recipe(c, a[i]), $sformatf("back-to-back ACK %0d", i));
+            @(posedge clk);
+            ack_valid   <= 1'b0;
+            ackst_valid <= 1'b0;
+            step(spacing - 2);
+          end
+          drain_frames(400);
+          for (int i = 0; i < 4; i++) begin
+            if (sent_first[sent0+i] != a[i].stamp + stamp_t'(ACK_LATENCY))
+              fail($sformatf(
+                   "ACK %0d of segments of %0d bytes %0d cycles apart: first beat %0d cycles after its stamp",
+                   i,
+                   lens[li],
+                   spacing,
+                   16'(sent_first[sent0+i] - a[i].stamp)
+                   ));
+          end
+          step(20);
+        end
+      end
+    end
+    $display("back-to-back ACKs: each first beat exactly %0d cycles after its stamp", ACK_LATENCY);
 
     // Completion waits for both the retire and the last fetch of the send
     begin
@@ -965,6 +1212,7 @@ module tb_tx_build;
       expect_q.push_back(frame_of(t, r.seq, r.ack, 16'd0, 8'h14, 16'd0, 0, 0, 0, 0, '0, no_payload
                          ));
       expect_name.push_back("stateless RST");
+      expect_recipe.push_back(null);
       drain_frames(300);
     end
     $display("RST: frame matches");
@@ -993,6 +1241,7 @@ module tb_tx_build;
       do_seg(c, 32'h0000_1000, 600, fl_ack, 0, 0, 0, "segment whose read fails");
       void'(expect_q.pop_back());
       void'(expect_name.pop_back());
+      void'(expect_recipe.pop_back());
       do_seg(c, 32'h0000_1000 + 32'd600, 600, fl_ack, 0, 0, 0, "segment after the failed one");
       step(20);
       dma_err_next = 1;
@@ -1084,6 +1333,8 @@ module tb_tx_build;
       tready_pct  = 0;
       step(2);
       sent_name.delete();
+      sent_ack.delete();
+      sent_first.delete();
       queue_raw(1518, "blocking raw frame");
       // Its first beat waits at the MAC while the others get ready
       step(20);
