@@ -190,16 +190,82 @@ ACKs
 An ACK that is due when its receive event reaches W is built in that event.
 The transmit compute hands the header fields to the pure-ACK lane, which adds
 the checksum and starts the first beat exactly 40 cycles after the segment's
-last-beat stamp. With the transmitter idle, that gives one latency for every
-payload length and option mix. If a data segment of the same connection waits
-unstarted and unpaced in the segment store, the ACK rides on it instead: its
-ACK number, window, timestamp echo and ECN echo are patched at release with
-an incremental checksum update (RFC 1624), and no pure ACK is sent. Duplicate
-ACKs are always sent pure, because a peer counts only dataless ACKs as
-duplicates. Header fields split into a per-connection template written at
-establishment and per-segment fields computed in hardware, and the payload
-checksum accumulated during the DMA fetch, also follow the paper (section
-3.2.1).
+last-beat stamp. Lane ACKs keep their own event's fields and leave in event
+order, so with the transmitter idle every in-order segment gets its own ACK
+at that one count, whatever its payload length and options. The mux may pick
+a due lane ACK during the last two beats of the frame before it, which lets
+the ACKs of back-to-back segments follow each other without a gap.
+
+A data segment waits about a microsecond for its payload, and a window update
+or a newer ACK can leave in the meantime. Data segments, FINs and
+control-class frames therefore take their ACK fields when they leave rather
+than when they are built. The receive compute keeps the connection's ACK state
+(ACK number, window field, ``TSecr`` and ECE) in the receive bank with an
+8-bit version, bumps the version whenever one of these fields changes, and
+sends the new state from W to ``bmj_tx_build``. Events that send no frame
+count too, such as a ``POST_RECV`` that widens the window. A squashed event
+sends nothing.
+
+The window field is the posted edge minus ``RCV.NXT``, shifted right by the
+window scale and rounded down, or one unit when that gives zero while some
+posted space is free. It depends on the current state only. The right edge
+can fall back by less than one unit as ``RCV.NXT`` advances, which RFC 7323
+section 2.4 allows, and it passes the posted edge only by the one-unit
+minimum. For example, at scale 7 with 3,000 bytes posted, the window is 23
+units and the right edge lies 2,944 bytes out. After 1,000 bytes arrive the
+window is 15 units, and the right edge (2,920 bytes past the old ``RCV.NXT``)
+has fallen back by 24 bytes.
+
+``bmj_tx_build`` keeps the newest ACK state of every connection that has a
+frame waiting anywhere on the transmit side, in a table of 48 entries that is
+searched in parallel (``bmj_tx_build_acks``). A frame takes a reference on
+its connection's entry in the cycle its command or ACK request leaves W, and
+the entry is allocated then if the connection has none. The reference is
+returned when the frame leaves or is dropped. The next event of the same
+connection reaches W at least three cycles later, so its ACK state always
+finds the entry, and an assertion checks this. At most 41 frames can wait (16
+queued commands, 16 store slots, 8 lane entries and the lane's input
+register), so the table cannot fill.
+
+.. list-table:: ACK state table entry
+   :header-rows: 1
+
+   * - field
+     - contents
+   * - key
+     - connection and incarnation
+   * - references
+     - frames of the connection still waiting
+   * - newest
+     - version, ACK number, window, ``TSecr`` and ECE of the last ACK state
+   * - held
+     - the state of a CE-change ACK that has not left yet
+   * - last sent
+     - the newest version and the highest ACK number that left
+
+A frame is committed when the mux picks it. A data segment, FIN, control
+segment or required reply then takes its entry's state: the ACK number,
+window, ECE bit and ``TSecr`` are rewritten in the header, the TCP checksum is
+updated incrementally (RFC 1624) over two pipeline stages, and the version it
+carries becomes the last sent. A lane ACK is dropped at the head of the lane
+once a frame that left carried the same or a newer version. A duplicate ACK
+is dropped only once a frame with a higher ACK number left, and otherwise
+keeps its own ACK number and SACK blocks, because a peer counts only dataless
+ACKs as duplicates. Replies that a received segment requires are marked
+``required``: the reply to an unacceptable or old segment, to a window or
+keepalive probe, and a challenge ACK. They are never dropped and leave with
+the newest state, like a segment.
+
+Two kinds of frame are never patched. SYN and SYN-ACK segments carry their
+own unscaled window and ECN setup flags (RFC 7323 section 2.2). An ACK state
+with ``hold`` set belongs to the ACK that DCTCP sends at a change of CE state
+(RFC 8257 section 3.2). That ACK keeps its own fields, and until it has left,
+the other frames of the connection are patched with the held state instead of
+a newer one. DCTCP is not built yet, so nothing sets ``hold`` today.
+
+Header fields split into a per-connection template written at establishment
+and per-segment fields computed in hardware, and the payload checksum
+accumulated during the DMA fetch, follow the paper (section 3.2.1).
 
 Transmit path
 -------------
