@@ -35,6 +35,7 @@ rtl/tx/bmj_tx_build_pkg.sv
 rtl/tx/bmj_tx_build_hdr.sv
 rtl/tx/bmj_tx_build_piece.sv
 rtl/tx/bmj_tx_build_ring.sv
+rtl/tx/bmj_tx_build_fetch.sv
 rtl/tx/bmj_tx_build_seg.sv
 rtl/tx/bmj_tx_build_acks.sv
 rtl/tx/bmj_tx_build_lane.sv

@@ -98,6 +98,7 @@ module bmj_tx_build_out
   kind_e kind_r;
   logic rst_frame_r;
   logic data_frame_r;
+  logic pure_frame_r;
   slot_info_t info_r;
   logic [SEG_SLOT_W-1:0] slot_r;
   logic [HDR_BYTES*8-1:0] hdr_r;
@@ -282,7 +283,9 @@ module bmj_tx_build_out
     end
   end
 
-  assign o_store_rd_en = (state_r == ST_PATCH) || (state_r == ST_STREAM && advance);
+  // The read ahead stops at the last beat, whose next address may lie past the store
+  assign o_store_rd_en = (state_r == ST_PATCH) ||
+      (state_r == ST_STREAM && advance && beat_r != last_beat_r);
   assign o_store_rd_addr = STORE_ADDR_W'(int'(slot_r) * SLOT_BEATS +
       ((state_r == ST_PATCH) ? 0 : int'(beat_r) + 1));
   assign o_raw_ready = (state_r == ST_RAW) && advance;
@@ -352,6 +355,8 @@ module bmj_tx_build_out
       kind_r <= pick_lane ? KIND_LANE : KIND_SEG;
       rst_frame_r <= i_lane_rst;
       data_frame_r <= pick_data && i_info_data.has_payload;
+      pure_frame_r <= !pick_info.has_payload && !pick_info.flags.fin && !pick_info.flags.rst &&
+          !pick_info.flags.syn;
       slot_r <= pick_ctrl ? i_ctrl_slot : i_data_slot;
       info_r <= pick_info;
       info_r.patch <= pick_info.patchable;
@@ -424,7 +429,8 @@ module bmj_tx_build_out
     end else begin
       o_stat_frame <= frame_end;
       o_stat_data  <= frame_end && state_r == ST_STREAM && kind_r == KIND_SEG && data_frame_r;
-      o_stat_ack   <= frame_end && state_r == ST_STREAM && kind_r == KIND_LANE && !rst_frame_r;
+      o_stat_ack   <= frame_end && state_r == ST_STREAM &&
+          (kind_r == KIND_LANE ? !rst_frame_r : pure_frame_r);
       o_stat_rst   <= frame_end && state_r == ST_STREAM && kind_r == KIND_LANE && rst_frame_r;
       o_stat_raw   <= frame_end && state_r == ST_RAW;
     end

@@ -6,6 +6,7 @@ package bmj_tx_build_pkg;
   localparam int HDR_LEN_W = 8;
   localparam int SEG_SLOT_W = $clog2(N_SEG_SLOT);
   localparam int RING_W = RING_IDX_W;
+  localparam int PIECE_DEPTH = 4;
 
   // ACK state table: one entry per connection with a frame waiting. Up to
   // 16 commands queued, 16 store slots, 8 lane entries and the lane's input

@@ -1,10 +1,10 @@
 // Segment store of bmj_tx_build
 //
 // A segment command takes a store slot, asks the header builder for its
-// headers and the send ring for the host pieces of its payload, and issues one
-// DMA read per piece with the payload landing right after the headers. The
-// payload checksum is summed as the data lands. Slots are queued for output in
-// command order, control segments apart, and freed when the output is done.
+// headers and the send ring for the host pieces of its payload, which
+// bmj_tx_build_fetch reads into the slot right after the headers. Slots are
+// queued for output in command order, control segments apart, and freed when
+// the output is done.
 // Each command carries its ACK state table entry, taken at W.
 module bmj_tx_build_seg
   import bmj_pkg::*;
@@ -71,15 +71,9 @@ module bmj_tx_build_seg
   localparam int SEG_DEPTH = 16;
   localparam int SEG_RESERVE = 8;
   localparam int SEG_COUNT_W = $clog2(SEG_DEPTH + 1);
-  localparam int PIECE_DEPTH = 4;
   localparam int PIECE_COUNT_W = $clog2(PIECE_DEPTH + 1);
-  localparam int TRACK_DEPTH = 64;
-  localparam int TRACK_COUNT_W = $clog2(TRACK_DEPTH + 1);
   localparam int SLOT_COUNT_W = $clog2(N_SEG_SLOT + 1);
-  localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
   localparam int ID_W = width_of(N_CONN);
-  localparam int SUM_W = 16 + $clog2(DATA_W / 16) + 1;
-  localparam int SLOT_BEAT_W = $clog2(SLOT_BEATS);
 
   // Command queue
   logic seg_in_ready;
@@ -293,259 +287,51 @@ module bmj_tx_build_seg
   assign o_info_ctrl  = info_r[o_ctrl_slot];
   assign o_info_data  = info_r[o_data_slot];
 
-  // Pieces waiting for their DMA reads
-  logic piece_in_ready;
-  logic piece_valid;
-  logic piece_pop;
-  logic [SEG_SLOT_W+$bits(piece_t)*N_RING-1:0] piece_bits;
-  logic [SEG_SLOT_W-1:0] piece_slot;
-  piece_t [N_RING-1:0] piece_list;
-  logic [N_RING-1:0] piece_sent_r;
-  logic [N_RING-1:0] piece_left;
-  logic [$clog2(N_RING)-1:0] piece_pick;
-  logic piece_any;
-  logic piece_last;
-  logic piece_empty;
-
-  bmj_fifo #(
-      .WIDTH(SEG_SLOT_W + $bits(piece_t) * N_RING),
-      .DEPTH(PIECE_DEPTH)
-  ) u_piece_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_pieces_valid),
-      .o_ready(piece_in_ready),
-      .i_data ({i_pieces_slot, i_pieces}),
-      .o_valid(piece_valid),
-      .i_ready(piece_pop),
-      .o_data (piece_bits),
-      .o_count(piece_count)
-  );
-
-  assign {piece_slot, piece_list} = piece_bits;
+  // Payload fetch
+  conn_id_t [N_SEG_SLOT-1:0] slot_conn;
+  logic empty_valid;
+  logic [SEG_SLOT_W-1:0] empty_slot;
+  logic landed_valid;
+  logic [SEG_SLOT_W-1:0] landed_slot;
+  logic [15:0] landed_sum;
+  logic landed_err;
 
   always_comb begin
-    for (int k = 0; k < N_RING; k++) begin
-      piece_left[k] = piece_list[k].valid && !piece_sent_r[k];
-    end
-    piece_pick = '0;
-    piece_any  = 1'b0;
-    for (int k = N_RING - 1; k >= 0; k--) begin
-      if (piece_left[k]) begin
-        piece_pick = $clog2(N_RING)'(k);
-        piece_any  = 1'b1;
-      end
-    end
-    piece_last = 1'b1;
-    for (int k = 0; k < N_RING; k++) begin
-      if (piece_left[k] && k > int'(piece_pick)) begin
-        piece_last = 1'b0;
-      end
+    for (int i = 0; i < N_SEG_SLOT; i++) begin
+      slot_conn[i] = info_r[i].conn;
     end
   end
 
-  // A mapping that found nothing (stale incarnation) leaves the slot dropped
-  assign piece_empty = piece_valid && !piece_any && (piece_sent_r == '0);
-
-  // Read tracking, in issue order like the returned data
-  typedef struct packed {
-    logic [SEG_SLOT_W-1:0] slot;
-    conn_id_t conn;
-    logic [RING_W-1:0] idx;
-    logic [10:0] dst_off;
-    logic last;
-  } track_t;
-
-  track_t track_in;
-  logic track_in_ready;
-  logic track_valid;
-  logic track_pop;
-  logic [$bits(track_t)-1:0] track_bits;
-  track_t track_head;
-  logic [TRACK_COUNT_W-1:0] track_count;
-  logic issue;
-
-  assign issue = piece_valid && piece_any && track_in_ready;
-  assign o_rd_valid = issue;
-  assign o_rd_req.addr = piece_list[piece_pick].addr;
-  assign o_rd_req.len = piece_list[piece_pick].len;
-  assign o_rd_req.dst_off = piece_list[piece_pick].dst_off;
-  assign o_rd_req.user = 8'(piece_slot);
-  assign piece_pop = (issue && i_rd_ready && piece_last) || piece_empty;
-
-  assign track_in.slot = piece_slot;
-  assign track_in.conn = info_r[piece_slot].conn;
-  assign track_in.idx = piece_list[piece_pick].idx;
-  assign track_in.dst_off = piece_list[piece_pick].dst_off;
-  assign track_in.last = piece_last;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      piece_sent_r <= '0;
-    end else if (piece_pop) begin
-      piece_sent_r <= '0;
-    end else if (issue && i_rd_ready) begin
-      piece_sent_r[piece_pick] <= 1'b1;
-    end
-  end
-
-  bmj_fifo #(
-      .WIDTH($bits(track_t)),
-      .DEPTH(TRACK_DEPTH)
-  ) u_track_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(issue && i_rd_ready),
-      .o_ready(track_in_ready),
-      .i_data (track_in),
-      .o_valid(track_valid),
-      .i_ready(track_pop),
-      .o_data (track_bits),
-      .o_count(track_count)
+  bmj_tx_build_fetch #(
+      .DATA_W(DATA_W),
+      .N_RING(N_RING)
+  ) u_fetch (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_pieces_valid (i_pieces_valid),
+      .i_pieces_slot  (i_pieces_slot),
+      .i_pieces       (i_pieces),
+      .o_piece_count  (piece_count),
+      .i_slot_conn    (slot_conn),
+      .o_done_valid   (o_done_valid),
+      .o_done         (o_done),
+      .o_rd_valid     (o_rd_valid),
+      .i_rd_ready     (i_rd_ready),
+      .o_rd_req       (o_rd_req),
+      .i_rdd_valid    (i_rdd_valid),
+      .i_rdd_data     (i_rdd_data),
+      .i_rdd_keep     (i_rdd_keep),
+      .i_rdd_meta     (i_rdd_meta),
+      .i_store_rd_en  (i_store_rd_en),
+      .i_store_rd_addr(i_store_rd_addr),
+      .o_store_rd_data(o_store_rd_data),
+      .o_empty_valid  (empty_valid),
+      .o_empty_slot   (empty_slot),
+      .o_landed_valid (landed_valid),
+      .o_landed_slot  (landed_slot),
+      .o_landed_sum   (landed_sum),
+      .o_landed_err   (landed_err)
   );
-
-  assign track_head = track_t'(track_bits);
-  assign track_pop  = i_rdd_valid && i_rdd_meta.last;
-
-  // Landing. A beat whose upper lanes belong to the next piece is held and
-  // merged with it, so the store needs no byte enables.
-  logic first_beat_r;
-  logic [SLOT_BEAT_W-1:0] beat_idx_r;
-  logic [SLOT_BEAT_W-1:0] beat_idx;
-  logic hold_valid_r;
-  logic [DATA_W-1:0] hold_data_r;
-  logic [DATA_W/8-1:0] hold_keep_r;
-  logic [SLOT_BEAT_W-1:0] hold_beat_r;
-  logic [DATA_W-1:0] merged_data;
-  logic [DATA_W/8-1:0] merged_keep;
-  logic seg_last_beat;
-  logic store_wr_en;
-  logic [STORE_ADDR_W-1:0] store_wr_addr;
-
-  assign beat_idx = first_beat_r ? SLOT_BEAT_W'(track_head.dst_off >> BEAT_SHIFT) :
-      beat_idx_r + 1'b1;
-  assign seg_last_beat = i_rdd_meta.last && track_head.last;
-
-  always_comb begin
-    merged_data = i_rdd_data;
-    merged_keep = i_rdd_keep;
-    if (hold_valid_r && hold_beat_r == beat_idx) begin
-      for (int b = 0; b < BEAT_BYTES; b++) begin
-        if (!i_rdd_keep[b]) begin
-          merged_data[8*b+:8] = hold_data_r[8*b+:8];
-        end
-      end
-      merged_keep = i_rdd_keep | hold_keep_r;
-    end
-  end
-
-  assign store_wr_en   = i_rdd_valid && (merged_keep[BEAT_BYTES-1] || seg_last_beat);
-  assign store_wr_addr = STORE_ADDR_W'(int'(track_head.slot) * SLOT_BEATS + int'(beat_idx));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      first_beat_r <= 1'b1;
-      beat_idx_r   <= '0;
-      hold_valid_r <= 1'b0;
-    end else if (i_rdd_valid) begin
-      first_beat_r <= i_rdd_meta.last;
-      beat_idx_r   <= beat_idx;
-      hold_valid_r <= !store_wr_en;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_rdd_valid) begin
-      hold_data_r <= merged_data;
-      hold_keep_r <= merged_keep;
-      hold_beat_r <= beat_idx;
-    end
-  end
-
-  bmj_ram_1r1w #(
-      .WIDTH  (DATA_W),
-      .DEPTH  (STORE_DEPTH),
-      .OUT_REG(0)
-  ) u_store (
-      .i_clk    (i_clk),
-      .i_wr_en  (store_wr_en),
-      .i_wr_addr(store_wr_addr),
-      .i_wr_data(merged_data),
-      .i_rd_en  (i_store_rd_en),
-      .i_rd_addr(i_store_rd_addr),
-      .o_rd_data(o_store_rd_data)
-  );
-
-  // Fetch completion per send-ring entry
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_done_valid <= 1'b0;
-    end else begin
-      o_done_valid <= track_pop;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_done.conn <= track_head.conn;
-    o_done.idx  <= track_head.idx;
-    o_done.err  <= i_rdd_meta.err;
-  end
-
-  // Payload checksum, two cycles behind the data
-  logic csum_valid;
-  logic [SUM_W-1:0] csum_sum;
-  logic [1:0] csum_end_r;
-  logic [1:0][SEG_SLOT_W-1:0] csum_slot_r;
-  logic [1:0] csum_err_r;
-  logic seg_err_r;
-  logic [15:0] csum_acc_r;
-  logic [15:0] csum_beat;
-  logic [15:0] csum_total;
-  logic [16:0] csum_once;
-
-  bmj_csum_tree #(
-      .DATA_W(DATA_W)
-  ) u_csum (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_rdd_valid),
-      .i_data (i_rdd_data),
-      .i_keep (i_rdd_keep),
-      .o_valid(csum_valid),
-      .o_sum  (csum_sum)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      csum_end_r <= '0;
-      csum_err_r <= '0;
-      seg_err_r  <= 1'b0;
-    end else begin
-      csum_end_r <= {csum_end_r[0], i_rdd_valid && seg_last_beat};
-      csum_err_r <= {csum_err_r[0], i_rdd_valid && i_rdd_meta.err};
-      if (csum_valid && csum_end_r[1]) begin
-        seg_err_r <= 1'b0;
-      end else if (csum_err_r[1]) begin
-        seg_err_r <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    csum_slot_r <= {csum_slot_r[0], track_head.slot};
-  end
-
-  assign csum_once  = {1'b0, csum_sum[15:0]} + 17'(csum_sum[SUM_W-1:16]);
-  assign csum_beat  = csum_once[15:0] + {15'd0, csum_once[16]};
-  assign csum_total = csum_add(csum_acc_r, csum_beat);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      csum_acc_r <= '0;
-    end else if (csum_valid) begin
-      csum_acc_r <= csum_end_r[1] ? 16'd0 : csum_total;
-    end
-  end
 
   // Retransmission count: a segment that starts below the highest end sent
   logic hi_rd_valid_r;
@@ -622,11 +408,11 @@ module bmj_tx_build_seg
       if (hdr_out_valid) begin
         hdr_done_r[hdr_out_slot] <= 1'b1;
       end
-      if (piece_empty) begin
-        fetch_done_r[piece_slot] <= 1'b1;
+      if (empty_valid) begin
+        fetch_done_r[empty_slot] <= 1'b1;
       end
-      if (csum_valid && csum_end_r[1]) begin
-        fetch_done_r[csum_slot_r[1]] <= 1'b1;
+      if (landed_valid) begin
+        fetch_done_r[landed_slot] <= 1'b1;
       end
     end
   end
@@ -656,13 +442,13 @@ module bmj_tx_build_seg
       info_r[hdr_out_slot].tcp_off <= hdr_out_tcp_off;
       info_r[hdr_out_slot].hdr_sum <= hdr_out_sum;
     end
-    if (piece_empty) begin
-      info_r[piece_slot].drop <= 1'b1;
+    if (empty_valid) begin
+      info_r[empty_slot].drop <= 1'b1;
     end
-    if (csum_valid && csum_end_r[1]) begin
-      info_r[csum_slot_r[1]].pay_sum <= csum_total;
-      if (seg_err_r || csum_err_r[1]) begin
-        info_r[csum_slot_r[1]].drop <= 1'b1;
+    if (landed_valid) begin
+      info_r[landed_slot].pay_sum <= landed_sum;
+      if (landed_err) begin
+        info_r[landed_slot].drop <= 1'b1;
       end
     end
     if (i_barrier_valid) begin
@@ -678,8 +464,6 @@ module bmj_tx_build_seg
 `ifndef SYNTHESIS
   a_seg_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_seg_valid |-> seg_in_ready);
-  a_piece_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pieces_valid |-> piece_in_ready);
   a_queues_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       seg_pop |-> (ctrl_q_ready && data_q_ready));
@@ -689,18 +473,6 @@ module bmj_tx_build_seg
   a_frame_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       seg_pop |-> (int'(seg_hdr_len) + int'(seg_head.len) <= SEG_SLOT_BYTES));
-  a_track_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rdd_valid |-> track_valid);
-  a_track_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(track_count) <= TRACK_DEPTH);
-  a_hold_merges :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_rdd_valid && hold_valid_r) |-> (hold_beat_r == beat_idx));
-  a_rd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_rd_valid && !i_rd_ready) |=> (o_rd_valid && $stable(
-      o_rd_req
-  )));
   a_free_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free_valid |-> busy_r[i_free_slot]);
 `endif
