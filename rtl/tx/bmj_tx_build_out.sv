@@ -3,8 +3,12 @@
 // At each frame boundary we pick, in order, a due lane frame (pure ACK or
 // RST), a control segment, a raw frame and a data segment, and stream it one
 // beat per cycle. A lane frame's first beat leaves OUT_LEAD cycles after it is
-// picked. A segment first gets its TCP checksum and piggyback patch applied to
-// the header register, then merges header and store beats.
+// picked. A segment, and a required reply from the lane, takes its
+// connection's newest ACK state when picked, gets its TCP checksum and that
+// patch applied to the header register, then merges header and store beats.
+// A lane frame that keeps its own fields can also be picked during the last
+// two beats of the frame before it, so ACKs of back-to-back segments follow
+// each other without a gap.
 module bmj_tx_build_out
   import bmj_pkg::*;
   import bmj_tx_build_pkg::*;
@@ -24,6 +28,7 @@ module bmj_tx_build_out
     input logic i_lane_rst,
     input logic [HDR_LEN_W-1:0] i_lane_len,
     input logic [LANE_W-1:0] i_lane_idx,
+    input slot_info_t i_lane_info,
     output logic o_lane_take,
     output logic o_lane_rd_en,
     output logic [LANE_W-1:0] o_lane_rd_idx,
@@ -45,6 +50,10 @@ module bmj_tx_build_out
     input logic [DATA_W-1:0] i_store_rd_data,
     output logic o_free_valid,
     output logic [SEG_SLOT_W-1:0] o_free_slot,
+
+    input ack_fields_t [ACKS_DEPTH-1:0] i_fresh,
+    output logic o_done_valid,
+    output ack_done_t o_done,
 
     input logic i_raw_valid,
     output logic o_raw_ready,
@@ -89,6 +98,7 @@ module bmj_tx_build_out
   kind_e kind_r;
   logic rst_frame_r;
   logic data_frame_r;
+  logic pure_frame_r;
   slot_info_t info_r;
   logic [SEG_SLOT_W-1:0] slot_r;
   logic [HDR_BYTES*8-1:0] hdr_r;
@@ -126,13 +136,25 @@ module bmj_tx_build_out
     end
   end
 
+  // Lane frame picked while streaming. On the second-to-last beat its header
+  // waits at the lane RAM output and is loaded with the last beat.
+  logic early_lane;
+  logic early_wait_r;
+  slot_info_t next_info_r;
+  logic [10:0] next_len_r;
+  logic next_rst_r;
+
+  assign early_lane = state_r == ST_STREAM && advance && !early_wait_r && i_lane_due &&
+      !i_lane_drop && !i_lane_info.patchable &&
+      (beat_r == last_beat_r || beat_r + 1'b1 == last_beat_r);
+
   assign drop_lane = pick_lane && i_lane_drop;
   assign drop_ctrl = pick_ctrl && i_info_ctrl.drop;
   assign drop_data = pick_data && i_info_data.drop;
-  assign o_lane_take = pick_lane;
+  assign o_lane_take = pick_lane || early_lane;
   assign o_take_ctrl = pick_ctrl;
   assign o_take_data = pick_data;
-  assign o_lane_rd_en = pick_lane;
+  assign o_lane_rd_en = pick_lane || early_lane;
   assign o_lane_rd_idx = i_lane_idx;
   assign o_hdr_rd_en = pick_ctrl || pick_data;
   assign o_hdr_rd_slot = pick_ctrl ? i_ctrl_slot : i_data_slot;
@@ -140,7 +162,7 @@ module bmj_tx_build_out
       (state_r == ST_STREAM && kind_r == KIND_SEG && advance && beat_r == last_beat_r);
   assign o_free_slot = drop_ctrl ? i_ctrl_slot : (drop_data ? i_data_slot : slot_r);
 
-  // Checksum with the piggyback patch as an RFC 1624 update of the words it
+  // Checksum with the ACK patch as an RFC 1624 update of the words it
   // changes. The flags word differs only in its low byte.
   logic [PATCH_TERMS-1:0][15:0] terms;
   logic [19:0] part_a_r;
@@ -159,13 +181,13 @@ module bmj_tx_build_out
       terms[3] = ~info_r.ack[15:0];
       terms[4] = ~info_r.wnd;
       terms[5] = ~{8'd0, info_r.flags};
-      terms[6] = info_r.new_ack[31:16];
-      terms[7] = info_r.new_ack[15:0];
-      terms[8] = info_r.new_wnd;
-      terms[9] = {8'd0, info_r.flags[7], info_r.new_ece, info_r.flags[5:0]};
+      terms[6] = info_r.fresh.ack[31:16];
+      terms[7] = info_r.fresh.ack[15:0];
+      terms[8] = info_r.fresh.wnd;
+      terms[9] = {8'd0, info_r.flags[7], info_r.fresh.ece, info_r.flags[5:0]};
       if (info_r.ts_present) begin
-        terms[10] = csum_add(~info_r.tsecr[31:16], info_r.new_tsecr[31:16]);
-        terms[11] = csum_add(~info_r.tsecr[15:0], info_r.new_tsecr[15:0]);
+        terms[10] = csum_add(~info_r.tsecr[31:16], info_r.fresh.tsecr[31:16]);
+        terms[11] = csum_add(~info_r.tsecr[15:0], info_r.fresh.tsecr[15:0]);
       end
     end
   end
@@ -182,6 +204,28 @@ module bmj_tx_build_out
     csum_r <= ~total_fold;
   end
 
+  // What the picked frame carries, reported at its pick
+  slot_info_t pick_info;
+  ack_fields_t pick_fresh;
+  logic pick_any;
+  logic pick_drop;
+
+  assign pick_info = (pick_lane || early_lane) ? i_lane_info :
+      (pick_ctrl ? i_info_ctrl : i_info_data);
+  assign pick_fresh = i_fresh[pick_info.entry];
+  assign pick_any = pick_lane || early_lane || pick_ctrl || pick_data;
+  assign pick_drop = drop_lane || drop_ctrl || drop_data;
+
+  always_comb begin
+    o_done = '0;
+    o_done_valid = pick_any && pick_info.has_entry;
+    o_done.entry = pick_info.entry;
+    o_done.sent = !pick_drop;
+    o_done.own = !pick_info.patchable;
+    o_done.version = pick_info.patchable ? pick_fresh.version : pick_info.version;
+    o_done.ack = pick_info.patchable ? pick_fresh.ack : pick_info.ack;
+  end
+
   // Header patch at the template's offsets
   logic [HDR_BYTES*8-1:0] hdr_patched;
   int tcp_off;
@@ -194,18 +238,18 @@ module bmj_tx_build_out
       if (b == tcp_off) begin
         if (info_r.patch) begin
           for (int k = 0; k < 4; k++) begin
-            hdr_patched[8*(b+8+k)+:8] = info_r.new_ack[8*(3-k)+:8];
+            hdr_patched[8*(b+8+k)+:8] = info_r.fresh.ack[8*(3-k)+:8];
           end
-          hdr_patched[8*(b+13)+6]  = info_r.new_ece;
-          hdr_patched[8*(b+14)+:8] = info_r.new_wnd[15:8];
-          hdr_patched[8*(b+15)+:8] = info_r.new_wnd[7:0];
+          hdr_patched[8*(b+13)+6]  = info_r.fresh.ece;
+          hdr_patched[8*(b+14)+:8] = info_r.fresh.wnd[15:8];
+          hdr_patched[8*(b+15)+:8] = info_r.fresh.wnd[7:0];
         end
         hdr_patched[8*(b+16)+:8] = csum_r[15:8];
         hdr_patched[8*(b+17)+:8] = csum_r[7:0];
       end
       if (b == tcp_off + 28 && info_r.patch && info_r.ts_present) begin
         for (int k = 0; k < 4; k++) begin
-          hdr_patched[8*(b+k)+:8] = info_r.new_tsecr[8*(3-k)+:8];
+          hdr_patched[8*(b+k)+:8] = info_r.fresh.tsecr[8*(3-k)+:8];
         end
       end
     end
@@ -239,10 +283,22 @@ module bmj_tx_build_out
     end
   end
 
-  assign o_store_rd_en = (state_r == ST_PATCH) || (state_r == ST_STREAM && advance);
+  // The read ahead stops at the last beat, whose next address may lie past the store
+  assign o_store_rd_en = (state_r == ST_PATCH) ||
+      (state_r == ST_STREAM && advance && beat_r != last_beat_r);
   assign o_store_rd_addr = STORE_ADDR_W'(int'(slot_r) * SLOT_BEATS +
       ((state_r == ST_PATCH) ? 0 : int'(beat_r) + 1));
   assign o_raw_ready = (state_r == ST_RAW) && advance;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      early_wait_r <= 1'b0;
+    end else if (early_lane && beat_r != last_beat_r) begin
+      early_wait_r <= 1'b1;
+    end else if (state_r == ST_STREAM && advance && beat_r == last_beat_r) begin
+      early_wait_r <= 1'b0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -261,7 +317,7 @@ module bmj_tx_build_out
             state_r <= ST_RAW;
           end
         end
-        ST_LOAD:  state_r <= (kind_r == KIND_LANE) ? ST_STREAM : ST_SUM;
+        ST_LOAD:  state_r <= (kind_r == KIND_LANE && !info_r.patch) ? ST_STREAM : ST_SUM;
         ST_SUM:   state_r <= ST_PATCH;
         ST_PATCH: state_r <= ST_STREAM;
         ST_STREAM: begin
@@ -269,7 +325,13 @@ module bmj_tx_build_out
             o_tx_tvalid <= 1'b1;
             o_tx_tlast  <= (beat_r == last_beat_r);
             if (beat_r == last_beat_r) begin
-              state_r <= ST_IDLE;
+              if (early_wait_r) begin
+                state_r <= ST_STREAM;
+              end else if (early_lane) begin
+                state_r <= ST_LOAD;
+              end else begin
+                state_r <= ST_IDLE;
+              end
             end
           end
         end
@@ -293,8 +355,12 @@ module bmj_tx_build_out
       kind_r <= pick_lane ? KIND_LANE : KIND_SEG;
       rst_frame_r <= i_lane_rst;
       data_frame_r <= pick_data && i_info_data.has_payload;
+      pure_frame_r <= !pick_info.has_payload && !pick_info.flags.fin && !pick_info.flags.rst &&
+          !pick_info.flags.syn;
       slot_r <= pick_ctrl ? i_ctrl_slot : i_data_slot;
-      info_r <= pick_ctrl ? i_info_ctrl : i_info_data;
+      info_r <= pick_info;
+      info_r.patch <= pick_info.patchable;
+      info_r.fresh <= pick_fresh;
       frame_len_r <= pick_lane ? 11'(i_lane_len) : (pick_ctrl ? i_info_ctrl.frame_len :
           i_info_data.frame_len);
     end
@@ -308,6 +374,34 @@ module bmj_tx_build_out
     if (state_r == ST_STREAM && advance) begin
       beat_r <= beat_r + 1'b1;
     end
+
+    // Lane frame picked during the last two beats
+    if (early_lane) begin
+      next_info_r <= i_lane_info;
+      next_len_r <= 11'(i_lane_len);
+      next_rst_r <= i_lane_rst;
+    end
+    if (early_lane && beat_r == last_beat_r) begin
+      beat_r <= '0;
+      kind_r <= KIND_LANE;
+      rst_frame_r <= i_lane_rst;
+      data_frame_r <= 1'b0;
+      info_r <= i_lane_info;
+      info_r.patch <= 1'b0;
+      frame_len_r <= 11'(i_lane_len);
+    end
+    if (state_r == ST_STREAM && advance && beat_r == last_beat_r && early_wait_r) begin
+      beat_r <= '0;
+      kind_r <= KIND_LANE;
+      rst_frame_r <= next_rst_r;
+      data_frame_r <= 1'b0;
+      info_r <= next_info_r;
+      info_r.patch <= 1'b0;
+      frame_len_r <= next_len_r;
+      hdr_r <= i_lane_rd_data;
+      last_beat_r <= BEAT_W'(((int'(next_len_r) + BEAT_BYTES - 1) >> BEAT_SHIFT) - 1);
+    end
+
     if (state_r == ST_STREAM && advance) begin
       o_tx_tdata <= beat_data;
       o_tx_tkeep <= beat_keep;
@@ -335,7 +429,8 @@ module bmj_tx_build_out
     end else begin
       o_stat_frame <= frame_end;
       o_stat_data  <= frame_end && state_r == ST_STREAM && kind_r == KIND_SEG && data_frame_r;
-      o_stat_ack   <= frame_end && state_r == ST_STREAM && kind_r == KIND_LANE && !rst_frame_r;
+      o_stat_ack   <= frame_end && state_r == ST_STREAM &&
+          (kind_r == KIND_LANE ? !rst_frame_r : pure_frame_r);
       o_stat_rst   <= frame_end && state_r == ST_STREAM && kind_r == KIND_LANE && rst_frame_r;
       o_stat_raw   <= frame_end && state_r == ST_RAW;
     end
@@ -359,6 +454,14 @@ module bmj_tx_build_out
   a_frame_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == ST_STREAM) |-> (int'(last_beat_r) < SLOT_BEATS));
+  // The lane's verdict on its next head, registered a cycle after the take,
+  // sees the departure recorded at this pick
+  a_done_before_next_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_done_valid && o_done.sent) |=> !(pick_lane || early_lane));
+  a_early_header_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      early_wait_r |-> (state_r == ST_STREAM && !o_lane_rd_en));
 `endif
 
 endmodule
