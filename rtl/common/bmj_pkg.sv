@@ -715,27 +715,46 @@ package bmj_pkg;
     inc_t inc;
   } barrier_req_t;
 
-  // Global statistics counter indices
-  typedef enum logic [4:0] {
-    STAT_RX_FRAMES = 5'd0,
-    STAT_RX_DROP_NO_SLOT = 5'd1,
-    STAT_RX_DROP_ERR = 5'd2,
-    STAT_RX_DROP_INIT = 5'd3,
-    STAT_RX_CSUM_FAIL = 5'd4,
-    STAT_RX_EXC = 5'd5,
-    STAT_RX_EXC_DROP = 5'd6,
-    STAT_RX_RST_SENT = 5'd7,
-    STAT_TX_FRAMES = 5'd8,
-    STAT_TX_DATA_SEGS = 5'd9,
-    STAT_TX_PURE_ACKS = 5'd10,
-    STAT_TX_RTX_SEGS = 5'd11,
-    STAT_TX_RAW = 5'd12,
-    STAT_RX_SEGS = 5'd13,
-    STAT_RX_OOO = 5'd14,
-    STAT_RX_DUP = 5'd15
+  // Global statistics counter indices. Exception class r is counted at STAT_EXC_BASE + r.
+  localparam int STAT_INDEX_W = 6;
+  localparam int STAT_EXC_BASE = 32;
+
+  typedef enum logic [STAT_INDEX_W-1:0] {
+    STAT_RX_FRAMES = 6'd0,
+    STAT_RX_DROP_NO_SLOT = 6'd1,
+    STAT_RX_DROP_ERR = 6'd2,
+    STAT_RX_DROP_INIT = 6'd3,
+    STAT_RX_CSUM_FAIL = 6'd4,
+    STAT_RX_EXC = 6'd5,
+    STAT_RX_EXC_DROP = 6'd6,
+    STAT_RX_RST_SENT = 6'd7,
+    STAT_TX_FRAMES = 6'd8,
+    STAT_TX_DATA_SEGS = 6'd9,
+    STAT_TX_PURE_ACKS = 6'd10,
+    STAT_TX_RTX_SEGS = 6'd11,
+    STAT_TX_RAW = 6'd12,
+    STAT_RX_BYTES = 6'd13,
+    STAT_TX_BYTES = 6'd14,
+    STAT_RX_DROP_BACKLOG = 6'd15,
+    STAT_TX_DROP_RST = 6'd16,
+    STAT_CONN_OPENED = 6'd17,
+    STAT_CONN_CLOSED = 6'd18,
+    STAT_CONN_RESET = 6'd19,
+    STAT_CONN_TIMEOUT = 6'd20,
+    STAT_EXC_ARP = 6'd33,
+    STAT_EXC_ICMP = 6'd34,
+    STAT_EXC_NON_TCP = 6'd35,
+    STAT_EXC_NOT_LOCAL = 6'd36,
+    STAT_EXC_IP_FRAGMENT = 6'd37,
+    STAT_EXC_IPV6_EXT = 6'd38,
+    STAT_EXC_BAD_ETH = 6'd39,
+    STAT_EXC_BAD_IP = 6'd40,
+    STAT_EXC_BAD_IP_CSUM = 6'd41,
+    STAT_EXC_BAD_TCP = 6'd42,
+    STAT_EXC_OTHER_ETHERTYPE = 6'd43
   } stat_e;
 
-  localparam int N_STATS = 16;
+  localparam int N_STATS = 48;
 
   // 32-bit serial number comparison (RFC 1982)
   function automatic logic seq_lt(input seq_t a, input seq_t b);

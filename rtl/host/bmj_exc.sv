@@ -2,10 +2,11 @@
 //
 // Exception frames from bmj_rx_parse are paired in order with raw receive buffers
 // posted by the host and written out by DMA straight from their frame slot. The
-// slot is returned and a completion sent once the write response arrives; with no
-// buffer posted, the frame is dropped and its slot returned at once. Raw transmit
-// frames are fetched by DMA into a two-frame local buffer and streamed to tx_build
-// one frame at a time, each completed after its last beat has left.
+// slot is returned and a completion sent once the write response arrives. With no
+// buffer posted, or with PEND_DEPTH frames already waiting, the frame is dropped
+// and its slot returned at once. Raw transmit frames are fetched by DMA into a
+// two-frame local buffer and streamed to tx_build one frame at a time, each
+// completed after its last beat has left.
 module bmj_exc
   import bmj_pkg::*;
 #(
@@ -51,7 +52,10 @@ module bmj_exc
   localparam int LANE_W = $clog2(BYTES);
   localparam int POST_DEPTH = 16;
   localparam int SEND_DEPTH = 4;
-  localparam int PEND_W = $clog2(N_RX_SLOT);
+  // Raw frames keep their frame slots until the host buffer is written, so we let
+  // at most a quarter of the slots wait here and keep the rest for connections.
+  localparam int PEND_DEPTH = N_RX_SLOT / 4;
+  localparam int PEND_W = $clog2(PEND_DEPTH);
   localparam int N_TX_BUF = 2;
   localparam int TX_BUF_W = $clog2(N_TX_BUF);
   localparam int TX_SLOT_BEATS = RX_SLOT_BYTES / BYTES;
@@ -96,13 +100,14 @@ module bmj_exc
     logic [63:0] cookie;
   } pend_t;
 
-  pend_t pend_r[N_RX_SLOT];
-  logic [N_RX_SLOT-1:0] pend_err_r;
+  pend_t pend_r[PEND_DEPTH];
+  logic [PEND_DEPTH-1:0] pend_err_r;
   logic [PEND_W:0] wr_ptr_r;
   logic [PEND_W:0] issue_ptr_r;
   logic [PEND_W:0] resp_ptr_r;
   logic [PEND_W:0] retire_ptr_r;
   logic pend_full;
+  logic [PEND_W:0] pend_used;
   logic accept;
   logic drop;
   logic issue;
@@ -110,6 +115,7 @@ module bmj_exc
   pend_t issue_entry;
   pend_t retire_entry;
 
+  assign pend_used = wr_ptr_r - retire_ptr_r;
   assign pend_full = (wr_ptr_r[PEND_W] != retire_ptr_r[PEND_W]) &&
       (wr_ptr_r[PEND_W-1:0] == retire_ptr_r[PEND_W-1:0]);
   assign accept = i_exc_valid && post_ready && !pend_full;
@@ -376,6 +382,9 @@ module bmj_exc
       o_stat_inc <= '0;
       o_stat_inc[int'(STAT_RX_EXC)] <= retire;
       o_stat_inc[int'(STAT_RX_EXC_DROP)] <= drop;
+      if (i_exc_valid) begin
+        o_stat_inc[STAT_EXC_BASE+int'(i_exc.reason)] <= 1'b1;
+      end
 
       // Completion register
       if (cpl_load) begin
@@ -453,8 +462,12 @@ module bmj_exc
 
   // Checks
 `ifndef SYNTHESIS
-  a_pend_never_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_exc_valid |-> !pend_full);
+  a_pend_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(pend_used) <= PEND_DEPTH);
+  a_reason_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_exc_valid |-> (i_exc.reason != EXC_NONE) && (i_exc.reason <= EXC_OTHER_ETHERTYPE));
   a_resp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wrr_valid |-> (resp_ptr_r != issue_ptr_r));

@@ -77,7 +77,7 @@ module bmj_host
     input logic i_exc_cpl_valid,
     output logic o_exc_cpl_ready,
     input cpl_req_t i_exc_cpl,
-    output logic [4:0] o_stat_rd_idx,
+    output logic [STAT_INDEX_W-1:0] o_stat_rd_idx,
     input logic [63:0] i_stat_rd_value
 );
 

@@ -41,13 +41,13 @@ module bmj_host_regs
     output qp_rd_t o_qp_rd,
     input logic [31:0] i_qp_rd_data,
 
-    output logic [ 4:0] o_stat_rd_idx,
-    input  logic [63:0] i_stat_rd_value
+    output logic [STAT_INDEX_W-1:0] o_stat_rd_idx,
+    input logic [63:0] i_stat_rd_value
 );
 
   localparam logic [31:0] ID_VALUE = 32'h424D_4A31;
   localparam logic [31:0] BUILD_VALUE = {16'(N_CONN / 64), 8'(N_QP), 8'(DATA_W / 8)};
-  localparam int STAT_VISIBLE = 13;
+  localparam logic [LITE_ADDR_W-1:3] STAT_FIRST = 13'h0010;
   localparam logic [3:0] QP_PAGE = 4'h1;
 
   // Global register offsets
@@ -125,7 +125,6 @@ module bmj_host_regs
   logic rd2_qp_r;
   logic rd2_stat_lo_r;
   logic rd2_stat_hi_r;
-  logic rd2_stat_zero_r;
   logic [31:0] rd2_glob_r;
   logic [31:0] stat_hi_r;
   logic r_valid_r;
@@ -133,7 +132,7 @@ module bmj_host_regs
   logic launch_read;
   logic [31:0] glob_rd;
   logic rd1_stat;
-  logic [3:0] rd1_stat_idx;
+  logic [LITE_ADDR_W-1:3] rd1_stat_off;
 
   function automatic logic is_qp_addr(input logic [LITE_ADDR_W-1:6] addr);
     return (addr[15:12] == QP_PAGE) && (int'(addr[11:6]) < N_QP);
@@ -289,10 +288,11 @@ module bmj_host_regs
   assign o_qp_rd.qp = QP_W'(rd1_addr_r[11:6]);
   assign o_qp_rd.idx = qp_reg_e'(rd1_addr_r[5:2]);
 
-  // Statistics: the value is registered one cycle after the index
-  assign rd1_stat = (rd1_addr_r[15:8] == '0) && rd1_addr_r[7];
-  assign rd1_stat_idx = rd1_addr_r[6:3];
-  assign o_stat_rd_idx = {1'b0, rd1_stat_idx};
+  // Statistics from 0x0080, one 8-byte pair per counter
+  assign rd1_stat_off = rd1_addr_r[LITE_ADDR_W-1:3] - STAT_FIRST;
+  assign rd1_stat = (rd1_addr_r[LITE_ADDR_W-1:3] >= STAT_FIRST) &&
+      (int'(rd1_stat_off) < N_STATS);
+  assign o_stat_rd_idx = rd1_stat_off[STAT_INDEX_W+2:3];
 
   always_comb begin
     glob_rd = '0;
@@ -326,7 +326,6 @@ module bmj_host_regs
     rd2_qp_r <= is_qp_addr(rd1_addr_r[LITE_ADDR_W-1:6]);
     rd2_stat_lo_r <= rd1_stat && !rd1_addr_r[2];
     rd2_stat_hi_r <= rd1_stat && rd1_addr_r[2];
-    rd2_stat_zero_r <= int'(rd1_stat_idx) >= STAT_VISIBLE;
     rd2_glob_r <= glob_rd;
   end
 
@@ -334,7 +333,7 @@ module bmj_host_regs
     if (!i_rst_n) begin
       stat_hi_r <= '0;
     end else if (rd2_valid_r && rd2_stat_lo_r) begin
-      stat_hi_r <= rd2_stat_zero_r ? '0 : i_stat_rd_value[63:32];
+      stat_hi_r <= i_stat_rd_value[63:32];
     end
   end
 
@@ -343,7 +342,7 @@ module bmj_host_regs
       if (rd2_qp_r) begin
         r_data_r <= i_qp_rd_data;
       end else if (rd2_stat_lo_r) begin
-        r_data_r <= rd2_stat_zero_r ? '0 : i_stat_rd_value[31:0];
+        r_data_r <= i_stat_rd_value[31:0];
       end else if (rd2_stat_hi_r) begin
         r_data_r <= stat_hi_r;
       end else begin

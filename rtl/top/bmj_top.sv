@@ -255,7 +255,7 @@ module bmj_top
   logic exc_cpl_valid;
   logic exc_cpl_ready;
   cpl_req_t exc_cpl;
-  logic [4:0] stat_rd_idx;
+  logic [STAT_INDEX_W-1:0] stat_rd_idx;
   logic [63:0] stat_rd_value;
   logic [N_STATS-1:0] exc_stat_inc;
   logic [N_STATS-1:0] stat_inc;
@@ -805,12 +805,22 @@ module bmj_top
       .o_stat_inc      (exc_stat_inc)
   );
 
-  bmj_stats u_stats (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_inc     (stat_inc),
-      .i_rd_idx  (stat_rd_idx),
-      .o_rd_value(stat_rd_value)
+  bmj_stats #(
+      .DATA_W(DATA_W)
+  ) u_stats (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_inc          (stat_inc),
+      .i_rx_beat      (i_rx_tvalid && o_rx_tready),
+      .i_rx_keep      (i_rx_tkeep),
+      .i_tx_beat      (o_tx_tvalid && i_tx_tready),
+      .i_tx_keep      (o_tx_tkeep),
+      .i_alloc_valid  (ins_valid),
+      .i_release_valid(release_valid),
+      .i_state_valid  (rx_cpl_valid),
+      .i_state        (rx_cpl),
+      .i_rd_idx       (stat_rd_idx),
+      .o_rd_value     (stat_rd_value)
   );
 
 endmodule

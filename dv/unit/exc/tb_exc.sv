@@ -106,6 +106,9 @@ module tb_exc;
   int n_drop_stat = 0;
   int exp_exc_stat = 0;
   int exp_drop_stat = 0;
+  int n_class_stat[16];
+  bit hold_writes = 0;
+  int exp_class_stat[16];
 
   // DMA model: writes answered after a delay in order, reads returned in order
   typedef struct {
@@ -146,12 +149,16 @@ module tb_exc;
       if (free_valid) frees_seen.push_back(int'(free_slot));
       if (stat_inc[STAT_RX_EXC]) n_exc_stat++;
       if (stat_inc[STAT_RX_EXC_DROP]) n_drop_stat++;
-      if (stat_inc & ~N_STATS'((1 << STAT_RX_EXC) | (1 << STAT_RX_EXC_DROP))) begin
+      for (int r = 0; r < 16; r++) begin
+        if (stat_inc[STAT_EXC_BASE+r]) n_class_stat[r]++;
+      end
+      if (stat_inc & ~(N_STATS'((1 << STAT_RX_EXC) | (1 << STAT_RX_EXC_DROP)) |
+                       (N_STATS'(16'hFFFF) << STAT_EXC_BASE))) begin
         fail("statistics pulse on an index bmj_exc does not own");
       end
 
       // Ready inputs for this cycle, then the handshakes they make at its end
-      wr_ready  = ($urandom_range(0, 3) != 0);
+      wr_ready  = !hold_writes && ($urandom_range(0, 3) != 0);
       rd_ready  = ($urandom_range(0, 2) != 0);
       raw_ready = ($urandom_range(0, 3) != 0);
       cpl_ready = ($urandom_range(0, 2) != 0);
@@ -298,6 +305,7 @@ module tb_exc;
       exp_drop_stat++;
     end
     exp_free.push_back(slot);
+    exp_class_stat[int'(reason)]++;
     @(negedge clk);
     exc_valid = 1'b0;
   endtask
@@ -416,6 +424,25 @@ module tb_exc;
       end
     end
     drain();
+
+    // Raw queue full: with the host writes held, a quarter of the frame slots wait
+    // and the frames past them are dropped, leaving their buffers for later frames
+    hold_writes = 1;
+    for (int i = 0; i < 10; i++) begin
+      post_buffer(64'h6000_0000 + 64'(i * 2048), 2048, 64'hA000 + 64'(i));
+    end
+    for (int i = 0; i < 10; i++) begin
+      notice(i, 60 + i, EXC_IP_FRAGMENT, i < N_RX_SLOT / 4, 64'h6000_0000 + 64'(i * 2048), 2048,
+             64'hA000 + 64'(i), 0);
+    end
+    repeat (10) @(negedge clk);
+    hold_writes = 0;
+    drain();
+    for (int i = 0; i < 2; i++) begin
+      notice(20 + i, 70, EXC_ICMP, 1, 64'h6000_0000 + 64'((N_RX_SLOT / 4 + i) * 2048), 2048,
+             64'hA000 + 64'(N_RX_SLOT / 4 + i), 0);
+    end
+    drain();
     if (exp_wr.size() != 0) fail("DMA writes missing");
     frees_seen.sort();
     exp_free.sort();
@@ -428,6 +455,9 @@ module tb_exc;
            exp_exc_stat,
            exp_drop_stat
            ));
+    end
+    if (n_class_stat != exp_class_stat) begin
+      fail($sformatf("class counts %p, expected %p", n_class_stat, exp_class_stat));
     end
     $display("%0d raw frames and %0d raw send completions checked", tx_frames_seen, tx_cpls_seen);
     if (errors != 0) begin

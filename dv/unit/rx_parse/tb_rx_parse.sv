@@ -35,7 +35,7 @@ interface rx_parse_if #(
   logic [FB_ADDR_W-1:0] fb_rd_addr;
   logic [DATA_W-1:0] fb_rd_data;
   logic [N_STATS-1:0] stat_inc;
-  logic [4:0] stat_rd_idx;
+  logic [STAT_INDEX_W-1:0] stat_rd_idx;
   logic [63:0] stat_rd_value;
 endinterface
 
@@ -88,12 +88,23 @@ module tb_rx_parse;
       .o_stat_inc        (bus.stat_inc)
   );
 
-  bmj_stats u_stats (
-      .i_clk     (clk),
-      .i_rst_n   (bus.rst_n),
-      .i_inc     (bus.stat_inc),
-      .i_rd_idx  (bus.stat_rd_idx),
-      .o_rd_value(bus.stat_rd_value)
+  // Only the parser's own counters are exercised here
+  bmj_stats #(
+      .DATA_W(DATA_W)
+  ) u_stats (
+      .i_clk          (clk),
+      .i_rst_n        (bus.rst_n),
+      .i_inc          (bus.stat_inc),
+      .i_rx_beat      (1'b0),
+      .i_rx_keep      ('0),
+      .i_tx_beat      (1'b0),
+      .i_tx_keep      ('0),
+      .i_alloc_valid  (1'b0),
+      .i_release_valid(1'b0),
+      .i_state_valid  (1'b0),
+      .i_state        ('0),
+      .i_rd_idx       (bus.stat_rd_idx),
+      .o_rd_value     (bus.stat_rd_value)
   );
 
   initial clk = 1'b0;
@@ -932,7 +943,7 @@ module tb_rx_parse;
                "statistic %0d pulsed %0d times, expected %0d", i, seen_stat[i], exp_stat[i]));
         end
         @(negedge vif.clk);
-        vif.stat_rd_idx = 5'(i);
+        vif.stat_rd_idx = STAT_INDEX_W'(i);
         @(negedge vif.clk);
         if (vif.stat_rd_value != 64'(exp_stat[i])) begin
           fail($sformatf("counter %0d reads %0d, expected %0d", i, vif.stat_rd_value, exp_stat[i]));

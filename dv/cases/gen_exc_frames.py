@@ -1,0 +1,250 @@
+#!/usr/bin/env python3
+"""Writes exc_frames.txt: frames for the exception-path testbench, built with scapy.
+
+Each frame is labelled with the outcome that the interface specification gives
+for it (Frames that the block does not terminate), decided here from how the
+frame was built, never from the RTL. Run from this folder:
+
+    python3 gen_exc_frames.py > exc_frames.txt
+"""
+
+from scapy.all import (
+    ARP,
+    ICMP,
+    IP,
+    TCP,
+    UDP,
+    Dot1AD,
+    Dot1Q,
+    Ether,
+    ICMPv6EchoRequest,
+    ICMPv6ND_NA,
+    ICMPv6ND_NS,
+    ICMPv6PacketTooBig,
+    IPerror,
+    IPerror6,
+    IPv6,
+    IPv6ExtHdrDestOpt,
+    IPv6ExtHdrFragment,
+    IPv6ExtHdrHopByHop,
+    IPv6ExtHdrRouting,
+    Raw,
+    TCPerror,
+    GRE,
+)
+
+LOCAL_MAC = "02:00:00:00:aa:01"
+PEER_MAC = "02:00:00:00:bb:02"
+LOCAL_IP4 = "10.0.0.1"
+PEER_IP4 = "10.0.0.2"
+LOCAL_IP6 = "fd00::1"
+PEER_IP6 = "fd00::2"
+
+# Reason codes
+ARP_R, ICMP_R, NON_TCP, NOT_LOCAL, FRAGMENT, V6_EXT = 1, 2, 3, 4, 5, 6
+BAD_ETH, BAD_IP, BAD_IP_CSUM, BAD_TCP, OTHER_TYPE = 7, 8, 9, 10, 11
+
+cases = []
+
+
+def pad(frame, size=60):
+    data = bytes(frame)
+    return data + bytes(max(0, size - len(data)))
+
+
+def exc(name, frame, reason):
+    cases.append((name, "exc", reason, pad(frame), None))
+
+
+def seg(name, frame, opts=(0, 0, 0, 0, 0, 0), outcome="seg"):
+    cases.append((name, outcome, 0, pad(frame), opts))
+
+
+def drop(name, data):
+    cases.append((name, "drop", 0, bytes(data), None))
+
+
+def eth(dst=LOCAL_MAC, src=PEER_MAC):
+    return Ether(dst=dst, src=src)
+
+
+def ip4(**fields):
+    return IP(src=PEER_IP4, dst=LOCAL_IP4, **fields)
+
+
+def ip6(**fields):
+    return IPv6(src=PEER_IP6, dst=LOCAL_IP6, **fields)
+
+
+def tcp(**fields):
+    values = dict(sport=5000, dport=80, flags="A", seq=1000, ack=2000, window=512)
+    values.update(fields)
+    return TCP(**values)
+
+
+def tcp_raw_options(option_bytes, payload=b""):
+    """A TCP segment whose option bytes are taken as given."""
+    header = tcp()
+    header.dataofs = 5 + len(option_bytes) // 4
+    header.options = []
+    segment = bytes(header)[:20] + option_bytes + payload
+    parsed = TCP(segment)
+    del parsed.chksum
+    return parsed
+
+
+def ip4_with_options(option_bytes, payload):
+    """An IPv4 header carrying the given option bytes, with its lengths and checksum."""
+    header = IP(src=PEER_IP4, dst=LOCAL_IP4, proto=6, ihl=5 + len(option_bytes) // 4)
+    raw = bytes(IP(bytes(header)[:20] + option_bytes + bytes(payload)))
+    packet = IP(raw)
+    packet.len = len(raw)
+    del packet.chksum
+    return packet
+
+
+# ARP, plain, tagged and short
+exc("arp_request_broadcast",
+    Ether(dst="ff:ff:ff:ff:ff:ff", src=PEER_MAC) / ARP(op=1, hwsrc=PEER_MAC, psrc=PEER_IP4, pdst=LOCAL_IP4),
+    ARP_R)
+exc("arp_reply", eth() / ARP(op=2, hwsrc=PEER_MAC, psrc=PEER_IP4, pdst=LOCAL_IP4), ARP_R)
+exc("arp_vlan", eth() / Dot1Q(vlan=5) / ARP(op=1, hwsrc=PEER_MAC, psrc=PEER_IP4, pdst=LOCAL_IP4), ARP_R)
+drop("arp_short", bytes(eth() / ARP(op=1, hwsrc=PEER_MAC))[:14 + 20])
+
+# ICMP and ICMPv6, errors that quote an offloaded connection's tuple included
+exc("icmp_echo", eth() / ip4() / ICMP(type=8) / Raw(b"ping" * 8), ICMP_R)
+exc("icmp_frag_needed_quoting_tuple",
+    eth() / IP(src="10.0.0.254", dst=LOCAL_IP4) / ICMP(type=3, code=4, nexthopmtu=1400) /
+    IPerror(src=LOCAL_IP4, dst=PEER_IP4) / TCPerror(sport=80, dport=5000, seq=2000),
+    ICMP_R)
+exc("icmp_port_unreachable_quoting_tuple",
+    eth() / ip4() / ICMP(type=3, code=3) /
+    IPerror(src=LOCAL_IP4, dst=PEER_IP4) / TCPerror(sport=80, dport=5000),
+    ICMP_R)
+exc("icmpv6_echo", eth() / ip6() / ICMPv6EchoRequest(data=b"x" * 16), ICMP_R)
+exc("icmpv6_neighbour_solicitation_unicast",
+    eth() / ip6(hlim=255) / ICMPv6ND_NS(tgt=LOCAL_IP6), ICMP_R)
+exc("icmpv6_neighbour_advertisement",
+    eth() / ip6(hlim=255) / ICMPv6ND_NA(tgt=PEER_IP6, R=0, S=1, O=1), ICMP_R)
+exc("icmpv6_packet_too_big_quoting_tuple",
+    eth() / ip6() / ICMPv6PacketTooBig(mtu=1280) /
+    IPerror6(src=LOCAL_IP6, dst=PEER_IP6) / TCPerror(sport=80, dport=5000),
+    ICMP_R)
+# A solicitation to the solicited-node group fails the MAC check before the protocol one
+exc("icmpv6_neighbour_solicitation_multicast",
+    Ether(dst="33:33:ff:00:00:01", src=PEER_MAC) /
+    IPv6(src=PEER_IP6, dst="ff02::1:ff00:1", hlim=255) / ICMPv6ND_NS(tgt=LOCAL_IP6),
+    NOT_LOCAL)
+
+# Other protocols
+exc("udp", eth() / ip4() / UDP(sport=53, dport=53) / Raw(b"q" * 20), NON_TCP)
+exc("gre", eth() / ip4() / GRE() / Raw(b"g" * 20), NON_TCP)
+exc("udp_ipv6", eth() / ip6() / UDP(sport=53, dport=53) / Raw(b"q" * 20), NON_TCP)
+
+# Addresses not offloaded
+exc("tcp_other_ip", eth() / IP(src=PEER_IP4, dst="10.0.0.9") / tcp(), NOT_LOCAL)
+exc("tcp_other_ipv6", eth() / IPv6(src=PEER_IP6, dst="fd00::9") / tcp(), NOT_LOCAL)
+exc("tcp_other_mac", eth(dst="02:00:00:00:cc:03") / ip4() / tcp(), NOT_LOCAL)
+exc("tcp_broadcast_mac", eth(dst="ff:ff:ff:ff:ff:ff") / ip4() / tcp(), NOT_LOCAL)
+
+# IPv4 fragments
+exc("ipv4_more_fragments", eth() / ip4(flags="MF") / tcp() / Raw(b"f" * 40), FRAGMENT)
+exc("ipv4_fragment_offset", eth() / ip4(frag=185) / Raw(b"f" * 40), FRAGMENT)
+exc("ipv4_fragment_offset_8_bytes", eth() / ip4(frag=1) / Raw(b"f" * 8), FRAGMENT)
+
+# IPv6 extension headers
+exc("ipv6_hop_by_hop", eth() / ip6() / IPv6ExtHdrHopByHop() / tcp(), V6_EXT)
+exc("ipv6_routing", eth() / ip6() / IPv6ExtHdrRouting() / tcp(), V6_EXT)
+exc("ipv6_fragment", eth() / ip6() / IPv6ExtHdrFragment(m=1) / tcp(), V6_EXT)
+exc("ipv6_destination_options", eth() / ip6() / IPv6ExtHdrDestOpt() / tcp(), V6_EXT)
+exc("ipv6_esp", eth() / ip6(nh=50) / Raw(b"e" * 24), V6_EXT)
+exc("ipv6_ah", eth() / ip6(nh=51) / Raw(b"a" * 24), V6_EXT)
+
+# Malformed Ethernet headers
+exc("source_mac_multicast", eth(src="03:00:00:00:bb:02") / ip4() / tcp(), BAD_ETH)
+exc("double_vlan_8100", eth() / Dot1Q(vlan=5) / Dot1Q(vlan=6) / ip4() / tcp(), BAD_ETH)
+exc("double_vlan_88a8_inner", eth() / Dot1Q(vlan=5, type=0x88A8) / Raw(bytes(ip4() / tcp())),
+    BAD_ETH)
+
+# Malformed IP headers
+exc("ipv4_version_6", eth() / ip4(version=6) / tcp(), BAD_IP)
+exc("ipv4_ihl_4", eth() / ip4(ihl=4) / tcp(), BAD_IP)
+exc("ipv4_total_length_below_header", eth() / ip4(len=16) / tcp(), BAD_IP)
+exc("ipv4_length_past_frame", eth() / ip4(len=200) / tcp(), BAD_IP)
+exc("ipv6_version_4", eth() / IPv6(src=PEER_IP6, dst=LOCAL_IP6, version=4) / tcp(), BAD_IP)
+exc("ipv6_length_past_frame", eth() / ip6(plen=400) / tcp(), BAD_IP)
+# 14 + 60 + 60 bytes of headers run past the 128 captured
+exc("headers_past_capture",
+    eth() / ip4_with_options(b"\x01" * 39 + b"\x00",
+                             tcp_raw_options(b"\x01" * 36 + b"\x02\x04\x05\xb4")),
+    BAD_IP)
+
+# IPv4 header checksum, also before the address check
+exc("ipv4_bad_header_checksum", eth() / ip4(chksum=0x1234) / tcp(), BAD_IP_CSUM)
+exc("ipv4_bad_header_checksum_other_ip",
+    eth() / IP(src=PEER_IP4, dst="10.0.0.9", chksum=0x1234) / tcp(), BAD_IP_CSUM)
+
+# Malformed TCP headers and options
+exc("tcp_data_offset_4", eth() / ip4() / tcp(dataofs=4), BAD_TCP)
+exc("tcp_data_offset_past_payload", eth() / ip4() / tcp(dataofs=15), BAD_TCP)
+exc("tcp_option_kind_in_last_byte", eth() / ip4() / tcp_raw_options(b"\x01\x01\x01\x02"),
+    BAD_TCP)
+exc("tcp_option_length_past_end", eth() / ip4() / tcp_raw_options(b"\x01\x01\x08\x0a"),
+    BAD_TCP)
+exc("tcp_option_length_past_end_ipv6", eth() / ip6() / tcp_raw_options(b"\x02\x08\x05\xb4"),
+    BAD_TCP)
+
+# Other ethertypes
+exc("lldp_multicast", Ether(dst="01:80:c2:00:00:0e", src=PEER_MAC, type=0x88CC) /
+    Raw(b"\x00" * 46), NOT_LOCAL)
+exc("ethertype_lldp_unicast", Ether(dst=LOCAL_MAC, src=PEER_MAC, type=0x88CC) / Raw(b"\x00" * 46),
+    OTHER_TYPE)
+exc("ethertype_ipx", Ether(dst=LOCAL_MAC, src=PEER_MAC, type=0x8137) / Raw(b"\x00" * 46),
+    OTHER_TYPE)
+
+# Segments for the block, with option edges: (mss present, mss, ws present, ws, sack ok, ts)
+seg("tcp_plain", eth() / ip4() / tcp())
+seg("tcp_vlan", eth() / Dot1Q(vlan=7) / ip4() / tcp() / Raw(b"d" * 100))
+seg("tcp_ipv6", eth() / ip6() / tcp() / Raw(b"d" * 100))
+seg("tcp_syn_all_options",
+    eth() / ip4() / tcp(flags="S", options=[("MSS", 1460), ("SAckOK", b""), ("Timestamp", (1, 0)),
+                                            ("NOP", None), ("WScale", 7)]),
+    (1, 1460, 1, 7, 1, 1))
+seg("tcp_window_scale_15", eth() / ip4() / tcp(flags="S", options=[("WScale", 15)]),
+    (0, 0, 1, 14, 0, 0))
+seg("tcp_mss_wrong_length", eth() / ip4() / tcp_raw_options(b"\x02\x03\x05\x01"),
+    (0, 0, 0, 0, 0, 0))
+seg("tcp_mss_twice", eth() / ip4() / tcp_raw_options(b"\x02\x04\x05\xb4\x02\x04\x02\x18"),
+    (1, 1460, 0, 0, 0, 0))
+seg("tcp_options_fill_40",
+    eth() / ip4() / tcp_raw_options(b"\x01" * 21 + b"\x02\x04\x23\x28" + b"\x03\x03\x09" +
+                                    b"\x04\x02" + b"\x08\x0a" + b"\x00\x00\x00\x05" +
+                                    b"\x00\x00\x00\x06"),
+    (1, 9000, 1, 9, 1, 1))
+seg("tcp_eol_then_junk", eth() / ip4() / tcp_raw_options(b"\x02\x04\x05\x78\x00\x03\x03\x09"),
+    (1, 1400, 0, 0, 0, 0))
+seg("tcp_ipv6_options", eth() / ip6() / tcp(options=[("MSS", 1440), ("NOP", None),
+                                                     ("WScale", 0)]) / Raw(b"d" * 10),
+    (1, 1440, 1, 0, 0, 0))
+seg("tcp_bad_checksum", eth() / ip4() / tcp(chksum=0xBEEF) / Raw(b"c" * 30), outcome="segbad")
+
+# Dropped before classification
+drop("runt_13", bytes(eth())[:13])
+drop("oversize_1523", bytes(eth() / ip4() / tcp() / Raw(b"o" * 1469)))
+drop("ipv4_short_header", bytes(eth() / ip4())[:14 + 16])
+drop("ipv6_short_header", bytes(eth() / ip6())[:14 + 36])
+drop("tcp_short_header", bytes(eth() / ip4(len=30) / tcp())[:14 + 30])
+
+
+def mac_hex(text):
+    return text.replace(":", "")
+
+
+print("# Generated by dv/cases/gen_exc_frames.py (scapy); do not edit by hand.")
+print("# cfg: local MAC, IPv4 and IPv6 address")
+print("# case: name outcome reason length mss_present mss ws_present ws sack_ok ts_present bytes")
+print("cfg %s %s %s" % (mac_hex(LOCAL_MAC), "0a000001", "fd000000000000000000000000000001"))
+for name, outcome, reason, data, opts in cases:
+    opts = opts or (0, 0, 0, 0, 0, 0)
+    print("case %s %s %d %d %s %s" % (name, outcome, reason, len(data),
+                                      " ".join(str(v) for v in opts), data.hex()))
