@@ -1,12 +1,15 @@
 #!/usr/bin/env python3
-"""Writes exc_frames.txt: frames for the exception-path testbench, built with scapy.
+"""Writes exc_frames.svh: frames for the exception-path testbench, built with scapy.
 
 Each frame is labelled with the outcome that the interface specification gives
 for it (Frames that the block does not terminate), decided here from how the
 frame was built, never from the RTL. Run from this folder:
 
-    python3 gen_exc_frames.py > exc_frames.txt
+    python3 gen_exc_frames.py > exc_frames.svh
 """
+
+import socket
+import struct
 
 from scapy.all import (
     ARP,
@@ -32,6 +35,8 @@ from scapy.all import (
     TCPerror,
     GRE,
 )
+from scapy.layers.inet import in4_chksum
+from scapy.layers.inet6 import in6_chksum
 
 LOCAL_MAC = "02:00:00:00:aa:01"
 PEER_MAC = "02:00:00:00:bb:02"
@@ -52,8 +57,8 @@ def pad(frame, size=60):
     return data + bytes(max(0, size - len(data)))
 
 
-def exc(name, frame, reason):
-    cases.append((name, "exc", reason, pad(frame), None))
+def exc(name, frame, reason, size=60):
+    cases.append((name, "exc", reason, pad(frame, size), None))
 
 
 def seg(name, frame, opts=(0, 0, 0, 0, 0, 0), outcome="seg"):
@@ -82,25 +87,37 @@ def tcp(**fields):
     return TCP(**values)
 
 
-def tcp_raw_options(option_bytes, payload=b""):
-    """A TCP segment whose option bytes are taken as given."""
-    header = tcp()
-    header.dataofs = 5 + len(option_bytes) // 4
-    header.options = []
-    segment = bytes(header)[:20] + option_bytes + payload
-    parsed = TCP(segment)
-    del parsed.chksum
-    return parsed
+def tcp_raw_options(option_bytes, v6=False, payload=b""):
+    """TCP bytes with the option bytes exactly as given and a valid checksum.
+
+    scapy rewrites options that it parses, so the segment is kept as raw bytes.
+    """
+    header = struct.pack("!HHIIBBHHH", 5000, 80, 1000, 2000, (5 + len(option_bytes) // 4) << 4,
+                         0x10, 512, 0, 0)
+    segment = header + option_bytes + payload
+    if v6:
+        checksum = in6_chksum(6, IPv6(src=PEER_IP6, dst=LOCAL_IP6), segment)
+    else:
+        checksum = in4_chksum(6, IP(src=PEER_IP4, dst=LOCAL_IP4), segment)
+    return Raw(segment[:16] + struct.pack("!H", checksum) + segment[18:])
 
 
 def ip4_with_options(option_bytes, payload):
     """An IPv4 header carrying the given option bytes, with its lengths and checksum."""
-    header = IP(src=PEER_IP4, dst=LOCAL_IP4, proto=6, ihl=5 + len(option_bytes) // 4)
-    raw = bytes(IP(bytes(header)[:20] + option_bytes + bytes(payload)))
-    packet = IP(raw)
-    packet.len = len(raw)
-    del packet.chksum
-    return packet
+    body = bytes(payload)
+    header = struct.pack("!BBHHHBBH4s4s", 0x40 | (5 + len(option_bytes) // 4), 0,
+                         20 + len(option_bytes) + len(body), 1, 0, 64, 6, 0,
+                         socket.inet_aton(PEER_IP4), socket.inet_aton(LOCAL_IP4))
+    header += option_bytes
+    checksum = checksum16(header)
+    return Raw(header[:10] + struct.pack("!H", checksum) + header[12:] + body)
+
+
+def checksum16(data):
+    total = sum(struct.unpack("!%dH" % (len(data) // 2), data))
+    while total > 0xFFFF:
+        total = (total & 0xFFFF) + (total >> 16)
+    return ~total & 0xFFFF
 
 
 # ARP, plain, tagged and short
@@ -175,7 +192,7 @@ exc("ipv6_version_4", eth() / IPv6(src=PEER_IP6, dst=LOCAL_IP6, version=4) / tcp
 exc("ipv6_length_past_frame", eth() / ip6(plen=400) / tcp(), BAD_IP)
 # 14 + 60 + 60 bytes of headers run past the 128 captured
 exc("headers_past_capture",
-    eth() / ip4_with_options(b"\x01" * 39 + b"\x00",
+    Ether(dst=LOCAL_MAC, src=PEER_MAC, type=0x0800) / ip4_with_options(b"\x01" * 39 + b"\x00",
                              tcp_raw_options(b"\x01" * 36 + b"\x02\x04\x05\xb4")),
     BAD_IP)
 
@@ -186,12 +203,13 @@ exc("ipv4_bad_header_checksum_other_ip",
 
 # Malformed TCP headers and options
 exc("tcp_data_offset_4", eth() / ip4() / tcp(dataofs=4), BAD_TCP)
-exc("tcp_data_offset_past_payload", eth() / ip4() / tcp(dataofs=15), BAD_TCP)
-exc("tcp_option_kind_in_last_byte", eth() / ip4() / tcp_raw_options(b"\x01\x01\x01\x02"),
+# The frame holds the 32-byte header that the IP length leaves no room for
+exc("tcp_data_offset_past_ip_payload", eth() / ip4() / tcp(dataofs=8), BAD_TCP, size=80)
+exc("tcp_option_kind_in_last_byte", eth() / ip4(proto=6) / tcp_raw_options(b"\x01\x01\x01\x02"),
     BAD_TCP)
-exc("tcp_option_length_past_end", eth() / ip4() / tcp_raw_options(b"\x01\x01\x08\x0a"),
+exc("tcp_option_length_past_end", eth() / ip4(proto=6) / tcp_raw_options(b"\x01\x01\x08\x0a"),
     BAD_TCP)
-exc("tcp_option_length_past_end_ipv6", eth() / ip6() / tcp_raw_options(b"\x02\x08\x05\xb4"),
+exc("tcp_option_length_past_end_ipv6", eth() / ip6(nh=6) / tcp_raw_options(b"\x02\x08\x05\xb4", v6=True),
     BAD_TCP)
 
 # Other ethertypes
@@ -212,16 +230,16 @@ seg("tcp_syn_all_options",
     (1, 1460, 1, 7, 1, 1))
 seg("tcp_window_scale_15", eth() / ip4() / tcp(flags="S", options=[("WScale", 15)]),
     (0, 0, 1, 14, 0, 0))
-seg("tcp_mss_wrong_length", eth() / ip4() / tcp_raw_options(b"\x02\x03\x05\x01"),
+seg("tcp_mss_wrong_length", eth() / ip4(proto=6) / tcp_raw_options(b"\x02\x03\x05\x01"),
     (0, 0, 0, 0, 0, 0))
-seg("tcp_mss_twice", eth() / ip4() / tcp_raw_options(b"\x02\x04\x05\xb4\x02\x04\x02\x18"),
+seg("tcp_mss_twice", eth() / ip4(proto=6) / tcp_raw_options(b"\x02\x04\x05\xb4\x02\x04\x02\x18"),
     (1, 1460, 0, 0, 0, 0))
 seg("tcp_options_fill_40",
-    eth() / ip4() / tcp_raw_options(b"\x01" * 21 + b"\x02\x04\x23\x28" + b"\x03\x03\x09" +
+    eth() / ip4(proto=6) / tcp_raw_options(b"\x01" * 21 + b"\x02\x04\x23\x28" + b"\x03\x03\x09" +
                                     b"\x04\x02" + b"\x08\x0a" + b"\x00\x00\x00\x05" +
                                     b"\x00\x00\x00\x06"),
     (1, 9000, 1, 9, 1, 1))
-seg("tcp_eol_then_junk", eth() / ip4() / tcp_raw_options(b"\x02\x04\x05\x78\x00\x03\x03\x09"),
+seg("tcp_eol_then_junk", eth() / ip4(proto=6) / tcp_raw_options(b"\x02\x04\x05\x78\x00\x03\x03\x09"),
     (1, 1400, 0, 0, 0, 0))
 seg("tcp_ipv6_options", eth() / ip6() / tcp(options=[("MSS", 1440), ("NOP", None),
                                                      ("WScale", 0)]) / Raw(b"d" * 10),
@@ -234,17 +252,25 @@ drop("oversize_1523", bytes(eth() / ip4() / tcp() / Raw(b"o" * 1469)))
 drop("ipv4_short_header", bytes(eth() / ip4())[:14 + 16])
 drop("ipv6_short_header", bytes(eth() / ip6())[:14 + 36])
 drop("tcp_short_header", bytes(eth() / ip4(len=30) / tcp())[:14 + 30])
+# A 60-byte TCP header by its data offset in a 60-byte frame
+drop("tcp_data_offset_past_frame", pad(eth() / ip4() / tcp(dataofs=15)))
 
 
 def mac_hex(text):
     return text.replace(":", "")
 
 
-print("# Generated by dv/cases/gen_exc_frames.py (scapy); do not edit by hand.")
-print("# cfg: local MAC, IPv4 and IPv6 address")
-print("# case: name outcome reason length mss_present mss ws_present ws sack_ok ts_present bytes")
-print("cfg %s %s %s" % (mac_hex(LOCAL_MAC), "0a000001", "fd000000000000000000000000000001"))
+print("// Generated by dv/cases/gen_exc_frames.py (scapy); do not edit by hand.")
+print("// cfg: local MAC, IPv4 and IPv6 address")
+print("// case: name outcome reason length mss_present mss ws_present ws sack_ok ts_present bytes")
+print('localparam string EXC_CFG = "%s %s %s";' % (mac_hex(LOCAL_MAC), "0a000001",
+                                                   "fd000000000000000000000000000001"))
+print("localparam int EXC_CASES = %d;" % len(cases))
+print("string exc_case_line[EXC_CASES] = '{")
+lines = []
 for name, outcome, reason, data, opts in cases:
     opts = opts or (0, 0, 0, 0, 0, 0)
-    print("case %s %s %d %d %s %s" % (name, outcome, reason, len(data),
-                                      " ".join(str(v) for v in opts), data.hex()))
+    lines.append('    "%s %s %d %d %s %s"' % (name, outcome, reason, len(data),
+                                               " ".join(str(v) for v in opts), data.hex()))
+print(",\n".join(lines))
+print("};")
