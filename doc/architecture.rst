@@ -265,6 +265,30 @@ completions). It splits transfers at 4 KB boundaries into bursts of up to 8
 beats aligned to the beat, and returns read data to each queue in its issue
 order, even though the memory may reorder and interleave IDs.
 
+Exception path and counters
+---------------------------
+
+Frames that the block does not terminate reach ``bmj_exc`` as a notice with
+their frame slot, length and reason code. We pair each notice with the oldest
+raw buffer the host has posted and write the frame by DMA straight from its
+slot, then complete it to the raw queue pair and return the slot. Raw frames
+wait here for their writes, but no more than 8 at a time (a quarter of the
+frame slots), so a slow host cannot starve offloaded connections of slots. A
+notice that finds no buffer or a full queue is dropped on the spot, which
+keeps the receive path free of any wait on the raw queue. Raw transmit frames
+are fetched into a two-frame buffer and handed to the transmit mux, which
+serves them after control segments and before data.
+
+``bmj_stats`` keeps 48 counters of 64 bits in flops. Each is split into two
+32-bit halves: the low half adds the cycle's amount and registers its carry,
+and the high half adds that carry one cycle later, so no stage holds more than
+one 32-bit add at 480 MHz. A register read picks the low half, the high half
+and the pending carry in one cycle and adds the carry on the way out, which
+keeps the two halves of a read consistent. Units send one-cycle pulses on a
+shared vector indexed by ``stat_e``. The byte counters take the beats at the
+network ports, and the connection counters are decoded from the allocation,
+release and ``STATE`` completion messages of the receive compute.
+
 Budgets
 -------
 

@@ -233,7 +233,8 @@ Global registers
      - ``STAT_LO[i]``
      - RO
      - 0
-     - global counter i, bits [31:0]; the read also captures bits [63:32]
+     - global counter i (0 to 47), bits [31:0], and the read also captures
+       bits [63:32]
    * - 0x0084 + 8 i
      - ``STAT_HI[i]``
      - RO
@@ -248,6 +249,13 @@ then on.
 Global counters
 ~~~~~~~~~~~~~~~
 
+Every counter is 64 bits wide, starts at 0 after reset, counts up by the
+amount of its event and wraps at 2\ :sup:`64`. Software reads a counter as
+``STAT_LO[i]`` and then ``STAT_HI[i]``. The ``STAT_LO`` read takes both halves
+from the same cycle, so the pair is one value even when the low half wraps
+between the two reads. A read of another ``STAT_LO`` in between replaces the
+captured half. Counters that are reserved read 0.
+
 .. list-table::
    :header-rows: 1
 
@@ -258,15 +266,17 @@ Global counters
    * - 1
      - frames dropped because no receive frame slot was free
    * - 2
-     - frames dropped for a MAC error, a runt or an oversize frame
+     - frames dropped for a MAC error or a length check (runt, oversize,
+       headers longer than the frame)
    * - 3
      - frames dropped before ``INIT_DONE`` or while ``ENABLE`` is clear
    * - 4
      - TCP segments dropped for a checksum failure
    * - 5
-     - frames delivered to the raw receive queue
+     - frames delivered to the raw receive queue (``RAW_RECV`` completions)
    * - 6
-     - exception frames dropped (no raw buffer posted or queue full)
+     - exception frames dropped because no raw buffer was posted or the raw
+       receive queue was full
    * - 7
      - stateless RST segments sent
    * - 8
@@ -279,8 +289,39 @@ Global counters
      - retransmitted segments
    * - 12
      - raw frames transmitted
-   * - 13 to 15
-     - reserved, read as 0
+   * - 13
+     - bytes received, every byte of every beat accepted on the network
+       receive port (FCS not included)
+   * - 14
+     - bytes transmitted, every byte of every beat accepted by the MAC
+   * - 15
+     - SYN segments dropped because the listener's backlog was full
+   * - 16
+     - stateless RST segments dropped because their queue was full
+   * - 17
+     - connections opened (context allocated by ``OFFLOAD``, ``CONNECT`` or
+       a SYN on a listener)
+   * - 18
+     - connections closed (context released, for any reason)
+   * - 19
+     - connections reset by the peer (``STATE`` completion with ``RESET``)
+   * - 20
+     - connections closed because retries ran out (``STATE`` completion with
+       ``TIMEOUT``)
+   * - 21 to 32
+     - reserved
+   * - 32 + r, r = 1 to 11
+     - exception frames of reason code r (see Frames that the block does not
+       terminate), counted when classified, so delivered and dropped frames
+       both count
+   * - 44 to 47
+     - reserved
+
+Counters 17 and 18 count contexts, so their difference is the number of
+contexts in use. An ``OFFLOAD`` that fails with ``TUPLE_IN_USE`` has taken a
+context and released it, and counts in both. A host ``ABORT`` counts in 18
+only. When every frame has been handled, counters 33 to 43 add up to counters
+5 and 6 together.
 
 Queue-pair registers
 ~~~~~~~~~~~~~~~~~~~~
@@ -807,12 +848,24 @@ counter 4 and not acknowledged.
      - written to the buffer, up to the buffer length, and completed with
        ``RAW_RECV`` (value 0 is the whole frame length, so a truncated frame
        shows, and value 1 the reason code), counted in counter 5
-   * - exception frame with no raw buffer posted
+   * - exception frame with no raw buffer posted, or with 8 exception frames
+       already waiting for their buffer writes to complete
      - dropped, counted in counter 6
 
 Counter 0 counts every frame at its last beat, dropped ones included.
 Counters 1 and 3 count a frame at its first beat. Counter 5 counts every
 ``RAW_RECV`` completion, including those with ``DMA_ERROR``.
+
+An exception frame keeps its receive frame slot until its raw buffer has been
+written. At most 8 of the 32 slots are held this way, so a burst of
+exception frames or slow raw buffer writes never takes the slots that
+offloaded connections need. A frame that cannot be delivered at once is
+dropped, and the receive path never waits for the raw queue. ICMP and ICMPv6
+errors that quote an offloaded connection's tuple (fragmentation needed or
+packet too big, for example) are delivered like any other ICMP frame, and the
+block does not act on them. Note that a neighbour solicitation sent to a
+solicited-node multicast group fails the destination MAC check first and is
+delivered with reason 4.
 
 A ``RAW_SEND`` of length 0 or above 1,518 completes with ``BAD_PARAM`` and
 is not fetched. Otherwise its ``RAW_SEND`` completion is written after the

@@ -47,7 +47,10 @@
 #define BMJ_QP_STATUS       0x38u
 #define BMJ_QP_STATUS_ERROR 0x1u
 
-/* Global counters */
+/* Global counters, read STAT_LO before STAT_HI */
+#define BMJ_N_STATS 48u
+#define BMJ_STAT_EXC(reason) (32u + (reason))
+
 enum bmj_stat {
   BMJ_STAT_RX_FRAMES = 0,
   BMJ_STAT_RX_DROP_NO_SLOT = 1,
@@ -61,7 +64,30 @@ enum bmj_stat {
   BMJ_STAT_TX_DATA_SEGS = 9,
   BMJ_STAT_TX_PURE_ACKS = 10,
   BMJ_STAT_TX_RTX_SEGS = 11,
-  BMJ_STAT_TX_RAW = 12
+  BMJ_STAT_TX_RAW = 12,
+  BMJ_STAT_RX_BYTES = 13,
+  BMJ_STAT_TX_BYTES = 14,
+  BMJ_STAT_RX_DROP_BACKLOG = 15,
+  BMJ_STAT_TX_DROP_RST = 16,
+  BMJ_STAT_CONN_OPENED = 17,
+  BMJ_STAT_CONN_CLOSED = 18,
+  BMJ_STAT_CONN_RESET = 19,
+  BMJ_STAT_CONN_TIMEOUT = 20
+};
+
+/* Exception reason codes, value 1 of RAW_RECV */
+enum bmj_exc_reason {
+  BMJ_EXC_ARP = 1,
+  BMJ_EXC_ICMP = 2,
+  BMJ_EXC_NON_TCP = 3,
+  BMJ_EXC_NOT_LOCAL = 4,
+  BMJ_EXC_IP_FRAGMENT = 5,
+  BMJ_EXC_IPV6_EXT = 6,
+  BMJ_EXC_BAD_ETH = 7,
+  BMJ_EXC_BAD_IP = 8,
+  BMJ_EXC_BAD_IP_CSUM = 9,
+  BMJ_EXC_BAD_TCP = 10,
+  BMJ_EXC_OTHER_ETHERTYPE = 11
 };
 
 /* Submission opcodes */

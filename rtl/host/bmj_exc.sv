@@ -463,8 +463,7 @@ module bmj_exc
   // Checks
 `ifndef SYNTHESIS
   a_pend_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(pend_used) <= PEND_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(pend_used) <= PEND_DEPTH);
   a_reason_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_exc_valid |-> (i_exc.reason != EXC_NONE) && (i_exc.reason <= EXC_OTHER_ETHERTYPE));

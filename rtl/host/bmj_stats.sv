@@ -75,8 +75,8 @@ module bmj_stats
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      low_r <= '0;
-      high_r <= '0;
+      low_r   <= '0;
+      high_r  <= '0;
       carry_r <= '0;
     end else begin
       for (int i = 0; i < N_STATS; i++) begin
@@ -93,16 +93,16 @@ module bmj_stats
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_low_r <= '0;
-      rd_high_r <= '0;
+      rd_low_r   <= '0;
+      rd_high_r  <= '0;
       rd_carry_r <= 1'b0;
     end else if (int'(i_rd_idx) < N_STATS) begin
-      rd_low_r <= low_r[i_rd_idx];
-      rd_high_r <= high_r[i_rd_idx];
+      rd_low_r   <= low_r[i_rd_idx];
+      rd_high_r  <= high_r[i_rd_idx];
       rd_carry_r <= carry_r[i_rd_idx];
     end else begin
-      rd_low_r <= '0;
-      rd_high_r <= '0;
+      rd_low_r   <= '0;
+      rd_high_r  <= '0;
       rd_carry_r <= 1'b0;
     end
   end

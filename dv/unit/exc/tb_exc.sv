@@ -108,6 +108,8 @@ module tb_exc;
   int exp_drop_stat = 0;
   int n_class_stat[16];
   bit hold_writes = 0;
+  bit steady_raw = 0;
+  bit raw_in_frame = 0;
   int exp_class_stat[16];
 
   // DMA model: writes answered after a delay in order, reads returned in order
@@ -160,7 +162,7 @@ module tb_exc;
       // Ready inputs for this cycle, then the handshakes they make at its end
       wr_ready  = !hold_writes && ($urandom_range(0, 3) != 0);
       rd_ready  = ($urandom_range(0, 2) != 0);
-      raw_ready = ($urandom_range(0, 3) != 0);
+      raw_ready = steady_raw || ($urandom_range(0, 3) != 0);
       cpl_ready = ($urandom_range(0, 2) != 0);
 
       // Write requests
@@ -234,7 +236,9 @@ module tb_exc;
         end
       end
 
-      // Raw transmit stream
+      // Raw transmit stream, which must not pause inside a frame while the mux takes every beat
+      if (steady_raw && raw_in_frame && !raw_valid) fail("raw frame paused mid-frame");
+      if (raw_valid && raw_ready) raw_in_frame = !raw_last;
       if (raw_valid && raw_ready) begin
         if (exp_tx_frames.size() == 0) fail("unexpected raw beat");
         else begin
@@ -424,6 +428,14 @@ module tb_exc;
       end
     end
     drain();
+
+    // Back-to-back raw frames with the mux taking every beat
+    steady_raw = 1;
+    for (int i = 0; i < 12; i++) begin
+      raw_send(64'h6800_0000 + 64'(i * 2048 + i), 64 * (i + 1) + i, 64'hC800 + 64'(i), ST_OK);
+    end
+    drain();
+    steady_raw = 0;
 
     // Raw queue full: with the host writes held, a quarter of the frame slots wait
     // and the frames past them are dropped, leaving their buffers for later frames
