@@ -115,7 +115,7 @@ module tb_host
   logic [3:0] src_valid = '0;
   logic [3:0] src_ready;
   cpl_req_t src_cpl[4];
-  logic [4:0] stat_rd_idx;
+  logic [STAT_INDEX_W-1:0] stat_rd_idx;
   logic [63:0] stat_rd_value = '0;
 
   bmj_host #(
@@ -1186,10 +1186,12 @@ module tb_host
     check(d == stat_value(12) [31:0], "STAT_LO[12]");
     axil_read('h0084, d);
     check(d == stat_value(12) [63:32], "STAT_HI after STAT_LO[12]");
-    axil_read('h0080 + 8 * 14, d);
-    check(d == 0, "reserved STAT_LO[14]");
+    axil_read('h0080 + 8 * 47, d);
+    check(d == stat_value(47) [31:0], "STAT_LO[47]");
+    axil_read('h0080 + 8 * 48, d);
+    check(d == 0, "the offset past STAT_HI[47]");
     axil_read('h0084, d);
-    check(d == 0, "reserved STAT_HI");
+    check(d == stat_value(47) [63:32], "STAT_HI after STAT_LO[47]");
 
     // Write and read issued in the same cycle: the write goes first
     axi_lock.get();
