@@ -165,6 +165,19 @@ peer found no fault either.
      - TSecr and ECE are patched with the ACK number and window, and a pure
        ACK is sent if the SACK option would change.
      - unit ``tx_build_w256`` (ACK number, window, TSecr and ECE patched, checked byte for byte)
+   * - K1
+     - A data segment's ACK number, window, TSecr and ECE were fixed when it
+       was built. Its payload read took about 1 µs, a pure ACK or window
+       update built meanwhile left first, and the data segment then moved the
+       ACK number and right edge back.
+     - high
+     - The receive compute sends the ACK state with a version from W whenever
+       it changes. ``bmj_tx_build`` keeps it for every connection with a frame
+       waiting and patches data, FIN and control frames as they leave (RFC
+       1624).
+     - top-level ``post_recv_during_fetch`` (a POST_RECV and a peer segment
+       during a 1 µs payload read), and the peer's ACK and right-edge checks
+       on every frame of every test
    * - K2
      - The timer took one command in about six cycles. Receive events at
        148.8 Mpps issue up to two commands each, so the backlog grew without
@@ -178,6 +191,43 @@ peer found no fault either.
        at 148.8 Mpps while 256 expire per µs: worst 71 cycles to filed against
        128, worst 90 ns late, no expiry on a superseded deadline, barriers
        acknowledged within 87 cycles)
+   * - P1
+     - Minimum segments A and B three cycles apart. A's lane ACK, patched with
+       B's newer state, acknowledged B early and B's own ACK was dropped, so
+       the latency depended on B's length.
+     - target
+     - Lane ACKs keep their own event's fields and leave in event order. One
+       is dropped only when a frame that already left carried the same or a
+       newer state.
+     - top-level ``ack_back_to_back`` and ``ack_latency``; unit
+       ``tx_build_w256`` (back-to-back ACKs of 1 to 1,448-byte segments each at
+       40 cycles)
+   * - P2
+     - S2 to S5 arrived before S1. S1's W came before S2's duplicate ACK left,
+       the four duplicates were patched to the new ACK number, and the peer saw
+       three false duplicates and retransmitted.
+     - protocol
+     - As P1. Duplicate ACKs keep their own ACK number and SACK blocks and are
+       dropped once a higher ACK number has left.
+     - top-level ``reorder_burst_sack`` and ``reorder_burst_nosack``
+   * - P3
+     - A challenge ACK, or the reply to old data, a keepalive or a window
+       probe, repeated the last ACK sent and was suppressed, so the peer
+       retried until it gave up.
+     - protocol
+     - Replies that a received segment requires are always sent, with the
+       newest state.
+     - top-level ``required_replies`` (each reply after the previous ACK was
+       lost)
+   * - P4
+     - An ECN-setup SYN-ACK was patched to ECE 0 and a scaled window, and
+       DCTCP's CE-change ACK left with the new ECE.
+     - protocol
+     - SYN and SYN-ACK are never patched. The CE-change ACK keeps its own
+       fields and holds later patching until it has left (the hold bit of the
+       ACK state).
+     - not yet tested: SYN handling, ECN and DCTCP's CE echo are not built,
+       and nothing sets the hold bit yet
    * - P5
      - A keepalive record sat in a level-2 slot hours ahead and an abort only
        marked it, so the barrier waited for the cascade, or a reused ID
