@@ -5,9 +5,10 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
 show. A second reading of the plan against the requirements added cases
 R1 to R6, and a review of the changes to the ACKs, the receive window and
-the timer command pipeline added K1, K2 and P1 to P5. Each row gives the failing case, its severity, the fix (in the design
-unless marked planned), and the test or run that covers it. A test named here that does not
-exist yet, or fails, says so.
+the timer command pipeline added K1, K2 and P1 to P5. Each row gives the
+failing case, its severity, the fix (in the design unless marked planned),
+and the test or run that covers it. A test named here that does not exist
+yet, or fails, says so.
 
 The rumur model of the context pipeline found no fault in the interlock and
 forwarding as planned. Each rule it was built from was also broken on
