@@ -19,6 +19,12 @@ rtl/rx/bmj_rx_place_idq.sv
 rtl/rx/bmj_rx_place_split.sv
 rtl/rx/bmj_rx_place.sv
 rtl/ctx/bmj_ctx.sv
+rtl/ctx/bmj_cc_pkg.sv
+rtl/ctx/bmj_cc_cbrt_table.sv
+rtl/ctx/bmj_cc_cubic_k.sv
+rtl/ctx/bmj_cc_cubic_target.sv
+rtl/ctx/bmj_cc_dctcp.sv
+rtl/ctx/bmj_cc_side.sv
 rtl/ctx/bmj_cc.sv
 rtl/ctx/bmj_rx_tcp_pkg.sv
 rtl/ctx/bmj_rx_tcp_seg.sv

@@ -272,14 +272,32 @@ package bmj_pkg;
     logic [23:0] rttvar_us4;
     logic [23:0] rto_us;
     logic rtt_valid;
+    logic [15:0] cc_mss;
+    // Side requests, each raised for exactly one bank write
+    logic cubic_req_k;
+    logic cubic_req_target;
+    logic dctcp_req_alpha;
+    logic dctcp_req_reduce;
+    // CUBIC
+    logic [3:0] cubic_gen;
+    logic cubic_fast_conv;
     logic [31:0] cubic_wmax;
-    logic [31:0] cubic_origin;
-    logic [31:0] cubic_epoch_us;
-    logic [15:0] cubic_k_ms;
-    logic [9:0] dctcp_alpha;
+    logic cubic_k_valid;
+    logic [15:0] cubic_k;
+    logic cubic_epoch_valid;
+    logic [31:0] cubic_epoch;
+    logic [15:0] cubic_req_tick;
+    logic cubic_cnt_valid;
+    logic [31:0] cubic_cnt;
+    logic [31:0] cubic_wnow;
+    logic [31:0] cubic_west;
+    logic [31:0] cubic_est_bytes;
+    // DCTCP
+    logic [15:0] dctcp_alpha;
     logic [31:0] dctcp_ce_bytes;
     logic [31:0] dctcp_total_bytes;
     seq_t dctcp_window_end;
+    logic dctcp_reduced;
   } cong_t;
 
   // Transmit-state bank: written only by the transmit compute

@@ -1,23 +1,21 @@
 // Congestion control and retransmission timeout for one event in X2
 //
-// The receive compute classifies the event in X1 (new ACK, duplicate ACK,
-// recovery entry and exit, timeout, RTT sample) and hands the registered
-// decision here in X2. We update the congestion bank with NewReno and
-// appropriate byte counting, and run the RFC 6298 estimator in fixed point
-// (srtt in 1/8 us, rttvar in 1/4 us) with shifts only. CUBIC and DCTCP
-// connections currently run NewReno too.
+// The receive compute classifies the event in X1 and hands the registered
+// decision here in X2. We run the RFC 6298 estimator with shifts only, and
+// NewReno with byte counting, CUBIC or DCTCP on the congestion bank. Anything
+// that needs a multiply chain or a divide (CUBIC K and targets, DCTCP alpha and
+// its cut) is raised as a request flag in the bank write, computed by
+// bmj_cc_side, and applied here when its result comes back with a later event.
 module bmj_cc
   import bmj_pkg::*;
+  import bmj_cc_pkg::*;
 #(
     localparam int RTT_W = 20
 ) (
     input cfg_t i_cfg,
     input cong_t i_cong,
     input logic [15:0] i_mss,
-    // CUBIC and DCTCP are not built yet, so every algorithm runs NewReno
-    /* verilator lint_off UNUSEDSIGNAL */
     input cc_algo_e i_algo,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic i_init,
     input logic i_ack_new,
     input logic [31:0] i_acked,
@@ -29,6 +27,11 @@ module bmj_cc
     input logic [31:0] i_flight,
     input logic i_rtt_valid,
     input logic [RTT_W-1:0] i_rtt_us,
+    // Defaults keep instances that predate CUBIC and DCTCP on NewReno behaviour
+    input logic [TICK_W-1:0] i_now_us = '0,
+    input logic i_ece = 1'b0,
+    input logic i_result_valid = 1'b0,
+    input cc_result_t i_result = '0,
     output cong_t o_cong,
     output logic o_changed
 );
@@ -42,6 +45,8 @@ module bmj_cc
   logic [31:0] mss;
   logic [31:0] init_cwnd;
   logic [31:0] half_flight;
+  logic [39:0] beta_flight;
+  logic [31:0] reduced_flight;
   logic [31:0] loss_ssthresh;
   logic [31:0] slow_start_inc;
   logic [32:0] bytes_total;
@@ -60,7 +65,11 @@ module bmj_cc
   assign mss = {16'd0, i_mss};
   assign init_cwnd = mss * INIT_WINDOW_SEGS;
   assign half_flight = {1'b0, i_flight[31:1]};
-  assign loss_ssthresh = (half_flight > (mss << 1)) ? half_flight : (mss << 1);
+  // beta_cubic * flight as a five-term sum (179 = 128 + 32 + 16 + 2 + 1)
+  assign beta_flight = {1'b0, i_flight, 7'd0} + {3'd0, i_flight, 5'd0} + {4'd0, i_flight, 4'd0} +
+      {7'd0, i_flight, 1'b0} + {8'd0, i_flight};
+  assign reduced_flight = (i_algo == CC_CUBIC) ? beta_flight[39:8] : half_flight;
+  assign loss_ssthresh = (reduced_flight > (mss << 1)) ? reduced_flight : (mss << 1);
   assign slow_start_inc = (i_acked > mss * ABC_LIMIT_SEGS) ? mss * ABC_LIMIT_SEGS : i_acked;
   assign bytes_total = {1'b0, i_cong.bytes_acked} + {1'b0, i_acked};
   assign in_slow_start = i_cong.cwnd < i_cong.ssthresh;
@@ -94,15 +103,75 @@ module bmj_cc
 
   assign rto_nxt = rto_clamp(rto_raw, i_cfg.rto_min_us, i_cfg.rto_max_us);
 
+  // CUBIC epoch and Reno-friendly estimate
+  logic [31:0] now_tick;
+  logic epoch_start;
+  logic [31:0] epoch_elapsed;
+  logic [15:0] elapsed;
+  logic [31:0] west_base;
+  logic [32:0] est_total;
+  logic [31:0] west_nxt;
+  logic [31:0] est_nxt;
+  logic reno_friendly;
+  logic [32:0] credit_total;
+  logic cubic_grow;
+
+  assign now_tick = {{TICK_SHIFT{1'b0}}, i_now_us[TICK_W-1:TICK_SHIFT]};
+  assign epoch_start = !i_cong.cubic_epoch_valid;
+  assign epoch_elapsed = now_tick - i_cong.cubic_epoch;
+  assign elapsed = epoch_start ? 16'd0 :
+      ((epoch_elapsed[31:16] != '0) ? 16'hFFFF : epoch_elapsed[15:0]);
+  assign west_base = epoch_start ? i_cong.cwnd : i_cong.cubic_west;
+  assign est_total = (epoch_start ? 33'd0 : {1'b0, i_cong.cubic_est_bytes}) + {1'b0, i_acked};
+
+  // W_est grows by alpha_cubic (17/32) MSS per cwnd of bytes acknowledged
+  always_comb begin
+    if (est_total >= {1'b0, i_cong.cwnd}) begin
+      west_nxt = west_base + {16'd0, i_mss[15:1]} + {21'd0, i_mss[15:5]};
+      est_nxt  = est_total[31:0] - i_cong.cwnd;
+    end else begin
+      west_nxt = west_base;
+      est_nxt  = est_total[31:0];
+    end
+  end
+
+  assign reno_friendly = i_cong.cubic_cnt_valid && i_cong.cubic_wnow < west_nxt;
+  assign credit_total = {1'b0, i_cong.bytes_acked} + {1'b0, i_acked};
+  assign cubic_grow = credit_total >= {1'b0, i_cong.cubic_cnt};
+
+  // DCTCP observation window
+  logic [31:0] ce_base;
+  logic [31:0] total_base;
+  logic window_close;
+  logic [31:0] next_window;
+  logic reduced_base;
+  logic dctcp_ack;
+
+  assign dctcp_ack = i_algo == CC_DCTCP && (i_ack_new || i_partial_ack || i_full_ack);
+  assign ce_base = i_cong.dctcp_req_alpha ? 32'd0 : i_cong.dctcp_ce_bytes;
+  assign total_base = i_cong.dctcp_req_alpha ? 32'd0 : i_cong.dctcp_total_bytes;
+  assign window_close = i_acked > i_cong.dctcp_window_end;
+  assign next_window = (i_flight > i_acked) ? i_flight - i_acked : 32'd0;
+  assign reduced_base = window_close ? 1'b0 : i_cong.dctcp_reduced;
+
   // Bank update
   always_comb begin
     o_cong = i_cong;
+    o_cong.cc_mss = i_mss;
+    o_cong.cubic_req_k = 1'b0;
+    o_cong.cubic_req_target = 1'b0;
+    o_cong.dctcp_req_alpha = 1'b0;
+    o_cong.dctcp_req_reduce = 1'b0;
+    o_cong.dctcp_ce_bytes = ce_base;
+    o_cong.dctcp_total_bytes = total_base;
 
     if (i_init) begin
       o_cong = '0;
       o_cong.cwnd = init_cwnd;
       o_cong.ssthresh = 32'hFFFF_FFFF;
       o_cong.rto_us = rto_clamp({1'b0, RTO_INIT_US}, i_cfg.rto_min_us, i_cfg.rto_max_us);
+      o_cong.cc_mss = i_mss;
+      o_cong.dctcp_alpha = DCTCP_ALPHA_INIT;
     end else if (i_timeout) begin
       o_cong.ssthresh = loss_ssthresh;
       o_cong.cwnd = mss;
@@ -129,6 +198,36 @@ module bmj_cc
       end else if (i_ack_new) begin
         if (in_slow_start) begin
           o_cong.cwnd = i_cong.cwnd + slow_start_inc;
+        end else if (i_algo == CC_CUBIC && i_cong.cubic_k_valid) begin
+          o_cong.cubic_epoch_valid = 1'b1;
+          if (epoch_start) begin
+            o_cong.cubic_epoch = now_tick;
+          end
+          o_cong.cubic_west = west_nxt;
+          o_cong.cubic_est_bytes = est_nxt;
+          if (epoch_start || elapsed != i_cong.cubic_req_tick) begin
+            o_cong.cubic_req_target = 1'b1;
+            o_cong.cubic_req_tick = elapsed;
+          end
+
+          if (reno_friendly) begin
+            if (west_nxt > i_cong.cwnd) begin
+              o_cong.cwnd = west_nxt;
+            end
+            o_cong.bytes_acked = '0;
+          end else if (i_cong.cubic_cnt_valid) begin
+            if (cubic_grow) begin
+              o_cong.cwnd = i_cong.cwnd + mss;
+              o_cong.bytes_acked = credit_total[31:0] - i_cong.cubic_cnt;
+            end else begin
+              o_cong.bytes_acked = credit_total[31:0];
+            end
+          end else if (bytes_total >= {1'b0, i_cong.cwnd}) begin
+            o_cong.cwnd = i_cong.cwnd + mss;
+            o_cong.bytes_acked = bytes_total[31:0] - i_cong.cwnd;
+          end else begin
+            o_cong.bytes_acked = bytes_total[31:0];
+          end
         end else if (bytes_total >= {1'b0, i_cong.cwnd}) begin
           o_cong.cwnd = i_cong.cwnd + mss;
           o_cong.bytes_acked = bytes_total[31:0] - i_cong.cwnd;
@@ -143,10 +242,62 @@ module bmj_cc
         o_cong.rto_us = rto_nxt;
         o_cong.rtt_valid = 1'b1;
       end
+
+      // DCTCP counts every acknowledged byte and the ones echoed with ECE
+      if (dctcp_ack) begin
+        o_cong.dctcp_ce_bytes = ce_base + (i_ece ? i_acked : 32'd0);
+        o_cong.dctcp_total_bytes = total_base + i_acked;
+        o_cong.dctcp_reduced = reduced_base;
+        if (window_close) begin
+          o_cong.dctcp_req_alpha  = 1'b1;
+          o_cong.dctcp_window_end = next_window;
+        end else begin
+          o_cong.dctcp_window_end = i_cong.dctcp_window_end - i_acked;
+        end
+        if (i_ece && !reduced_base) begin
+          o_cong.dctcp_req_reduce = 1'b1;
+          o_cong.dctcp_reduced = 1'b1;
+        end
+      end
+
+      // Side results
+      if (i_result_valid) begin
+        if (i_result.k_valid && i_result.gen == i_cong.cubic_gen) begin
+          o_cong.cubic_wmax = i_result.wmax;
+          o_cong.cubic_k = i_result.k;
+          o_cong.cubic_k_valid = 1'b1;
+        end
+        if (i_result.target_valid && i_result.gen == i_cong.cubic_gen &&
+            i_cong.cubic_epoch_valid) begin
+          o_cong.cubic_wnow = i_result.wnow;
+          o_cong.cubic_cnt = i_result.cnt;
+          o_cong.cubic_cnt_valid = 1'b1;
+        end
+        if (i_result.alpha_valid) begin
+          o_cong.dctcp_alpha = i_result.alpha;
+        end
+        if (i_result.reduce_valid) begin
+          o_cong.ssthresh = i_result.ssthresh;
+          if (i_cong.cwnd > i_result.ssthresh) begin
+            o_cong.cwnd = i_result.ssthresh;
+          end
+        end
+      end
+    end
+
+    // A CUBIC congestion event restarts the epoch and asks for K
+    if (!i_init && i_algo == CC_CUBIC && (i_timeout || i_recovery_enter)) begin
+      o_cong.cubic_gen = i_cong.cubic_gen + 1'b1;
+      o_cong.cubic_fast_conv = i_cong.cwnd < i_cong.cubic_wmax;
+      o_cong.cubic_wmax = i_cong.cwnd;
+      o_cong.cubic_req_k = 1'b1;
+      o_cong.cubic_k_valid = 1'b0;
+      o_cong.cubic_epoch_valid = 1'b0;
+      o_cong.cubic_cnt_valid = 1'b0;
     end
   end
 
   assign o_changed = i_init || i_timeout || i_recovery_enter || i_dup_inflate || i_full_ack ||
-      i_partial_ack || i_ack_new || i_rtt_valid;
+      i_partial_ack || i_ack_new || i_rtt_valid || i_result_valid;
 
 endmodule

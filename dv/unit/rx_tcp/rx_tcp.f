@@ -1,4 +1,5 @@
 rtl/common/bmj_pkg.sv
+rtl/ctx/bmj_cc_pkg.sv
 rtl/ctx/bmj_cc.sv
 rtl/ctx/bmj_rx_tcp_pkg.sv
 rtl/ctx/bmj_rx_tcp_seg.sv
