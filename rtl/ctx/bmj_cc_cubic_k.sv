@@ -22,7 +22,8 @@ module bmj_cc_cubic_k (
   localparam int NEWTON_STEPS = 2;
   // (1 + beta_cubic) / 2 = 435/512 with beta_cubic = 179/256
   localparam logic [8:0] FAST_CONV_NUM = 9'd435;
-  localparam logic [15:0] C_Q16 = 16'd26214;
+  // C = 0.4 per s^3, taken per (1,024 ticks)^3 because a tick is 1.024 ms
+  localparam logic [15:0] C_TICKS_Q16 = 16'd30223;
   localparam logic [15:0] FOUR_THIRDS_Q15 = 16'd43691;
   localparam logic [15:0] ONE_THIRD_Q16 = 16'd21845;
   localparam int STAGES_PER_STEP = 4;
@@ -60,7 +61,7 @@ module bmj_cc_cubic_k (
     s1_ssthresh_r <= i_ssthresh;
     s1_high_r <= i_wmax_raw[31:16] * FAST_CONV_NUM;
     s1_low_r <= i_wmax_raw[15:0] * FAST_CONV_NUM;
-    s1_cmss_r <= i_mss * C_Q16;
+    s1_cmss_r <= i_mss * C_TICKS_Q16;
   end
 
   // W_max

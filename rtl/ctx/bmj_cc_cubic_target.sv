@@ -22,7 +22,8 @@ module bmj_cc_cubic_target (
 
   localparam int LATENCY = 44;
   localparam int LANES = 2;
-  localparam logic [15:0] C_Q16 = 16'd26214;
+  // C = 0.4 per s^3, taken per (1,024 ticks)^3 because a tick is 1.024 ms
+  localparam logic [15:0] C_TICKS_Q16 = 16'd30223;
   localparam int QUOTIENT_W = 32;
   localparam logic [14:0] DISTANCE_MAX = 15'h7FFF;
 
@@ -117,7 +118,7 @@ module bmj_cc_cubic_target (
 
     always_ff @(posedge i_clk) begin
       t6_negative_r <= t5_negative_r;
-      t6_scaled_r <= t5_cube_r * C_Q16;
+      t6_scaled_r <= t5_cube_r * C_TICKS_Q16;
     end
 
     always_ff @(posedge i_clk) begin
