@@ -137,6 +137,45 @@ to no connection. For example, a long frame looked up before an abort still
 carries the old incarnation when its event reaches the pipeline after the ID
 was reused, so nothing of it reaches the new connection.
 
+Congestion control runs in X2 (``bmj_cc``) with adds, compares and shifts
+only. Whatever needs a multiply chain or a divide sits beside the pipeline in
+``bmj_cc_side``, which takes one request per cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - engine
+     - computes
+     - how
+     - latency (cycles)
+   * - ``bmj_cc_cubic_k``
+     - W_max with fast convergence, and K
+     - K = b (a b²)^(-1/3) with a = C × MSS and b = W_max - ssthresh, from a
+       64-entry seed table and two Newton steps on a mantissa in [1, 8)
+     - 19
+   * - ``bmj_cc_cubic_target``
+     - W_cubic(t), and the bytes per MSS of growth toward W_cubic(t + RTT)
+     - the cube as (t - K)² × abs(t - K) × C × MSS, then a 32-stage
+       restoring divider
+     - 44
+   * - ``bmj_cc_dctcp``
+     - alpha and the cut cwnd × (1 - alpha / 2)
+     - a 17-stage restoring divider for the marked fraction, two 16x16
+       multiplies for the cut
+     - 19
+
+We ask for a computation by raising a request flag in the congestion bank
+value that ``bmj_cc`` writes, and the engine takes its operands from that same
+write at W. Each flag lives for one write, because ``bmj_cc`` clears every flag
+in the next write it makes. ``bmj_cc_side`` pads the engines to 44 cycles and
+returns one result per request, tagged with the connection and incarnation.
+The result must come back as an event of that connection, so that the
+receive compute writes it through the result inputs of ``bmj_cc`` like any
+other bank change. A generation count in the bank drops a K or target that a
+newer loss has overtaken. An ACK that arrives before its result simply uses
+the older values, which is why the rules in the interface specification say
+that results take effect from the next event.
+
 Two rumur models (``make model``) settled the details of this pipeline and
 of the connection states. A RAM read in the same cycle as a write to that
 word returns the old data, so forwarding covers W and the two write-back

@@ -700,6 +700,94 @@ and rules are specific to it.
        seen on the wire, but never past ``SND.UNA`` + ``SND.WND`` or the end of
        the data the host has queued.
 
+Congestion control
+~~~~~~~~~~~~~~~~~~
+
+The congestion algorithm of the offload command selects NewReno (0), CUBIC
+(1) or DCTCP (2) for each connection. All three share the RTO estimator
+(RFC 6298), slow start with byte counting (RFC 3465, L = 2) and fast recovery
+(RFC 6582). NewReno sets ssthresh to max(FlightSize / 2, 2 MSS) at a loss and
+grows cwnd by one MSS for each cwnd of bytes acknowledged in congestion
+avoidance. CUBIC follows RFC 9438 with fast convergence and the Reno-friendly
+region. DCTCP follows RFC 8257 and reacts to loss as NewReno does.
+
+Windows are kept in bytes. The CUBIC and DCTCP quantities use these formats
+and constants:
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - format or value
+   * - cwnd, ssthresh, W_max, W_est, W_cubic
+     - unsigned 32-bit bytes
+   * - CUBIC time t and K
+     - 16-bit count of ticks of 1,024 µs (the ``TSval`` clock). t counts
+       from the tick of the first ACK of the congestion avoidance stage and
+       stops at 65,535
+   * - RTT in W_cubic(t + RTT)
+     - srtt truncated to whole ticks
+   * - beta_cubic, (1 + beta_cubic) / 2, alpha_cubic
+     - 179/256, 435/512, 17/32
+   * - C
+     - 0.4 segments per s³
+   * - DCTCP alpha
+     - unsigned Q16, where 65,535 stands for 1. It starts at 65,535
+   * - DCTCP g
+     - 1/16
+
+A CUBIC connection behaves as follows:
+
+* At a loss (third duplicate ACK or RTO), ssthresh is max(beta_cubic ×
+  FlightSize, 2 MSS). W_max is cwnd, or cwnd × (1 + beta_cubic) / 2 when
+  cwnd is below the previous W_max, and K is the cube root of (W_max -
+  ssthresh) / (C × MSS).
+* In congestion avoidance every ACK adds alpha_cubic MSS to W_est for each
+  cwnd of bytes acknowledged. While W_cubic(t) is below W_est, cwnd is raised
+  to W_est. Otherwise cwnd grows by one MSS each time cwnd × MSS / (target -
+  cwnd) bytes have been acknowledged, where the target is W_cubic(t + RTT)
+  held within cwnd and 1.5 cwnd.
+* W_cubic(t) and the target are evaluated once per tick, at the first ACK of
+  the tick and with the cwnd that this ACK leaves, and are used from the next
+  event of the connection on. Until K and the first target of an epoch are
+  known, cwnd grows by the NewReno rule.
+* t - K is limited to ±32,767 ticks and K to 65,535 ticks, which covers
+  W_max up to about 43,000 segments.
+
+A DCTCP connection counts the bytes acknowledged by ACKs of new data, and
+among them those acknowledged by ACKs with ECE. An observation window ends at
+the first ACK that moves ``SND.UNA`` past the ``SND.NXT`` of the window's
+start, and alpha then becomes alpha × (1 - g) + g × F, where F is the marked
+fraction of the window's bytes. The first ACK with ECE in a window sets
+ssthresh to max(cwnd × (1 - alpha / 2), 2 MSS) and lowers cwnd to it, with
+alpha as it stood before that ACK. When the ACK that ends a window carries
+ECE, its cut counts for the new window. The cut and the new alpha take effect
+from the next event of the connection.
+
+Fixed point may differ from real arithmetic by at most the amounts below.
+The trajectory row compares against a model that follows the rules above
+with beta_cubic 0.7, C 0.4 and alpha_cubic 3(1 - beta_cubic) / (1 +
+beta_cubic), on the same inputs. The other rows compare each result with the
+real formula applied to the bank values the result was computed from.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - allowed difference
+   * - K
+     - 2 ticks plus K / 1,024
+   * - W_max after fast convergence
+     - 2 bytes plus W_max / 1,024
+   * - W_cubic(t)
+     - 1 MSS
+   * - target - cwnd, as implied by the growth count
+     - 1 MSS
+   * - DCTCP alpha
+     - 1/256
+   * - cwnd and ssthresh at every event of a trajectory
+     - 2 MSS plus 1/64 of the model's value
+
 Pacing
 ~~~~~~
 

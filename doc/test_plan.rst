@@ -50,6 +50,33 @@ Top-level tests
      - 1,024 connections at 100 Gb/s each way with 1 µs host reads, and
        64-byte ACKs at 148.8 Mpps
 
+Congestion control unit tests
+-----------------------------
+
+The testbench in ``dv/unit/cc`` plays the congestion bank, and for CUBIC and
+DCTCP also the path that returns side-engine results. Its models use real
+arithmetic, and the allowed differences are those of the interface
+specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it shows
+   * - ``cc_random``
+     - NewReno and the RTO estimator over random events against RFC 5681,
+       RFC 3465, RFC 6582 and RFC 6298
+   * - ``cc_cubic``
+     - slow start, a loss, the concave and convex regions past K, a loss
+       above W_max, one below it that takes fast convergence, and a short-RTT
+       connection held in the Reno-friendly region; every K, W_max, W_cubic(t)
+       and target checked against the formula, and cwnd and ssthresh at every
+       event against the model
+   * - ``cc_dctcp``
+     - CE on one byte in four, then one in two, with alpha checked at every
+       window end, every cut checked, and alpha settling within 0.03 of the
+       marked fraction
+
 Planned tests
 -------------
 

@@ -233,6 +233,7 @@ module tb_cc_algo;
         real wmax_real;
         real k_ticks;
         count_k++;
+        if (written.cubic_fast_conv != m_fast_conv) fail("fast convergence decision");
         model_k();
         wmax_real = real'(written.cubic_wmax) * (written.cubic_fast_conv ? (1.0 + BETA) / 2.0 : 1.0);
         k_ticks = cbrt(rmax(wmax_real - real'(written.ssthresh), 0.0) /
