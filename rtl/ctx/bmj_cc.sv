@@ -207,7 +207,7 @@ module bmj_cc
           o_cong.cubic_est_bytes = est_nxt;
           if (epoch_start || elapsed != i_cong.cubic_req_tick) begin
             o_cong.cubic_req_target = 1'b1;
-            o_cong.cubic_req_tick = elapsed;
+            o_cong.cubic_req_tick   = elapsed;
           end
 
           if (reno_friendly) begin

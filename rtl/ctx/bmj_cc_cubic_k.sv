@@ -90,8 +90,8 @@ module bmj_cc_cubic_k (
   end
 
   // Normalize a and b
-  logic [5:0] diff_zeros;
-  logic [5:0] cmss_zeros;
+  logic [ 5:0] diff_zeros;
+  logic [ 5:0] cmss_zeros;
   logic [31:0] diff_shifted;
   logic [31:0] cmss_shifted;
 
@@ -176,15 +176,15 @@ module bmj_cc_cubic_k (
 
   // Split the exponent into 3q + r and fold r into a mantissa in [1, 8)
   logic [15:0] exponent_scaled;
-  logic [7:0] exponent_third;
-  logic [7:0] exponent_rest;
-  logic [4:0] mantissa_shift;
+  logic [ 7:0] exponent_third;
+  logic [ 7:0] exponent_rest;
+  logic [ 4:0] mantissa_shift;
 
   // exponent * 171 / 512 is exactly exponent / 3 for exponents below 90
   assign exponent_scaled = s7_exponent_r * 8'd171;
-  assign exponent_third = {1'b0, exponent_scaled[15:9]};
-  assign exponent_rest = s7_exponent_r - exponent_third * 2'd3;
-  assign mantissa_shift = 5'd18 - exponent_rest[4:0];
+  assign exponent_third  = {1'b0, exponent_scaled[15:9]};
+  assign exponent_rest   = s7_exponent_r - exponent_third * 2'd3;
+  assign mantissa_shift  = 5'd18 - exponent_rest[4:0];
 
   logic [31:0] s8_wmax_r;
   logic s8_zero_r;

@@ -44,7 +44,7 @@ module bmj_cc_cubic_target (
 
   logic [31:0] wmax_r[CARRY];
   logic [31:0] cwnd_r[CARRY];
-  logic [15:0] mss_r[CARRY];
+  logic [15:0] mss_r [CARRY];
 
   always_ff @(posedge i_clk) begin
     wmax_r[0] <= i_wmax;
@@ -118,7 +118,7 @@ module bmj_cc_cubic_target (
 
     always_ff @(posedge i_clk) begin
       t6_negative_r <= t5_negative_r;
-      t6_scaled_r <= t5_cube_r * C_TICKS_Q16;
+      t6_scaled_r   <= t5_cube_r * C_TICKS_Q16;
     end
 
     always_ff @(posedge i_clk) begin

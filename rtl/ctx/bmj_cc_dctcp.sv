@@ -99,17 +99,17 @@ module bmj_cc_dctcp (
   logic [31:0] reduce_r[LATENCY-REDUCE_STAGES];
 
   always_ff @(posedge i_clk) begin
-    r1_high_r <= i_cwnd[31:16] * i_alpha;
-    r1_low_r <= i_cwnd[15:0] * i_alpha;
-    r1_cwnd_r <= i_cwnd;
+    r1_high_r  <= i_cwnd[31:16] * i_alpha;
+    r1_low_r   <= i_cwnd[15:0] * i_alpha;
+    r1_cwnd_r  <= i_cwnd;
     r1_floor_r <= {i_mss, 1'b0};
   end
 
   assign cut_sum = {r1_high_r, 16'd0} + {16'd0, r1_low_r};
 
   always_ff @(posedge i_clk) begin
-    r2_cut_r <= {1'b0, cut_sum[47:17]};
-    r2_cwnd_r <= r1_cwnd_r;
+    r2_cut_r   <= {1'b0, cut_sum[47:17]};
+    r2_cwnd_r  <= r1_cwnd_r;
     r2_floor_r <= r1_floor_r;
   end
 

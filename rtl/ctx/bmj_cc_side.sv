@@ -133,7 +133,7 @@ module bmj_cc_side
   logic [31:0] ssthresh_r[DCTCP_PAD];
 
   always_ff @(posedge i_clk) begin
-    k_wmax_r[0] <= k_wmax;
+    k_wmax_r[0]  <= k_wmax;
     k_value_r[0] <= k_value;
     for (int i = 1; i < K_PAD; i++) begin
       k_wmax_r[i]  <= k_wmax_r[i-1];
@@ -150,10 +150,10 @@ module bmj_cc_side
   // Result
   logic [3:0] kinds;
 
-  assign kinds = kinds_r[SIDE_LATENCY-1];
+  assign kinds   = kinds_r[SIDE_LATENCY-1];
   assign o_valid = valid_r[SIDE_LATENCY-1];
-  assign o_conn = conn_r[SIDE_LATENCY-1];
-  assign o_inc = inc_r[SIDE_LATENCY-1];
+  assign o_conn  = conn_r[SIDE_LATENCY-1];
+  assign o_inc   = inc_r[SIDE_LATENCY-1];
 
   always_comb begin
     o_result = '0;

@@ -175,7 +175,16 @@ module tb_cc_algo;
   endtask
 
   task automatic compare_windows();
-    if ($test$plusargs("trace")) $display("%s cwnd %0d model %0.1f ss %0d model %0.1f kv %0d", step, cong_out.cwnd, m_cwnd, cong_out.ssthresh, m_ssthresh, cong_out.cubic_k_valid);
+    if ($test$plusargs("trace"))
+      $display(
+          "%s cwnd %0d model %0.1f ss %0d model %0.1f kv %0d",
+          step,
+          cong_out.cwnd,
+          m_cwnd,
+          cong_out.ssthresh,
+          m_ssthresh,
+          cong_out.cubic_k_valid
+      );
     if (!window_close(longint'(cong_out.cwnd), m_cwnd)) begin
       $display("cwnd %0d model %0.1f", cong_out.cwnd, m_cwnd);
       fail("cwnd");
@@ -226,7 +235,18 @@ module tb_cc_algo;
       if (side_conn != CONN_W'(5) || side_inc != INC_W'(3)) fail("side tag");
       result_valid = 1'b1;
       result = side_result;
-      if ($test$plusargs("trace")) $display("result gen %0d k %0d/%0d wmax %0d t %0d a %0d r %0d gen_in %0d", side_result.gen, side_result.k_valid, side_result.k, side_result.wmax, side_result.target_valid, side_result.alpha_valid, side_result.reduce_valid, cong_in.cubic_gen);
+      if ($test$plusargs("trace"))
+        $display(
+            "result gen %0d k %0d/%0d wmax %0d t %0d a %0d r %0d gen_in %0d",
+            side_result.gen,
+            side_result.k_valid,
+            side_result.k,
+            side_result.wmax,
+            side_result.target_valid,
+            side_result.alpha_valid,
+            side_result.reduce_valid,
+            cong_in.cubic_gen
+        );
       #1;
       // Side results against real arithmetic on the operands of the request
       if (result.k_valid) begin
@@ -236,8 +256,8 @@ module tb_cc_algo;
         if (written.cubic_fast_conv != m_fast_conv) fail("fast convergence decision");
         model_k();
         wmax_real = real'(written.cubic_wmax) * (written.cubic_fast_conv ? (1.0 + BETA) / 2.0 : 1.0);
-        k_ticks = cbrt(rmax(wmax_real - real'(written.ssthresh), 0.0) /
-                       (C_CUBIC * real'(smss))) / TICK_S;
+        k_ticks = cbrt(rmax(wmax_real - real'(written.ssthresh), 0.0) / (C_CUBIC * real'(smss))) /
+            TICK_S;
         if (rabs(real'(result.k) - k_ticks) > 2.0 + k_ticks / 1024.0) begin
           $display("K %0d ticks, real %0.2f", result.k, k_ticks);
           fail("K");
@@ -260,8 +280,7 @@ module tb_cc_algo;
         wnext_real = C_CUBIC * real'(smss) * distance * distance * distance +
             real'(written.cubic_wmax);
         target_real = rmin(rmax(wnext_real, real'(written.cwnd)), 1.5 * real'(written.cwnd));
-        step_rtl = (result.cnt == '1) ? 0.0 :
-            real'(written.cwnd) * real'(smss) / real'(result.cnt);
+        step_rtl = (result.cnt == '1) ? 0.0 : real'(written.cwnd) * real'(smss) / real'(result.cnt);
         if (rabs(real'(result.wnow) - wnow_real) > real'(smss)) begin
           $display("W_cubic(t) %0d, real %0.1f", result.wnow, wnow_real);
           fail("W_cubic(t)");
@@ -414,25 +433,25 @@ module tb_cc_algo;
         m_req_tick = -1;
       end
       elapsed = tick - m_epoch;
-      m_est = m_est + real'(bytes);
+      m_est   = m_est + real'(bytes);
       if (m_est >= m_cwnd) begin
         m_west = m_west + 3.0 * (1.0 - BETA) / (1.0 + BETA) * real'(smss);
-        m_est = m_est - m_cwnd;
+        m_est  = m_est - m_cwnd;
       end
       if (m_cnt_valid && m_wnow < m_west) begin
         count_friendly++;
-        m_cwnd = rmax(m_cwnd, m_west);
+        m_cwnd   = rmax(m_cwnd, m_west);
         m_credit = 0.0;
       end else begin
         m_credit = m_credit + real'(bytes);
         if (m_cnt_valid) begin
           if (m_credit >= m_cnt) begin
-            m_cwnd = m_cwnd + real'(smss);
+            m_cwnd   = m_cwnd + real'(smss);
             m_credit = m_credit - m_cnt;
           end
         end else if (m_credit >= m_cwnd) begin
           m_credit = m_credit - m_cwnd;
-          m_cwnd = m_cwnd + real'(smss);
+          m_cwnd   = m_cwnd + real'(smss);
         end
       end
       if (real'(elapsed) * TICK_S < m_k) count_concave++;
@@ -442,7 +461,7 @@ module tb_cc_algo;
       m_credit = m_credit + real'(bytes);
       if (m_credit >= m_cwnd) begin
         m_credit = m_credit - m_cwnd;
-        m_cwnd = m_cwnd + real'(smss);
+        m_cwnd   = m_cwnd + real'(smss);
       end
     end
     dctcp_model_ack(bytes, marked);
@@ -471,7 +490,7 @@ module tb_cc_algo;
   endtask
 
   string test;
-  real wmax_before;
+  real   wmax_before;
 
   initial begin
     cfg = '0;
@@ -522,8 +541,9 @@ module tb_cc_algo;
       run_for(1_000, 2_000_000, 0);
       if (count_friendly < 1000) fail("Reno-friendly region not reached");
       if (count_target < 1000) fail("too few target results");
-      $display("K results %0d, targets %0d, concave %0d, convex %0d, Reno-friendly %0d, fast convergence %0d",
-               count_k, count_target, count_concave, count_convex, count_friendly, count_fast_conv);
+      $display(
+          "K results %0d, targets %0d, concave %0d, convex %0d, Reno-friendly %0d, fast convergence %0d",
+          count_k, count_target, count_concave, count_convex, count_friendly, count_fast_conv);
     end else if (test == "dctcp") begin
       // CE on one byte in four, then on one in two
       start(CC_DCTCP, 1448, 100);
@@ -533,8 +553,8 @@ module tb_cc_algo;
       if (rabs(real'(cong_in.dctcp_alpha) / 65536.0 - 0.25) > 0.03) fail("alpha not near 1/4");
       run_for(100, 40_000, 2);
       if (rabs(real'(cong_in.dctcp_alpha) / 65536.0 - 0.5) > 0.03) begin
-        $display("alpha %0.4f, model %0.4f, cwnd %0d", real'(cong_in.dctcp_alpha) / 65536.0, m_alpha,
-                 cong_in.cwnd);
+        $display("alpha %0.4f, model %0.4f, cwnd %0d", real'(cong_in.dctcp_alpha) / 65536.0,
+                 m_alpha, cong_in.cwnd);
         fail("alpha not near 1/2");
       end
       if (count_cuts < 100 || count_windows < 100) fail("too few windows or cuts");
