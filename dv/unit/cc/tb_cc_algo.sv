@@ -119,6 +119,7 @@ module tb_cc_algo;
   int count_concave;
   int count_convex;
   int count_friendly;
+  int count_cubic_growth;
   int count_fast_conv;
   int count_cuts;
   int count_windows;
@@ -445,6 +446,7 @@ module tb_cc_algo;
       end else begin
         m_credit = m_credit + real'(bytes);
         if (m_cnt_valid) begin
+          count_cubic_growth++;
           if (m_credit >= m_cnt) begin
             m_cwnd   = m_cwnd + real'(smss);
             m_credit = m_credit - m_cnt;
@@ -491,6 +493,7 @@ module tb_cc_algo;
 
   string test;
   real   wmax_before;
+  int    growth_before;
 
   initial begin
     cfg = '0;
@@ -505,6 +508,7 @@ module tb_cc_algo;
     count_concave = 0;
     count_convex = 0;
     count_friendly = 0;
+    count_cubic_growth = 0;
     count_fast_conv = 0;
     count_cuts = 0;
     count_windows = 0;
@@ -534,6 +538,15 @@ module tb_cc_algo;
       if (count_fast_conv != 1) fail("fast convergence not taken exactly once");
       run_for(20_000, 2_000_000, 0);
 
+      // Long RTT and a large window, where the cubic curve outruns W_est
+      start(CC_CUBIC, 1448, 100_000);
+      growth_before = count_cubic_growth;
+      while (cong_in.cwnd < 1000 * 1448) round(100_000, 0);
+      loss();
+      run_for(100_000, longint'(m_k * 1.0e6) + 1_000_000, 0);
+      if (count_cubic_growth - growth_before < 50000)
+        fail("too few ACKs grew cwnd along the cubic curve");
+
       // Short RTT and a small window: Reno-friendly region
       start(CC_CUBIC, 1448, 1_000);
       while (cong_in.cwnd < 40 * 1448) round(1_000, 0);
@@ -542,8 +555,9 @@ module tb_cc_algo;
       if (count_friendly < 1000) fail("Reno-friendly region not reached");
       if (count_target < 1000) fail("too few target results");
       $display(
-          "K results %0d, targets %0d, concave %0d, convex %0d, Reno-friendly %0d, fast convergence %0d",
-          count_k, count_target, count_concave, count_convex, count_friendly, count_fast_conv);
+          "K results %0d, targets %0d, concave %0d, convex %0d, cubic growth %0d, Reno-friendly %0d, fast convergence %0d",
+          count_k, count_target, count_concave, count_convex, count_cubic_growth, count_friendly,
+          count_fast_conv);
     end else if (test == "dctcp") begin
       // CE on one byte in four, then on one in two
       start(CC_DCTCP, 1448, 100);
