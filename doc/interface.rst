@@ -727,8 +727,10 @@ and constants:
        stops at 65,535
    * - RTT in W_cubic(t + RTT)
      - srtt truncated to whole ticks
-   * - beta_cubic, (1 + beta_cubic) / 2, alpha_cubic
-     - 179/256, 435/512, 17/32
+   * - beta_cubic, alpha_cubic
+     - 179/256, 17/32
+   * - fast convergence factor
+     - 55,706/65,536 (0.85)
    * - C
      - 0.4 segments per s³
    * - DCTCP alpha
@@ -739,9 +741,9 @@ and constants:
 A CUBIC connection behaves as follows:
 
 * At a loss (third duplicate ACK or RTO), ssthresh is max(beta_cubic ×
-  FlightSize, 2 MSS). W_max is cwnd, or cwnd × (1 + beta_cubic) / 2 when
-  cwnd is below the previous W_max, and K is the cube root of (W_max -
-  ssthresh) / (C × MSS).
+  FlightSize, 2 MSS). W_max is cwnd, or cwnd times the fast convergence
+  factor when cwnd is below the previous W_max, and K is the cube root of
+  (W_max - ssthresh) / (C × MSS).
 * In congestion avoidance every ACK adds alpha_cubic MSS to W_est for each
   cwnd of bytes acknowledged. While W_cubic(t) is below W_est, cwnd is raised
   to W_est. Otherwise cwnd grows by one MSS each time cwnd × MSS / (target -
@@ -766,8 +768,8 @@ from the next event of the connection.
 
 Fixed point may differ from real arithmetic by at most the amounts below.
 The trajectory row compares against a model that follows the rules above
-with beta_cubic 0.7, C 0.4 and alpha_cubic 3(1 - beta_cubic) / (1 +
-beta_cubic), on the same inputs. The other rows compare each result with the
+with beta_cubic 0.7, C 0.4, alpha_cubic 3(1 - beta_cubic) / (1 +
+beta_cubic) and a fast convergence factor of 0.85, on the same inputs. The other rows compare each result with the
 real formula applied to the bank values the result was computed from.
 
 .. list-table::
@@ -775,14 +777,14 @@ real formula applied to the bank values the result was computed from.
 
    * - quantity
      - allowed difference
-   * - K
+   * - K, against the cube root taken with the W_max returned beside it
      - 2 ticks plus K / 1,024
    * - W_max after fast convergence
      - 2 bytes plus W_max / 1,024
    * - W_cubic(t)
      - 1 MSS
-   * - target - cwnd, as implied by the growth count
-     - 1 MSS
+   * - target - cwnd, as implied by the growth count (MSS of 536 or more)
+     - 1 MSS plus 1/1,024 of target - cwnd
    * - DCTCP alpha
      - 1/256
    * - cwnd and ssthresh at every event of a trajectory

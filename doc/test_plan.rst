@@ -69,9 +69,14 @@ specification.
    * - ``cc_cubic``
      - slow start, a loss, the concave and convex regions past K, a loss
        above W_max, one below it that takes fast convergence, and a short-RTT
-       connection held in the Reno-friendly region; every K, W_max, W_cubic(t)
-       and target checked against the formula, and cwnd and ssthresh at every
-       event against the model
+       connection held in the Reno-friendly region, and a long-RTT connection
+       that grows along the cubic curve; every K, W_max, W_cubic(t) and target
+       checked against the formula, every congestion avoidance ACK checked
+       against the growth rule applied to the bank value before it, and cwnd
+       and ssthresh at every event against the model
+   * - ``cc_engines``
+     - 20,000 random requests to the side engines, one per cycle, each result
+       against the real formula on its own operands
    * - ``cc_dctcp``
      - CE on one byte in four, then one in two, with alpha checked at every
        window end, every cut checked, and alpha settling within 0.03 of the

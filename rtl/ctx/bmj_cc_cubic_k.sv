@@ -20,8 +20,9 @@ module bmj_cc_cubic_k (
 
   localparam int LATENCY = 19;
   localparam int NEWTON_STEPS = 2;
-  // (1 + beta_cubic) / 2 = 435/512 with beta_cubic = 179/256
-  localparam logic [8:0] FAST_CONV_NUM = 9'd435;
+  // Fast convergence keeps the RFC's 0.85 in Q16, because W_max - ssthresh
+  // magnifies any error of it several times in K
+  localparam logic [15:0] FAST_CONV_Q16 = 16'd55706;
   // C = 0.4 per s^3, taken per (1,024 ticks)^3 because a tick is 1.024 ms
   localparam logic [15:0] C_TICKS_Q16 = 16'd30223;
   localparam logic [15:0] FOUR_THIRDS_Q15 = 16'd43691;
@@ -51,21 +52,21 @@ module bmj_cc_cubic_k (
   logic [31:0] s1_wmax_raw_r;
   logic s1_fast_conv_r;
   logic [31:0] s1_ssthresh_r;
-  logic [24:0] s1_high_r;
-  logic [24:0] s1_low_r;
+  logic [31:0] s1_high_r;
+  logic [31:0] s1_low_r;
   logic [31:0] s1_cmss_r;
 
   always_ff @(posedge i_clk) begin
     s1_wmax_raw_r <= i_wmax_raw;
     s1_fast_conv_r <= i_fast_conv;
     s1_ssthresh_r <= i_ssthresh;
-    s1_high_r <= i_wmax_raw[31:16] * FAST_CONV_NUM;
-    s1_low_r <= i_wmax_raw[15:0] * FAST_CONV_NUM;
+    s1_high_r <= i_wmax_raw[31:16] * FAST_CONV_Q16;
+    s1_low_r <= i_wmax_raw[15:0] * FAST_CONV_Q16;
     s1_cmss_r <= i_mss * C_TICKS_Q16;
   end
 
   // W_max
-  logic [40:0] fast_conv_sum;
+  logic [47:0] fast_conv_sum;
   logic [31:0] s2_wmax_r;
   logic [31:0] s2_ssthresh_r;
   logic [31:0] s2_cmss_r;
@@ -73,7 +74,7 @@ module bmj_cc_cubic_k (
   assign fast_conv_sum = {s1_high_r, 16'd0} + {16'd0, s1_low_r};
 
   always_ff @(posedge i_clk) begin
-    s2_wmax_r <= s1_fast_conv_r ? fast_conv_sum[40:9] : s1_wmax_raw_r;
+    s2_wmax_r <= s1_fast_conv_r ? fast_conv_sum[47:16] : s1_wmax_raw_r;
     s2_ssthresh_r <= s1_ssthresh_r;
     s2_cmss_r <= s1_cmss_r;
   end

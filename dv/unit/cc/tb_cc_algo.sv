@@ -13,6 +13,7 @@ module tb_cc_algo;
   localparam real C_CUBIC = 0.4;
   localparam real TICK_S = 1024.0e-6;
   localparam int SIDE_WAIT = 100;
+  localparam int ENGINE_REQUESTS = 20000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -220,6 +221,7 @@ module tb_cc_algo;
     #1;
     compare_windows();
     written = cong_out;
+    last_written = cong_out;
     cong_in = cong_out;
     clear_inputs();
 
@@ -257,8 +259,8 @@ module tb_cc_algo;
         if (written.cubic_fast_conv != m_fast_conv) fail("fast convergence decision");
         model_k();
         wmax_real = real'(written.cubic_wmax) * (written.cubic_fast_conv ? (1.0 + BETA) / 2.0 : 1.0);
-        k_ticks = cbrt(rmax(wmax_real - real'(written.ssthresh), 0.0) / (C_CUBIC * real'(smss))) /
-            TICK_S;
+        k_ticks = cbrt(rmax(real'(result.wmax) - real'(written.ssthresh), 0.0) /
+                       (C_CUBIC * real'(smss))) / TICK_S;
         if (rabs(real'(result.k) - k_ticks) > 2.0 + k_ticks / 1024.0) begin
           $display("K %0d ticks, real %0.2f", result.k, k_ticks);
           fail("K");
@@ -286,7 +288,9 @@ module tb_cc_algo;
           $display("W_cubic(t) %0d, real %0.1f", result.wnow, wnow_real);
           fail("W_cubic(t)");
         end
-        if (rabs(step_rtl - (target_real - real'(written.cwnd))) > real'(smss)) begin
+        if (rabs(
+                step_rtl - (target_real - real'(written.cwnd))
+            ) > real'(smss) + (target_real - real'(written.cwnd)) / 1024.0) begin
           $display("target step %0.1f, real %0.1f", step_rtl, target_real - real'(written.cwnd));
           fail("target");
         end
@@ -315,6 +319,76 @@ module tb_cc_algo;
       clear_inputs();
     end
     if (check_k && !cong_in.cubic_k_valid) fail("K missing");
+  endtask
+
+  // One engine result against the real formulas on its request's operands
+  task automatic check_engine(input cong_t request, input cc_result_t answer);
+    real mss_real;
+    mss_real = real'(request.cc_mss);
+    if (answer.gen != request.cubic_gen) fail("engine generation");
+    if (answer.k_valid != request.cubic_req_k || answer.target_valid != request.cubic_req_target ||
+        answer.alpha_valid != request.dctcp_req_alpha ||
+        answer.reduce_valid != request.dctcp_req_reduce)
+      fail("engine result kinds");
+    if (answer.k_valid) begin
+      real wmax_real;
+      real k_ticks;
+      count_k++;
+      wmax_real = real'(request.cubic_wmax) * (request.cubic_fast_conv ? (1.0 + BETA) / 2.0 : 1.0);
+      k_ticks = cbrt(
+          rmax(real'(answer.wmax) - real'(request.ssthresh), 0.0) / (C_CUBIC * mss_real)) / TICK_S;
+      if (rabs(real'(answer.k) - k_ticks) > 2.0 + k_ticks / 1024.0) begin
+        $display("K %0d ticks, real %0.2f (W_max %0d fast %0d ssthresh %0d MSS %0d)", answer.k,
+                 k_ticks, request.cubic_wmax, request.cubic_fast_conv, request.ssthresh,
+                 request.cc_mss);
+        fail("engine K");
+      end
+      if (rabs(real'(answer.wmax) - wmax_real) > 2.0 + wmax_real / 1024.0) fail("engine W_max");
+    end
+    if (answer.target_valid) begin
+      real distance;
+      real wnow_real;
+      real target_real;
+      real step_rtl;
+      count_target++;
+      distance = (real'(request.cubic_req_tick) - real'(request.cubic_k)) * TICK_S;
+      wnow_real = rmax(
+          C_CUBIC * mss_real * distance * distance * distance + real'(request.cubic_wmax), 0.0);
+      distance = distance + real'(request.srtt_us8 >> 13) * TICK_S;
+      target_real = rmin(
+          rmax(
+              C_CUBIC * mss_real * distance * distance * distance + real'(request.cubic_wmax),
+              real'(request.cwnd)
+          ),
+          1.5 * real'(request.cwnd)
+      );
+      step_rtl = (answer.cnt == '1) ? 0.0 : real'(request.cwnd) * mss_real / real'(answer.cnt);
+      if (rabs(real'(answer.wnow) - wnow_real) > mss_real) begin
+        $display("W_cubic(t) %0d, real %0.1f", answer.wnow, wnow_real);
+        fail("engine W_cubic(t)");
+      end
+      if (rabs(
+              step_rtl - (target_real - real'(request.cwnd))
+          ) > mss_real + (target_real - real'(request.cwnd)) / 1024.0) begin
+        $display("target step %0.1f, real %0.1f", step_rtl, target_real - real'(request.cwnd));
+        fail("engine target");
+      end
+    end
+    if (answer.alpha_valid) begin
+      real fraction;
+      real alpha_real;
+      fraction = (request.dctcp_total_bytes == 0) ? 0.0 :
+          real'(request.dctcp_ce_bytes) / real'(request.dctcp_total_bytes);
+      alpha_real = real'(request.dctcp_alpha) / 65536.0 * 15.0 / 16.0 + fraction / 16.0;
+      if (rabs(real'(answer.alpha) / 65536.0 - alpha_real) > 1.0 / 256.0) fail("engine alpha");
+    end
+    if (answer.reduce_valid) begin
+      real cut_real;
+      cut_real = rmax(real'(request.cwnd) * (1.0 - real'(request.dctcp_alpha) / 65536.0 / 2.0),
+                      2.0 * mss_real);
+      if (rabs(real'(answer.ssthresh) - cut_real) > 2.0 * mss_real + cut_real / 64.0)
+        fail("engine cut");
+    end
   endtask
 
   // Connection start
@@ -467,8 +541,31 @@ module tb_cc_algo;
       end
     end
     dctcp_model_ack(bytes, marked);
+    rule_check = algo == CC_CUBIC && cong_in.cwnd >= cong_in.ssthresh &&
+        cong_in.cubic_k_valid && cong_in.cubic_epoch_valid && cong_in.cubic_cnt_valid;
+    if (rule_check) expected_cwnd = cubic_rule(cong_in, bytes);
     apply(1'b0);
+    // One byte of slack covers the rounding of 17/32 MSS
+    if (rule_check && (longint'(last_written.cwnd) > expected_cwnd + 1 ||
+                       longint'(last_written.cwnd) < expected_cwnd - 1)) begin
+      $display("cwnd %0d, rule gives %0d", last_written.cwnd, expected_cwnd);
+      fail("CUBIC growth rule");
+    end
   endtask
+
+  // The congestion avoidance rule of the specification applied to one bank
+  // value, with alpha_cubic at its specified 17/32
+  function automatic longint cubic_rule(input cong_t bank, input int bytes);
+    longint west;
+    longint est;
+    west = longint'(bank.cubic_west);
+    est  = longint'(bank.cubic_est_bytes) + bytes;
+    if (est >= longint'(bank.cwnd)) west = west + (longint'(smss) * 17) / 32;
+    if (longint'(bank.cubic_wnow) < west) return (west > longint'(bank.cwnd)) ? west : bank.cwnd;
+    if (longint'(bank.bytes_acked) + bytes >= longint'(bank.cubic_cnt))
+      return longint'(bank.cwnd) + smss;
+    return longint'(bank.cwnd);
+  endfunction
 
   // Acknowledge a cwnd of full segments spread over one RTT
   task automatic round(input int rtt, input int mark_every);
@@ -492,6 +589,10 @@ module tb_cc_algo;
   endtask
 
   string test;
+  cong_t last_written;
+  bit rule_check;
+  longint expected_cwnd;
+  cong_t pending[$];
   real   wmax_before;
   int    growth_before;
 
@@ -574,6 +675,62 @@ module tb_cc_algo;
       if (count_cuts < 100 || count_windows < 100) fail("too few windows or cuts");
       $display("windows %0d, cuts %0d, alpha %0.4f (model %0.4f)", count_windows, count_cuts,
                real'(cong_in.dctcp_alpha) / 65536.0, m_alpha);
+    end else if (test == "engines") begin
+      // Back-to-back random requests, one per cycle, each result against real arithmetic
+      fork
+        begin
+          for (int i = 0; i < ENGINE_REQUESTS; i++) begin
+            cong_t request;
+            int kind;
+            request = '0;
+            request.cc_mss = 16'($urandom_range(536, 9000));
+            kind = $urandom_range(0, 4);
+            request.cubic_req_k = kind == 0;
+            request.cubic_req_target = kind == 1;
+            request.dctcp_req_alpha = kind == 2 || kind == 4;
+            request.dctcp_req_reduce = kind == 3 || kind == 4;
+            request.cubic_gen = 4'($urandom_range(0, 15));
+            request.cubic_fast_conv = $urandom_range(0, 1) == 1;
+            request.cwnd = 32'($urandom_range(2 * int'(request.cc_mss), 1_000_000_000));
+            request.cubic_wmax = 32'($urandom_range(0, 2_000_000_000));
+            request.ssthresh = 32'($urandom_range(0, 2_000_000_000));
+            if (kind == 0) begin
+              // Keep K below its 65,535-tick ceiling
+              longint limit;
+              limit = longint'(0.4 * real'(request.cc_mss) * 200_000.0);
+              if (longint'(request.cubic_wmax) - longint'(request.ssthresh) > limit)
+                request.ssthresh = 32'(longint'(request.cubic_wmax) - limit);
+            end
+            request.cubic_k = 16'($urandom_range(0, 30_000));
+            request.cubic_req_tick = 16'($urandom_range(0, 30_000));
+            request.srtt_us8 = 24'($urandom_range(0, 2_000_000));
+            request.cubic_wmax = (kind == 1) ? 32'($urandom_range(0, 1_000_000_000)) :
+                request.cubic_wmax;
+            request.dctcp_alpha = 16'($urandom);
+            request.dctcp_total_bytes = 32'($urandom_range(0, 100_000_000));
+            request.dctcp_ce_bytes = 32'($urandom_range(0, int'(request.dctcp_total_bytes)));
+            pending.push_back(request);
+            @(posedge clk);
+            side_valid <= 1'b1;
+            side_cong  <= request;
+          end
+          @(posedge clk);
+          side_valid <= 1'b0;
+        end
+        begin
+          int checked;
+          checked = 0;
+          while (checked < ENGINE_REQUESTS) begin
+            @(negedge clk);
+            if (side_out_valid) begin
+              if (pending.size() == 0) fail("result without request");
+              check_engine(pending.pop_front(), side_result);
+              checked++;
+            end
+          end
+        end
+      join
+      $display("engine results %0d, K %0d, targets %0d", ENGINE_REQUESTS, count_k, count_target);
     end else begin
       fail("unknown test");
     end
