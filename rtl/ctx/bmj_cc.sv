@@ -124,20 +124,27 @@ module bmj_cc
   assign west_base = epoch_start ? i_cong.cwnd : i_cong.cubic_west;
   assign est_total = (epoch_start ? 33'd0 : {1'b0, i_cong.cubic_est_bytes}) + {1'b0, i_acked};
 
-  // W_est grows by alpha_cubic (17/32) MSS per cwnd of bytes acknowledged
-  always_comb begin
-    if (est_total >= {1'b0, i_cong.cwnd}) begin
-      west_nxt = west_base + {16'd0, i_mss[15:1]} + {21'd0, i_mss[15:5]};
-      est_nxt  = est_total[31:0] - i_cong.cwnd;
-    end else begin
-      west_nxt = west_base;
-      est_nxt  = est_total[31:0];
-    end
-  end
+  // W_est grows by alpha_cubic (17/32) MSS per cwnd of bytes acknowledged. Both
+  // outcomes and their compares are formed side by side to keep X2 at one add,
+  // one compare and a select.
+  logic [33:0] est_over;
+  logic [31:0] west_step;
+  logic est_wrap;
 
-  assign reno_friendly = i_cong.cubic_cnt_valid && i_cong.cubic_wnow < west_nxt;
+  assign est_over = {1'b0, est_total} - {2'b0, i_cong.cwnd};
+  assign est_wrap = !est_over[33];
+  assign west_step = west_base + {16'd0, i_mss[15:1]} + {21'd0, i_mss[15:5]};
+  assign west_nxt = est_wrap ? west_step : west_base;
+  assign est_nxt = est_wrap ? est_over[31:0] : est_total[31:0];
+  assign reno_friendly = i_cong.cubic_cnt_valid &&
+      (est_wrap ? i_cong.cubic_wnow < west_step : i_cong.cubic_wnow < west_base);
+
+  // Growth credit toward the target, less one growth count
+  logic [33:0] credit_left;
+
   assign credit_total = {1'b0, i_cong.bytes_acked} + {1'b0, i_acked};
-  assign cubic_grow = credit_total >= {1'b0, i_cong.cubic_cnt};
+  assign credit_left  = {2'b0, i_cong.bytes_acked} + {2'b0, i_acked} - {2'b0, i_cong.cubic_cnt};
+  assign cubic_grow   = !credit_left[33];
 
   // DCTCP observation window
   logic [31:0] ce_base;
@@ -218,7 +225,7 @@ module bmj_cc
           end else if (i_cong.cubic_cnt_valid) begin
             if (cubic_grow) begin
               o_cong.cwnd = i_cong.cwnd + mss;
-              o_cong.bytes_acked = credit_total[31:0] - i_cong.cubic_cnt;
+              o_cong.bytes_acked = credit_left[31:0];
             end else begin
               o_cong.bytes_acked = credit_total[31:0];
             end
