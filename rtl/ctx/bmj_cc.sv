@@ -109,6 +109,7 @@ module bmj_cc
   logic [31:0] epoch_elapsed;
   logic [15:0] elapsed;
   logic [31:0] west_base;
+  logic [31:0] est_base;
   logic [32:0] est_total;
   logic [31:0] west_nxt;
   logic [31:0] est_nxt;
@@ -122,7 +123,8 @@ module bmj_cc
   assign elapsed = epoch_start ? 16'd0 :
       ((epoch_elapsed[31:16] != '0) ? 16'hFFFF : epoch_elapsed[15:0]);
   assign west_base = epoch_start ? i_cong.cwnd : i_cong.cubic_west;
-  assign est_total = (epoch_start ? 33'd0 : {1'b0, i_cong.cubic_est_bytes}) + {1'b0, i_acked};
+  assign est_base = epoch_start ? 32'd0 : i_cong.cubic_est_bytes;
+  assign est_total = {1'b0, est_base} + {1'b0, i_acked};
 
   // W_est grows by alpha_cubic (17/32) MSS per cwnd of bytes acknowledged. Both
   // outcomes and their compares are formed side by side to keep X2 at one add,
@@ -131,7 +133,7 @@ module bmj_cc
   logic [31:0] west_step;
   logic est_wrap;
 
-  assign est_over = {1'b0, est_total} - {2'b0, i_cong.cwnd};
+  assign est_over = {2'b0, est_base} + {2'b0, i_acked} - {2'b0, i_cong.cwnd};
   assign est_wrap = !est_over[33];
   assign west_step = west_base + {16'd0, i_mss[15:1]} + {21'd0, i_mss[15:5]};
   assign west_nxt = est_wrap ? west_step : west_base;
