@@ -709,7 +709,8 @@ The congestion algorithm of the offload command selects NewReno (0), CUBIC
 (RFC 6582). NewReno sets ssthresh to max(FlightSize / 2, 2 MSS) at a loss and
 grows cwnd by one MSS for each cwnd of bytes acknowledged in congestion
 avoidance. CUBIC follows RFC 9438 with fast convergence and the Reno-friendly
-region. DCTCP follows RFC 8257 and reacts to loss as NewReno does.
+region. DCTCP follows RFC 8257 and reacts to loss as NewReno does. NewReno
+and CUBIC connections do not reduce cwnd on ECE.
 
 Windows are kept in bytes. The CUBIC and DCTCP quantities use these formats
 and constants:
@@ -754,7 +755,7 @@ A CUBIC connection behaves as follows:
   event of the connection on. Until K and the first target of an epoch are
   known, cwnd grows by the NewReno rule.
 * t - K is limited to ±32,767 ticks and K to 65,535 ticks, which covers
-  W_max up to about 43,000 segments.
+  W_max up to about 50,000 segments.
 
 A DCTCP connection counts the bytes acknowledged by ACKs of new data, and
 among them those acknowledged by ACKs with ECE. An observation window ends at
@@ -768,9 +769,12 @@ from the next event of the connection.
 
 Fixed point may differ from real arithmetic by at most the amounts below.
 The trajectory row compares against a model that follows the rules above
-with beta_cubic 0.7, C 0.4, alpha_cubic 3(1 - beta_cubic) / (1 +
-beta_cubic) and a fast convergence factor of 0.85, on the same inputs. The other rows compare each result with the
-real formula applied to the bank values the result was computed from.
+with beta_cubic 0.7, C 0.4, alpha_cubic 3(1 - beta_cubic) / (1 + beta_cubic)
+and a fast convergence factor of 0.85, on the same inputs. The other rows
+compare each result with the real formula applied to the bank values the
+result was computed from. Given the bank value before it, a CUBIC ACK in
+congestion avoidance follows the growth rule above exactly, except for one
+byte from rounding 17/32 MSS.
 
 .. list-table::
    :header-rows: 1
