@@ -157,7 +157,7 @@ only. Whatever needs a multiply chain or a divide sits beside the pipeline in
      - W_cubic(t), and the bytes per MSS of growth toward W_cubic(t + RTT)
      - the cube as (t - K)² × abs(t - K) × C × MSS, then a 32-stage
        restoring divider
-     - 44
+     - 45
    * - ``bmj_cc_dctcp``
      - alpha and the cut cwnd × (1 - alpha / 2)
      - a 17-stage restoring divider for the marked fraction, two 16x16
@@ -167,7 +167,7 @@ only. Whatever needs a multiply chain or a divide sits beside the pipeline in
 We ask for a computation by raising a request flag in the congestion bank
 value that ``bmj_cc`` writes, and the engine takes its operands from that same
 write at W. Each flag lives for one write, because ``bmj_cc`` clears every flag
-in the next write it makes. ``bmj_cc_side`` pads the engines to 44 cycles and
+in the next write it makes. ``bmj_cc_side`` pads the engines to 45 cycles and
 returns one result per request, tagged with the connection and incarnation.
 The result must come back as an event of that connection, so that the
 receive compute writes it through the result inputs of ``bmj_cc`` like any

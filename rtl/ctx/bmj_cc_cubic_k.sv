@@ -172,7 +172,8 @@ module bmj_cc_cubic_k (
     s7_b_r <= s6_b_r;
     s7_mantissa_r <= s6_product_r << product_zeros;
     s7_b_zeros_r <= s6_b_zeros_r;
-    s7_exponent_r <= 8'd82 - {2'd0, s6_a_zeros_r} - {1'b0, s6_b_zeros_r, 1'b0} - {6'd0, product_zeros};
+    s7_exponent_r <= 8'd82 - {2'd0, s6_a_zeros_r} - {1'b0, s6_b_zeros_r, 1'b0} -
+        {6'd0, product_zeros};
   end
 
   // Split the exponent into 3q + r and fold r into a mantissa in [1, 8)

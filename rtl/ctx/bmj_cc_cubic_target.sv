@@ -20,7 +20,7 @@ module bmj_cc_cubic_target (
     output logic [31:0] o_cnt
 );
 
-  localparam int LATENCY = 44;
+  localparam int LATENCY = 45;
   localparam int LANES = 2;
   // C = 0.4 per s^3, taken per (1,024 ticks)^3 because a tick is 1.024 ms
   localparam logic [15:0] C_TICKS_Q16 = 16'd30223;
@@ -187,20 +187,29 @@ module bmj_cc_cubic_target (
     t10_dividend_r <= {t9_mss_high_r, 16'd0} + {16'd0, t9_mss_low_r};
   end
 
-  // Divisor and the case of no growth
-  logic [31:0] divisor;
-  logic t11_none_r;
+  // Divisor, then the case of no growth
+  logic t11_grow_r;
   logic [31:0] t11_divisor_r;
   logic [47:0] t11_dividend_r;
   logic [31:0] t11_wnow_r;
 
-  assign divisor = t10_target_r - t10_cwnd_r;
-
   always_ff @(posedge i_clk) begin
-    t11_none_r <= t10_target_r <= t10_cwnd_r || {16'd0, t10_dividend_r[47:32]} >= divisor;
-    t11_divisor_r <= divisor;
+    t11_grow_r <= t10_target_r > t10_cwnd_r;
+    t11_divisor_r <= t10_target_r - t10_cwnd_r;
     t11_dividend_r <= t10_dividend_r;
     t11_wnow_r <= t10_wnow_r;
+  end
+
+  logic t12_none_r;
+  logic [31:0] t12_divisor_r;
+  logic [47:0] t12_dividend_r;
+  logic [31:0] t12_wnow_r;
+
+  always_ff @(posedge i_clk) begin
+    t12_none_r <= !t11_grow_r || {16'd0, t11_dividend_r[47:32]} >= t11_divisor_r;
+    t12_divisor_r <= t11_divisor_r;
+    t12_dividend_r <= t11_dividend_r;
+    t12_wnow_r <= t11_wnow_r;
   end
 
   // Restoring division, one quotient bit per stage
@@ -212,12 +221,12 @@ module bmj_cc_cubic_target (
   logic [31:0] wnow_r[QUOTIENT_W+1];
 
   always_comb begin
-    remainder_r[0] = {16'd0, t11_dividend_r[47:32]};
+    remainder_r[0] = {16'd0, t12_dividend_r[47:32]};
     quotient_r[0] = '0;
-    divisor_r[0] = t11_divisor_r;
-    low_r[0] = t11_dividend_r[31:0];
-    none_r[0] = t11_none_r;
-    wnow_r[0] = t11_wnow_r;
+    divisor_r[0] = t12_divisor_r;
+    low_r[0] = t12_dividend_r[31:0];
+    none_r[0] = t12_none_r;
+    wnow_r[0] = t12_wnow_r;
   end
 
   for (genvar bit_index = 0; bit_index < QUOTIENT_W; bit_index++) begin : g_divide
@@ -250,7 +259,7 @@ module bmj_cc_cubic_target (
 `ifndef SYNTHESIS
   a_divisor_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (valid_r[10] && !t11_none_r) |-> t11_divisor_r != '0);
+      (valid_r[11] && !t12_none_r) |-> t12_divisor_r != '0);
 `endif
 
 endmodule

@@ -1,9 +1,9 @@
 // Side engines of congestion control, fed by the congestion-bank writes
 //
 // bmj_cc raises a request flag in the bank value it writes, and we take the
-// operands from that same write. Every result leaves a fixed latency after
-// its request (44 cycles), tagged with the connection, and must come back to bmj_cc through
-// a later event of that connection.
+// operands from that same write. Every result leaves 45 cycles after its
+// request, tagged with the connection, and must come back to bmj_cc through a
+// later event of that connection.
 module bmj_cc_side
   import bmj_pkg::*;
   import bmj_cc_pkg::*;
@@ -22,7 +22,7 @@ module bmj_cc_side
 
   // Engine latencies; the alignment assertions below catch a mismatch
   localparam int K_LATENCY = 19;
-  localparam int TARGET_LATENCY = 44;
+  localparam int TARGET_LATENCY = 45;
   localparam int DCTCP_LATENCY = 19;
   localparam int SIDE_LATENCY = TARGET_LATENCY;
   localparam int K_PAD = SIDE_LATENCY - K_LATENCY;

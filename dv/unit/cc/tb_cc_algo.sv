@@ -258,7 +258,8 @@ module tb_cc_algo;
         count_k++;
         if (written.cubic_fast_conv != m_fast_conv) fail("fast convergence decision");
         model_k();
-        wmax_real = real'(written.cubic_wmax) * (written.cubic_fast_conv ? (1.0 + BETA) / 2.0 : 1.0);
+        wmax_real = real'(written.cubic_wmax) *
+            (written.cubic_fast_conv ? (1.0 + BETA) / 2.0 : 1.0);
         k_ticks = cbrt(rmax(real'(result.wmax) - real'(written.ssthresh), 0.0) /
                        (C_CUBIC * real'(smss))) / TICK_S;
         if (rabs(real'(result.k) - k_ticks) > 2.0 + k_ticks / 1024.0) begin
@@ -656,7 +657,7 @@ module tb_cc_algo;
       if (count_friendly < 1000) fail("Reno-friendly region not reached");
       if (count_target < 1000) fail("too few target results");
       $display(
-          "K results %0d, targets %0d, concave %0d, convex %0d, cubic growth %0d, Reno-friendly %0d, fast convergence %0d",
+          "K %0d, targets %0d, concave %0d, convex %0d, cubic %0d, friendly %0d, fast conv %0d",
           count_k, count_target, count_concave, count_convex, count_cubic_growth, count_friendly,
           count_fast_conv);
     end else if (test == "dctcp") begin
