@@ -34,5 +34,15 @@ mutants:
 formal:
 	@BUILD_DIR=$(BUILD_DIR)/formal formal/run.sh $(FILTER)
 
+# Unit by unit, largest first, two at a time
+SYNTH_UNITS ?= bmj_tx_build bmj_ctx bmj_rx_place bmj_timer bmj_lookup bmj_conn \
+  bmj_tx_sched bmj_rx_tcp bmj_host bmj_dma bmj_exc bmj_rx_parse bmj_tx_compute bmj_stats
+
+.PHONY: synth
+synth:
+	@mkdir -p $(BUILD_DIR)/synth
+	@printf '%s\n' $(SYNTH_UNITS) | xargs -P 2 -I{} syn/synth.sh {} $(BUILD_DIR)/synth || true
+	@syn/report.py $(BUILD_DIR)/synth $(SYNTH_UNITS)
+
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,4 +1,9 @@
 // Synchronous FIFO with valid/ready on both sides
+//
+// The head word is visible in the cycle after it is pushed. In the ORFS flow a
+// FIFO of more than 4,096 bits keeps its words in a bmj_ram_1r1w, whose read is
+// registered, so we read the next head one cycle ahead and forward a word that
+// is written to the address being read in the same cycle.
 module bmj_fifo #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 4,
@@ -16,7 +21,6 @@ module bmj_fifo #(
     output logic [COUNT_W-1:0] o_count
 );
 
-  logic [WIDTH-1:0] mem_r[DEPTH];
   logic [PTR_W-1:0] wr_ptr_r;
   logic [PTR_W-1:0] rd_ptr_r;
   logic [COUNT_W-1:0] count_r;
@@ -25,7 +29,6 @@ module bmj_fifo #(
 
   assign o_ready = (count_r != COUNT_W'(DEPTH));
   assign o_valid = (count_r != '0);
-  assign o_data = mem_r[rd_ptr_r];
   assign o_count = count_r;
   assign push = i_valid && o_ready;
   assign pop = o_valid && i_ready;
@@ -34,10 +37,51 @@ module bmj_fifo #(
     return (int'(ptr) == DEPTH - 1) ? '0 : ptr + 1'b1;
   endfunction
 
-  always_ff @(posedge i_clk) begin
-    if (push) begin
-      mem_r[wr_ptr_r] <= i_data;
+  // Storage
+`ifdef BMJ_RAM_MACROS
+  localparam bit IN_RAM = (WIDTH * DEPTH) > 4096;
+`else
+  localparam bit IN_RAM = 1'b0;
+`endif
+
+  if (IN_RAM) begin : g_ram
+    logic [PTR_W-1:0] head_ptr;
+    logic [WIDTH-1:0] ram_data;
+    logic [WIDTH-1:0] bypass_data_r;
+    logic bypass_r;
+
+    assign head_ptr = pop ? next_ptr(rd_ptr_r) : rd_ptr_r;
+
+    bmj_ram_1r1w #(
+        .WIDTH  (WIDTH),
+        .DEPTH  (DEPTH),
+        .OUT_REG(0)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_wr_en  (push),
+        .i_wr_addr(wr_ptr_r),
+        .i_wr_data(i_data),
+        .i_rd_en  (1'b1),
+        .i_rd_addr(head_ptr),
+        .o_rd_data(ram_data)
+    );
+
+    always_ff @(posedge i_clk) begin
+      bypass_r <= push && (wr_ptr_r == head_ptr);
+      bypass_data_r <= i_data;
     end
+
+    assign o_data = bypass_r ? bypass_data_r : ram_data;
+  end else begin : g_array
+    logic [WIDTH-1:0] mem_r[DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      if (push) begin
+        mem_r[wr_ptr_r] <= i_data;
+      end
+    end
+
+    assign o_data = mem_r[rd_ptr_r];
   end
 
   always_ff @(posedge i_clk) begin

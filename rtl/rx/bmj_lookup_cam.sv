@@ -33,7 +33,7 @@ module bmj_lookup_cam
 );
 
   logic [DEPTH-1:0] valid_r;
-  tuple_t key_r[DEPTH];
+  tuple_t [DEPTH-1:0] key_r;
   conn_id_t conn_r[DEPTH];
   inc_t inc_r[DEPTH];
 

@@ -26,7 +26,7 @@ module bmj_lookup_listen
 
   logic [INDEX_W-1:0] index;
   logic [N_LISTEN-1:0] valid_r;
-  listen_key_t key_r[N_LISTEN];
+  listen_key_t [N_LISTEN-1:0] key_r;
   listen_key_t search_key;
   logic [N_LISTEN-1:0] match;
   logic [N_LISTEN-1:0] match_r;

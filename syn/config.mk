@@ -1,0 +1,35 @@
+# ORFS configuration for one Bemidji-TOE unit, large build, ASAP7
+#
+# The unit is chosen by BMJ_UNIT (a module name such as bmj_ctx) and the
+# repository root by BMJ_ROOT, both set by syn/synth.sh. Unit parameters keep
+# their defaults, which are the large build.
+export PLATFORM = asap7
+export DESIGN_NAME = $(BMJ_UNIT)
+export DESIGN_NICKNAME = $(BMJ_UNIT)
+
+export VERILOG_FILES = $(addprefix $(BMJ_ROOT)/,$(shell grep -v '^-' $(BMJ_ROOT)/rtl/bmj_files.f))
+export SDC_FILE = $(BMJ_ROOT)/syn/constraint.sdc
+
+# Front end
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export VERILOG_DEFINES = -D BMJ_RAM_MACROS
+
+# Two-port RAM tiles, see bmj_ram_1r1w
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The platform adder map is left out so that arithmetic goes through ABC
+export ADDER_MAP_FILE =
