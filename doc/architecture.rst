@@ -265,6 +265,64 @@ completions). It splits transfers at 4 KB boundaries into bursts of up to 8
 beats aligned to the beat, and returns read data to each queue in its issue
 order, even though the memory may reorder and interleave IDs.
 
+RAM macros
+----------
+
+Every RAM in the design sits behind ``bmj_ram_1r1w``, and every one of them
+is read and written in the same cycle at independent addresses: the context
+banks are read at A and written at W, the rings are filled and drained
+together, and the lookup ways are searched while an insert writes. The ASAP7
+platform has one-port ``fakeram`` macros without write mask and one family of
+two-port macros, ``fakeregfile``, of at most 128 words by 64 bits. We build
+every array of more than 4,096 bits from a grid of ``fakeregfile`` tiles, so
+the wrapper keeps its ports and its timing and no caller changes. Arrays of
+4,096 bits or fewer become flops. Simulation uses the behavioural array for
+every size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array depth
+     - Tile
+   * - more than 64 words
+     - ``fakeregfile_128x64``
+   * - 33 to 64 words
+     - ``fakeregfile_64x64``
+   * - 32 words or fewer
+     - ``fakeregfile_32x46``
+
+A write enables only the tile row that holds the address. A read enables
+only its own row and registers the row number, and a mux after the tiles
+picks the row that was read last. With ``OUT_REG`` set the mux has a full
+cycle before the output register. Without it the mux follows the macro
+clock-to-output (218 ps in the slow library) in the caller's cycle. The tiles are selected by ``BMJ_RAM_MACROS``, which
+only the ORFS configuration defines.
+
+We rejected one-port macros with two banks. A read and a write that fall in
+the same bank need a stall or a write buffer, and the buffer cannot drain when
+the pipeline reads in every cycle, which the context pipeline does at line
+rate.
+
+The platform gives no simulation model and no collision behaviour for
+``fakeregfile``, so our models in ``rtl/common/macros`` assume two things
+that the wrapper promises its callers: a read of the address being written
+in the same cycle returns the old word, and the read data holds while the
+read enable is low. A real register file must be checked for both before
+the wrapper is pointed at it. If it returns the new word or an unknown value
+on a collision, the wrapper needs its own bypass.
+
+``bmj_fifo`` reads its head combinationally. A FIFO of more than 4,096 bits
+(the receive event FIFO in front of the context, the segment FIFO and the
+scheduler write FIFO) therefore keeps its words in a ``bmj_ram_1r1w`` in the
+ORFS flow, reads the next head one cycle ahead and forwards a word written to
+the head address in the same cycle. Its outputs are the same in every cycle
+as those of the flop version. The ``ram_macros`` test runs both wrappers on the
+macro models against reference models, covering each tile size, partial rows
+and columns, both output options and read-write collisions.
+
+``bmj_ram_1rw`` has no user and no mapping. In the ORFS flow an instance of
+more than 4,096 bits stops elaboration with an error.
+
 Budgets
 -------
 

@@ -4,7 +4,7 @@
 // When BMJ_RAM_MACROS is defined (the ORFS flow) larger arrays are built from
 // a grid of ASAP7 fakeregfile tiles, which are the platform's only two-port
 // macros. Only the tile row being accessed is enabled, and the read row is
-// registered with the read so that the output mux picks the row last read.
+// registered one-hot with the read so that an AND-OR picks the row last read.
 module bmj_ram_1r1w #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 64,
@@ -45,8 +45,10 @@ module bmj_ram_1r1w #(
     logic [TILE_ADDR_W-1:0] rd_tile_addr;
     logic [ROW_W-1:0] wr_row;
     logic [ROW_W-1:0] rd_row;
-    logic [ROW_W-1:0] rd_row_r;
+    logic [ROWS-1:0] rd_rows;
+    logic [ROWS-1:0] rd_rows_r;
     logic [PAD_WIDTH-1:0] row_data[ROWS];
+    logic [PAD_WIDTH-1:0] rd_data_pad;
 
     assign wr_data_pad  = PAD_WIDTH'(i_wr_data);
     assign wr_tile_addr = TILE_ADDR_W'(i_wr_addr);
@@ -62,7 +64,7 @@ module bmj_ram_1r1w #(
 
     always_ff @(posedge i_clk) begin
       if (i_rd_en) begin
-        rd_row_r <= rd_row;
+        rd_rows_r <= rd_rows;
       end
     end
 
@@ -72,6 +74,7 @@ module bmj_ram_1r1w #(
       logic rd_en;
       assign wr_en = i_wr_en && (wr_row == ROW_W'(row));
       assign rd_en = i_rd_en && (rd_row == ROW_W'(row));
+      assign rd_rows[row] = rd_en;
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         localparam int LSB = column * TILE_WIDTH;
@@ -115,8 +118,15 @@ module bmj_ram_1r1w #(
       end
     end
 
-    // Row mux
-    assign rd_data = WIDTH'(row_data[rd_row_r]);
+    // Row select
+    always_comb begin
+      rd_data_pad = '0;
+      for (int row = 0; row < ROWS; row++) begin
+        rd_data_pad |= row_data[row] & {PAD_WIDTH{rd_rows_r[row]}};
+      end
+    end
+
+    assign rd_data = WIDTH'(rd_data_pad);
   end else begin : g_array
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rd_data_r;

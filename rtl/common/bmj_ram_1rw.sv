@@ -15,6 +15,14 @@ module bmj_ram_1rw #(
   logic [WIDTH-1:0] mem_r[DEPTH];
   logic [WIDTH-1:0] rd_data_r;
 
+  // No unit uses this wrapper yet, so it has no macro mapping. Synthesis stops
+  // on a large instance rather than building it from flops.
+`ifdef BMJ_RAM_MACROS
+  if (WIDTH * DEPTH > 4096) begin : g_unmapped
+    $error("bmj_ram_1rw has no macro mapping for %0d x %0d", DEPTH, WIDTH);
+  end
+`endif
+
   // A write cycle leaves the read register unchanged
   always_ff @(posedge i_clk) begin
     if (i_en) begin

@@ -92,7 +92,7 @@ module tb_ram_macros;
 
   // The deep array must sit on three rows of tiles
   initial begin
-    if ($bits(u_deep.dut.g_tiles.rd_row_r) != 2) begin
+    if ($bits(u_deep.dut.g_tiles.rd_rows_r) != 3) begin
       $display("TEST FAILED");
       $fatal(1, "bmj_ram_1r1w did not map to tiles");
     end
