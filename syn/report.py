@@ -6,23 +6,19 @@ from pathlib import Path
 
 PERIOD_PS = 2083
 PATHS_PER_UNIT = 5
+FANOUT_LIMIT = 32
 
 
 def read_stat(path):
     text = path.read_text()
     cells = None
-    match = re.search(r"Number of cells:\s+(\d+)", text) or re.search(r"^\s*(\d+)\s+cells\s*$", text, re.M)
+    match = re.search(r"^\s*(\d+)\s+\S+\s+cells\s*$", text, re.M)
     if match:
         cells = int(match.group(1))
     area = re.search(r"Chip area for module '\\?\S+':\s+([\d.]+)", text)
     macros = {}
-    for line in text.splitlines():
-        found = re.match(r"\s*(\d+)\s+[\d.]+\s+(fakeregfile_\w+)\s*$", line) or re.match(
-            r"\s*(fakeregfile_\w+)\s+(\d+)\s*$", line)
-        if found:
-            first, second = found.groups()
-            name, count = (second, first) if first.isdigit() else (first, second)
-            macros[name] = int(count)
+    for found in re.finditer(r"^\s*(\d+)\s+\S+\s+(fakeregfile_\w+)\s*$", text, re.M):
+        macros[found.group(2)] = int(found.group(1))
     if cells is None or area is None:
         raise ValueError(f"{path}: cell count or area not found")
     return cells, float(area.group(1)), macros
@@ -42,7 +38,8 @@ def read_timing(path):
         arrival = re.search(r"^\s*(-?[\d.]+)\s+data arrival time", block, re.M)
         if not slack or not arrival:
             raise ValueError(f"{path}: unparsed path from {start}")
-        paths.append((float(slack.group(1)), float(arrival.group(1)), start, end))
+        fanouts = [int(found.group(1)) for found in re.finditer(r"^\s+(\d+)\s+-?[\d.]+\s+-?[\d.]+ [\^v] ", block, re.M)]
+        paths.append((float(slack.group(1)), float(arrival.group(1)), max(fanouts, default=0), start, end))
     paths.sort()
     return float(worst.group(1)), float(tns.group(1)), paths
 
@@ -70,10 +67,17 @@ def main():
         macro_text = ", ".join(f"{count} {name}" for name, count in sorted(macros.items())) or "none"
         summary.append(f"| {unit} | {cells} | {sum(macros.values())} | {area:.0f} | {worst:.1f} | {tns:.1f} |")
         details.append(f"\n## {unit}\n\nMacros: {macro_text}.\n")
-        details.append("| Slack (ps) | Arrival (ps) | Startpoint | Endpoint |")
-        details.append("|---|---|---|---|")
-        for slack, arrival, start, end in paths[:PATHS_PER_UNIT]:
-            details.append(f"| {slack:.1f} | {arrival:.1f} | {start} | {end} |")
+        details.append("| Slack (ps) | Arrival (ps) | Largest fanout | Startpoint | Endpoint |")
+        details.append("|---|---|---|---|---|")
+        for slack, arrival, fanout, start, end in paths[:PATHS_PER_UNIT]:
+            details.append(f"| {slack:.1f} | {arrival:.1f} | {fanout} | {start} | {end} |")
+        low = [entry for entry in paths if entry[2] <= FANOUT_LIMIT]
+        if low:
+            slack, arrival, fanout, start, end = low[0]
+            details.append(f"\nWorst of the {len(paths)} reported paths with no net over {FANOUT_LIMIT} loads: "
+                           f"{slack:.1f} ps, {start} to {end}.")
+        else:
+            details.append(f"\nEvery one of the {len(paths)} reported paths has a net over {FANOUT_LIMIT} loads.")
         if worst < 0:
             failed.append(unit)
 
@@ -82,6 +86,10 @@ def main():
         "",
         f"Slow corner (SS RVT), {PERIOD_PS} ps clock, reset excluded, before placement.",
         "Cells include the fakeregfile macros. Area is in square micrometres.",
+        "Nets are not buffered before placement, so paths through a net with",
+        "hundreds of loads (RAM address and data fanning out to a tile grid) are",
+        "dominated by that net. Each unit lists its worst paths with the largest",
+        f"fanout on each, and the worst path whose nets all stay at {FANOUT_LIMIT} loads or fewer.",
         "",
         "| Unit | Cells | Macros | Area | Worst slack (ps) | TNS (ps) |",
         "|---|---|---|---|---|---|",
@@ -90,7 +98,7 @@ def main():
         "",
     ]
     (out / "report.md").write_text("\n".join(lines))
-    print("\n".join(lines[:7 + len(summary)]))
+    print("\n".join(lines[:len(lines) - len(details) - 1]))
     if failed:
         print("failing units: " + " ".join(failed))
         return 1

@@ -20,7 +20,7 @@ read_sdc $::env(BMJ_ROOT)/syn/constraint.sdc
 set_false_path -from [get_ports i_rst_n]
 
 set report $work/timing.rpt
-report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+report_checks -path_delay max -group_path_count 200 -endpoint_path_count 1 \
   -fields {fanout} -digits 1 > $report
 report_worst_slack -max -digits 1 >> $report
 report_tns -digits 1 >> $report

@@ -323,20 +323,32 @@ module bmj_dma_rd
   end
 
   // A tag's count is cleared when its last beat is read, and the tag is not
-  // reissued until it has come back through the free list
+  // reissued until it has come back through the free list. The clear is
+  // registered to take the tag decode off the delivery arbiter path. This is
+  // safe because a reissued tag cannot reach a queue head or return data
+  // within one cycle of its release.
+  logic clear_valid_r;
+  logic [TAG_W-1:0] clear_tag_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      clear_valid_r <= 1'b0;
       for (int t = 0; t < N_RTAG; t++) begin
         arrived_r[t] <= '0;
       end
     end else begin
+      clear_valid_r <= release_valid;
       if (rob_we) begin
         arrived_r[r_tag] <= arrived_r[r_tag] + 1'b1;
       end
-      if (release_valid) begin
-        arrived_r[release_tag] <= '0;
+      if (clear_valid_r) begin
+        arrived_r[clear_tag_r] <= '0;
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    clear_tag_r <= release_tag;
   end
 
   // Delivery step per queue
