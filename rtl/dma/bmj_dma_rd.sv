@@ -107,9 +107,11 @@ module bmj_dma_rd
   logic [TAG_COUNT_W-1:0] tag_free_count;
   logic release_valid;
   logic [TAG_W-1:0] release_tag;
+  logic clear_valid_r;
+  logic [TAG_W-1:0] clear_tag_r;
 
-  assign tag_push = !tags_ready_r || release_valid;
-  assign tag_push_data = !tags_ready_r ? tag_init_r : release_tag;
+  assign tag_push = !tags_ready_r || clear_valid_r;
+  assign tag_push_data = !tags_ready_r ? tag_init_r : clear_tag_r;
 
   bmj_fifo #(
       .WIDTH(TAG_W),
@@ -323,13 +325,9 @@ module bmj_dma_rd
   end
 
   // A tag's count is cleared when its last beat is read, and the tag is not
-  // reissued until it has come back through the free list. The clear is
-  // registered to take the tag decode off the delivery arbiter path. This is
-  // safe because a reissued tag cannot reach a queue head or return data
-  // within one cycle of its release.
-  logic clear_valid_r;
-  logic [TAG_W-1:0] clear_tag_r;
-
+  // reissued until it has come back through the free list. The clear and the
+  // return to the free list are registered to take them off the delivery
+  // arbiter path, which only delays the tag's reuse by a cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       clear_valid_r <= 1'b0;
@@ -612,7 +610,7 @@ module bmj_dma_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       tags_ready_r |-> (int'(tag_free_count) + $countones(
       tag_busy_r
-  ) == N_RTAG));
+  ) + int'(clear_valid_r) == N_RTAG));
   a_rdd_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rdd_valid));
 `endif
