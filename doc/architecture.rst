@@ -320,6 +320,19 @@ as those of the flop version. The ``ram_macros`` test runs both wrappers on the
 macro models against reference models, covering each tile size, partial rows
 and columns, both output options and read-write collisions.
 
+The grid is large in the large build. ``make synth`` builds ``bmj_ctx``
+from 2,176 ``fakeregfile_128x64`` tiles and 20 ``fakeregfile_32x46`` tiles
+(the receive event FIFO), and the frame buffer of ``bmj_rx_parse`` from 64.
+Every tile row of a bank shares the read address, so the address register of
+an 8,192-deep bank drives more than 2,000 macro pins. Synthesis does not
+buffer these nets, and their timing is only meaningful after placement.
+
+The whole block is too large to synthesize at once on a shared build host,
+so ``make synth`` runs the stock ORFS synthesis on each unit in turn from the
+same configuration and constraints in ``syn/``, with unit ports given a fifth
+of the cycle on each side. Each run is limited to 8 GB, and ``bmj_tx_build``
+does not fit (its send ring alone is 1,856 tiles).
+
 ``bmj_ram_1rw`` has no user and no mapping. In the ORFS flow an instance of
 more than 4,096 bits stops elaboration with an error.
 
