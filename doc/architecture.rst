@@ -330,8 +330,9 @@ buffer these nets, and their timing is only meaningful after placement.
 The whole block is too large to synthesize at once on a shared build host,
 so ``make synth`` runs the stock ORFS synthesis on each unit in turn from the
 same configuration and constraints in ``syn/``, with unit ports given a fifth
-of the cycle on each side. Each run is limited to 8 GB, and ``bmj_tx_build``
-does not fit (its send ring alone is 1,856 tiles).
+of the cycle on each side. Each run is limited to 8 GB. ``bmj_tx_build``,
+whose send ring alone is 1,856 tiles, has not been synthesized within that
+limit.
 
 ``bmj_ram_1rw`` has no user and no mapping. In the ORFS flow an instance of
 more than 4,096 bits stops elaboration with an error.
