@@ -278,6 +278,25 @@ ACKs as duplicates. Replies that a received segment requires are marked
 keepalive probe, and a challenge ACK. They are never dropped and leave with
 the newest state, like a segment.
 
+The entry also follows the connection's send edge on the wire, because a
+pure ACK or control segment that overtakes new data waiting for its payload
+must not carry a sequence number past that data. New data of a connection
+leaves in sequence order, so the edge is the start of the oldest new segment
+still waiting, and the end of the last one that left once none waits. A
+dataless frame takes the edge as its sequence number at the pick. Until the
+entry has seen new data, the ``SND.NXT`` it was built with is already on the
+wire. For example, with 1,000 bytes at 5,000 waiting for their read, an ACK
+built with ``SND.NXT`` at 6,000 leaves with 5,000, and one that leaves after the
+data leaves with 6,000. Zero-window probes keep ``SND.UNA`` - 1. Every frame
+with timestamps also takes ``TSval`` from the timestamp clock at the pick, so a
+data segment built before a pure ACK cannot leave after it with an older
+``TSval``.
+
+Lane ACKs that keep their own fields skip the two patch stages. Their sequence
+number, ``TSval`` and checksum are rewritten in the header register while the
+first beat leaves, which is possible because the TCP header starts past the
+first beat in both builds, so the 40-cycle count holds.
+
 Two kinds of frame are never patched. SYN and SYN-ACK segments carry their
 own unscaled window and ECN setup flags (RFC 7323 section 2.2). An ACK state
 with ``hold`` set belongs to the ACK that DCTCP sends at a change of CE state

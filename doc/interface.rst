@@ -737,7 +737,9 @@ and rules are specific to it.
    * - bytes past the posted space
      - Trimmed. The peer retransmits them once buffers are posted.
    * - timestamps clock
-     - ``TSval`` counts units of 1,024 microseconds.
+     - ``TSval`` counts units of 1,024 microseconds. Every frame with
+       timestamps except SYN and SYN-ACK takes the clock's value when it starts
+       to leave, so ``TSval`` never decreases on the wire (RFC 7323).
    * - timers
      - No timer fires before it is due, and none fires more than 1 µs late
        while at most 256 expire in one microsecond. Every timer command is
@@ -748,10 +750,12 @@ and rules are specific to it.
    * - zero window
      - Probes are zero-length segments with sequence number ``SND.UNA`` - 1.
    * - pure ACK sequence number
-     - ``SND.NXT`` as committed by the block. Pure ACKs overtake data segments
-       waiting to leave, so this can be ahead of the highest sequence number
-       seen on the wire, but never past ``SND.UNA`` + ``SND.WND`` or the end of
-       the data the host has queued.
+     - The send edge on the wire when the segment starts to leave. That is the
+       start of the oldest new data segment still waiting to leave, or else
+       the end of the highest new data (or FIN) that has left. Pure ACKs and
+       control segments can overtake waiting data, but never carry a sequence
+       number past data that has not been sent. Zero-window probes keep
+       ``SND.UNA`` - 1.
 
 Pacing
 ~~~~~~

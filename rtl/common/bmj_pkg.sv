@@ -516,7 +516,9 @@ package bmj_pkg;
     logic hold;
   } ack_state_t;
 
-  // Segment to fetch and build, from the transmit compute at W
+  // Segment to fetch and build, from the transmit compute at W. new_data marks
+  // new data or a new FIN from SND.NXT, at_edge a dataless segment whose
+  // sequence number moves to the send edge on the wire when it leaves.
   typedef struct packed {
     conn_id_t conn;
     inc_t inc;
@@ -535,6 +537,8 @@ package bmj_pkg;
     logic paced;
     logic [39:0] depart_ns;
     logic [ACK_VER_W-1:0] version;
+    logic new_data;
+    logic at_edge;
   } seg_cmd_t;
 
   // Scheduler messages from W

@@ -455,6 +455,8 @@ module bmj_top
       .o_ackst        (ackst)
   );
 
+  logic [31:0] tsval_now;
+
   bmj_tx_compute u_tx_compute (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -477,7 +479,8 @@ module bmj_top
       .o_ack_valid  (ack_valid),
       .o_ack        (ack_req),
       .o_sched_valid(tx_sched_valid),
-      .o_sched      (tx_sched_msg)
+      .o_sched      (tx_sched_msg),
+      .o_tsval      (tsval_now)
   );
 
   bmj_conn #(
@@ -567,6 +570,7 @@ module bmj_top
       .i_cfg            (cfg),
       .i_cycle          (cycle_r),
       .i_time_ns        (i_time_ns),
+      .i_tsval          (tsval_now),
       .i_send_valid     (send_valid),
       .o_send_ready     (send_ready),
       .i_send           (send_req),

@@ -20,6 +20,7 @@ module bmj_tx_build
     input cfg_t i_cfg,
     input stamp_t i_cycle,
     input logic [63:0] i_time_ns,
+    input logic [31:0] i_tsval,
     input logic i_send_valid,
     output logic o_send_ready,
     input send_req_t i_send,
@@ -152,6 +153,8 @@ module bmj_tx_build
   logic [ACKS_DEPTH-1:0] sent_valid;
   logic [ACKS_DEPTH-1:0][ACK_VER_W-1:0] sent_version;
   seq_t [ACKS_DEPTH-1:0] sent_ack;
+  logic [ACKS_DEPTH-1:0] edge_valid;
+  seq_t [ACKS_DEPTH-1:0] send_edge;
 
   assign seg_takes = i_seg_valid && !i_seg.flags.syn && !i_seg.flags.rst;
   assign take_valid = seg_takes || i_ack_valid;
@@ -184,6 +187,8 @@ module bmj_tx_build
       .i_take_conn    (take_conn),
       .i_take_inc     (take_inc),
       .i_take_fields  (take_fields),
+      .i_take_new     (seg_takes && i_seg.new_data),
+      .i_take_seq     (i_seg.seq),
       .o_take_ok      (take_ok),
       .o_take_entry   (take_entry),
       .i_release_valid(lane_release_valid),
@@ -193,7 +198,9 @@ module bmj_tx_build
       .o_fresh        (fresh),
       .o_sent_valid   (sent_valid),
       .o_sent_version (sent_version),
-      .o_sent_ack     (sent_ack)
+      .o_sent_ack     (sent_ack),
+      .o_edge_valid   (edge_valid),
+      .o_edge         (send_edge)
   );
 
   // Segment store
@@ -353,6 +360,9 @@ module bmj_tx_build
       .o_free_valid   (free_valid),
       .o_free_slot    (free_slot),
       .i_fresh        (fresh),
+      .i_edge_valid   (edge_valid),
+      .i_edge         (send_edge),
+      .i_tsval        (i_tsval),
       .o_done_valid   (depart_valid),
       .o_done         (depart),
       .i_raw_valid    (i_raw_valid),

@@ -5,7 +5,9 @@
 // reference in the cycle its command or ACK request leaves W, which is the
 // cycle the entry is found or allocated, so an ACK state sent three cycles
 // later by the next event of the connection always finds it. The mux patches
-// departing frames from the entry and reports what each one carried.
+// departing frames from the entry and reports what each one carried. The
+// entry also follows the connection's send edge on the wire, which is where
+// the sequence number of a departing pure ACK or control segment goes.
 module bmj_tx_build_acks
   import bmj_pkg::*;
   import bmj_tx_build_pkg::*;
@@ -21,6 +23,8 @@ module bmj_tx_build_acks
     input conn_id_t i_take_conn,
     input inc_t i_take_inc,
     input ack_fields_t i_take_fields,
+    input logic i_take_new,
+    input seq_t i_take_seq,
     output logic o_take_ok,
     output logic [ACKS_W-1:0] o_take_entry,
 
@@ -32,7 +36,9 @@ module bmj_tx_build_acks
     output ack_fields_t [ACKS_DEPTH-1:0] o_fresh,
     output logic [ACKS_DEPTH-1:0] o_sent_valid,
     output logic [ACKS_DEPTH-1:0][ACK_VER_W-1:0] o_sent_version,
-    output seq_t [ACKS_DEPTH-1:0] o_sent_ack
+    output seq_t [ACKS_DEPTH-1:0] o_sent_ack,
+    output logic [ACKS_DEPTH-1:0] o_edge_valid,
+    output seq_t [ACKS_DEPTH-1:0] o_edge
 );
 
   function automatic logic ver_lt(input logic [ACK_VER_W-1:0] a, input logic [ACK_VER_W-1:0] b);
@@ -52,6 +58,9 @@ module bmj_tx_build_acks
   logic [ACKS_DEPTH-1:0] sent_valid_r;
   logic [ACKS_DEPTH-1:0][ACK_VER_W-1:0] sent_version_r;
   seq_t [ACKS_DEPTH-1:0] sent_ack_r;
+  logic [ACKS_DEPTH-1:0][ACKS_COUNT_W-1:0] new_count_r;
+  logic [ACKS_DEPTH-1:0] edge_valid_r;
+  seq_t [ACKS_DEPTH-1:0] edge_r;
 
   // Search. A command or ACK request and the ACK state of the same event
   // arrive together, so one key serves both.
@@ -114,6 +123,50 @@ module bmj_tx_build_acks
           ACKS_COUNT_W'(done_here[e]);
     end
   end
+
+  // Send edge. New data of a connection leaves in sequence order, so the edge
+  // is the start of the oldest new segment still waiting, and the end of the
+  // last one that left once none waits. Until the entry has seen new data,
+  // the sequence number a frame was built with is already the edge.
+  logic [ACKS_DEPTH-1:0] take_new;
+  logic [ACKS_DEPTH-1:0] done_new;
+
+  always_comb begin
+    for (int e = 0; e < ACKS_DEPTH; e++) begin
+      take_new[e] = take[e] && i_take_new;
+      done_new[e] = done_here[e] && i_done.new_data;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      new_count_r  <= '0;
+      edge_valid_r <= '0;
+    end else begin
+      for (int e = 0; e < ACKS_DEPTH; e++) begin
+        new_count_r[e] <= new_count_r[e] + ACKS_COUNT_W'(take_new[e]) -
+            ACKS_COUNT_W'(done_new[e]);
+        if (alloc[e]) begin
+          edge_valid_r[e] <= take_new[e];
+        end else if (take_new[e]) begin
+          edge_valid_r[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < ACKS_DEPTH; e++) begin
+      if (done_new[e]) begin
+        edge_r[e] <= i_done.seq_end;
+      end else if (take_new[e] && (alloc[e] || new_count_r[e] == '0)) begin
+        edge_r[e] <= i_take_seq;
+      end
+    end
+  end
+
+  assign o_edge_valid = edge_valid_r;
+  assign o_edge = edge_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -238,6 +291,25 @@ module bmj_tx_build_acks
   a_done_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_done_valid |-> (valid_r[i_done.entry] && count_r[i_done.entry] != '0));
+
+  a_new_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_done_valid && i_done.new_data) |-> (new_count_r[i_done.entry] != '0));
+
+  // Waiting new data never outnumbers the entry's references
+  logic new_over_count;
+
+  always_comb begin
+    new_over_count = 1'b0;
+    for (int e = 0; e < ACKS_DEPTH; e++) begin
+      if (new_count_r[e] > count_r[e]) begin
+        new_over_count = 1'b1;
+      end
+    end
+  end
+
+  a_new_within_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !new_over_count);
 
   a_two_left_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -102,6 +102,8 @@ module bmj_tx_build_lane
   logic [N_LANE-1:0][15:0] wnd_r;
   logic [N_LANE-1:0][31:0] tsecr_r;
   tcp_flags_t [N_LANE-1:0] flags_r;
+  seq_t [N_LANE-1:0] seq_r;
+  logic [N_LANE-1:0][31:0] tsval_r;
   logic [N_LANE-1:0] ts_present_r;
   logic [LANE_W-1:0] head_r;
   logic [LANE_W-1:0] tail_r;
@@ -310,6 +312,8 @@ module bmj_tx_build_lane
       wnd_r[tail_r] <= ack_r.wnd;
       tsecr_r[tail_r] <= ack_r.tsecr;
       flags_r[tail_r] <= ack_r.flags;
+      seq_r[tail_r] <= ack_r.seq;
+      tsval_r[tail_r] <= ack_r.tsval;
       ts_present_r[tail_r] <= ack_r.ts_present;
     end
     if (wr_valid_r) begin
@@ -380,6 +384,9 @@ module bmj_tx_build_lane
     o_head_info.has_entry = timed_r[head_r] && has_entry_r[head_r];
     o_head_info.entry = entry_r[head_r];
     o_head_info.patchable = timed_r[head_r] && has_entry_r[head_r] && required_r[head_r];
+    o_head_info.seq = seq_r[head_r];
+    o_head_info.tsval = tsval_r[head_r];
+    o_head_info.at_edge = timed_r[head_r] && has_entry_r[head_r];
   end
 
   // An ACK turned into a control request gives its table reference back

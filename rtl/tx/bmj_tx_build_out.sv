@@ -8,7 +8,9 @@
 // patch applied to the header register, then merges header and store beats.
 // A lane frame that keeps its own fields can also be picked during the last
 // two beats of the frame before it, so ACKs of back-to-back segments follow
-// each other without a gap.
+// each other without a gap. Every frame of a connection also takes the send
+// edge as its sequence number if it is dataless, and the timestamp clock as
+// its TSval, so neither goes backwards on the wire.
 module bmj_tx_build_out
   import bmj_pkg::*;
   import bmj_tx_build_pkg::*;
@@ -52,6 +54,9 @@ module bmj_tx_build_out
     output logic [SEG_SLOT_W-1:0] o_free_slot,
 
     input ack_fields_t [ACKS_DEPTH-1:0] i_fresh,
+    input logic [ACKS_DEPTH-1:0] i_edge_valid,
+    input seq_t [ACKS_DEPTH-1:0] i_edge,
+    input logic [31:0] i_tsval,
     output logic o_done_valid,
     output ack_done_t o_done,
 
@@ -78,7 +83,7 @@ module bmj_tx_build_out
   localparam int HDR_BEATS = (HDR_BYTES + BEAT_BYTES - 1) / BEAT_BYTES;
   localparam int BEAT_W = $clog2(SLOT_BEATS + 1);
   localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
-  localparam int PATCH_TERMS = 12;
+  localparam int PATCH_TERMS = 16;
 
   typedef enum logic [2:0] {
     ST_IDLE = 3'd0,
@@ -190,6 +195,14 @@ module bmj_tx_build_out
         terms[11] = csum_add(~info_r.tsecr[15:0], info_r.fresh.tsecr[15:0]);
       end
     end
+    if (info_r.move_seq) begin
+      terms[12] = csum_add(~info_r.seq[31:16], info_r.seq_now[31:16]);
+      terms[13] = csum_add(~info_r.seq[15:0], info_r.seq_now[15:0]);
+    end
+    if (info_r.move_tsval) begin
+      terms[14] = csum_add(~info_r.tsval[31:16], info_r.tsval_now[31:16]);
+      terms[15] = csum_add(~info_r.tsval[15:0], info_r.tsval_now[15:0]);
+    end
   end
 
   assign total = 21'(part_a_r) + 21'(part_b_r);
@@ -198,9 +211,9 @@ module bmj_tx_build_out
 
   always_ff @(posedge i_clk) begin
     part_a_r <= 20'(terms[0]) + 20'(terms[1]) + 20'(terms[2]) + 20'(terms[3]) + 20'(terms[4]) +
-        20'(terms[5]);
+        20'(terms[5]) + 20'(terms[12]) + 20'(terms[14]);
     part_b_r <= 20'(terms[6]) + 20'(terms[7]) + 20'(terms[8]) + 20'(terms[9]) + 20'(terms[10]) +
-        20'(terms[11]);
+        20'(terms[11]) + 20'(terms[13]) + 20'(terms[15]);
     csum_r <= ~total_fold;
   end
 
@@ -213,6 +226,17 @@ module bmj_tx_build_out
   assign pick_info = (pick_lane || early_lane) ? i_lane_info :
       (pick_ctrl ? i_info_ctrl : i_info_data);
   assign pick_fresh = i_fresh[pick_info.entry];
+
+  // Sequence number and TSval that the picked frame leaves with
+  slot_info_t pick_moved;
+
+  always_comb begin
+    pick_moved = pick_info;
+    pick_moved.move_seq = pick_info.at_edge && i_edge_valid[pick_info.entry];
+    pick_moved.seq_now = i_edge[pick_info.entry];
+    pick_moved.move_tsval = pick_info.ts_present && (pick_info.patchable || pick_info.at_edge);
+    pick_moved.tsval_now = i_tsval;
+  end
   assign pick_any = pick_lane || early_lane || pick_ctrl || pick_data;
   assign pick_drop = drop_lane || drop_ctrl || drop_data;
 
@@ -224,6 +248,8 @@ module bmj_tx_build_out
     o_done.own = !pick_info.patchable;
     o_done.version = pick_info.patchable ? pick_fresh.version : pick_info.version;
     o_done.ack = pick_info.patchable ? pick_fresh.ack : pick_info.ack;
+    o_done.new_data = pick_info.new_data;
+    o_done.seq_end = pick_info.seq_end;
   end
 
   // Header patch at the template's offsets
@@ -244,12 +270,77 @@ module bmj_tx_build_out
           hdr_patched[8*(b+14)+:8] = info_r.fresh.wnd[15:8];
           hdr_patched[8*(b+15)+:8] = info_r.fresh.wnd[7:0];
         end
+        if (info_r.move_seq) begin
+          for (int k = 0; k < 4; k++) begin
+            hdr_patched[8*(b+4+k)+:8] = info_r.seq_now[8*(3-k)+:8];
+          end
+        end
         hdr_patched[8*(b+16)+:8] = csum_r[15:8];
         hdr_patched[8*(b+17)+:8] = csum_r[7:0];
+      end
+      if (b == tcp_off + 24 && info_r.move_tsval) begin
+        for (int k = 0; k < 4; k++) begin
+          hdr_patched[8*(b+k)+:8] = info_r.tsval_now[8*(3-k)+:8];
+        end
       end
       if (b == tcp_off + 28 && info_r.patch && info_r.ts_present) begin
         for (int k = 0; k < 4; k++) begin
           hdr_patched[8*(b+k)+:8] = info_r.fresh.tsecr[8*(3-k)+:8];
+        end
+      end
+    end
+  end
+
+  // Lane frames that keep their own ACK fields skip the patch states, so we
+  // move their sequence number and TSval while beat 0 leaves. The TCP header
+  // starts past the first beat in both widths. The checksum is taken from the
+  // lane's header sum, not from the header, so a stalled beat 0 rewrites the
+  // same value.
+  logic [3:0][15:0] lane_diff_r;
+  logic [15:0] lane_sum_r;
+  logic [18:0] lane_part_r;
+  logic [16:0] lane_once;
+  logic [15:0] lane_csum;
+  logic lane_move;
+  logic [HDR_BYTES*8-1:0] hdr_lane_moved;
+
+  always_ff @(posedge i_clk) begin
+    if (pick_lane || early_lane) begin
+      lane_diff_r <= '0;
+      lane_sum_r  <= i_lane_info.hdr_sum;
+      if (pick_moved.move_seq) begin
+        lane_diff_r[0] <= csum_add(~pick_info.seq[31:16], pick_moved.seq_now[31:16]);
+        lane_diff_r[1] <= csum_add(~pick_info.seq[15:0], pick_moved.seq_now[15:0]);
+      end
+      if (pick_moved.move_tsval) begin
+        lane_diff_r[2] <= csum_add(~pick_info.tsval[31:16], pick_moved.tsval_now[31:16]);
+        lane_diff_r[3] <= csum_add(~pick_info.tsval[15:0], pick_moved.tsval_now[15:0]);
+      end
+    end
+    lane_part_r <= 19'(lane_sum_r) + 19'(lane_diff_r[0]) + 19'(lane_diff_r[1]) +
+        19'(lane_diff_r[2]) + 19'(lane_diff_r[3]);
+  end
+
+  assign lane_once = {1'b0, lane_part_r[15:0]} + 17'(lane_part_r[18:16]);
+  assign lane_csum = ~(lane_once[15:0] + {15'd0, lane_once[16]});
+  assign lane_move = state_r == ST_STREAM && kind_r == KIND_LANE && !info_r.patch &&
+      beat_r == '0 && (info_r.move_seq || info_r.move_tsval);
+
+  always_comb begin
+    hdr_lane_moved = hdr_r;
+    for (int b = 0; b < HDR_BYTES - 4; b++) begin
+      if (b == tcp_off) begin
+        if (info_r.move_seq) begin
+          for (int k = 0; k < 4; k++) begin
+            hdr_lane_moved[8*(b+4+k)+:8] = info_r.seq_now[8*(3-k)+:8];
+          end
+        end
+        hdr_lane_moved[8*(b+16)+:8] = lane_csum[15:8];
+        hdr_lane_moved[8*(b+17)+:8] = lane_csum[7:0];
+      end
+      if (b == tcp_off + 24 && info_r.move_tsval) begin
+        for (int k = 0; k < 4; k++) begin
+          hdr_lane_moved[8*(b+k)+:8] = info_r.tsval_now[8*(3-k)+:8];
         end
       end
     end
@@ -358,7 +449,7 @@ module bmj_tx_build_out
       pure_frame_r <= !pick_info.has_payload && !pick_info.flags.fin && !pick_info.flags.rst &&
           !pick_info.flags.syn;
       slot_r <= pick_ctrl ? i_ctrl_slot : i_data_slot;
-      info_r <= pick_info;
+      info_r <= pick_moved;
       info_r.patch <= pick_info.patchable;
       info_r.fresh <= pick_fresh;
       frame_len_r <= pick_lane ? 11'(i_lane_len) : (pick_ctrl ? i_info_ctrl.frame_len :
@@ -371,13 +462,16 @@ module bmj_tx_build_out
     if (state_r == ST_PATCH) begin
       hdr_r <= hdr_patched;
     end
+    if (lane_move) begin
+      hdr_r <= hdr_lane_moved;
+    end
     if (state_r == ST_STREAM && advance) begin
       beat_r <= beat_r + 1'b1;
     end
 
     // Lane frame picked during the last two beats
     if (early_lane) begin
-      next_info_r <= i_lane_info;
+      next_info_r <= pick_moved;
       next_len_r <= 11'(i_lane_len);
       next_rst_r <= i_lane_rst;
     end
@@ -386,7 +480,7 @@ module bmj_tx_build_out
       kind_r <= KIND_LANE;
       rst_frame_r <= i_lane_rst;
       data_frame_r <= 1'b0;
-      info_r <= i_lane_info;
+      info_r <= pick_moved;
       info_r.patch <= 1'b0;
       frame_len_r <= 11'(i_lane_len);
     end

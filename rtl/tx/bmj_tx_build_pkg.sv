@@ -31,6 +31,8 @@ package bmj_tx_build_pkg;
     logic own;
     logic [ACK_VER_W-1:0] version;
     seq_t ack;
+    logic new_data;
+    seq_t seq_end;
   } ack_done_t;
 
   // Everything the header builder needs for one frame
@@ -120,6 +122,15 @@ package bmj_tx_build_pkg;
     logic patchable;
     logic patch;
     ack_fields_t fresh;
+    seq_t seq;
+    seq_t seq_end;
+    logic [31:0] tsval;
+    logic new_data;
+    logic at_edge;
+    logic move_seq;
+    seq_t seq_now;
+    logic move_tsval;
+    logic [31:0] tsval_now;
   } slot_info_t;
 
 endpackage

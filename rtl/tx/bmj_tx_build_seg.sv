@@ -436,6 +436,11 @@ module bmj_tx_build_seg
       info_r[free_slot].entry <= seg_head_entry;
       info_r[free_slot].patchable <= seg_head_has_entry && !seg_head.flags.syn &&
           !seg_head.flags.rst;
+      info_r[free_slot].seq <= seg_head.seq;
+      info_r[free_slot].seq_end <= seg_head.seq + 32'(seg_head.len) + 32'(seg_head.flags.fin);
+      info_r[free_slot].tsval <= seg_head.tsval;
+      info_r[free_slot].new_data <= seg_head_has_entry && seg_head.new_data;
+      info_r[free_slot].at_edge <= seg_head_has_entry && seg_head.at_edge;
     end
     if (hdr_out_valid) begin
       info_r[hdr_out_slot].hdr_len <= hdr_out_len;

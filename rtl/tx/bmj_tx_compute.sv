@@ -35,7 +35,8 @@ module bmj_tx_compute
     output logic o_ack_valid,
     output ack_req_t o_ack,
     output logic o_sched_valid,
-    output sched_msg_t o_sched
+    output sched_msg_t o_sched,
+    output logic [31:0] o_tsval
 );
 
   localparam int TS_TICK_SHIFT = 10;
@@ -356,6 +357,8 @@ module bmj_tx_compute
   logic x2_paced_r;
   logic [39:0] x2_depart_r;
   logic [31:0] x2_tsval_r;
+  logic x2_new_data_r;
+  logic x2_at_edge_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -399,6 +402,9 @@ module bmj_tx_compute
     x2_depart_r <= txev.depart_ns;
     x2_built_r <= built_nxt;
     x2_tsval_r <= {ts_high_r, i_now_us[TICK_W-1:TS_TICK_SHIFT]};
+    o_tsval <= {ts_high_r, i_now_us[TICK_W-1:TS_TICK_SHIFT]};
+    x2_new_data_r <= send_nxt && !send_rtx_nxt;
+    x2_at_edge_r <= send_ctrl_nxt && !txev.ctrl.rst && !txev.ctrl.probe;
   end
 
   // ---------------------------------------------------------------------------
@@ -469,6 +475,8 @@ module bmj_tx_compute
     o_seg.paced <= x2_paced_r && x2_send_r;
     o_seg.depart_ns <= x2_depart_r;
     o_seg.version <= i_rx2tx.version;
+    o_seg.new_data <= x2_new_data_r;
+    o_seg.at_edge <= x2_at_edge_r;
 
     o_ack.conn <= x2_conn_r;
     o_ack.stamp <= x2_stamp_r;

@@ -135,7 +135,8 @@ module tb_rx_tcp;
       .o_ack_valid  (ack_valid),
       .o_ack        (ack_req),
       .o_sched_valid(tx_sched_valid),
-      .o_sched      (tx_sched)
+      .o_sched      (tx_sched),
+      .o_tsval      ()
   );
 
   // Bank model

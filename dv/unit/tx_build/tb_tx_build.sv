@@ -82,6 +82,7 @@ module tb_tx_build;
       .i_cfg            (cfg),
       .i_cycle          (cycle),
       .i_time_ns        (64'd0),
+      .i_tsval          (tsval_clock),
       .i_send_valid     (send_valid),
       .o_send_ready     (send_ready),
       .i_send           (send),
@@ -140,6 +141,14 @@ module tb_tx_build;
 
   int cyc;
   bit dma_hold;
+
+  // Timestamp clock. Commands carry a TSval a little behind it, and every
+  // frame with timestamps except SYN and RST must leave with the clock.
+  logic [31:0] tsval_clock;
+
+  function automatic logic [31:0] built_tsval();
+    return tsval_clock - 32'($urandom_range(0, 3));
+  endfunction
   bit dma_err_next;
   bit cpl_block;
   int tready_pct;
@@ -693,7 +702,8 @@ module tb_tx_build;
   endtask
 
   task automatic do_seg(input int c, input seq_t sq, input int len, input tcp_flags_t flags,
-                        input bit ts, input int nsack, input bit paced, input string name);
+                        input bit ts, input int nsack, input bit paced, input string name,
+                        input bit new_data = 0, input bit at_edge = 0, input seq_t wire_seq = sq);
     seg_cmd_t s;
     seq_range_t [SACK_BLOCKS-1:0] blocks;
     frame_recipe r;
@@ -709,9 +719,11 @@ module tb_tx_build;
     s.len = 16'(len);
     s.ip_id = 16'($urandom);
     s.ts_present = ts;
-    s.tsval = $urandom();
+    s.tsval = built_tsval();
     s.tsecr = acks_now[c].tsecr;
     s.sack_count = 3'(nsack);
+    s.new_data = new_data;
+    s.at_edge = at_edge;
     s.version = acks_now[c].version;
     for (int k = 0; k < SACK_BLOCKS; k++) begin
       blocks[k].left  = $urandom();
@@ -729,11 +741,11 @@ module tb_tx_build;
     r.conn = c;
     r.patch = !flags.syn && !flags.rst;
     r.t = tmpl[c];
-    r.sq = sq;
+    r.sq = wire_seq;
     r.flags = s.flags;
     r.ip_id = s.ip_id;
     r.ts = ts;
-    r.tsval = s.tsval;
+    r.tsval = (flags.syn || flags.rst) ? s.tsval : tsval_clock;
     r.nsack = nsack;
     r.sack = blocks;
     r.payload = payload_of(c, sq, len);
@@ -759,7 +771,7 @@ module tb_tx_build;
     a.flags.ece = acks_now[c].ece;
     a.ip_id = 16'($urandom);
     a.ts_present = tmpl[c].ts_ok;
-    a.tsval = $urandom();
+    a.tsval = built_tsval();
     a.tsecr = acks_now[c].tsecr;
     a.dupack = dupack;
     a.version = acks_now[c].version;
@@ -776,7 +788,7 @@ module tb_tx_build;
     r.flags = a.flags;
     r.ip_id = a.ip_id;
     r.ts = a.ts_present;
-    r.tsval = a.tsval;
+    r.tsval = tsval_clock;
     r.nsack = int'(a.sack_count);
     r.sack = a.sack;
     r.own = acks_now[c];
@@ -946,6 +958,7 @@ module tb_tx_build;
     barrier = '0;
     dma_hold = 0;
     dma_err_next = 0;
+    tsval_clock = $urandom();
     cpl_block = 0;
     tready_pct = 100;
     fl_ack = '0;
@@ -1051,6 +1064,53 @@ module tb_tx_build;
         fail("the in-order ACK did not keep its own ACK number");
     end
     $display("patch at departure: newest ACK number, window, TSecr and ECE, checksum matches");
+
+    // Dataless frames built while new data waits for its payload leave with
+    // the send edge, which is the start of the waiting data, and after it
+    // with its end. A zero-window probe keeps its own sequence number. The
+    // clock ticks while the data waits, and the data leaves with the new TSval.
+    begin
+      ack_req_t a;
+      frame_recipe r;
+      seq_t start;
+      int len;
+      start = 32'h1000_0000 + 32'd3200;
+      len = 700;
+      dma_hold = 1;
+      do_seg(7, start, len, fl_ack, 1, 0, 0, "new data waiting", 1);
+      step(20);
+      new_state(7);
+      a = make_ack(7, 0);
+      a.seq = start + 32'(len);
+      issue_ack(a, 1);
+      r = ack_recipe(7, a);
+      r.sq = start;
+      expect_frame(r, "pure ACK behind waiting data");
+      step(80);
+      do_seg(7, start + 32'(len), 0, fl_ack, 1, 0, 0, "control segment behind waiting data", 0,
+             1, start);
+      do_seg(7, start - 32'd1, 0, fl_ack, 1, 0, 0, "probe behind waiting data");
+      step(80);
+      tsval_clock = tsval_clock + 32'd1;
+      foreach (expect_name[k]) begin
+        if (expect_name[k] == "new data waiting") expect_recipe[k].tsval = tsval_clock;
+      end
+      step(20);
+      dma_hold = 0;
+      drain_frames(3000);
+      if (sent_name[$] != "new data waiting")
+        fail("dataless frames did not overtake the waiting data");
+      do_seg(7, start + 32'(len), 0, fl_ack, 1, 0, 0, "control segment after the data", 0, 1);
+      drain_frames(300);
+      tsval_clock = tsval_clock + 32'd1;
+      new_state(7);
+      a = make_ack(7, 0);
+      a.seq = start + 32'(len);
+      issue_ack(a, 1);
+      expect_frame(ack_recipe(7, a), "pure ACK after the data");
+      drain_frames(300);
+    end
+    $display("send edge: dataless frames never run ahead of waiting data; TSval follows the clock");
 
     // Duplicate ACKs keep their own fields. One is sent beside a fetching
     // segment; one is dropped because a frame with a higher ACK number left
