@@ -720,7 +720,14 @@ and rules are specific to it.
      - The reply to an unacceptable or old segment, to a window probe or a
        keepalive probe, and a challenge ACK within the RFC 5961 rate limit are
        always sent, with the newest ACK state, even when they repeat the last
-       ACK sent.
+       ACK sent. They pass the two patch stages, so with the transmit side
+       idle they leave two cycles later than a pure ACK for an in-order
+       segment. The ACK latency rule does not cover them.
+   * - challenge ACK limit
+     - At most 64 challenge ACKs (RFC 5961 sections 3.2, 4.2 and 5.2) are
+       sent in each window of 1,024 µs (bit 10 of the microsecond count), for
+       the whole block. A segment that would need one over the limit is
+       dropped without a reply.
    * - SYN and SYN-ACK
      - Carry their own unscaled window and ECN setup flags (RFC 7323 section
        2.2), and are never given a newer ACK state.

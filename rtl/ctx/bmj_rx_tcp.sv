@@ -256,6 +256,33 @@ module bmj_rx_tcp
   logic required;
   logic rst_now;
   logic edge_update;
+  logic challenge;
+
+  // Challenge ACK limit (RFC 5961 section 7), one budget for the whole block.
+  // The window is 1,024 us long, taken from bit 10 of the microsecond count.
+  localparam int CHALLENGE_LIMIT = 64;
+  localparam int CHALLENGE_WINDOW_BIT = 10;
+  localparam int CHALLENGE_COUNT_W = $clog2(CHALLENGE_LIMIT + 1);
+
+  logic [CHALLENGE_COUNT_W-1:0] challenge_count_r;
+  logic challenge_window_r;
+  logic challenge_room;
+
+  assign challenge_room = int'(challenge_count_r) < CHALLENGE_LIMIT;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      challenge_count_r  <= '0;
+      challenge_window_r <= 1'b0;
+    end else begin
+      challenge_window_r <= i_now_us[CHALLENGE_WINDOW_BIT];
+      if (challenge_window_r != i_now_us[CHALLENGE_WINDOW_BIT]) begin
+        challenge_count_r <= '0;
+      end else if (challenge && challenge_room) begin
+        challenge_count_r <= challenge_count_r + 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     logic proceed;
@@ -316,6 +343,7 @@ module bmj_rx_tcp
     ack_now = 1'b0;
     dupack = 1'b0;
     required = 1'b0;
+    challenge = 1'b0;
     rst_now = 1'b0;
     edge_update = 1'b0;
 
@@ -386,8 +414,9 @@ module bmj_rx_tcp
           cpl_valid_nxt = 1'b1;
           cpl_nxt.status = ST_RESET;
         end else if (seq_in_wnd) begin
-          dupack   = 1'b1;
-          required = 1'b1;
+          dupack    = 1'b1;
+          required  = 1'b1;
+          challenge = 1'b1;
         end
       end else if (i_x_rxs.state == TCP_TIME_WAIT && seg.flags.fin && !seg.flags.syn &&
                    !paws_fail && data_end == i_x_rxs.fin_seq) begin
@@ -400,13 +429,15 @@ module bmj_rx_tcp
         required = 1'b1;
       end else if (seg.flags.syn) begin
         // SYN in a synchronized state gets a challenge ACK (RFC 5961 section 4.2)
-        dupack   = 1'b1;
-        required = 1'b1;
+        dupack    = 1'b1;
+        required  = 1'b1;
+        challenge = 1'b1;
       end else if (!seg.flags.ack) begin
         proceed = 1'b0;
       end else if (ack_beyond) begin
-        dupack   = 1'b1;
-        required = 1'b1;
+        dupack    = 1'b1;
+        required  = 1'b1;
+        challenge = 1'b1;
       end else begin
         proceed = 1'b1;
       end
@@ -693,6 +724,12 @@ module bmj_rx_tcp
 
     if (go_time_wait) begin
       rxs_nxt.state = TCP_TIME_WAIT;
+    end
+
+    // Over the limit the challenge ACK is not sent, and the segment is still dropped
+    if (challenge && !challenge_room) begin
+      dupack   = 1'b0;
+      required = 1'b0;
     end
 
     if (go_closed) begin

@@ -1343,6 +1343,25 @@ module tb_rx_tcp;
     check(r.ack_v && r.ack.dupack, "challenge ACK for a SYN");
     check(r.ack.required, "a challenge ACK for a SYN is required");
 
+    // 64 challenge ACKs per 1,024 us window, counted for the whole block
+    step = "challenge ACK limit";
+    now_us = now_us + 32'd1024;
+    @(negedge clk);
+    for (int k = 0; k < 64; k++) begin
+      if (k % 2 == 0) run(ev_seg(9, rn, una, F_SYN, 0, 0, 1'b0));
+      else run(ev_seg(9, rn + 7, una, F_RST, 0, 0, 1'b0));
+      check(r.ack_v && r.ack.required, $sformatf("challenge ACK %0d of the window sent", k));
+    end
+    run(ev_seg(9, rn, una, F_SYN, 0, 0, 1'b0));
+    check(!r.ack_v, "challenge ACK 65 of the window not sent");
+    run(ev_seg(9, rn + 7, una, F_RST, 0, 0, 1'b0));
+    check(!r.ack_v, "challenge ACK for an inexact RST not sent over the limit");
+    check_eq(m_rxs[9].state, TCP_ESTABLISHED, "still established over the limit");
+    now_us = now_us + 32'd1024;
+    @(negedge clk);
+    run(ev_seg(9, rn, una, F_SYN, 0, 0, 1'b0));
+    check(r.ack_v && r.ack.required, "challenge ACK sent again in the next window");
+
     step = "RTO";
     qend = una + 3000;
     run(ev_tx(9, qend));
