@@ -728,6 +728,12 @@ and rules are specific to it.
        sent in each window of 1,024 µs (bit 10 of the microsecond count), for
        the whole block. A segment that would need one over the limit is
        dropped without a reply.
+   * - stateless RST
+     - A segment that matches no connection is answered per RFC 9293
+       section 3.10.7.1 with TTL (or hop limit) 64, traffic class 0 and flow
+       label 0, because no template exists for it. This includes segments of
+       a connection that arrive after its abort or close has removed it from
+       the lookup.
    * - SYN and SYN-ACK
      - Carry their own unscaled window and ECN setup flags (RFC 7323 section
        2.2), and are never given a newer ACK state.
@@ -744,7 +750,9 @@ and rules are specific to it.
    * - bytes past the posted space
      - Trimmed. The peer retransmits them once buffers are posted.
    * - timestamps clock
-     - ``TSval`` counts units of 1,024 microseconds. Every frame with
+     - ``TSval`` counts units of 1,024 microseconds of the time input, plus
+       one, so it is never 0 in the first unit after reset (a ``TSecr`` of 0
+       gives no RTT sample). Every frame with
        timestamps except SYN and SYN-ACK takes the clock's value when it starts
        to leave, so ``TSval`` never decreases on the wire (RFC 7323).
    * - timers

@@ -202,11 +202,12 @@ module bmj_rx_tcp
       .o_sacked         (sacked_new)
   );
 
-  // RTT sample from the timestamp echo, in units of 1,024 us
+  // RTT sample from the timestamp echo, in units of 1,024 us. The clock
+  // sent as TSval runs one unit ahead of the microsecond count.
   logic [ TS_W-1:0] rtt_ticks;
   logic [RTT_W-1:0] rtt_us;
 
-  assign rtt_ticks = i_now_us[TICK_W-1:TS_TICK_SHIFT] - seg.opts.tsecr[TS_W-1:0];
+  assign rtt_ticks = i_now_us[TICK_W-1:TS_TICK_SHIFT] + TS_W'(1) - seg.opts.tsecr[TS_W-1:0];
   assign rtt_us = (rtt_ticks >= TS_W'(1 << (RTT_W - TS_TICK_SHIFT))) ? '1 :
       {rtt_ticks[RTT_W-TS_TICK_SHIFT-1:0], {TS_TICK_SHIFT{1'b0}}};
 

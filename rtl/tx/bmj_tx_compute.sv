@@ -56,7 +56,9 @@ module bmj_tx_compute
   endfunction
 
   // Timestamp clock: TSval counts 1,024 us units in 32 bits, so we extend the
-  // 32-bit microsecond count by counting its wraps
+  // 32-bit microsecond count by counting its wraps. It starts at 1 rather
+  // than 0, because an echoed TSecr of 0 gives no RTT sample, and RTO would
+  // stay at its initial second for the first 1,024 us after reset.
   localparam int TS_HIGH_W = TS_TICK_SHIFT;
 
   logic [TS_HIGH_W-1:0] ts_high_r;
@@ -73,6 +75,10 @@ module bmj_tx_compute
       end
     end
   end
+
+  logic [31:0] ts_clock;
+
+  assign ts_clock = {ts_high_r, i_now_us[TICK_W-1:TS_TICK_SHIFT]} + 32'd1;
 
   // ---------------------------------------------------------------------------
   // X1 decode
@@ -401,8 +407,8 @@ module bmj_tx_compute
     x2_paced_r <= txev.kind == GRANT_PACED;
     x2_depart_r <= txev.depart_ns;
     x2_built_r <= built_nxt;
-    x2_tsval_r <= {ts_high_r, i_now_us[TICK_W-1:TS_TICK_SHIFT]};
-    o_tsval <= {ts_high_r, i_now_us[TICK_W-1:TS_TICK_SHIFT]};
+    x2_tsval_r <= ts_clock;
+    o_tsval <= ts_clock;
     x2_new_data_r <= send_nxt && !send_rtx_nxt;
     x2_at_edge_r <= send_ctrl_nxt && !txev.ctrl.rst && !txev.ctrl.probe;
   end

@@ -1073,7 +1073,7 @@ module tb_rx_tcp;
     check_eq(r.ack.ack, rn, "ACK number");
     check_eq(r.ack.stamp, 16'hBEE0 + 1000, "ACK stamp is the segment stamp");
     check_eq(r.ack.tsecr, 5000, "TSecr echoes TSval");
-    check_eq(r.ack.tsval, 50_001_000 >> 10, "TSval in 1,024 us unit_count");
+    check_eq(r.ack.tsval, (50_001_000 >> 10) + 1, "TSval in 1,024 us units from 1");
     check_eq(r.ack.seq, una, "ACK seq is snd_nxt");
     exp_w = exp_wnd(posted, rn, RWS);
     check_eq(r.ack.wnd, exp_w, "advertised window");
@@ -1198,7 +1198,8 @@ module tb_rx_tcp;
     // ------------------------------------------------------------------------
     step   = "new ACK with RTT sample";
     now_us = 32'd50_102_400;
-    run(ev_seg(5, rn, una + MSS, F_ACK, 3000, 0, 1'b1, 5006, (50_102_400 >> 10) - 50));
+    // The block's TSval is the 1,024 us count plus one, so this echo is 50 ticks old
+    run(ev_seg(5, rn, una + MSS, F_ACK, 3000, 0, 1'b1, 5006, (50_102_400 >> 10) + 1 - 50));
     una = una + MSS;
     check(r.retire_v && r.retire.snd_una == una, "retire");
     check_eq(m_rxs[5].snd_una, una, "snd_una");
