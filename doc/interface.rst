@@ -720,7 +720,20 @@ and rules are specific to it.
      - The reply to an unacceptable or old segment, to a window probe or a
        keepalive probe, and a challenge ACK within the RFC 5961 rate limit are
        always sent, with the newest ACK state, even when they repeat the last
-       ACK sent.
+       ACK sent. They pass the two patch stages, so with the transmit side
+       idle they leave two cycles later than a pure ACK for an in-order
+       segment. The ACK latency rule does not cover them.
+   * - challenge ACK limit
+     - At most 64 challenge ACKs (RFC 5961 sections 3.2, 4.2 and 5.2) are
+       sent in each window of 1,024 µs (bit 10 of the microsecond count), for
+       the whole block. A segment that would need one over the limit is
+       dropped without a reply.
+   * - stateless RST
+     - A segment that matches no connection is answered per RFC 9293
+       section 3.10.7.1 with TTL (or hop limit) 64, traffic class 0 and flow
+       label 0, because no template exists for it. This includes segments of
+       a connection that arrive after its abort or close has removed it from
+       the lookup.
    * - SYN and SYN-ACK
      - Carry their own unscaled window and ECN setup flags (RFC 7323 section
        2.2), and are never given a newer ACK state.
@@ -737,7 +750,11 @@ and rules are specific to it.
    * - bytes past the posted space
      - Trimmed. The peer retransmits them once buffers are posted.
    * - timestamps clock
-     - ``TSval`` counts units of 1,024 microseconds.
+     - ``TSval`` counts units of 1,024 microseconds of the time input, plus
+       one, so it is never 0 in the first unit after reset (a ``TSecr`` of 0
+       gives no RTT sample). Every frame with
+       timestamps except SYN and SYN-ACK takes the clock's value when it starts
+       to leave, so ``TSval`` never decreases on the wire (RFC 7323).
    * - timers
      - No timer fires before it is due, and none fires more than 1 µs late
        while at most 256 expire in one microsecond. Every timer command is
@@ -748,10 +765,12 @@ and rules are specific to it.
    * - zero window
      - Probes are zero-length segments with sequence number ``SND.UNA`` - 1.
    * - pure ACK sequence number
-     - ``SND.NXT`` as committed by the block. Pure ACKs overtake data segments
-       waiting to leave, so this can be ahead of the highest sequence number
-       seen on the wire, but never past ``SND.UNA`` + ``SND.WND`` or the end of
-       the data the host has queued.
+     - The send edge on the wire when the segment starts to leave. That is the
+       start of the oldest new data segment still waiting to leave, or else
+       the end of the highest new data (or FIN) that has left. Pure ACKs and
+       control segments can overtake waiting data, but never carry a sequence
+       number past data that has not been sent. Zero-window probes keep
+       ``SND.UNA`` - 1.
 
 Congestion control
 ~~~~~~~~~~~~~~~~~~

@@ -135,7 +135,8 @@ module tb_rx_tcp;
       .o_ack_valid  (ack_valid),
       .o_ack        (ack_req),
       .o_sched_valid(tx_sched_valid),
-      .o_sched      (tx_sched)
+      .o_sched      (tx_sched),
+      .o_tsval      ()
   );
 
   // Bank model
@@ -1072,7 +1073,7 @@ module tb_rx_tcp;
     check_eq(r.ack.ack, rn, "ACK number");
     check_eq(r.ack.stamp, 16'hBEE0 + 1000, "ACK stamp is the segment stamp");
     check_eq(r.ack.tsecr, 5000, "TSecr echoes TSval");
-    check_eq(r.ack.tsval, 50_001_000 >> 10, "TSval in 1,024 us unit_count");
+    check_eq(r.ack.tsval, (50_001_000 >> 10) + 1, "TSval in 1,024 us units from 1");
     check_eq(r.ack.seq, una, "ACK seq is snd_nxt");
     exp_w = exp_wnd(posted, rn, RWS);
     check_eq(r.ack.wnd, exp_w, "advertised window");
@@ -1197,7 +1198,8 @@ module tb_rx_tcp;
     // ------------------------------------------------------------------------
     step   = "new ACK with RTT sample";
     now_us = 32'd50_102_400;
-    run(ev_seg(5, rn, una + MSS, F_ACK, 3000, 0, 1'b1, 5006, (50_102_400 >> 10) - 50));
+    // The block's TSval is the 1,024 us count plus one, so this echo is 50 ticks old
+    run(ev_seg(5, rn, una + MSS, F_ACK, 3000, 0, 1'b1, 5006, (50_102_400 >> 10) + 1 - 50));
     una = una + MSS;
     check(r.retire_v && r.retire.snd_una == una, "retire");
     check_eq(m_rxs[5].snd_una, una, "snd_una");
@@ -1341,6 +1343,25 @@ module tb_rx_tcp;
     run(ev_seg(9, rn, una, F_SYN, 0, 0, 1'b0));
     check(r.ack_v && r.ack.dupack, "challenge ACK for a SYN");
     check(r.ack.required, "a challenge ACK for a SYN is required");
+
+    // 64 challenge ACKs per 1,024 us window, counted for the whole block
+    step = "challenge ACK limit";
+    now_us = now_us + 32'd1024;
+    @(negedge clk);
+    for (int k = 0; k < 64; k++) begin
+      if (k % 2 == 0) run(ev_seg(9, rn, una, F_SYN, 0, 0, 1'b0));
+      else run(ev_seg(9, rn + 7, una, F_RST, 0, 0, 1'b0));
+      check(r.ack_v && r.ack.required, $sformatf("challenge ACK %0d of the window sent", k));
+    end
+    run(ev_seg(9, rn, una, F_SYN, 0, 0, 1'b0));
+    check(!r.ack_v, "challenge ACK 65 of the window not sent");
+    run(ev_seg(9, rn + 7, una, F_RST, 0, 0, 1'b0));
+    check(!r.ack_v, "challenge ACK for an inexact RST not sent over the limit");
+    check_eq(m_rxs[9].state, TCP_ESTABLISHED, "still established over the limit");
+    now_us = now_us + 32'd1024;
+    @(negedge clk);
+    run(ev_seg(9, rn, una, F_SYN, 0, 0, 1'b0));
+    check(r.ack_v && r.ack.required, "challenge ACK sent again in the next window");
 
     step = "RTO";
     qend = una + 3000;
