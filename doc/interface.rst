@@ -755,6 +755,12 @@ and rules are specific to it.
        gives no RTT sample). Every frame with
        timestamps except SYN and SYN-ACK takes the clock's value when it starts
        to leave, so ``TSval`` never decreases on the wire (RFC 7323).
+   * - retransmission timeout
+     - RFC 6298 with RTT samples from timestamp echoes and a clock
+       granularity G of 1,024 µs (one ``TSval`` unit), so RTO is at least
+       SRTT + 1,024 µs, then limited to ``RTO_MIN`` and ``RTO_MAX``. RTO is
+       1 s until the first sample. Persist probes use the same RTO with
+       exponential backoff.
    * - timers
      - No timer fires before it is due, and none fires more than 1 µs late
        while at most 256 expire in one microsecond. Every timer command is

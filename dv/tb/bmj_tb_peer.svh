@@ -238,13 +238,19 @@ class bmj_peer;
     for (int i = 0; i < (c.ipv6 ? 16 : 4); i++)
       if (s.src_ip[i] != c.local_ip[i] || s.dst_ip[i] != c.peer_ip[i])
         tb_fail($sformatf("%s: wrong IP addresses", c.name));
-    if (s.ttl != c.ttl) tb_fail($sformatf("%s: TTL %0d, expected %0d", c.name, s.ttl, c.ttl));
-    if (s.tos != c.tos) tb_fail($sformatf("%s: traffic class 0x%02x, expected 0x%02x", c.name, s.tos, c.tos));
-    if (c.ipv6 && s.flow != c.flow) tb_fail($sformatf("%s: flow label 0x%0h, expected 0x%0h", c.name, s.flow, c.flow));
+    // A RST for a segment that arrived after the abort is stateless and has no template
     if (s.flags & TCP_RST) begin
+      bit templ = s.ttl == c.ttl && s.tos == c.tos && (!c.ipv6 || s.flow == c.flow);
+      bit stateless = s.ttl == 64 && s.tos == 0 && (!c.ipv6 || s.flow == 0);
+      if (!(templ || stateless))
+        tb_fail($sformatf("%s: RST with TTL %0d and traffic class 0x%02x, neither the template's nor a stateless RST's",
+                          c.name, s.ttl, s.tos));
       if (!(c.aborting || allow_rst)) tb_fail($sformatf("%s: unexpected RST: %s", c.name, s.describe()));
       return;
     end
+    if (s.ttl != c.ttl) tb_fail($sformatf("%s: TTL %0d, expected %0d", c.name, s.ttl, c.ttl));
+    if (s.tos != c.tos) tb_fail($sformatf("%s: traffic class 0x%02x, expected 0x%02x", c.name, s.tos, c.tos));
+    if (c.ipv6 && s.flow != c.flow) tb_fail($sformatf("%s: flow label 0x%0h, expected 0x%0h", c.name, s.flow, c.flow));
     if (!c.live && !c.aborting && !c.closing) tb_fail($sformatf("%s: segment on a connection not installed: %s", c.name, s.describe()));
     if (s.flags & (TCP_SYN | 8'h20)) tb_fail($sformatf("%s: SYN or URG set: %s", c.name, s.describe()));
     if (!(s.flags & TCP_ACK)) tb_fail($sformatf("%s: ACK flag clear: %s", c.name, s.describe()));
