@@ -85,8 +85,41 @@ Top-level tests
    * - ``small_buffer_ws7``
      - one 48-byte buffer at a time at receive window scale 7: the one-unit
        window is advertised and the data keeps flowing
+   * - ``timer_ack_stream``
+     - 32 connections sending while the peer acknowledges each one in steps
+       of 16 to 400 bytes, with ``RTO_MIN`` and ``RTO_MAX`` both at 50 µs
+       and ``DELACK`` at 5 µs, and delayed ACK on for a quarter of the senders
+       and for eight receivers that get one short segment at a time. Any
+       retransmitted byte fails, every byte must arrive once, and the ACK for
+       each short segment must leave within ``DELACK`` plus 1 µs. It prints
+       an ``ACK STREAM`` line with the peer's ACK rate
+   * - ``close_cwnd_limited``
+     - 64 KB queued (one send, or eight of 8 KB) and ``CLOSE`` right behind
+       it, with a 2,000-cycle delay on the peer's side so the initial
+       congestion window holds most of it back. At most 32 KB may have left
+       when ``CLOSE`` completes. The FIN must carry the sequence number after
+       the last byte, leave after every byte and leave once, and no
+       retransmission may happen (``RTO_MIN`` and ``RTO_MAX`` at 100 µs)
+   * - ``abort_long_frame``
+     - small build. Every context ID is taken, then ``ABORT`` and ``OFFLOAD``
+       of a new connection go out in one doorbell while long frames of the
+       aborted connection arrive back to back. The new connection must get
+       the aborted ID with a new incarnation. It expects the old frames'
+       sequence and ACK numbers, so any of their bytes that reached it would
+       be placed and caught by the memory model, and its ACK number and
+       ``RECV`` edge must stay at 0 until its own data flows
+   * - ``reset_first_access``
+     - a register write and a frame presented in the first cycle after the
+       bring-up reset and after a one-cycle reset in mid-traffic that cuts a
+       register write short. The write must take effect, the frame is counted
+       as dropped before ``INIT_DONE``, no response to the dropped write may
+       appear, and every global register and counter must read its reset
+       value before the block starts afresh
 
 Every top-level test runs the peer's checks on each frame the block sends.
+A FIN must carry the sequence number after the host's last byte and may only
+leave once every earlier byte has been sent. The register manager fails on a
+write response or read data that answers no outstanding access.
 The ACK number must never go back. The right edge (ACK number plus the window
 shifted by the scale) must never fall a whole scale unit or more below the
 highest edge already sent, and never lie a scale unit or more past the posted
@@ -124,12 +157,16 @@ Design-review cases
    * - P4, SYN-ACK and the CE-change ACK patched
      - not tested, because SYN handling, ECN and DCTCP are not built (see
        Planned tests)
+   * - O1, a close overtaking data that the congestion window holds back
+     - ``close_cwnd_limited``
+   * - L3, a long frame of an aborted connection reaching the reused ID
+     - ``abort_long_frame``
 
 Planned tests
 -------------
 
 Cases B4, R1 and R5 wait for the pacing calendar, and P4 waits for SYN
-handling, ECN and DCTCP. O1 is not written yet.
+handling, ECN and DCTCP.
 
 .. list-table::
    :header-rows: 1
@@ -146,9 +183,6 @@ handling, ECN and DCTCP. O1 is not written yet.
    * - R5
      - a paced connection idle for 10 ms, then 1 MB queued: no burst above its
        rate
-   * - O1
-     - send 64 KB and close while cwnd holds data back: the FIN follows the
-       last byte and no RTO is needed
    * - P4
      - passive open with ECN setup: the SYN-ACK keeps its unscaled window and
        ECN flags, then CE marks toggling with the echoed ECE checked against

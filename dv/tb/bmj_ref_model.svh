@@ -150,7 +150,13 @@ class bmj_ref_model;
   byte unsigned ip4[4];
   byte unsigned ip6[16];
   int unsigned rto_min;
+  int unsigned rto_max;
+  int unsigned delack;
+  int unsigned pace_lead;
   int unsigned time_wait;
+  int unsigned keepalive;
+  int unsigned retry;
+  int unsigned raw_qp;
   longint unsigned stats[16];
   int unsigned stat_hi;
   bmj_ref_qp qps[];
@@ -202,7 +208,16 @@ class bmj_ref_model;
     enable = 0;
     init_count = 0;
     rto_min = 200000;
+    rto_max = 16000000;
+    delack = 1000;
+    pace_lead = 1200;
     time_wait = 60000000;
+    keepalive = 0;
+    retry = 32'h396F;
+    raw_qp = 0;
+    mac = '{default: 0};
+    ip4 = '{default: 0};
+    ip6 = '{default: 0};
     foreach (stats[i]) stats[i] = 0;
     qps = new[n_qp];
     foreach (qps[i]) qps[i] = new();
@@ -421,8 +436,15 @@ class bmj_ref_model;
       'h10: return {mac[2], mac[3], mac[4], mac[5]};
       'h14: return {mac[0], mac[1]};
       'h18: return {ip4[0], ip4[1], ip4[2], ip4[3]};
+      'h20, 'h24, 'h28, 'h2C: return {ip6[a-'h20], ip6[a-'h20+1], ip6[a-'h20+2], ip6[a-'h20+3]};
       'h30: return rto_min;
+      'h34: return rto_max;
+      'h38: return delack;
+      'h3C: return pace_lead;
       'h40: return time_wait;
+      'h44: return keepalive;
+      'h48: return retry;
+      'h4C: return raw_qp;
       default: return 0;
     endcase
   endfunction
@@ -463,7 +485,13 @@ class bmj_ref_model;
       'h18: {ip4[0], ip4[1], ip4[2], ip4[3]} = v;
       'h20, 'h24, 'h28, 'h2C: {ip6[a-'h20], ip6[a-'h20+1], ip6[a-'h20+2], ip6[a-'h20+3]} = v;
       'h30: rto_min = v & 24'hFFFFFF;
+      'h34: rto_max = v & 24'hFFFFFF;
+      'h38: delack = v & 24'hFFFFFF;
+      'h3C: pace_lead = v & 16'hFFFF;
       'h40: time_wait = v;
+      'h44: keepalive = v;
+      'h48: retry = v & 16'hFFFF;
+      'h4C: raw_qp = v;
       default: ;
     endcase
   endfunction
@@ -806,9 +834,17 @@ class bmj_ref_model;
     queue_frame(none, at, c, kind, 0, 0);
   endfunction
 
+  // The backed-off timeout, held between RTO_MIN and RTO_MAX
+  function longint rto_cycles(int shift);
+    longint us = longint'(rto_min) << shift;
+    if (us > longint'(rto_max)) us = rto_max;
+    if (us < longint'(rto_min)) us = rto_min;
+    return us * 480;
+  endfunction
+
   function void send_segment(bmj_ref_conn c, int unsigned seq, bytes_t data, bit fin);
     queue_frame(data, cyc, c, TX_DATA, seq, fin);
-    if (c.rto_due < 0) c.rto_due = cyc + (longint'(rto_min) * 480 << c.rto_shift);
+    if (c.rto_due < 0) c.rto_due = cyc + rto_cycles(c.rto_shift);
   endfunction
 
   function void tx_conn(bmj_ref_conn c);
@@ -865,7 +901,7 @@ class bmj_ref_model;
       c.cwnd += acked < c.mss ? acked : c.mss;
       c.dupacks = 0;
       c.rto_shift = 0;
-      c.rto_due = c.snd_una == c.snd_max ? -1 : cyc + longint'(rto_min) * 480;
+      c.rto_due = c.snd_una == c.snd_max ? -1 : cyc + rto_cycles(0);
       while (c.send_len.size() > 0 && int'(c.snd_una - (c.send_seq[0] + c.send_len[0])) >= 0) begin
         complete(c.send_qp[0], 2, 0, 4, c.handle, c.send_cookie[0], c.send_len[0], 0);
         void'(c.send_len.pop_front());
@@ -964,15 +1000,15 @@ class bmj_ref_model;
           c.snd_nxt = c.snd_una;
           c.fin_sent = 0;
           c.cwnd = c.mss;
-          c.rto_due = cyc + (longint'(rto_min) * 480 << c.rto_shift);
+          c.rto_due = cyc + rto_cycles(c.rto_shift);
         end
       end
       if (c.snd_una == c.snd_max && int'(c.queued_end - c.snd_nxt) > 0 && int'(c.snd_right - c.snd_nxt) <= 0) begin
-        if (c.rto_due < 0) c.rto_due = cyc + (longint'(rto_min) * 480 << c.rto_shift);
+        if (c.rto_due < 0) c.rto_due = cyc + rto_cycles(c.rto_shift);
         else if (cyc + 1 >= c.rto_due) begin
           send_ack(c, cyc, TX_PROBE);
           if (c.rto_shift < 6) c.rto_shift++;
-          c.rto_due = cyc + 1 + (longint'(rto_min) * 480 << c.rto_shift);
+          c.rto_due = cyc + 1 + rto_cycles(c.rto_shift);
         end
       end
       if (c.close_due >= 0 && cyc >= c.close_due) begin

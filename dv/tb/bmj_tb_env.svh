@@ -34,6 +34,7 @@ class bmj_env;
   longint time_base;
   int probe_min_gap;
   int rto_min_us = 200000;
+  int rto_max_us = 16000000;
   int delack_us = 1000;
   int time_wait_us = 20;
 
@@ -189,8 +190,9 @@ class bmj_env;
     rst_n = rst_next;
     if (in_reset) begin
       mem.reset_bus();
-      lite.tick(rst_next);
-      mac_rx.tick(1, 0);
+      lite.tick(rst_next, 1);
+      // A frame may start in the first cycle after reset, like a register access
+      mac_rx.tick(!rst_next, 0);
       mac_tx.tick(1);
       misc.irq_ready <= 0;
       return;
@@ -322,6 +324,7 @@ class bmj_env;
       lite.write(REG_IPV6_0 + 4 * i, {local_ip6[4*i], local_ip6[4*i+1], local_ip6[4*i+2], local_ip6[4*i+3]});
     reg_check(REG_MAC_HI, {local_mac[0], local_mac[1]}, "MAC_HI");
     lite.write(REG_RTO_MIN, rto_min_us);
+    lite.write(REG_RTO_MAX, rto_max_us);
     lite.write(REG_DELACK, delack_us);
     lite.write(REG_TIME_WAIT, time_wait_us);
     for (int i = 0; i < host.n_qp_used; i++) host.setup_qp(host.qps[i]);

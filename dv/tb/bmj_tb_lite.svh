@@ -62,8 +62,11 @@ class bmj_lite;
     data = r.rdata;
   endtask
 
-  // drive_ok is clear while reset is asserted for the coming cycle
-  function void tick(bit drive_ok);
+  // drive_ok is clear while reset is asserted for the coming cycle. A response may still show in the cycles when the
+  // block enters reset, after the access it answers was dropped, so in_reset turns off the check for stray responses.
+  function void tick(bit drive_ok, bit in_reset = 0);
+    if (!in_reset && vif.bvalid && (cur == null || !cur.write)) tb_fail("register write response with no write outstanding");
+    if (!in_reset && vif.rvalid && (cur == null || cur.write)) tb_fail("register read data with no read outstanding");
     if (cur != null) begin
       if (cur.write) begin
         if (vif.awvalid && vif.awready) aw_done = 1;

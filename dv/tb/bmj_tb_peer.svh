@@ -226,6 +226,7 @@ class bmj_peer;
     longint off, a, right;
     int len;
     bit fin, probe;
+    longint sent_before;
     if (!s.parse(f.data)) tb_fail($sformatf("block sent a malformed frame: %s", s.err));
     f.seg = s;
     if (!s.tcp_csum_ok) tb_fail($sformatf("block sent a bad TCP checksum: %s", s.describe()));
@@ -258,6 +259,7 @@ class bmj_peer;
     fin = (s.flags & TCP_FIN) != 0;
     off = seq_to_off(c.b_nxt_max, c.blk_isn, s.seq);
     probe = 0;
+    sent_before = c.b_nxt_max;
 
     // payload and send limits
     if (len > int'(c.seg_limit()))
@@ -312,6 +314,11 @@ class bmj_peer;
       if (!c.closing) tb_fail($sformatf("%s: FIN without CLOSE", c.name));
       if (off + len != c.tx_submitted)
         tb_fail($sformatf("%s: FIN at offset %0d, the host's stream ends at %0d", c.name, off + len, c.tx_submitted));
+      if (off > sent_before)
+        tb_fail($sformatf("%s: FIN at offset %0d left before the bytes from %0d were ever sent", c.name, off + len, sent_before));
+      if (c.b_fin_sent && expect_no_rtx) tb_fail($sformatf("%s: FIN sent again on a clean link", c.name));
+      if (!c.b_fin_sent) c.b_fin_cycle = f.first_cycle;
+      c.b_fins++;
       c.b_fin_sent = 1;
       c.b_fin_off = off + len;
       if (off + len + 1 > c.b_nxt_max) c.b_nxt_max = off + len + 1;

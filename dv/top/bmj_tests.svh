@@ -42,7 +42,6 @@ class bmj_test;
   endtask
 
   // Waits until nothing has moved in either direction for 150 cycles
-  // Waits until nothing has moved in either direction for 150 cycles
   task idle_wait();
     int quiet = 0;
     longint last = env.tx_frames;
@@ -98,6 +97,34 @@ class bmj_test;
     c.tx_target = tx;
     c.rx_target = rx;
     c.p_target = rx;
+  endfunction
+
+  // Forgets every connection and transfer, as the block does while reset is held
+  function void forget_all();
+    env.next_pcaps();
+    foreach (env.conns[i]) env.drop_conn(env.conns[i]);
+    env.conns.delete();
+    env.mem.retire_buffers();
+    env.init_done = 0;
+    env.enabled = 0;
+    env.rx_frames = 0;
+    env.tx_frames = 0;
+    env.rx_before_init = 0;
+    env.rx_mac_errors = 0;
+    env.rx_corrupt = 0;
+    env.peer.total_data_segs = 0;
+    env.peer.total_pure_acks = 0;
+    env.peer.total_probes = 0;
+    env.peer.total_rtx_segs = 0;
+    env.mem.reset_bus();
+    env.lite.reset_bus();
+    env.mac_rx.reset_bus();
+    env.mac_tx.reset_bus();
+    env.link_in.clear();
+    env.link_out.clear();
+    foreach (env.host.qps[i]) env.host.clear_qp(env.host.qps[i]);
+    env.host.cmds.delete();
+    env.host.work.delete();
   endfunction
 
   task close_all(bmj_conn list[$]);
@@ -480,30 +507,7 @@ class test_reset_mid_traffic extends bmj_test;
     // reset, with the ID read presented in the first cycle after it
     env.rst_next = 0;
     env.wait_cycles(rand_range(2, 40));
-    env.next_pcaps();
-    foreach (list[i]) env.drop_conn(list[i]);
-    env.conns.delete();
-    env.mem.retire_buffers();
-    env.init_done = 0;
-    env.enabled = 0;
-    env.rx_frames = 0;
-    env.tx_frames = 0;
-    env.rx_before_init = 0;
-    env.rx_mac_errors = 0;
-    env.rx_corrupt = 0;
-    env.peer.total_data_segs = 0;
-    env.peer.total_pure_acks = 0;
-    env.peer.total_probes = 0;
-    env.peer.total_rtx_segs = 0;
-    env.mem.reset_bus();
-    env.lite.reset_bus();
-    env.mac_rx.reset_bus();
-    env.mac_tx.reset_bus();
-    env.link_in.clear();
-    env.link_out.clear();
-    foreach (env.host.qps[i]) env.host.clear_qp(env.host.qps[i]);
-    env.host.cmds.delete();
-    env.host.work.delete();
+    forget_all();
     first = env.lite.push(0, REG_ID);
     env.rst_next = 1;
     while (!first.done) env.wait_cycles(1);
@@ -1393,6 +1397,438 @@ class test_small_buffer_ws7 extends bmj_test;
   endtask
 endclass
 
+// Many connections sending while the peer acknowledges in small steps at a high rate, with short RTO and delayed-ACK timers
+class test_timer_ack_stream extends bmj_test;
+  bmj_conn senders[$];
+  bmj_conn receivers[$];
+  longint acked[bmj_conn];
+  longint ack_frames;
+  longint ack_first = -1;
+  longint ack_last;
+  bit pumping = 1;
+
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Pure ACKs that each move SND.UNA by 16 to 400 bytes, round robin over the senders
+  task ack_pump();
+    int next = 0;
+    while (pumping) begin
+      int tried = 0;
+      while (env.link_in.pending() < 2 && tried < senders.size()) begin
+        bmj_conn c = senders[next];
+        next = (next + 1) % senders.size();
+        tried++;
+        if (c.live && c.p_rcv.front > acked[c]) begin
+          bmj_seg s;
+          longint a = acked[c] + rand_range(16, 400);
+          longint old_right = c.p_adv_right;
+          if (a > c.p_rcv.front) a = c.p_rcv.front;
+          s = env.peer.make_seg(c);
+          s.seq = off_to_seq(c.peer_isn, c.p_nxt);
+          s.ack = off_to_seq(c.blk_isn, a);
+          s.wnd = 16'(c.p_rcv_wnd >> c.snd_wscale);
+          s.nsack = 0;
+          c.p_adv_right = a + (longint'(s.wnd) << c.snd_wscale);
+          if (c.p_adv_right < old_right) c.p_adv_right = old_right;
+          env.peer.send_seg(c, s);
+          acked[c] = a;
+          ack_frames++;
+          if (ack_first < 0) ack_first = cycle;
+          ack_last = cycle;
+          tried = 0;
+        end
+      end
+      env.wait_cycles(1);
+    end
+  endtask
+
+  // One short segment at a time to a delayed-ACK receiver; its ACK must come within DELACK plus 1 us
+  task trickle(bmj_conn c, int delack_cycles);
+    while (pumping && c.p_nxt < c.p_target) begin
+      longint start;
+      longint off = c.p_nxt;
+      int len = rand_range(1, 300);
+      bmj_seg s;
+      if (off + len > c.p_target) len = int'(c.p_target - off);
+      while (c.posted_confirmed_end < off + len) env.wait_cycles(16);
+      s = peer_segment(c, off, len);
+      // The segment acknowledges everything received, so the pump carries on from there and never repeats an ACK
+      if (acked.exists(c) && c.p_rcv.front > acked[c]) acked[c] = c.p_rcv.front;
+      env.peer.send_seg(c, s);
+      advance_peer(c, off + len);
+      start = cycle;
+      while (c.b_ack_last < off + len) begin
+        env.wait_cycles(4);
+        if (cycle - start > delack_cycles + 480 + 600)
+          tb_fail($sformatf("%s: no ACK for a %0d-byte segment %0d cycles after it was sent, DELACK is %0d cycles", c.name, len,
+                            cycle - start, delack_cycles));
+      end
+      env.wait_cycles(rand_range(100, 3000));
+    end
+  endtask
+
+  virtual task body();
+    bmj_conn list[$];
+    int n = 32;
+    longint bytes = 131072;
+    real mpps;
+    void'($value$plusargs("conns=%d", n));
+    void'($value$plusargs("bytes=%d", bytes));
+    env.rto_min_us = 50;
+    env.rto_max_us = 50;
+    env.delack_us = 5;
+    env.host.n_qp_used = 8;
+    env.mem.fixed_rd_lat = 480;
+    env.mem.ready_pct = 100;
+    env.mac_tx.paced = 1;
+    env.peer.expect_no_rtx = 1;
+    if (!$test$plusargs("max_cycles=")) env.max_cycles = 600000;
+    env.bring_up();
+
+    // senders, a quarter of them with delayed ACK and a trickle from the peer
+    for (int i = 0; i < n; i++) begin
+      bmj_conn c = env.new_conn(i % 8, i % 5 == 4, i % 3 != 2, i % 2 == 0);
+      c.delack = (i % 4 == 1);
+      c.send_min = 32768;
+      c.send_max = 32768;
+      c.snd_wscale = rand_range(0, 4);
+      c.p_rcv_wnd = 8192;
+      c.peer_wnd_init = 8192;
+      c.p_adv_right = 8192;
+      c.p_hold = 1;
+      c.post_min = 4096;
+      c.post_max = 4096;
+      traffic(c, bytes, c.delack ? 1500 : 0);
+      acked[c] = 0;
+      senders.push_back(c);
+      list.push_back(c);
+    end
+    for (int i = 0; i < n / 4; i++) begin
+      bmj_conn c = env.new_conn(i % 8, 0, i % 2, 1);
+      c.delack = 1;
+      c.p_hold = 1;
+      c.post_min = 2048;
+      c.post_max = 2048;
+      traffic(c, 0, 1500);
+      receivers.push_back(c);
+      list.push_back(c);
+    end
+    install_all(list);
+    fork
+      ack_pump();
+    join_none
+    foreach (senders[i])
+      if (senders[i].delack) begin
+        automatic bmj_conn c = senders[i];
+        fork
+          trickle(c, env.delack_us * 480);
+        join_none
+      end
+    foreach (receivers[i]) begin
+      automatic bmj_conn c = receivers[i];
+      fork
+        trickle(c, env.delack_us * 480);
+      join_none
+    end
+    env.wait_done(list, "stream");
+    mpps = ack_last > ack_first ? real'(ack_frames) * 480.0 / real'(ack_last - ack_first) : 0.0;
+    $display("ACK STREAM %0d pure ACKs from the peer over %0d cycles (%.1f Mpps), %0d senders, %0d delayed-ACK receivers",
+             ack_frames, ack_last - ack_first, mpps, senders.size(), receivers.size());
+    if (ack_frames < longint'(n) * bytes / 800) tb_fail($sformatf("only %0d ACKs from the peer", ack_frames));
+    pumping = 0;
+    env.final_checks(1);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// 64 KB queued and CLOSE right behind it while the congestion window holds most of it back
+class test_close_cwnd_limited extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn list[$];
+    longint held[$];
+    longint close_done[$];
+    longint unsigned closes[$];
+    bit waiting;
+    env.host.n_qp_used = 2;
+    env.rto_min_us = 100;
+    env.rto_max_us = 100;
+    env.peer.expect_no_rtx = 1;
+    env.link_out.delay = 2000;
+    env.bring_up();
+    for (int i = 0; i < 4; i++) begin
+      bmj_conn c = env.new_conn(i % 2, i == 3, i != 1, i % 2 == 0);
+      // one 64 KB send, or eight of 8 KB
+      c.send_min = i < 2 ? 65536 : 8192;
+      c.send_max = c.send_min;
+      c.p_rto_cycles = 20000;
+      traffic(c, 65536, 2000);
+      list.push_back(c);
+    end
+    install_all(list);
+
+    // CLOSE once the whole 64 KB is on the ring, and note how much had left when it completed
+    foreach (list[i]) while (list[i].tx_submitted < 65536) env.wait_cycles(1);
+    foreach (list[i]) begin
+      bmj_cmd k = env.host.new_cmd(list[i], OP_CLOSE);
+      env.host.submit(list[i].qp, env.host.entry(OP_CLOSE, list[i].handle, k.cookie));
+      list[i].closing = 1;
+      closes.push_back(k.cookie);
+      held.push_back(-1);
+      close_done.push_back(-1);
+    end
+    do begin
+      env.wait_cycles(1);
+      waiting = 0;
+      foreach (list[i])
+        if (held[i] < 0) begin
+          if (env.host.cmds.exists(closes[i])) waiting = 1;
+          else begin
+            held[i] = list[i].b_nxt_max;
+            close_done[i] = cycle;
+          end
+        end
+    end while (waiting);
+    foreach (list[i])
+      if (held[i] > 32768)
+        tb_fail($sformatf("%s: %0d of 65,536 bytes had left when CLOSE completed, so the window held nothing back", list[i].name,
+                          held[i]));
+    env.wait_done(list, "close");
+    foreach (list[i]) begin
+      bmj_conn c = list[i];
+      if (!c.fin_reported) tb_fail($sformatf("%s: closed without a peer-closed report", c.name));
+      if (c.b_fins != 1) tb_fail($sformatf("%s: %0d FINs sent", c.name, c.b_fins));
+      if (c.p_fin_off != 65536) tb_fail($sformatf("%s: the peer saw the FIN at offset %0d", c.name, c.p_fin_off));
+      tb_note($sformatf("%s: %0d bytes sent when CLOSE completed, FIN %0d cycles later", c.name, held[i],
+                        c.b_fin_cycle - close_done[i]));
+    end
+    env.final_checks(1);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// ABORT and OFFLOAD on the last free context ID while long frames of the aborted connection keep arriving
+class test_abort_long_frame extends bmj_test;
+  bit streaming = 1;
+
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // The same long segment of the old stream, again and again, back to back
+  task old_frames(bmj_conn c, longint off, int len);
+    while (streaming) begin
+      if (env.link_in.pending() < 2) env.peer.send_seg(c, peer_segment(c, off, len));
+      env.wait_cycles(1);
+    end
+  endtask
+
+  virtual task body();
+    bmj_conn old_conn, c;
+    bmj_conn fillers[$];
+    bmj_conn list[$];
+    int unsigned old_handle;
+    longint off, start;
+    int len;
+    env.host.n_qp_used = env.n_qp < 16 ? env.n_qp : 16;
+    if (!$test$plusargs("max_cycles=")) env.max_cycles = 1500000;
+    env.bring_up();
+    old_conn = env.new_conn(0, 0, 1, 1);
+    old_conn.post_min = 16384;
+    old_conn.post_max = 16384;
+    old_conn.p_seg_min = 1448;
+    old_conn.p_seg_max = 1448;
+    traffic(old_conn, 0, 1 << 30);
+    install(old_conn);
+
+    // every other context ID taken
+    for (int i = 1; i < env.n_conn; i++) begin
+      bmj_conn f = env.new_conn(i % env.host.n_qp_used, 0, 0, 0);
+      traffic(f, 0, 0);
+      fillers.push_back(f);
+    end
+    install_all(fillers);
+    tb_note($sformatf("%0d connections installed", fillers.size() + 1));
+
+    // the old connection takes one long segment, which is then repeated
+    while (old_conn.p_nxt < 20000) env.wait_cycles(16);
+    old_conn.p_hold = 1;
+    env.wait_quiet(300);
+    off = old_conn.p_nxt;
+    len = old_conn.seg_limit();
+    env.peer.send_seg(old_conn, peer_segment(old_conn, off, len));
+    advance_peer(old_conn, off + len);
+    start = cycle;
+    while (old_conn.b_ack_last < off + len) begin
+      env.wait_cycles(16);
+      if (cycle - start > 20000) tb_fail("the old connection never acknowledged its last segment");
+    end
+
+    // The new connection expects exactly the old segment's sequence number and ACK number, so any of it that leaked
+    // would be placed in its buffers
+    c = env.new_conn(0, 0, 1, 1);
+    env.peer.remove(c);
+    c.blk_isn = old_conn.blk_isn;
+    c.peer_isn = off_to_seq(old_conn.peer_isn, off);
+    c.local_port = old_conn.local_port;
+    c.name = "new conn";
+    env.peer.add(c);
+    c.p_hold = 1;
+    c.post_min = 8192;
+    c.post_max = 8192;
+    traffic(c, 0, 30000);
+    env.mac_rx.back_to_back = 1;
+    fork
+      old_frames(old_conn, off, len);
+    join_none
+    env.wait_cycles(rand_range(50, 300));
+    old_handle = old_conn.handle;
+    env.host.simple(old_conn, OP_ABORT);
+    env.host.offload(c);
+    start = cycle;
+    while (!c.have_handle) begin
+      env.wait_cycles(4);
+      if (cycle - start > 40000) tb_fail("OFFLOAD after ABORT not completed in 40,000 cycles");
+    end
+    tb_note($sformatf("handles: old 0x%0h, new 0x%0h", old_handle, c.handle));
+    if ((c.handle & 32'h1FFF) != (old_handle & 32'h1FFF))
+      tb_fail($sformatf("new connection got context %0d, not the aborted %0d, with every other ID in use", c.handle & 32'h1FFF,
+                        old_handle & 32'h1FFF));
+    if (c.handle == old_handle) tb_fail("the reused context ID kept its incarnation");
+    while (c.posted_confirmed_end < 16384) env.wait_cycles(16);
+    env.wait_cycles(4000);
+    streaming = 0;
+    env.wait_quiet(300);
+    if (c.b_seen && c.b_ack_last != 0) tb_fail($sformatf("new connection acknowledged %0d bytes it was never sent", c.b_ack_last));
+    if (c.rx_edge != 0) tb_fail($sformatf("new connection reported %0d bytes it was never sent", c.rx_edge));
+    start = cycle;
+    while (!old_conn.closed) begin
+      env.wait_cycles(16);
+      if (cycle - start > 40000) tb_fail("ABORT did not reach its closed report");
+    end
+
+    // the new connection then carries its own data both ways
+    env.mac_rx.back_to_back = 0;
+    env.next_pcaps();
+    c.pcap_phase = env.pcap_phase;
+    c.p_hold = 0;
+    traffic(c, 30000, 30000);
+    list.push_back(c);
+    env.wait_done(list, "data on the new connection");
+    env.final_checks(0);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// Register and frame accesses in the first cycle after a reset, at bring-up and after a one-cycle reset in mid-traffic
+class test_reset_first_access extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // A write and a frame wait for the release; the write must be presented in the first cycle and take effect
+  task release_with_access(bmj_conn c, int unsigned value);
+    bmj_lite_req first;
+    bmj_frame f = new();
+    bmj_seg s = env.peer.make_seg(c);
+    int unsigned v;
+    s.seq = c.peer_isn;
+    f.seg = s;
+    f.data = s.build();
+    env.link_in.push(f);
+    first = env.lite.push(1, REG_RTO_MIN, value);
+    // The wire clock may still hold the time of a frame that the reset cut short
+    env.mac_rx.back_to_back = 1;
+    env.rst_next = 1;
+    while (!first.done) env.wait_cycles(1);
+    env.mac_rx.back_to_back = 0;
+    if (first.issued != env.reset_released)
+      tb_fail($sformatf("register write presented %0d cycles after reset ended", first.issued - env.reset_released));
+    if (f.first_cycle != env.reset_released + 1)
+      tb_fail($sformatf("frame presented %0d cycles after reset ended", f.first_cycle - env.reset_released));
+    env.lite.read(REG_RTO_MIN, v);
+    if (v != value) tb_fail($sformatf("RTO_MIN reads %0d after a write in the first cycle after reset, expected %0d", v, value));
+  endtask
+
+  // Reset values from the register table, with RTO_MIN already rewritten
+  task check_reset_values(int unsigned rto_min);
+    int unsigned regs[$] = '{REG_CTRL, REG_MAC_LO, REG_MAC_HI, REG_IPV4, REG_IPV6_0, REG_IPV6_0 + 4, REG_IPV6_0 + 8,
+                             REG_IPV6_0 + 12, REG_RTO_MIN, REG_RTO_MAX, REG_DELACK, REG_PACE_LEAD, REG_TIME_WAIT,
+                             REG_KEEPALIVE, REG_RETRY, REG_RAW_QP};
+    int unsigned values[$] = '{0, 0, 0, 0, 0, 0, 0, 0, rto_min, 16000000, 1000, 1200, 60000000, 0, 32'h396F, 0};
+    foreach (regs[i]) env.reg_check(regs[i], values[i], $sformatf("register 0x%04x after reset", regs[i]));
+    for (int i = 0; i < 13; i++) begin
+      longint unsigned v;
+      env.read_stat(i, v);
+      if (v > (i == STAT_RX_FRAMES || i == STAT_RX_DROP_INIT ? 1 : 0))
+        tb_fail($sformatf("counter %0d reads %0d after reset", i, v));
+    end
+  endtask
+
+  virtual task body();
+    bmj_conn list[$];
+    bmj_conn c;
+    bmj_lite_req pending;
+    longint asserted;
+    env.host.n_qp_used = 2;
+
+    // bring-up with the first accesses waiting for the release
+    env.open_pcaps();
+    env.rst_next = 0;
+    env.wait_cycles(8);
+    c = env.new_conn(0, 0, 1, 1);
+    release_with_access(c, env.rto_min_us);
+    env.wait_init();
+    if (env.rx_before_init != 1) tb_fail($sformatf("%0d frames counted before INIT_DONE, expected 1", env.rx_before_init));
+    env.configure();
+    env.enable();
+    env.lite.write(REG_PACE_LEAD, 3000);
+    env.lite.write(REG_KEEPALIVE, 32'h7FFF_FFFF);
+    env.lite.write(REG_RETRY, 32'h396E);
+    env.lite.write(REG_RAW_QP, 1);
+    env.lite.write(REG_DELACK, 500);
+    for (int i = 0; i < 4; i++) begin
+      bmj_conn t = i == 0 ? c : env.new_conn(i % 2, i == 3, 1, 1);
+      traffic(t, 400000, 400000);
+      list.push_back(t);
+    end
+    install_all(list);
+    env.wait_cycles(rand_range(8000, 16000));
+    if (env.tx_frames == 0 || env.rx_frames == 0) tb_fail("no traffic before the reset");
+
+    // a one-cycle reset while a register write is in flight
+    pending = env.lite.push(1, REG_TIME_WAIT, 12345);
+    while (pending.issued == 0) env.wait_cycles(1);
+    env.rst_next = 0;
+    while (env.rst_n) env.wait_cycles(1);
+    asserted = cycle;
+    forget_all();
+    c = env.new_conn(0, 0, 1, 0);
+    release_with_access(c, env.rto_min_us);
+    tb_note($sformatf("reset held for %0d cycle(s)", env.reset_released - asserted + 1));
+    if (env.reset_released != asserted) tb_fail("the reset pulse was longer than one cycle");
+    check_reset_values(env.rto_min_us);
+
+    // the block starts afresh
+    traffic(c, 30000, 30000);
+    env.configure();
+    env.host.offload(c);
+    env.wait_init();
+    env.enable();
+    list.delete();
+    list.push_back(c);
+    while (!c.have_handle) env.wait_cycles(16);
+    env.wait_done(list, "data after reset");
+    env.final_checks(1);
+    env.tshark_checks(0);
+  endtask
+endclass
+
 class bmj_test_factory;
   static function bmj_test create(bmj_env env);
     string name;
@@ -1484,6 +1920,22 @@ class bmj_test_factory;
       end
       "small_buffer_ws7": begin
         test_small_buffer_ws7 t = new(env, name);
+        return t;
+      end
+      "timer_ack_stream": begin
+        test_timer_ack_stream t = new(env, name);
+        return t;
+      end
+      "close_cwnd_limited": begin
+        test_close_cwnd_limited t = new(env, name);
+        return t;
+      end
+      "abort_long_frame": begin
+        test_abort_long_frame t = new(env, name);
+        return t;
+      end
+      "reset_first_access": begin
+        test_reset_first_access t = new(env, name);
         return t;
       end
       default: tb_fail($sformatf("unknown test %s", name));

@@ -1,0 +1,16 @@
++incdir+dv/tb
++incdir+dv/top
++define+BMJ_REF_MODEL
+-GDATA_W=64
+-GN_CONN=1024
+-GN_QP=16
+-GN_RTAG=16
+-GN_WBURST=32
+-GN_LISTEN=16
+-GN_RING=4
+dv/tb/bmj_tb_if.sv
+dv/tb/bmj_tb_pkg.sv
+dv/tb/bmj_axi_checker.sv
+dv/tb/bmj_ref_top.sv
+dv/tb/bmj_tb_top.sv
+dv/tb/bmj_pcap.cpp
