@@ -31,7 +31,7 @@ peer found no fault either.
      - high
      - A close is a FIN mark at the end of queued data, sent by the data
        class under the same send limit.
-     - not yet tested (no test closes while cwnd holds data back)
+     - top-level ``close_cwnd_limited``, which passes on the stand-in
    * - O2
      - An offload on a reused ID kept ``SND.NXT`` and the epoch of the old
        connection, so the peer's first ACK seemed to cover unsent data.
@@ -78,7 +78,7 @@ peer found no fault either.
      - A long frame looked up before an abort reached the reused ID.
      - high
      - Incarnation number in the lookup entry, the template and every event.
-     - unit ``ctx_random`` (stale incarnations read as no connection); top-level ``abort_reoffload`` fails earlier (known issue)
+     - unit ``ctx_random`` (stale incarnations read as no connection); top-level ``abort_long_frame``, which passes on the stand-in
    * - L4
      - A piggybacked ACK vanished when the promoted event found a zero
        window (part of O3).

@@ -87,7 +87,7 @@ Top-level tests
        window is advertised and the data keeps flowing
    * - ``timer_ack_stream``
      - 32 connections sending while the peer acknowledges each one in steps
-       of 16 to 400 bytes, with ``RTO_MIN`` and ``RTO_MAX`` both at 50 µs
+       of 8 to 256 bytes, with ``RTO_MIN`` and ``RTO_MAX`` both at 50 µs
        and ``DELACK`` at 5 µs, and delayed ACK on for a quarter of the senders
        and for eight receivers that get one short segment at a time. Any
        retransmitted byte fails, every byte must arrive once, and the ACK for
@@ -134,7 +134,10 @@ test as a spurious fast retransmit.
 The ``tb_ref_*`` entries run the same tests on the behavioural stand-in in
 ``dv/tb/bmj_ref_model.svh``, which checks the testbench itself. The stand-in
 has no SACK and drops out-of-order data, so ``reorder_burst_sack`` has no
-stand-in run.
+stand-in run. It acknowledges every segment at once, so its run of
+``timer_ack_stream`` only checks the upper bound on the delayed ACK.
+``tb_ref_abort_long_frame`` builds it with the small build's parameters
+(``dv/top/tb_ref_small.f``).
 
 Design-review cases
 -------------------

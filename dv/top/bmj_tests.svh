@@ -1411,7 +1411,7 @@ class test_timer_ack_stream extends bmj_test;
     super.new(env, name);
   endfunction
 
-  // Pure ACKs that each move SND.UNA by 16 to 400 bytes, round robin over the senders
+  // Pure ACKs that each move SND.UNA by 8 to 256 bytes, round robin over the senders
   task ack_pump();
     int next = 0;
     while (pumping) begin
@@ -1422,7 +1422,7 @@ class test_timer_ack_stream extends bmj_test;
         tried++;
         if (c.live && c.p_rcv.front > acked[c]) begin
           bmj_seg s;
-          longint a = acked[c] + rand_range(16, 400);
+          longint a = acked[c] + rand_range(8, 256);
           longint old_right = c.p_adv_right;
           if (a > c.p_rcv.front) a = c.p_rcv.front;
           s = env.peer.make_seg(c);
@@ -1446,18 +1446,18 @@ class test_timer_ack_stream extends bmj_test;
 
   // One short segment at a time to a delayed-ACK receiver; its ACK must come within DELACK plus 1 us
   task trickle(bmj_conn c, int delack_cycles);
-    while (pumping && c.p_nxt < c.p_target) begin
+    while (pumping && c.p_nxt < c.rx_target) begin
       longint start;
       longint off = c.p_nxt;
       int len = rand_range(1, 300);
       bmj_seg s;
-      if (off + len > c.p_target) len = int'(c.p_target - off);
+      if (off + len > c.rx_target) len = int'(c.rx_target - off);
       while (c.posted_confirmed_end < off + len) env.wait_cycles(16);
       s = peer_segment(c, off, len);
       // The segment acknowledges everything received, so the pump carries on from there and never repeats an ACK
       if (acked.exists(c) && c.p_rcv.front > acked[c]) acked[c] = c.p_rcv.front;
       env.peer.send_seg(c, s);
-      advance_peer(c, off + len);
+      c.p_nxt = off + len;
       start = cycle;
       while (c.b_ack_last < off + len) begin
         env.wait_cycles(4);
@@ -1536,7 +1536,7 @@ class test_timer_ack_stream extends bmj_test;
     mpps = ack_last > ack_first ? real'(ack_frames) * 480.0 / real'(ack_last - ack_first) : 0.0;
     $display("ACK STREAM %0d pure ACKs from the peer over %0d cycles (%.1f Mpps), %0d senders, %0d delayed-ACK receivers",
              ack_frames, ack_last - ack_first, mpps, senders.size(), receivers.size());
-    if (ack_frames < longint'(n) * bytes / 800) tb_fail($sformatf("only %0d ACKs from the peer", ack_frames));
+    if (ack_frames < longint'(n) * bytes / 512) tb_fail($sformatf("only %0d ACKs from the peer", ack_frames));
     pumping = 0;
     env.final_checks(1);
     env.tshark_checks(0);
