@@ -89,8 +89,9 @@ Top-level tests
      - 32 connections sending while the peer acknowledges each one in steps
        of 8 to 256 bytes, with ``RTO_MIN`` and ``RTO_MAX`` both at 50 µs
        and ``DELACK`` at 5 µs, and delayed ACK on for a quarter of the senders
-       and for eight receivers that get one short segment at a time. Any
-       retransmitted byte fails, every byte must arrive once, and the ACK for
+       and for eight receivers that get one short segment at a time. Each
+       sender's ACKs stop now and then for half to four fifths of the RTO, so
+       a timer that fires early retransmits. Any retransmitted byte fails, every byte must arrive once, and the ACK for
        each short segment must leave within ``DELACK`` plus 1 µs. It prints
        an ``ACK STREAM`` line with the peer's ACK rate
    * - ``close_cwnd_limited``
@@ -101,10 +102,11 @@ Top-level tests
        the last byte, leave after every byte and leave once, and no
        retransmission may happen (``RTO_MIN`` and ``RTO_MAX`` at 100 µs)
    * - ``abort_long_frame``
-     - small build. Every context ID is taken, then ``ABORT`` and ``OFFLOAD``
-       of a new connection go out in one doorbell while long frames of the
-       aborted connection arrive back to back. The new connection must get
-       the aborted ID with a new incarnation. It expects the old frames'
+     - small build. Every context ID is taken, then one connection is
+       aborted while its long frames arrive back to back, and a new
+       connection is offloaded as soon as the closed report is reaped, with
+       the old frames still arriving. The new connection must get the
+       aborted ID with a new incarnation. It expects the old frames'
        sequence and ACK numbers, so any of their bytes that reached it would
        be placed and caught by the memory model, and its ACK number and
        ``RECV`` edge must stay at 0 until its own data flows

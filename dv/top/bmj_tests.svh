@@ -1402,6 +1402,9 @@ class test_timer_ack_stream extends bmj_test;
   bmj_conn senders[$];
   bmj_conn receivers[$];
   longint acked[bmj_conn];
+  longint pause_until[bmj_conn];
+  longint next_pause[bmj_conn];
+  longint pauses;
   longint ack_frames;
   longint ack_first = -1;
   longint ack_last;
@@ -1411,16 +1414,18 @@ class test_timer_ack_stream extends bmj_test;
     super.new(env, name);
   endfunction
 
-  // Pure ACKs that each move SND.UNA by 8 to 256 bytes, round robin over the senders
+  // Pure ACKs that each move SND.UNA by 8 to 256 bytes, round robin over the senders. Every 20,000 to 60,000
+  // cycles a sender's ACKs stop for half to four fifths of the RTO, so a timer that fires early retransmits.
   task ack_pump();
     int next = 0;
+    int rto_cycles = env.rto_min_us * 480;
     while (pumping) begin
       int tried = 0;
       while (env.link_in.pending() < 2 && tried < senders.size()) begin
         bmj_conn c = senders[next];
         next = (next + 1) % senders.size();
         tried++;
-        if (c.live && c.p_rcv.front > acked[c]) begin
+        if (c.live && c.p_rcv.front > acked[c] && cycle >= pause_until[c]) begin
           bmj_seg s;
           longint a = acked[c] + rand_range(8, 256);
           longint old_right = c.p_adv_right;
@@ -1434,6 +1439,11 @@ class test_timer_ack_stream extends bmj_test;
           if (c.p_adv_right < old_right) c.p_adv_right = old_right;
           env.peer.send_seg(c, s);
           acked[c] = a;
+          if (cycle >= next_pause[c]) begin
+            pause_until[c] = cycle + rand_range(rto_cycles / 2, rto_cycles * 4 / 5);
+            next_pause[c] = pause_until[c] + rand_range(20000, 60000);
+            pauses++;
+          end
           ack_frames++;
           if (ack_first < 0) ack_first = cycle;
           ack_last = cycle;
@@ -1502,6 +1512,8 @@ class test_timer_ack_stream extends bmj_test;
       c.post_max = 4096;
       traffic(c, bytes, c.delack ? 1500 : 0);
       acked[c] = 0;
+      pause_until[c] = 0;
+      next_pause[c] = rand_range(20000, 60000);
       senders.push_back(c);
       list.push_back(c);
     end
@@ -1534,8 +1546,9 @@ class test_timer_ack_stream extends bmj_test;
     end
     env.wait_done(list, "stream");
     mpps = ack_last > ack_first ? real'(ack_frames) * 480.0 / real'(ack_last - ack_first) : 0.0;
-    $display("ACK STREAM %0d pure ACKs from the peer over %0d cycles (%.1f Mpps), %0d senders, %0d delayed-ACK receivers",
-             ack_frames, ack_last - ack_first, mpps, senders.size(), receivers.size());
+    $display("ACK STREAM %0d pure ACKs from the peer over %0d cycles (%.1f Mpps), %0d pauses, %0d senders, %0d delayed-ACK receivers",
+             ack_frames, ack_last - ack_first, mpps, pauses, senders.size(), receivers.size());
+    if (pauses == 0) tb_fail("the ACK stream never paused");
     if (ack_frames < longint'(n) * bytes / 512) tb_fail($sformatf("only %0d ACKs from the peer", ack_frames));
     pumping = 0;
     env.final_checks(1);
@@ -1612,7 +1625,7 @@ class test_close_cwnd_limited extends bmj_test;
   endtask
 endclass
 
-// ABORT and OFFLOAD on the last free context ID while long frames of the aborted connection keep arriving
+// ABORT, then OFFLOAD on the freed context ID, the last one free, while long frames of the aborted connection keep arriving
 class test_abort_long_frame extends bmj_test;
   bit streaming = 1;
 
@@ -1689,11 +1702,18 @@ class test_abort_long_frame extends bmj_test;
     env.wait_cycles(rand_range(50, 300));
     old_handle = old_conn.handle;
     env.host.simple(old_conn, OP_ABORT);
+    start = cycle;
+
+    // The ID is only free once the closed report is out, so the OFFLOAD follows it at once
+    while (!old_conn.closed) begin
+      env.wait_cycles(1);
+      if (cycle - start > 40000) tb_fail("ABORT did not reach its closed report");
+    end
     env.host.offload(c);
     start = cycle;
     while (!c.have_handle) begin
       env.wait_cycles(4);
-      if (cycle - start > 40000) tb_fail("OFFLOAD after ABORT not completed in 40,000 cycles");
+      if (cycle - start > 40000) tb_fail("OFFLOAD after the closed report not completed in 40,000 cycles");
     end
     tb_note($sformatf("handles: old 0x%0h, new 0x%0h", old_handle, c.handle));
     if ((c.handle & 32'h1FFF) != (old_handle & 32'h1FFF))
@@ -1706,11 +1726,6 @@ class test_abort_long_frame extends bmj_test;
     env.wait_quiet(300);
     if (c.b_seen && c.b_ack_last != 0) tb_fail($sformatf("new connection acknowledged %0d bytes it was never sent", c.b_ack_last));
     if (c.rx_edge != 0) tb_fail($sformatf("new connection reported %0d bytes it was never sent", c.rx_edge));
-    start = cycle;
-    while (!old_conn.closed) begin
-      env.wait_cycles(16);
-      if (cycle - start > 40000) tb_fail("ABORT did not reach its closed report");
-    end
 
     // the new connection then carries its own data both ways
     env.mac_rx.back_to_back = 0;
@@ -1782,7 +1797,7 @@ class test_reset_first_access extends bmj_test;
     env.rst_next = 0;
     env.wait_cycles(8);
     c = env.new_conn(0, 0, 1, 1);
-    release_with_access(c, env.rto_min_us);
+    release_with_access(c, 123457);
     env.wait_init();
     if (env.rx_before_init != 1) tb_fail($sformatf("%0d frames counted before INIT_DONE, expected 1", env.rx_before_init));
     env.configure();
@@ -1809,10 +1824,10 @@ class test_reset_first_access extends bmj_test;
     asserted = cycle;
     forget_all();
     c = env.new_conn(0, 0, 1, 0);
-    release_with_access(c, env.rto_min_us);
+    release_with_access(c, 654321);
     tb_note($sformatf("reset held for %0d cycle(s)", env.reset_released - asserted + 1));
     if (env.reset_released != asserted) tb_fail("the reset pulse was longer than one cycle");
-    check_reset_values(env.rto_min_us);
+    check_reset_values(654321);
 
     // the block starts afresh
     traffic(c, 30000, 30000);
