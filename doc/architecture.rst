@@ -137,6 +137,45 @@ to no connection. For example, a long frame looked up before an abort still
 carries the old incarnation when its event reaches the pipeline after the ID
 was reused, so nothing of it reaches the new connection.
 
+Congestion control runs in X2 (``bmj_cc``) with adds, compares and shifts
+only. Whatever needs a multiply chain or a divide sits beside the pipeline in
+``bmj_cc_side``, which takes one request per cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - engine
+     - computes
+     - how
+     - latency (cycles)
+   * - ``bmj_cc_cubic_k``
+     - W_max with fast convergence, and K
+     - K = b (a b²)^(-1/3) with a = C × MSS and b = W_max - ssthresh, from a
+       64-entry seed table and two Newton steps on a mantissa in [1, 8)
+     - 19
+   * - ``bmj_cc_cubic_target``
+     - W_cubic(t), and the bytes per MSS of growth toward W_cubic(t + RTT)
+     - the cube as (t - K)² × abs(t - K) × C × MSS, then a 32-stage
+       restoring divider
+     - 45
+   * - ``bmj_cc_dctcp``
+     - alpha and the cut cwnd × (1 - alpha / 2)
+     - a 17-stage restoring divider for the marked fraction, two 16x16
+       multiplies for the cut
+     - 19
+
+We ask for a computation by raising a request flag in the congestion bank
+value that ``bmj_cc`` writes, and the engine takes its operands from that same
+write at W. Each flag lives for one write, because ``bmj_cc`` clears every flag
+in the next write it makes. ``bmj_cc_side`` pads the engines to 45 cycles and
+returns one result per request, tagged with the connection and incarnation.
+The result must come back as an event of that connection, so that the
+receive compute writes it through the result inputs of ``bmj_cc`` like any
+other bank change. A generation count in the bank drops a K or target that a
+newer loss has overtaken. An ACK that arrives before its result simply uses
+the older values, which is why the rules in the interface specification say
+that results take effect from the next event.
+
 Two rumur models (``make model``) settled the details of this pipeline and
 of the connection states. A RAM read in the same cycle as a write to that
 word returns the old data, so forwarding covers W and the two write-back
@@ -178,11 +217,33 @@ paper, section 3.2.2).
 The receive compute checks acceptance with 32-bit serial arithmetic, PAWS,
 and RST and SYN in the window, then processes the ACK and the out-of-order
 list. Bytes below ``RCV.NXT`` and past the posted receive space are trimmed.
+Bytes already held out of order are in the host buffer, so they are never
+placed again. An in-order segment that overlaps a held range is placed up to
+the start of that range and ``RCV.NXT`` moves to its end, and anything the
+segment carries past the range is dropped for the peer to send again. An
+out-of-order segment places only its bytes outside the one held range it
+overlaps. It is not taken when those bytes would form two pieces or when it
+overlaps two ranges. For example, with 6000 to 7000 held, a segment from 6500
+to 7500 places 7000 to 7500, and the held range grows to 6000 to 7500.
+
 ``bmj_rx_place`` keeps up to ``N_RING`` posted buffers per connection in one
 wide RAM word, each with its starting sequence number, so the buffers that a
 segment touches are found by parallel compares. It splits a segment at buffer
 boundaries, writes each piece by DMA, and reports the in-order edge only
 after the write responses of all data below it have arrived.
+
+The ring is the one place that decides whether a ``POST_RECV`` is taken, in
+the same way as ``bmj_tx_build`` decides for sends. The allocating event opens
+the ring from W with the incarnation, the queue pair and ``RCV.NXT``. Dispatch
+then offers each buffer to ``bmj_rx_place`` before anything else happens, and
+the ring reserves an entry or refuses with ``RING_FULL`` (every entry posted or
+reserved) or ``UNKNOWN_CONN`` (no open ring of that incarnation). A refused
+buffer completes at once from dispatch and never reaches the pipeline. An
+accepted one becomes the ``POST_RECV`` event, whose receive compute widens the
+posted edge, writes the ``CMD`` completion and fills the reserved entry from W
+with the buffer's starting sequence. So the window is widened exactly for the
+buffers that have a ring entry. A reservation whose event finds the connection
+gone is dropped by the close barrier, which reports only filled buffers.
 
 ACKs
 ----
@@ -190,16 +251,82 @@ ACKs
 An ACK that is due when its receive event reaches W is built in that event.
 The transmit compute hands the header fields to the pure-ACK lane, which adds
 the checksum and starts the first beat exactly 40 cycles after the segment's
-last-beat stamp. With the transmitter idle, that gives one latency for every
-payload length and option mix. If a data segment of the same connection waits
-unstarted and unpaced in the segment store, the ACK rides on it instead: its
-ACK number, window, timestamp echo and ECN echo are patched at release with
-an incremental checksum update (RFC 1624), and no pure ACK is sent. Duplicate
-ACKs are always sent pure, because a peer counts only dataless ACKs as
-duplicates. Header fields split into a per-connection template written at
-establishment and per-segment fields computed in hardware, and the payload
-checksum accumulated during the DMA fetch, also follow the paper (section
-3.2.1).
+last-beat stamp. Lane ACKs keep their own event's fields and leave in event
+order, so with the transmitter idle every in-order segment gets its own ACK
+at that one count, whatever its payload length and options. The mux may pick
+a due lane ACK during the last two beats of the frame before it, which lets
+the ACKs of back-to-back segments follow each other without a gap.
+
+A data segment waits about a microsecond for its payload, and a window update
+or a newer ACK can leave in the meantime. Data segments, FINs and
+control-class frames therefore take their ACK fields when they leave rather
+than when they are built. The receive compute keeps the connection's ACK state
+(ACK number, window field, ``TSecr`` and ECE) in the receive bank with an
+8-bit version, bumps the version whenever one of these fields changes, and
+sends the new state from W to ``bmj_tx_build``. Events that send no frame
+count too, such as a ``POST_RECV`` that widens the window. A squashed event
+sends nothing.
+
+The window field is the posted edge minus ``RCV.NXT``, shifted right by the
+window scale and rounded down, or one unit when that gives zero while some
+posted space is free. It depends on the current state only. The right edge
+can fall back by less than one unit as ``RCV.NXT`` advances, which RFC 7323
+section 2.4 allows, and it passes the posted edge only by the one-unit
+minimum. For example, at scale 7 with 3,000 bytes posted, the window is 23
+units and the right edge lies 2,944 bytes out. After 1,000 bytes arrive the
+window is 15 units, and the right edge (2,920 bytes past the old ``RCV.NXT``)
+has fallen back by 24 bytes.
+
+``bmj_tx_build`` keeps the newest ACK state of every connection that has a
+frame waiting anywhere on the transmit side, in a table of 48 entries that is
+searched in parallel (``bmj_tx_build_acks``). A frame takes a reference on
+its connection's entry in the cycle its command or ACK request leaves W, and
+the entry is allocated then if the connection has none. The reference is
+returned when the frame leaves or is dropped. The next event of the same
+connection reaches W at least three cycles later, so its ACK state always
+finds the entry, and an assertion checks this. At most 41 frames can wait (16
+queued commands, 16 store slots, 8 lane entries and the lane's input
+register), so the table cannot fill.
+
+.. list-table:: ACK state table entry
+   :header-rows: 1
+
+   * - field
+     - contents
+   * - key
+     - connection and incarnation
+   * - references
+     - frames of the connection still waiting
+   * - newest
+     - version, ACK number, window, ``TSecr`` and ECE of the last ACK state
+   * - held
+     - the state of a CE-change ACK that has not left yet
+   * - last sent
+     - the newest version and the highest ACK number that left
+
+A frame is committed when the mux picks it. A data segment, FIN, control
+segment or required reply then takes its entry's state: the ACK number,
+window, ECE bit and ``TSecr`` are rewritten in the header, the TCP checksum is
+updated incrementally (RFC 1624) over two pipeline stages, and the version it
+carries becomes the last sent. A lane ACK is dropped at the head of the lane
+once a frame that left carried the same or a newer version. A duplicate ACK
+is dropped only once a frame with a higher ACK number left, and otherwise
+keeps its own ACK number and SACK blocks, because a peer counts only dataless
+ACKs as duplicates. Replies that a received segment requires are marked
+``required``: the reply to an unacceptable or old segment, to a window or
+keepalive probe, and a challenge ACK. They are never dropped and leave with
+the newest state, like a segment.
+
+Two kinds of frame are never patched. SYN and SYN-ACK segments carry their
+own unscaled window and ECN setup flags (RFC 7323 section 2.2). An ACK state
+with ``hold`` set belongs to the ACK that DCTCP sends at a change of CE state
+(RFC 8257 section 3.2). That ACK keeps its own fields, and until it has left,
+the other frames of the connection are patched with the held state instead of
+a newer one. DCTCP is not built yet, so nothing sets ``hold`` today.
+
+Header fields split into a per-connection template written at establishment
+and per-segment fields computed in hardware, and the payload checksum
+accumulated during the DMA fetch, follow the paper (section 3.2.1).
 
 Transmit path
 -------------
@@ -243,11 +370,145 @@ connection frees its ID only after the close barrier, in which the timer,
 ``bmj_tx_sched``, ``bmj_tx_build``, ``bmj_rx_place`` and the lookup delete
 each confirm that they hold nothing for it.
 
+The closing ``STATE`` entry is written by ``bmj_conn`` at the end of the
+barrier, not by the receive compute at W. The barrier is where
+``bmj_tx_build`` and ``bmj_rx_place`` complete the remaining sends and buffers
+with ``ABORTED``, so writing the entry after it keeps them ahead of it. The
+receive compute still decides the entry's status (``OK``, ``RESET`` or
+``TIMEOUT``) and hands it over with the release, and a host ``ABORT`` owes a
+``STATE`` entry with status ``OK`` after its ``CMD`` completion. A silent abort
+of a failed insert owes none, because the host never got the handle. We also
+wait until the completion queue of ``bmj_tx_build`` is empty, because that unit
+acknowledges the barrier once its ``ABORTED`` entries are queued rather than
+once they have left.
+
 Each connection has two timer records, the protocol timer (retransmission,
 persist, keepalive, SYN retry or TIME_WAIT) and the delayed-ACK timer. Only
 the receive compute arms, rearms or cancels them, and every arm bumps the
 record's generation. An expiry carries its generation and deadline, and the
 receive compute drops one that no longer matches.
+
+Timer wheel
+~~~~~~~~~~~
+
+``bmj_timer`` files records in a wheel of three levels with 2,048 slots each
+and a 1 µs tick. Level 0 has separate heads for this revolution and the next,
+and every slot holds two doubly linked lists that take inserts in turn. During
+tick k the walk moves the records of level-0 slot k + 1 into a release stage
+of 64 bins of 16 ns, which fires each record once the time input has passed
+its own deadline. At the start of a revolution the next level-1 slot is
+cascaded into level 0, and once every 2,048 revolutions the next level-2 slot
+is cascaded into level 1.
+
+The receive compute sends up to two commands per receive event, and events
+drain from the receive FIFO at one per cycle, so the wheel must file commands
+at that rate. The intake keeps the newest command of each record in a RAM and
+queues the record number once, so a command is never refused and a newer one
+replaces an older one still waiting. The queue feeds a pipeline of three
+stages shared by commands, cascade re-files and slot detaches:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - issue
+     - picks one operation and reads the record, its next and previous
+       links and its walk mark
+   * - decide
+     - chooses what to do (table below) and reads the head word of the slot
+       involved
+   * - write
+     - writes at most one word each of the head, next-link, previous-link and
+       record RAMs, or hands the record to the release stage
+
+One operation issues per cycle. A move takes two, because the insert half is
+issued again in the cycle after the unlink. Reads that could not see last
+cycle's writes take them from a register copy, and the decide stage also takes
+this cycle's link writes, so back-to-back operations on neighbouring records
+see each other. We keep two operations of one record two cycles apart, which
+means a record word never needs forwarding from the stage in front. A record
+at the head of its list has a stale previous link, so an unlink compares the
+head word with the record to tell the cases apart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - record in level 0
+     - record in level 1 or 2
+     - record not in the wheel
+   * - arm
+     - move (rewrite in place if the new deadline is in the same slot)
+     - rewrite deadline and generation in place, or move if the new deadline
+       is earlier and in another slot
+     - insert, or hand to the release stage if already due
+   * - cancel
+     - unlink
+     - mark cancelled in place, or unlink if it comes from a close barrier
+     - nothing
+
+The cascade re-files a rewritten record by its new deadline and drops a
+cancelled one. Because rearms to later deadlines and ordinary cancels in
+levels 1 and 2 cost one record write, the retransmission timer rearmed on
+every ACK is cheap. In level 0 we move and unlink for real, so the walk never
+spends a cycle on a record that is not due. A barrier cancel and an arm earlier
+than the record's slot are structural at every level, so a released ID never
+leaves a record parked hours ahead.
+
+The walk does not take pipeline cycles. It detaches its slot through the
+pipeline, then reads its own copies of the next-link and record RAMs at one
+record per cycle, alternating between the two lists. Instead of writing each
+record it flips the record's bit in a walk-mark RAM that only it writes, and a
+level-0 record counts as linked only while its stored mark equals that bit.
+The walk gives up one cycle of the release port when the pipeline hands a due
+arm to the release stage. Issue priority is fixed: the insert half of a move,
+the walk's detach, a cascade's detach, a command, then a cascade re-file.
+Cascades therefore run in cycles that commands leave free, and a revolution
+does not start until the cascade for it has finished.
+
+Every timer memory has one write port and one writer. The queued state of a
+record and the use of each release entry are both kept as a pair of parity
+RAMs, one flipped on the push or add side and one on the pop side, and the
+state is their XOR. For example, a record is queued when its push parity
+differs from its pop parity. Each pop copies the parity that its push stored
+with the queue entry or release entry, so neither side reads the other's RAM
+to write its own.
+
+Two cases wait. A command for a record in the level-0 slot being walked is
+put back into the queue until that walk ends, because the walk may still
+follow the record's next link. A command for a record in a level-1 or level-2
+slot being cascaded is rewritten in place whatever its kind, and the cascade
+files it when it reaches it.
+
+Each command is filed, with its effect written to the wheel RAMs, within
+128 cycles (267 ns) of its arrival. This holds while commands arrive at most
+one per cycle, average no more than two per receive event at 148.8 Mpps, and
+include at most one move per event. A command deferred behind the walk is
+filed within 128 cycles after that walk ends, and the walk of a slot takes one
+cycle per record plus a few. A close barrier is acknowledged once the cancels
+of both records are filed, within 256 cycles at the same load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - bound
+     - measured (``make test``, ``timer_unit``)
+   * - command to filed, receive events at 148.8 Mpps on 1,024 connections
+     - 128 cycles
+     - 71 cycles, and 173 cycles for records due in the walk window, which
+       are checked against 160 cycles plus one per record due within 3 µs
+   * - lateness while 256 expire per µs during that load
+     - 1 µs
+     - 90 ns
+   * - close barrier during that load, 16 connections with timers in every
+       level
+     - 256 cycles
+     - 87 cycles
+   * - barrier on a record parked in level 2, no other load
+     - 256 cycles
+     - 12 cycles
 
 Host interface and DMA
 ----------------------
@@ -264,6 +525,30 @@ transmit) and three write queues (receive payload, raw receive,
 completions). It splits transfers at 4 KB boundaries into bursts of up to 8
 beats aligned to the beat, and returns read data to each queue in its issue
 order, even though the memory may reorder and interleave IDs.
+
+Exception path and counters
+---------------------------
+
+Frames that the block does not terminate reach ``bmj_exc`` as a notice with
+their frame slot, length and reason code. We pair each notice with the oldest
+raw buffer the host has posted and write the frame by DMA straight from its
+slot, then complete it to the raw queue pair and return the slot. Raw frames
+wait here for their writes, but no more than 8 at a time (a quarter of the
+frame slots), so a slow host cannot starve offloaded connections of slots. A
+notice that finds no buffer or a full queue is dropped on the spot, which
+keeps the receive path free of any wait on the raw queue. Raw transmit frames
+are fetched into a two-frame buffer and handed to the transmit mux, which
+serves them after control segments and before data.
+
+``bmj_stats`` keeps 48 counters of 64 bits in flops. Each is split into two
+32-bit halves: the low half adds the cycle's amount and registers its carry,
+and the high half adds that carry one cycle later, so no stage holds more than
+one 32-bit add at 480 MHz. A register read picks the low half, the high half
+and the pending carry in one cycle and adds the carry on the way out, which
+keeps the two halves of a read consistent. Units send one-cycle pulses on a
+shared vector indexed by ``stat_e``. The byte counters take the beats at the
+network ports, and the connection counters are decoded from the allocation,
+release and ``STATE`` completion messages of the receive compute.
 
 Budgets
 -------

@@ -233,7 +233,8 @@ Global registers
      - ``STAT_LO[i]``
      - RO
      - 0
-     - global counter i, bits [31:0]; the read also captures bits [63:32]
+     - global counter i (0 to 47), bits [31:0], and the read also captures
+       bits [63:32]
    * - 0x0084 + 8 i
      - ``STAT_HI[i]``
      - RO
@@ -248,6 +249,13 @@ then on.
 Global counters
 ~~~~~~~~~~~~~~~
 
+Every counter is 64 bits wide, starts at 0 after reset, counts up by the
+amount of its event and wraps at 2\ :sup:`64`. Software reads a counter as
+``STAT_LO[i]`` and then ``STAT_HI[i]``. The ``STAT_LO`` read takes both halves
+from the same cycle, so the pair is one value even when the low half wraps
+between the two reads. A read of another ``STAT_LO`` in between replaces the
+captured half. Counters that are reserved read 0.
+
 .. list-table::
    :header-rows: 1
 
@@ -258,15 +266,17 @@ Global counters
    * - 1
      - frames dropped because no receive frame slot was free
    * - 2
-     - frames dropped for a MAC error, a runt or an oversize frame
+     - frames dropped for a MAC error or a length check (runt, oversize,
+       headers longer than the frame)
    * - 3
      - frames dropped before ``INIT_DONE`` or while ``ENABLE`` is clear
    * - 4
      - TCP segments dropped for a checksum failure
    * - 5
-     - frames delivered to the raw receive queue
+     - frames delivered to the raw receive queue (``RAW_RECV`` completions)
    * - 6
-     - exception frames dropped (no raw buffer posted or queue full)
+     - exception frames dropped because no raw buffer was posted or the raw
+       receive queue was full
    * - 7
      - stateless RST segments sent
    * - 8
@@ -279,8 +289,39 @@ Global counters
      - retransmitted segments
    * - 12
      - raw frames transmitted
-   * - 13 to 15
-     - reserved, read as 0
+   * - 13
+     - bytes received, every byte of every beat accepted on the network
+       receive port (FCS not included)
+   * - 14
+     - bytes transmitted, every byte of every beat accepted by the MAC
+   * - 15
+     - SYN segments dropped because the listener's backlog was full
+   * - 16
+     - stateless RST segments dropped because their queue was full
+   * - 17
+     - connections opened (context allocated by ``OFFLOAD``, ``CONNECT`` or
+       a SYN on a listener)
+   * - 18
+     - connections closed (context released, for any reason)
+   * - 19
+     - connections reset by the peer (``STATE`` completion with ``RESET``)
+   * - 20
+     - connections closed because retries ran out (``STATE`` completion with
+       ``TIMEOUT``)
+   * - 21 to 32
+     - reserved
+   * - 32 + r, r = 1 to 11
+     - exception frames of reason code r (see Frames that the block does not
+       terminate), counted when classified, so delivered and dropped frames
+       both count
+   * - 44 to 47
+     - reserved
+
+Counters 17 and 18 count contexts, so their difference is the number of
+contexts in use. An ``OFFLOAD`` that fails with ``TUPLE_IN_USE`` has taken a
+context and released it, and counts in both. A host ``ABORT`` counts in 18
+only. When every frame has been handled, counters 33 to 43 add up to counters
+5 and 6 together.
 
 Queue-pair registers
 ~~~~~~~~~~~~~~~~~~~~
@@ -598,14 +639,22 @@ written yet.
      - a length or field is out of range
 
 A ``SEND`` that cannot be accepted (unknown connection, wrong state, ring
-full, bad length) completes at once with kind ``SEND`` and its status. Sends
-of one connection complete in the order they were submitted. Posted buffers
+full, bad length) completes at once with kind ``SEND`` and its status. A
+``POST_RECV`` for a connection that already has ``N_RING`` buffers posted
+completes at once with ``RING_FULL``, and one for a handle with no live
+connection with ``UNKNOWN_CONN``. Sends of one connection complete in the
+order they were submitted. Posted buffers
 of a connection are laid end to end in sequence space in posting order, so
 the host finds its completed buffers from value 1 and the data in them from
 value 0 of ``RECV``. A buffer is reported as done exactly once. ``RECV``
 reports may be coalesced, so one entry can cover several segments and
 buffers. When a connection is aborted or reset, its outstanding sends and
 buffers complete with ``ABORTED`` before its ``STATE`` entry with value 0 = 2.
+The ``RECV`` entry with ``ABORTED`` counts in value 1 every buffer posted on
+the connection, because all of them are done once it is written. The closing
+``STATE`` entry gives the reason in its status: ``OK`` after ``CLOSE`` or
+``ABORT``, ``RESET`` when the peer reset the connection and ``TIMEOUT`` when
+retries ran out.
 
 Completions are derived from state. When a completion ring is full, the
 block keeps what it must report in per-connection state and writes it when
@@ -691,7 +740,11 @@ and rules are specific to it.
      - ``TSval`` counts units of 1,024 microseconds.
    * - timers
      - No timer fires before it is due, and none fires more than 1 µs late
-       while at most 256 expire in one microsecond.
+       while at most 256 expire in one microsecond. Every timer command is
+       filed within 128 cycles of arriving at up to two commands per receive
+       event at 148.8 Mpps, and the timer acknowledges a close barrier within
+       256 cycles at that load. A command for a record due within the next
+       tick can also wait for the walk of its slot.
    * - zero window
      - Probes are zero-length segments with sequence number ``SND.UNA`` - 1.
    * - pure ACK sequence number
@@ -699,6 +752,100 @@ and rules are specific to it.
        waiting to leave, so this can be ahead of the highest sequence number
        seen on the wire, but never past ``SND.UNA`` + ``SND.WND`` or the end of
        the data the host has queued.
+
+Congestion control
+~~~~~~~~~~~~~~~~~~
+
+The congestion algorithm of the offload command selects NewReno (0), CUBIC
+(1) or DCTCP (2) for each connection. All three share the RTO estimator
+(RFC 6298), slow start with byte counting (RFC 3465, L = 2) and fast recovery
+(RFC 6582). NewReno sets ssthresh to max(FlightSize / 2, 2 MSS) at a loss and
+grows cwnd by one MSS for each cwnd of bytes acknowledged in congestion
+avoidance. CUBIC follows RFC 9438 with fast convergence and the Reno-friendly
+region. DCTCP follows RFC 8257 and reacts to loss as NewReno does. NewReno
+and CUBIC connections do not reduce cwnd on ECE.
+
+Windows are kept in bytes. The CUBIC and DCTCP quantities use these formats
+and constants:
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - format or value
+   * - cwnd, ssthresh, W_max, W_est, W_cubic
+     - unsigned 32-bit bytes
+   * - CUBIC time t and K
+     - 16-bit count of ticks of 1,024 µs (the ``TSval`` clock). t counts
+       from the tick of the first ACK of the congestion avoidance stage and
+       stops at 65,535
+   * - RTT in W_cubic(t + RTT)
+     - srtt truncated to whole ticks
+   * - beta_cubic, alpha_cubic
+     - 179/256, 17/32
+   * - fast convergence factor
+     - 55,706/65,536 (0.85)
+   * - C
+     - 0.4 segments per s³
+   * - DCTCP alpha
+     - unsigned Q16, where 65,535 stands for 1. It starts at 65,535
+   * - DCTCP g
+     - 1/16
+
+A CUBIC connection behaves as follows:
+
+* At a loss (third duplicate ACK or RTO), ssthresh is max(beta_cubic ×
+  FlightSize, 2 MSS). W_max is cwnd, or cwnd times the fast convergence
+  factor when cwnd is below the previous W_max, and K is the cube root of
+  (W_max - ssthresh) / (C × MSS).
+* In congestion avoidance every ACK adds alpha_cubic MSS to W_est for each
+  cwnd of bytes acknowledged. While W_cubic(t) is below W_est, cwnd is raised
+  to W_est. Otherwise cwnd grows by one MSS each time cwnd × MSS / (target -
+  cwnd) bytes have been acknowledged, where the target is W_cubic(t + RTT)
+  held within cwnd and 1.5 cwnd.
+* W_cubic(t) and the target are evaluated once per tick, at the first ACK of
+  the tick and with the cwnd that this ACK leaves, and are used from the next
+  event of the connection on. Until K and the first target of an epoch are
+  known, cwnd grows by the NewReno rule.
+* t - K is limited to ±32,767 ticks and K to 65,535 ticks, which covers
+  W_max up to about 50,000 segments.
+
+A DCTCP connection counts the bytes acknowledged by ACKs of new data, and
+among them those acknowledged by ACKs with ECE. An observation window ends at
+the first ACK that moves ``SND.UNA`` past the ``SND.NXT`` of the window's
+start, and alpha then becomes alpha × (1 - g) + g × F, where F is the marked
+fraction of the window's bytes. The first ACK with ECE in a window sets
+ssthresh to max(cwnd × (1 - alpha / 2), 2 MSS) and lowers cwnd to it, with
+alpha as it stood before that ACK. When the ACK that ends a window carries
+ECE, its cut counts for the new window. The cut and the new alpha take effect
+from the next event of the connection.
+
+Fixed point may differ from real arithmetic by at most the amounts below.
+The trajectory row compares against a model that follows the rules above
+with beta_cubic 0.7, C 0.4, alpha_cubic 3(1 - beta_cubic) / (1 + beta_cubic)
+and a fast convergence factor of 0.85, on the same inputs. The other rows
+compare each result with the real formula applied to the bank values the
+result was computed from. Given the bank value before it, a CUBIC ACK in
+congestion avoidance follows the growth rule above exactly, except for one
+byte from rounding 17/32 MSS.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - allowed difference
+   * - K, against the cube root taken with the W_max returned beside it
+     - 2 ticks plus K / 1,024
+   * - W_max after fast convergence
+     - 2 bytes plus W_max / 1,024
+   * - W_cubic(t)
+     - 1 MSS
+   * - target - cwnd, as implied by the growth count (MSS of 536 or more)
+     - 1 MSS plus 1/1,024 of target - cwnd
+   * - DCTCP alpha
+     - 1/256
+   * - cwnd and ssthresh at every event of a trajectory
+     - 2 MSS plus 1/64 of the model's value
 
 Pacing
 ~~~~~~
@@ -807,12 +954,24 @@ counter 4 and not acknowledged.
      - written to the buffer, up to the buffer length, and completed with
        ``RAW_RECV`` (value 0 is the whole frame length, so a truncated frame
        shows, and value 1 the reason code), counted in counter 5
-   * - exception frame with no raw buffer posted
+   * - exception frame with no raw buffer posted, or with 8 exception frames
+       already waiting for their buffer writes to complete
      - dropped, counted in counter 6
 
 Counter 0 counts every frame at its last beat, dropped ones included.
 Counters 1 and 3 count a frame at its first beat. Counter 5 counts every
 ``RAW_RECV`` completion, including those with ``DMA_ERROR``.
+
+An exception frame keeps its receive frame slot until its raw buffer has been
+written. At most 8 of the 32 slots are held this way, so a burst of
+exception frames or slow raw buffer writes never takes the slots that
+offloaded connections need. A frame that cannot be delivered at once is
+dropped, and the receive path never waits for the raw queue. ICMP and ICMPv6
+errors that quote an offloaded connection's tuple (fragmentation needed or
+packet too big, for example) are delivered like any other ICMP frame, and the
+block does not act on them. Note that a neighbour solicitation sent to a
+solicited-node multicast group fails the destination MAC check first and is
+delivered with reason 4.
 
 A ``RAW_SEND`` of length 0 or above 1,518 completes with ``BAD_PARAM`` and
 is not fetched. Otherwise its ``RAW_SEND`` completion is written after the

@@ -17,8 +17,16 @@ rtl/rx/bmj_lookup.sv
 rtl/rx/bmj_rx_place_pkg.sv
 rtl/rx/bmj_rx_place_idq.sv
 rtl/rx/bmj_rx_place_split.sv
+rtl/rx/bmj_rx_place_wr.sv
+rtl/rx/bmj_rx_place_bar.sv
 rtl/rx/bmj_rx_place.sv
 rtl/ctx/bmj_ctx.sv
+rtl/ctx/bmj_cc_pkg.sv
+rtl/ctx/bmj_cc_cbrt_table.sv
+rtl/ctx/bmj_cc_cubic_k.sv
+rtl/ctx/bmj_cc_cubic_target.sv
+rtl/ctx/bmj_cc_dctcp.sv
+rtl/ctx/bmj_cc_side.sv
 rtl/ctx/bmj_cc.sv
 rtl/ctx/bmj_rx_tcp_pkg.sv
 rtl/ctx/bmj_rx_tcp_seg.sv
@@ -35,7 +43,9 @@ rtl/tx/bmj_tx_build_pkg.sv
 rtl/tx/bmj_tx_build_hdr.sv
 rtl/tx/bmj_tx_build_piece.sv
 rtl/tx/bmj_tx_build_ring.sv
+rtl/tx/bmj_tx_build_fetch.sv
 rtl/tx/bmj_tx_build_seg.sv
+rtl/tx/bmj_tx_build_acks.sv
 rtl/tx/bmj_tx_build_lane.sv
 rtl/tx/bmj_tx_build_out.sv
 rtl/tx/bmj_tx_build.sv

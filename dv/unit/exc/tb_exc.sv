@@ -106,6 +106,11 @@ module tb_exc;
   int n_drop_stat = 0;
   int exp_exc_stat = 0;
   int exp_drop_stat = 0;
+  int n_class_stat[16];
+  bit hold_writes = 0;
+  bit steady_raw = 0;
+  bit raw_in_frame = 0;
+  int exp_class_stat[16];
 
   // DMA model: writes answered after a delay in order, reads returned in order
   typedef struct {
@@ -146,14 +151,18 @@ module tb_exc;
       if (free_valid) frees_seen.push_back(int'(free_slot));
       if (stat_inc[STAT_RX_EXC]) n_exc_stat++;
       if (stat_inc[STAT_RX_EXC_DROP]) n_drop_stat++;
-      if (stat_inc & ~N_STATS'((1 << STAT_RX_EXC) | (1 << STAT_RX_EXC_DROP))) begin
+      for (int r = 0; r < 16; r++) begin
+        if (stat_inc[STAT_EXC_BASE+r]) n_class_stat[r]++;
+      end
+      if (stat_inc & ~(N_STATS'((1 << STAT_RX_EXC) | (1 << STAT_RX_EXC_DROP)) |
+                       (N_STATS'(16'hFFFF) << STAT_EXC_BASE))) begin
         fail("statistics pulse on an index bmj_exc does not own");
       end
 
       // Ready inputs for this cycle, then the handshakes they make at its end
-      wr_ready  = ($urandom_range(0, 3) != 0);
+      wr_ready  = !hold_writes && ($urandom_range(0, 3) != 0);
       rd_ready  = ($urandom_range(0, 2) != 0);
-      raw_ready = ($urandom_range(0, 3) != 0);
+      raw_ready = steady_raw || ($urandom_range(0, 3) != 0);
       cpl_ready = ($urandom_range(0, 2) != 0);
 
       // Write requests
@@ -227,7 +236,9 @@ module tb_exc;
         end
       end
 
-      // Raw transmit stream
+      // Raw transmit stream, which must not pause inside a frame while the mux takes every beat
+      if (steady_raw && raw_in_frame && !raw_valid) fail("raw frame paused mid-frame");
+      if (raw_valid && raw_ready) raw_in_frame = !raw_last;
       if (raw_valid && raw_ready) begin
         if (exp_tx_frames.size() == 0) fail("unexpected raw beat");
         else begin
@@ -298,6 +309,7 @@ module tb_exc;
       exp_drop_stat++;
     end
     exp_free.push_back(slot);
+    exp_class_stat[int'(reason)]++;
     @(negedge clk);
     exc_valid = 1'b0;
   endtask
@@ -416,6 +428,33 @@ module tb_exc;
       end
     end
     drain();
+
+    // Back-to-back raw frames with the mux taking every beat
+    steady_raw = 1;
+    for (int i = 0; i < 12; i++) begin
+      raw_send(64'h6800_0000 + 64'(i * 2048 + i), 64 * (i + 1) + i, 64'hC800 + 64'(i), ST_OK);
+    end
+    drain();
+    steady_raw = 0;
+
+    // Raw queue full: with the host writes held, a quarter of the frame slots wait
+    // and the frames past them are dropped, leaving their buffers for later frames
+    hold_writes = 1;
+    for (int i = 0; i < 10; i++) begin
+      post_buffer(64'h6000_0000 + 64'(i * 2048), 2048, 64'hA000 + 64'(i));
+    end
+    for (int i = 0; i < 10; i++) begin
+      notice(i, 60 + i, EXC_IP_FRAGMENT, i < N_RX_SLOT / 4, 64'h6000_0000 + 64'(i * 2048), 2048,
+             64'hA000 + 64'(i), 0);
+    end
+    repeat (10) @(negedge clk);
+    hold_writes = 0;
+    drain();
+    for (int i = 0; i < 2; i++) begin
+      notice(20 + i, 70, EXC_ICMP, 1, 64'h6000_0000 + 64'((N_RX_SLOT / 4 + i) * 2048), 2048,
+             64'hA000 + 64'(N_RX_SLOT / 4 + i), 0);
+    end
+    drain();
     if (exp_wr.size() != 0) fail("DMA writes missing");
     frees_seen.sort();
     exp_free.sort();
@@ -428,6 +467,9 @@ module tb_exc;
            exp_exc_stat,
            exp_drop_stat
            ));
+    end
+    if (n_class_stat != exp_class_stat) begin
+      fail($sformatf("class counts %p, expected %p", n_class_stat, exp_class_stat));
     end
     $display("%0d raw frames and %0d raw send completions checked", tx_frames_seen, tx_cpls_seen);
     if (errors != 0) begin
