@@ -486,7 +486,13 @@ class bmj_env;
     n = present.num();
     void'($value$plusargs("tshark_streams=%d", limit));
     if (n > limit) n = limit;
-    cmd = $sformatf("tshark -n -r %s -q -o tcp.check_checksum:TRUE -2 -R \"!(tcp.checksum.status == 0)\"", file);
+    // The block's pure ACKs may carry a SND.NXT ahead of its data on the wire, and tshark would anchor the stream
+    // there, so only its segments with payload or FIN are followed. The peer's side keeps its first pure ACK, which
+    // anchors a stream whose first data segment the link reordered.
+    if (from_block)
+      cmd = $sformatf({"tshark -n -r %s -q -o tcp.check_checksum:TRUE -2 ",
+                       "-R \"!(tcp.checksum.status == 0) && (tcp.len > 0 || tcp.flags.fin == 1)\""}, file);
+    else cmd = $sformatf("tshark -n -r %s -q -o tcp.check_checksum:TRUE -2 -R \"!(tcp.checksum.status == 0)\"", file);
     for (int i = 0; i < n; i++) cmd = {cmd, $sformatf(" -z follow,tcp,raw,%0d", i)};
     cmd = {cmd, " > ", out, " 2> ", out, ".err"};
     rc = $system(cmd);
@@ -505,6 +511,12 @@ class bmj_env;
         while (m > 0 && line[m] != ":") m--;
         port = line.substr(m + 1, line.len() - 1).atoi();
         c = null;
+        // A stream whose frames were all filtered out carries no bytes to compare
+        if (port == 0) begin
+          checked++;
+          skip = 1;
+          continue;
+        end
         foreach (present[i]) if (present[i].local_port == port || present[i].peer_port == port) c = present[i];
         if (c == null) tb_fail($sformatf("tshark stream with port %0d in %s matches no connection", port, file));
         if (found.exists(c.index)) tb_fail($sformatf("tshark shows %s twice in %s", c.name, file));
@@ -545,6 +557,11 @@ class bmj_env;
     end
     $fclose(fd);
     if (checked != n) tb_fail($sformatf("tshark followed %0d streams in %s, expected %0d", checked, file, n));
+    if (n == present.num())
+      foreach (present[i])
+        if (!found.exists(i) && present[i].pcap_phase == pcap_phase &&
+            (from_block ? present[i].p_rcv.front : present[i].d_data.front) > 0)
+          tb_fail($sformatf("tshark shows no payload of %s in %s", present[i].name, file));
     foreach (found[i]) begin
       longint expected = from_block ? found[i].p_rcv.front : found[i].d_data.front;
       if (seen[i] != expected)

@@ -239,9 +239,12 @@ class bmj_peer;
     for (int i = 0; i < (c.ipv6 ? 16 : 4); i++)
       if (s.src_ip[i] != c.local_ip[i] || s.dst_ip[i] != c.peer_ip[i])
         tb_fail($sformatf("%s: wrong IP addresses", c.name));
-    if (s.ttl != c.ttl) tb_fail($sformatf("%s: TTL %0d, expected %0d", c.name, s.ttl, c.ttl));
-    if (s.tos != c.tos) tb_fail($sformatf("%s: traffic class 0x%02x, expected 0x%02x", c.name, s.tos, c.tos));
-    if (c.ipv6 && s.flow != c.flow) tb_fail($sformatf("%s: flow label 0x%0h, expected 0x%0h", c.name, s.flow, c.flow));
+    // A RST after the connection is gone is stateless and has no template to take these fields from
+    if (!((s.flags & TCP_RST) && !c.live)) begin
+      if (s.ttl != c.ttl) tb_fail($sformatf("%s: TTL %0d, expected %0d", c.name, s.ttl, c.ttl));
+      if (s.tos != c.tos) tb_fail($sformatf("%s: traffic class 0x%02x, expected 0x%02x", c.name, s.tos, c.tos));
+      if (c.ipv6 && s.flow != c.flow) tb_fail($sformatf("%s: flow label 0x%0h, expected 0x%0h", c.name, s.flow, c.flow));
+    end
     if (s.flags & TCP_RST) begin
       if (!(c.aborting || allow_rst)) tb_fail($sformatf("%s: unexpected RST: %s", c.name, s.describe()));
       return;

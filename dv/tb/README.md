@@ -41,6 +41,11 @@ traffic class, flags and options, checksums, segment size, the send limit
 plus a few MSS for duplicate ACKs), ACKs that never go back or cover bytes that
 were not delivered intact, and the advertised window against the host's posted
 space. Zero-length segments must be pure ACKs or window probes at `SND.UNA` - 1.
+A FIN must carry the sequence number after the host's last byte and may only
+leave once every earlier byte has been sent. With `expect_no_rtx` set, any
+retransmitted byte or repeated FIN fails at once. A RST sent after the
+connection is gone is stateless, so its TTL, traffic class and flow label are
+not checked.
 
 The window check follows the specification's rounding. The right edge may move
 left by less than one scale unit, because the field is rounded down, but never
@@ -66,7 +71,14 @@ its last byte reached the block. `RECV` edges must not go back, must be backed
 by bytes in the host buffers, and must count the buffers below them. At the end
 every command must have completed, the streams must be whole, and the global
 counters must equal the testbench's own counts. tshark then checks checksums in
-both capture files and reassembles every stream against the host's bytes.
+both capture files and reassembles every stream against the host's bytes. In
+the block's capture only segments with payload or FIN are followed, because a
+pure ACK may carry a `SND.NXT` ahead of the data on the wire and tshark would
+start the stream there.
+
+The register manager fails on a write response or read data that answers no
+outstanding access. It skips this check in the cycles when the block enters
+reset, because a response to an access that the reset dropped may still show.
 
 ## Running
 
