@@ -39,8 +39,10 @@ Top-level tests
      - reset in mid-traffic, a register access in the first cycle after it,
        then a new offload
    * - ``abort_reoffload``
-     - abort and re-offload with new sequence numbers, and a long frame of the
-       old connection in flight while the ID is reused
+     - abort during a burst of long frames, then re-offload of the same tuple
+       with sequence numbers 2\ :sup:`30` away, so old frames are out of its
+       window. The ID need not be the same one, which ``abort_long_frame``
+       forces
    * - ``completion_ring_full``
      - one queue pair not reaped and another in error while others run at
        full rate
