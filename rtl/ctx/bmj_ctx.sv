@@ -28,6 +28,7 @@ module bmj_ctx
     output logic o_host_ready,
     input host_event_t i_host_event,
     input logic i_queues_ok,
+    input logic i_seg_space_ok,
     output logic o_x_valid,
     output pipe_ev_t o_x_ev,
     output tmpl_t o_x_tmpl,
@@ -121,6 +122,11 @@ module bmj_ctx
     return !(op inside {OP_NOP, OP_LISTEN, OP_UNLISTEN});
   endfunction
 
+  // Of the host events, only an abort can put a segment (its RST) on the segment queue
+  function automatic logic host_uses_seg(input opcode_e op);
+    return op == OP_ABORT;
+  endfunction
+
   function automatic logic same_conn(input logic a_valid, input conn_id_t a_conn,
                                      input logic b_valid, input conn_id_t b_conn);
     return a_valid && b_valid && (a_conn == b_conn);
@@ -199,9 +205,15 @@ module bmj_ctx
   logic rr_idx;
 
   assign rx_go = live_r && rxq_valid && !rx_conflict;
-  assign tmr_go = live_r && !rx_go && i_tmr_valid && !tmr_conflict && i_queues_ok;
-  assign rr_req[PORT_TX] = live_r && i_tx_valid && !tx_conflict && i_queues_ok;
-  assign rr_req[PORT_HOST] = live_r && i_host_valid && !host_conflict && i_queues_ok;
+  // Host events other than aborts pass a full segment queue. Under transmit load
+  // that queue sits above its reserve almost every cycle, and gating them on it
+  // held OFFLOAD and POST_RECV back for hundreds of cycles each.
+  logic host_space_ok;
+
+  assign host_space_ok = i_queues_ok && (i_seg_space_ok || !host_uses_seg(i_host_event.op));
+  assign tmr_go = live_r && !rx_go && i_tmr_valid && !tmr_conflict && i_queues_ok && i_seg_space_ok;
+  assign rr_req[PORT_TX] = live_r && i_tx_valid && !tx_conflict && i_queues_ok && i_seg_space_ok;
+  assign rr_req[PORT_HOST] = live_r && i_host_valid && !host_conflict && host_space_ok;
   assign rr_go = !rx_go && !tmr_go && rr_valid;
 
   bmj_rr_arb #(
@@ -541,6 +553,10 @@ module bmj_ctx
   a_queues_gate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_tmr_ready || o_tx_ready || o_host_ready) |-> i_queues_ok);
+  a_seg_gate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_tmr_ready || o_tx_ready || (o_host_ready && i_host_event.op == OP_ABORT)) |->
+      i_seg_space_ok);
 
   // Two events of one connection are at least three cycles apart
   a_spacing_r1 :

@@ -292,8 +292,7 @@ module bmj_top
   logic sched_space_ok;
   logic host_space_ok;
 
-  assign queues_ok = place_space_ok && timer_space_ok && sched_space_ok && host_space_ok &&
-      seg_space_ok;
+  assign queues_ok = place_space_ok && timer_space_ok && sched_space_ok && host_space_ok;
 
   assign stat_inc = parse_stat_inc | build_stat_inc | exc_stat_inc;
 
@@ -395,6 +394,7 @@ module bmj_top
       .o_host_ready   (conn_ev_ready),
       .i_host_event   (conn_ev),
       .i_queues_ok    (queues_ok),
+      .i_seg_space_ok (seg_space_ok),
       .o_x_valid      (x_valid),
       .o_x_ev         (x_ev),
       .o_x_tmpl       (x_tmpl),

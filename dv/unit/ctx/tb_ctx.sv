@@ -30,6 +30,7 @@ module tb_ctx;
   logic host_ready;
   host_event_t host_event;
   logic queues_ok;
+  logic seg_space_ok;
   logic x_valid;
   pipe_ev_t x_ev;
   tmpl_t x_tmpl;
@@ -67,6 +68,7 @@ module tb_ctx;
       .o_host_ready   (host_ready),
       .i_host_event   (host_event),
       .i_queues_ok    (queues_ok),
+      .i_seg_space_ok (seg_space_ok),
       .o_x_valid      (x_valid),
       .o_x_ev         (x_ev),
       .o_x_tmpl       (x_tmpl),
@@ -131,6 +133,7 @@ module tb_ctx;
   int errors;
   int checked;
   int stale_seen;
+  int host_past_seg;
   int squash_seen;
   int fwd_seen;
   bit in_reset;
@@ -181,7 +184,8 @@ module tb_ctx;
     it.csum_ok = csum_ok;
     it.inc = -1;
     it.op = alloc ? OP_OFFLOAD :
-        (!has_conn ? OP_LISTEN : ($urandom_range(0, 31) == 0 ? OP_CLOSE : OP_POST_RECV));
+        (!has_conn ? OP_LISTEN : ($urandom_range(0, 31) == 0 ? OP_CLOSE :
+                                 ($urandom_range(0, 15) == 0 ? OP_ABORT : OP_POST_RECV)));
     it.at = at;
     port_q[port].push_back(it);
   endfunction
@@ -353,6 +357,13 @@ module tb_ctx;
     end
 
     // Handshakes of the cycle just ended
+    if (((tmr_valid && tmr_ready) || (tx_valid && tx_ready)) && !seg_space_ok) begin
+      fail("timer or TX event taken while the segment queue had no room");
+    end
+    if (host_valid && host_ready && !seg_space_ok) begin
+      if (host_event.op == OP_ABORT) fail("host abort taken while the segment queue had no room");
+      else host_past_seg++;
+    end
     if (tmr_valid && tmr_ready) void'(port_q[P_TMR].pop_front());
     if (tx_valid && tx_ready) void'(port_q[P_TX].pop_front());
     if (host_valid && host_ready) void'(port_q[P_HOST].pop_front());
@@ -443,8 +454,10 @@ module tb_ctx;
 
     if (qok_forced) begin
       queues_ok <= qok_value;
+      seg_space_ok <= qok_value;
     end else begin
       queues_ok <= $urandom_range(0, 99) < qok_percent;
+      seg_space_ok <= $urandom_range(0, 99) < qok_percent;
     end
   endtask
 
@@ -550,6 +563,7 @@ module tb_ctx;
     errors = 0;
     checked = 0;
     stale_seen = 0;
+    host_past_seg = 0;
     squash_seen = 0;
     cycle = 0;
     next_id = 1;
@@ -562,6 +576,7 @@ module tb_ctx;
     tx_valid = 1'b0;
     host_valid = 1'b0;
     queues_ok = 1'b1;
+    seg_space_ok = 1'b1;
     rx_outstanding = 0;
     x2_wr.valid = 1'b0;
     w_wr.valid = 1'b0;
@@ -602,8 +617,9 @@ module tb_ctx;
     random_traffic(6000);
     wait_idle();
 
-    $display("%0d reads checked, %0d stale, %0d squashed", checked, stale_seen, squash_seen);
-    if (checked < 10000 || stale_seen == 0 || squash_seen == 0) begin
+    $display("%0d reads checked, %0d stale, %0d squashed, %0d host events past a full segment queue",
+             checked, stale_seen, squash_seen, host_past_seg);
+    if (checked < 10000 || stale_seen == 0 || squash_seen == 0 || host_past_seg == 0) begin
       fail("too little checked");
     end
     if (errors != 0) begin

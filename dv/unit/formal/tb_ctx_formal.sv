@@ -20,6 +20,7 @@ module tb_ctx_formal;
   logic host_valid = 1'b0;
   host_event_t host_event = '0;
   logic queues_ok = 1'b0;
+  logic seg_space_ok = 1'b0;
   logic tmpl_we = 1'b0;
   logic rxs_we = 1'b0;
   logic cong_we = 1'b0;
@@ -44,6 +45,7 @@ module tb_ctx_formal;
       .i_host_valid   (host_valid),
       .i_host_event   (host_event),
       .i_queues_ok    (queues_ok),
+      .i_seg_space_ok (seg_space_ok),
       .i_tmpl_we      (tmpl_we),
       .i_rxs_we       (rxs_we),
       .i_cong_we      (cong_we),
@@ -125,6 +127,7 @@ module tb_ctx_formal;
         host_event.alloc <= ($urandom_range(99) < 10);
       end
       queues_ok <= ($urandom_range(99) < 90);
+      seg_space_ok <= ($urandom_range(99) < 70);
 
       tmpl_we <= u_formal.w_conn_r && (u_formal.w_alloc_r || ($urandom_range(99) < 50));
       rxs_we <= u_formal.w_conn_r && (u_formal.w_alloc_r || ($urandom_range(99) < 70));
