@@ -12,28 +12,31 @@ between the wire and host buffers by DMA with no copy.
               |            timer --expiry------> ctx pipeline <-- conn <-- host <-- SQ/CQ rings
               |                                   | X: rx_tcp, cc   (receive compute)
               |                                   | X: tx_compute   (transmit compute)
-              v            placement <------------+-- pure ACK lane -------------+
+              v            placement <------------+-- ACK state, pure ACK lane --+
            rx_place --writes--> dma <-------------+-- control, eligibility --> tx_sched
               ^                  | reads          |                        | grants
               +--- payload ------+                +------- TX event <--- tx_build --> MAC tx
   exc: exception frames to the host raw queue, raw frames from the host to the transmit mux
+  stats: global counters behind the register block
 ```
 
 The specification of everything seen at the ports and registers is
 [doc/interface.rst](doc/interface.rst). The microarchitecture is in
-[doc/architecture.rst](doc/architecture.rst), and the design review with the
-test that covers each finding is in [doc/design_review.rst](doc/design_review.rst).
+[doc/architecture.rst](doc/architecture.rst), the design review with the
+test that covers each finding is in [doc/design_review.rst](doc/design_review.rst),
+and the test plan is [doc/test_plan.rst](doc/test_plan.rst).
 Host software includes [include/bmj_regs.h](include/bmj_regs.h).
 
 ## Layout
 
 | folder | contents |
 |---|---|
-| `rtl/` | the RTL, one folder per area, with `bmj_large.f` and `bmj_small.f` file lists |
-| `dv/` | unit testbenches (`dv/unit/`), the top-level testbench and tests (`dv/tb/`, `dv/top/`), test inputs (`dv/cases/`), the test runner |
+| `rtl/` | the RTL, one folder per area, with `bmj_large.f` and `bmj_small.f` file lists; `rtl/common/macros/` holds simulation models of the ASAP7 register-file macros |
+| `dv/` | unit testbenches (`dv/unit/`), the top-level testbench and tests (`dv/tb/`, `dv/top/`), test inputs (`dv/cases/`, with their generator), the test runner, mutants |
 | `model/` | rumur models of the context pipeline and of connection states |
-| `doc/` | specification, architecture, design review |
-| `syn/` | elaboration check |
+| `formal/` | SymbiYosys proofs with their fault runs |
+| `doc/` | specification, architecture, design review, test plan |
+| `syn/` | elaboration check, ORFS synthesis config, SDC and timing scripts |
 | `include/` | C register header |
 
 ## Builds
@@ -47,71 +50,102 @@ Host software includes [include/bmj_regs.h](include/bmj_regs.h).
 
 The small build is selected by top-level parameters alone (`rtl/bmj_small.f`).
 
-## Mutants
-
-We check that the unit tests see real faults by planting one-line bugs
-(mutants) in a copy of the RTL. These are deliberate test bugs, and the RTL
-under `rtl/` is never changed. `dv/mutants/draw.py` drew the lines once with
-`shuf`, half from control lines and half from datapath lines, and picked each
-fault from the fixed operator list in the table's header. `make mutants`
-applies each active row to its own copy, runs the named unit test, and counts
-a row as killed when the testbench reports a failure, its watchdog fires or an
-RTL assertion fails. A survivor listed in the known issues has status
-`survivor`; it still runs but does not fail the target. A row leaves the table
-only when its mutant does not build or its line is gone.
-
 ## Running
 
 `.ci/run` installs what it needs and runs `make ci`, which is the test command.
-It takes about half an hour on eight cores.
 
 ```
 make ci        # lint, elab, test and mutants
 make lint      # Verilator -Wall and slang on both builds
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
 make test      # every unit and top-level test on fixed seeds
+make mutants   # one-line mutants against their unit tests, and eqy for the equivalent ones
 make model     # rumur models (outside CI)
+make formal    # SymbiYosys proofs (outside CI)
+make synth     # ORFS synthesis and slow-corner timing, unit by unit (outside CI)
 ```
+
+## Mutants
+
+We check that the unit tests see real faults by planting one-line bugs
+(mutants) in a copy of the RTL. These are deliberate test bugs, and the RTL
+under `rtl/` is never changed. `dv/mutants/draw.py` drew the lines with
+`shuf` in three draws, half from control lines and half from datapath lines,
+and picked each fault from the fixed operator list in the table's header.
+`make mutants` applies each active row to its own copy, runs the named unit
+test, and counts a row as killed when the testbench reports a failure, its
+watchdog fires or an RTL assertion fails. A survivor listed in the known
+issues has status `survivor`; it still runs but does not fail the target. A
+row marked `equivalent` is proved equal to the RTL by eqy
+(`dv/mutants/equiv.sh`), which `make mutants` also runs. A row leaves the
+table only when its mutant does not build or its line is gone.
 
 ## Status
 
-Every unit of the architecture is written and connected at the top level,
-and each passes its own tests. The top-level tests run the whole block
-against the reference TCP peer, and they do not pass yet: the block installs
-a connection and moves data both ways, but the first check that fails in most
-of them is an advertised window whose right edge moves left (see Known
-issues). So no end-to-end figure below is measured yet.
+Every unit of the architecture is written and connected at the top level. An
+established connection installed by the host carries data both ways through
+every unit, and the top-level tests run the whole block against the reference
+TCP peer. 17 of the 28 top-level tests pass,
+and every unit test passes. The tests that fail are listed with their reason
+in `dv/known_issues.txt` and below. Connection setup and teardown in
+hardware (CONNECT, LISTEN, the closing states), SACK recovery per RFC 6675,
+keepalive, ECN, and pacing at the ports are not built yet.
 
 ### Features
 
-| area | built and tested in its unit | not built |
+| area | built and tested | not built |
 |---|---|---|
 | receive parsing | Ethernet, one VLAN tag, IPv4 with options skipped, IPv6, TCP options with edge cases, checksums, 32-slot frame buffer, exception classification with reason codes | |
 | lookup | 4-way cuckoo hash with stash and 32-entry CAM, insert and delete beside lookups, listen table | |
 | context | four banks, four-port arbiter, interlock and forwarding, incarnation check, checksum squash at W | |
-| receive compute | acceptance with serial arithmetic, trimming, PAWS, ACK processing, window scaling, four-range out-of-order list, SACK option, duplicate ACKs, delayed ACK, FIN, RST and challenge ACKs, stateless RST, TIME_WAIT, persist | CONNECT, LISTEN and SYN handling, keepalive, ECN |
-| congestion | RTT and RTO per RFC 6298, NewReno with byte counting and fast recovery, SACK hole selection | CUBIC and DCTCP (they run NewReno) |
-| transmit | send rings, segment sizing under the send limit, payload fetch with checksum, header build, pure-ACK lane at a fixed 40 cycles, piggybacking with TSecr and ECE, control class, deficit round robin, stateless RST queue | pacing calendar (paced connections are sent unpaced) |
-| timers | three-level wheel, 16 ns release stage, generations, barrier cancel | |
-| host | registers, queue pairs, submission fetch of up to four entries, two-entry offload, completions with phase bits, coalescing, interrupts, error state | per-connection statistics |
+| receive compute | acceptance with serial arithmetic, trimming, PAWS, ACK processing, window scaling, stateless window rule, four-range out-of-order list, SACK option, duplicate ACKs, delayed ACK, FIN, RST and challenge ACKs with a rate limit, stateless RST, TIME_WAIT, persist, ACK state sent at every change | CONNECT, LISTEN and SYN handling, keepalive, ECN |
+| congestion | RTT and RTO per RFC 6298, NewReno with byte counting and fast recovery; CUBIC (RFC 9438) and DCTCP (RFC 8257) rules in the compute and their side engines (cube root, window target, alpha), tested in their unit | side engines not connected at the top level, so CUBIC grows by NewReno's rule and DCTCP runs NewReno; SACK recovery per RFC 6675 |
+| transmit | send rings, segment sizing under the send limit, payload fetch with checksum, header build, pure-ACK lane at a fixed 40 cycles, ACK fields, send edge and TSval patched at departure (RFC 1624), control class, deficit round robin, stateless RST queue | pacing calendar (paced connections are sent unpaced) |
+| timers | three-level wheel with a command pipeline, rearms and cancels in place in levels 1 and 2, structural moves in level 0 and for barriers, 16 ns release stage, generations | |
+| host | registers, queue pairs, submission fetch of up to four entries, two-entry offload, POST_RECV decided by the receive ring, completions with phase bits, coalescing, interrupts, error state | per-connection statistics command |
 | DMA | 64 read tags, 256-byte bursts split at 4 KB, one lane rotation, in-order return per queue, error reporting | |
-| exception path | raw receive and raw transmit | |
+| exception path | raw receive with class and reason, at most 8 raw frames waiting, raw transmit | |
+| statistics | 48 global 64-bit counters with split carry and consistent halves | counters 15 and 16 are specified but not driven; per-connection counters |
 
 ### Measured results
 
 | figure | requirement | measured | make target |
 |---|---|---|---|
+| ACK latency at the ports, delayed ACK off, transmitter idle | one count, at most 48 cycles | 40 cycles in all 336 samples; bunched back-to-back segments miss it (known issue 1) | `make test` (ack_latency) |
 | timer lateness, 256 due in one µs sharing slots with 8,192 not due | none early, at most 1 µs | none early, worst 58 ns | `make test` (timer_unit) |
-| 8,192 timers due in one tick | all within 40 µs | worst 23.3 µs | `make test` (timer_unit) |
-| DMA reads of 1,448 bytes at 1 µs latency, large build | about 100 Gb/s needed | 115.8 Gb/s | `make test` (dma_perf_large) |
+| 8,192 timers due in one tick | all within 40 µs | worst 23.2 µs | `make test` (timer_unit) |
+| timer commands at 148.8 Mpps, 1,024 connections, 256 expiring per µs | filed within the specified 128 cycles, none late from queueing | worst 71 cycles, worst 90 ns late, no expiry on a superseded deadline | `make test` (timer_unit) |
+| close barrier on a keepalive parked in level 2 | within the specified 256 cycles | 12 cycles | `make test` (timer_unit) |
+| DMA reads of 1,448 bytes at 1 µs latency, large build | about 100 Gb/s needed | 115.3 Gb/s | `make test` (dma_perf_large) |
 | DMA reads of 1,448 bytes at 1 µs latency, small build | 25 Gb/s needed | 27.4 Gb/s | `make test` (dma_perf_small) |
-| pure ACK release, unit level | one count, at most 48 cycles | 40 cycles after the stamp, 11 cycles from request to first beat | `make test` (tx_build_w256) |
 | deficit round robin, 24 connections, 200 to 1,448-byte segments | fair | bytes per connection 140,026 to 141,520 | `make test` (tx_sched_basic) |
-| ACK latency at the ports | one count, at most 48 | not measured (ack_latency fails first) | `make test` (ack_latency) |
-| throughput, 1,024 connections | 100 Gb/s each way | not measured | `make test` (throughput) |
-| 64-byte ACKs received | 148.8 Mpps, none dropped | not measured | `make test` (throughput) |
+| throughput, 1,024 connections | 100 Gb/s each way | not measured (the test ends first, known issue 8) | `make test` (throughput) |
+| 64-byte ACKs received | 148.8 Mpps, none dropped | not measured (as above) | `make test` (throughput) |
 | pacing | within 16 ns, rate within 0.1% | not built | |
-| clock | 480 MHz in ASAP7 | not synthesized | |
+| clock | 480 MHz in ASAP7 | not met in most units synthesized so far (table below) | `make synth` |
+
+`make synth` runs the ORFS synthesis step on each unit of the large build and
+times it at the slow corner (SS, 2,083 ps) before placement, so nets are not
+buffered yet. The whole block was not synthesized in one run, for time and
+memory on this machine. The RAM wrapper maps every array over 4,096 bits to
+a grid of `fakeregfile` tiles (doc/architecture.rst, RAM macros), and in
+ctx, rx_place, conn and tx_sched every one of the worst paths crosses a tile
+address net of hundreds of loads, so their logic paths are not known until
+placement. The figures for bmj_rx_tcp and bmj_tx_compute were taken before
+the last changes to the ACK fields at departure.
+
+| unit | cells | macros | area (µm²) | worst slack (ps) |
+|---|---|---|---|---|
+| bmj_rx_parse | 38,902 | 64 | 23,485 | +68 |
+| bmj_stats | 7,115 | 0 | 1,000 | +1,258 |
+| bmj_dma | 77,972 | 20 | 15,837 | −60 |
+| bmj_rx_tcp | 42,558 | 0 | 6,363 | −1,628 |
+| bmj_tx_compute | 12,163 | 0 | 1,827 | −1,924 |
+| bmj_conn | 45,148 | 384 | 111,790 | −1,751 |
+| bmj_tx_sched | 32,008 | 391 | 110,541 | −6,485 |
+| bmj_ctx | 122,786 | 2,196 | 618,950 | −21,362 |
+| bmj_rx_place | 146,403 | 1,216 | 354,354 | −36,176 |
+| bmj_lookup, bmj_timer, bmj_host, bmj_exc, bmj_tx_build | | | | not synthesized yet |
 
 ### Verification
 
@@ -119,68 +153,96 @@ issues). So no end-to-end figure below is measured yet.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint.vlt` and in the files | clean |
 | `make elab` | Yosys with `read_slang`, whole design, both builds | no latch, loop, undriven or multiply driven net |
-| `make test` | 35 unit tests and 18 top-level tests on fixed seeds, assertions on | unit tests pass; top-level tests are known issues |
-| `make model` | rumur: context pipeline (385,952 states), connection states and retransmission against a lossy peer (711,081 states) | no error found |
-| `make formal` | SymbiYosys: FIFO order, arbiter fairness and CAM proved unbounded, context pipeline to depth 30, timer release to depth 12 | all proved; not in CI yet |
-| `make mutants` | one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`) | in CI: 18 killed, 2 known survivors, 2 equivalent and 1 waived by argument |
+| `make test` | 43 unit tests, 28 top-level tests and 15 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | unit and stand-in tests pass; 17 top-level tests pass and 11 are known issues |
+| `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | in CI: 25 active rows, 3 known survivors (M32, M37, M39), 2 proved equivalent by eqy, none waived |
+| `make model` | rumur: context pipeline (385,952 states), connection states and retransmission against a lossy peer (711,081 states) | no error found; not rerun after this revision's changes |
+| `make formal` | SymbiYosys: FIFO order, arbiter fairness and CAM proved unbounded, context pipeline to depth 30, timer release to depth 12 | timer release rerun and proved; the others not rerun after this revision's changes; not in CI |
+
+Coverage is not collected yet, and `make pnr` does not exist yet.
 
 The top-level testbench (`dv/tb`) is class-based SystemVerilog: a MAC model
 at wire timing that writes pcap files, an AXI4 host memory with random
 latency, reordering and error injection, a host driver, and a TCP peer
 written from RFC 9293, RFC 5681, RFC 6298 and RFC 7323 behind a link that
-drops, duplicates, reorders, corrupts and delays. tshark checks checksums and
-reassembled streams. The testbench was checked against a behavioural stand-in
-for the block (`dv/tb/bmj_ref_top.sv`, tests `tb_ref_*`).
-
-Coverage is not collected yet, and `make pnr` and `make synth` do not exist
-yet.
+drops, duplicates, reorders, corrupts and delays. The peer checks on every
+frame that the ACK number never moves back and that the right edge follows
+the specified window rule. tshark checks checksums and reassembled streams.
+The testbench was checked against a behavioural stand-in for the block
+(`dv/tb/bmj_ref_top.sv`, tests `tb_ref_*`).
 
 ### Known issues
 
 Failing tests are listed with their reason in `dv/known_issues.txt`, and
 `make test` reports them apart from its count.
 
-1. A data segment whose header was built before a window update can leave
-   after the update, carrying the older window, so the advertised right edge
-   moves left. This is the first failure of most top-level tests. A trial fix
-   that refreshed queued data segments from every pure ACK and control
-   segment of their connection moved the top-level tests past this point but
-   broke the segment builder's own tests, so it is not in the design. It also
-   showed the next fault: the receive compute keeps its window edge
-   (`rcv_edge`) from events that send no segment, so a later window can be
-   rounded up past the free posted space.
-2. `POST_RECV` beyond `N_RING` outstanding buffers is not refused by the
-   receive compute, which completes it with `OK` and widens the window, while
-   `bmj_rx_place` refuses it with `RING_FULL`. Data landing in the refused
-   range is lost, so host software must keep at most `N_RING` buffers
-   outstanding per connection.
-3. The `STATE` completion for a closed connection is written when the
-   connection is released, before the close barrier completes its sends and
-   buffers with `ABORTED`, which is the reverse of the specified order.
-4. Not built: pacing calendar (second-review cases R1 and R5, B4), CONNECT,
-   LISTEN, UNLISTEN and SYN handling (these commands get no completion),
-   keepalive, ECN, CUBIC, DCTCP, per-connection statistics.
-5. Timing has not been synthesized. Known long paths: the receive compute
-   chains several 32-bit adds in X1 (event-only sums should move before A),
-   SACK hole selection in the transmit compute, the TCP option ripple in the
-   parser, 52-bit burst address increments in the DMA, and the arbiter at A.
-6. The ACK lane's exact count holds with the transmitter idle. An ACK due
-   while a frame is leaving waits for the frame boundary.
-7. SACK recovery counts a hole as lost when any SACKed byte lies above it
-   (RFC 6675 uses three), and retransmissions are limited by NewReno's
-   inflated cwnd rather than pipe. Persist can send one needless probe when
-   an ACK closes the window with nothing queued.
-8. Several files exceed the 600-line split guideline (`bmj_rx_place.sv`,
-   `bmj_tx_build_ring.sv`, `bmj_tx_build_seg.sv`, `bmj_tx_sched.sv`).
-9. Mutants M32 and M33 survive: no test uses a connection before its
-   initialization, so the transmit ring state sweep is not observed, and the
-   host test writes `IPV6_1` only once from zero. M14 is waived, and M26 and
-   M30 are marked equivalent, by argument from the RTL, not by an eqy proof.
-   Seven rows left the table because edits moved their lines, so it holds 23
-   rows until the next draw adds seven.
-10. The timer takes about six cycles per command. Bursts of commands queue
-    (one entry per record, so nothing is lost) and arms are then late.
-    Timer and release use bits are memories with several ports.
-11. Queues without back-pressure in `bmj_tx_build`, `bmj_tx_sched` and
-    `bmj_rx_place` are sized by argument, with an overflow assertion, and
-    not proved.
+1. Minimum segments of one connection bunched 2 cycles apart (faster than
+   wire timing) reach W 3 cycles apart because of the per-connection
+   interlock, so from the twelfth segment of a burst the ACK leaves after 41
+   cycles (`ack_back_to_back`). The architecture lets bunched frames wait in
+   the receive FIFO, so the specification must still say whether the fixed
+   count covers them.
+2. Frame slots are freed only when the DMA write response of their payload
+   arrives, so bunched minimum frames with data run out of the 32 slots when
+   host write latency exceeds about 100 cycles, and frames are dropped
+   (`min_segments`). Freeing a slot once `bmj_dma_wr` has read it is the
+   planned fix.
+3. The peer sees three duplicate ACKs that no received segment explains in
+   `recv_buffers`, `lossy_link` and `completion_ring_full`. The cause is not
+   found. Frames dropped for want of a slot explain some of them.
+4. A `SEND` on an aborted handle completes with `RING_FULL` instead of
+   `UNKNOWN_CONN`, because the send ring answers only accepted or refused
+   (`abort_reoffload`). A `CLOSE` behind `N_RING` queued sends is refused with
+   `RING_FULL`, and the specification does not say whether it may be
+   (`close_cwnd_limited`).
+5. `zero_window` expects window probes at the 20 µs `RTO_MIN` it sets, but the
+   specified RTO is at least SRTT + 1,024 µs (the timestamp granule), so its
+   first probe comes after its 200,000-cycle limit. The test needs rework.
+6. With 1,024 connections at 1 µs host read latency, the 1,040 `OFFLOAD`
+   commands take about 316,000 cycles and transmit falls far short of line
+   rate, so `throughput` ends before its measured window. The throughput and
+   pure-ACK rate targets are not measured.
+7. A delayed ACK for a lone segment on a receive-only connection can leave
+   more than 1 µs after `DELACK` (`timer_ack_stream`).
+8. A one-cycle reset in mid-traffic fires the assertion `a_count_step` in the
+   interrupt unit's microsecond clock (`reset_first_access`).
+9. Not built: CONNECT, LISTEN, UNLISTEN and SYN handling with the closing
+   states (these commands get no completion), SACK recovery per RFC 6675
+   (a hole counts as lost when any SACKed byte lies above it, and
+   retransmissions are limited by NewReno's inflated cwnd), limited transmit,
+   keepalive, ECN, the connection of the CUBIC and DCTCP side engines to the
+   receive compute, pacing at the ports, per-connection statistics, global
+   counters 15 and 16, and a count of retransmission timeouts. Pacing (the
+   calendar, wire-time bookings and the output gate) was built and passed its
+   own tests but stopped the top-level suite, so it is not in this revision.
+10. Timing is not met at 480 MHz in seven of the nine units synthesized, and
+    five units are not synthesized yet. `bmj_timer` and `bmj_exc` keep arrays
+    over 4,096 bits outside the RAM wrappers. The `fakeregfile` models assume
+    that a read of the address being written returns the old word and that
+    read data holds while the read enable is low, which the platform does not
+    specify. `bmj_dma` misses by 60 ps after two attempts.
+11. `bmj_rx_tcp.sv`, `bmj_tx_build_ring.sv`, `bmj_tx_sched.sv` and
+    `bmj_rx_place.sv` are still over the 600-line split guideline.
+12. Mutants M32, M37 and M39 survive (`dv/mutants/mutants.tsv` gives each
+    reason). M32 needs a test that uses a connection before its
+    initialization message.
+13. Timer deadlines are 32-bit microsecond counts, so a timer can be armed at
+    most about 35 minutes ahead. A command for a record in the level-0 slot
+    being walked waits for that walk, and cascades use only the cycles that
+    commands leave free. The ordering property `f_last_command_wins` runs as
+    SVA in simulation and is not proved in SymbiYosys, because the wheel
+    clears 8,192 heads after reset at any size.
+14. The transmit builder's record of the last ACK state sent lives only while
+    the connection has an entry in its ACK state table, so after the entry is
+    reused a lane ACK repeating a state already sent is not dropped.
+    `txs.last_ack_sent` is recorded when a frame is built, not when it
+    leaves. Required replies leave 42 cycles after the stamp. Nothing sets
+    the hold bit for DCTCP's CE-change ACK yet.
+15. CUBIC uses a reduction factor of 179/256 (0.7 in RFC 9438). NewReno and
+    CUBIC connections do not react to ECE.
+16. An in-order segment that overlaps bytes already held out of order is cut
+    at that range and the peer must resend the rest. A connection's closing
+    `STATE` entry waits for the transmit builder's completion queue to empty.
+17. Queues without back-pressure in `bmj_tx_build`, `bmj_tx_sched` and
+    `bmj_rx_place` are sized by argument, with an overflow assertion, and not
+    proved. The global counter of opened connections also counts an `OFFLOAD`
+    that fails with `TUPLE_IN_USE`, which the closed counter counts too.
