@@ -33,7 +33,9 @@ peer found no fault either.
      - high
      - A close is a FIN mark at the end of queued data, sent by the data
        class under the same send limit.
-     - top-level ``close_cwnd_limited``, which passes on the stand-in
+     - top-level ``close_cwnd_limited``, which passes on the stand-in and
+       fails on the block (the ``CLOSE`` behind ``N_RING`` sends is refused
+       with ``RING_FULL``)
    * - O2
      - An offload on a reused ID kept ``SND.NXT`` and the epoch of the old
        connection, so the peer's first ACK seemed to cover unsent data.
@@ -49,7 +51,7 @@ peer found no fault either.
      - ACKs are built in the receive event, piggybacking only patches a
        waiting unpaced segment, duplicate ACKs are pure, and a TX event that
        finds nothing still sends its control bits.
-     - unit ``tx_build_w256`` (a duplicate ACK stays pure); top-level ``dupack_ooo`` fails earlier (known issue)
+     - unit ``tx_build_w256`` (a duplicate ACK stays pure); top-level ``dupack_ooo`` (passes)
    * - O4
      - The walk unlinked an RTO record and queued its expiry, then an ACK
        rearmed it. The old generation fired early, a new one lost the timer.
@@ -80,7 +82,8 @@ peer found no fault either.
      - A long frame looked up before an abort reached the reused ID.
      - high
      - Incarnation number in the lookup entry, the template and every event.
-     - unit ``ctx_random`` (stale incarnations read as no connection); top-level ``abort_long_frame``, which passes on the stand-in
+     - unit ``ctx_random`` (stale incarnations read as no connection); top-level ``abort_long_frame``, which passes on the stand-in and on the
+       block
    * - L4
      - A piggybacked ACK vanished when the promoted event found a zero
        window (part of O3).
@@ -124,7 +127,7 @@ peer found no fault either.
      - medium
      - Beat-aligned 8-beat bursts, payload written straight into a reserved
        slot, four submission entries per fetch.
-     - unit ``dma_perf_large``: 115.8 Gb/s of 1,448-byte reads at 1 µs with 64 tags; top-level ``throughput`` not yet run to a verdict
+     - unit ``dma_perf_large``: 115.3 Gb/s of 1,448-byte reads at 1 µs with 64 tags; top-level ``throughput`` ends before its measured window (known issue)
    * - R1
      - Paced rates summing to the line rate leave no gap between
        reservations, so ACKs, control segments and unpaced data starve.
@@ -201,7 +204,8 @@ peer found no fault either.
      - Lane ACKs keep their own event's fields and leave in event order. One
        is dropped only when a frame that already left carried the same or a
        newer state.
-     - top-level ``ack_back_to_back`` and ``ack_latency``; unit
+     - top-level ``ack_latency`` (passes) and ``ack_back_to_back`` (fails:
+       segments bunched 2 cycles apart reach W 3 cycles apart); unit
        ``tx_build_w256`` (back-to-back ACKs of 1 to 1,448-byte segments each at
        40 cycles)
    * - P2

@@ -85,11 +85,11 @@ table only when its mutant does not build or its line is gone.
 Every unit of the architecture is written and connected at the top level. An
 established connection installed by the host carries data both ways through
 every unit, and the top-level tests run the whole block against the reference
-TCP peer. 17 of the 28 top-level tests pass,
-and every unit test passes. The tests that fail are listed with their reason
-in `dv/known_issues.txt` and below. Connection setup and teardown in
-hardware (CONNECT, LISTEN, the closing states), SACK recovery per RFC 6675,
-keepalive, ECN, and pacing at the ports are not built yet.
+TCP peer. 17 of the 28 top-level tests pass, and every unit test passes. The
+tests that fail are listed with their reason in `dv/known_issues.txt` and
+below. Connection setup and teardown in hardware (CONNECT, LISTEN, the
+closing states), SACK recovery per RFC 6675, keepalive, ECN, and pacing at
+the ports are not built yet.
 
 ### Features
 
