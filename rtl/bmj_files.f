@@ -31,8 +31,14 @@ rtl/ctx/bmj_rx_tcp.sv
 rtl/ctx/bmj_conn_queue.sv
 rtl/ctx/bmj_conn.sv
 rtl/tx/bmj_tx_compute.sv
+rtl/tx/bmj_tx_sched_pkg.sv
 rtl/tx/bmj_tx_sched_list.sv
+rtl/tx/bmj_tx_sched_round.sv
+rtl/tx/bmj_tx_sched_front.sv
+rtl/tx/bmj_tx_sched_cal.sv
+rtl/tx/bmj_tx_sched_resv.sv
 rtl/tx/bmj_tx_sched.sv
+rtl/tx/bmj_tx_gate.sv
 rtl/tx/bmj_tx_build_pkg.sv
 rtl/tx/bmj_tx_build_hdr.sv
 rtl/tx/bmj_tx_build_piece.sv

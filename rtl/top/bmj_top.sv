@@ -533,6 +533,13 @@ module bmj_top
       .o_barrier_ack  (barrier_ack.timer)
   );
 
+  // Next paced booking, for the output gate once the transmit mux takes it
+  logic next_resv_valid;
+  logic [39:0] next_resv_ns;
+  logic unused_next_resv;
+
+  assign unused_next_resv = ^{next_resv_valid, next_resv_ns};
+
   bmj_tx_sched #(
       .N_CONN(N_CONN)
   ) u_tx_sched (
@@ -551,6 +558,8 @@ module bmj_top
       .o_grant_valid  (grant_valid),
       .i_grant_ready  (grant_ready),
       .o_grant        (grant),
+      .o_next_resv_valid(next_resv_valid),
+      .o_next_resv_ns (next_resv_ns),
       .i_barrier_valid(barrier_valid),
       .i_barrier      (barrier_req),
       .o_barrier_ack  (barrier_ack.tx_sched)

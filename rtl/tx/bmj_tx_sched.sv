@@ -1,19 +1,20 @@
 // Transmit scheduler
 //
 // A per-connection table in RAM follows the send limit, queued data, next
-// sequence, retransmission work and pending control bits from the scheduler
-// messages. Messages and list pops share one read-modify-write pipeline
-// (S0 read, S1 update, S2 decide and write), so every decision sees the newest
-// entry. Connections wait in RAM lists, control first, and data is served by
-// deficit round robin with one grant in flight per connection. The data lists
-// hold this round and the next. A connection with deficit left goes back into
-// the running round when its grant comes back, and the next round starts only
-// when no connection of the running one is waiting or in flight.
+// sequence, retransmission work, pending control bits and pacing state from the
+// scheduler messages. Messages, list pops and calendar releases share one
+// read-modify-write pipeline (S0 read, S1 update, S2 decide and write), so every
+// decision sees the newest entry. Control goes first and data is served by
+// deficit round robin with one grant in flight per connection. A paced
+// connection waits in the calendar until its ideal departure is a lead away,
+// and every grant books wire time before it leaves.
 module bmj_tx_sched
   import bmj_pkg::*;
+  import bmj_tx_sched_pkg::*;
 #(
     parameter int N_CONN = 8192,
-    parameter int QUANTUM_BYTES = 1514
+    parameter int QUANTUM_BYTES = 1514,
+    parameter int CAL_SLOTS = 2048
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -30,350 +31,147 @@ module bmj_tx_sched
     output logic o_grant_valid,
     input logic i_grant_ready,
     output grant_t o_grant,
+    output logic o_next_resv_valid,
+    output logic [39:0] o_next_resv_ns,
     input logic i_barrier_valid,
     input barrier_req_t i_barrier,
     output logic o_barrier_ack
 );
 
   localparam int ID_W = width_of(N_CONN);
-  localparam int DEFICIT_W = 18;
-  localparam int CHARGE_W = 16;
-  localparam int W_DEPTH = 32;
-  localparam int BUILD_DEPTH = 16;
   localparam int GRANT_DEPTH = 4;
-  localparam int W_COUNT_W = $clog2(W_DEPTH + 1);
-  localparam int BUILD_COUNT_W = $clog2(BUILD_DEPTH + 1);
   localparam int GRANT_COUNT_W = $clog2(GRANT_DEPTH + 1);
-  localparam int POP_SHARE = 3;
   localparam int DUPACK_MAX = 7;
-
-  typedef struct packed {
-    logic valid;
-    inc_t inc;
-    seq_t snd_limit;
-    seq_t snd_nxt;
-    seq_t queued_end;
-    logic [EPOCH_W-1:0] epoch;
-    logic rtx_pending;
-    logic blocked;
-    logic in_flight;
-    logic flight_data;
-    logic flight_round;
-    ctrl_bits_t ctrl;
-    logic [DEFICIT_W-1:0] deficit;
-    logic in_ctrl_list;
-    logic in_data_list;
-    logic pace_en;
-    logic [23:0] pace_ps_per_byte;
-  } entry_t;
-
   localparam int ENTRY_W = $bits(entry_t);
 
-  typedef enum logic [2:0] {
-    OP_NONE = 3'd0,
-    OP_MSG = 3'd1,
-    OP_POP_CTRL = 3'd2,
-    OP_POP_DATA = 3'd3,
-    OP_BARRIER = 3'd4
-  } op_e;
-
-  typedef enum logic [1:0] {
-    SRC_RX = 2'd0,
-    SRC_TX = 2'd1,
-    SRC_BUILD = 2'd2
-  } src_e;
-
-  // Messages of one W cycle stay together so the receive part of an event is
-  // applied before its transmit part
-  typedef struct packed {
-    logic rx_valid;
-    sched_msg_t rx;
-    logic tx_valid;
-    sched_msg_t tx;
-  } w_pair_t;
-
-  localparam int W_PAIR_W = $bits(w_pair_t);
-  localparam int MSG_W = $bits(sched_msg_t);
-  localparam int GRANT_W = $bits(grant_t);
-
-  // Initialization sweep
-  logic init_active_r;
-  logic [ID_W-1:0] init_idx_r;
+  // Time
+  pace_ns_t now_r;
+  pace_ns_t now_lead_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_active_r <= 1'b1;
-      init_idx_r <= '0;
-    end else if (init_active_r) begin
-      init_idx_r <= init_idx_r + 1'b1;
-      if (int'(init_idx_r) == N_CONN - 1) begin
-        init_active_r <= 1'b0;
-      end
-    end
+    now_r <= i_time_ns[PACE_NS_W-1:0];
+    now_lead_r <= i_time_ns[PACE_NS_W-1:0] + PACE_NS_W'(i_cfg.pace_lead_ns);
   end
 
-  assign o_init_done = !init_active_r;
+  // Front end
+  logic init_active;
+  logic [ID_W-1:0] init_idx;
+  logic ctrl_head_valid;
+  logic [ID_W-1:0] ctrl_head_id;
+  logic data_head_valid;
+  logic [ID_W-1:0] data_head_id;
+  logic cal_head_valid;
+  logic [ID_W-1:0] cal_head_id;
+  logic resv_open;
+  logic [GRANT_COUNT_W-1:0] grant_count;
+  logic [1:0] pops_in_flight;
+  logic ctrl_pop;
+  logic data_pop;
+  logic cal_pop;
+  op_e s0_op;
+  src_e s0_src;
+  sched_msg_t s0_msg;
+  logic [ID_W-1:0] s0_conn;
+  logic s1_valid_r;
+  op_e s1_op_r;
+  logic s2_valid_r;
+  op_e s2_op_r;
 
-  // Input queues
-  w_pair_t w_in;
-  w_pair_t w_head;
-  logic w_in_valid;
-  logic w_in_ready;
-  logic w_head_valid;
-  logic w_pop;
-  logic [W_COUNT_W-1:0] w_count;
-  logic [W_PAIR_W-1:0] w_head_bits;
-  sched_msg_t build_head;
-  logic [MSG_W-1:0] build_head_bits;
-  logic build_in_ready;
-  logic build_head_valid;
-  logic build_pop;
-  logic [BUILD_COUNT_W-1:0] build_count;
+  assign pops_in_flight = 2'(int'(s1_valid_r && (s1_op_r == OP_POP_CTRL || s1_op_r == OP_POP_DATA)) +
+      int'(s2_valid_r && (s2_op_r == OP_POP_CTRL || s2_op_r == OP_POP_DATA)));
 
-  assign w_in.rx_valid = i_rx_msg_valid;
-  assign w_in.rx = i_rx_msg;
-  assign w_in.tx_valid = i_tx_msg_valid;
-  assign w_in.tx = i_tx_msg;
-  assign w_in_valid = i_rx_msg_valid || i_tx_msg_valid;
-  assign w_head = w_pair_t'(w_head_bits);
-  assign build_head = sched_msg_t'(build_head_bits);
-
-  bmj_fifo #(
-      .WIDTH(W_PAIR_W),
-      .DEPTH(W_DEPTH)
-  ) u_w_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(w_in_valid),
-      .o_ready(w_in_ready),
-      .i_data (w_in),
-      .o_valid(w_head_valid),
-      .i_ready(w_pop),
-      .o_data (w_head_bits),
-      .o_count(w_count)
+  bmj_tx_sched_front #(
+      .N_CONN     (N_CONN),
+      .GRANT_DEPTH(GRANT_DEPTH)
+  ) u_front (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .o_init_active    (init_active),
+      .o_init_idx       (init_idx),
+      .i_rx_msg_valid   (i_rx_msg_valid),
+      .i_rx_msg         (i_rx_msg),
+      .i_tx_msg_valid   (i_tx_msg_valid),
+      .i_tx_msg         (i_tx_msg),
+      .i_build_msg_valid(i_build_msg_valid),
+      .i_build_msg      (i_build_msg),
+      .o_space_ok       (o_space_ok),
+      .i_barrier_valid  (i_barrier_valid),
+      .i_barrier        (i_barrier),
+      .i_ctrl_head_valid(ctrl_head_valid),
+      .i_ctrl_head_id   (ctrl_head_id),
+      .i_data_head_valid(data_head_valid),
+      .i_data_head_id   (data_head_id),
+      .i_cal_head_valid (cal_head_valid),
+      .i_cal_head_id    (cal_head_id),
+      .i_resv_open      (resv_open && pops_in_flight == '0),
+      .i_grant_count    (grant_count),
+      .i_pops_in_flight (pops_in_flight),
+      .o_ctrl_pop       (ctrl_pop),
+      .o_data_pop       (data_pop),
+      .o_cal_pop        (cal_pop),
+      .o_op             (s0_op),
+      .o_src            (s0_src),
+      .o_msg            (s0_msg),
+      .o_conn           (s0_conn)
   );
 
-  bmj_fifo #(
-      .WIDTH(MSG_W),
-      .DEPTH(BUILD_DEPTH)
-  ) u_build_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_build_msg_valid),
-      .o_ready(build_in_ready),
-      .i_data (i_build_msg),
-      .o_valid(build_head_valid),
-      .i_ready(build_pop),
-      .o_data (build_head_bits),
-      .o_count(build_count)
-  );
-
-  // Every event in the context pipeline may still leave one pair of messages
-  assign o_space_ok = (int'(w_count) <= W_DEPTH - CTX_STAGES - 1) && !init_active_r;
-
-  // Barrier capture
-  logic barrier_seen_r;
-  logic barrier_pending_r;
-  barrier_req_t barrier_r;
-  logic barrier_issue;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      barrier_seen_r <= 1'b0;
-      barrier_pending_r <= 1'b0;
-      barrier_r <= '0;
-    end else begin
-      if (!i_barrier_valid) begin
-        barrier_seen_r <= 1'b0;
-      end else if (!barrier_seen_r && !barrier_pending_r) begin
-        barrier_seen_r <= 1'b1;
-        barrier_pending_r <= 1'b1;
-        barrier_r <= i_barrier;
-      end
-      if (barrier_issue) begin
-        barrier_pending_r <= 1'b0;
-      end
-    end
-  end
+  assign o_init_done = !init_active;
 
   // Connection lists
   logic ctrl_push;
   logic data_push;
   logic data_push_next;
   logic [ID_W-1:0] s2_conn_r;
-  logic ctrl_head_valid;
-  logic [ID_W-1:0] ctrl_head_id;
-  logic ctrl_pop;
   logic round_r;
-  logic [1:0] round_push;
-  logic [1:0] round_head_valid;
-  logic [1:0][ID_W-1:0] round_head_id;
-  logic [1:0] round_pop;
-  logic [1:0] round_empty;
   logic data_pop_pending;
-  logic s1_valid_r;
-  op_e s1_op_r;
-  logic s2_valid_r;
-  op_e s2_op_r;
-  logic ctrl_empty;
-  logic data_head_valid;
-  logic [ID_W-1:0] data_head_id;
-  logic data_from_next;
-  logic data_pop;
+  logic s2_grant_data;
+  logic s2_flight_end_r;
+  logic s2_flight_round_r;
 
-  bmj_tx_sched_list #(
-      .N_CONN(N_CONN)
-  ) u_ctrl_list (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(ctrl_push),
-      .i_push_id   (s2_conn_r),
-      .o_head_valid(ctrl_head_valid),
-      .i_pop       (ctrl_pop),
-      .o_head_id   (ctrl_head_id),
-      .o_empty     (ctrl_empty)
-  );
-
-  for (genvar r = 0; r < 2; r++) begin : g_round
-    bmj_tx_sched_list #(
-        .N_CONN(N_CONN)
-    ) u_data_list (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_push_valid(round_push[r]),
-        .i_push_id   (s2_conn_r),
-        .o_head_valid(round_head_valid[r]),
-        .i_pop       (round_pop[r]),
-        .o_head_id   (round_head_id[r]),
-        .o_empty     (round_empty[r])
-    );
-  end
-
-  logic [1:0][ID_W:0] round_flight_r;
-
-  assign data_from_next = !round_head_valid[round_r];
   // A pop still in S1 or S2 may yet become a grant of the running round
   assign data_pop_pending = (s1_valid_r && s1_op_r == OP_POP_DATA) ||
       (s2_valid_r && s2_op_r == OP_POP_DATA);
-  assign data_head_valid = round_head_valid[round_r] ||
-      (round_head_valid[!round_r] && round_empty[round_r] && !data_pop_pending &&
-       (round_flight_r[round_r] == '0));
-  assign data_head_id = data_from_next ? round_head_id[!round_r] : round_head_id[round_r];
 
-  always_comb begin
-    round_pop = '0;
-    round_pop[data_from_next?!round_r : round_r] = data_pop;
-    round_push = '0;
-    round_push[data_push_next?!round_r : round_r] = data_push;
-  end
+  bmj_tx_sched_round #(
+      .N_CONN(N_CONN)
+  ) u_round (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_push_id         (s2_conn_r),
+      .i_ctrl_push       (ctrl_push),
+      .i_data_push       (data_push),
+      .i_data_push_next  (data_push_next),
+      .i_ctrl_pop        (ctrl_pop),
+      .i_data_pop        (data_pop),
+      .i_data_pop_pending(data_pop_pending),
+      .i_grant_data      (s2_grant_data),
+      .i_flight_end      (s2_flight_end_r),
+      .i_flight_round    (s2_flight_round_r),
+      .o_ctrl_head_valid (ctrl_head_valid),
+      .o_ctrl_head_id    (ctrl_head_id),
+      .o_data_head_valid (data_head_valid),
+      .o_data_head_id    (data_head_id),
+      .o_round           (round_r)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      round_r <= 1'b0;
-    end else if (data_pop && data_from_next) begin
-      round_r <= !round_r;
-    end
-  end
+  // Calendar
+  logic cal_insert;
+  pace_t cal_ideal;
 
-  // S0: pick one operation
-  logic [GRANT_COUNT_W-1:0] grant_count;
-  logic grant_push;
-  grant_t grant_nxt;
-  logic grant_in_ready;
-  logic pop_possible;
-  logic msg_possible;
-  logic pop_turn;
-  logic [1:0] pop_wait_r;
-  logic w_half_r;
-  logic take_w;
-  logic take_build;
-  logic take_pop;
-  op_e s0_op;
-  src_e s0_src;
-  sched_msg_t s0_msg;
-  logic [ID_W-1:0] s0_conn;
-  int pops_in_flight;
-
-  assign pops_in_flight = int'(s1_valid_r && (s1_op_r == OP_POP_CTRL || s1_op_r == OP_POP_DATA)) +
-      int'(s2_valid_r && (s2_op_r == OP_POP_CTRL || s2_op_r == OP_POP_DATA));
-  assign pop_possible = (ctrl_head_valid || data_head_valid) &&
-      (int'(grant_count) + pops_in_flight < GRANT_DEPTH);
-  assign msg_possible = w_head_valid || build_head_valid;
-  assign pop_turn = pop_possible && (!msg_possible || int'(pop_wait_r) == POP_SHARE);
-
-  always_comb begin
-    take_w = 1'b0;
-    take_build = 1'b0;
-    take_pop = 1'b0;
-    barrier_issue = 1'b0;
-    if (init_active_r) begin
-      take_w = 1'b0;
-    end else if (barrier_pending_r) begin
-      barrier_issue = 1'b1;
-    end else if (pop_turn) begin
-      take_pop = 1'b1;
-    end else if (w_head_valid) begin
-      take_w = 1'b1;
-    end else if (build_head_valid) begin
-      take_build = 1'b1;
-    end
-  end
-
-  // The W queue goes first, so a SM_QUEUED never overtakes the SM_INIT that
-  // entered before it. A pair with both messages takes two operations, receive part first
-  assign w_pop = take_w && (w_half_r || !(w_head.rx_valid && w_head.tx_valid));
-  assign build_pop = take_build;
-  assign ctrl_pop = take_pop && ctrl_head_valid;
-  assign data_pop = take_pop && !ctrl_head_valid;
-
-  always_comb begin
-    s0_op   = OP_NONE;
-    s0_src  = SRC_RX;
-    s0_msg  = '0;
-    s0_conn = '0;
-    if (barrier_issue) begin
-      s0_op = OP_BARRIER;
-      s0_msg.inc = barrier_r.inc;
-      s0_conn = ID_W'(barrier_r.conn);
-    end else if (ctrl_pop) begin
-      s0_op   = OP_POP_CTRL;
-      s0_conn = ctrl_head_id;
-    end else if (data_pop) begin
-      s0_op   = OP_POP_DATA;
-      s0_conn = data_head_id;
-    end else if (take_w) begin
-      s0_op = OP_MSG;
-      if (w_head.rx_valid && !w_half_r) begin
-        s0_src = SRC_RX;
-        s0_msg = w_head.rx;
-      end else begin
-        s0_src = SRC_TX;
-        s0_msg = w_head.tx;
-      end
-      s0_conn = ID_W'(s0_msg.conn);
-    end else if (take_build) begin
-      s0_op   = OP_MSG;
-      s0_src  = SRC_BUILD;
-      s0_msg  = build_head;
-      s0_conn = ID_W'(build_head.conn);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pop_wait_r <= '0;
-      w_half_r   <= 1'b0;
-    end else begin
-      if (take_pop || !pop_possible) begin
-        pop_wait_r <= '0;
-      end else if (int'(pop_wait_r) < POP_SHARE) begin
-        pop_wait_r <= pop_wait_r + 1'b1;
-      end
-      if (take_w) begin
-        w_half_r <= !w_pop;
-      end
-    end
-  end
+  bmj_tx_sched_cal #(
+      .N_CONN(N_CONN),
+      .SLOTS (CAL_SLOTS)
+  ) u_cal (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_walk_ns     (now_lead_r),
+      .i_insert_valid(cal_insert),
+      .i_insert_id   (s2_conn_r),
+      .i_insert_ns   (cal_ideal[PACE_T_W-1:PACE_FRAC_W]),
+      .o_head_valid  (cal_head_valid),
+      .o_head_id     (cal_head_id),
+      .i_pop         (cal_pop)
+  );
 
   // Table
   entry_t s1_entry_rd;
@@ -386,9 +184,9 @@ module bmj_tx_sched
   assign s1_entry_rd = entry_t'(table_rd_bits);
 
   always_comb begin
-    if (init_active_r) begin
+    if (init_active) begin
       table_wr_en   = 1'b1;
-      table_wr_addr = init_idx_r;
+      table_wr_addr = init_idx;
       table_wr_data = '0;
     end else begin
       table_wr_en   = s2_valid_r;
@@ -426,6 +224,9 @@ module bmj_tx_sched
   logic s1_feedback;
   logic s1_changed;
   logic s1_flight_end;
+  logic [PACE_BYTES_W-1:0] s1_wire_bytes;
+  logic [PACE_RATE_W+PACE_BYTES_W-1:0] s1_step;
+  logic [PACE_RATE_W+PACE_PS_SHIFT-1:0] s1_rate_scaled;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -470,10 +271,25 @@ module bmj_tx_sched
     end
   end
 
+  // Pacing step of a charged grant: its payload plus the fixed frame overhead,
+  // or a full frame for a retransmission
+  always_comb begin
+    s1_wire_bytes = PACE_BYTES_W'(PACE_FULL_WIRE_BYTES);
+    if (!s1_advance[31] && s1_advance != '0 && s1_advance[31:PACE_BYTES_W] == '0) begin
+      s1_wire_bytes = s1_advance[PACE_BYTES_W-1:0] + PACE_BYTES_W'(PACE_OVERHEAD_BYTES);
+    end
+  end
+
+  assign s1_step = (s1_charge != '0 && s1_cur.pace_en) ? s1_wire_bytes * s1_cur.pace_rate : '0;
+  assign s1_rate_scaled = s1_msg_r.pace_ps_per_byte * (PACE_RATE_W + PACE_PS_SHIFT)'(PACE_PS_TO_Q16);
+
   always_comb begin
     s1_new = s1_cur;
     s1_changed = 1'b0;
-    if (s1_op_r == OP_BARRIER) begin
+    if (s1_op_r == OP_CAL) begin
+      s1_new.in_cal = 1'b0;
+      s1_new.pace_due = s1_cur.valid && s1_cur.in_cal;
+    end else if (s1_op_r == OP_BARRIER) begin
       if (s1_cur.inc == s1_msg_r.inc) begin
         s1_new.valid = 1'b0;
         s1_new.ctrl = '0;
@@ -482,8 +298,8 @@ module bmj_tx_sched
       end
     end else if (s1_op_r == OP_MSG) begin
       if (s1_msg_r.op == SM_INIT) begin
-        // List membership survives a new incarnation, because the old ID may
-        // still sit in a list
+        // List and calendar membership survive a new incarnation, because the
+        // old ID may still sit in a list
         s1_new = '0;
         s1_new.valid = 1'b1;
         s1_new.inc = s1_msg_r.inc;
@@ -492,9 +308,11 @@ module bmj_tx_sched
         s1_new.queued_end = s1_msg_r.queued_end;
         s1_new.epoch = s1_msg_r.epoch;
         s1_new.pace_en = s1_msg_r.pace_en;
-        s1_new.pace_ps_per_byte = s1_msg_r.pace_ps_per_byte;
+        s1_new.pace_rate = s1_rate_scaled[PACE_PS_SHIFT+:PACE_RATE_W];
+        s1_new.pace_idle = 1'b1;
         s1_new.in_ctrl_list = s1_cur.in_ctrl_list;
         s1_new.in_data_list = s1_cur.in_data_list;
+        s1_new.in_cal = s1_cur.in_cal;
       end else if (s1_live) begin
         unique case (s1_msg_r.op)
           SM_LIMIT: begin
@@ -575,12 +393,14 @@ module bmj_tx_sched
   logic s2_data_elig;
   logic s2_ctrl_pend;
   logic s2_grant_ctrl;
-  logic s2_grant_data;
   logic [DEFICIT_W-1:0] s2_deficit;
   logic s2_credit;
-  logic s2_flight_end_r;
-  logic s2_flight_round_r;
   logic [DEFICIT_W-1:0] s2_deficit_refill;
+  logic [PACE_RATE_W+PACE_BYTES_W-1:0] s2_step_r;
+  logic s2_paced;
+  pace_t s2_ideal_adv;
+  pace_ns_t s2_behind;
+  grant_req_t grant_req;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -597,6 +417,7 @@ module bmj_tx_sched
     s2_entry_r <= s1_new;
     s2_charge_r <= s1_charge;
     s2_flight_round_r <= s1_cur.flight_round;
+    s2_step_r <= s1_step;
   end
 
   always_ff @(posedge i_clk) begin
@@ -620,6 +441,15 @@ module bmj_tx_sched
   assign s2_grant_data = s2_valid_r && (s2_op_r == OP_POP_DATA) && s2_data_elig &&
       !s2_entry_r.in_flight && s2_credit;
 
+  // A paced connection joins the data lists only once the calendar released it
+  assign s2_paced = s2_entry_r.valid && s2_entry_r.pace_en;
+  // The ideal departure advances from itself, and after an idle spell it is
+  // raised to at least now plus the lead so the connection cannot burst
+  assign s2_ideal_adv = s2_entry_r.pace_ideal + pace_t'(s2_step_r);
+  assign s2_behind = s2_ideal_adv[PACE_T_W-1:PACE_FRAC_W] - now_lead_r;
+  assign cal_ideal = (s2_entry_r.pace_idle && s2_behind[PACE_NS_W-1]) ?
+      {now_lead_r, PACE_FRAC_W'(0)} : s2_ideal_adv;
+
   // Deficits are two's complement, and credit means above zero
   assign s2_credit = !s2_entry_r.deficit[DEFICIT_W-1] && (s2_entry_r.deficit != '0);
 
@@ -632,11 +462,16 @@ module bmj_tx_sched
     s2_write = s2_entry_r;
     data_push_next = 1'b0;
     s2_write.deficit = s2_deficit;
+    s2_write.pace_ideal = s2_ideal_adv;
+    cal_insert = 1'b0;
     if (s2_op_r == OP_POP_CTRL) begin
       s2_write.in_ctrl_list = 1'b0;
     end
     if (s2_op_r == OP_POP_DATA) begin
       s2_write.in_data_list = 1'b0;
+      if (s2_grant_data || !s2_data_elig) begin
+        s2_write.pace_due = 1'b0;
+      end
       if (!s2_data_elig && s2_credit) begin
         s2_write.deficit = '0;
       end
@@ -650,8 +485,21 @@ module bmj_tx_sched
       s2_write.in_ctrl_list = 1'b1;
     end
 
+    // Pacing
+    if (s2_valid_r && s2_paced && !s2_write.in_flight) begin
+      if (!s2_data_elig) begin
+        s2_write.pace_idle = 1'b1;
+      end else if (!s2_write.pace_due && !s2_write.in_cal && !s2_write.in_data_list) begin
+        cal_insert = 1'b1;
+        s2_write.in_cal = 1'b1;
+        s2_write.pace_idle = 1'b0;
+        s2_write.pace_ideal = cal_ideal;
+      end
+    end
+
     // A connection that spent its quantum waits for the next round with a refill
-    if (s2_valid_r && s2_data_elig && !s2_write.in_data_list && !s2_write.in_flight) begin
+    if (s2_valid_r && s2_data_elig && (!s2_paced || s2_write.pace_due) &&
+        !s2_write.in_data_list && !s2_write.in_flight) begin
       s2_write.in_data_list = 1'b1;
       if (s2_deficit[DEFICIT_W-1] || s2_deficit == '0) begin
         s2_write.deficit = s2_deficit_refill;
@@ -665,20 +513,6 @@ module bmj_tx_sched
       (!s2_entry_r.in_ctrl_list || s2_op_r == OP_POP_CTRL);
   assign data_push = s2_valid_r && s2_write.in_data_list &&
       (!s2_entry_r.in_data_list || s2_op_r == OP_POP_DATA);
-
-  // Data grants in flight per round
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      round_flight_r <= '0;
-    end else begin
-      if (s2_grant_data) begin
-        round_flight_r[round_r] <= round_flight_r[round_r] + 1'b1;
-      end
-      if (s2_flight_end_r) begin
-        round_flight_r[s2_flight_round_r] <= round_flight_r[s2_flight_round_r] - 1'b1;
-      end
-    end
-  end
 
   // The barrier pulse follows the write that dropped the connection
   always_ff @(posedge i_clk) begin
@@ -696,68 +530,73 @@ module bmj_tx_sched
     s3_entry_r <= s2_write;
   end
 
-  // Grants
+  // Grants, booked on the wire on their way out. A data grant books its
+  // sendable bytes up to a full frame, and a retransmission a full frame.
+  logic grant_push;
+  logic grant_req_ready;
+  seq_t s2_to_end;
+  seq_t s2_to_limit;
+  seq_t s2_sendable;
+  logic [PACE_BYTES_W-1:0] s2_data_wire;
+
+  assign s2_to_end = s2_entry_r.queued_end - s2_entry_r.snd_nxt;
+  assign s2_to_limit = s2_entry_r.snd_limit - s2_entry_r.snd_nxt;
+  assign s2_sendable = (s2_to_end < s2_to_limit) ? s2_to_end : s2_to_limit;
+  assign s2_data_wire = (s2_entry_r.rtx_pending || !s2_data_avail ||
+                         s2_sendable >= seq_t'(PACE_MAX_PAYLOAD)) ?
+      PACE_BYTES_W'(PACE_FULL_WIRE_BYTES) :
+      s2_sendable[PACE_BYTES_W-1:0] + PACE_BYTES_W'(PACE_OVERHEAD_BYTES);
+
   always_comb begin
-    grant_nxt = '0;
-    grant_nxt.conn = conn_id_t'(s2_conn_r);
-    grant_nxt.inc = s2_entry_r.inc;
-    grant_nxt.kind = s2_grant_ctrl ? GRANT_CTRL : GRANT_DATA;
-    grant_nxt.ctrl = s2_grant_ctrl ? s2_entry_r.ctrl : '0;
+    grant_req = '0;
+    grant_req.grant.conn = conn_id_t'(s2_conn_r);
+    grant_req.grant.inc = s2_entry_r.inc;
+    grant_req.grant.kind = s2_grant_ctrl ? GRANT_CTRL : (s2_paced ? GRANT_PACED : GRANT_DATA);
+    grant_req.grant.ctrl = s2_grant_ctrl ? s2_entry_r.ctrl : '0;
+    grant_req.ideal = s2_entry_r.pace_ideal;
+    grant_req.wire_bytes = s2_grant_ctrl ? PACE_BYTES_W'(PACE_CTRL_WIRE_BYTES) : s2_data_wire;
   end
 
   assign grant_push = s2_grant_ctrl || s2_grant_data;
 
-  logic [GRANT_W-1:0] grant_out_bits;
-
-  bmj_fifo #(
-      .WIDTH(GRANT_W),
-      .DEPTH(GRANT_DEPTH)
-  ) u_grant_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(grant_push),
-      .o_ready(grant_in_ready),
-      .i_data (grant_nxt),
-      .o_valid(o_grant_valid),
-      .i_ready(i_grant_ready),
-      .o_data (grant_out_bits),
-      .o_count(grant_count)
+  bmj_tx_sched_resv #(
+      .GRANT_DEPTH(GRANT_DEPTH)
+  ) u_resv (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_now_ns     (now_r),
+      .i_now_lead_ns(now_lead_r),
+      .i_req_valid  (grant_push),
+      .i_req        (grant_req),
+      .o_req_ready  (grant_req_ready),
+      .o_count      (grant_count),
+      .o_open       (resv_open),
+      .o_grant_valid(o_grant_valid),
+      .i_grant_ready(i_grant_ready),
+      .o_grant      (o_grant),
+      .o_next_valid (o_next_resv_valid),
+      .o_next_ns    (o_next_resv_ns)
   );
 
-  assign o_grant = grant_t'(grant_out_bits);
-
-  // Pacing inputs are kept in the table but the calendar is not built yet
+  // Only the lead and the enable are read from the configuration here
   logic unused_inputs;
-  assign unused_inputs = ^{i_cfg, i_time_ns};
+  assign unused_inputs = ^{i_cfg, i_time_ns[63:PACE_NS_W]};
 
   // Checks
 `ifndef SYNTHESIS
-  a_ctrl_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctrl_head_valid |-> !ctrl_empty);
-  a_flight_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s2_flight_end_r |-> (round_flight_r[s2_flight_round_r] != '0));
-  a_w_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_in_valid |-> w_in_ready);
-  a_build_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_build_msg_valid |-> (build_in_ready && int'(build_count) < BUILD_DEPTH));
   a_grant_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_push |-> grant_in_ready);
-  a_pair_same_conn :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_rx_msg_valid && i_tx_msg_valid) |-> (i_rx_msg.conn == i_tx_msg.conn));
-  a_grant_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_grant_valid && !i_grant_ready) |=> (o_grant_valid && $stable(
-      o_grant
-  )));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_push |-> grant_req_ready);
   a_one_grant_per_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s2_grant_ctrl && s2_grant_data));
   a_no_ops_in_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_active_r |-> !s1_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_active |-> !s1_valid_r);
   a_barrier_ack_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_barrier_ack |=> !o_barrier_ack);
+  a_paced_grant_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s2_grant_data && s2_paced) |-> s2_entry_r.pace_due);
+  a_cal_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cal_insert |-> !s2_entry_r.in_cal);
 `endif
 
 endmodule

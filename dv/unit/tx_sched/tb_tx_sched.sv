@@ -6,7 +6,7 @@ module tb_tx_sched;
   localparam int QUANTUM = 1514;
   localparam int MAX_SEG = 1448;
   localparam int N_ACTIVE = 24;
-  localparam int WATCHDOG = 400000;
+  localparam int WATCHDOG = 1000000;
 
   logic clk;
   logic rst_n;
@@ -25,6 +25,8 @@ module tb_tx_sched;
   logic barrier_valid;
   barrier_req_t barrier;
   logic barrier_ack;
+  logic [63:0] time_ns;
+  longint time_ps;
 
   bmj_tx_sched #(
       .N_CONN(N_CONN),
@@ -34,7 +36,7 @@ module tb_tx_sched;
       .i_rst_n          (rst_n),
       .o_init_done      (init_done),
       .i_cfg            (cfg),
-      .i_time_ns        (64'd0),
+      .i_time_ns        (time_ns),
       .i_rx_msg_valid   (rx_valid),
       .i_rx_msg         (rx_msg),
       .i_tx_msg_valid   (tx_valid),
@@ -45,6 +47,8 @@ module tb_tx_sched;
       .o_grant_valid    (grant_valid),
       .i_grant_ready    (grant_ready),
       .o_grant          (grant),
+      .o_next_resv_valid(),
+      .o_next_resv_ns   (),
       .i_barrier_valid  (barrier_valid),
       .i_barrier        (barrier),
       .o_barrier_ack    (barrier_ack)
@@ -271,6 +275,12 @@ module tb_tx_sched;
   endtask
 
   // Drive and sample
+  // Time input at 480 MHz
+  always @(posedge clk) begin
+    time_ps <= time_ps + 2083;
+    time_ns <= 64'(time_ps / 1000);
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) fail("watchdog");
@@ -531,6 +541,9 @@ module tb_tx_sched;
   initial begin
     rst_n = 1'b0;
     cfg = '0;
+    cfg.pace_lead_ns = 16'd1200;
+    time_ps = 0;
+    time_ns = '0;
     rx_valid = 1'b0;
     tx_valid = 1'b0;
     build_valid = 1'b0;
@@ -562,6 +575,7 @@ module tb_tx_sched;
     phase_barrier();
     phase_random();
 
+    $display("finished at cycle %0d", cycle);
     $display("TEST PASSED");
     $finish;
   end

@@ -1,0 +1,78 @@
+// Types and pacing constants of the transmit scheduler
+package bmj_tx_sched_pkg;
+  import bmj_pkg::*;
+
+  localparam int DEFICIT_W = 18;
+  localparam int CHARGE_W = 16;
+
+  // Pacing time is nanoseconds with a 16-bit fraction, and 40 integer bits as in depart_ns
+  localparam int PACE_NS_W = 40;
+  localparam int PACE_FRAC_W = 16;
+  localparam int PACE_T_W = PACE_NS_W + PACE_FRAC_W;
+  localparam int PACE_RATE_W = 32;
+  localparam int PACE_BYTES_W = 16;
+
+  // Rate conversion: ns per byte (Q16) = ps per byte * 67,109 / 1,024
+  localparam int PACE_PS_TO_Q16 = 67109;
+  localparam int PACE_PS_SHIFT = 10;
+
+  // Bytes on the wire beyond the TCP payload: Ethernet, IPv4, TCP with
+  // timestamps, FCS, preamble and gap
+  localparam int PACE_OVERHEAD_BYTES = 90;
+  localparam int PACE_FULL_WIRE_BYTES = 1538;
+  localparam int PACE_CTRL_WIRE_BYTES = 142;
+  localparam int PACE_MAX_PAYLOAD = PACE_FULL_WIRE_BYTES - PACE_OVERHEAD_BYTES;
+
+  // Wire time at 100 Gb/s is 0.08 ns per byte, 5,243 in Q16 (rounded up)
+  localparam int WIRE_Q16_PER_BYTE = 5243;
+
+  typedef logic [PACE_T_W-1:0] pace_t;
+  typedef logic [PACE_NS_W-1:0] pace_ns_t;
+
+  typedef struct packed {
+    logic valid;
+    inc_t inc;
+    seq_t snd_limit;
+    seq_t snd_nxt;
+    seq_t queued_end;
+    logic [EPOCH_W-1:0] epoch;
+    logic rtx_pending;
+    logic blocked;
+    logic in_flight;
+    logic flight_data;
+    logic flight_round;
+    ctrl_bits_t ctrl;
+    logic [DEFICIT_W-1:0] deficit;
+    logic in_ctrl_list;
+    logic in_data_list;
+    logic pace_en;
+    logic [PACE_RATE_W-1:0] pace_rate;
+    pace_t pace_ideal;
+    logic pace_idle;
+    logic in_cal;
+    logic pace_due;
+  } entry_t;
+
+  typedef enum logic [2:0] {
+    OP_NONE = 3'd0,
+    OP_MSG = 3'd1,
+    OP_POP_CTRL = 3'd2,
+    OP_POP_DATA = 3'd3,
+    OP_BARRIER = 3'd4,
+    OP_CAL = 3'd5
+  } op_e;
+
+  typedef enum logic [1:0] {
+    SRC_RX = 2'd0,
+    SRC_TX = 2'd1,
+    SRC_BUILD = 2'd2
+  } src_e;
+
+  // A grant on its way to the reservation stage
+  typedef struct packed {
+    grant_t grant;
+    pace_t ideal;
+    logic [PACE_BYTES_W-1:0] wire_bytes;
+  } grant_req_t;
+
+endpackage

@@ -1,0 +1,191 @@
+// Wire-time reservations of the transmit scheduler
+//
+// Every grant books the port from its departure for its wire time. A paced
+// grant departs at the later of its ideal departure and the end of the previous
+// booking, and every other grant at the later of now and that end. The stage
+// takes a grant every other cycle, because the next departure needs the end
+// just booked. Paced bookings are kept until they end, for the output gate.
+module bmj_tx_sched_resv
+  import bmj_pkg::*;
+  import bmj_tx_sched_pkg::*;
+#(
+    parameter  int GRANT_DEPTH   = 4,
+    parameter  int PACED_DEPTH   = 32,
+    localparam int GRANT_COUNT_W = $clog2(GRANT_DEPTH + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input pace_ns_t i_now_ns,
+    input pace_ns_t i_now_lead_ns,
+    input logic i_req_valid,
+    input grant_req_t i_req,
+    output logic o_req_ready,
+    output logic [GRANT_COUNT_W-1:0] o_count,
+    output logic o_open,
+    output logic o_grant_valid,
+    input logic i_grant_ready,
+    output grant_t o_grant,
+    output logic o_next_valid,
+    output pace_ns_t o_next_ns
+);
+
+  localparam int REQ_W = $bits(grant_req_t);
+  localparam int PACED_COUNT_W = $clog2(PACED_DEPTH + 1);
+
+  typedef struct packed {
+    pace_ns_t start;
+    pace_ns_t finish;
+  } booking_t;
+
+  // Grants waiting for a booking
+  logic [REQ_W-1:0] head_bits;
+  grant_req_t head;
+  logic head_valid;
+  logic fifo_ready;
+  logic [GRANT_COUNT_W-1:0] fifo_count;
+  logic take;
+
+  bmj_fifo #(
+      .WIDTH(REQ_W),
+      .DEPTH(GRANT_DEPTH)
+  ) u_req_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_req_valid),
+      .o_ready(fifo_ready),
+      .i_data (i_req),
+      .o_valid(head_valid),
+      .i_ready(take),
+      .o_data (head_bits),
+      .o_count(fifo_count)
+  );
+
+  assign head = grant_req_t'(head_bits);
+  assign o_req_ready = fifo_ready;
+
+  // Departure
+  pace_t res_end_r;
+  pace_t floor_q;
+  pace_t depart;
+  logic book_valid_r;
+  grant_t book_grant_r;
+  pace_t book_depart_r;
+  pace_t book_wire_r;
+  logic paced_room;
+  logic [PACED_COUNT_W-1:0] paced_count;
+  logic out_free;
+
+  assign out_free = !o_grant_valid || i_grant_ready;
+  assign paced_room = int'(paced_count) < PACED_DEPTH - 1;
+  assign take = head_valid && !book_valid_r && out_free && paced_room;
+  assign floor_q = (head.grant.kind == GRANT_PACED) ? head.ideal : {i_now_ns, PACE_FRAC_W'(0)};
+  assign depart = (floor_q > res_end_r) ? floor_q : res_end_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      book_valid_r <= 1'b0;
+    end else begin
+      book_valid_r <= take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      book_grant_r <= head.grant;
+      book_depart_r <= depart;
+      book_wire_r <= pace_t'(32'(head.wire_bytes) * 32'(WIRE_Q16_PER_BYTE));
+    end
+  end
+
+  // Booking
+  pace_t book_end;
+
+  assign book_end = book_depart_r + book_wire_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_end_r <= '0;
+      o_grant_valid <= 1'b0;
+      o_grant <= '0;
+    end else begin
+      if (book_valid_r) begin
+        res_end_r <= book_end;
+        o_grant_valid <= 1'b1;
+        o_grant <= book_grant_r;
+        o_grant.depart_ns <= book_depart_r[PACE_T_W-1:PACE_FRAC_W];
+      end else if (i_grant_ready) begin
+        o_grant_valid <= 1'b0;
+      end
+    end
+  end
+
+  assign o_count = GRANT_COUNT_W'(int'(fifo_count) + int'(book_valid_r) + int'(o_grant_valid));
+
+  // The pipeline may pop one more grant while the wire is booked up to a lead
+  // ahead. Holding pops until the last booking is seen keeps the overshoot to
+  // one frame, so a control request never waits behind a burst of bookings.
+  pace_ns_t ahead;
+  logic within_lead_r;
+  logic booked_last_r;
+
+  assign ahead = res_end_r[PACE_T_W-1:PACE_FRAC_W] - i_now_lead_ns;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      within_lead_r <= 1'b0;
+      booked_last_r <= 1'b0;
+    end else begin
+      within_lead_r <= ahead[PACE_NS_W-1] || (ahead == '0);
+      booked_last_r <= book_valid_r;
+    end
+  end
+
+  assign o_open = within_lead_r && !booked_last_r && !book_valid_r && !head_valid;
+
+  // Paced bookings not yet over
+  booking_t booking_in;
+  booking_t booking_head;
+  logic [$bits(booking_t)-1:0] booking_head_bits;
+  logic booking_in_ready;
+  logic booking_over;
+  pace_ns_t since_finish;
+
+  assign booking_in.start = book_depart_r[PACE_T_W-1:PACE_FRAC_W];
+  assign booking_in.finish = book_end[PACE_T_W-1:PACE_FRAC_W];
+  assign booking_head = booking_t'(booking_head_bits);
+  assign since_finish = i_now_ns - booking_head.finish;
+  assign booking_over = o_next_valid && !since_finish[PACE_NS_W-1];
+
+  bmj_fifo #(
+      .WIDTH($bits(booking_t)),
+      .DEPTH(PACED_DEPTH)
+  ) u_paced (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(book_valid_r && book_grant_r.kind == GRANT_PACED),
+      .o_ready(booking_in_ready),
+      .i_data (booking_in),
+      .o_valid(o_next_valid),
+      .i_ready(booking_over),
+      .o_data (booking_head_bits),
+      .o_count(paced_count)
+  );
+
+  assign o_next_ns = booking_head.start;
+
+  // Checks
+`ifndef SYNTHESIS
+  a_req_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> fifo_ready);
+  a_paced_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (book_valid_r && book_grant_r.kind == GRANT_PACED) |-> booking_in_ready);
+  a_grant_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_grant_valid && !i_grant_ready) |=> (o_grant_valid && $stable(o_grant)));
+  a_bookings_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      book_valid_r |-> (book_depart_r >= res_end_r));
+`endif
+
+endmodule
