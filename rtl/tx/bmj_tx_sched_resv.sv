@@ -93,7 +93,8 @@ module bmj_tx_sched_resv
     if (take) begin
       book_grant_r <= head.grant;
       book_depart_r <= depart;
-      book_wire_r <= pace_t'(32'(head.wire_bytes) * 32'(WIRE_Q16_PER_BYTE));
+      book_wire_r <= pace_t'(32'(head.wire_bytes) * 32'(WIRE_Q16_PER_BYTE)) +
+          ((head.grant.kind == GRANT_PACED) ? '0 : (pace_t'(UNPACED_SLACK_NS) << PACE_FRAC_W));
     end
   end
 

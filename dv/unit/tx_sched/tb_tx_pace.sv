@@ -1,0 +1,654 @@
+// Pacing testbench of bmj_tx_sched and bmj_tx_gate with a wire model and a booking model
+module tb_tx_pace;
+  import bmj_pkg::*;
+
+  localparam int N_CONN = 64;
+  localparam int LEAD_NS = 1200;
+  localparam int MSS = 1448;
+  localparam int HDR_BYTES = 66;
+  localparam int OVERHEAD = 90;
+  localparam int FULL_WIRE = 1538;
+  localparam int CTRL_WIRE = 142;
+  localparam int CTRL_FRAME = 66;
+  localparam longint WIRE_Q16_PER_BYTE = 5243;
+  localparam longint PS_TO_Q16 = 67109;
+  localparam int CYCLE_PS = 2083;
+  localparam int ANCHOR_WINDOW_NS = 200;
+  localparam int UNPACED_SLACK_NS = 24;
+  localparam int RATE_SKIP_NS = 50_000;
+
+  logic clk;
+  logic rst_n;
+  logic init_done;
+  cfg_t cfg;
+  logic [63:0] time_ns;
+  longint time_ps;
+  logic rx_valid;
+  sched_msg_t rx_msg;
+  logic tx_valid;
+  sched_msg_t tx_msg;
+  logic space_ok;
+  logic grant_valid;
+  grant_t grant;
+  logic next_valid;
+  logic [39:0] next_ns;
+  logic barrier_ack;
+
+  bmj_tx_sched #(
+      .N_CONN(N_CONN)
+  ) dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .o_init_done      (init_done),
+      .i_cfg            (cfg),
+      .i_time_ns        (time_ns),
+      .i_rx_msg_valid   (rx_valid),
+      .i_rx_msg         (rx_msg),
+      .i_tx_msg_valid   (tx_valid),
+      .i_tx_msg         (tx_msg),
+      .i_build_msg_valid(1'b0),
+      .i_build_msg      ('0),
+      .o_space_ok       (space_ok),
+      .o_grant_valid    (grant_valid),
+      .i_grant_ready    (1'b1),
+      .o_grant          (grant),
+      .o_next_resv_valid(next_valid),
+      .o_next_resv_ns   (next_ns),
+      .i_barrier_valid  (1'b0),
+      .i_barrier        ('0),
+      .o_barrier_ack    (barrier_ack)
+  );
+
+  // One gate per queue head of the mux: the earliest paced segment, and the
+  // control or unpaced segment next in line
+  logic paced_cand_valid;
+  logic [15:0] paced_cand_len;
+  logic [39:0] paced_cand_depart;
+  logic paced_ok;
+  logic other_cand_valid;
+  logic [15:0] other_cand_len;
+  logic other_ok;
+
+  bmj_tx_gate u_gate_paced (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_time_ns        (time_ns),
+      .i_next_resv_valid(next_valid),
+      .i_next_resv_ns   (next_ns),
+      .i_cand_valid     (paced_cand_valid),
+      .i_cand_len       (paced_cand_len),
+      .i_cand_paced     (1'b1),
+      .i_cand_depart_ns (paced_cand_depart),
+      .o_start_ok       (paced_ok)
+  );
+
+  bmj_tx_gate u_gate_other (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_time_ns        (time_ns),
+      .i_next_resv_valid(next_valid),
+      .i_next_resv_ns   (next_ns),
+      .i_cand_valid     (other_cand_valid),
+      .i_cand_len       (other_cand_len),
+      .i_cand_paced     (1'b0),
+      .i_cand_depart_ns ('0),
+      .o_start_ok       (other_ok)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Connection model
+  typedef struct {
+    bit live;
+    inc_t inc;
+    seq_t snd_nxt;
+    seq_t snd_limit;
+    seq_t queued_end;
+    ctrl_bits_t ctrl;
+    bit paced;
+    int ps_per_byte;
+    longint rate_q16;
+    longint ideal_q16;
+    bit anchored;
+    longint kick_ns;
+    bit in_flight;
+    int grants;
+    int ctrl_grants;
+    longint last_ctrl_req_ns;
+    bit ctrl_waiting;
+    longint first_start_ns;
+    longint last_start_ns;
+    longint wire_bytes_between;
+    int starts;
+    longint prev_depart_ns;
+  } conn_t;
+
+  conn_t conns[N_CONN];
+
+  // Built segments waiting in the store
+  typedef struct {
+    int conn;
+    bit paced;
+    bit ctrl;
+    int frame_len;
+    longint ready_ns;
+    longint depart_ns;
+    longint model_depart_q16;
+    int id;
+  } seg_t;
+
+  seg_t store[$];
+
+  typedef struct {
+    longint due_ns;
+    sched_msg_t msg;
+  } pending_t;
+
+  pending_t fb_q[$];
+  sched_msg_t rx_q[$];
+
+  longint res_end_q16;
+  longint wire_free_ps;
+  int seg_ids;
+  int paced_cand_id;
+  int other_cand_id;
+  int paced_eval_id;
+  int other_eval_id;
+  bit paced_eval_valid;
+  bit other_eval_valid;
+  int paced_checked;
+  int anchors;
+  int bumped;
+  int unanchored_bumped;
+  longint worst_bump_ns;
+  longint rate_from_ns;
+  int worst_late_ns;
+  int unpaced_starts;
+  int ctrl_starts;
+  int paced_starts;
+  int ctrl_worst_ns;
+  string phase;
+
+  task automatic fail(input string what);
+    $display("TEST FAILED: %s (time %0d ns)", what, time_ns);
+    $fatal(1, "TEST FAILED");
+  endtask
+
+  function automatic longint now_ns();
+    return longint'(time_ns);
+  endfunction
+
+  function automatic sched_msg_t base_msg(input int c, input sched_op_e op);
+    sched_msg_t m;
+    m = '0;
+    m.op = op;
+    m.conn = conn_id_t'(c);
+    m.inc = conns[c].inc;
+    return m;
+  endfunction
+
+  function automatic int sendable(input int c);
+    seq_t to_end;
+    seq_t to_limit;
+    to_end   = conns[c].queued_end - conns[c].snd_nxt;
+    to_limit = conns[c].snd_limit - conns[c].snd_nxt;
+    if (to_end[31] || to_limit[31]) return 0;
+    return (int'(to_end) < int'(to_limit)) ? int'(to_end) : int'(to_limit);
+  endfunction
+
+  // Rate as the specification states it: ns per byte in Q16
+  function automatic longint rate_of(input int ps_per_byte);
+    return (longint'(ps_per_byte) * PS_TO_Q16) >> 10;
+  endfunction
+
+  task automatic open_conn(input int c, input int ps_per_byte);
+    sched_msg_t m;
+    conns[c] = '{default: 0};
+    conns[c].live = 1;
+    conns[c].inc = conns[c].inc + 1'b1;
+    conns[c].snd_nxt = 32'h1000 * c;
+    conns[c].snd_limit = conns[c].snd_nxt + 32'd100_000_000;
+    conns[c].queued_end = conns[c].snd_nxt;
+    conns[c].paced = (ps_per_byte != 0);
+    conns[c].ps_per_byte = ps_per_byte;
+    conns[c].rate_q16 = rate_of(ps_per_byte);
+    conns[c].prev_depart_ns = -1;
+    m = base_msg(c, SM_INIT);
+    m.snd_nxt = conns[c].snd_nxt;
+    m.snd_limit = conns[c].snd_limit;
+    m.queued_end = conns[c].queued_end;
+    m.pace_en = conns[c].paced;
+    m.pace_ps_per_byte = 24'(ps_per_byte);
+    fb_q.push_back('{due_ns: 0, msg: m});
+  endtask
+
+  task automatic queue_data(input int c, input int bytes);
+    sched_msg_t m;
+    if (sendable(c) == 0 && !conns[c].in_flight) begin
+      conns[c].anchored = 0;
+      conns[c].ideal_q16 = 0;
+      conns[c].kick_ns = now_ns();
+    end
+    conns[c].queued_end = conns[c].queued_end + seq_t'(bytes);
+    m = base_msg(c, SM_QUEUED);
+    m.queued_end = conns[c].queued_end;
+    rx_q.push_back(m);
+  endtask
+
+  task automatic request_ack(input int c);
+    sched_msg_t m;
+    conns[c].ctrl.ack = 1'b1;
+    if (!conns[c].ctrl_waiting) begin
+      conns[c].ctrl_waiting = 1;
+      conns[c].last_ctrl_req_ns = now_ns();
+    end
+    m = base_msg(c, SM_CTRL);
+    m.ctrl.ack = 1'b1;
+    rx_q.push_back(m);
+  endtask
+
+  // Booking model: every grant books the wire from its departure, in grant order
+  task automatic book(input grant_t g, input longint seen_ns);
+    int c;
+    longint depart_q16;
+    longint floor_ns;
+    int bytes;
+    longint kick_ideal;
+    c = int'(g.conn);
+    floor_ns = res_end_q16 >>> 16;
+    if (g.kind == GRANT_PACED) begin
+      if (longint'(g.depart_ns) < floor_ns)
+        fail($sformatf("connection %0d departs %0d, inside the booking ending %0d", c, g.depart_ns,
+                       floor_ns));
+      if (!conns[c].anchored) begin
+        // Until a departure shows the ideal time, the model holds only the steps
+        // since the kick. The ideal time at the kick is now plus the lead, an
+        // integer, so the first departure not bumped gives it exactly.
+        if (longint'(g.depart_ns) == floor_ns) begin
+          depart_q16 = res_end_q16;
+          unanchored_bumped++;
+        end else begin
+          kick_ideal = longint'(g.depart_ns) - (conns[c].ideal_q16 >>> 16);
+          if (kick_ideal < conns[c].kick_ns + LEAD_NS)
+            fail($sformatf("connection %0d ideal time %0d, before its kick %0d plus the lead", c,
+                           kick_ideal, conns[c].kick_ns));
+          if (kick_ideal > conns[c].kick_ns + LEAD_NS + ANCHOR_WINDOW_NS)
+            fail($sformatf("connection %0d ideal time %0d, too late after its kick %0d", c,
+                           kick_ideal, conns[c].kick_ns));
+          conns[c].ideal_q16 = (kick_ideal <<< 16) + conns[c].ideal_q16;
+          conns[c].anchored = 1;
+          anchors++;
+          depart_q16 = conns[c].ideal_q16;
+        end
+      end else begin
+        depart_q16 = (conns[c].ideal_q16 > res_end_q16) ? conns[c].ideal_q16 : res_end_q16;
+        if (conns[c].ideal_q16 < res_end_q16) begin
+          bumped++;
+          if (((res_end_q16 - conns[c].ideal_q16) >>> 16) > worst_bump_ns)
+            worst_bump_ns = (res_end_q16 - conns[c].ideal_q16) >>> 16;
+        end
+        if ((depart_q16 >>> 16) != longint'(g.depart_ns) &&
+            (depart_q16 >>> 16) + 1 != longint'(g.depart_ns) &&
+            (depart_q16 >>> 16) != longint'(g.depart_ns) + 1)
+          fail($sformatf("connection %0d paced departure %0d, model %0d", c, g.depart_ns,
+                         depart_q16 >>> 16));
+        paced_checked++;
+      end
+      // No burst after idle: a departure never comes sooner than the programmed gap
+      if (phase == "r5" && conns[c].prev_depart_ns >= 0 && conns[c].anchored &&
+          (longint'(g.depart_ns) - conns[c].prev_depart_ns) * 1000 <
+          longint'(FULL_WIRE) * conns[c].ps_per_byte - 16000)
+        fail($sformatf("connection %0d departures %0d and %0d closer than its rate", c,
+                       conns[c].prev_depart_ns, g.depart_ns));
+      conns[c].prev_depart_ns = longint'(g.depart_ns);
+      bytes = FULL_WIRE;
+    end else begin
+      if (g.kind == GRANT_CTRL) bytes = CTRL_WIRE;
+      else bytes = (sendable(c) >= MSS) ? FULL_WIRE : sendable(c) + OVERHEAD;
+      if (longint'(g.depart_ns) == floor_ns) begin
+        depart_q16 = res_end_q16;
+      end else begin
+        // The scheduler books an unpaced grant at its own time when the wire is free
+        if (longint'(g.depart_ns) < floor_ns || longint'(g.depart_ns) > seen_ns ||
+            longint'(g.depart_ns) < seen_ns - 12)
+          fail($sformatf("unpaced departure %0d, booking end %0d, seen at %0d", g.depart_ns,
+                         floor_ns, seen_ns));
+        depart_q16 = longint'(g.depart_ns) <<< 16;
+      end
+    end
+    res_end_q16 = depart_q16 + longint'(bytes) * WIRE_Q16_PER_BYTE;
+    if (g.kind != GRANT_PACED) res_end_q16 += longint'(UNPACED_SLACK_NS) <<< 16;
+  endtask
+
+  // What the transmit compute does with a grant
+  task automatic run_grant(input grant_t g);
+    int c;
+    int seg;
+    sched_msg_t m;
+    seg_t s;
+    c = int'(g.conn);
+    if (!conns[c].live || g.inc != conns[c].inc) fail("grant for a dead connection");
+    if (conns[c].in_flight) fail($sformatf("second grant in flight for %0d", c));
+    if (conns[c].paced != (g.kind == GRANT_PACED) && g.kind != GRANT_CTRL)
+      fail($sformatf("grant kind %0d for connection %0d", g.kind, c));
+    book(g, now_ns());
+    conns[c].grants++;
+    m = base_msg(c, SM_LIMIT);
+    m.snd_limit = conns[c].snd_limit;
+    m.queued_end = conns[c].queued_end;
+    s = '{default: 0};
+    s.conn = c;
+    s.id = seg_ids++;
+    s.depart_ns = longint'(g.depart_ns);
+    if (g.kind == GRANT_CTRL) begin
+      conns[c].ctrl_grants++;
+      conns[c].ctrl.ack = 1'b0;
+      m.ctrl = g.ctrl;
+      s.ctrl = 1;
+      s.frame_len = CTRL_FRAME;
+      s.ready_ns = now_ns() + 40;
+      if (now_ns() - conns[c].last_ctrl_req_ns > ctrl_worst_ns)
+        ctrl_worst_ns = int'(now_ns() - conns[c].last_ctrl_req_ns);
+      conns[c].ctrl_waiting = 0;
+      m.snd_nxt = conns[c].snd_nxt;
+    end else begin
+      seg = sendable(c);
+      if (seg > MSS) seg = MSS;
+      if (seg == 0) begin
+        m.op = SM_INELIGIBLE;
+      end else begin
+        conns[c].snd_nxt = conns[c].snd_nxt + seq_t'(seg);
+        if (g.kind == GRANT_PACED) begin
+          conns[c].ideal_q16 = conns[c].ideal_q16 + longint'(seg + OVERHEAD) * conns[c].rate_q16;
+          s.paced = 1;
+        end
+        s.frame_len = seg + HDR_BYTES;
+        s.ready_ns = now_ns() + 300 + $urandom_range(0, 500);
+      end
+      m.snd_nxt = conns[c].snd_nxt;
+    end
+    conns[c].in_flight = 1;
+    if (s.frame_len != 0) store.push_back(s);
+    fb_q.push_back('{due_ns: now_ns() + 20 + $urandom_range(0, 30), msg: m});
+  endtask
+
+  // Wire start of one segment. The MAC model takes a frame in the cycle before
+  // the wire frees and starts it at the instant the wire frees, as a MAC with a
+  // small transmit FIFO would.
+  task automatic start_seg(input int idx);
+    seg_t s;
+    int c;
+    longint late;
+    longint start_ps;
+    longint start_ns;
+    s = store[idx];
+    c = s.conn;
+    store.delete(idx);
+    start_ps = (longint'(time_ps) > wire_free_ps) ? longint'(time_ps) : wire_free_ps;
+    start_ns = start_ps / 1000;
+    wire_free_ps = start_ps + longint'(s.frame_len + 24) * 80;
+    if (s.paced) begin
+      late = start_ns - s.depart_ns;
+      if (late < 0) fail($sformatf("paced segment of %0d started %0d ns early", c, -late));
+      if (late > 16)
+        fail($sformatf("paced segment of %0d started %0d ns after its departure %0d", c, late,
+                       s.depart_ns));
+      if (int'(late) > worst_late_ns) worst_late_ns = int'(late);
+      // The rate is measured from the first start after rate_from_ns, past the
+      // bookings of the connections that all start together
+      if (start_ns >= rate_from_ns) begin
+        if (conns[c].starts == 0) conns[c].first_start_ns = start_ns;
+        else conns[c].wire_bytes_between += longint'(s.frame_len - HDR_BYTES + OVERHEAD);
+        conns[c].last_start_ns = start_ns;
+        conns[c].starts++;
+      end
+      paced_starts++;
+    end else if (s.ctrl) begin
+      ctrl_starts++;
+    end else begin
+      unpaced_starts++;
+    end
+  endtask
+
+  function automatic int find_seg(input int id);
+    foreach (store[i]) if (store[i].id == id) return i;
+    return -1;
+  endfunction
+
+  // Time at 480 MHz
+  always @(posedge clk) begin
+    time_ps <= time_ps + CYCLE_PS;
+    time_ns <= 64'((time_ps + CYCLE_PS) / 1000);
+  end
+
+  // Messages, grants and the mux
+  always @(posedge clk) begin
+    int idx;
+    int best;
+    rx_valid <= 1'b0;
+    tx_valid <= 1'b0;
+    if (rst_n && init_done) begin
+      if (grant_valid) run_grant(grant);
+
+      if (fb_q.size() != 0 && fb_q[0].due_ns <= now_ns() && space_ok) begin
+        tx_valid <= 1'b1;
+        tx_msg <= fb_q[0].msg;
+        if (fb_q[0].msg.op != SM_INIT) conns[int'(fb_q[0].msg.conn)].in_flight = 0;
+        void'(fb_q.pop_front());
+      end else if (rx_q.size() != 0 && space_ok) begin
+        rx_valid <= 1'b1;
+        rx_msg   <= rx_q.pop_front();
+      end
+
+      // The gate verdicts are for the candidates it sampled at the last edge
+      if (wire_free_ps <= longint'(time_ps) + CYCLE_PS) begin
+        idx = (paced_eval_valid && paced_ok) ? find_seg(paced_eval_id) : -1;
+        if (idx >= 0) begin
+          start_seg(idx);
+        end else begin
+          idx = (other_eval_valid && other_ok) ? find_seg(other_eval_id) : -1;
+          if (idx >= 0) start_seg(idx);
+        end
+      end
+      paced_eval_valid = paced_cand_valid;
+      paced_eval_id = paced_cand_id;
+      other_eval_valid = other_cand_valid;
+      other_eval_id = other_cand_id;
+
+      // Next candidates: the paced segment departing first, and control ahead of unpaced data
+      paced_cand_valid <= 1'b0;
+      other_cand_valid <= 1'b0;
+      best = -1;
+      foreach (store[i]) begin
+        if (store[i].paced && store[i].ready_ns <= now_ns() &&
+            (best < 0 || store[i].depart_ns < store[best].depart_ns))
+          best = i;
+      end
+      if (best >= 0) begin
+        paced_cand_valid <= 1'b1;
+        paced_cand_len <= 16'(store[best].frame_len);
+        paced_cand_depart <= 40'(store[best].depart_ns);
+        paced_cand_id <= store[best].id;
+      end
+      best = -1;
+      foreach (store[i]) begin
+        if (!store[i].paced && store[i].ready_ns <= now_ns() &&
+            (best < 0 || (store[i].ctrl && !store[best].ctrl)))
+          best = i;
+      end
+      if (best >= 0) begin
+        other_cand_valid <= 1'b1;
+        other_cand_len <= 16'(store[best].frame_len);
+        other_cand_id <= store[best].id;
+      end
+    end
+  end
+
+  task automatic wait_ns(input longint ns);
+    longint end_ns;
+    end_ns = now_ns() + ns;
+    while (now_ns() < end_ns) @(posedge clk);
+  endtask
+
+  task automatic settle();
+    while (fb_q.size() != 0 || rx_q.size() != 0) @(posedge clk);
+    wait_ns(100);
+  endtask
+
+  // Long-run rate of every paced connection against its programmed rate
+  task automatic check_rates(input int first, input int last);
+    real expect_ns;
+    real got_ns;
+    real err;
+    real worst_err;
+    worst_err = 0.0;
+    for (int c = first; c <= last; c++) begin
+      if (conns[c].starts < 10) fail($sformatf("connection %0d sent only %0d paced segments", c, conns[c].starts));
+      expect_ns = real'(conns[c].wire_bytes_between) * real'(conns[c].ps_per_byte) / 1000.0;
+      got_ns = real'(conns[c].last_start_ns - conns[c].first_start_ns);
+      err = (got_ns - expect_ns) / expect_ns;
+      if (err < 0.0) err = -err;
+      if (err > worst_err) worst_err = err;
+      if (err > 0.001)
+        fail($sformatf("connection %0d rate off by %f%% (%0.0f ns against %0.0f ns)", c, err * 100.0,
+                       got_ns, expect_ns));
+    end
+    $display("%s: worst long-run rate error %f%% over connections %0d to %0d", phase, worst_err * 100.0,
+             first, last);
+  endtask
+
+  // Several rates from 1 to 60 Gb/s at once, with unpaced bulk and control, on an unsaturated link
+  task automatic phase_steady();
+    int ps[$];
+    int c;
+    // 60, 10, 4 x 2.5 and 8 x 1 Gb/s paced, 88 Gb/s in all
+    ps.push_back(133);
+    ps.push_back(800);
+    repeat (4) ps.push_back(3200);
+    repeat (8) ps.push_back(8000);
+    foreach (ps[i]) open_conn(i, ps[i]);
+    open_conn(20, 0);
+    open_conn(21, 0);
+    settle();
+    foreach (ps[i]) queue_data(i, 100_000_000);
+    rate_from_ns = now_ns() + RATE_SKIP_NS;
+    // Unpaced bulk at about 4 Gb/s, and an ACK request about every 2 us
+    for (int step = 0; step < 200; step++) begin
+      queue_data(20 + (step % 2), MSS);
+      request_ack(20 + int'($urandom_range(0, 1)));
+      c = int'($urandom_range(0, ps.size() - 1));
+      request_ack(c);
+      wait_ns(2 * 1538 * 8 / 4);
+    end
+    $display("%s: %0d paced departures checked against the model, %0d anchors, %0d bumped, %0d bumped before an anchor",
+             phase, paced_checked, anchors, bumped, unanchored_bumped);
+    $display("%s: %0d paced, %0d unpaced and %0d control starts, worst paced start %0d ns after departure",
+             phase, paced_starts, unpaced_starts, ctrl_starts, worst_late_ns);
+    $display("%s: worst bump of a departure past its ideal time %0d ns", phase, worst_bump_ns);
+    if (paced_checked < 10 * anchors) fail("too few paced departures checked exactly");
+    if (unpaced_starts < 100) fail("unpaced bulk did not reach the wire");
+    if (ctrl_starts < 200) fail("control segments did not reach the wire");
+    check_rates(0, ps.size() - 1);
+  endtask
+
+  // R1: paced load above line rate must not starve control or unpaced data
+  task automatic phase_r1();
+    int data_grants;
+    int unpaced_grants;
+    // 8 x 15 Gb/s paced, one unpaced bulk connection
+    for (int c = 0; c < 8; c++) open_conn(c, 533);
+    for (int c = 8; c < 13; c++) open_conn(c, 0);
+    settle();
+    for (int c = 0; c < 9; c++) queue_data(c, 100_000_000);
+    for (int step = 0; step < 100; step++) begin
+      request_ack(9 + (step % 4));
+      wait_ns(1000);
+      for (int c = 9; c < 13; c++) begin
+        if (conns[c].ctrl_waiting && now_ns() - conns[c].last_ctrl_req_ns > 5000)
+          fail($sformatf("control request of %0d waited over 5 us", c));
+      end
+    end
+    data_grants = 0;
+    for (int c = 0; c < 9; c++) data_grants += conns[c].grants;
+    unpaced_grants = conns[8].grants;
+    $display("%s: %0d data grants, %0d unpaced, %0d control starts, worst control wait %0d ns", phase,
+             data_grants, unpaced_grants, ctrl_starts, ctrl_worst_ns);
+    $display("%s: %0d paced departures checked against the model, %0d bumped, %0d bumped before an anchor, worst paced start %0d ns after departure",
+             phase, paced_checked, bumped, unanchored_bumped, worst_late_ns);
+    $display("%s: %0d paced and %0d unpaced starts", phase, paced_starts, unpaced_starts);
+    // Deficit round robin over nine backlogged connections gives the unpaced one a ninth
+    if (unpaced_grants * 9 < data_grants / 2) fail("unpaced data starved by paced load");
+    if (unpaced_starts * 9 < paced_starts / 2) fail("unpaced frames held off the wire");
+    if (ctrl_starts < 90) fail("control segments starved by paced load");
+  endtask
+
+  // R5: a paced connection idle for a long time must not burst
+  task automatic phase_r5();
+    longint kick;
+    open_conn(0, 800);
+    settle();
+    queue_data(0, 10 * MSS);
+    wait_ns(30_000);
+    if (conns[0].starts != 10) fail($sformatf("%0d of 10 segments sent before the idle spell", conns[0].starts));
+    wait_ns(20_000);
+    kick = now_ns();
+    queue_data(0, 40 * MSS);
+    wait_ns(60_000);
+    if (conns[0].starts != 50) fail($sformatf("%0d of 50 segments sent after the idle spell", conns[0].starts));
+    $display("%s: 50 segments, %0d anchors, departures after idle at least %0d ns apart", phase, anchors,
+             FULL_WIRE * 800 / 1000);
+    if (anchors != 2) fail($sformatf("expected 2 anchors, saw %0d", anchors));
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    cfg = '0;
+    cfg.pace_lead_ns = 16'(LEAD_NS);
+    time_ps = 0;
+    time_ns = '0;
+    rx_msg = '0;
+    tx_msg = '0;
+    paced_cand_valid = 1'b0;
+    other_cand_valid = 1'b0;
+    paced_cand_len = '0;
+    other_cand_len = '0;
+    paced_cand_depart = '0;
+    res_end_q16 = 0;
+    wire_free_ps = 0;
+    seg_ids = 0;
+    paced_checked = 0;
+    anchors = 0;
+    bumped = 0;
+    unanchored_bumped = 0;
+    worst_bump_ns = 0;
+    rate_from_ns = 0;
+    worst_late_ns = 0;
+    unpaced_starts = 0;
+    ctrl_starts = 0;
+    paced_starts = 0;
+    ctrl_worst_ns = 0;
+    for (int c = 0; c < N_CONN; c++) conns[c] = '{default: 0};
+    paced_eval_valid = 0;
+    other_eval_valid = 0;
+    paced_eval_id = 0;
+    other_eval_id = 0;
+    paced_cand_id = 0;
+    other_cand_id = 0;
+    if (!$value$plusargs("phase=%s", phase)) phase = "steady";
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    while (!init_done) @(posedge clk);
+
+    case (phase)
+      "steady": phase_steady();
+      "r1": phase_r1();
+      "r5": phase_r5();
+      default: fail("unknown phase");
+    endcase
+
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
