@@ -42,6 +42,7 @@ module bmj_tx_sched
   localparam int GRANT_DEPTH = 4;
   localparam int GRANT_COUNT_W = $clog2(GRANT_DEPTH + 1);
   localparam int DUPACK_MAX = 7;
+  localparam int CAL_EARLY_NS = 128;
   localparam int ENTRY_W = $bits(entry_t);
 
   // Time
@@ -400,6 +401,7 @@ module bmj_tx_sched
   logic s2_paced;
   pace_t s2_ideal_adv;
   pace_ns_t s2_behind;
+  logic s2_cal_early;
   grant_req_t grant_req;
 
   always_ff @(posedge i_clk) begin
@@ -447,6 +449,7 @@ module bmj_tx_sched
   // raised to at least now plus the lead so the connection cannot burst
   assign s2_ideal_adv = s2_entry_r.pace_ideal + pace_t'(s2_step_r);
   assign s2_behind = s2_ideal_adv[PACE_T_W-1:PACE_FRAC_W] - now_lead_r;
+  assign s2_cal_early = !s2_behind[PACE_NS_W-1] && (s2_behind > pace_ns_t'(CAL_EARLY_NS));
   assign cal_ideal = (s2_entry_r.pace_idle && s2_behind[PACE_NS_W-1]) ?
       {now_lead_r, PACE_FRAC_W'(0)} : s2_ideal_adv;
 
@@ -464,6 +467,12 @@ module bmj_tx_sched
     s2_write.deficit = s2_deficit;
     s2_write.pace_ideal = s2_ideal_adv;
     cal_insert = 1'b0;
+
+    // A departure past the calendar ring comes round early and is filed again
+    if (s2_op_r == OP_CAL && s2_cal_early) begin
+      s2_write.pace_due = 1'b0;
+    end
+
     if (s2_op_r == OP_POP_CTRL) begin
       s2_write.in_ctrl_list = 1'b0;
     end

@@ -295,6 +295,11 @@ module tb_tx_pace;
                          depart_q16 >>> 16));
         paced_checked++;
       end
+      // The calendar releases a connection no earlier than a lead before its
+      // ideal departure, allowing for slot rounding
+      if (conns[c].anchored && (conns[c].ideal_q16 >>> 16) - seen_ns > LEAD_NS + 100)
+        fail($sformatf("connection %0d granted at %0d for an ideal departure at %0d", c, seen_ns,
+                       conns[c].ideal_q16 >>> 16));
       // No burst after idle: a departure never comes sooner than the programmed gap
       if (phase == "r5" && conns[c].prev_depart_ns >= 0 && conns[c].anchored &&
           (longint'(g.depart_ns) - conns[c].prev_depart_ns) * 1000 <
@@ -522,16 +527,23 @@ module tb_tx_pace;
   task automatic phase_steady();
     int ps[$];
     int c;
-    // 60, 10, 4 x 2.5 and 8 x 1 Gb/s paced, 88 Gb/s in all
+    // 60, 10, 4 x 2.5, 8 x 1 and 4 x 0.2 Gb/s paced, 88.8 Gb/s in all. A
+    // 0.2 Gb/s connection departs past the calendar ring.
     ps.push_back(133);
     ps.push_back(800);
     repeat (4) ps.push_back(3200);
     repeat (8) ps.push_back(8000);
+    repeat (4) ps.push_back(40000);
     foreach (ps[i]) open_conn(i, ps[i]);
     open_conn(20, 0);
     open_conn(21, 0);
     settle();
-    foreach (ps[i]) queue_data(i, 100_000_000);
+    // Staggered starts, so connections of one rate do not share a phase
+    rate_from_ns = 64'h7FFF_FFFF_FFFF;
+    foreach (ps[i]) begin
+      queue_data(i, 100_000_000);
+      wait_ns($urandom_range(100, 3000));
+    end
     rate_from_ns = now_ns() + RATE_SKIP_NS;
     // Unpaced bulk at about 4 Gb/s, and an ACK request about every 2 us
     for (int step = 0; step < 200; step++) begin
