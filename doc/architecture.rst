@@ -227,8 +227,8 @@ Transmit path
 -------------
 
 ``bmj_tx_sched`` keeps a small table per connection (send limit, end of
-queued data, next sequence, deficit, list links, pending control bits) that
-messages keep current. A connection may send new data while it has queued
+queued data, next sequence, deficit, list membership, pending control bits,
+pacing rate and ideal departure) that messages keep current. A connection may send new data while it has queued
 data below its send limit ``SND.UNA`` + min(cwnd, scaled window), or while it
 has retransmission work. Control segments go first, raw frames next, and
 data last, by deficit round robin among connections. The scheduler's view is
@@ -236,6 +236,73 @@ only a hint, and the TX event decides what is sent. When the event finds
 nothing, it reports the connection ineligible together with the values it
 used, and the scheduler clears eligibility only if those still match, so a
 send that arrived in between is never lost.
+
+The scheduler is split along its pipeline. ``bmj_tx_sched_front`` holds the
+input queues and picks one operation per cycle (a message, a list pop, a
+calendar release or the close barrier). The table read-modify-write and the
+eligibility decision stay in ``bmj_tx_sched``. ``bmj_tx_sched_round`` holds
+the control list and the two deficit round robin rounds, ``bmj_tx_sched_cal``
+the calendar, and ``bmj_tx_sched_resv`` the wire bookings in front of the
+grant output.
+
+Pacing
+~~~~~~
+
+Every grant books wire time on the port, in grant order, from a single end
+pointer. A paced grant departs at the later of its ideal departure and that
+end, and any other grant at the later of now and that end. The frame then
+waits in the segment store, and the output gate (``bmj_tx_gate``) lets a paced
+frame start at its departure and any other frame only if it ends 8 ns before
+the next paced booking. Because grants are booked, paced load cannot crowd
+out control or unpaced data (review case R1). They get their share through
+the control class and deficit round robin like any other connection.
+
+A paced connection's ideal departure is nanoseconds with 16 fractional bits.
+When a grant comes back charged, the ideal time advances by the payload plus
+90 bytes times the rate, whatever the connection's own header length, and
+the connection is filed in the calendar by its new ideal time. The calendar
+is a ring of 2,048 slots of 16 ns (about 33 µs). Each slot is the head of a
+singly linked list of connection IDs, kept in two copies of a slot-head RAM
+(one for inserts, one for the walk), a link RAM indexed by connection, and a
+valid bit per slot in flops. An insert reads the slot head and links the
+connection in front of it, one per cycle. The walk follows the time plus
+``PACE_LEAD`` and hands every connection of a slot to the table pipeline as a
+calendar release, after which the connection joins the data round like an
+unpaced one.
+
+The work is bounded per slot. The walk spends two cycles on the slot head and
+one cycle per connection it releases, and one slot passes every 7.7 cycles,
+so it keeps pace with up to five connections per slot and runs behind, then
+catches up, in a denser slot. An insert closer than four slots to the walk is
+released at once, because the walk could pass the slot while the insert is in
+flight. A departure past the ring is filed in the slot just behind the walk,
+comes round one revolution later, and is filed again. So a 0.2 Gb/s
+connection costs one extra operation every 33 µs.
+
+Two things keep the bookings near real time. The pipeline pops a connection
+only while the wire is booked no more than ``PACE_LEAD`` ahead and no grant is
+waiting for its booking, so bookings run at most one frame past the lead. A
+connection that had nothing it could send has its ideal time raised to at
+least now plus the lead when it becomes eligible again, so it never bursts
+(review case R5).
+
+Unpaced and control bookings are 24 ns longer than the frame. Without that
+slack, a frame booked exactly between two paced bookings could never pass the
+gate, whose 8 ns guard and few cycles of latency make it need a little more
+than the frame's own wire time.
+
+For a new colleague, here is an example. A connection paced at 10 Gb/s has
+an interval of 800 ps per byte, which converts to 52,428 (0.79999 ns per byte
+in Q16). A full segment of 1,448 bytes counts 1,538 wire bytes, so its ideal
+time advances by 1,230.4 ns. If another frame is booked until 30 ns after the
+ideal time, the segment departs 30 ns late, but the next ideal time is still
+1,230.4 ns after the last one.
+
+The gate takes the candidate's length and works out its wire time in four
+stages, so its verdict holds only for a candidate presented unchanged for
+five cycles. The mux is expected to present the next candidate while the
+current frame streams, which hides that latency. The mux in
+``bmj_tx_build_out`` does not use the gate yet.
 
 ``bmj_tx_build`` owns the send rings, which map sequence numbers to host
 addresses. Data stays in host memory until acknowledged, and a retransmission
@@ -325,6 +392,12 @@ Budgets
      - none early, at most 1 µs late at 256 per µs, 8,192 in a tick within
        40 µs
      - release stage of 16 ns bins, balanced lists, priority below receive
+   * - pacing
+     - each paced segment within 16 ns of its computed departure, long-run
+       rate within 0.1%
+     - bookings, calendar, gate. Measured by ``make test FILTER='tx_sched_pace '``
+       at the scheduler and gate: worst start 4 ns after departure, worst
+       rate error 0.044%
    * - clock
      - 480 MHz, 2.08 ns
      - at most one 32-bit add or one 16x16 multiply per stage, RAM reads

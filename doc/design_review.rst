@@ -114,9 +114,12 @@ peer found no fault either.
      - Paced segments of different connections delayed each other by up to
        113 ns when departures met on the port.
      - high
-     - Planned, not built: wire-time reservations in the calendar, departure
-       is the later of ideal time and previous reservation.
-     - not built (pacing calendar)
+     - Wire-time bookings in the scheduler, departure is the later of ideal
+       time and the previous booking, output gate. The transmit mux does not
+       use the gate yet.
+     - unit ``tx_sched_pace`` (18 paced connections from 0.2 to 60 Gb/s with
+       unpaced data and control); the 1,024-connection case with raw frames
+       is not run
    * - B5
      - Read tags fell short at 100 Gb/s with 256-byte alignment.
      - medium
@@ -127,9 +130,9 @@ peer found no fault either.
      - Paced rates summing to the line rate leave no gap between
        reservations, so ACKs, control segments and unpaced data starve.
      - high
-     - Planned, not built: control, raw and unpaced frames take calendar
-       reservations too, control first.
-     - not built (pacing calendar)
+     - Control and unpaced frames take bookings too, control first. Raw
+       frames take none yet.
+     - unit ``tx_sched_pace_r1`` (120 Gb/s of paced load)
    * - R2
      - A TX event that found an empty ring reported the connection
        ineligible after a new send had arrived, and the send hung.
@@ -155,10 +158,9 @@ peer found no fault either.
      - A paced connection idle for 10 ms sent its next 691 segments back to
        back.
      - medium
-     - Planned, not built: a connection that becomes eligible after having
-       nothing to send has its ideal departure raised to at least now plus
-       the fetch lead.
-     - not built (pacing calendar)
+     - A connection that becomes eligible after having nothing to send has
+       its ideal departure raised to at least now plus the fetch lead.
+     - unit ``tx_sched_pace_r5`` (20 µs idle)
    * - R6
      - A piggybacked ACK carried a stale timestamp echo and no ECN echo.
      - medium

@@ -711,18 +711,41 @@ and rules are specific to it.
 Pacing
 ~~~~~~
 
-Pacing is specified here and not built yet, so a paced connection is sent
-unpaced. A paced connection's segment must start on the wire within 16 ns of
-its computed departure, and its long-run rate must stay within 0.1% of the
-rate set by the offload command's pacing interval. The computed departure is
-the later of the connection's ideal departure and the end of the wire time
-already reserved, and the ideal departure advances by the frame's wire
-length times the pacing interval, with the fraction carried. Control
-segments, raw frames and unpaced data take wire reservations too, control
-first, so paced connections whose rates add up to the line rate never
-starve them. A connection that becomes eligible after having nothing it
+A connection offloaded with a nonzero pacing interval is paced. Each of its
+segments gets a computed departure, which is the later of its ideal
+departure and the end of the wire time already booked. The ideal departure
+advances by the segment's wire length times the pacing interval, with the
+fraction carried, so a segment that had to wait does not delay the ones after
+it. The wire length counted here is the payload plus 90 bytes (Ethernet, IPv4,
+TCP with timestamps, FCS, preamble and gap), whatever the connection's real
+header length. The interval is converted to nanoseconds per byte with 16
+fractional bits as interval × 67,109 / 1,024, rounded down.
+
+Every frame the scheduler grants books wire time at 0.08 ns per byte. A paced
+segment books its full frame (1,538 bytes). An unpaced data segment books its
+sendable bytes plus 90, up to 1,538, and a control segment books 142 bytes.
+Unpaced and control bookings are 24 ns longer than that, and they start at
+the later of the current time and the end of the last booking. Control
+segments are booked first, and data segments by deficit round robin among
+paced and unpaced connections, so paced connections whose rates add up to the
+line rate or more never starve them. The scheduler stops granting while the
+wire is booked more than ``PACE_LEAD`` ahead.
+
+A paced connection waits in the calendar until its ideal departure is
+``PACE_LEAD`` away, and is then granted with its computed departure in
+``depart_ns``. A connection that becomes eligible after having nothing it
 could send has its ideal departure raised to at least the current time plus
 ``PACE_LEAD``, so it never bursts to catch up.
+
+The output gate lets a paced segment start once the time reaches its computed
+departure. Any other frame starts only if its wire time plus 8 ns ends before
+the next paced booking. With the link unsaturated, a paced segment must start
+within 16 ns of its computed departure, and its long-run rate must stay within
+0.1% of the rate set by the pacing interval.
+
+The scheduler side and the gate are built and tested as units. The transmit
+mux does not apply the gate yet, so at the ports a paced segment can still
+leave before its departure. Raw frames from the host take no bookings yet.
 
 Frames that the block does not terminate
 ----------------------------------------
