@@ -228,6 +228,7 @@ module bmj_tx_sched
   logic [PACE_BYTES_W-1:0] s1_wire_bytes;
   logic [PACE_RATE_W+PACE_BYTES_W-1:0] s1_step;
   logic [PACE_RATE_W+PACE_PS_SHIFT-1:0] s1_rate_scaled;
+  pace_ns_t s1_pace_ahead;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -282,6 +283,9 @@ module bmj_tx_sched
   end
 
   assign s1_step = (s1_charge != '0 && s1_cur.pace_en) ? s1_wire_bytes * s1_cur.pace_rate : '0;
+  // How far the ideal departure lies past now plus the lead. An idle
+  // connection has no grant out, so no step is added before S2 uses this.
+  assign s1_pace_ahead = s1_cur.pace_ideal[PACE_T_W-1:PACE_FRAC_W] - now_lead_r;
   assign s1_rate_scaled = s1_msg_r.pace_ps_per_byte * (PACE_RATE_W + PACE_PS_SHIFT)'(PACE_PS_TO_Q16);
 
   always_comb begin
@@ -400,8 +404,8 @@ module bmj_tx_sched
   logic [PACE_RATE_W+PACE_BYTES_W-1:0] s2_step_r;
   logic s2_paced;
   pace_t s2_ideal_adv;
-  pace_ns_t s2_behind;
-  logic s2_cal_early;
+  logic s2_raise_r;
+  logic s2_cal_early_r;
   grant_req_t grant_req;
 
   always_ff @(posedge i_clk) begin
@@ -420,6 +424,8 @@ module bmj_tx_sched
     s2_charge_r <= s1_charge;
     s2_flight_round_r <= s1_cur.flight_round;
     s2_step_r <= s1_step;
+    s2_raise_r <= s1_pace_ahead[PACE_NS_W-1];
+    s2_cal_early_r <= !s1_pace_ahead[PACE_NS_W-1] && (s1_pace_ahead > pace_ns_t'(CAL_EARLY_NS));
   end
 
   always_ff @(posedge i_clk) begin
@@ -448,10 +454,8 @@ module bmj_tx_sched
   // The ideal departure advances from itself, and after an idle spell it is
   // raised to at least now plus the lead so the connection cannot burst
   assign s2_ideal_adv = s2_entry_r.pace_ideal + pace_t'(s2_step_r);
-  assign s2_behind = s2_ideal_adv[PACE_T_W-1:PACE_FRAC_W] - now_lead_r;
-  assign s2_cal_early = !s2_behind[PACE_NS_W-1] && (s2_behind > pace_ns_t'(CAL_EARLY_NS));
-  assign cal_ideal = (s2_entry_r.pace_idle && s2_behind[PACE_NS_W-1]) ?
-      {now_lead_r, PACE_FRAC_W'(0)} : s2_ideal_adv;
+  assign cal_ideal = (s2_entry_r.pace_idle && s2_raise_r) ? {now_lead_r, PACE_FRAC_W'(0)} :
+      s2_ideal_adv;
 
   // Deficits are two's complement, and credit means above zero
   assign s2_credit = !s2_entry_r.deficit[DEFICIT_W-1] && (s2_entry_r.deficit != '0);
@@ -469,7 +473,7 @@ module bmj_tx_sched
     cal_insert = 1'b0;
 
     // A departure past the calendar ring comes round early and is filed again
-    if (s2_op_r == OP_CAL && s2_cal_early) begin
+    if (s2_op_r == OP_CAL && s2_cal_early_r) begin
       s2_write.pace_due = 1'b0;
     end
 
@@ -484,6 +488,9 @@ module bmj_tx_sched
       if (!s2_data_elig && s2_credit) begin
         s2_write.deficit = '0;
       end
+    end
+    if (s2_grant_data) begin
+      s2_write.pace_idle = 1'b0;
     end
     if (s2_grant_ctrl || s2_grant_data) begin
       s2_write.in_flight = 1'b1;
@@ -604,6 +611,9 @@ module bmj_tx_sched
   a_paced_grant_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (s2_grant_data && s2_paced) |-> s2_entry_r.pace_due);
+  a_idle_no_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s2_valid_r && s2_entry_r.pace_idle) |-> (s2_step_r == '0));
   a_cal_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cal_insert |-> !s2_entry_r.in_cal);
 `endif

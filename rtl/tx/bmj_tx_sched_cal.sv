@@ -52,6 +52,9 @@ module bmj_tx_sched_cal
   logic [SLOTS-1:0] slot_valid_r;
 
   // Insert stage 0: place relative to the walk
+  logic i0_valid_r;
+  logic [ID_W-1:0] i0_id_r;
+  pace_ns_t i0_ns_r;
   slot_num_t insert_slot;
   slot_num_t insert_dist;
   logic insert_near;
@@ -62,7 +65,20 @@ module bmj_tx_sched_cal
   logic bypass_r;
   logic [ID_W-1:0] bypass_id_r;
 
-  assign insert_slot = i_insert_ns[PACE_NS_W-1:4];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      i0_valid_r <= 1'b0;
+    end else begin
+      i0_valid_r <= i_insert_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    i0_id_r <= i_insert_id;
+    i0_ns_r <= i_insert_ns;
+  end
+
+  assign insert_slot = i0_ns_r[PACE_NS_W-1:4];
   assign insert_dist = insert_slot - walk_slot_r;
   assign insert_near = insert_dist[SLOT_NUM_W-1] || (int'(insert_dist) <= NEAR_SLOTS);
   assign insert_far = !insert_dist[SLOT_NUM_W-1] && (insert_dist >= slot_num_t'(SLOTS));
@@ -72,16 +88,16 @@ module bmj_tx_sched_cal
       i1_valid_r <= 1'b0;
       bypass_r   <= 1'b0;
     end else begin
-      i1_valid_r <= i_insert_valid && !insert_near;
-      bypass_r   <= i_insert_valid && insert_near;
+      i1_valid_r <= i0_valid_r && !insert_near;
+      bypass_r   <= i0_valid_r && insert_near;
     end
   end
 
   // A departure past the ring waits in the slot just behind the walk. It is
   // released early and the gate holds its segment until departure.
   always_ff @(posedge i_clk) begin
-    i1_id_r <= i_insert_id;
-    bypass_id_r <= i_insert_id;
+    i1_id_r <= i0_id_r;
+    bypass_id_r <= i0_id_r;
     i1_idx_r <= insert_far ? RING_W'(walk_slot_r - 1'b1) : insert_slot[RING_W-1:0];
   end
 
