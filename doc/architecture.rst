@@ -274,8 +274,10 @@ The work is bounded per slot. The walk spends two cycles on the slot head and
 one cycle per connection it releases, and one slot passes every 7.7 cycles,
 so it keeps pace with up to five connections per slot and runs behind, then
 catches up, in a denser slot. An insert closer than four slots to the walk is
-released at once, because the walk could pass the slot while the insert is in
-flight. A departure past the ring is filed in the slot just behind the walk,
+filed four slots ahead of it instead, because the walk could pass a nearer
+slot while the insert is in flight. Such a connection is released up to 80 ns
+late, which the lead absorbs. Only the walk feeds the release FIFO, and it
+stops while the FIFO is nearly full, so the FIFO cannot overflow. A departure past the ring is filed in the slot just behind the walk,
 comes round one revolution later, and is filed again. So a 0.2 Gb/s
 connection costs one extra operation every 33 µs.
 
@@ -397,7 +399,7 @@ Budgets
        rate within 0.1%
      - bookings, calendar, gate. Measured by ``make test FILTER='tx_sched_pace '``
        at the scheduler and gate: worst start 4 ns after departure, worst
-       rate error 0.044%
+       rate error 0.020%
    * - clock
      - 480 MHz, 2.08 ns
      - at most one 32-bit add or one 16x16 multiply per stage, RAM reads

@@ -29,11 +29,14 @@ module bmj_tx_sched_cal
   localparam int DUE_DEPTH = 8;
   localparam int DUE_COUNT_W = $clog2(DUE_DEPTH + 1);
 
-  // Filing closer than this to the walk goes straight out, because the walk
-  // may pass the slot while the insert is still in its pipeline
+  // A departure closer than this to the walk is filed NEAR_SLOTS + 1 ahead of
+  // it instead, because the walk may pass a nearer slot while the insert is
+  // still in its pipeline. It is released up to 80 ns late, well inside the lead.
   localparam int NEAR_SLOTS = 3;
 
   typedef logic [SLOT_NUM_W-1:0] slot_num_t;
+
+  localparam slot_num_t NEAR_AHEAD = slot_num_t'(NEAR_SLOTS) + 1'b1;
 
   typedef struct packed {
     logic more;
@@ -62,8 +65,6 @@ module bmj_tx_sched_cal
   logic i1_valid_r;
   logic [ID_W-1:0] i1_id_r;
   logic [RING_W-1:0] i1_idx_r;
-  logic bypass_r;
-  logic [ID_W-1:0] bypass_id_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -86,10 +87,8 @@ module bmj_tx_sched_cal
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       i1_valid_r <= 1'b0;
-      bypass_r   <= 1'b0;
     end else begin
-      i1_valid_r <= i0_valid_r && !insert_near;
-      bypass_r   <= i0_valid_r && insert_near;
+      i1_valid_r <= i0_valid_r;
     end
   end
 
@@ -97,8 +96,13 @@ module bmj_tx_sched_cal
   // released early and the gate holds its segment until departure.
   always_ff @(posedge i_clk) begin
     i1_id_r <= i0_id_r;
-    bypass_id_r <= i0_id_r;
-    i1_idx_r <= insert_far ? RING_W'(walk_slot_r - 1'b1) : insert_slot[RING_W-1:0];
+    if (insert_near) begin
+      i1_idx_r <= RING_W'(walk_slot_r + NEAR_AHEAD);
+    end else if (insert_far) begin
+      i1_idx_r <= RING_W'(walk_slot_r - 1'b1);
+    end else begin
+      i1_idx_r <= insert_slot[RING_W-1:0];
+    end
   end
 
   // Insert stage 1 reads the slot head, stage 2 links in front of it
@@ -201,7 +205,7 @@ module bmj_tx_sched_cal
     walk_emit_id = walk_head_rd;
     link_rd = 1'b0;
     link_rd_id = walk_head_rd;
-    if (!bypass_r && due_room) begin
+    if (due_room) begin
       if (walk_state_r == WALK_HEAD && walk_head_more_r) begin
         walk_emit = 1'b1;
         link_rd = 1'b1;
@@ -268,9 +272,9 @@ module bmj_tx_sched_cal
   ) u_due (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(bypass_r || walk_emit),
+      .i_valid(walk_emit),
       .o_ready(due_in_ready),
-      .i_data (bypass_r ? bypass_id_r : walk_emit_id),
+      .i_data (walk_emit_id),
       .o_valid(o_head_valid),
       .i_ready(i_pop),
       .o_data (o_head_id),
@@ -280,7 +284,7 @@ module bmj_tx_sched_cal
   // Checks
 `ifndef SYNTHESIS
   a_due_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (bypass_r || walk_emit) |-> due_in_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_emit |-> due_in_ready);
   a_insert_not_walked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i2_valid_r && walk_rd) |-> (i2_idx_r != walk_slot_r[RING_W-1:0]));
