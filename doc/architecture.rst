@@ -306,6 +306,33 @@ five cycles. The mux is expected to present the next candidate while the
 current frame streams, which hides that latency. The mux in
 ``bmj_tx_build_out`` does not use the gate yet.
 
+.. list-table:: ``bmj_tx_gate`` ports
+   :header-rows: 1
+
+   * - port
+     - width
+     - meaning
+   * - ``i_time_ns``
+     - 64
+     - the block's time input
+   * - ``i_next_resv_valid``, ``i_next_resv_ns``
+     - 1, 40
+     - the earliest paced booking not yet over, from ``bmj_tx_sched``
+       (``o_next_resv_valid``, ``o_next_resv_ns``)
+   * - ``i_cand_valid``
+     - 1
+     - a candidate frame is presented
+   * - ``i_cand_len``
+     - 16
+     - its length in bytes without FCS
+   * - ``i_cand_paced``, ``i_cand_depart_ns``
+     - 1, 40
+     - whether it is paced, and its computed departure (the grant's
+       ``depart_ns``)
+   * - ``o_start_ok``
+     - 1
+     - the candidate may start in this cycle
+
 ``bmj_tx_build`` owns the send rings, which map sequence numbers to host
 addresses. Data stays in host memory until acknowledged, and a retransmission
 is fetched again from there. Payload is fetched by DMA straight into a

@@ -737,6 +737,12 @@ A paced connection waits in the calendar until its ideal departure is
 could send has its ideal departure raised to at least the current time plus
 ``PACE_LEAD``, so it never bursts to catch up.
 
+The calendar holds paced connections in 16 ns slots. Its walk spends two
+cycles on each slot and one more on each connection it releases, and an
+insert takes one cycle, so no operation searches a RAM. A slot passes every
+7.7 cycles, so the walk keeps time with up to five releases per slot and
+catches up after a denser one.
+
 The output gate lets a paced segment start once the time reaches its computed
 departure. Any other frame starts only if its wire time plus 8 ns ends before
 the next paced booking. With the link unsaturated, a paced segment must start
