@@ -250,12 +250,24 @@ Pacing
 
 Every grant books wire time on the port, in grant order, from a single end
 pointer. A paced grant departs at the later of its ideal departure and that
-end, and any other grant at the later of now and that end. The frame then
+end, and any other grant at the later of now plus ``PACE_LEAD`` and that end,
+because its segment takes about that long to build. The mux books each raw
+frame from the host when it reaches the head of the raw queue, from now
+(``i_raw_book_valid``, ``i_raw_book_len``, ``o_raw_book_ready``), after
+control grants and ahead of data grants. The frame then
 waits in the segment store, and the output gate (``bmj_tx_gate``) lets a paced
 frame start at its departure and any other frame only if it ends 8 ns before
 the next paced booking. Because grants are booked, paced load cannot crowd
-out control or unpaced data (review case R1). They get their share through
-the control class and deficit round robin like any other connection.
+out control, raw or unpaced data (review case R1). They get their share
+through the control class, the raw booking and deficit round robin like any
+other connection.
+
+Under paced load at or above line rate the wire has no free time outside the
+bookings, so an unpaced frame that misses its own booking (its payload came
+late) can only use later gaps. A gap is sized for the frame it was booked
+for, so a larger frame waiting in front can hold back the ones behind it
+until the paced load drops. The tests have not shown this since unpaced
+bookings start a lead ahead.
 
 A paced connection's ideal departure is nanoseconds with 16 fractional bits.
 When a grant comes back charged, the ideal time advances by the payload plus

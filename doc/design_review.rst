@@ -130,9 +130,9 @@ peer found no fault either.
      - Paced rates summing to the line rate leave no gap between
        reservations, so ACKs, control segments and unpaced data starve.
      - high
-     - Control and unpaced frames take bookings too, control first. Raw
-       frames take none yet.
-     - unit ``tx_sched_pace_r1`` (120 Gb/s of paced load)
+     - Control, raw and unpaced frames take bookings too, control first. The
+       transmit mux does not request raw bookings yet.
+     - unit ``tx_sched_pace_r1`` (120 Gb/s of paced load with raw frames)
    * - R2
      - A TX event that found an empty ring reported the connection
        ineligible after a new send had arrived, and the send hung.

@@ -724,12 +724,15 @@ fractional bits as interval × 67,109 / 1,024, rounded down.
 Every frame the scheduler grants books wire time at 0.08 ns per byte. A paced
 segment books its full frame (1,538 bytes). An unpaced data segment books its
 sendable bytes plus 90, up to 1,538, and a control segment books 142 bytes.
-Unpaced and control bookings are 24 ns longer than that, and they start at
-the later of the current time and the end of the last booking. Control
-segments are booked first, and data segments by deficit round robin among
-paced and unpaced connections, so paced connections whose rates add up to the
-line rate or more never starve them. The scheduler stops granting while the
-wire is booked more than ``PACE_LEAD`` ahead.
+A raw frame books its length plus 24 bytes when it reaches the head of the
+raw queue. Unpaced, control and raw bookings are 24 ns longer than that. They
+start at the end of the last booking, but no sooner than the current time
+plus ``PACE_LEAD`` for control and unpaced data, and no sooner than the
+current time for raw frames. Control segments are booked first, raw frames
+next, and data segments by deficit round robin among paced and unpaced
+connections, so paced connections whose rates add up to the line rate or more
+never starve the others. The scheduler stops granting while the wire is
+booked more than ``PACE_LEAD`` ahead.
 
 A paced connection waits in the calendar until its ideal departure is
 ``PACE_LEAD`` away, and is then granted with its computed departure in
@@ -750,8 +753,8 @@ within 16 ns of its computed departure, and its long-run rate must stay within
 0.1% of the rate set by the pacing interval.
 
 The scheduler side and the gate are built and tested as units. The transmit
-mux does not apply the gate yet, so at the ports a paced segment can still
-leave before its departure. Raw frames from the host take no bookings yet.
+mux does not apply the gate or request raw bookings yet, so at the ports a
+paced segment can still leave before its departure.
 
 Frames that the block does not terminate
 ----------------------------------------

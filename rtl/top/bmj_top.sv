@@ -533,12 +533,15 @@ module bmj_top
       .o_barrier_ack  (barrier_ack.timer)
   );
 
-  // Next paced booking, for the output gate once the transmit mux takes it
+  // Next paced booking and raw frame bookings, for the output gate once the
+  // transmit mux takes them
   logic next_resv_valid;
   logic [39:0] next_resv_ns;
+  logic raw_book_ready;
+  logic [39:0] raw_book_depart_ns;
   logic unused_next_resv;
 
-  assign unused_next_resv = ^{next_resv_valid, next_resv_ns};
+  assign unused_next_resv = ^{next_resv_valid, next_resv_ns, raw_book_ready, raw_book_depart_ns};
 
   bmj_tx_sched #(
       .N_CONN(N_CONN)
@@ -560,6 +563,10 @@ module bmj_top
       .o_grant        (grant),
       .o_next_resv_valid(next_resv_valid),
       .o_next_resv_ns (next_resv_ns),
+      .i_raw_book_valid(1'b0),
+      .i_raw_book_len (16'd0),
+      .o_raw_book_ready(raw_book_ready),
+      .o_raw_book_depart_ns(raw_book_depart_ns),
       .i_barrier_valid(barrier_valid),
       .i_barrier      (barrier_req),
       .o_barrier_ack  (barrier_ack.tx_sched)

@@ -33,6 +33,10 @@ module bmj_tx_sched
     output grant_t o_grant,
     output logic o_next_resv_valid,
     output logic [39:0] o_next_resv_ns,
+    input logic i_raw_book_valid,
+    input logic [15:0] i_raw_book_len,
+    output logic o_raw_book_ready,
+    output logic [39:0] o_raw_book_depart_ns,
     input logic i_barrier_valid,
     input barrier_req_t i_barrier,
     output logic o_barrier_ack
@@ -590,6 +594,10 @@ module bmj_tx_sched
       .o_grant_valid(o_grant_valid),
       .i_grant_ready(i_grant_ready),
       .o_grant      (o_grant),
+      .i_raw_valid  (i_raw_book_valid),
+      .i_raw_len    (i_raw_book_len),
+      .o_raw_ready  (o_raw_book_ready),
+      .o_raw_depart_ns(o_raw_book_depart_ns),
       .o_next_valid (o_next_resv_valid),
       .o_next_ns    (o_next_resv_ns)
   );

@@ -21,6 +21,7 @@ package bmj_tx_sched_pkg;
   localparam int PACE_OVERHEAD_BYTES = 90;
   localparam int PACE_FULL_WIRE_BYTES = 1538;
   localparam int PACE_CTRL_WIRE_BYTES = 142;
+  localparam int WIRE_EXTRA_BYTES = 24;
   localparam int PACE_MAX_PAYLOAD = PACE_FULL_WIRE_BYTES - PACE_OVERHEAD_BYTES;
 
   // Wire time at 100 Gb/s is 0.08 ns per byte, 5,243 in Q16 (rounded up)

@@ -2,7 +2,8 @@
 //
 // Every grant books the port from its departure for its wire time. A paced
 // grant departs at the later of its ideal departure and the end of the previous
-// booking, and every other grant at the later of now and that end. The stage
+// booking, and every other grant at the later of now plus the lead and that
+// end. Raw frames from the host book the same way from now. The stage
 // takes a grant every other cycle, because the next departure needs the end
 // just booked. Paced bookings are kept until they end, for the output gate.
 module bmj_tx_sched_resv
@@ -25,6 +26,10 @@ module bmj_tx_sched_resv
     output logic o_grant_valid,
     input logic i_grant_ready,
     output grant_t o_grant,
+    input logic i_raw_valid,
+    input logic [15:0] i_raw_len,
+    output logic o_raw_ready,
+    output pace_ns_t o_raw_depart_ns,
     output logic o_next_valid,
     output pace_ns_t o_next_ns
 );
@@ -71,30 +76,59 @@ module bmj_tx_sched_resv
   grant_t book_grant_r;
   pace_t book_depart_r;
   pace_t book_wire_r;
+  logic book_raw_r;
   logic paced_room;
   logic [PACED_COUNT_W-1:0] paced_count;
   logic out_free;
+  logic within_lead_r;
+  logic booked_last_r;
+  logic raw_first;
+  logic take_raw;
+  logic [15:0] book_bytes;
+  logic book_paced;
+
+  // A raw frame from the host books after control grants and before data, and
+  // only while the wire is booked no more than a lead ahead
+  assign raw_first = i_raw_valid && within_lead_r && !booked_last_r &&
+      !(head_valid && head.grant.kind == GRANT_CTRL);
+  assign take_raw = raw_first && !book_valid_r;
+  assign o_raw_ready = take_raw;
+  assign o_raw_depart_ns = depart[PACE_T_W-1:PACE_FRAC_W];
 
   assign out_free = !o_grant_valid || i_grant_ready;
   assign paced_room = int'(paced_count) < PACED_DEPTH - 1;
-  assign take = head_valid && !book_valid_r && out_free && paced_room;
-  assign floor_q = (head.grant.kind == GRANT_PACED) ? head.ideal : {i_now_ns, PACE_FRAC_W'(0)};
+  assign take = head_valid && !book_valid_r && out_free && paced_room && !raw_first;
+  assign book_paced = !raw_first && head.grant.kind == GRANT_PACED;
+  // Control and unpaced data book no sooner than a lead ahead, the time their
+  // segment takes to build, so that they are ready when their booking starts.
+  // A raw frame is already waiting at the mux.
+  always_comb begin
+    if (raw_first) begin
+      floor_q = {i_now_ns, PACE_FRAC_W'(0)};
+    end else if (book_paced) begin
+      floor_q = head.ideal;
+    end else begin
+      floor_q = {i_now_lead_ns, PACE_FRAC_W'(0)};
+    end
+  end
   assign depart = (floor_q > res_end_r) ? floor_q : res_end_r;
+  assign book_bytes = raw_first ? i_raw_len + 16'(WIRE_EXTRA_BYTES) : head.wire_bytes;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       book_valid_r <= 1'b0;
     end else begin
-      book_valid_r <= take;
+      book_valid_r <= take || take_raw;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (take) begin
+    if (take || take_raw) begin
+      book_raw_r <= take_raw;
       book_grant_r <= head.grant;
       book_depart_r <= depart;
-      book_wire_r <= pace_t'(32'(head.wire_bytes) * 32'(WIRE_Q16_PER_BYTE)) +
-          ((head.grant.kind == GRANT_PACED) ? '0 : (pace_t'(UNPACED_SLACK_NS) << PACE_FRAC_W));
+      book_wire_r <= pace_t'(32'(book_bytes) * 32'(WIRE_Q16_PER_BYTE)) +
+          (book_paced ? '0 : (pace_t'(UNPACED_SLACK_NS) << PACE_FRAC_W));
     end
   end
 
@@ -111,6 +145,8 @@ module bmj_tx_sched_resv
     end else begin
       if (book_valid_r) begin
         res_end_r <= book_end;
+      end
+      if (book_valid_r && !book_raw_r) begin
         o_grant_valid <= 1'b1;
         o_grant <= book_grant_r;
         o_grant.depart_ns <= book_depart_r[PACE_T_W-1:PACE_FRAC_W];
@@ -126,8 +162,6 @@ module bmj_tx_sched_resv
   // ahead. Holding pops until the last booking is seen keeps the overshoot to
   // one frame, so a control request never waits behind a burst of bookings.
   pace_ns_t ahead;
-  logic within_lead_r;
-  logic booked_last_r;
 
   assign ahead = res_end_r[PACE_T_W-1:PACE_FRAC_W] - i_now_lead_ns;
 
@@ -163,7 +197,7 @@ module bmj_tx_sched_resv
   ) u_paced (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(book_valid_r && book_grant_r.kind == GRANT_PACED),
+      .i_valid(book_valid_r && !book_raw_r && book_grant_r.kind == GRANT_PACED),
       .o_ready(booking_in_ready),
       .i_data (booking_in),
       .o_valid(o_next_valid),
@@ -180,7 +214,7 @@ module bmj_tx_sched_resv
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> fifo_ready);
   a_paced_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (book_valid_r && book_grant_r.kind == GRANT_PACED) |-> booking_in_ready);
+      (book_valid_r && !book_raw_r && book_grant_r.kind == GRANT_PACED) |-> booking_in_ready);
   a_grant_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_grant_valid && !i_grant_ready) |=> (o_grant_valid && $stable(o_grant)));

@@ -33,6 +33,10 @@ module tb_tx_pace;
   logic next_valid;
   logic [39:0] next_ns;
   logic barrier_ack;
+  logic raw_valid;
+  logic [15:0] raw_len;
+  logic raw_ready;
+  logic [39:0] raw_depart;
 
   bmj_tx_sched #(
       .N_CONN(N_CONN)
@@ -54,6 +58,10 @@ module tb_tx_pace;
       .o_grant          (grant),
       .o_next_resv_valid(next_valid),
       .o_next_resv_ns   (next_ns),
+      .i_raw_book_valid (raw_valid),
+      .i_raw_book_len   (raw_len),
+      .o_raw_book_ready (raw_ready),
+      .o_raw_book_depart_ns(raw_depart),
       .i_barrier_valid  (1'b0),
       .i_barrier        ('0),
       .o_barrier_ack    (barrier_ack)
@@ -131,6 +139,7 @@ module tb_tx_pace;
     int conn;
     bit paced;
     bit ctrl;
+    bit raw;
     int frame_len;
     longint ready_ns;
     longint depart_ns;
@@ -139,6 +148,7 @@ module tb_tx_pace;
   } seg_t;
 
   seg_t store[$];
+  int raw_q[$];
 
   typedef struct {
     longint due_ns;
@@ -165,6 +175,8 @@ module tb_tx_pace;
   longint rate_from_ns;
   int worst_late_ns;
   int unpaced_starts;
+  int raw_starts;
+  int raw_booked;
   int ctrl_starts;
   int paced_starts;
   int ctrl_worst_ns;
@@ -314,9 +326,10 @@ module tb_tx_pace;
       if (longint'(g.depart_ns) == floor_ns) begin
         depart_q16 = res_end_q16;
       end else begin
-        // The scheduler books an unpaced grant at its own time when the wire is free
-        if (longint'(g.depart_ns) < floor_ns || longint'(g.depart_ns) > seen_ns ||
-            longint'(g.depart_ns) < seen_ns - 12)
+        // The scheduler books an unpaced grant a lead past its own time when the
+        // wire is free by then
+        if (longint'(g.depart_ns) < floor_ns || longint'(g.depart_ns) > seen_ns + LEAD_NS ||
+            longint'(g.depart_ns) < seen_ns + LEAD_NS - 12)
           fail($sformatf("unpaced departure %0d, booking end %0d, seen at %0d", g.depart_ns,
                          floor_ns, seen_ns));
         depart_q16 = longint'(g.depart_ns) <<< 16;
@@ -324,6 +337,32 @@ module tb_tx_pace;
     end
     res_end_q16 = depart_q16 + longint'(bytes) * WIRE_Q16_PER_BYTE;
     if (g.kind != GRANT_PACED) res_end_q16 += longint'(UNPACED_SLACK_NS) <<< 16;
+  endtask
+
+  // A raw frame booked at the scheduler's own time, or behind the last booking
+  task automatic book_raw(input int len, input longint depart_ns, input longint seen_ns);
+    longint floor_ns;
+    longint depart_q16;
+    seg_t s;
+    floor_ns = res_end_q16 >>> 16;
+    if (depart_ns == floor_ns) begin
+      depart_q16 = res_end_q16;
+    end else begin
+      if (depart_ns < floor_ns || depart_ns > seen_ns || depart_ns < seen_ns - 12)
+        fail($sformatf("raw booking at %0d, booking end %0d, seen at %0d", depart_ns, floor_ns,
+                       seen_ns));
+      depart_q16 = depart_ns <<< 16;
+    end
+    res_end_q16 = depart_q16 + longint'(len + 24) * WIRE_Q16_PER_BYTE +
+        (longint'(UNPACED_SLACK_NS) <<< 16);
+    raw_booked++;
+    s = '{default: 0};
+    s.conn = N_CONN;
+    s.id = seg_ids++;
+    s.raw = 1;
+    s.frame_len = len;
+    s.ready_ns = now_ns() + 30;
+    store.push_back(s);
   endtask
 
   // What the transmit compute does with a grant
@@ -411,6 +450,8 @@ module tb_tx_pace;
       paced_starts++;
     end else if (s.ctrl) begin
       ctrl_starts++;
+    end else if (s.raw) begin
+      raw_starts++;
     end else begin
       unpaced_starts++;
     end
@@ -435,6 +476,12 @@ module tb_tx_pace;
     tx_valid <= 1'b0;
     if (rst_n && init_done) begin
       if (grant_valid) run_grant(grant);
+      if (raw_valid && raw_ready) begin
+        book_raw(int'(raw_len), longint'(raw_depart), now_ns());
+        void'(raw_q.pop_front());
+      end
+      raw_valid <= (raw_q.size() != 0);
+      if (raw_q.size() != 0) raw_len <= 16'(raw_q[0]);
 
       if (fb_q.size() != 0 && fb_q[0].due_ns <= now_ns() && space_ok) begin
         tx_valid <= 1'b1;
@@ -549,6 +596,7 @@ module tb_tx_pace;
     for (int step = 0; step < 200; step++) begin
       queue_data(20 + (step % 2), MSS);
       request_ack(20 + int'($urandom_range(0, 1)));
+      raw_q.push_back($urandom_range(60, 1514));
       c = int'($urandom_range(0, ps.size() - 1));
       request_ack(c);
       wait_ns(2 * 1538 * 8 / 4);
@@ -561,6 +609,8 @@ module tb_tx_pace;
     if (paced_checked < 10 * anchors) fail("too few paced departures checked exactly");
     if (unpaced_starts < 100) fail("unpaced bulk did not reach the wire");
     if (ctrl_starts < 200) fail("control segments did not reach the wire");
+    $display("%s: %0d raw frames booked, %0d started", phase, raw_booked, raw_starts);
+    if (raw_starts < 195) fail("raw frames did not reach the wire");
     check_rates(0, ps.size() - 1);
   endtask
 
@@ -575,6 +625,7 @@ module tb_tx_pace;
     for (int c = 0; c < 9; c++) queue_data(c, 100_000_000);
     for (int step = 0; step < 100; step++) begin
       request_ack(9 + (step % 4));
+      raw_q.push_back($urandom_range(60, 1514));
       wait_ns(1000);
       for (int c = 9; c < 13; c++) begin
         if (conns[c].ctrl_waiting && now_ns() - conns[c].last_ctrl_req_ns > 5000)
@@ -593,6 +644,8 @@ module tb_tx_pace;
     if (unpaced_grants * 9 < data_grants / 2) fail("unpaced data starved by paced load");
     if (unpaced_starts * 9 < paced_starts / 2) fail("unpaced frames held off the wire");
     if (ctrl_starts < 90) fail("control segments starved by paced load");
+    $display("%s: %0d raw frames booked, %0d started", phase, raw_booked, raw_starts);
+    if (raw_starts < 95) fail("raw frames starved by paced load");
   endtask
 
   // R5: a paced connection idle for a long time must not burst
@@ -623,6 +676,10 @@ module tb_tx_pace;
     tx_msg = '0;
     paced_cand_valid = 1'b0;
     other_cand_valid = 1'b0;
+    raw_valid = 1'b0;
+    raw_len = '0;
+    raw_starts = 0;
+    raw_booked = 0;
     paced_cand_len = '0;
     other_cand_len = '0;
     paced_cand_depart = '0;

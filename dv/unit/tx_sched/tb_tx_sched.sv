@@ -49,6 +49,10 @@ module tb_tx_sched;
       .o_grant          (grant),
       .o_next_resv_valid(),
       .o_next_resv_ns   (),
+      .i_raw_book_valid (1'b0),
+      .i_raw_book_len   (16'd0),
+      .o_raw_book_ready (),
+      .o_raw_book_depart_ns(),
       .i_barrier_valid  (barrier_valid),
       .i_barrier        (barrier),
       .o_barrier_ack    (barrier_ack)
