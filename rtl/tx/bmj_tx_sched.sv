@@ -5,9 +5,8 @@
 // scheduler messages. Messages, list pops and calendar releases share one
 // read-modify-write pipeline (S0 read, S1 update, S2 decide and write), so every
 // decision sees the newest entry. Control goes first and data is served by
-// deficit round robin with one grant in flight per connection. A paced
-// connection waits in the calendar until its ideal departure is a lead away,
-// and every grant books wire time before it leaves.
+// deficit round robin, while a paced connection first waits in the calendar
+// until its ideal departure is a lead away. Every grant books wire time.
 module bmj_tx_sched
   import bmj_pkg::*;
   import bmj_tx_sched_pkg::*;
@@ -602,7 +601,7 @@ module bmj_tx_sched
       .o_next_ns    (o_next_resv_ns)
   );
 
-  // Only the lead and the enable are read from the configuration here
+  // Only the fetch lead is read from the configuration
   logic unused_inputs;
   assign unused_inputs = ^{i_cfg, i_time_ns[63:PACE_NS_W]};
 

@@ -1,11 +1,10 @@
 // Wire-time reservations of the transmit scheduler
 //
-// Every grant books the port from its departure for its wire time. A paced
-// grant departs at the later of its ideal departure and the end of the previous
-// booking, and every other grant at the later of now plus the lead and that
-// end. Raw frames from the host book the same way from now. The stage
-// takes a grant every other cycle, because the next departure needs the end
-// just booked. Paced bookings are kept until they end, for the output gate.
+// Every grant and raw frame books the port from its departure for its wire
+// time. A paced grant departs at the later of its ideal departure and the end
+// of the previous booking, and the others no sooner than that end either. The
+// stage books every other cycle, because the next departure needs the end just
+// booked, and it keeps paced bookings until they end, for the output gate.
 module bmj_tx_sched_resv
   import bmj_pkg::*;
   import bmj_tx_sched_pkg::*;
