@@ -875,18 +875,50 @@ byte from rounding 17/32 MSS.
 Pacing
 ~~~~~~
 
-Pacing is specified here and not built yet, so a paced connection is sent
-unpaced. A paced connection's segment must start on the wire within 16 ns of
-its computed departure, and its long-run rate must stay within 0.1% of the
-rate set by the offload command's pacing interval. The computed departure is
-the later of the connection's ideal departure and the end of the wire time
-already reserved, and the ideal departure advances by the frame's wire
-length times the pacing interval, with the fraction carried. Control
-segments, raw frames and unpaced data take wire reservations too, control
-first, so paced connections whose rates add up to the line rate never
-starve them. A connection that becomes eligible after having nothing it
+A connection offloaded with a nonzero pacing interval is paced. Each of its
+segments gets a computed departure, which is the later of its ideal
+departure and the end of the wire time already booked. The ideal departure
+advances by the segment's wire length times the pacing interval, with the
+fraction carried, so a segment that had to wait does not delay the ones after
+it. The wire length counted here is the payload plus 90 bytes (Ethernet, IPv4,
+TCP with timestamps, FCS, preamble and gap), whatever the connection's real
+header length. The interval is converted to nanoseconds per byte with 16
+fractional bits as interval × 67,109 / 1,024, rounded down.
+
+Every frame the scheduler grants books wire time at 0.08 ns per byte. A paced
+segment books its full frame (1,538 bytes). An unpaced data segment books its
+sendable bytes plus 90, up to 1,538, and a control segment books 142 bytes.
+A raw frame books its length plus 24 bytes when it reaches the head of the
+raw queue. Unpaced, control and raw bookings are 24 ns longer than that. They
+start at the end of the last booking, but no sooner than the current time
+plus ``PACE_LEAD`` for control and unpaced data, and no sooner than the
+current time for raw frames. Control segments are booked first, raw frames
+next, and data segments by deficit round robin among paced and unpaced
+connections, so paced connections whose rates add up to the line rate or more
+never starve the others. The scheduler stops granting while the wire is
+booked more than ``PACE_LEAD`` ahead.
+
+A paced connection waits in the calendar until its ideal departure is
+``PACE_LEAD`` away, and is then granted with its computed departure in
+``depart_ns``. A connection that becomes eligible after having nothing it
 could send has its ideal departure raised to at least the current time plus
 ``PACE_LEAD``, so it never bursts to catch up.
+
+The calendar holds paced connections in 16 ns slots. Its walk spends two
+cycles on each slot and one more on each connection it releases, and an
+insert takes one cycle, so no operation searches a RAM. A slot passes every
+7.7 cycles, so the walk keeps time with up to five releases per slot and
+catches up after a denser one.
+
+The output gate lets a paced segment start once the time reaches its computed
+departure. Any other frame starts only if its wire time plus 8 ns ends before
+the next paced booking. With the link unsaturated, a paced segment must start
+within 16 ns of its computed departure, and its long-run rate must stay within
+0.1% of the rate set by the pacing interval.
+
+The scheduler side and the gate are built and tested as units. The transmit
+mux does not apply the gate or request raw bookings yet, so at the ports a
+paced segment can still leave before its departure.
 
 Frames that the block does not terminate
 ----------------------------------------
