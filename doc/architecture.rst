@@ -424,6 +424,19 @@ connection that had nothing it could send has its ideal time raised to at
 least now plus the lead when it becomes eligible again, so it never bursts
 (review case R5).
 
+Pacing times are 40-bit nanoseconds and wrap about every 18 minutes, and the
+time base after reset can be anywhere in that range. We therefore compare two
+times by the sign of their difference, which is only right while they lie
+within 2\ :sup:`39` ns of each other. The booked end starts at the time of
+reset and is pulled up to the current time whenever it falls behind. It is
+also set back to the current time when it reads 2\ :sup:`17` ns or more
+ahead, which bookings cannot reach and which means the time input stepped
+back. A new connection starts with its ideal time at now plus the lead. An idle
+connection keeps its ideal time, so one idle for minutes could read as far
+ahead. Because an idle connection's ideal time is never more than one step
+(about 26 ms at the slowest rate) past the lead, one that reads 2\ :sup:`26`
+ns ahead or more is raised like one in the past.
+
 Unpaced and control bookings are 24 ns longer than the frame. Without that
 slack, a frame booked exactly between two paced bookings could never pass the
 gate, whose 8 ns guard and few cycles of latency make it need a little more

@@ -46,6 +46,11 @@ module bmj_tx_sched
   localparam int GRANT_COUNT_W = $clog2(GRANT_DEPTH + 1);
   localparam int DUPACK_MAX = 7;
   localparam int CAL_EARLY_NS = 128;
+  // An idle connection's ideal departure lies at most one step (1,538 bytes at
+  // the slowest rate of 16.8 us per byte, about 26 ms) past now plus the lead.
+  // One that reads 2^26 ns ahead or more was left idle long enough for the
+  // 40-bit difference to wrap, and is raised like one in the past.
+  localparam int IDLE_AHEAD_MAX_NS = 1 << 26;
   localparam int ENTRY_W = $bits(entry_t);
 
   // Time
@@ -317,6 +322,7 @@ module bmj_tx_sched
         s1_new.epoch = s1_msg_r.epoch;
         s1_new.pace_en = s1_msg_r.pace_en;
         s1_new.pace_rate = s1_rate_scaled[PACE_PS_SHIFT+:PACE_RATE_W];
+        s1_new.pace_ideal = {now_lead_r, PACE_FRAC_W'(0)};
         s1_new.pace_idle = 1'b1;
         s1_new.in_ctrl_list = s1_cur.in_ctrl_list;
         s1_new.in_data_list = s1_cur.in_data_list;
@@ -427,7 +433,7 @@ module bmj_tx_sched
     s2_charge_r <= s1_charge;
     s2_flight_round_r <= s1_cur.flight_round;
     s2_step_r <= s1_step;
-    s2_raise_r <= s1_pace_ahead[PACE_NS_W-1];
+    s2_raise_r <= s1_pace_ahead[PACE_NS_W-1] || (s1_pace_ahead >= pace_ns_t'(IDLE_AHEAD_MAX_NS));
     s2_cal_early_r <= !s1_pace_ahead[PACE_NS_W-1] && (s1_pace_ahead > pace_ns_t'(CAL_EARLY_NS));
   end
 

@@ -35,6 +35,8 @@ module bmj_tx_sched_resv
 
   localparam int REQ_W = $bits(grant_req_t);
   localparam int PACED_COUNT_W = $clog2(PACED_DEPTH + 1);
+  // Bookings reach at most the largest lead (65,535 ns) plus a frame past now
+  localparam int END_AHEAD_MAX_NS = 1 << 17;
 
   typedef struct packed {
     pace_ns_t start;
@@ -110,7 +112,12 @@ module bmj_tx_sched_resv
       floor_q = {i_now_lead_ns, PACE_FRAC_W'(0)};
     end
   end
-  assign depart = (floor_q > res_end_r) ? floor_q : res_end_r;
+  // Times wrap at 2^40 ns, so the later of two is taken from the sign of
+  // their difference
+  pace_t floor_past_end;
+
+  assign floor_past_end = floor_q - res_end_r;
+  assign depart = floor_past_end[PACE_T_W-1] ? res_end_r : floor_q;
   assign book_bytes = raw_first ? i_raw_len + 16'(WIRE_EXTRA_BYTES) : head.wire_bytes;
 
   always_ff @(posedge i_clk) begin
@@ -133,18 +140,33 @@ module bmj_tx_sched_resv
 
   // Booking
   pace_t book_end;
+  pace_ns_t end_past_now;
+  logic end_stale;
 
   assign book_end = book_depart_r + book_wire_r;
+  assign end_past_now = res_end_r[PACE_T_W-1:PACE_FRAC_W] - i_now_ns;
+  assign end_stale = end_past_now[PACE_NS_W-1] || (end_past_now >= pace_ns_t'(END_AHEAD_MAX_NS));
+
+  // The end starts at the time base and is pulled up to now when it is
+  // behind. An end left far in the past would read as far ahead once the
+  // difference wraps, and the pop gate would never open. An end further ahead
+  // than bookings can reach means the time input stepped back, and is
+  // pulled back too.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_end_r <= {i_now_ns, PACE_FRAC_W'(0)};
+    end else if (book_valid_r) begin
+      res_end_r <= book_end;
+    end else if (end_stale) begin
+      res_end_r <= {i_now_ns, PACE_FRAC_W'(0)};
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      res_end_r <= '0;
       o_grant_valid <= 1'b0;
       o_grant <= '0;
     end else begin
-      if (book_valid_r) begin
-        res_end_r <= book_end;
-      end
       if (book_valid_r && !book_raw_r) begin
         o_grant_valid <= 1'b1;
         o_grant <= book_grant_r;
@@ -209,6 +231,22 @@ module bmj_tx_sched_resv
 
   // Checks
 `ifndef SYNTHESIS
+  pace_t depart_past_end;
+
+  assign depart_past_end = book_depart_r - res_end_r;
+
+  pace_ns_t book_end_past_now;
+  pace_ns_t prev_now_r;
+  pace_ns_t time_step;
+
+  assign book_end_past_now = book_end[PACE_T_W-1:PACE_FRAC_W] - i_now_ns;
+
+  always_ff @(posedge i_clk) begin
+    prev_now_r <= i_now_ns;
+  end
+
+  assign time_step = i_now_ns - prev_now_r;
+
   a_req_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> fifo_ready);
   a_paced_room :
@@ -219,7 +257,11 @@ module bmj_tx_sched_resv
       (o_grant_valid && !i_grant_ready) |=> (o_grant_valid && $stable(o_grant)));
   a_bookings_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      book_valid_r |-> (book_depart_r >= res_end_r));
+      book_valid_r |-> !depart_past_end[PACE_T_W-1]);
+  a_booking_near_now :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (book_valid_r && time_step < pace_ns_t'(16)) |->
+      (book_end_past_now < pace_ns_t'(END_AHEAD_MAX_NS)));
 `endif
 
 endmodule

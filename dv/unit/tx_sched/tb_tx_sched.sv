@@ -27,6 +27,7 @@ module tb_tx_sched;
   logic barrier_ack;
   logic [63:0] time_ns;
   longint time_ps;
+  longint time_base_ns;
 
   bmj_tx_sched #(
       .N_CONN(N_CONN),
@@ -546,8 +547,10 @@ module tb_tx_sched;
     rst_n = 1'b0;
     cfg = '0;
     cfg.pace_lead_ns = 16'd1200;
-    time_ps = 0;
-    time_ns = '0;
+    // A time base past 2^39 ns makes a booked end left at zero look far ahead
+    if (!$value$plusargs("time_base_ns=%d", time_base_ns)) time_base_ns = 0;
+    time_ps = time_base_ns * 1000;
+    time_ns = 64'(time_base_ns);
     rx_valid = 1'b0;
     tx_valid = 1'b0;
     build_valid = 1'b0;
