@@ -88,8 +88,8 @@ every unit, and the top-level tests run the whole block against the reference
 TCP peer. 17 of the 28 top-level tests pass, and every unit test passes. The
 tests that fail are listed with their reason in `dv/known_issues.txt` and
 below. Connection setup and teardown in hardware (CONNECT, LISTEN, the
-closing states), SACK recovery per RFC 6675, keepalive, ECN, and pacing at
-the ports are not built yet.
+closing states), SACK recovery per RFC 6675, keepalive, ECN, and the
+output gate that applies pacing at the ports are not built yet.
 
 ### Features
 
@@ -100,7 +100,7 @@ the ports are not built yet.
 | context | four banks, four-port arbiter, interlock and forwarding, incarnation check, checksum squash at W | |
 | receive compute | acceptance with serial arithmetic, trimming, PAWS, ACK processing, window scaling, stateless window rule, four-range out-of-order list, SACK option, duplicate ACKs, delayed ACK, FIN, RST and challenge ACKs with a rate limit, stateless RST, TIME_WAIT, persist, ACK state sent at every change | CONNECT, LISTEN and SYN handling, keepalive, ECN |
 | congestion | RTT and RTO per RFC 6298, NewReno with byte counting and fast recovery; CUBIC (RFC 9438) and DCTCP (RFC 8257) rules in the compute and their side engines (cube root, window target, alpha), tested in their unit | side engines not connected at the top level, so CUBIC grows by NewReno's rule and DCTCP runs NewReno; SACK recovery per RFC 6675 |
-| transmit | send rings, segment sizing under the send limit, payload fetch with checksum, header build, pure-ACK lane at a fixed 40 cycles, ACK fields, send edge and TSval patched at departure (RFC 1624), control class, deficit round robin, stateless RST queue | pacing calendar (paced connections are sent unpaced) |
+| transmit | send rings, segment sizing under the send limit, payload fetch with checksum, header build, pure-ACK lane at a fixed 40 cycles, ACK fields, send edge and TSval patched at departure (RFC 1624), control class, deficit round robin, stateless RST queue; pacing calendar of 16 ns slots with wire-time bookings for every grant, and an output gate module, tested at the scheduler | the transmit mux does not apply the output gate yet, so paced segments can leave before their departure |
 | timers | three-level wheel with a command pipeline, rearms and cancels in place in levels 1 and 2, structural moves in level 0 and for barriers, 16 ns release stage, generations | |
 | host | registers, queue pairs, submission fetch of up to four entries, two-entry offload, POST_RECV decided by the receive ring, completions with phase bits, coalescing, interrupts, error state | per-connection statistics command |
 | DMA | 64 read tags, 256-byte bursts split at 4 KB, one lane rotation, in-order return per queue, error reporting | |
@@ -121,7 +121,7 @@ the ports are not built yet.
 | deficit round robin, 24 connections, 200 to 1,448-byte segments | fair | bytes per connection 140,026 to 141,520 | `make test` (tx_sched_basic) |
 | throughput, 1,024 connections | 100 Gb/s each way | not measured (the test ends first, known issue 8) | `make test` (throughput) |
 | 64-byte ACKs received | 148.8 Mpps, none dropped | not measured (as above) | `make test` (throughput) |
-| pacing | within 16 ns, rate within 0.1% | not built | |
+| pacing at the scheduler and gate, 18 paced connections at 0.2 to 60 Gb/s beside unpaced, control and raw traffic | within 16 ns, rate within 0.1% | every paced start 0 to 4 ns after its departure, worst long-run rate error 0.016%; not yet at the ports (known issue 9) | `make test` (tx_sched_pace) |
 | clock | 480 MHz in ASAP7 | not met in most units synthesized so far (table below) | `make synth` |
 
 `make synth` runs the ORFS synthesis step on each unit of the large build and
@@ -153,7 +153,7 @@ the last changes to the ACK fields at departure.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint.vlt` and in the files | clean |
 | `make elab` | Yosys with `read_slang`, whole design, both builds | no latch, loop, undriven or multiply driven net |
-| `make test` | 43 unit tests, 28 top-level tests and 15 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | unit and stand-in tests pass; 17 top-level tests pass and 11 are known issues |
+| `make test` | 49 unit tests, 28 top-level tests and 15 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | unit and stand-in tests pass; 17 top-level tests pass and 11 are known issues |
 | `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | in CI: 25 active rows, 3 known survivors (M32, M37, M39), 2 proved equivalent by eqy, none waived |
 | `make model` | rumur: context pipeline (385,952 states), connection states and retransmission against a lossy peer (711,081 states) | no error found; not rerun after this revision's changes |
 | `make formal` | SymbiYosys: FIFO order, arbiter fairness and CAM proved unbounded, context pipeline to depth 30, timer release to depth 12 | timer release rerun and proved; the others not rerun after this revision's changes; not in CI |
@@ -210,10 +210,11 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    (a hole counts as lost when any SACKed byte lies above it, and
    retransmissions are limited by NewReno's inflated cwnd), limited transmit,
    keepalive, ECN, the connection of the CUBIC and DCTCP side engines to the
-   receive compute, pacing at the ports, per-connection statistics, global
-   counters 15 and 16, and a count of retransmission timeouts. Pacing (the
-   calendar, wire-time bookings and the output gate) was built and passed its
-   own tests but stopped the top-level suite, so it is not in this revision.
+   receive compute, the use of the output gate and raw-frame bookings in the
+   transmit mux (so paced segments can leave before their departure, and the
+   pacing figures are measured at the scheduler and gate only), review case
+   B4 with 1,024 connections, per-connection statistics, global counters 15
+   and 16, and a count of retransmission timeouts.
 10. Timing is not met at 480 MHz in seven of the nine units synthesized, and
     five units are not synthesized yet. `bmj_timer` and `bmj_exc` keep arrays
     over 4,096 bits outside the RAM wrappers. The `fakeregfile` models assume
@@ -242,7 +243,16 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
 16. An in-order segment that overlaps bytes already held out of order is cut
     at that range and the peer must resend the rest. A connection's closing
     `STATE` entry waits for the transmit builder's completion queue to empty.
-17. Queues without back-pressure in `bmj_tx_build`, `bmj_tx_sched` and
+17. Every grant books wire time, including grants whose TX event finds
+    nothing to send, unpaced and control bookings are 24 ns longer than the
+    frame, and grants stop while the wire is booked `PACE_LEAD` ahead. By
+    that rule unpaced data is capped at about 84% of 100 Gb/s (found by
+    reasoning, not measured). The pacing rate counts payload plus 90 bytes
+    per segment, so IPv6 or no-timestamp connections are paced about 1.3%
+    off. A forward step of the time input past the 33 µs calendar stops
+    paced connections until the walk catches up, and after a backward step
+    paced bookings made before it can hold every grant.
+18. Queues without back-pressure in `bmj_tx_build`, `bmj_tx_sched` and
     `bmj_rx_place` are sized by argument, with an overflow assertion, and not
     proved. The global counter of opened connections also counts an `OFFLOAD`
     that fails with `TUPLE_IN_USE`, which the closed counter counts too.
