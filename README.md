@@ -245,7 +245,9 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
     `STATE` entry waits for the transmit builder's completion queue to empty.
 17. Every grant books wire time, including grants whose TX event finds
     nothing to send, unpaced and control bookings are 24 ns longer than the
-    frame, and grants stop while the wire is booked `PACE_LEAD` ahead. By
+    frame, control and unpaced data book no sooner than `PACE_LEAD` ahead
+    (so a delayed ACK or window update waits that long for its booking), and
+    grants stop while the wire is booked `PACE_LEAD` ahead. By
     that rule unpaced data is capped at about 84% of 100 Gb/s (found by
     reasoning, not measured). The pacing rate counts payload plus 90 bytes
     per segment, so IPv6 or no-timestamp connections are paced about 1.3%
