@@ -85,7 +85,7 @@ table only when its mutant does not build or its line is gone.
 Every unit of the architecture is written and connected at the top level. An
 established connection installed by the host carries data both ways through
 every unit, and the top-level tests run the whole block against the reference
-TCP peer. 17 of the 28 top-level tests pass, and every unit test passes. The
+TCP peer. 16 of the 28 top-level tests pass, and every unit test passes. The
 tests that fail are listed with their reason in `dv/known_issues.txt` and
 below. Connection setup and teardown in hardware (CONNECT, LISTEN, the
 closing states), SACK recovery per RFC 6675, keepalive, ECN, and the
@@ -153,7 +153,7 @@ the last changes to the ACK fields at departure.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint.vlt` and in the files | clean |
 | `make elab` | Yosys with `read_slang`, whole design, both builds | no latch, loop, undriven or multiply driven net |
-| `make test` | 49 unit tests, 28 top-level tests and 15 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | unit and stand-in tests pass; 17 top-level tests pass and 11 are known issues |
+| `make test` | 49 unit tests, 28 top-level tests and 15 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | unit and stand-in tests pass; 16 top-level tests pass and 12 are known issues |
 | `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | in CI: 25 active rows, 3 known survivors (M32, M37, M39), 2 proved equivalent by eqy, none waived |
 | `make model` | rumur: context pipeline (385,952 states), connection states and retransmission against a lossy peer (711,081 states) | no error found; not rerun after this revision's changes |
 | `make formal` | SymbiYosys: FIFO order, arbiter fairness and CAM proved unbounded, context pipeline to depth 30, timer release to depth 12 | timer release rerun and proved; the others not rerun after this revision's changes; not in CI |
@@ -201,8 +201,11 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    commands take about 316,000 cycles and transmit falls far short of line
    rate, so `throughput` ends before its measured window. The throughput and
    pure-ACK rate targets are not measured.
-7. A delayed ACK for a lone segment on a receive-only connection can leave
-   more than 1 µs after `DELACK` (`timer_ack_stream`).
+7. `smoke_ipv4` and `multi_conn_64` passed earlier in this revision's
+   development and fail since the last merges (the shared testbench's new
+   reset and timer tests, and pacing): the receive compute's assertion
+   `a_rcv_edge_within_unit` fires in `smoke_ipv4`, and the peer sees three
+   unexplained duplicate ACKs in `multi_conn_64`. The cause is not found.
 8. A one-cycle reset in mid-traffic fires the assertion `a_count_step` in the
    interrupt unit's microsecond clock (`reset_first_access`).
 9. Not built: CONNECT, LISTEN, UNLISTEN and SYN handling with the closing
