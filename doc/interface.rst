@@ -308,7 +308,10 @@ captured half. Counters that are reserved read 0.
    * - 20
      - connections closed because retries ran out (``STATE`` completion with
        ``TIMEOUT``)
-   * - 21 to 32
+   * - 21
+     - retransmission timeouts (expiries of the retransmission timer that
+       start a recovery epoch)
+   * - 22 to 32
      - reserved
    * - 32 + r, r = 1 to 11
      - exception frames of reason code r (see Frames that the block does not
@@ -480,6 +483,10 @@ the first four bytes of its field). Every entry starts with the same header.
      - ``UNLISTEN``
      - 18 to 19: local port; 16: [0] IPv6
      - ``CMD``
+   * - 0x0B
+     - ``CONN_STATS``
+     - 16 to 23: record address, 64-byte aligned
+     - ``CMD`` once the record is written
 
 ``OFFLOAD`` installs a connection that the host has already established. It
 takes two consecutive entries. The first has opcode 0x03 and the second
@@ -532,6 +539,42 @@ as is a 0x83 entry that follows no first entry.
      - local IP address
    * - 2, 32 to 47
      - peer IP address
+
+``CONN_STATS`` writes one 64-byte record of the connection's own counters and
+state to host memory. The counters start at 0 when the context is allocated
+and wrap. The record is a snapshot taken when the command passes the context
+pipeline, so it counts every segment whose receive or transmit event came
+earlier. A handle with no live connection completes with ``UNKNOWN_CONN`` and
+writes nothing, and a failed write completes with ``DMA_ERROR``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bytes
+     - field
+   * - 0 to 7
+     - segments received (every segment of the connection that reached the
+       receive compute, duplicates and pure ACKs included)
+   * - 8 to 15
+     - payload bytes of those segments
+   * - 16 to 23
+     - segments sent (data, retransmissions, pure ACKs, FINs and probes)
+   * - 24 to 31
+     - payload bytes of those segments
+   * - 32 to 35
+     - retransmitted segments
+   * - 36 to 39
+     - duplicate ACKs received
+   * - 40 to 43
+     - smoothed RTT in microseconds (0 before the first sample)
+   * - 44 to 47
+     - congestion window in bytes
+   * - 48
+     - state: 4 ``ESTABLISHED``, 5 ``FIN_WAIT_1``, 6 ``FIN_WAIT_2``, 7
+       ``CLOSE_WAIT``, 8 ``CLOSING``, 9 ``LAST_ACK``, 10 ``TIME_WAIT``
+       (RFC 9293 order, with 0 ``CLOSED``, 2 ``SYN_SENT`` and 3 ``SYN_RCVD``)
+   * - 49 to 63
+     - reserved, 0
 
 Completion entries
 ------------------
@@ -642,8 +685,9 @@ A ``SEND`` that cannot be accepted (unknown connection, wrong state, ring
 full, bad length) completes at once with kind ``SEND`` and its status. A
 ``POST_RECV`` for a connection that already has ``N_RING`` buffers posted
 completes at once with ``RING_FULL``, and one for a handle with no live
-connection with ``UNKNOWN_CONN``. Sends of one connection complete in the
-order they were submitted. Posted buffers
+connection with ``UNKNOWN_CONN``. A ``CLOSE`` marks the end of the queued
+data and takes no ring entry, so it is accepted with ``N_RING`` sends queued.
+Sends of one connection complete in the order they were submitted. Posted buffers
 of a connection are laid end to end in sequence space in posting order, so
 the host finds its completed buffers from value 1 and the data in them from
 value 0 of ``RECV``. A buffer is reported as done exactly once. ``RECV``

@@ -72,7 +72,8 @@ enum bmj_stat {
   BMJ_STAT_CONN_OPENED = 17,
   BMJ_STAT_CONN_CLOSED = 18,
   BMJ_STAT_CONN_RESET = 19,
-  BMJ_STAT_CONN_TIMEOUT = 20
+  BMJ_STAT_CONN_TIMEOUT = 20,
+  BMJ_STAT_RTO = 21
 };
 
 /* Exception reason codes, value 1 of RAW_RECV */
@@ -102,6 +103,7 @@ enum bmj_opcode {
   BMJ_OP_RAW_SEND = 0x08,
   BMJ_OP_RAW_POST_RECV = 0x09,
   BMJ_OP_UNLISTEN = 0x0A,
+  BMJ_OP_CONN_STATS = 0x0B,
   BMJ_OP_SECOND_ENTRY = 0x83
 };
 
