@@ -739,7 +739,12 @@ and rules are specific to it.
      - With the transmit side idle and delayed ACK off, the first beat of the
        pure ACK for an in-order data segment leaves exactly 40 cycles after the
        cycle in which the segment's last beat was accepted, for every payload
-       length and option mix, segments arriving back to back included.
+       length and option mix, segments arriving back to back at wire spacing
+       included (at least 84 bytes of wire time per frame, 3 or 4 cycles for
+       a minimum frame). Segments of one connection that the MAC bunches
+       closer than 3 cycles wait in the receive FIFO, and the ACK of each
+       leaves 40 cycles after its last beat or 3 cycles after the previous
+       ACK of the connection, whichever is later.
    * - advertised window
      - The window field is the posted edge (end of the last accepted posted
        buffer) minus ``RCV.NXT``, shifted right by the receive window scale
