@@ -5,6 +5,8 @@
 // queue index as AWID, so responses of one queue return in order. The data
 // walker reads the frame buffer or the inline entry, rotates it to the host
 // alignment and streams W beats through a small FIFO that absorbs wready.
+// Once the last source beat of a request has been read, a source-done event
+// with its user field tells the client that its frame slot may be reused.
 module bmj_dma_wr
   import bmj_pkg::*;
 #(
@@ -23,6 +25,8 @@ module bmj_dma_wr
     input  dma_wr_req_t  [N_WRQ-1:0] i_wr_req,
     output logic         [N_WRQ-1:0] o_wrr_valid,
     output dma_wr_resp_t             o_wrr,
+    output logic         [N_WRQ-1:0] o_src_valid,
+    output logic         [      7:0] o_src_user,
 
     // Frame buffer read port, two-cycle latency
     output logic                 o_fb_rd_en,
@@ -63,7 +67,7 @@ module bmj_dma_wr
   localparam int INLINE_BEATS = 256 / DATA_W;
   localparam int INLINE_W = width_of(INLINE_BEATS);
   localparam int CMD_DEPTH = 4;
-  localparam int RESP_DEPTH = 16;
+  localparam int RESP_DEPTH = N_WBURST;
   localparam int WBUF_DEPTH = 8;
   localparam int WBUF_COUNT_W = $clog2(WBUF_DEPTH + 1);
   localparam int OUTSTANDING_W = $clog2(N_WBURST + 1);
@@ -76,6 +80,8 @@ module bmj_dma_wr
   } awcmd_t;
 
   typedef struct packed {
+    logic [Q_W-1:0]         q;
+    logic [7:0]             user;
     logic                   src_inline;
     logic [SLOT_W-1:0]      slot;
     logic [SLOT_BEAT_W-1:0] src_beat;
@@ -148,6 +154,8 @@ module bmj_dma_wr
     awcmd_in.addr = req.addr[HOST_ADDR_W-1:LANE_W];
     awcmd_in.beats = dst_end[17:LANE_W];
 
+    wcmd_in.q = intake_q;
+    wcmd_in.user = req.user;
     wcmd_in.src_inline = req.src_inline;
     wcmd_in.slot = req.fb_slot;
     wcmd_in.src_beat = req.src_inline ? '0 : SLOT_BEAT_W'(req.fb_off[10:LANE_W]);
@@ -413,12 +421,18 @@ module bmj_dma_wr
   logic [LANE_W-1:0] w1_rot_r;
   logic [KEEP_W-1:0] w1_strb_r;
   logic              w1_wlast_r;
+  logic              w1_end_r;
+  logic [Q_W-1:0]    w1_q_r;
+  logic [7:0]        w1_user_r;
   logic              w2_read_r;
   logic              w2_inline_r;
   logic [DATA_W-1:0] w2_inline_beat_r;
   logic [LANE_W-1:0] w2_rot_r;
   logic [KEEP_W-1:0] w2_strb_r;
   logic              w2_wlast_r;
+  logic              w2_end_r;
+  logic [Q_W-1:0]    w2_q_r;
+  logic [7:0]        w2_user_r;
   logic [DATA_W-1:0] inline_beat;
   logic [KEEP_W-1:0] step_strb;
 
@@ -456,6 +470,9 @@ module bmj_dma_wr
     w1_rot_r <= wcmd.rot;
     w1_strb_r <= step_strb;
     w1_wlast_r <= step_wlast;
+    w1_end_r <= step_end;
+    w1_q_r <= wcmd.q;
+    w1_user_r <= wcmd.user;
     w2_emit_r <= w1_emit_r;
     w2_read_r <= w1_read_r;
     w2_inline_r <= w1_inline_r;
@@ -463,6 +480,9 @@ module bmj_dma_wr
     w2_rot_r <= w1_rot_r;
     w2_strb_r <= w1_strb_r;
     w2_wlast_r <= w1_wlast_r;
+    w2_end_r <= w1_end_r;
+    w2_q_r <= w1_q_r;
+    w2_user_r <= w1_user_r;
   end
 
   logic [DATA_W-1:0] cur;
@@ -505,6 +525,21 @@ module bmj_dma_wr
       .o_data (wbeat_out),
       .o_count(wbuf_count)
   );
+
+  // Source done, one cycle after the last frame buffer beat has arrived
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_src_valid <= '0;
+    end else begin
+      for (int q = 0; q < N_WRQ; q++) begin
+        o_src_valid[q] <= w2_valid_r && w2_end_r && (w2_q_r == Q_W'(q));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_src_user <= w2_user_r;
+  end
 
   assign o_m_wvalid = wbuf_valid;
   assign o_m_wdata  = wbeat_out.data;
@@ -550,6 +585,8 @@ module bmj_dma_wr
   a_aw_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_m_awvalid |-> ((13'(o_m_awaddr[11:0]) + ((13'(o_m_awlen) + 1'b1) << LANE_W)) <= 13'd4096));
+  a_src_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_src_valid));
   a_w_strb :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_m_wvalid |-> (o_m_wstrb != '0));
 `endif

@@ -1,15 +1,18 @@
 // Placement writes of bmj_rx_place
 //
 // Cut placements wait in a small queue and leave as one DMA write per buffer
-// piece, one a cycle. Each frame slot keeps its connection and in-order edge
-// until the response of its last write, which frees the slot and hands the
-// edge back to the ring. A placement with no piece frees its slot at once.
+// piece, one a cycle. The frame slot is freed as soon as the DMA engine has
+// read the last piece out of the frame buffer. The connection and in-order
+// edge wait in a record queue until the response of the last write, which
+// hands the edge back to the ring. A placement with no piece frees its slot at
+// once.
 module bmj_rx_place_wr
   import bmj_pkg::*;
   import bmj_rx_place_pkg::*;
 #(
     parameter int N_RING = 8,
-    parameter int SPLIT_DEPTH = 4
+    parameter int SPLIT_DEPTH = 4,
+    parameter int REC_DEPTH = 128
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -26,8 +29,11 @@ module bmj_rx_place_wr
     output logic         o_wr_issue,
     input  logic         i_wrr_valid,
     input  dma_wr_resp_t i_wrr,
+    input  logic         i_src_valid,
+    input  logic [  7:0] i_src_user,
 
     output logic              o_edge_valid,
+    input  logic              i_edge_ready,
     output edge_t             o_edge,
     output logic              o_free_valid,
     output logic [SLOT_W-1:0] o_free_slot
@@ -79,9 +85,10 @@ module bmj_rx_place_wr
   logic pick_last;
   logic wr_load;
   logic wr_issue;
-  logic free_by_resp;
+  logic rec_ready;
+  logic free_by_src;
   logic free_by_cmd;
-  logic [SLOT_W-1:0] resp_slot;
+  logic [SLOT_W-1:0] src_slot;
 
   assign unsent = split_head.mask & ~sent_r;
   assign pick = unsent & (~unsent + 1'b1);
@@ -97,8 +104,8 @@ module bmj_rx_place_wr
   end
 
   assign wr_load = !o_wr_valid || i_wr_ready;
-  assign wr_issue = split_q_valid && (unsent != '0) && wr_load;
-  assign free_by_cmd = split_q_valid && (unsent == '0) && !free_by_resp;
+  assign wr_issue = split_q_valid && (unsent != '0) && wr_load && (rec_ready || !pick_last);
+  assign free_by_cmd = split_q_valid && (unsent == '0) && !free_by_src;
   assign split_q_pop = (wr_issue && pick_last) || free_by_cmd;
   assign o_split_pop = split_q_pop;
   assign o_wr_issue = wr_issue;
@@ -133,51 +140,92 @@ module bmj_rx_place_wr
     end
   end
 
-  // Slot records until the last write response
-  edge_t slot_rec_r[N_RX_SLOT];
-  logic [N_RX_SLOT-1:0] slot_err_r;
+  // Edge records from the last piece to the last response. The DMA queue
+  // answers in order, so the records and the error of the frame in progress
+  // need no slot index.
+  edge_t rec_in;
+  edge_t rec_head;
+  logic rec_valid;
+  logic rec_pop;
+  logic done_in_ready;
+  logic done_valid;
+  logic done_err;
   logic resp_last;
+  logic resp_err;
+  logic err_acc_r;
 
-  assign resp_slot = i_wrr.user[SLOT_W-1:0];
-  assign resp_last = i_wrr.user[LAST_BIT];
-  assign free_by_resp = i_wrr_valid && resp_last;
-
-  always_ff @(posedge i_clk) begin
-    if (split_q_valid && (sent_r == '0) && (unsent != '0)) begin
-      slot_rec_r[split_head.cmd.slot].conn <= split_head.cmd.conn;
-      slot_rec_r[split_head.cmd.slot].inc <= split_head.cmd.inc;
-      slot_rec_r[split_head.cmd.slot].qp <= split_head.cmd.qp;
-      slot_rec_r[split_head.cmd.slot].rcv_nxt <= split_head.cmd.rcv_nxt;
-      slot_rec_r[split_head.cmd.slot].err <= 1'b0;
-    end
+  always_comb begin
+    rec_in = '0;
+    rec_in.conn = split_head.cmd.conn;
+    rec_in.inc = split_head.cmd.inc;
+    rec_in.qp = split_head.cmd.qp;
+    rec_in.rcv_nxt = split_head.cmd.rcv_nxt;
   end
+
+  bmj_fifo #(
+      .WIDTH($bits(edge_t)),
+      .DEPTH(REC_DEPTH)
+  ) u_rec_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(wr_issue && pick_last),
+      .o_ready(rec_ready),
+      .i_data (rec_in),
+      .o_valid(rec_valid),
+      .i_ready(rec_pop),
+      .o_data (rec_head),
+      .o_count()
+  );
+
+  assign resp_last = i_wrr_valid && i_wrr.user[LAST_BIT];
+  assign resp_err  = err_acc_r || i_wrr.err;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slot_err_r <= '0;
+      err_acc_r <= 1'b0;
     end else if (i_wrr_valid) begin
-      slot_err_r[resp_slot] <= resp_last ? 1'b0 : (slot_err_r[resp_slot] || i_wrr.err);
+      err_acc_r <= !resp_last && resp_err;
     end
   end
 
+  // Error flags of frames whose last response is in
+  bmj_fifo #(
+      .WIDTH(1),
+      .DEPTH(REC_DEPTH)
+  ) u_done_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(resp_last),
+      .o_ready(done_in_ready),
+      .i_data (resp_err),
+      .o_valid(done_valid),
+      .i_ready(rec_pop),
+      .o_data (done_err),
+      .o_count()
+  );
+
+  assign rec_pop = done_valid && i_edge_ready;
+  assign o_edge_valid = rec_pop;
+
   always_comb begin
-    o_edge = slot_rec_r[resp_slot];
-    o_edge.err = slot_err_r[resp_slot] || i_wrr.err;
+    o_edge = rec_head;
+    o_edge.err = done_err;
   end
 
-  assign o_edge_valid = free_by_resp;
+  // Frame slot frees, at the last source read or at once without a piece
+  assign free_by_src = i_src_valid && i_src_user[LAST_BIT];
+  assign src_slot = i_src_user[SLOT_W-1:0];
 
-  // Frame slot frees
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_free_valid <= 1'b0;
     end else begin
-      o_free_valid <= free_by_resp || free_by_cmd;
+      o_free_valid <= free_by_src || free_by_cmd;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_free_slot <= free_by_resp ? resp_slot : split_head.cmd.slot;
+    o_free_slot <= free_by_src ? src_slot : split_head.cmd.slot;
   end
 
   // Checks
@@ -189,6 +237,10 @@ module bmj_rx_place_wr
       (o_wr_valid && !i_wr_ready) |=> (o_wr_valid && $stable(
       o_wr_req
   )));
+  a_done_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) resp_last |-> done_in_ready);
+  a_done_has_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid |-> rec_valid);
   a_piece_len :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_valid |-> (o_wr_req.len != '0));
 `endif

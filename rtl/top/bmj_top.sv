@@ -285,6 +285,12 @@ module bmj_top
   dma_wr_req_t [N_WRQ-1:0] dma_wr_req;
   logic [N_WRQ-1:0] dma_wrr_valid;
   dma_wr_resp_t dma_wrr;
+  logic [N_WRQ-1:0] dma_src_valid;
+  logic [7:0] dma_src_user;
+  logic unused_src;
+
+  // Only placement frees its frame slot at the source read
+  assign unused_src = ^{dma_src_valid[WRQ_CQ], dma_src_valid[WRQ_RAW]};
 
   // Queue space for events other than receive events
   logic place_space_ok;
@@ -662,6 +668,8 @@ module bmj_top
       .o_wr_req       (dma_wr_req[WRQ_RX]),
       .i_wrr_valid    (dma_wrr_valid[WRQ_RX]),
       .i_wrr          (dma_wrr),
+      .i_src_valid    (dma_src_valid[WRQ_RX]),
+      .i_src_user     (dma_src_user),
       .o_free_valid   (place_free_valid),
       .o_free_slot    (place_free_slot),
       .o_cpl_valid    (place_cpl_valid),
@@ -694,6 +702,8 @@ module bmj_top
       .i_wr_req     (dma_wr_req),
       .o_wrr_valid  (dma_wrr_valid),
       .o_wrr        (dma_wrr),
+      .o_src_valid  (dma_src_valid),
+      .o_src_user   (dma_src_user),
       .o_fb_rd_en   (fb_rd_en),
       .o_fb_rd_addr (fb_rd_addr),
       .i_fb_rd_data (fb_rd_data),

@@ -11,6 +11,7 @@ module tb_dma
   localparam int LANE_W = $clog2(KEEP_W);
   localparam int FB_ADDR_W = SLOT_W + $clog2(RX_SLOT_BYTES / KEEP_W);
   localparam int NQ = 3;
+  localparam int SLOT_BEAT_W = FB_ADDR_W - SLOT_W;
   localparam int CLK_MHZ = 480;
 
   logic clk = 1'b0;
@@ -56,6 +57,8 @@ module tb_dma
   dma_wr_req_t [NQ-1:0] wr_req;
   logic [NQ-1:0] wrr_valid;
   dma_wr_resp_t wrr;
+  logic [NQ-1:0] src_valid;
+  logic [7:0] src_user;
   logic fb_rd_en;
   logic [FB_ADDR_W-1:0] fb_rd_addr;
   logic [DATA_W-1:0] fb_rd_data;
@@ -111,6 +114,8 @@ module tb_dma
       .i_wr_req    (wr_req),
       .o_wrr_valid (wrr_valid),
       .o_wrr       (wrr),
+      .o_src_valid (src_valid),
+      .o_src_user  (src_user),
       .o_fb_rd_en  (fb_rd_en),
       .o_fb_rd_addr(fb_rd_addr),
       .i_fb_rd_data(fb_rd_data),
@@ -336,6 +341,71 @@ module tb_dma
       end
     end else begin
       fb_rd_data <= 'x;
+    end
+  end
+
+  // Source-done events: in acceptance order, each after every frame buffer
+  // beat of its request has been read and returned
+  typedef struct {
+    int q;
+    int unsigned user;
+    int unsigned slot;
+    int unsigned first_beat;
+    int unsigned beats;
+    int unsigned read;
+    int unsigned last_read;
+  } src_exp_t;
+
+  src_exp_t src_exp[$];
+  int unsigned src_done[NQ];
+  int unsigned src_events;
+  int unsigned resp_seen[NQ];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fb_rd_en) begin
+        int k;
+        k = 0;
+        while ((k < src_exp.size()) && (src_exp[k].read == src_exp[k].beats)) k++;
+        if (k == src_exp.size()) fail("frame buffer read with no request waiting for one");
+        if (fb_rd_addr != FB_ADDR_W'({SLOT_W'(src_exp[k].slot), SLOT_BEAT_W'(src_exp[k].first_beat + src_exp[k].read)}))
+          fail($sformatf("frame buffer read of %h, expected slot %0d beat %0d", fb_rd_addr, src_exp[k].slot,
+                         src_exp[k].first_beat + src_exp[k].read));
+        src_exp[k].read++;
+        src_exp[k].last_read = cycle;
+      end
+      if (src_valid != '0) begin
+        src_exp_t e;
+        if ($countones(src_valid) > 1) fail("source-done valid not one-hot");
+        if (src_exp.size() == 0) fail("source-done event with no request");
+        e = src_exp.pop_front();
+        if (src_valid != NQ'(1 << e.q))
+          fail($sformatf("source-done event on queue mask %b, expected queue %0d", src_valid, e.q));
+        if (src_user != 8'(e.user)) fail("source-done user field");
+        if (e.read != e.beats)
+          fail($sformatf("source-done event after %0d of %0d frame buffer reads", e.read, e.beats));
+        if ((e.beats != 0) && (cycle < e.last_read + 2)) fail("source-done event before the last beat returned");
+        src_done[e.q]++;
+        src_events++;
+      end
+      for (int q = 0; q < NQ; q++) begin
+        if (wr_valid[q] && wr_ready[q]) begin
+          src_exp_t e;
+          e.q = q;
+          e.user = wr_req[q].user;
+          e.slot = wr_req[q].fb_slot;
+          e.first_beat = wr_req[q].fb_off / KEEP_W;
+          e.beats = wr_req[q].src_inline ? 0 :
+              (wr_req[q].fb_off % KEEP_W + wr_req[q].len + KEEP_W - 1) / KEEP_W;
+          e.read = 0;
+          e.last_read = 0;
+          src_exp.push_back(e);
+        end
+        if (wrr_valid[q]) begin
+          if (src_done[q] <= resp_seen[q]) fail("write response before its source-done event");
+          resp_seen[q]++;
+        end
+      end
     end
   end
 
@@ -746,6 +816,7 @@ module tb_dma
           for (int q = 0; q < NQ; q++) begin
             if ((rd_exp[q].size() != 0) || (wr_exp[q].size() != 0)) fail("requests left over");
           end
+          if ((src_exp.size() != 0) || (src_events != 3 * n_writes)) fail("source-done events missing");
           $display("reads %0d, %0d bytes checked; writes %0d, %0d bytes checked; %0d cycles",
                    3 * n_reads, rd_bytes, 3 * n_writes, exp_wmem.size(), cycle);
           $display("error responses: %0d reads, %0d writes", rd_err_count, wr_err_count);

@@ -40,6 +40,8 @@ module tb_rx_place
   dma_wr_req_t wr_req;
   logic wrr_valid;
   dma_wr_resp_t wrr;
+  logic src_valid;
+  logic [7:0] src_user;
   logic free_valid;
   logic [SLOT_W-1:0] free_slot;
   logic cpl_valid;
@@ -71,6 +73,8 @@ module tb_rx_place
       .o_wr_req       (wr_req),
       .i_wrr_valid    (wrr_valid),
       .i_wrr          (wrr),
+      .i_src_valid    (src_valid),
+      .i_src_user     (src_user),
       .o_free_valid   (free_valid),
       .o_free_slot    (free_slot),
       .o_cpl_valid    (cpl_valid),
@@ -126,7 +130,7 @@ module tb_rx_place
   int slot_conn[N_RX_SLOT];
   logic [31:0] slot_seq[N_RX_SLOT];
   int unsigned slot_off[N_RX_SLOT];
-  int unsigned slot_writes[N_RX_SLOT];
+  int unsigned slot_reads[N_RX_SLOT];
 
   // Host image and write responses
   logic [7:0] hmem[longint unsigned];
@@ -137,25 +141,34 @@ module tb_rx_place
     return -1;
   endfunction
 
-  // DMA write model: copies at acceptance, answers in issue order
+  // DMA write model: copies at acceptance, reports each source read done in
+  // issue order, then answers in issue order no earlier than the source event
   typedef struct {
     longint unsigned addr;
     int unsigned len;
     int unsigned slot;
+    int conn;
+    int unsigned src_due;
     int unsigned due;
     bit err;
     logic [7:0] user;
   } wr_t;
 
   wr_t wq[$];
+  wr_t srcq[$];
+  int unsigned last_src_due;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       wr_ready  <= 1'b0;
       wrr_valid <= 1'b0;
+      src_valid <= 1'b0;
       wq.delete();
+      srcq.delete();
+      last_src_due = 0;
     end else begin
       wrr_valid <= 1'b0;
+      src_valid <= 1'b0;
       if (wr_valid && wr_ready) begin
         wr_t w;
         int  c;
@@ -199,21 +212,32 @@ module tb_rx_place
         w.addr = wr_req.addr;
         w.len  = wr_req.len;
         w.slot = s;
-        w.due  = cycle + 5 + $urandom % 60;
+        w.conn = c;
+        w.src_due = cycle + 3 + $urandom % 12;
+        if (w.src_due <= last_src_due) w.src_due = last_src_due + 1;
+        last_src_due = w.src_due;
+        w.due  = w.src_due + 1 + $urandom % 60;
         w.err  = (err_on != 0) && ($urandom % 50 == 0);
         w.user = wr_req.user;
-        slot_writes[s]++;
+        slot_reads[s]++;
         wq.push_back(w);
+        srcq.push_back(w);
+      end
+      if ((srcq.size() != 0) && (srcq[0].src_due <= cycle)) begin
+        wr_t w;
+        w = srcq.pop_front();
+        slot_reads[w.slot]--;
+        src_valid <= 1'b1;
+        src_user <= w.user;
       end
       wr_ready <= ($urandom % 100 < 70);
       if ((wq.size() != 0) && (wq[0].due <= cycle) && ($urandom % 4 != 0)) begin
         wr_t w;
         w = wq.pop_front();
         for (int i = 0; i < int'(w.len); i++) responded[w.addr+i] = 1'b1;
-        slot_writes[w.slot]--;
         wrr_valid <= 1'b1;
         wrr.err   <= w.err;
-        if (w.err) err_responses[slot_conn[w.slot]]++;
+        if (w.err) err_responses[w.conn]++;
         wrr.user <= w.user;
       end
     end
@@ -229,7 +253,7 @@ module tb_rx_place
       cycle++;
       if (free_valid) begin
         if (!slot_busy[free_slot]) fail("slot freed twice");
-        if (slot_writes[free_slot] != 0) fail("slot freed before its write responses");
+        if (slot_reads[free_slot] != 0) fail("slot freed before its source reads");
         slot_busy[free_slot] = 1'b0;
       end
       if (barrier_ack) begin
@@ -388,7 +412,7 @@ module tb_rx_place
     slot_conn[s] = c;
     slot_seq[s] = seq;
     slot_off[s] = off;
-    slot_writes[s] = 0;
+    slot_reads[s] = 0;
     for (int i = 0; i < int'(len); i++) got[c][seq+i] = 1'b1;
     while (got[c].exists(rcv_nxt[c])) rcv_nxt[c]++;
     place.conn <= conn_id_t'(conn_id[c]);
