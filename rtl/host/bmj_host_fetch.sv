@@ -1,9 +1,11 @@
 // Submission ring state and fetch.
 // A round-robin arbiter picks a queue pair with entries waiting and reads up to
 // four of them into one 256-byte chunk of the entry buffer; a chunk that wraps
-// the ring end is read as two requests. Each queue pair has at most one chunk
-// out until the dispatcher hands it back, which keeps its entries in order and
-// lets the dispatcher rewind SQ_HEAD over an offload whose second entry is late.
+// the ring end is read as two requests. A queue pair may have several chunks
+// out, and the dispatcher takes chunks in fetch order, so its entries stay in
+// order. When the dispatcher rewinds SQ_HEAD over an offload whose second entry
+// is late, or a size write restarts the ring, the later chunks of that queue
+// pair are marked stale and handed back unread.
 module bmj_host_fetch
   import bmj_pkg::*;
   import bmj_host_pkg::*;
@@ -44,7 +46,6 @@ module bmj_host_fetch
   localparam int BEATS_PER_ENTRY = SQE_W / DATA_W;
   localparam int BANK_W = width_of(BEATS_PER_ENTRY);
   localparam int BEAT_CNT_W = BANK_W + 2;
-  localparam int CHUNK_BYTES = CHUNK_ENTRIES * SQE_BYTES;
   localparam int N_SLOT = N_CHUNK * CHUNK_ENTRIES;
 
   typedef enum logic [2:0] {
@@ -63,8 +64,6 @@ module bmj_host_fetch
   ring_idx_t sq_tail_r[N_QP];
   ring_idx_t sq_head_r[N_QP];
   logic [N_QP-1:0] need_pair_r;
-  logic [N_QP-1:0] busy_r;
-  logic [N_QP-1:0] stale_r;
   logic [N_QP-1:0] work_r;
 
   // Issue
@@ -85,11 +84,12 @@ module bmj_host_fetch
   logic [2:0] count_cap;
   logic [2:0] first_cap;
   logic arb_valid;
-  logic [N_QP-1:0] arb_grant;
   logic [QPI_W-1:0] arb_idx;
   logic grant;
   logic req1_done;
   logic abort_issue;
+  logic iss_cancel_r;
+  logic iss_hit;
 
   // Chunks
   logic [CHUNK_W:0] alloc_ptr_r;
@@ -101,11 +101,17 @@ module bmj_host_fetch
   ring_idx_t chunk_first_r[N_CHUNK];
   logic [N_CHUNK-1:0] chunk_err_r;
   logic [N_CHUNK-1:0] chunk_filled_r;
+  logic [N_CHUNK-1:0] chunk_live_r;
+  logic [N_CHUNK-1:0] chunk_stale_r;
+  logic [N_CHUNK-1:0] chunk_kill;
   logic [CHUNK_W:0] chunks_used;
   logic [CHUNK_W-1:0] disp_idx;
   logic [CHUNK_W-1:0] alloc_idx;
   logic fill_last;
   logic [QPI_W-1:0] rel_qp;
+  logic rel_rewind;
+  logic restart;
+  logic [QPI_W-1:0] restart_qp;
 
   // Entry buffer, one bank per beat of an entry
   logic [SLOT_IDX_W-1:0] wr_slot;
@@ -117,6 +123,13 @@ module bmj_host_fetch
   assign alloc_idx = alloc_ptr_r[CHUNK_W-1:0];
   assign rel_qp = chunk_qp_r[disp_idx][QPI_W-1:0];
 
+  // A rewind from a live chunk, or a size write, restarts the queue pair's
+  // fetch: its other chunks still out are stale
+  assign rel_rewind = i_release_valid && i_release.rewind && !chunk_stale_r[disp_idx];
+  assign restart = rel_rewind ||
+      (i_qp_wr_valid && (i_qp_wr.idx == QR_SQ_SIZE) && (int'(i_qp_wr.qp) < N_QP));
+  assign restart_qp = rel_rewind ? rel_qp : i_qp_wr.qp[QPI_W-1:0];
+
   // Work per queue pair
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -126,26 +139,46 @@ module bmj_host_fetch
         ring_idx_t avail;
         avail = (sq_tail_r[q] - sq_head_r[q]) & sq_mask_r[q];
         work_r[q] <= i_enable && i_init_done && !i_error[q] && (sq_log2_r[q] != '0) &&
-            !busy_r[q] && (avail >= (need_pair_r[q] ? 16'd2 : 16'd1));
+            (avail >= (need_pair_r[q] ? 16'd2 : 16'd1));
       end
     end
   end
 
+  // The grant index is enough here
+  /* verilator lint_off PINCONNECTEMPTY */
   bmj_rr_arb #(
       .N(N_QP)
   ) u_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (work_r & ~busy_r),
+      .i_req      (work_r),
       .i_advance  (grant),
       .o_valid    (arb_valid),
-      .o_grant    (arb_grant),
+      .o_grant    (),
       .o_grant_idx(arb_idx)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign grant = (iss_state_r == IS_IDLE) && arb_valid && (int'(chunks_used) < N_CHUNK);
   assign req1_done = (iss_state_r == IS_REQ1) && i_rd_ready;
-  assign abort_issue = (iss_state_r == IS_SIZE) && (count_cap == '0);
+  // The work flags lag the head by a cycle, so a grant may find nothing to read
+  assign abort_issue = (iss_state_r == IS_SIZE) &&
+      ((count_cap == '0) || (need_pair_r[iss_qp_r] && (count_cap == 3'd1)));
+
+  // A restart of the queue pair being issued, from its head read to its
+  // allocation, leaves the new chunk stale and the head as restarted
+  assign iss_hit = restart && (restart_qp == iss_qp_r) && (iss_state_r != IS_IDLE) &&
+      (iss_state_r != IS_REQ2);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      iss_cancel_r <= 1'b0;
+    end else if (grant) begin
+      iss_cancel_r <= 1'b0;
+    end else if (iss_hit) begin
+      iss_cancel_r <= 1'b1;
+    end
+  end
 
   // Burst size: four entries at most, never past the tail or the ring end
   assign count_cap = (iss_avail_r >= 16'd4) ? 3'd4 : 3'(iss_avail_r);
@@ -204,12 +237,11 @@ module bmj_host_fetch
     if (iss_state_r == IS_REQ2) begin
       o_rd_req.addr = {iss_base_r, 6'd0};
       o_rd_req.len = 16'(iss_second_count_r) * 16'(SQE_BYTES);
-      o_rd_req.dst_off = 11'(iss_chunk_r) * 11'(CHUNK_BYTES) +
-          11'(iss_first_count_r) * 11'(SQE_BYTES);
+      o_rd_req.dst_off = 11'(iss_first_count_r) * 11'(SQE_BYTES);
     end else begin
       o_rd_req.addr = iss_addr_r;
       o_rd_req.len = 16'(iss_first_count_r) * 16'(SQE_BYTES);
-      o_rd_req.dst_off = 11'(iss_chunk_r) * 11'(CHUNK_BYTES);
+      o_rd_req.dst_off = '0;
     end
   end
 
@@ -224,41 +256,24 @@ module bmj_host_fetch
         sq_head_r[q] <= '0;
       end
       need_pair_r <= '0;
-      busy_r <= '0;
-      stale_r <= '0;
     end else begin
       for (int q = 0; q < N_QP; q++) begin
         logic wr_here;
         logic size_wr;
-        logic rel_here;
-        logic busy_nxt;
         logic [31:0] base_lo;
         logic [31:0] tail_word;
         wr_here   = i_qp_wr_valid && (int'(i_qp_wr.qp) == q);
         size_wr   = wr_here && (i_qp_wr.idx == QR_SQ_SIZE);
-        rel_here  = i_release_valid && (int'(rel_qp) == q);
-        busy_nxt  = busy_r[q];
         base_lo   = merge({sq_base_r[q][31:6], 6'd0}, i_qp_wr.data, i_qp_wr.mask);
         tail_word = merge(32'(sq_tail_r[q]), i_qp_wr.data, i_qp_wr.mask);
 
-        if (grant && arb_grant[q]) begin
-          busy_nxt = 1'b1;
-        end
-        if ((abort_issue && (int'(iss_qp_r) == q)) || rel_here) begin
-          busy_nxt = 1'b0;
-        end
-        busy_r[q] <= busy_nxt;
-
-        if (req1_done && (int'(iss_qp_r) == q)) begin
+        if (req1_done && (int'(iss_qp_r) == q) && !iss_cancel_r) begin
           sq_head_r[q]   <= (iss_head_r + 16'(iss_count_r)) & iss_mask_r;
           need_pair_r[q] <= 1'b0;
         end
-        if (rel_here) begin
-          stale_r[q] <= 1'b0;
-          if (i_release.rewind && !stale_r[q]) begin
-            sq_head_r[q]   <= i_release.idx & sq_mask_r[q];
-            need_pair_r[q] <= i_release.need_pair;
-          end
+        if (rel_rewind && (int'(rel_qp) == q)) begin
+          sq_head_r[q]   <= i_release.idx & sq_mask_r[q];
+          need_pair_r[q] <= i_release.need_pair;
         end
 
         if (wr_here) begin
@@ -270,7 +285,7 @@ module bmj_host_fetch
             default: ;
           endcase
         end
-        // A size write restarts the ring; a chunk still out is then dropped
+        // A size write restarts the ring; chunks still out are then dropped
         if (size_wr) begin
           ring_log2_t log2;
           log2 = clamp_log2(RING_LOG2_W'(merge(32'(sq_log2_r[q]), i_qp_wr.data, i_qp_wr.mask)));
@@ -279,7 +294,6 @@ module bmj_host_fetch
           sq_head_r[q] <= '0;
           sq_tail_r[q] <= '0;
           need_pair_r[q] <= 1'b0;
-          stale_r[q] <= busy_nxt;
         end
       end
     end
@@ -297,10 +311,15 @@ module bmj_host_fetch
       beat_cnt_r <= '0;
       chunk_filled_r <= '0;
       chunk_err_r <= '0;
+      chunk_live_r <= '0;
+      chunk_stale_r <= '0;
     end else begin
+      chunk_stale_r <= chunk_stale_r | chunk_kill;
       if (req1_done) begin
         alloc_ptr_r <= alloc_ptr_r + 1'b1;
         chunk_err_r[iss_chunk_r] <= 1'b0;
+        chunk_live_r[iss_chunk_r] <= 1'b1;
+        chunk_stale_r[iss_chunk_r] <= iss_cancel_r || iss_hit;
       end
       if (i_rdd_valid) begin
         beat_cnt_r <= fill_last ? '0 : beat_cnt_r + 1'b1;
@@ -314,8 +333,16 @@ module bmj_host_fetch
       end
       if (i_release_valid) begin
         chunk_filled_r[disp_idx] <= 1'b0;
+        chunk_live_r[disp_idx] <= 1'b0;
+        chunk_stale_r[disp_idx] <= 1'b0;
         disp_ptr_r <= disp_ptr_r + 1'b1;
       end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < N_CHUNK; c++) begin
+      chunk_kill[c] = restart && chunk_live_r[c] && (chunk_qp_r[c][QPI_W-1:0] == restart_qp);
     end
   end
 
@@ -332,7 +359,7 @@ module bmj_host_fetch
   assign o_chunk.count = chunk_count_r[disp_idx];
   assign o_chunk.first = chunk_first_r[disp_idx];
   assign o_chunk.err = chunk_err_r[disp_idx];
-  assign o_chunk.stale = stale_r[rel_qp];
+  assign o_chunk.stale = chunk_stale_r[disp_idx];
 
   // Entry buffer
   assign wr_bank = BANK_W'(beat_cnt_r);
@@ -395,8 +422,10 @@ module bmj_host_fetch
   a_burst_in_ring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (iss_state_r == IS_REQ1) |-> (17'(iss_first_count_r) <= iss_to_end_r));
-  a_one_chunk_per_qp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant |-> !busy_r[arb_idx]);
+  a_release_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release_valid |-> chunk_live_r[disp_idx]);
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req1_done |-> !chunk_live_r[iss_chunk_r]);
 `endif
 
 endmodule

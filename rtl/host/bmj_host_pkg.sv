@@ -30,11 +30,11 @@ package bmj_host_pkg;
   localparam int SQE_W = SQE_BYTES * 8;
   localparam logic [7:0] OP_SECOND_ENTRY = 8'h83;
 
-  // Submission fetch chunks: four entries each, 2 KB of entry buffer in all
+  // Submission fetch chunks: four entries each, 8 KB of entry buffer in all
   localparam int CHUNK_ENTRIES = 4;
-  localparam int N_CHUNK = 8;
-  localparam int CHUNK_W = 3;
-  localparam int SLOT_IDX_W = 5;
+  localparam int N_CHUNK = 32;
+  localparam int CHUNK_W = 5;
+  localparam int SLOT_IDX_W = 7;
 
   typedef logic [RING_POS_W-1:0] ring_idx_t;
   typedef logic [RING_LOG2_W-1:0] ring_log2_t;
