@@ -160,6 +160,7 @@ module tb_tx_pace;
   sched_msg_t rx_q[$];
 
   longint res_end_q16;
+  longint guard_q16;
   longint wire_free_ps;
   int seg_ids;
   int paced_cand_id;
@@ -270,6 +271,11 @@ module tb_tx_pace;
     longint kick_ideal;
     c = int'(g.conn);
     floor_ns = res_end_q16 >>> 16;
+    // A paced grant also waits out the slack behind an unpaced booking
+    if (g.kind == GRANT_PACED) begin
+      res_end_q16 += guard_q16;
+      floor_ns = res_end_q16 >>> 16;
+    end
     if (g.kind == GRANT_PACED) begin
       if (longint'(g.depart_ns) < floor_ns)
         fail($sformatf("connection %0d departs %0d, inside the booking ending %0d", c, g.depart_ns,
@@ -337,7 +343,7 @@ module tb_tx_pace;
       end
     end
     res_end_q16 = depart_q16 + longint'(bytes) * WIRE_Q16_PER_BYTE;
-    if (g.kind != GRANT_PACED) res_end_q16 += longint'(UNPACED_SLACK_NS) <<< 16;
+    guard_q16 = (g.kind != GRANT_PACED) ? longint'(UNPACED_SLACK_NS) <<< 16 : 0;
   endtask
 
   // A raw frame booked at the scheduler's own time, or behind the last booking
@@ -354,8 +360,8 @@ module tb_tx_pace;
                        seen_ns));
       depart_q16 = depart_ns <<< 16;
     end
-    res_end_q16 = depart_q16 + longint'(len + 24) * WIRE_Q16_PER_BYTE +
-        (longint'(UNPACED_SLACK_NS) <<< 16);
+    res_end_q16 = depart_q16 + longint'(len + 24) * WIRE_Q16_PER_BYTE;
+    guard_q16 = longint'(UNPACED_SLACK_NS) <<< 16;
     raw_booked++;
     s = '{default: 0};
     s.conn = N_CONN;
@@ -687,6 +693,7 @@ module tb_tx_pace;
     other_cand_len = '0;
     paced_cand_depart = '0;
     res_end_q16 = 0;
+    guard_q16 = 0;
     wire_free_ps = 0;
     seg_ids = 0;
     paced_checked = 0;
