@@ -230,7 +230,12 @@ to 7500 places 7000 to 7500, and the held range grows to 6000 to 7500.
 wide RAM word, each with its starting sequence number, so the buffers that a
 segment touches are found by parallel compares. It splits a segment at buffer
 boundaries, writes each piece by DMA, and reports the in-order edge only
-after the write responses of all data below it have arrived.
+after the write responses of all data below it have arrived. The frame slot
+does not wait for those responses. ``bmj_dma_wr`` reports each request once
+it has read the request's last beat out of the frame buffer, and the slot is
+freed on that report for the last piece. A slot is then held through the
+pipeline and the DMA queue rather than for the memory's write latency. The connection and edge of each frame wait in a
+queue until its last write response, which also brings back any write error.
 
 The ring is the one place that decides whether a ``POST_RECV`` is taken, in
 the same way as ``bmj_tx_build`` decides for sends. The allocating event opens
@@ -437,10 +442,12 @@ ahead. Because an idle connection's ideal time is never more than one step
 (about 26 ms at the slowest rate) past the lead, one that reads 2\ :sup:`26`
 ns ahead or more is raised like one in the past.
 
-Unpaced and control bookings are 24 ns longer than the frame. Without that
-slack, a frame booked exactly between two paced bookings could never pass the
-gate, whose 8 ns guard and few cycles of latency make it need a little more
-than the frame's own wire time.
+A paced booking that follows an unpaced, control or raw booking starts at
+least 24 ns after that booking's end. Without that slack, a frame booked
+exactly between two paced bookings could never pass the gate, whose 8 ns
+guard and few cycles of latency make it need a little more than the frame's
+own wire time. Bookings of unpaced frames follow each other with no slack,
+because the slack would cap unpaced data at 84% of the wire.
 
 For a new colleague, here is an example. A connection paced at 10 Gb/s has
 an interval of 800 ps per byte, which converts to 52,428 (0.79999 ns per byte
@@ -655,7 +662,13 @@ Host interface and DMA
 
 Each queue pair has a submission ring and a completion ring in host memory.
 ``bmj_host`` fetches up to four submission entries per read, round robin
-across queue pairs, and dispatches the entries of one queue in order.
+across queue pairs, and dispatches the entries of one queue in order. Up to
+32 such chunks are out at once, several of them from one queue pair if it has
+the entries, so installs and sends keep up with a 1 µs read latency. The
+dispatcher takes chunks in fetch order. When it hands a chunk back with a
+rewind (an offload whose second entry is not in the chunk, or a read error),
+the later chunks of that queue pair are stale and are handed back unread,
+and the fetch starts again from the rewound head.
 Completions are derived from state: a connection with something to report
 keeps it pending and is written when its ring has room, so a full completion
 ring never stops the receive path.
