@@ -326,7 +326,8 @@ package bmj_pkg;
     EV_TIMER = 3'd1,
     EV_TX = 3'd2,
     EV_HOST = 3'd3,
-    EV_CONN = 3'd4
+    EV_CONN = 3'd4,
+    EV_CC = 3'd5
   } ev_kind_e;
 
   // Timer records
@@ -368,6 +369,27 @@ package bmj_pkg;
     logic [GEN_W-1:0] gen;
     logic [TICK_W-1:0] deadline_us;
   } tmr_event_t;
+
+  // Side-engine result of congestion control, returned as an event of its connection
+  typedef struct packed {
+    logic [3:0] gen;
+    logic k_valid;
+    logic [31:0] wmax;
+    logic [15:0] k;
+    logic target_valid;
+    logic [31:0] wnow;
+    logic [31:0] cnt;
+    logic alpha_valid;
+    logic [15:0] alpha;
+    logic reduce_valid;
+    logic [31:0] ssthresh;
+  } cc_result_t;
+
+  typedef struct packed {
+    conn_id_t conn;
+    inc_t inc;
+    cc_result_t result;
+  } cc_event_t;
 
   // Control requests carried by a TX event
   typedef struct packed {
@@ -638,6 +660,7 @@ package bmj_pkg;
     tmr_event_t tmr;
     tx_event_t tx;
     host_event_t host;
+    cc_result_t cc;
   } pipe_ev_t;
 
   // Receive-compute results that the transmit compute uses in the same event

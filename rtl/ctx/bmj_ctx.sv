@@ -1,6 +1,6 @@
 // Context banks and their read-modify-write pipeline
 //
-// Four ports feed one event per cycle into stages A, R1, R2, F, X1, X2 and W.
+// Five ports feed one event per cycle into stages A, R1, R2, F, X1, X2 and W.
 // A holds an event whose connection is still in R1 or R2, the banks are read
 // in R1 and R2, and F replaces the RAM data, bank by bank, with the newest
 // write of the same connection from W or the two write-back cycles before it.
@@ -27,6 +27,10 @@ module bmj_ctx
     input logic i_host_valid,
     output logic o_host_ready,
     input host_event_t i_host_event,
+    // Side-engine results of congestion control; unit benches leave them idle
+    input logic i_cc_valid = 1'b0,
+    output logic o_cc_ready,
+    input cc_event_t i_cc_event = '0,
     input logic i_queues_ok,
     input logic i_seg_space_ok,
     output logic o_x_valid,
@@ -117,6 +121,16 @@ module bmj_ctx
     return p;
   endfunction
 
+  function automatic pipe_ev_t from_cc(input cc_event_t ev);
+    pipe_ev_t p;
+    p = '0;
+    p.kind = EV_CC;
+    p.conn = ev.conn;
+    p.inc = ev.inc;
+    p.cc = ev.result;
+    return p;
+  endfunction
+
   // Listen commands belong to the lookup table, not to a context
   function automatic logic host_has_conn(input opcode_e op);
     return !(op inside {OP_NOP, OP_LISTEN, OP_UNLISTEN});
@@ -181,6 +195,7 @@ module bmj_ctx
 
   // Hazard check at A
   logic rx_conflict;
+  logic cc_conflict;
   logic tmr_conflict;
   logic tx_conflict;
   logic host_conflict;
@@ -191,12 +206,15 @@ module bmj_ctx
   endfunction
 
   assign rx_conflict   = held(rxq_event.hit, rxq_event.conn);
+  assign cc_conflict   = held(1'b1, i_cc_event.conn);
   assign tmr_conflict  = held(1'b1, i_tmr_event.conn);
   assign tx_conflict   = held(1'b1, i_tx_event.conn);
   assign host_conflict = held(host_has_conn(i_host_event.op), i_host_event.conn);
 
-  // Arbiter: receive, timer, then TX and host in round robin
+  // Arbiter: receive, congestion results, timer, then TX and host in round
+  // robin. A result uses no queue, so it needs no space check.
   logic rx_go;
+  logic cc_go;
   logic tmr_go;
   logic rr_go;
   logic [1:0] rr_req;
@@ -211,10 +229,11 @@ module bmj_ctx
   logic host_space_ok;
 
   assign host_space_ok = i_queues_ok && (i_seg_space_ok || !host_uses_seg(i_host_event.op));
-  assign tmr_go = live_r && !rx_go && i_tmr_valid && !tmr_conflict && i_queues_ok && i_seg_space_ok;
+  assign cc_go = live_r && !rx_go && i_cc_valid && !cc_conflict;
+  assign tmr_go = live_r && !rx_go && !cc_go && i_tmr_valid && !tmr_conflict && i_queues_ok && i_seg_space_ok;
   assign rr_req[PORT_TX] = live_r && i_tx_valid && !tx_conflict && i_queues_ok && i_seg_space_ok;
   assign rr_req[PORT_HOST] = live_r && i_host_valid && !host_conflict && host_space_ok;
-  assign rr_go = !rx_go && !tmr_go && rr_valid;
+  assign rr_go = !rx_go && !cc_go && !tmr_go && rr_valid;
 
   bmj_rr_arb #(
       .N(2)
@@ -229,6 +248,7 @@ module bmj_ctx
   );
 
   assign rxq_take = rx_go;
+  assign o_cc_ready = cc_go;
   assign o_tmr_ready = tmr_go;
   assign o_tx_ready = rr_go && rr_grant[PORT_TX];
   assign o_host_ready = rr_go && rr_grant[PORT_HOST];
@@ -244,6 +264,8 @@ module bmj_ctx
     if (rx_go) begin
       a_has_conn = rxq_event.hit;
       a_ev = from_rx(rxq_event);
+    end else if (cc_go) begin
+      a_ev = from_cc(i_cc_event);
     end else if (tmr_go) begin
       a_ev = from_tmr(i_tmr_event);
     end else if (rr_go && rr_idx == 1'(PORT_TX)) begin
@@ -539,6 +561,11 @@ module bmj_ctx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_tmr_valid && !o_tmr_ready) |=> (i_tmr_valid && $stable(
       i_tmr_event
+  )));
+  a_cc_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_cc_valid && !o_cc_ready) |=> (i_cc_valid && $stable(
+      i_cc_event
   )));
   a_tx_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

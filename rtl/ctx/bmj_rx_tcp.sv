@@ -311,6 +311,9 @@ module bmj_rx_tcp
     cc_nxt.acked = acked;
     cc_nxt.flight = snd_nxt - snd_una;
     cc_nxt.rtt_us = rtt_us;
+    cc_nxt.ece = seg.flags.ece;
+    cc_nxt.result_valid = live && i_x_ev.kind == EV_CC;
+    cc_nxt.result = i_x_ev.cc;
 
     place_valid_nxt = ev_rx;
     place_nxt = '0;

@@ -17,6 +17,9 @@ package bmj_rx_tcp_pkg;
     logic [31:0] acked;
     logic [31:0] flight;
     logic [RTT_W-1:0] rtt_us;
+    logic ece;
+    logic result_valid;
+    cc_result_t result;
   } cc_req_t;
 
   // Timer command; an arm takes its deadline from the clock in X2

@@ -214,6 +214,10 @@ module bmj_rx_tcp_wb
       .i_flight        (x2_cc_r.flight),
       .i_rtt_valid     (x2_cc_r.rtt_valid),
       .i_rtt_us        (x2_cc_r.rtt_us),
+      .i_now_us        (i_now_us),
+      .i_ece           (x2_cc_r.ece),
+      .i_result_valid  (x2_cc_r.result_valid),
+      .i_result        (x2_cc_r.result),
       .o_cong          (cong_nxt),
       .o_changed       (cong_changed)
   );

@@ -165,6 +165,9 @@ module bmj_top
   logic conn_ev_valid;
   logic conn_ev_ready;
   host_event_t conn_ev;
+  logic cc_ev_valid;
+  logic cc_ev_ready;
+  cc_event_t cc_ev;
   logic queues_ok;
 
   // Compute interface
@@ -393,6 +396,9 @@ module bmj_top
       .i_host_valid   (conn_ev_valid),
       .o_host_ready   (conn_ev_ready),
       .i_host_event   (conn_ev),
+      .i_cc_valid     (cc_ev_valid),
+      .o_cc_ready     (cc_ev_ready),
+      .i_cc_event     (cc_ev),
       .i_queues_ok    (queues_ok),
       .i_seg_space_ok (seg_space_ok),
       .o_x_valid      (x_valid),
@@ -453,6 +459,58 @@ module bmj_top
       .o_rst          (rst_req),
       .o_ackst_valid  (ackst_valid),
       .o_ackst        (ackst)
+  );
+
+  // Congestion side engines. They take their operands from the congestion
+  // bank write at W, and every result re-enters the pipeline as an event of
+  // its connection through a FIFO that only receive events outrank.
+  localparam int CC_RESULT_DEPTH = 64;
+
+  conn_id_t cc_x2_conn_r;
+  inc_t cc_x2_inc_r;
+  conn_id_t cc_w_conn_r;
+  inc_t cc_w_inc_r;
+  logic cc_side_valid;
+  cc_event_t cc_side_ev;
+  logic cc_results_ready;
+  logic [$clog2(CC_RESULT_DEPTH+1)-1:0] cc_results_count;
+  logic unused_cc_results_count;
+
+  assign unused_cc_results_count = ^cc_results_count;
+
+  always_ff @(posedge i_clk) begin
+    cc_x2_conn_r <= x_ev.conn;
+    cc_x2_inc_r  <= x_ev.inc;
+    cc_w_conn_r  <= cc_x2_conn_r;
+    cc_w_inc_r   <= cc_x2_inc_r;
+  end
+
+  bmj_cc_side u_cc_side (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (w_cong_we),
+      .i_conn  (cc_w_conn_r),
+      .i_inc   (cc_w_inc_r),
+      .i_cong  (w_cong),
+      .o_valid (cc_side_valid),
+      .o_conn  (cc_side_ev.conn),
+      .o_inc   (cc_side_ev.inc),
+      .o_result(cc_side_ev.result)
+  );
+
+  bmj_fifo #(
+      .WIDTH($bits(cc_event_t)),
+      .DEPTH(CC_RESULT_DEPTH)
+  ) u_cc_results (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(cc_side_valid),
+      .o_ready(cc_results_ready),
+      .i_data (cc_side_ev),
+      .o_valid(cc_ev_valid),
+      .i_ready(cc_ev_ready),
+      .o_data (cc_ev),
+      .o_count(cc_results_count)
   );
 
   logic [31:0] tsval_now;
@@ -864,5 +922,12 @@ module bmj_top
       .i_rd_idx       (stat_rd_idx),
       .o_rd_value     (stat_rd_value)
   );
+
+`ifndef SYNTHESIS
+  // Results wait only behind receive events, whose bursts are bounded by the
+  // receive frame slots, so the result FIFO never fills
+  a_cc_result_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cc_side_valid |-> cc_results_ready);
+`endif
 
 endmodule
