@@ -5,6 +5,10 @@
 // a grid of ASAP7 fakeregfile tiles, which are the platform's only two-port
 // macros. Only the tile row being accessed is enabled, and the read row is
 // registered one-hot with the read so that an AND-OR picks the row last read.
+// With the output register, that register moves to the tile inputs instead:
+// reads and writes both reach the tiles one cycle late, from copies kept per
+// group of rows, so the latency and the collision rule stay the same and no
+// address or data net drives more than one group.
 module bmj_ram_1r1w #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 64,
@@ -40,13 +44,24 @@ module bmj_ram_1r1w #(
     localparam int ROW_W = (ROWS <= 1) ? 1 : $clog2(ROWS);
     localparam int PAD_WIDTH = COLUMNS * TILE_WIDTH;
 
+    localparam bit STAGED = OUT_REG != 0;
+    localparam int GROUP_ROWS = 8;
+    localparam int GROUPS = (ROWS + GROUP_ROWS - 1) / GROUP_ROWS;
+
     logic [PAD_WIDTH-1:0] wr_data_pad;
     logic [TILE_ADDR_W-1:0] wr_tile_addr;
     logic [TILE_ADDR_W-1:0] rd_tile_addr;
     logic [ROW_W-1:0] wr_row;
     logic [ROW_W-1:0] rd_row;
+    logic [ROWS-1:0] wr_rows;
     logic [ROWS-1:0] rd_rows;
+    logic [ROWS-1:0] tile_wr_en;
+    logic [ROWS-1:0] tile_rd_en;
+    logic tile_rd;
     logic [ROWS-1:0] rd_rows_r;
+    logic [PAD_WIDTH-1:0] tile_wr_data[GROUPS];
+    logic [TILE_ADDR_W-1:0] tile_wr_addr[GROUPS];
+    logic [TILE_ADDR_W-1:0] tile_rd_addr[GROUPS];
     logic [PAD_WIDTH-1:0] row_data[ROWS];
     logic [PAD_WIDTH-1:0] rd_data_pad;
 
@@ -62,19 +77,71 @@ module bmj_ram_1r1w #(
       assign rd_row = '0;
     end
 
+    for (genvar row = 0; row < ROWS; row++) begin : g_row_enable
+      assign wr_rows[row] = i_wr_en && (wr_row == ROW_W'(row));
+      assign rd_rows[row] = i_rd_en && (rd_row == ROW_W'(row));
+    end
+
+    // Tile inputs, staged per group of rows or taken as they come
+    if (STAGED) begin : g_staged
+      logic [ROWS-1:0] wr_rows_r;
+      logic [ROWS-1:0] rd_rows_stage_r;
+      logic rd_en_r;
+
+      always_ff @(posedge i_clk) begin
+        wr_rows_r <= wr_rows;
+        rd_rows_stage_r <= rd_rows;
+        rd_en_r <= i_rd_en;
+      end
+
+      // A group loads only when it is accessed. That also keeps synthesis from
+      // merging the copies back into one register.
+      for (genvar group = 0; group < GROUPS; group++) begin : g_group
+        localparam int FIRST = group * GROUP_ROWS;
+        localparam int LAST = ((FIRST + GROUP_ROWS) < ROWS) ? (FIRST + GROUP_ROWS - 1) : (ROWS - 1);
+        logic [PAD_WIDTH-1:0] wr_data_r;
+        logic [TILE_ADDR_W-1:0] wr_addr_r;
+        logic [TILE_ADDR_W-1:0] rd_addr_r;
+
+        always_ff @(posedge i_clk) begin
+          if (wr_rows[LAST:FIRST] != '0) begin
+            wr_data_r <= wr_data_pad;
+            wr_addr_r <= wr_tile_addr;
+          end
+          if (rd_rows[LAST:FIRST] != '0) begin
+            rd_addr_r <= rd_tile_addr;
+          end
+        end
+
+        assign tile_wr_data[group] = wr_data_r;
+        assign tile_wr_addr[group] = wr_addr_r;
+        assign tile_rd_addr[group] = rd_addr_r;
+      end
+
+      assign tile_wr_en = wr_rows_r;
+      assign tile_rd_en = rd_rows_stage_r;
+      assign tile_rd = rd_en_r;
+    end else begin : g_direct
+      for (genvar group = 0; group < GROUPS; group++) begin : g_group
+        assign tile_wr_data[group] = wr_data_pad;
+        assign tile_wr_addr[group] = wr_tile_addr;
+        assign tile_rd_addr[group] = rd_tile_addr;
+      end
+
+      assign tile_wr_en = wr_rows;
+      assign tile_rd_en = rd_rows;
+      assign tile_rd = i_rd_en;
+    end
+
     always_ff @(posedge i_clk) begin
-      if (i_rd_en) begin
-        rd_rows_r <= rd_rows;
+      if (tile_rd) begin
+        rd_rows_r <= tile_rd_en;
       end
     end
 
     // Tile grid
     for (genvar row = 0; row < ROWS; row++) begin : g_row
-      logic wr_en;
-      logic rd_en;
-      assign wr_en = i_wr_en && (wr_row == ROW_W'(row));
-      assign rd_en = i_rd_en && (rd_row == ROW_W'(row));
-      assign rd_rows[row] = rd_en;
+      localparam int GROUP = row / GROUP_ROWS;
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         localparam int LSB = column * TILE_WIDTH;
@@ -82,36 +149,36 @@ module bmj_ram_1r1w #(
           fakeregfile_128x64 u_tile (
               .rclk     (i_clk),
               .wclk     (i_clk),
-              .ren_in   (rd_en),
-              .raddr_in (rd_tile_addr),
+              .ren_in   (tile_rd_en[row]),
+              .raddr_in (tile_rd_addr[GROUP]),
               .rdata_out(row_data[row][LSB+:TILE_WIDTH]),
-              .wen_in   (wr_en),
-              .waddr_in (wr_tile_addr),
-              .wdata_in (wr_data_pad[LSB+:TILE_WIDTH]),
+              .wen_in   (tile_wr_en[row]),
+              .waddr_in (tile_wr_addr[GROUP]),
+              .wdata_in (tile_wr_data[GROUP][LSB+:TILE_WIDTH]),
               .wmask_in ({TILE_WIDTH{1'b1}})
           );
         end else if (TILE_DEPTH == 64) begin : g_64x64
           fakeregfile_64x64 u_tile (
               .rclk     (i_clk),
               .wclk     (i_clk),
-              .ren_in   (rd_en),
-              .raddr_in (rd_tile_addr),
+              .ren_in   (tile_rd_en[row]),
+              .raddr_in (tile_rd_addr[GROUP]),
               .rdata_out(row_data[row][LSB+:TILE_WIDTH]),
-              .wen_in   (wr_en),
-              .waddr_in (wr_tile_addr),
-              .wdata_in (wr_data_pad[LSB+:TILE_WIDTH]),
+              .wen_in   (tile_wr_en[row]),
+              .waddr_in (tile_wr_addr[GROUP]),
+              .wdata_in (tile_wr_data[GROUP][LSB+:TILE_WIDTH]),
               .wmask_in ({TILE_WIDTH{1'b1}})
           );
         end else begin : g_32x46
           fakeregfile_32x46 u_tile (
               .rclk     (i_clk),
               .wclk     (i_clk),
-              .ren_in   (rd_en),
-              .raddr_in (rd_tile_addr),
+              .ren_in   (tile_rd_en[row]),
+              .raddr_in (tile_rd_addr[GROUP]),
               .rdata_out(row_data[row][LSB+:TILE_WIDTH]),
-              .wen_in   (wr_en),
-              .waddr_in (wr_tile_addr),
-              .wdata_in (wr_data_pad[LSB+:TILE_WIDTH]),
+              .wen_in   (tile_wr_en[row]),
+              .waddr_in (tile_wr_addr[GROUP]),
+              .wdata_in (tile_wr_data[GROUP][LSB+:TILE_WIDTH]),
               .wmask_in ({TILE_WIDTH{1'b1}})
           );
         end
@@ -143,7 +210,7 @@ module bmj_ram_1r1w #(
     assign rd_data = rd_data_r;
   end
 
-  if (OUT_REG != 0) begin : g_out_reg
+  if ((OUT_REG != 0) && !TILED) begin : g_out_reg
     logic [WIDTH-1:0] out_r;
     always_ff @(posedge i_clk) begin
       out_r <= rd_data;

@@ -2,7 +2,8 @@
 //
 // Built with BMJ_RAM_MACROS and the macro models, so every instance whose size
 // is past 4,096 bits runs on tiles. The shapes cover each tile size, a partial
-// last row and column, both output options and one array that stays behavioural.
+// last row and column, both output options, staged tile inputs over several
+// row groups and one array that stays behavioural.
 module tb_ram_macros;
 
   localparam int CYCLES = 40000;
@@ -12,8 +13,8 @@ module tb_ram_macros;
   logic run;
   always #1 clk = !clk;
 
-  int errors[7];
-  int checks[7];
+  int errors[8];
+  int checks[8];
 
   tb_ram_check #(
       .WIDTH  (70),
@@ -70,6 +71,17 @@ module tb_ram_macros;
       .o_checks(checks[4])
   );
 
+  tb_ram_check #(
+      .WIDTH  (20),
+      .DEPTH  (2100),
+      .OUT_REG(1)
+  ) u_grouped (
+      .i_clk   (clk),
+      .i_run   (run),
+      .o_errors(errors[7]),
+      .o_checks(checks[7])
+  );
+
   tb_fifo_check #(
       .WIDTH(200),
       .DEPTH(32)
@@ -90,9 +102,10 @@ module tb_ram_macros;
       .o_checks(checks[6])
   );
 
-  // The deep array must sit on three rows of tiles
+  // The deep array must sit on three rows of tiles, and the grouped one on 17 rows in three groups
   initial begin
-    if ($bits(u_deep.dut.g_tiles.rd_rows_r) != 3) begin
+    if (($bits(u_deep.dut.g_tiles.rd_rows_r) != 3) || ($bits(u_grouped.dut.g_tiles.rd_rows_r) != 17) ||
+        (u_grouped.dut.g_tiles.GROUPS != 3)) begin
       $display("TEST FAILED");
       $fatal(1, "bmj_ram_1r1w did not map to tiles");
     end
@@ -107,7 +120,7 @@ module tb_ram_macros;
     run   = 1;
     repeat (CYCLES) @(posedge clk);
     total_errors = 0;
-    for (int index = 0; index < 7; index++) begin
+    for (int index = 0; index < 8; index++) begin
       $display("check %0d: %0d compares, %0d errors", index, checks[index], errors[index]);
       total_errors += errors[index];
       if (checks[index] < CYCLES / 4) begin
