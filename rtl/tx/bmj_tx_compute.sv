@@ -1,12 +1,13 @@
 // Transmit part of the protocol compute
 //
-// In X1 we size what a TX event may send from the banks as read: the next
-// retransmission hole at or above the frontier first, else new data from
-// SND.NXT under SND.UNA + min(cwnd, SND.WND), else a pure control segment.
-// Holes skip the ranges on the SACK scoreboard (RFC 6675), and without one a
-// recovery epoch resends one segment at SND.UNA (RFC 6582). In X2 the receive
-// compute's results complete the headers, and every message and the
-// transmit-state write are registered for W.
+// A TX event sends the next retransmission hole at or above the frontier
+// first, else new data from SND.NXT under SND.UNA + min(cwnd, SND.WND), else a
+// pure control segment. Holes skip the ranges on the SACK scoreboard (RFC
+// 6675), and without one a recovery epoch resends one segment at SND.UNA (RFC
+// 6582). X1 finds the hole bounds, the room and the data available from the
+// banks as read, and X2 sizes the segment, completes the headers from the
+// receive compute's results and registers every message and the
+// transmit-state write for W.
 module bmj_tx_compute
   import bmj_pkg::*;
 (
@@ -109,8 +110,13 @@ module bmj_tx_compute
   assign snd_una = i_x_rxs.snd_una;
   assign snd_nxt = i_x_txs.snd_nxt;
   assign send_window = len_min(i_x_cong.cwnd, i_x_rxs.snd_wnd);
+  logic [31:0] room_raw;
+
+  // The room is taken from SND.UNA - SND.NXT so that its add runs beside the
+  // window compare instead of after the send-limit add
   assign send_limit = snd_una + send_window;
-  assign room = seq_lt(snd_nxt, send_limit) ? send_limit - snd_nxt : '0;
+  assign room_raw = (snd_una - snd_nxt) + send_window;
+  assign room = (!room_raw[31] && (room_raw != '0)) || (room_raw == 32'h8000_0000) ? room_raw : '0;
 
   // Retransmission frontier of the current epoch
   logic new_epoch;
@@ -167,12 +173,6 @@ module bmj_tx_compute
   // SACKed range, and in SACK recovery not past the highest SACKed byte
   seq_t rtx_start;
   seq_t rtx_end;
-  logic rtx_work;
-  logic [31:0] rtx_cap;
-  logic [31:0] rtx_fin_dist;
-  logic rtx_fin_in_range;
-  logic [31:0] rtx_len;
-  logic rtx_fin;
 
   always_comb begin
     seq_t bound;
@@ -201,195 +201,89 @@ module bmj_tx_compute
     end
   end
 
-  assign rtx_work = i_x_rxs.recover_valid && seq_lt(
-      rtx_start, rtx_end
-  ) && seq_le(
-      rtx_end, snd_nxt
-  ) && (newreno_recovery || seq_lt(
-      rtx_start, send_limit
-  ));
-
-  always_comb begin
-    rtx_cap = len_min(eff_mss, rtx_end - rtx_start);
-    if (!newreno_recovery) begin
-      rtx_cap = len_min(rtx_cap, send_limit - rtx_start);
-    end
-  end
-
-  assign rtx_fin_dist = i_x_txs.fin_seq - rtx_start;
-  assign rtx_fin_in_range = i_x_txs.fin_sent && seq_le(
-      rtx_start, i_x_txs.fin_seq
-  ) && seq_lt(
-      i_x_txs.fin_seq, rtx_end
-  );
-  assign rtx_len = rtx_fin_in_range ? len_min(rtx_cap, rtx_fin_dist) : rtx_cap;
-  assign rtx_fin = rtx_fin_in_range && rtx_fin_dist < rtx_cap;
-
   // New data from SND.NXT, with the FIN when it reaches the close mark
   seq_t data_end;
   logic [31:0] avail;
-  logic [31:0] new_len;
-  logic new_fin;
-  logic new_work;
 
   assign data_end = txev.fin_marked ? txev.queued_end - 1'b1 : txev.queued_end;
   assign avail = seq_lt(snd_nxt, data_end) ? data_end - snd_nxt : '0;
-  assign new_len = len_min(len_min(eff_mss, avail), room);
-  assign new_fin = txev.fin_marked && !i_x_txs.fin_sent && new_len == avail && room > new_len;
-  assign new_work = new_len != '0 || new_fin;
-
-  // ---------------------------------------------------------------------------
-  // X1 decisions
-
-  logic send_nxt;
-  logic send_rtx_nxt;
-  logic send_ctrl_nxt;
-  logic ineligible_nxt;
-  logic init_nxt;
-  logic abort_rst_nxt;
-  ctrl_bits_t built_nxt;
-  seq_t seg_seq_nxt;
-  logic [15:0] seg_len_nxt;
-  tcp_flags_t seg_flags_nxt;
-  txs_t txs_nxt;
-  logic txs_we_nxt;
-
-  always_comb begin
-    logic data_grant;
-    logic ctrl_any;
-
-    data_grant = txev.kind != GRANT_CTRL;
-    ctrl_any = txev.ctrl.ack || txev.ctrl.wnd_update || txev.ctrl.probe || txev.ctrl.rst ||
-        txev.ctrl.dupacks != '0;
-
-    send_nxt = 1'b0;
-    send_rtx_nxt = 1'b0;
-    send_ctrl_nxt = 1'b0;
-    ineligible_nxt = 1'b0;
-    init_nxt = 1'b0;
-    abort_rst_nxt = 1'b0;
-    built_nxt = '0;
-    seg_seq_nxt = snd_nxt;
-    seg_len_nxt = '0;
-    seg_flags_nxt = '0;
-    seg_flags_nxt.ack = 1'b1;
-    txs_nxt = i_x_txs;
-    txs_we_nxt = 1'b0;
-
-    if (alloc) begin
-      init_nxt = 1'b1;
-      txs_we_nxt = 1'b1;
-      txs_nxt = '0;
-      txs_nxt.snd_nxt = i_x_ev.host.offload.snd_nxt;
-      txs_nxt.rtx_next = i_x_ev.host.offload.snd_nxt;
-      txs_nxt.last_ack_sent = i_x_ev.host.offload.rcv_nxt;
-
-    end else if (ev_tx && live) begin
-      txs_we_nxt = 1'b1;
-      if (new_epoch) begin
-        txs_nxt.rtx_epoch = i_x_rxs.epoch;
-        txs_nxt.rtx_next  = snd_una;
-      end
-
-      // Any data segment carries the ACK and window, and makes a probe needless
-      built_nxt.ack = txev.ctrl.ack;
-      built_nxt.wnd_update = txev.ctrl.wnd_update;
-      built_nxt.probe = txev.ctrl.probe;
-      if (data_grant && is_sending(i_x_rxs.state) && rtx_work) begin
-        send_nxt = 1'b1;
-        send_rtx_nxt = 1'b1;
-        seg_seq_nxt = rtx_start;
-        seg_len_nxt = rtx_len[15:0];
-        seg_flags_nxt.fin = rtx_fin;
-        txs_nxt.rtx_next = rtx_start + rtx_len + {31'd0, rtx_fin};
-      end else if (data_grant && is_sending(i_x_rxs.state) && new_work) begin
-        send_nxt = 1'b1;
-        seg_len_nxt = new_len[15:0];
-        seg_flags_nxt.fin = new_fin;
-        seg_flags_nxt.psh = new_len == avail && new_len != '0;
-        txs_nxt.snd_nxt = snd_nxt + new_len + {31'd0, new_fin};
-        if (new_fin) begin
-          txs_nxt.fin_sent = 1'b1;
-          txs_nxt.fin_seq  = data_end;
-        end
-      end else begin
-        ineligible_nxt = data_grant;
-        if (ctrl_any || !data_grant) begin
-          send_ctrl_nxt = 1'b1;
-          built_nxt.dupacks = (txev.ctrl.dupacks != '0) ? 3'd1 : 3'd0;
-          built_nxt.syn = txev.ctrl.syn;
-          if (txev.ctrl.rst) begin
-            seg_flags_nxt.rst = 1'b1;
-            built_nxt.rst = 1'b1;
-            built_nxt.probe = 1'b0;
-          end else if (txev.ctrl.probe) begin
-            // Zero-window probe below SND.UNA, so SND.NXT is never moved
-            seg_seq_nxt = snd_una - 1'b1;
-          end
-        end else begin
-          built_nxt = '0;
-        end
-      end
-
-    end else if (ev_host && live && i_x_ev.host.op == OP_ABORT) begin
-      abort_rst_nxt = 1'b1;
-      seg_flags_nxt.rst = 1'b1;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // X1 to X2 registers
 
+  typedef struct packed {
+    logic data_grant;
+    logic sending;
+    logic new_epoch;
+    logic newreno;
+    logic recover_valid;
+    logic fin_marked;
+    ctrl_bits_t ctrl;
+    logic [EPOCH_W-1:0] epoch;
+    seq_t snd_una;
+    seq_t send_limit;
+    seq_t rtx_start;
+    seq_t rtx_end;
+    seq_t data_end;
+    logic [31:0] eff_mss;
+    logic [31:0] room;
+    logic [31:0] avail;
+    seq_t offload_snd_nxt;
+    seq_t offload_rcv_nxt;
+  } sizing_t;
+
+  sizing_t x2_size_r;
+  txs_t x2_txs_in_r;
   logic x2_ev_rx_r;
-  logic x2_send_r;
-  logic x2_send_ctrl_r;
-  logic x2_ineligible_r;
   logic x2_init_r;
   logic x2_abort_rst_r;
   logic x2_reply_r;
-  ctrl_bits_t x2_built_r;
-  logic x2_txs_we_r;
-  txs_t x2_txs_r;
   conn_id_t x2_conn_r;
   inc_t x2_inc_r;
   tmpl_t x2_tmpl_r;
   stamp_t x2_stamp_r;
-  seq_t x2_seq_r;
-  logic [15:0] x2_len_r;
-  tcp_flags_t x2_flags_r;
   seq_t x2_limit_r;
   seq_t x2_queued_end_r;
   logic [EPOCH_W-1:0] x2_epoch_r;
   logic x2_paced_r;
   logic [39:0] x2_depart_r;
   logic [31:0] x2_tsval_r;
-  logic x2_new_data_r;
-  logic x2_at_edge_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       x2_ev_rx_r <= 1'b0;
-      x2_send_r <= 1'b0;
-      x2_send_ctrl_r <= 1'b0;
-      x2_ineligible_r <= 1'b0;
       x2_init_r <= 1'b0;
       x2_abort_rst_r <= 1'b0;
       x2_reply_r <= 1'b0;
-      x2_txs_we_r <= 1'b0;
     end else begin
       x2_ev_rx_r <= ev_rx && live;
-      x2_send_r <= send_nxt;
-      x2_send_ctrl_r <= send_ctrl_nxt;
-      x2_ineligible_r <= ineligible_nxt;
-      x2_init_r <= init_nxt;
-      x2_abort_rst_r <= abort_rst_nxt;
+      x2_init_r <= alloc;
+      x2_abort_rst_r <= !alloc && ev_host && live && i_x_ev.host.op == OP_ABORT;
       x2_reply_r <= ev_tx && live;
-      x2_txs_we_r <= txs_we_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    x2_txs_r  <= txs_nxt;
+    x2_size_r.data_grant <= txev.kind != GRANT_CTRL;
+    x2_size_r.sending <= is_sending(i_x_rxs.state);
+    x2_size_r.new_epoch <= new_epoch;
+    x2_size_r.newreno <= newreno_recovery;
+    x2_size_r.recover_valid <= i_x_rxs.recover_valid;
+    x2_size_r.fin_marked <= txev.fin_marked;
+    x2_size_r.ctrl <= txev.ctrl;
+    x2_size_r.epoch <= i_x_rxs.epoch;
+    x2_size_r.snd_una <= snd_una;
+    x2_size_r.send_limit <= send_limit;
+    x2_size_r.rtx_start <= rtx_start;
+    x2_size_r.rtx_end <= rtx_end;
+    x2_size_r.data_end <= data_end;
+    x2_size_r.eff_mss <= eff_mss;
+    x2_size_r.room <= room;
+    x2_size_r.avail <= avail;
+    x2_size_r.offload_snd_nxt <= i_x_ev.host.offload.snd_nxt;
+    x2_size_r.offload_rcv_nxt <= i_x_ev.host.offload.rcv_nxt;
+    x2_txs_in_r <= i_x_txs;
+
     x2_conn_r <= i_x_ev.conn;
     x2_inc_r  <= alloc ? i_x_tmpl.inc + 1'b1 : i_x_ev.inc;
     x2_tmpl_r <= i_x_tmpl;
@@ -398,19 +292,174 @@ module bmj_tx_compute
       x2_tmpl_r.pace_ps_per_byte <= i_x_ev.host.offload.pace_ps_per_byte;
     end
     x2_stamp_r <= i_x_ev.rx.seg.stamp;
-    x2_seq_r <= seg_seq_nxt;
-    x2_len_r <= seg_len_nxt;
-    x2_flags_r <= seg_flags_nxt;
     x2_limit_r <= send_limit;
     x2_queued_end_r <= alloc ? i_x_ev.host.offload.snd_nxt : txev.queued_end;
     x2_epoch_r <= alloc ? '0 : i_x_rxs.epoch;
     x2_paced_r <= txev.kind == GRANT_PACED;
     x2_depart_r <= txev.depart_ns;
-    x2_built_r <= built_nxt;
     x2_tsval_r <= ts_clock;
     o_tsval <= ts_clock;
-    x2_new_data_r <= send_nxt && !send_rtx_nxt;
-    x2_at_edge_r <= send_ctrl_nxt && !txev.ctrl.rst && !txev.ctrl.probe;
+  end
+
+  // ---------------------------------------------------------------------------
+  // X2 segment sizing
+
+  sizing_t size;
+  seq_t snd_nxt_x2;
+  logic [31:0] rtx_span;
+  logic [31:0] rtx_room;
+  logic [31:0] rtx_fin_dist;
+  logic rtx_work;
+  logic rtx_fin_in_range;
+  logic [31:0] rtx_cap;
+  logic [31:0] rtx_len;
+  logic rtx_fin;
+  logic [31:0] new_len;
+  logic new_fin;
+  logic new_work;
+
+  assign size = x2_size_r;
+  assign snd_nxt_x2 = x2_txs_in_r.snd_nxt;
+
+  // Every bound is compared against every other in parallel rather than
+  // through a chain of minimums
+  assign rtx_span = size.rtx_end - size.rtx_start;
+  assign rtx_room = size.send_limit - size.rtx_start;
+  assign rtx_fin_dist = x2_txs_in_r.fin_seq - size.rtx_start;
+
+  assign rtx_work = size.recover_valid && seq_lt(
+      size.rtx_start, size.rtx_end
+  ) && seq_le(
+      size.rtx_end, snd_nxt_x2
+  ) && (size.newreno || seq_lt(
+      size.rtx_start, size.send_limit
+  ));
+
+  assign rtx_fin_in_range = x2_txs_in_r.fin_sent && seq_le(
+      size.rtx_start, x2_txs_in_r.fin_seq
+  ) && seq_lt(
+      x2_txs_in_r.fin_seq, size.rtx_end
+  );
+
+  always_comb begin
+    logic room_least;
+    logic fin_least;
+
+    room_least = !size.newreno && (rtx_room < size.eff_mss) && (rtx_room < rtx_span);
+    if (room_least) begin
+      rtx_cap = rtx_room;
+    end else begin
+      rtx_cap = (rtx_span < size.eff_mss) ? rtx_span : size.eff_mss;
+    end
+    fin_least = (rtx_fin_dist < size.eff_mss) && (rtx_fin_dist < rtx_span) &&
+        (size.newreno || (rtx_fin_dist < rtx_room));
+    rtx_fin = rtx_fin_in_range && fin_least;
+    rtx_len = rtx_fin ? rtx_fin_dist : rtx_cap;
+  end
+
+  always_comb begin
+    if ((size.room < size.eff_mss) && (size.room < size.avail)) begin
+      new_len = size.room;
+    end else begin
+      new_len = (size.avail < size.eff_mss) ? size.avail : size.eff_mss;
+    end
+  end
+
+  assign new_fin = size.fin_marked && !x2_txs_in_r.fin_sent && new_len == size.avail &&
+      size.room > new_len;
+  assign new_work = new_len != '0 || new_fin;
+
+  // ---------------------------------------------------------------------------
+  // X2 decisions
+
+  logic x2_send;
+  logic x2_send_rtx;
+  logic x2_send_ctrl;
+  logic x2_ineligible;
+  ctrl_bits_t x2_built;
+  seq_t x2_seq;
+  logic [15:0] x2_len;
+  tcp_flags_t x2_flags;
+  txs_t x2_txs;
+  logic x2_txs_we;
+
+  always_comb begin
+    logic data_grant;
+    logic ctrl_any;
+
+    data_grant = size.data_grant;
+    ctrl_any = size.ctrl.ack || size.ctrl.wnd_update || size.ctrl.probe || size.ctrl.rst ||
+        size.ctrl.dupacks != '0;
+
+    x2_send = 1'b0;
+    x2_send_rtx = 1'b0;
+    x2_send_ctrl = 1'b0;
+    x2_ineligible = 1'b0;
+    x2_built = '0;
+    x2_seq = snd_nxt_x2;
+    x2_len = '0;
+    x2_flags = '0;
+    x2_flags.ack = 1'b1;
+    x2_txs = x2_txs_in_r;
+    x2_txs_we = 1'b0;
+
+    if (x2_init_r) begin
+      x2_txs_we = 1'b1;
+      x2_txs = '0;
+      x2_txs.snd_nxt = size.offload_snd_nxt;
+      x2_txs.rtx_next = size.offload_snd_nxt;
+      x2_txs.last_ack_sent = size.offload_rcv_nxt;
+
+    end else if (x2_reply_r) begin
+      x2_txs_we = 1'b1;
+      if (size.new_epoch) begin
+        x2_txs.rtx_epoch = size.epoch;
+        x2_txs.rtx_next  = size.snd_una;
+      end
+
+      // Any data segment carries the ACK and window, and makes a probe needless
+      x2_built.ack = size.ctrl.ack;
+      x2_built.wnd_update = size.ctrl.wnd_update;
+      x2_built.probe = size.ctrl.probe;
+      if (data_grant && size.sending && rtx_work) begin
+        x2_send = 1'b1;
+        x2_send_rtx = 1'b1;
+        x2_seq = size.rtx_start;
+        x2_len = rtx_len[15:0];
+        x2_flags.fin = rtx_fin;
+        x2_txs.rtx_next = size.rtx_start + rtx_len + {31'd0, rtx_fin};
+      end else if (data_grant && size.sending && new_work) begin
+        x2_send = 1'b1;
+        x2_len = new_len[15:0];
+        x2_flags.fin = new_fin;
+        x2_flags.psh = new_len == size.avail && new_len != '0;
+        x2_txs.snd_nxt = snd_nxt_x2 + new_len + {31'd0, new_fin};
+        if (new_fin) begin
+          x2_txs.fin_sent = 1'b1;
+          x2_txs.fin_seq  = size.data_end;
+        end
+      end else begin
+        x2_ineligible = data_grant;
+        if (ctrl_any || !data_grant) begin
+          x2_send_ctrl = 1'b1;
+          x2_built.dupacks = (size.ctrl.dupacks != '0) ? 3'd1 : 3'd0;
+          x2_built.syn = size.ctrl.syn;
+          if (size.ctrl.rst) begin
+            x2_flags.rst = 1'b1;
+            x2_built.rst = 1'b1;
+            x2_built.probe = 1'b0;
+          end else if (size.ctrl.probe) begin
+            // Zero-window probe below SND.UNA, so SND.NXT is never moved
+            x2_seq = size.snd_una - 1'b1;
+          end
+        end else begin
+          x2_built = '0;
+        end
+      end
+
+    end else if (x2_abort_rst_r) begin
+      x2_flags.rst = 1'b1;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -423,14 +472,14 @@ module bmj_tx_compute
   seq_t init_limit;
 
   assign ack_nxt = x2_ev_rx_r && (i_rx2tx.ack_now || i_rx2tx.dupack);
-  assign seg_out_nxt = x2_send_r || x2_send_ctrl_r || (x2_abort_rst_r && i_rx2tx.rst_now);
+  assign seg_out_nxt = x2_send || x2_send_ctrl || (x2_abort_rst_r && i_rx2tx.rst_now);
   assign init_window = len_min(i_rx2tx.cwnd, i_rx2tx.snd_wnd);
   assign init_limit = i_rx2tx.snd_una + init_window;
 
   always_comb begin
-    w_txs_nxt = x2_txs_r;
+    w_txs_nxt = x2_txs;
     if (ack_nxt || seg_out_nxt) begin
-      w_txs_nxt.ip_id = x2_txs_r.ip_id + 1'b1;
+      w_txs_nxt.ip_id = x2_txs.ip_id + 1'b1;
       w_txs_nxt.last_ack_sent = i_rx2tx.rcv_nxt;
       w_txs_nxt.last_wnd_sent = i_rx2tx.wnd;
     end
@@ -454,7 +503,7 @@ module bmj_tx_compute
       w_sched_valid_r <= 1'b0;
     end else begin
       w_ev_rx_r <= x2_ev_rx_r;
-      w_txs_we_r <= x2_txs_we_r || ack_nxt || seg_out_nxt;
+      w_txs_we_r <= x2_txs_we || ack_nxt || seg_out_nxt;
       w_seg_valid_r <= seg_out_nxt;
       w_ack_valid_r <= ack_nxt;
       w_sched_valid_r <= x2_init_r || x2_reply_r;
@@ -467,31 +516,31 @@ module bmj_tx_compute
     o_seg.conn <= x2_conn_r;
     o_seg.inc <= x2_inc_r;
     o_seg.tmpl <= x2_tmpl_r;
-    o_seg.seq <= x2_seq_r;
+    o_seg.seq <= x2_seq;
     o_seg.ack <= i_rx2tx.rcv_nxt;
     o_seg.wnd <= i_rx2tx.wnd;
-    o_seg.flags <= x2_flags_r;
-    o_seg.len <= x2_len_r;
-    o_seg.ip_id <= x2_txs_r.ip_id;
-    o_seg.ts_present <= x2_tmpl_r.ts_ok && !x2_flags_r.rst;
+    o_seg.flags <= x2_flags;
+    o_seg.len <= x2_len;
+    o_seg.ip_id <= x2_txs.ip_id;
+    o_seg.ts_present <= x2_tmpl_r.ts_ok && !x2_flags.rst;
     o_seg.tsval <= x2_tsval_r;
     o_seg.tsecr <= i_rx2tx.tsecr;
     o_seg.sack_count <= i_rx2tx.sack_count;
     o_seg.sack <= i_rx2tx.sack;
-    o_seg.paced <= x2_paced_r && x2_send_r;
+    o_seg.paced <= x2_paced_r && x2_send;
     o_seg.depart_ns <= x2_depart_r;
     o_seg.version <= i_rx2tx.version;
-    o_seg.new_data <= x2_new_data_r;
-    o_seg.at_edge <= x2_at_edge_r;
+    o_seg.new_data <= x2_send && !x2_send_rtx;
+    o_seg.at_edge <= x2_send_ctrl && !size.ctrl.rst && !size.ctrl.probe;
 
     o_ack.conn <= x2_conn_r;
     o_ack.stamp <= x2_stamp_r;
     o_ack.tmpl <= x2_tmpl_r;
-    o_ack.seq <= x2_txs_r.snd_nxt;
+    o_ack.seq <= x2_txs.snd_nxt;
     o_ack.ack <= i_rx2tx.rcv_nxt;
     o_ack.wnd <= i_rx2tx.wnd;
     o_ack.flags <= '{ack: 1'b1, ece: i_rx2tx.ece, default: 1'b0};
-    o_ack.ip_id <= x2_txs_r.ip_id;
+    o_ack.ip_id <= x2_txs.ip_id;
     o_ack.ts_present <= x2_tmpl_r.ts_ok;
     o_ack.tsval <= x2_tsval_r;
     o_ack.tsecr <= i_rx2tx.tsecr;
@@ -503,12 +552,12 @@ module bmj_tx_compute
 
     o_sched.conn <= x2_conn_r;
     o_sched.inc <= x2_inc_r;
-    o_sched.op <= x2_init_r ? SM_INIT : (x2_ineligible_r ? SM_INELIGIBLE : SM_LIMIT);
+    o_sched.op <= x2_init_r ? SM_INIT : (x2_ineligible ? SM_INELIGIBLE : SM_LIMIT);
     o_sched.snd_limit <= x2_init_r ? init_limit : x2_limit_r;
-    o_sched.snd_nxt <= x2_txs_r.snd_nxt;
+    o_sched.snd_nxt <= x2_txs.snd_nxt;
     o_sched.queued_end <= x2_queued_end_r;
     o_sched.epoch <= x2_epoch_r;
-    o_sched.ctrl <= x2_init_r ? '0 : x2_built_r;
+    o_sched.ctrl <= x2_init_r ? '0 : x2_built;
     o_sched.pace_en <= x2_tmpl_r.pace_en;
     o_sched.pace_ps_per_byte <= x2_tmpl_r.pace_ps_per_byte;
   end
@@ -529,23 +578,22 @@ module bmj_tx_compute
   // New data never passes the send limit it was sized against
   a_send_within_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (ev_tx && live && send_nxt && !send_rtx_nxt) |->
-      seq_le(
-      txs_nxt.snd_nxt, send_limit
+      (x2_reply_r && x2_send && !x2_send_rtx) |-> seq_le(
+      x2_txs.snd_nxt, size.send_limit
   ));
 
   a_snd_nxt_monotonic :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ev_tx && live) |-> seq_le(
-      snd_nxt, txs_nxt.snd_nxt
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) x2_reply_r |-> seq_le(
+      snd_nxt_x2, x2_txs.snd_nxt
   ));
 
   a_segment_fits_mss :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      send_nxt |-> {16'd0, seg_len_nxt} <= eff_mss);
+      x2_send |-> {16'd0, x2_len} <= size.eff_mss);
 
   a_one_kind_of_segment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {send_nxt, send_ctrl_nxt, abort_rst_nxt}
+      {x2_send, x2_send_ctrl, x2_abort_rst_r}
   ));
 
   a_ack_only_for_rx :
