@@ -60,14 +60,12 @@ def main():
                 raise ValueError(status)
             cells, area, macros = read_stat(stat)
             worst, tns, paths = read_timing(timing)
-            repaired, repaired_tns, repaired_paths = read_timing(work / "timing_repair.rpt")
         except (ValueError, OSError) as error:
-            summary.append(f"| {unit} | failed: {error} | | | | | | |")
+            summary.append(f"| {unit} | failed: {error} | | | | |")
             failed.append(unit)
             continue
         macro_text = ", ".join(f"{count} {name}" for name, count in sorted(macros.items())) or "none"
-        summary.append(f"| {unit} | {cells} | {sum(macros.values())} | {area:.0f} | {worst:.1f} | {tns:.1f} "
-                       f"| {repaired:.1f} | {repaired_tns:.1f} |")
+        summary.append(f"| {unit} | {cells} | {sum(macros.values())} | {area:.0f} | {worst:.1f} | {tns:.1f} |")
         details.append(f"\n## {unit}\n\nMacros: {macro_text}.\n")
         details.append("| Slack (ps) | Arrival (ps) | Largest fanout | Startpoint | Endpoint |")
         details.append("|---|---|---|---|---|")
@@ -80,10 +78,7 @@ def main():
                            f"{slack:.1f} ps, {start} to {end}.")
         else:
             details.append(f"\nEvery one of the {len(paths)} reported paths has a net over {FANOUT_LIMIT} loads.")
-        if repaired_paths:
-            slack, arrival, fanout, start, end = repaired_paths[0]
-            details.append(f"\nAfter repair_design: worst {slack:.1f} ps, {start} to {end}, largest fanout {fanout}.")
-        if worst < 0 or repaired < 0:
+        if worst < 0:
             failed.append(unit)
 
     lines = [
@@ -95,12 +90,9 @@ def main():
         "hundreds of loads (RAM address and data fanning out to a tile grid) are",
         "dominated by that net. Each unit lists its worst paths with the largest",
         f"fanout on each, and the worst path whose nets all stay at {FANOUT_LIMIT} loads or fewer.",
-        "The last two columns time the same netlist after OpenROAD repair_design has",
-        "buffered it against the library limits and a fanout of 32, still with no",
-        "placement and no wires.",
         "",
-        "| Unit | Cells | Macros | Area | Worst slack (ps) | TNS (ps) | Worst slack, repaired (ps) | TNS, repaired (ps) |",
-        "|---|---|---|---|---|---|---|---|",
+        "| Unit | Cells | Macros | Area | Worst slack (ps) | TNS (ps) |",
+        "|---|---|---|---|---|---|",
         *summary,
         *details,
         "",

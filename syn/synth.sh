@@ -26,11 +26,5 @@ if ! BMJ_ROOT="$root" BMJ_UNIT="$unit" WORK_HOME="$work" \
   echo "FAIL $unit timing (see $work/sta.log)"
   exit 1
 fi
-if ! BMJ_ROOT="$root" BMJ_UNIT="$unit" WORK_HOME="$work" \
-    openroad -no_init -exit "$root/syn/sta_repair.tcl" >"$work/sta_repair.log" 2>&1; then
-  echo "sta after repair_design failed" >"$work/status"
-  echo "FAIL $unit timing after repair_design (see $work/sta_repair.log)"
-  exit 1
-fi
 echo done >"$work/status"
 echo "done $unit"
