@@ -718,9 +718,15 @@ every size.
 
 A write enables only the tile row that holds the address. A read enables
 only its own row and registers the row number, and a mux after the tiles
-picks the row that was read last. With ``OUT_REG`` set the mux has a full
-cycle before the output register. Without it the mux follows the macro
-clock-to-output (218 ps in the slow library) in the caller's cycle. The tiles are selected by ``BMJ_RAM_MACROS``, which
+picks the row that was read last. Without ``OUT_REG`` the mux follows the
+macro clock-to-output (218 ps in the slow library) in the caller's cycle.
+With ``OUT_REG`` set, the output register moves in front of the tiles. The
+read and write addresses, write data and row enables are registered once per
+group of eight tile rows, and a group's copy loads only when that group is
+accessed. Reads and writes both reach the tiles one cycle late, so the
+latency and the collision rule are those of the behavioural array, and no
+address or data net drives more than one group. The mux then follows the
+macro clock-to-output in the caller's cycle, as without ``OUT_REG``. The tiles are selected by ``BMJ_RAM_MACROS``, which
 only the ORFS configuration defines.
 
 We rejected one-port macros with two banks. A read and a write that fall in
@@ -738,9 +744,13 @@ on a collision, the wrapper needs its own bypass.
 
 ``bmj_fifo`` reads its head combinationally. A FIFO of more than 4,096 bits
 (the receive event FIFO in front of the context, the segment FIFO and the
-scheduler write FIFO) therefore keeps its words in a ``bmj_ram_1r1w`` in the
-ORFS flow, reads the next head one cycle ahead and forwards a word written to
-the head address in the same cycle. Its outputs are the same in every cycle
+scheduler write FIFO) therefore keeps its words in a staged ``bmj_ram_1r1w``
+in the ORFS flow, behind a queue of four flop slots that holds the first
+words. A push goes straight into a slot while the RAM holds no unread word
+and a slot is free, and otherwise into the RAM. The RAM is read ahead into
+the slots whenever one is free, and four slots cover its two-cycle read, the
+cycle that stores the word and the pop that frees a slot. The pop therefore
+never reaches the tile address, and the outputs are the same in every cycle
 as those of the flop version. The ``ram_macros`` test runs both wrappers on the
 macro models against reference models, covering each tile size, partial rows
 and columns, both output options and read-write collisions.
@@ -748,9 +758,9 @@ and columns, both output options and read-write collisions.
 The grid is large in the large build. ``make synth`` builds ``bmj_ctx``
 from 2,176 ``fakeregfile_128x64`` tiles and 20 ``fakeregfile_32x46`` tiles
 (the receive event FIFO), and the frame buffer of ``bmj_rx_parse`` from 64.
-Every tile row of a bank shares the read address, so the address register of
-an 8,192-deep bank drives more than 2,000 macro pins. Synthesis does not
-buffer these nets, and their timing is only meaningful after placement.
+A bank of 8,192 words has 64 tile rows, so each of its eight address copies
+drives the tiles of eight rows. The RAMs without ``OUT_REG`` still drive every
+tile from one address, and those nets are not buffered before placement.
 
 The whole block is too large to synthesize at once on a shared build host,
 so ``make synth`` runs the stock ORFS synthesis on each unit in turn from the

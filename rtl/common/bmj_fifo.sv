@@ -1,9 +1,11 @@
 // Synchronous FIFO with valid/ready on both sides
 //
 // The head word is visible in the cycle after it is pushed. In the ORFS flow a
-// FIFO of more than 4,096 bits keeps its words in a bmj_ram_1r1w, whose read is
-// registered, so we read the next head one cycle ahead and forward a word that
-// is written to the address being read in the same cycle.
+// FIFO of more than 4,096 bits keeps its words in a bmj_ram_1r1w with staged
+// tile inputs and a read latency of two cycles. The first few words sit in a
+// small flop queue in front of it, a push goes straight there while the RAM
+// holds nothing unread, and the RAM is read ahead whenever the queue has room,
+// so the pop never reaches the tile address.
 module bmj_fifo #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 4,
@@ -45,33 +47,96 @@ module bmj_fifo #(
 `endif
 
   if (IN_RAM) begin : g_ram
-    logic [PTR_W-1:0] head_ptr;
-    logic [WIDTH-1:0] ram_data;
-    logic [WIDTH-1:0] bypass_data_r;
-    logic bypass_r;
+    // Four slots cover the two-cycle read, the cycle to store it and the pop
+    // that frees a slot, which is seen one cycle late
+    localparam int AHEAD = 4;
+    localparam int SLOT_W = 2;
+    localparam int OCC_W = 3;
 
-    assign head_ptr = pop ? next_ptr(rd_ptr_r) : rd_ptr_r;
+    logic [WIDTH-1:0] slot_data_r[AHEAD];
+    logic [AHEAD-1:0] slot_full_r;
+    logic [SLOT_W-1:0] head_r;
+    logic [SLOT_W-1:0] tail_r;
+    logic [OCC_W-1:0] occupied_r;
+    logic [PTR_W-1:0] fetch_ptr_r;
+    logic [COUNT_W-1:0] unread_r;
+    logic [1:0] back_valid_r;
+    logic [SLOT_W-1:0] back_slot_r[2];
+    logic direct;
+    logic spill;
+    logic fetch;
+    logic take;
+    logic [WIDTH-1:0] ram_data;
+
+    assign direct = push && (unread_r == '0) && (occupied_r != OCC_W'(AHEAD));
+    assign spill = push && !direct;
+    assign fetch = (unread_r != '0) && (occupied_r != OCC_W'(AHEAD));
+    assign take = direct || fetch;
 
     bmj_ram_1r1w #(
         .WIDTH  (WIDTH),
         .DEPTH  (DEPTH),
-        .OUT_REG(0)
+        .OUT_REG(1)
     ) u_ram (
         .i_clk    (i_clk),
-        .i_wr_en  (push),
+        .i_wr_en  (spill),
         .i_wr_addr(wr_ptr_r),
         .i_wr_data(i_data),
-        .i_rd_en  (1'b1),
-        .i_rd_addr(head_ptr),
+        .i_rd_en  (fetch),
+        .i_rd_addr(fetch_ptr_r),
         .o_rd_data(ram_data)
     );
 
+    // Slot queue
     always_ff @(posedge i_clk) begin
-      bypass_r <= push && (wr_ptr_r == head_ptr);
-      bypass_data_r <= i_data;
+      if (!i_rst_n) begin
+        slot_full_r <= '0;
+        head_r <= '0;
+        tail_r <= '0;
+        occupied_r <= '0;
+        fetch_ptr_r <= '0;
+        unread_r <= '0;
+        back_valid_r <= '0;
+      end else begin
+        if (pop) begin
+          slot_full_r[head_r] <= 1'b0;
+          head_r <= head_r + 1'b1;
+        end
+        if (direct) begin
+          slot_full_r[tail_r] <= 1'b1;
+        end
+        if (back_valid_r[1]) begin
+          slot_full_r[back_slot_r[1]] <= 1'b1;
+        end
+        if (take) begin
+          tail_r <= tail_r + 1'b1;
+          fetch_ptr_r <= next_ptr(fetch_ptr_r);
+        end
+        occupied_r <= occupied_r + OCC_W'(take) - OCC_W'(pop);
+        unread_r <= unread_r + COUNT_W'(spill) - COUNT_W'(fetch);
+        back_valid_r <= {back_valid_r[0], fetch};
+      end
     end
 
-    assign o_data = bypass_r ? bypass_data_r : ram_data;
+    always_ff @(posedge i_clk) begin
+      back_slot_r[0] <= tail_r;
+      back_slot_r[1] <= back_slot_r[0];
+      if (direct) begin
+        slot_data_r[tail_r] <= i_data;
+      end
+      if (back_valid_r[1]) begin
+        slot_data_r[back_slot_r[1]] <= ram_data;
+      end
+    end
+
+    assign o_data = slot_data_r[head_r];
+
+`ifndef SYNTHESIS
+    a_head_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> slot_full_r[head_r]);
+    a_take_one :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(direct && fetch));
+`endif
   end else begin : g_array
     logic [WIDTH-1:0] mem_r[DEPTH];
 
