@@ -7,8 +7,8 @@
 // registered one-hot with the read so that an AND-OR picks the row last read.
 // With the output register, that register moves to the tile inputs instead:
 // reads and writes both reach the tiles one cycle late, from copies kept per
-// group of rows, so the latency and the collision rule stay the same and no
-// address or data net drives more than one group.
+// block of tiles, so the latency and the collision rule stay the same and no
+// address, enable or data net drives more than 16 tiles.
 module bmj_ram_1r1w #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 64,
@@ -45,8 +45,12 @@ module bmj_ram_1r1w #(
     localparam int PAD_WIDTH = COLUMNS * TILE_WIDTH;
 
     localparam bit STAGED = OUT_REG != 0;
-    localparam int GROUP_ROWS = 8;
-    localparam int GROUPS = (ROWS + GROUP_ROWS - 1) / GROUP_ROWS;
+    localparam int BLOCK_ROWS = 4;
+    localparam int BLOCK_COLUMNS = 4;
+    localparam int DATA_ROWS = 16;
+    localparam int ROW_BLOCKS = (ROWS + BLOCK_ROWS - 1) / BLOCK_ROWS;
+    localparam int COLUMN_BLOCKS = (COLUMNS + BLOCK_COLUMNS - 1) / BLOCK_COLUMNS;
+    localparam int DATA_GROUPS = (ROWS + DATA_ROWS - 1) / DATA_ROWS;
 
     logic [PAD_WIDTH-1:0] wr_data_pad;
     logic [TILE_ADDR_W-1:0] wr_tile_addr;
@@ -55,13 +59,14 @@ module bmj_ram_1r1w #(
     logic [ROW_W-1:0] rd_row;
     logic [ROWS-1:0] wr_rows;
     logic [ROWS-1:0] rd_rows;
-    logic [ROWS-1:0] tile_wr_en;
-    logic [ROWS-1:0] tile_rd_en;
+    logic [ROWS-1:0] read_rows;
     logic tile_rd;
     logic [ROWS-1:0] rd_rows_r;
-    logic [PAD_WIDTH-1:0] tile_wr_data[GROUPS];
-    logic [TILE_ADDR_W-1:0] tile_wr_addr[GROUPS];
-    logic [TILE_ADDR_W-1:0] tile_rd_addr[GROUPS];
+    logic [COLUMN_BLOCKS-1:0] tile_wr_en[ROWS];
+    logic [COLUMN_BLOCKS-1:0] tile_rd_en[ROWS];
+    logic [TILE_ADDR_W-1:0] tile_wr_addr[ROW_BLOCKS][COLUMN_BLOCKS];
+    logic [TILE_ADDR_W-1:0] tile_rd_addr[ROW_BLOCKS][COLUMN_BLOCKS];
+    logic [PAD_WIDTH-1:0] tile_wr_data[DATA_GROUPS];
     logic [PAD_WIDTH-1:0] row_data[ROWS];
     logic [PAD_WIDTH-1:0] rd_data_pad;
 
@@ -82,103 +87,143 @@ module bmj_ram_1r1w #(
       assign rd_rows[row] = i_rd_en && (rd_row == ROW_W'(row));
     end
 
-    // Tile inputs, staged per group of rows or taken as they come
+    // Tile inputs, staged per block of tiles or taken as they come
     if (STAGED) begin : g_staged
-      logic [ROWS-1:0] wr_rows_r;
       logic [ROWS-1:0] rd_rows_stage_r;
-      logic rd_en_r;
+      logic rd_stage_r;
 
       always_ff @(posedge i_clk) begin
-        wr_rows_r <= wr_rows;
         rd_rows_stage_r <= rd_rows;
-        rd_en_r <= i_rd_en;
+        rd_stage_r <= i_rd_en;
       end
 
-      // A group loads only when it is accessed. That also keeps synthesis from
-      // merging the copies back into one register.
-      for (genvar group = 0; group < GROUPS; group++) begin : g_group
-        localparam int FIRST = group * GROUP_ROWS;
-        localparam int LAST = ((FIRST + GROUP_ROWS) < ROWS) ? (FIRST + GROUP_ROWS - 1) : (ROWS - 1);
-        logic [PAD_WIDTH-1:0] wr_data_r;
-        logic [TILE_ADDR_W-1:0] wr_addr_r;
-        logic [TILE_ADDR_W-1:0] rd_addr_r;
+      assign read_rows = rd_rows_stage_r;
+      assign tile_rd = rd_stage_r;
 
+      // The copies are equal by design, so they are kept from being merged
+      for (genvar row = 0; row < ROWS; row++) begin : g_row
+        for (genvar block = 0; block < COLUMN_BLOCKS; block++) begin : g_block
+          logic wr_en_r;
+          logic rd_en_r;
+
+          (* keep *)
+          always_ff @(posedge i_clk) begin
+            wr_en_r <= wr_rows[row];
+            rd_en_r <= rd_rows[row];
+          end
+
+          assign tile_wr_en[row][block] = wr_en_r;
+          assign tile_rd_en[row][block] = rd_en_r;
+        end
+      end
+
+      // An address copy loads only when its rows are accessed
+      for (genvar row_block = 0; row_block < ROW_BLOCKS; row_block++) begin : g_row_block
+        localparam int FIRST = row_block * BLOCK_ROWS;
+        localparam int LAST = ((FIRST + BLOCK_ROWS) < ROWS) ? (FIRST + BLOCK_ROWS - 1) : (ROWS - 1);
+
+        for (genvar block = 0; block < COLUMN_BLOCKS; block++) begin : g_block
+          logic [TILE_ADDR_W-1:0] wr_addr_r;
+          logic [TILE_ADDR_W-1:0] rd_addr_r;
+
+          (* keep *)
+          always_ff @(posedge i_clk) begin
+            if (wr_rows[LAST:FIRST] != '0) begin
+              wr_addr_r <= wr_tile_addr;
+            end
+            if (rd_rows[LAST:FIRST] != '0) begin
+              rd_addr_r <= rd_tile_addr;
+            end
+          end
+
+          assign tile_wr_addr[row_block][block] = wr_addr_r;
+          assign tile_rd_addr[row_block][block] = rd_addr_r;
+        end
+      end
+
+      for (genvar group = 0; group < DATA_GROUPS; group++) begin : g_data_group
+        localparam int FIRST = group * DATA_ROWS;
+        localparam int LAST = ((FIRST + DATA_ROWS) < ROWS) ? (FIRST + DATA_ROWS - 1) : (ROWS - 1);
+        logic [PAD_WIDTH-1:0] wr_data_r;
+
+        (* keep *)
         always_ff @(posedge i_clk) begin
           if (wr_rows[LAST:FIRST] != '0) begin
             wr_data_r <= wr_data_pad;
-            wr_addr_r <= wr_tile_addr;
-          end
-          if (rd_rows[LAST:FIRST] != '0) begin
-            rd_addr_r <= rd_tile_addr;
           end
         end
 
         assign tile_wr_data[group] = wr_data_r;
-        assign tile_wr_addr[group] = wr_addr_r;
-        assign tile_rd_addr[group] = rd_addr_r;
       end
-
-      assign tile_wr_en = wr_rows_r;
-      assign tile_rd_en = rd_rows_stage_r;
-      assign tile_rd = rd_en_r;
     end else begin : g_direct
-      for (genvar group = 0; group < GROUPS; group++) begin : g_group
-        assign tile_wr_data[group] = wr_data_pad;
-        assign tile_wr_addr[group] = wr_tile_addr;
-        assign tile_rd_addr[group] = rd_tile_addr;
+      assign read_rows = rd_rows;
+      assign tile_rd = i_rd_en;
+
+      for (genvar row = 0; row < ROWS; row++) begin : g_row
+        assign tile_wr_en[row] = {COLUMN_BLOCKS{wr_rows[row]}};
+        assign tile_rd_en[row] = {COLUMN_BLOCKS{rd_rows[row]}};
       end
 
-      assign tile_wr_en = wr_rows;
-      assign tile_rd_en = rd_rows;
-      assign tile_rd = i_rd_en;
+      for (genvar row_block = 0; row_block < ROW_BLOCKS; row_block++) begin : g_row_block
+        for (genvar block = 0; block < COLUMN_BLOCKS; block++) begin : g_block
+          assign tile_wr_addr[row_block][block] = wr_tile_addr;
+          assign tile_rd_addr[row_block][block] = rd_tile_addr;
+        end
+      end
+
+      for (genvar group = 0; group < DATA_GROUPS; group++) begin : g_data_group
+        assign tile_wr_data[group] = wr_data_pad;
+      end
     end
 
     always_ff @(posedge i_clk) begin
       if (tile_rd) begin
-        rd_rows_r <= tile_rd_en;
+        rd_rows_r <= read_rows;
       end
     end
 
     // Tile grid
     for (genvar row = 0; row < ROWS; row++) begin : g_row
-      localparam int GROUP = row / GROUP_ROWS;
+      localparam int ROW_BLOCK = row / BLOCK_ROWS;
+      localparam int DATA_GROUP = row / DATA_ROWS;
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         localparam int LSB = column * TILE_WIDTH;
+        localparam int BLOCK = column / BLOCK_COLUMNS;
         if (TILE_DEPTH == 128) begin : g_128x64
           fakeregfile_128x64 u_tile (
               .rclk     (i_clk),
               .wclk     (i_clk),
-              .ren_in   (tile_rd_en[row]),
-              .raddr_in (tile_rd_addr[GROUP]),
+              .ren_in   (tile_rd_en[row][BLOCK]),
+              .raddr_in (tile_rd_addr[ROW_BLOCK][BLOCK]),
               .rdata_out(row_data[row][LSB+:TILE_WIDTH]),
-              .wen_in   (tile_wr_en[row]),
-              .waddr_in (tile_wr_addr[GROUP]),
-              .wdata_in (tile_wr_data[GROUP][LSB+:TILE_WIDTH]),
+              .wen_in   (tile_wr_en[row][BLOCK]),
+              .waddr_in (tile_wr_addr[ROW_BLOCK][BLOCK]),
+              .wdata_in (tile_wr_data[DATA_GROUP][LSB+:TILE_WIDTH]),
               .wmask_in ({TILE_WIDTH{1'b1}})
           );
         end else if (TILE_DEPTH == 64) begin : g_64x64
           fakeregfile_64x64 u_tile (
               .rclk     (i_clk),
               .wclk     (i_clk),
-              .ren_in   (tile_rd_en[row]),
-              .raddr_in (tile_rd_addr[GROUP]),
+              .ren_in   (tile_rd_en[row][BLOCK]),
+              .raddr_in (tile_rd_addr[ROW_BLOCK][BLOCK]),
               .rdata_out(row_data[row][LSB+:TILE_WIDTH]),
-              .wen_in   (tile_wr_en[row]),
-              .waddr_in (tile_wr_addr[GROUP]),
-              .wdata_in (tile_wr_data[GROUP][LSB+:TILE_WIDTH]),
+              .wen_in   (tile_wr_en[row][BLOCK]),
+              .waddr_in (tile_wr_addr[ROW_BLOCK][BLOCK]),
+              .wdata_in (tile_wr_data[DATA_GROUP][LSB+:TILE_WIDTH]),
               .wmask_in ({TILE_WIDTH{1'b1}})
           );
         end else begin : g_32x46
           fakeregfile_32x46 u_tile (
               .rclk     (i_clk),
               .wclk     (i_clk),
-              .ren_in   (tile_rd_en[row]),
-              .raddr_in (tile_rd_addr[GROUP]),
+              .ren_in   (tile_rd_en[row][BLOCK]),
+              .raddr_in (tile_rd_addr[ROW_BLOCK][BLOCK]),
               .rdata_out(row_data[row][LSB+:TILE_WIDTH]),
-              .wen_in   (tile_wr_en[row]),
-              .waddr_in (tile_wr_addr[GROUP]),
-              .wdata_in (tile_wr_data[GROUP][LSB+:TILE_WIDTH]),
+              .wen_in   (tile_wr_en[row][BLOCK]),
+              .waddr_in (tile_wr_addr[ROW_BLOCK][BLOCK]),
+              .wdata_in (tile_wr_data[DATA_GROUP][LSB+:TILE_WIDTH]),
               .wmask_in ({TILE_WIDTH{1'b1}})
           );
         end

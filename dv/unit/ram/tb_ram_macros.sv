@@ -3,7 +3,7 @@
 // Built with BMJ_RAM_MACROS and the macro models, so every instance whose size
 // is past 4,096 bits runs on tiles. The shapes cover each tile size, a partial
 // last row and column, both output options, staged tile inputs over several
-// row groups and one array that stays behavioural.
+// blocks of tiles and one array that stays behavioural.
 module tb_ram_macros;
 
   localparam int CYCLES = 40000;
@@ -72,7 +72,7 @@ module tb_ram_macros;
   );
 
   tb_ram_check #(
-      .WIDTH  (20),
+      .WIDTH  (300),
       .DEPTH  (2100),
       .OUT_REG(1)
   ) u_grouped (
@@ -102,10 +102,12 @@ module tb_ram_macros;
       .o_checks(checks[6])
   );
 
-  // The deep array must sit on three rows of tiles, and the grouped one on 17 rows in three groups
+  // The deep array must sit on three rows of tiles, and the staged one on 17 rows
+  // and five columns, in partial blocks of rows, columns and data rows
   initial begin
     if (($bits(u_deep.dut.g_tiles.rd_rows_r) != 3) || ($bits(u_grouped.dut.g_tiles.rd_rows_r) != 17) ||
-        (u_grouped.dut.g_tiles.GROUPS != 3)) begin
+        (u_grouped.dut.g_tiles.COLUMNS != 5) || (u_grouped.dut.g_tiles.ROW_BLOCKS != 5) ||
+        (u_grouped.dut.g_tiles.COLUMN_BLOCKS != 2) || (u_grouped.dut.g_tiles.DATA_GROUPS != 2)) begin
       $display("TEST FAILED");
       $fatal(1, "bmj_ram_1r1w did not map to tiles");
     end
