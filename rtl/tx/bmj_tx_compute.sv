@@ -103,19 +103,20 @@ module bmj_tx_compute
   // Send limit
   seq_t snd_una;
   seq_t snd_nxt;
-  logic [31:0] send_window;
   seq_t send_limit;
   logic [31:0] room;
 
   assign snd_una = i_x_rxs.snd_una;
   assign snd_nxt = i_x_txs.snd_nxt;
-  assign send_window = len_min(i_x_cong.cwnd, i_x_rxs.snd_wnd);
+  logic cwnd_smaller;
   logic [31:0] room_raw;
 
-  // The room is taken from SND.UNA - SND.NXT so that its add runs beside the
-  // window compare instead of after the send-limit add
-  assign send_limit = snd_una + send_window;
-  assign room_raw = (snd_una - snd_nxt) + send_window;
+  // Both windows are added before the compare picks one, and the room is
+  // taken from SND.UNA - SND.NXT, so no add waits for a compare
+  assign cwnd_smaller = i_x_cong.cwnd < i_x_rxs.snd_wnd;
+  assign send_limit = cwnd_smaller ? snd_una + i_x_cong.cwnd : snd_una + i_x_rxs.snd_wnd;
+  assign room_raw = cwnd_smaller ? (snd_una - snd_nxt) + i_x_cong.cwnd :
+      (snd_una - snd_nxt) + i_x_rxs.snd_wnd;
   assign room = (!room_raw[31] && (room_raw != '0)) || (room_raw == 32'h8000_0000) ? room_raw : '0;
 
   // Retransmission frontier of the current epoch
@@ -171,34 +172,45 @@ module bmj_tx_compute
 
   // Hole bounds: past a SACKed range that holds the frontier, up to the next
   // SACKed range, and in SACK recovery not past the highest SACKed byte
+  // Every candidate end is clipped at the recovery point before the choice
   seq_t rtx_start;
   seq_t rtx_end;
+  seq_t [SACK_BLOCKS-1:0] left_end;
+  seq_t [SACK_BLOCKS-1:0] right_end;
+  seq_t una_mss;
+  seq_t una_mss_end;
+
+  assign una_mss = snd_una + eff_mss;
+  assign una_mss_end = seq_min(una_mss, i_x_rxs.recover);
 
   always_comb begin
-    seq_t bound;
+    for (int i = 0; i < SACK_BLOCKS; i++) begin
+      left_end[i]  = seq_min(i_x_rxs.sacked[i].left, i_x_rxs.recover);
+      right_end[i] = seq_min(i_x_rxs.sacked[i].right, i_x_rxs.recover);
+    end
+  end
+
+  always_comb begin
+    seq_t bound_end;
     logic bounded;
     rtx_start = frontier;
-    bound = i_x_rxs.recover;
+    bound_end = i_x_rxs.recover;
     bounded = 1'b0;
     for (int i = 0; i < SACK_BLOCKS; i++) begin
       if (sack_mode && holds_frontier[i]) begin
         rtx_start = i_x_rxs.sacked[i].right;
       end
       if (sack_mode && nearest[i]) begin
-        bound   = i_x_rxs.sacked[i].left;
-        bounded = 1'b1;
+        bound_end = left_end[i];
+        bounded   = 1'b1;
       end
     end
     for (int i = 0; i < SACK_BLOCKS; i++) begin
       if (sack_mode && !bounded && i_x_rxs.in_recovery && highest[i]) begin
-        bound = i_x_rxs.sacked[i].right;
+        bound_end = right_end[i];
       end
     end
-    if (newreno_recovery) begin
-      rtx_end = seq_min(snd_una + eff_mss, i_x_rxs.recover);
-    end else begin
-      rtx_end = seq_min(bound, i_x_rxs.recover);
-    end
+    rtx_end = newreno_recovery ? una_mss_end : bound_end;
   end
 
   // New data from SND.NXT, with the FIN when it reaches the close mark
