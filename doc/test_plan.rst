@@ -49,7 +49,11 @@ Top-level tests
    * - ``min_segments``
      - one connection's minimum segments on consecutive beats
    * - ``zero_window``
-     - zero window with queued data, persist probes, reopening
+     - zero window with queued data, then reopening. ``RTO_MIN`` is 20 µs,
+       so the persist timer runs on SRTT + 1,024 µs. The peer answers within
+       one timestamp unit, so RTT samples are 0 or 1 unit, and the first probe
+       must come 1 to 5 units after the window closed. The second must follow
+       after twice that interval, within half a unit
    * - ``throughput``
      - 1,024 connections with 1,448-byte payloads and 1 µs host reads, which
        must reach 100 Gb/s each way, then 64-byte pure ACKs, which must be
@@ -61,10 +65,19 @@ Top-level tests
        leaves first, and the data segment must then carry exactly the newest
        ACK number and window
    * - ``ack_back_to_back``
-     - bursts of 16 in-order minimum segments, back to back and at wire
-       timing, with the transmitter idle: one pure ACK per segment, each with
-       its own segment's ACK number and each exactly 40 cycles after the
-       segment's last beat
+     - bursts of 16 in-order minimum segments, at wire timing and bunched on
+       consecutive beats, with the transmitter idle: one pure ACK per segment,
+       each with its own segment's ACK number. At wire timing each leaves
+       exactly 40 cycles after its segment's last beat. A bunched segment's
+       ACK leaves 40 cycles after its last beat or 3 cycles after the
+       connection's previous ACK, whichever is later, and at least one ACK
+       must have been held by the previous one
+   * - ``ack_interleaved``
+     - in-order minimum segments of two to four connections with one option
+       mix (so segments and ACKs take the same number of beats) interleaved
+       at wire timing, in turn and in random order: one pure ACK per segment,
+       on its own connection with its own ACK number, each exactly 40 cycles
+       after the segment's last beat
    * - ``reorder_burst_sack``, ``reorder_burst_nosack``
      - S2 to S5 before S1, for segments of 1 to 600 bytes: exactly four pure
        duplicates at S1's sequence number, with one SACK block covering the
@@ -112,6 +125,50 @@ Top-level tests
        sequence and ACK numbers, so any of their bytes that reached it would
        be placed and caught by the memory model, and its ACK number and
        ``RECV`` edge must stay at 0 until its own data flows
+   * - ``init_doorbell``
+     - queue pairs set up, ``ENABLE`` set and 24 ``OFFLOAD`` doorbells written
+       before ``INIT_DONE`` (checked), then data both ways and ``CLOSE`` on
+       every connection
+   * - ``raw_arp``
+     - an ARP request from the peer, broadcast, reaches the raw receive queue
+       of ``RAW_QP`` (another queue pair than the one that posted the buffer)
+       with its length, reason 1 and its bytes; the host's reply by
+       ``RAW_SEND`` leaves byte for byte before its completion; lengths 0 and
+       1,519 complete with ``BAD_PARAM``; counters 5, 6, 12 and 33
+   * - ``raw_interleave``
+     - four connections at full rate both ways while ARP, UDP and
+       other-ethertype frames arrive and raw frames of 60 to 1,518 bytes are
+       sent, then 64 exception frames among the offloaded frames with no raw
+       buffer posted. No retransmission, no frame dropped for want of a slot,
+       every ``RAW_SEND`` completes after its frame left unchanged, every
+       ``RAW_RECV`` matches a frame sent, and counters 5, 6, 12 and 33 to 43
+       equal the testbench's counts
+   * - ``counters``
+     - every global counter against the testbench's own count, read
+       ``STAT_LO`` then ``STAT_HI``: frames before ``INIT_DONE`` and with
+       ``ENABLE`` clear, every exception and length case of
+       ``dv/cases/exc_frames.svh``, MAC errors, checksum failures, raw sends,
+       data with a peer that resets one connection at ``RCV.NXT`` and goes
+       silent on another until its one retry runs out (counters 19, 20, 21),
+       300 segments for no connection with the transmitter ready 3% of the
+       time so stateless RSTs are dropped (7 and 16, each RST checked against
+       RFC 9293 section 3.10.7.1), and three SYNs to a listener with a backlog
+       of one (15 and 17). Reserved counters must read 0. All mismatches are
+       listed before the test fails
+   * - ``conn_stats``
+     - ``CONN_STATS`` on three connections after known traffic, one of them
+       given three duplicate ACKs with data outstanding and one in
+       ``CLOSE_WAIT``: segment and byte counts both ways, retransmissions and
+       duplicate ACKs against the peer's counts, smoothed RTT 0 without
+       timestamps and at most 1,024 µs with them, cwnd against slow start with
+       byte counting on the clean connections, the state and zero reserved
+       bytes; then ``UNKNOWN_CONN`` and no write for an aborted handle
+   * - ``csum_ipv4``
+     - six IPv4 connections whose peer addresses are all-ones and all-zeros
+       patterns, segments of 1 to 1,460 bytes, 2% corrupted on the link, and
+       60 copies with one bit of the IPv4 source address flipped and the
+       header checksum redone: every corrupted copy is dropped, counted in
+       counter 4 and not answered, every intact segment is taken
    * - ``reset_first_access``
      - a register write and a frame presented in the first cycle after the
        bring-up reset and after a one-cycle reset in mid-traffic that cuts a
@@ -141,7 +198,10 @@ has no SACK and drops out-of-order data, so ``reorder_burst_sack`` has no
 stand-in run. It acknowledges every segment at once, so its run of
 ``timer_ack_stream`` only checks the upper bound on the delayed ACK.
 ``tb_ref_abort_long_frame`` builds it with the small build's parameters
-(``dv/top/tb_ref_small.f``).
+(``dv/top/tb_ref_small.f``). It takes no RTT samples, so its RTO is
+``RTO_MIN`` or 1,024 µs, whichever is larger. It has no raw path, no listen
+table, no ``CONN_STATS`` and only counters 0 to 15, so ``raw_arp``,
+``raw_interleave``, ``counters`` and ``conn_stats`` have no stand-in run.
 
 Design-review cases
 -------------------
@@ -155,7 +215,7 @@ Design-review cases
      - ``post_recv_during_fetch``, and the peer's ACK and right-edge checks in
        every test
    * - P1, lane ACKs patched with a newer segment's state
-     - ``ack_back_to_back`` and ``ack_latency``
+     - ``ack_back_to_back``, ``ack_interleaved`` and ``ack_latency``
    * - P2, duplicate ACKs patched into false duplicates
      - ``reorder_burst_sack`` and ``reorder_burst_nosack``, and the peer's
        duplicate-ACK check in every test

@@ -45,6 +45,7 @@ class bmj_ref_conn;
   int unsigned queued_end;
   bit tx_reading;
   longint rto_due = -1;
+  longint last_ack_at = -1;
   int rto_shift;
   bit closing;
   bit close_qp;
@@ -146,6 +147,8 @@ class bmj_ref_model;
   // registers
   bit enable;
   int init_count;
+  // The stand-in's sweep takes a fixed 4,096 cycles, well inside the 20,000 allowed
+  localparam int INIT_CYCLES = 4096;
   byte unsigned mac[6];
   byte unsigned ip4[4];
   byte unsigned ip6[16];
@@ -432,7 +435,7 @@ class bmj_ref_model;
       'h00: return 32'h424D4A31;
       'h04: return ((n_conn / 64) << 16) | (n_qp << 8) | beat_bytes;
       'h08: return enable;
-      'h0C: return init_count >= 64;
+      'h0C: return init_count >= INIT_CYCLES;
       'h10: return {mac[2], mac[3], mac[4], mac[5]};
       'h14: return {mac[0], mac[1]};
       'h18: return {ip4[0], ip4[1], ip4[2], ip4[3]};
@@ -560,7 +563,7 @@ class bmj_ref_model;
   endfunction
   // Submission rings
   function void sq_tick();
-    if (!enable || init_count < 64) return;
+    if (!enable || init_count < INIT_CYCLES) return;
     foreach (qps[i]) begin
       bmj_ref_qp q = qps[i];
       int size = 1 << q.sq_log;
@@ -834,9 +837,11 @@ class bmj_ref_model;
     queue_frame(none, at, c, kind, 0, 0);
   endfunction
 
-  // The backed-off timeout, held between RTO_MIN and RTO_MAX
+  // The backed-off timeout, held between RTO_MIN and RTO_MAX. The stand-in takes no RTT samples, so SRTT is 0
+  // and the timeout is at least the 1,024 us clock granularity.
   function longint rto_cycles(int shift);
-    longint us = longint'(rto_min) << shift;
+    longint base = rto_min > 1024 ? longint'(rto_min) : 1024;
+    longint us = base << shift;
     if (us > longint'(rto_max)) us = rto_max;
     if (us < longint'(rto_min)) us = rto_min;
     return us * 480;
@@ -883,6 +888,9 @@ class bmj_ref_model;
     int len = s.payload_len();
     longint ack_at = last_cycle + 39;
     bit fin = (s.flags & TCP_FIN) != 0;
+    // ACKs of segments bunched closer than wire spacing keep a minimum distance
+    if (c.last_ack_at >= 0 && c.last_ack_at + ACK_BUNCHED_GAP > ack_at) ack_at = c.last_ack_at + ACK_BUNCHED_GAP;
+    c.last_ack_at = ack_at;
     // RFC 5961: a RST at exactly RCV.NXT resets, one elsewhere in the window and any SYN get a challenge ACK
     if (s.flags & TCP_RST) begin
       if (s.seq == c.rcv_nxt) free_conn(c);
@@ -970,7 +978,7 @@ class bmj_ref_model;
       stats[2]++;
       return;
     end
-    if (!enable || init_count < 64) begin
+    if (!enable || init_count < INIT_CYCLES) begin
       stats[3]++;
       return;
     end
@@ -1026,7 +1034,7 @@ class bmj_ref_model;
       do_reset();
       return;
     end
-    if (init_count < 64) init_count++;
+    if (init_count < INIT_CYCLES) init_count++;
     o_rx_tready = 1;
     lite_tick();
 

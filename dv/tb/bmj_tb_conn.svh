@@ -196,6 +196,20 @@ class bmj_conn;
   longint excuse_lo[$];
   longint excuse_hi[$];
 
+  // the connection's own counts, as CONN_STATS reports them
+  longint d_segs;
+  longint d_bytes;
+  longint d_dups_strict;
+  int unsigned d_wnd_last;
+  bit d_wnd_seen;
+  longint d_cwnd;
+  bit cwnd_exact = 1;
+  longint b_segs;
+  longint b_bytes;
+  int b_rto_starts;
+  longint b_last_rtx_off;
+  int expect_close_status = -1;
+
   // what the block has sent
   longint b_nxt_max;
   longint b_ack_last;
@@ -284,6 +298,16 @@ class bmj_conn;
     d_last_data = -1;
     excuse_lo.delete();
     excuse_hi.delete();
+    d_segs = 0;
+    d_bytes = 0;
+    d_dups_strict = 0;
+    d_wnd_seen = 0;
+    d_cwnd = 10 * longint'(mss);
+    cwnd_exact = 1;
+    b_segs = 0;
+    b_bytes = 0;
+    b_rto_starts = 0;
+    expect_close_status = -1;
     b_nxt_max = 0;
     b_ack_last = 0;
     b_right_last = 0;

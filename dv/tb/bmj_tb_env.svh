@@ -53,6 +53,9 @@ class bmj_env;
   longint rx_corrupt;
   longint rx_before_init;
   longint tx_frames;
+  longint rx_bytes;
+  longint tx_bytes;
+  longint exc_frames[12];
   bit init_done;
   bit enabled;
   longint conn_count;
@@ -147,7 +150,8 @@ class bmj_env;
 
   function void rx_delivered(bmj_frame f);
     rx_frames++;
-    if (f.mac_error) begin
+    rx_bytes += f.data.size();
+    if (f.mac_error || f.len_drop) begin
       rx_mac_errors++;
       return;
     end
@@ -156,6 +160,10 @@ class bmj_env;
       return;
     end
     if (f.corrupt) rx_corrupt++;
+    if (f.exc_reason > 0) begin
+      exc_frames[f.exc_reason]++;
+      host.raw_rx_expected(f.data, f.exc_reason);
+    end
     if (pcap_rx >= 0 && (f.conn == null || peer.current(f.conn))) begin
       pcap_write(pcap_rx, f);
       if (f.conn != null) pcap_conns_rx[f.conn.index] = f.conn;
@@ -165,7 +173,9 @@ class bmj_env;
 
   function void tx_frame(bmj_frame f);
     tx_frames++;
+    tx_bytes += f.data.size();
     if (pcap_tx >= 0) pcap_write(pcap_tx, f);
+    if (host.raw_tx_take(f)) return;
     peer.observe(f);
     if (f.conn != null) pcap_conns_tx[f.conn.index] = f.conn;
     link_out.push(f);
@@ -351,6 +361,14 @@ class bmj_env;
     v = {hi, lo};
   endtask
 
+  // Compares one counter and keeps a line for each mismatch, so that one test can report them all
+  task compare_stat(int i, longint unsigned expected, string what, ref string errors[$]);
+    longint unsigned v;
+    read_stat(i, v);
+    tb_note($sformatf("counter %0d (%s) = %0d, testbench counts %0d", i, what, v, expected));
+    if (v != expected) errors.push_back($sformatf("counter %0d (%s) is %0d, expected %0d", i, what, v, expected));
+  endtask
+
   task check_stat(int i, longint unsigned expected, string what);
     longint unsigned v;
     read_stat(i, v);
@@ -405,7 +423,11 @@ class bmj_env;
       if (clean && c.p_dup_bytes != 0) tb_fail($sformatf("%s: peer received %0d bytes twice on a clean link", c.name, c.p_dup_bytes));
     end
     foreach (host.cmds[k])
-      if (!host.cmds[k].conn.aborting && !host.cmds[k].conn.exempt)
+      if (host.cmds[k].conn == null) begin
+        // A raw receive buffer completes only when a frame is written into it
+        if (host.cmds[k].opcode != OP_RAW_POST_RECV)
+          tb_fail($sformatf("command 0x%02x (cookie 0x%0h) never completed", host.cmds[k].opcode, k));
+      end else if (!host.cmds[k].conn.aborting && !host.cmds[k].conn.exempt)
         tb_fail($sformatf("%s: command 0x%02x (cookie 0x%0h) never completed", host.cmds[k].conn.name, host.cmds[k].opcode, k));
     check_stat(STAT_RX_FRAMES, rx_frames, "frames received");
     check_stat(STAT_RX_DROP_NO_SLOT, 0, "no frame slot");

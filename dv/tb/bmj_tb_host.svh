@@ -1,5 +1,14 @@
 // Host driver: queue pairs in host memory, commands, completions and interrupts
 
+// A raw frame to send, or a raw receive buffer
+class bmj_raw_rec;
+  longint unsigned addr;
+  int len;
+  bytes_t frame;
+  bit left;
+  longint left_cycle;
+endclass
+
 class bmj_cmd;
   int qp;
   int opcode;
@@ -9,7 +18,12 @@ class bmj_cmd;
   int exp_status;
   bmj_send_rec send;
   bmj_post_rec post;
+  bmj_raw_rec raw;
+  longint unsigned rec_addr;
   longint issued;
+  bit done;
+  int status;
+  longint done_cycle;
 endclass
 
 class bmj_qp;
@@ -74,6 +88,18 @@ class bmj_host;
   int delayed_qp[$];
   bytes_t delayed_entry[$];
   bmj_conn work[$];
+
+  // raw path and connection counts
+  int raw_qp;
+  int raw_posted;
+  bytes_t raw_rx_expect[$];
+  int raw_rx_reason[$];
+  bmj_cmd raw_tx_cmds[$];
+  longint raw_rx_done;
+  longint raw_tx_done;
+  longint raw_tx_frames;
+  longint opened;
+  longint closed_reports;
 
   function void poke(bmj_conn c);
     if (c.queued) return;
@@ -150,13 +176,13 @@ class bmj_host;
     for (int i = 0; i < n; i++) e[at+i] = v[8*i+:8];
   endfunction
 
-  function bmj_cmd new_cmd(bmj_conn c, int opcode);
+  function bmj_cmd new_cmd(bmj_conn c, int opcode, int qp = -1);
     bmj_cmd k = new();
-    k.qp = c.qp;
+    k.qp = c != null ? c.qp : qp;
     k.opcode = opcode;
     k.conn = c;
-    k.generation = c.generation;
-    k.cookie = {8'(c.qp), 8'hB0, 48'(next_cookie)};
+    k.generation = c != null ? c.generation : 0;
+    k.cookie = {8'(k.qp), 8'hB0, 48'(next_cookie)};
     k.issued = cycle;
     next_cookie++;
     cmds[k.cookie] = k;
@@ -282,6 +308,137 @@ class bmj_host;
     return k;
   endfunction
 
+  // Raw receive buffer; its RAW_RECV completion goes to the RAW_QP ring
+  function bmj_cmd raw_post(int qp, int len);
+    bmj_cmd k = new_cmd(null, OP_RAW_POST_RECV, qp);
+    bmj_region r = new();
+    bytes_t e = entry(OP_RAW_POST_RECV, 0, k.cookie);
+    k.raw = new();
+    k.raw.len = len;
+    k.raw.addr = mem.alloc(len, 64);
+    r.lo = k.raw.addr;
+    r.hi = k.raw.addr + len;
+    r.kind = REGION_RAW;
+    r.qp = qp;
+    mem.add_region(r);
+    put_le(e, 16, k.raw.addr, 8);
+    put_le(e, 24, len, 2);
+    raw_posted++;
+    submit(qp, e);
+    return k;
+  endfunction
+
+  function bmj_cmd raw_send(int qp, bytes_t frame, int exp_status = ST_OK);
+    bmj_cmd k = new_cmd(null, OP_RAW_SEND, qp);
+    bytes_t e = entry(OP_RAW_SEND, 0, k.cookie);
+    k.raw = new();
+    k.raw.frame = frame;
+    k.raw.len = frame.size();
+    k.raw.addr = mem.alloc(frame.size() > 0 ? frame.size() : 1, 64, rand_range(0, 63));
+    foreach (frame[i]) mem.write8(k.raw.addr + i, frame[i]);
+    k.exp_status = exp_status;
+    put_le(e, 16, k.raw.addr, 8);
+    put_le(e, 24, frame.size(), 2);
+    if (exp_status == ST_OK) raw_tx_cmds.push_back(k);
+    submit(qp, e);
+    return k;
+  endfunction
+
+  // A frame the block sent that is the frame of an outstanding RAW_SEND, byte for byte
+  function bit raw_tx_take(bmj_frame f);
+    foreach (raw_tx_cmds[i]) begin
+      bmj_cmd k = raw_tx_cmds[i];
+      bit same = k.raw.frame.size() == f.data.size();
+      for (int b = 0; same && b < f.data.size(); b++) if (k.raw.frame[b] != f.data[b]) same = 0;
+      if (same) begin
+        k.raw.left = 1;
+        k.raw.left_cycle = f.last_cycle;
+        raw_tx_cmds.delete(i);
+        raw_tx_frames++;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // An exception frame the block accepted, which may reach the raw receive queue
+  function void raw_rx_expected(bytes_t frame, int reason);
+    raw_rx_expect.push_back(frame);
+    raw_rx_reason.push_back(reason);
+  endfunction
+
+  function bmj_cmd conn_stats(bmj_conn c, bit live_handle);
+    bmj_cmd k = new_cmd(c, OP_CONN_STATS);
+    bytes_t e = entry(OP_CONN_STATS, c.handle, k.cookie);
+    k.rec_addr = mem.alloc(64, 64);
+    // A dead handle writes nothing, so its record is left outside every region
+    if (live_handle) begin
+      bmj_region r = new();
+      r.lo = k.rec_addr;
+      r.hi = k.rec_addr + 64;
+      r.kind = REGION_RECORD;
+      r.conn = c;
+      mem.add_region(r);
+    end
+    k.exp_status = live_handle ? ST_OK : ST_UNKNOWN_CONN;
+    put_le(e, 16, k.rec_addr, 8);
+    submit(c.qp, e);
+    return k;
+  endfunction
+
+  function bmj_cmd listen(int qp, int port, int backlog, bit ipv6);
+    bmj_cmd k = new_cmd(null, OP_LISTEN, qp);
+    bytes_t e = entry(OP_LISTEN, 0, k.cookie);
+    e[16] = {7'(0), ipv6};
+    e[17] = 8'(backlog);
+    put_le(e, 18, port, 2);
+    put_le(e, 22, 1460, 2);
+    submit(qp, e);
+    return k;
+  endfunction
+
+  // Completions of commands that name no connection
+  function void other_completion(bmj_qp q, bmj_cmd k, int kind, int status, int unsigned v0, int unsigned v1, bytes_t e);
+    if (k.opcode == OP_RAW_POST_RECV) begin
+      int n;
+      bit found = 0;
+      if (kind != CQ_RAW_RECV) tb_fail($sformatf("RAW_POST_RECV completed with kind %0d, entry %s", kind, entry_hex(e)));
+      if (q.index != raw_qp) tb_fail($sformatf("RAW_RECV written to QP %0d, RAW_QP is %0d", q.index, raw_qp));
+      if (status != ST_OK) tb_fail($sformatf("RAW_RECV with status 0x%02x, entry %s", status, entry_hex(e)));
+      raw_posted--;
+      raw_rx_done++;
+      n = int'(v0) < k.raw.len ? int'(v0) : k.raw.len;
+      foreach (raw_rx_expect[i]) begin
+        bit same = raw_rx_expect[i].size() == int'(v0) && raw_rx_reason[i] == int'(v1);
+        for (int b = 0; same && b < n; b++) if (mem.read8(k.raw.addr + b) != raw_rx_expect[i][b]) same = 0;
+        if (same) begin
+          raw_rx_expect.delete(i);
+          raw_rx_reason.delete(i);
+          found = 1;
+          break;
+        end
+      end
+      if (!found)
+        tb_fail($sformatf("RAW_RECV of %0d bytes with reason %0d matches no exception frame the block received", v0, v1));
+    end else if (k.opcode == OP_RAW_SEND) begin
+      if (kind != CQ_RAW_SEND) tb_fail($sformatf("RAW_SEND completed with kind %0d, entry %s", kind, entry_hex(e)));
+      if (k.qp != q.index) tb_fail($sformatf("RAW_SEND of QP %0d completed on QP %0d", k.qp, q.index));
+      if (status != k.exp_status)
+        tb_fail($sformatf("RAW_SEND of %0d bytes completed with status 0x%02x, expected 0x%02x", k.raw.len, status, k.exp_status));
+      if (int'(v0) != k.raw.len) tb_fail($sformatf("RAW_SEND completion value %0d for a %0d-byte frame", v0, k.raw.len));
+      if (status == ST_OK && !k.raw.left) tb_fail($sformatf("RAW_SEND of %0d bytes completed before its frame left", k.raw.len));
+      raw_tx_done++;
+    end else begin
+      if (kind != CQ_CMD) tb_fail($sformatf("command 0x%02x completed with kind %0d", k.opcode, kind));
+      if (k.qp != q.index) tb_fail($sformatf("command 0x%02x of QP %0d completed on QP %0d", k.opcode, k.qp, q.index));
+      if (e[2] != k.opcode) tb_fail($sformatf("CMD completion opcode 0x%02x for a 0x%02x command", e[2], k.opcode));
+    end
+    k.done = 1;
+    k.status = status;
+    k.done_cycle = cycle;
+    cmds.delete(k.cookie);
+  endfunction
+
   function void simple(bmj_conn c, int opcode);
     bmj_cmd k = new_cmd(c, opcode);
     submit(c.qp, entry(opcode, c.handle, k.cookie));
@@ -379,6 +536,10 @@ class bmj_host;
       tb_fail($sformatf("QP %0d completion kind %0d status %0d with unknown cookie 0x%0h", q.index, kind, status, cookie));
     k = cmds[cookie];
     c = k.conn;
+    if (c == null) begin
+      other_completion(q, k, kind, status, v0, v1, e);
+      return;
+    end
     if (k.qp != q.index) tb_fail($sformatf("completion for a QP %0d command arrived on QP %0d", k.qp, q.index));
     if (kind == CQ_CMD) begin
       if (e[2] != k.opcode)
@@ -393,6 +554,7 @@ class bmj_host;
         if (status == ST_OK && conn_of_handle(handle) != null)
           tb_fail($sformatf("handle 0x%0h given out while another connection holds it", handle));
         c.handle = handle;
+        if (status == ST_OK) opened++;
         c.have_handle = (status == ST_OK);
         c.live = (status == ST_OK);
         c.p_probe_at = cycle + 4000;
@@ -408,6 +570,9 @@ class bmj_host;
         c.confirm_off.push_back(k.post.off_hi);
         c.confirm_at.push_back(cycle);
       end
+      k.done = 1;
+      k.status = status;
+      k.done_cycle = cycle;
       if (k.opcode != OP_SEND) cmds.delete(cookie);
       return;
     end
@@ -474,6 +639,10 @@ class bmj_host;
     end else if (v0 == STATE_CLOSED) begin
       if (!(c.aborting || c.closing)) tb_fail($sformatf("%s: closed reported without CLOSE or ABORT", c.name));
       if (c.sends.size() != 0) tb_fail($sformatf("%s: closed reported with %0d sends outstanding", c.name, c.sends.size()));
+      if (c.expect_close_status >= 0 && status != c.expect_close_status)
+        tb_fail($sformatf("%s: closing STATE completion with status 0x%02x, expected 0x%02x", c.name, status,
+                          c.expect_close_status));
+      closed_reports++;
       if (c.aborting && c.bufs_done != c.posts_all.size())
         tb_fail($sformatf("%s: closed reported with %0d of %0d buffers completed", c.name, c.bufs_done, c.posts_all.size()));
       c.closed = 1;

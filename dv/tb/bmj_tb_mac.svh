@@ -8,6 +8,8 @@ class bmj_frame;
   bit corrupt;
   bit probe;
   bit link_copy;
+  bit len_drop;
+  int exc_reason;
   longint due;
   longint first_cycle;
   longint last_cycle;

@@ -4,6 +4,8 @@ localparam int REGION_SQ = 1;
 localparam int REGION_CQ = 2;
 localparam int REGION_SEND = 3;
 localparam int REGION_RECV = 4;
+localparam int REGION_RAW = 5;
+localparam int REGION_RECORD = 6;
 
 class bmj_region;
   longint unsigned lo;
@@ -208,6 +210,9 @@ class bmj_mem;
                           off, v, expected));
       if (wcount[a-base] != 0)
         tb_fail($sformatf("%s: stream offset %0d written to the host twice", r.conn.name, off));
+      wcount[a-base] = 1;
+    end else if (r.kind == REGION_RAW || r.kind == REGION_RECORD) begin
+      if (wcount[a-base] != 0) tb_fail($sformatf("%s byte at 0x%0h written twice", r.kind == REGION_RAW ? "raw buffer" : "record", a));
       wcount[a-base] = 1;
     end else begin
       tb_fail($sformatf("DMA write to 0x%0h in a region the block may only read", a));

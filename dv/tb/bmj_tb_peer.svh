@@ -19,6 +19,9 @@ class bmj_peer;
   bit trace = $test$plusargs("trace_frames");
   longint dropped_bad_csum;
   longint latency_samples[$];
+  longint latency_seg_cycle[$];
+  longint latency_ack_cycle[$];
+  bmj_conn latency_conn[$];
   longint pending_end[$];
   longint pending_cycle[$];
   bmj_conn pending_conn[$];
@@ -27,6 +30,12 @@ class bmj_peer;
   longint total_pure_acks;
   longint total_probes;
   longint total_rtx_segs;
+
+  // Replies to frames for no connection: stateless RSTs and SYN-ACKs of a listener
+  bit strays_expected;
+  longint stray_rsts;
+  longint stray_synacks;
+  int unsigned stray_rst_seq[$];
 
   function void add(bmj_conn c);
     conns.push_back(c);
@@ -219,6 +228,46 @@ class bmj_peer;
     return 1;
   endfunction
 
+  // A TCP frame that names no connection: a stateless RST (RFC 9293 section 3.10.7.1) or a listener's SYN-ACK
+  function bit stray_reply(bmj_frame f);
+    bmj_seg s = new();
+    int unsigned seq;
+    if (!s.parse(f.data)) begin
+      int at = (f.data.size() > 17 && {f.data[12], f.data[13]} == 16'h8100) ? 18 : 14;
+      int ip = at;
+      int tcp;
+      if (f.data.size() < at + 40) return 0;
+      if (f.data[at-2] == 8'h86 && f.data[at-1] == 8'hDD) tcp = ip + 40;
+      else if (f.data[at-2] == 8'h08 && f.data[at-1] == 8'h00) tcp = ip + 4 * (f.data[ip] & 8'h0F);
+      else return 0;
+      if (f.data.size() < tcp + 20 || !(f.data[tcp+13] & TCP_RST)) return 0;
+      stray_rsts++;
+      return 1;
+    end
+    if (by_key.exists({s.ipv6, 15'(0), s.sport} ^ (int'(s.dport) << 15))) return 0;
+    if (!s.tcp_csum_ok) tb_fail($sformatf("block sent a bad TCP checksum: %s", s.describe()));
+    if (s.flags & TCP_RST) begin
+      bit found = 0;
+      if (s.ttl != 64 || s.tos != 0 || (s.ipv6 && s.flow != 0))
+        tb_fail($sformatf("stateless RST with TTL %0d, traffic class 0x%02x, flow 0x%0h: %s", s.ttl, s.tos, s.flow, s.describe()));
+      seq = s.seq;
+      foreach (stray_rst_seq[i])
+        if (stray_rst_seq[i] == seq) begin
+          stray_rst_seq.delete(i);
+          found = 1;
+          break;
+        end
+      if (!found) tb_fail($sformatf("stateless RST with a sequence number that answers no segment sent: %s", s.describe()));
+      stray_rsts++;
+      return 1;
+    end
+    if ((s.flags & (TCP_SYN | TCP_ACK)) == (TCP_SYN | TCP_ACK)) begin
+      stray_synacks++;
+      return 1;
+    end
+    return 0;
+  endfunction
+
   // Checks one segment the block sent, at the MAC, before the link touches it
   function void observe(bmj_frame f);
     bmj_seg s = new();
@@ -227,6 +276,7 @@ class bmj_peer;
     int len;
     bit fin, probe;
     longint sent_before;
+    if (strays_expected && stray_reply(f)) return;
     if (!s.parse(f.data)) tb_fail($sformatf("block sent a malformed frame: %s", s.err));
     f.seg = s;
     if (!s.tcp_csum_ok) tb_fail($sformatf("block sent a bad TCP checksum: %s", s.describe()));
@@ -287,6 +337,8 @@ class bmj_peer;
                             off + len - c.d_ack_max, cwnd_bound));
       end
       if (off < c.b_nxt_max) begin
+        if (off == c.d_ack_max && (c.b_rtx_segs == 0 || c.b_last_rtx_off >= off)) c.b_rto_starts++;
+        c.b_last_rtx_off = off;
         c.b_rtx_segs++;
         total_rtx_segs++;
         rtx_seen = 1;
@@ -384,6 +436,8 @@ class bmj_peer;
     end
     c.b_ack_last = a;
     c.b_seen = 1;
+    c.b_segs++;
+    c.b_bytes += len;
     f.probe = probe;
     if (keep_frames) c.b_frames.push_back(f);
 
@@ -395,7 +449,12 @@ class bmj_peer;
       c.b_pure_ack_offs.push_back(a);
       for (int i = 0; i < pending_end.size(); i++)
         if (pending_conn[i] == c && pending_end[i] <= a) begin
-          if (pending_end[i] == a) latency_samples.push_back(f.first_cycle - pending_cycle[i]);
+          if (pending_end[i] == a) begin
+            latency_samples.push_back(f.first_cycle - pending_cycle[i]);
+            latency_seg_cycle.push_back(pending_cycle[i]);
+            latency_ack_cycle.push_back(f.first_cycle);
+            latency_conn.push_back(c);
+          end
           pending_end.delete(i);
           pending_cycle.delete(i);
           pending_conn.delete(i);
@@ -489,6 +548,18 @@ class bmj_peer;
     a = seq_to_off(c.d_ack_max, c.blk_isn, s.ack);
     len = s.payload_len();
     off = seq_to_off(c.d_data.front, c.peer_isn, s.seq);
+    c.d_segs++;
+    c.d_bytes += len;
+    // RFC 5681 duplicate ACK, and slow start with byte counting (L = 2) while no loss is seen
+    if (a == c.d_ack_max && len == 0 && c.b_nxt_max > a && !(s.flags & (TCP_SYN | TCP_FIN | TCP_RST)) && c.d_wnd_seen &&
+        s.wnd == c.d_wnd_last)
+      c.d_dups_strict++;
+    if (a > c.d_ack_max && a <= c.b_nxt_max)
+      c.d_cwnd += (a - c.d_ack_max) < 2 * longint'(c.mss) ? (a - c.d_ack_max) : 2 * longint'(c.mss);
+    if (a >= c.d_ack_max) begin
+      c.d_wnd_last = s.wnd;
+      c.d_wnd_seen = 1;
+    end
     if (a == c.d_ack_max && len == 0 && c.b_nxt_max > a) c.d_dupacks++;
     if (a > c.d_ack_max && a <= c.b_nxt_max) c.d_ack_max = a;
     if (a + (longint'(s.wnd) << c.snd_wscale) > c.d_right_max) begin

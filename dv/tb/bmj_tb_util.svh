@@ -84,6 +84,17 @@ localparam int STAT_TX_DATA_SEGS = 9;
 localparam int STAT_TX_PURE_ACKS = 10;
 localparam int STAT_TX_RTX_SEGS = 11;
 localparam int STAT_TX_RAW = 12;
+localparam int STAT_RX_BYTES = 13;
+localparam int STAT_TX_BYTES = 14;
+localparam int STAT_RX_DROP_BACKLOG = 15;
+localparam int STAT_TX_DROP_RST = 16;
+localparam int STAT_CONN_OPENED = 17;
+localparam int STAT_CONN_CLOSED = 18;
+localparam int STAT_CONN_RESET = 19;
+localparam int STAT_CONN_TIMEOUT = 20;
+localparam int STAT_RTO = 21;
+localparam int STAT_EXC_BASE = 32;
+localparam int N_STATS = 48;
 
 // Registers
 localparam int unsigned REG_ID = 'h0000;
@@ -133,6 +144,10 @@ localparam int OP_SEND = 'h04;
 localparam int OP_POST_RECV = 'h05;
 localparam int OP_CLOSE = 'h06;
 localparam int OP_ABORT = 'h07;
+localparam int OP_RAW_SEND = 'h08;
+localparam int OP_RAW_POST_RECV = 'h09;
+localparam int OP_UNLISTEN = 'h0A;
+localparam int OP_CONN_STATS = 'h0B;
 localparam int OP_SECOND = 'h83;
 
 localparam int CQ_CMD = 1;
@@ -147,7 +162,11 @@ localparam int ST_UNKNOWN_CONN = 'h01;
 localparam int ST_WRONG_STATE = 'h02;
 localparam int ST_RING_FULL = 'h03;
 localparam int ST_ABORTED = 'h07;
+localparam int ST_BAD_OPCODE = 'h08;
 localparam int ST_DMA_ERROR = 'h09;
+localparam int ST_RESET = 'h0A;
+localparam int ST_TIMEOUT = 'h0B;
+localparam int ST_BAD_PARAM = 'h0C;
 
 localparam int STATE_PEER_CLOSED = 1;
 localparam int STATE_CLOSED = 2;
@@ -156,5 +175,6 @@ localparam int STATE_ESTABLISHED = 3;
 // Figures from the specification
 localparam int ACK_LATENCY_CYCLES = 40;
 localparam int ACK_LATENCY_LIMIT = 48;
+localparam int ACK_BUNCHED_GAP = 3;
 localparam int INIT_SWEEP_LIMIT = 20000;
 localparam int MAX_RX_FRAME = 1522;

@@ -1,5 +1,37 @@
 // Top-level tests, chosen with +test=NAME
 
+`include "exc_frames.svh"
+
+function automatic bytes_t hex_bytes(string h);
+  bytes_t d;
+  for (int k = 0; k + 1 < h.len(); k += 2) d.push_back(byte'(h.substr(k, k + 1).atohex()));
+  return d;
+endfunction
+
+// One line of the exception cases: name, outcome (exc, seg, segbad, drop), reason and frame
+class bmj_exc_case;
+  string name;
+  string outcome;
+  int reason;
+  bytes_t data;
+
+  function new(int i);
+    string f[$];
+    string line = exc_case_line[i];
+    int from = 0;
+    for (int k = 0; k <= line.len(); k++)
+      if (k == line.len() || line[k] == " ") begin
+        f.push_back(line.substr(from, k - 1));
+        from = k + 1;
+      end
+    name = f[0];
+    outcome = f[1];
+    reason = f[2].atoi();
+    data = hex_bytes(f[10]);
+  endfunction
+endclass
+
+
 class bmj_test;
   bmj_env env;
   string name;
@@ -126,6 +158,109 @@ class bmj_test;
     env.host.cmds.delete();
     env.host.work.delete();
   endfunction
+
+  // Addresses of the block as the exception cases were generated
+  function void use_case_addresses();
+    bytes_t mac = hex_bytes(EXC_CFG.substr(0, 11));
+    bytes_t ip4 = hex_bytes(EXC_CFG.substr(13, 20));
+    bytes_t ip6 = hex_bytes(EXC_CFG.substr(22, 53));
+    foreach (mac[i]) begin
+      env.local_mac[i] = mac[i];
+      env.peer.local_mac[i] = mac[i];
+    end
+    foreach (ip4[i]) env.local_ip4[i] = ip4[i];
+    foreach (ip6[i]) env.local_ip6[i] = ip6[i];
+  endfunction
+
+  // A frame for no connection, or one that never reaches a connection
+  function bmj_frame inject(bytes_t data, int reason, bit len_drop = 0);
+    bmj_frame f = new();
+    f.data = data;
+    f.exc_reason = reason;
+    f.len_drop = len_drop;
+    env.link_in.push(f);
+    return f;
+  endfunction
+
+  function bytes_t arp_frame(int op, byte unsigned eth_dst[6], byte unsigned sha[6], byte unsigned spa[4],
+                             byte unsigned tha[6], byte unsigned tpa[4]);
+    bytes_t d;
+    foreach (eth_dst[i]) d.push_back(eth_dst[i]);
+    foreach (sha[i]) d.push_back(sha[i]);
+    d.push_back(8'h08);
+    d.push_back(8'h06);
+    d.push_back(8'h00);
+    d.push_back(8'h01);
+    d.push_back(8'h08);
+    d.push_back(8'h00);
+    d.push_back(8'd6);
+    d.push_back(8'd4);
+    d.push_back(8'h00);
+    d.push_back(8'(op));
+    foreach (sha[i]) d.push_back(sha[i]);
+    foreach (spa[i]) d.push_back(spa[i]);
+    foreach (tha[i]) d.push_back(tha[i]);
+    foreach (tpa[i]) d.push_back(tpa[i]);
+    while (d.size() < 60) d.push_back(8'h00);
+    return d;
+  endfunction
+
+  // Ethernet frame of an experimental ethertype (0x88B5) with random payload
+  function bytes_t other_frame(byte unsigned dst[6], byte unsigned src[6], int len);
+    bytes_t d;
+    foreach (dst[i]) d.push_back(dst[i]);
+    foreach (src[i]) d.push_back(src[i]);
+    d.push_back(8'h88);
+    d.push_back(8'hB5);
+    while (d.size() < len) d.push_back(8'($urandom));
+    return d;
+  endfunction
+
+  // IPv4 UDP datagram (checksum 0, none) to the block's address: reason 3
+  function bytes_t udp_frame(bmj_conn c, int payload);
+    bytes_t d;
+    int unsigned sum = 0;
+    shortint unsigned total = 16'(20 + 8 + payload);
+    foreach (env.local_mac[i]) d.push_back(env.local_mac[i]);
+    foreach (c.peer_mac[i]) d.push_back(c.peer_mac[i]);
+    d.push_back(8'h08);
+    d.push_back(8'h00);
+    d.push_back(8'h45);
+    d.push_back(8'h00);
+    d.push_back(total[15:8]);
+    d.push_back(total[7:0]);
+    d.push_back(8'($urandom));
+    d.push_back(8'($urandom));
+    d.push_back(8'h40);
+    d.push_back(8'h00);
+    d.push_back(8'd64);
+    d.push_back(8'd17);
+    d.push_back(8'h00);
+    d.push_back(8'h00);
+    for (int i = 0; i < 4; i++) d.push_back(c.peer_ip[i]);
+    for (int i = 0; i < 4; i++) d.push_back(env.local_ip4[i]);
+    sum = csum_add(0, d, 14, 34);
+    {d[24], d[25]} = csum_fold(sum);
+    d.push_back(8'h00);
+    d.push_back(8'h09);
+    d.push_back(8'h00);
+    d.push_back(8'h09);
+    d.push_back(8'((8 + payload) >> 8));
+    d.push_back(8'(8 + payload));
+    d.push_back(8'h00);
+    d.push_back(8'h00);
+    for (int i = 0; i < payload; i++) d.push_back(8'($urandom));
+    while (d.size() < 60) d.push_back(8'h00);
+    return d;
+  endfunction
+
+  task wait_cmd(bmj_cmd k, string what, longint budget);
+    longint start = cycle;
+    while (!k.done) begin
+      env.wait_cycles(16);
+      if (cycle - start > budget) tb_fail($sformatf("%s not completed in %0d cycles", what, budget));
+    end
+  endtask
 
   task close_all(bmj_conn list[$]);
     foreach (list[i]) env.host.simple(list[i], OP_CLOSE);
@@ -727,7 +862,9 @@ class test_min_segments extends bmj_test;
   endtask
 endclass
 
-// Peer window closes with data queued, probes follow, then the window opens
+// Peer window closes with data queued, probes follow, then the window opens. RTO_MIN is set low, so the persist
+// timer runs on SRTT + 1,024 us. RTT samples are 0 or 1 timestamp unit here, so the first probe is due 1 to 5
+// units after the window closed, and the second one twice that interval later.
 class test_zero_window extends bmj_test;
   function new(bmj_env env, string name);
     super.new(env, name);
@@ -736,10 +873,14 @@ class test_zero_window extends bmj_test;
   virtual task body();
     bmj_conn c;
     bmj_conn list[$];
-    longint start;
+    longint start, zero_at = -1, first = -1, gap1, gap2;
+    longint unit = 1024 * 480;
+    longint first_limit = 5 * unit + 2000;
+    longint slack = unit / 2;
     env.host.n_qp_used = 1;
     env.rto_min_us = 20;
-    env.probe_min_gap = 20 * 480;
+    env.probe_min_gap = int'(unit);
+    env.max_cycles = 9000000;
     env.bring_up();
     c = env.new_conn(0, 0, 1, 1);
     // Whole segments fill the window exactly, so it closes whatever the sender's SWS rules
@@ -754,10 +895,26 @@ class test_zero_window extends bmj_test;
     list.push_back(c);
     install(c);
     start = cycle;
-    while (c.b_probes < 3) begin
-      env.wait_cycles(64);
-      if (cycle - start > 200000) tb_fail($sformatf("%0d window probes in 200,000 cycles of zero window", c.b_probes));
+    while (c.b_probes < 2) begin
+      env.wait_cycles(256);
+      if (zero_at < 0 && c.d_zero_since >= 0) zero_at = c.d_zero_since;
+      if (c.b_probes == 1 && first < 0) first = c.b_last_probe;
+      if (zero_at >= 0 && first < 0 && cycle - zero_at > first_limit)
+        tb_fail($sformatf("no window probe %0d cycles after the window closed, at most %0d expected", cycle - zero_at,
+                          first_limit));
+      if (first >= 0 && cycle - first > 2 * (first - zero_at) + slack)
+        tb_fail($sformatf("no second window probe %0d cycles after the first, which came %0d cycles after the window closed",
+                          cycle - first, first - zero_at));
+      if (cycle - start > 8500000) tb_fail($sformatf("%0d window probes in 8,500,000 cycles", c.b_probes));
     end
+    if (first < 0) first = c.b_last_probe;
+    gap1 = first - zero_at;
+    gap2 = c.b_last_probe - first;
+    tb_note($sformatf("window probes %0d and %0d cycles apart (%0d and %0d us)", gap1, gap2, gap1 / 480, gap2 / 480));
+    if (gap1 < unit || gap1 > first_limit)
+      tb_fail($sformatf("first window probe %0d cycles after the window closed, expected %0d to %0d", gap1, unit, first_limit));
+    if (gap2 < 2 * gap1 - slack || gap2 > 2 * gap1 + slack)
+      tb_fail($sformatf("second window probe %0d cycles after the first, expected twice %0d within %0d", gap2, gap1, slack));
     if (c.b_nxt_max > c.p_adv_right) tb_fail("data sent past the closed window");
     c.p_zero_window = 0;
     c.p_ack_pending = 1;
@@ -976,7 +1133,9 @@ class test_post_recv_during_fetch extends bmj_test;
   endtask
 endclass
 
-// In-order minimum segments back to back with the transmitter idle: one ACK each at the fixed count
+// In-order minimum segments at wire spacing and bunched closer, with the transmitter idle. At wire spacing every
+// ACK leaves at the fixed count; a bunched segment's ACK leaves at the fixed count after its last beat or
+// ACK_BUNCHED_GAP cycles after the connection's previous ACK, whichever is later.
 class test_ack_back_to_back extends bmj_test;
   function new(bmj_env env, string name);
     super.new(env, name);
@@ -987,6 +1146,7 @@ class test_ack_back_to_back extends bmj_test;
     int bursts = 6;
     int burst_len = 16;
     int total = 0;
+    int held = 0;
     longint lat_min = -1, lat_max = -1;
     env.host.n_qp_used = 1;
     env.mac_tx.ready_pct = 100;
@@ -1012,10 +1172,13 @@ class test_ack_back_to_back extends bmj_test;
       wait_posted(c);
       for (int b = 0; b < bursts; b++) begin
         int count, acks0;
+        bit bunched = b % 2 == 1;
+        longint previous;
         idle_wait();
         count = env.peer.latency_samples.size();
         acks0 = c.b_pure_acks;
-        env.mac_rx.back_to_back = b % 2 == 1;
+        previous = c.b_pure_ack_cycles.size() > 0 ? c.b_pure_ack_cycles[$] : -1;
+        env.mac_rx.back_to_back = bunched;
         for (int k = 0; k < burst_len; k++) begin
           int len = lens[b*burst_len+k];
           env.peer.send_seg(c, peer_segment(c, c.p_nxt, len));
@@ -1026,19 +1189,29 @@ class test_ack_back_to_back extends bmj_test;
           tb_fail($sformatf("%s: %0d segments back to back gave %0d pure ACKs, %0d of them carrying their own segment's ACK number",
                             c.name, burst_len, c.b_pure_acks - acks0, env.peer.latency_samples.size() - count));
         for (int k = count; k < env.peer.latency_samples.size(); k++) begin
-          longint got = env.peer.latency_samples[k];
-          if (lat_min < 0 || got < lat_min) lat_min = got;
-          if (got > lat_max) lat_max = got;
-          if (got != ACK_LATENCY_CYCLES || got > ACK_LATENCY_LIMIT)
-            tb_fail($sformatf("%s: ACK %0d of a back-to-back burst left after %0d cycles, expected %0d", c.name, k - count, got,
-                              ACK_LATENCY_CYCLES));
+          longint got = env.peer.latency_ack_cycle[k];
+          longint expected = env.peer.latency_seg_cycle[k] + ACK_LATENCY_CYCLES;
+          if (previous >= 0 && previous + ACK_BUNCHED_GAP > expected) begin
+            expected = previous + ACK_BUNCHED_GAP;
+            held++;
+          end
+          if (got != expected)
+            tb_fail($sformatf({"%s: ACK %0d of a %s burst left %0d cycles after its segment's last beat and %0d after the ",
+                               "previous ACK, expected %0d and %0d"}, c.name, k - count, bunched ? "bunched" : "wire-spaced",
+                              got - env.peer.latency_seg_cycle[k], previous < 0 ? -1 : got - previous,
+                              expected - env.peer.latency_seg_cycle[k], previous < 0 ? -1 : expected - previous));
+          if (lat_min < 0 || env.peer.latency_samples[k] < lat_min) lat_min = env.peer.latency_samples[k];
+          if (env.peer.latency_samples[k] > lat_max) lat_max = env.peer.latency_samples[k];
+          previous = got;
           total++;
         end
       end
       c.rx_target = c.p_target;
     end
     env.mac_rx.back_to_back = 0;
-    $display("ACK LATENCY back to back %0d cycles, one count over %0d samples", lat_max, total);
+    if (held == 0) tb_fail("no bunched segment's ACK was held by the previous ACK, so the bunched rule was never exercised");
+    $display("ACK LATENCY back to back %0d to %0d cycles over %0d samples, %0d held by the previous ACK", lat_min, lat_max,
+             total, held);
     env.wait_done(list, "data");
     env.final_checks(1);
     env.tshark_checks(0);
@@ -1844,6 +2017,699 @@ class test_reset_first_access extends bmj_test;
   endtask
 endclass
 
+// ARP through the raw path: the peer's request reaches the raw receive queue, the host's reply leaves unchanged
+class test_raw_arp extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn c;
+    bmj_conn list[$];
+    bmj_cmd post, reply, bad[2];
+    bytes_t request, answer, empty, long_frame;
+    byte unsigned broadcast[6] = '{default: 8'hFF};
+    byte unsigned nobody[6] = '{default: 8'h00};
+    byte unsigned peer_ip4[4];
+    byte unsigned local_ip4[4];
+    env.host.n_qp_used = 2;
+    env.host.raw_qp = 1;
+    env.bring_up();
+    env.lite.write(REG_RAW_QP, 1);
+    c = env.new_conn(0, 0, 1, 1);
+    traffic(c, 30000, 30000);
+    list.push_back(c);
+    install(c);
+    for (int i = 0; i < 4; i++) begin
+      peer_ip4[i] = c.peer_ip[i];
+      local_ip4[i] = env.local_ip4[i];
+    end
+
+    // request from the peer, broadcast, while data flows
+    post = env.host.raw_post(0, 1536);
+    env.wait_cycles(3000);
+    request = arp_frame(1, broadcast, c.peer_mac, peer_ip4, nobody, local_ip4);
+    void'(inject(request, 1));
+    wait_cmd(post, "RAW_RECV of the ARP request", 20000);
+    tb_note($sformatf("ARP request delivered to the raw receive queue at cycle %0d", post.done_cycle));
+
+    // reply by RAW_SEND, checked byte for byte as it leaves
+    answer = arp_frame(2, c.peer_mac, env.local_mac, local_ip4, c.peer_mac, peer_ip4);
+    reply = env.host.raw_send(1, answer);
+    wait_cmd(reply, "RAW_SEND of the ARP reply", 20000);
+    tb_note($sformatf("ARP reply left at cycle %0d and completed at cycle %0d", reply.raw.left_cycle, reply.done_cycle));
+
+    // lengths outside 1 to 1,518 are refused
+    for (int i = 0; i < 1519; i++) long_frame.push_back(8'(i));
+    bad[0] = env.host.raw_send(0, empty, ST_BAD_PARAM);
+    bad[1] = env.host.raw_send(0, long_frame, ST_BAD_PARAM);
+    foreach (bad[i]) wait_cmd(bad[i], "RAW_SEND of a bad length", 20000);
+
+    env.wait_done(list, "data");
+    env.check_stat(STAT_RX_EXC, env.host.raw_rx_done, "raw receive completions");
+    env.check_stat(STAT_RX_EXC_DROP, 0, "exception frames dropped");
+    env.check_stat(STAT_TX_RAW, env.host.raw_tx_frames, "raw frames transmitted");
+    env.check_stat(STAT_EXC_BASE + 1, env.exc_frames[1], "exception frames, ARP");
+    env.final_checks(1);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// Raw frames both ways among offloaded connections at full rate, then a burst into an empty raw queue
+class test_raw_interleave extends bmj_test;
+  int raw_depth = 4;
+  bit raw_run = 1;
+  int exc_sent;
+  int raw_sent;
+
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  function bytes_t exception_frame(bmj_conn c, output int reason);
+    byte unsigned broadcast[6] = '{default: 8'hFF};
+    byte unsigned nobody[6] = '{default: 8'h00};
+    byte unsigned peer_ip4[4];
+    byte unsigned local_ip4[4];
+    for (int i = 0; i < 4; i++) begin
+      peer_ip4[i] = c.peer_ip[i];
+      local_ip4[i] = env.local_ip4[i];
+    end
+    case ($urandom % 3)
+      0: begin
+        reason = 1;
+        return arp_frame(1, broadcast, c.peer_mac, peer_ip4, nobody, local_ip4);
+      end
+      1: begin
+        reason = 3;
+        return udp_frame(c, rand_range(0, 1400));
+      end
+      default: begin
+        reason = 11;
+        return other_frame(env.local_mac, c.peer_mac, rand_range(60, 1514));
+      end
+    endcase
+  endfunction
+
+  // Raw frames both ways at random times, with raw buffers kept posted while raw_run is set
+  task raw_traffic(bmj_conn list[$]);
+    while (raw_run) begin
+      int reason;
+      bmj_conn c = list[$urandom % list.size()];
+      bytes_t f;
+      while (env.host.raw_posted < raw_depth) void'(env.host.raw_post(1, 1536 + 64 * rand_range(0, 4)));
+      f = exception_frame(c, reason);
+      void'(inject(f, reason));
+      exc_sent++;
+      void'(env.host.raw_send($urandom % 2, other_frame(c.peer_mac, env.local_mac, rand_range(60, 1518))));
+      raw_sent++;
+      env.wait_cycles(rand_range(300, 2500));
+    end
+  endtask
+
+  virtual task body();
+    bmj_conn list[$];
+    longint start;
+    int burst = 64;
+    env.host.n_qp_used = 2;
+    env.host.raw_qp = 0;
+    env.bring_up();
+    env.lite.write(REG_RAW_QP, 0);
+    env.peer.expect_no_rtx = 1;
+    for (int i = 0; i < 4; i++) begin
+      bmj_conn c = env.new_conn(i % 2, i == 3, 1, i % 2 == 0);
+      traffic(c, 600000, 600000);
+      list.push_back(c);
+    end
+    install_all(list);
+    fork
+      raw_traffic(list);
+    join_none
+    while (list[0].rx_edge < 200000) env.wait_cycles(64);
+
+    // a burst of exception frames with no raw buffer posted, among the offloaded frames
+    raw_depth = 0;
+    start = cycle;
+    while (env.host.raw_posted > 0) begin
+      env.wait_cycles(64);
+      if (cycle - start > 40000) tb_fail("posted raw buffers not used up in 40,000 cycles of exception frames");
+    end
+    for (int i = 0; i < burst; i++) begin
+      int reason;
+      bytes_t f = exception_frame(list[i % list.size()], reason);
+      void'(inject(f, reason));
+      exc_sent++;
+      env.wait_cycles(rand_range(4, 40));
+    end
+    raw_depth = 4;
+    env.wait_done(list, "data with raw frames");
+    raw_run = 0;
+    start = cycle;
+    while (env.host.raw_tx_cmds.size() > 0 || env.host.raw_tx_done < raw_sent) begin
+      env.wait_cycles(64);
+      if (cycle - start > 100000) tb_fail($sformatf("%0d of %0d RAW_SENDs completed", env.host.raw_tx_done, raw_sent));
+    end
+    env.wait_quiet(400);
+    tb_note($sformatf("%0d exception frames sent, %0d delivered; %0d raw frames sent", exc_sent, env.host.raw_rx_done,
+                      env.host.raw_tx_frames));
+    if (env.host.raw_rx_done == 0 || env.host.raw_rx_done >= exc_sent)
+      tb_fail($sformatf("%0d of %0d exception frames delivered; the test needs some of each", env.host.raw_rx_done, exc_sent));
+    env.check_stat(STAT_RX_EXC, env.host.raw_rx_done, "raw receive completions");
+    env.check_stat(STAT_RX_EXC_DROP, exc_sent - env.host.raw_rx_done, "exception frames dropped");
+    env.check_stat(STAT_TX_RAW, env.host.raw_tx_frames, "raw frames transmitted");
+    foreach (env.exc_frames[r]) if (r > 0) env.check_stat(STAT_EXC_BASE + r, env.exc_frames[r], $sformatf("reason %0d", r));
+    env.final_checks(1);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// Every global counter against the testbench's own count
+class test_counters extends bmj_test;
+  string errors[$];
+  int rst_needed;
+
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // A TCP segment from a host with no connection
+  function bytes_t stray_segment(int i, byte unsigned flags, int port = -1, bit count = 1);
+    bmj_seg s = new();
+    s.ipv6 = 0;
+    s.dst_mac = env.local_mac;
+    s.src_mac = '{8'h02, 8'h60, 8'h00, 8'h00, 8'(i >> 8), 8'(i)};
+    s.src_ip = '{10, 3, 8'(i >> 8), 8'(i), 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+    for (int k = 0; k < 4; k++) s.dst_ip[k] = env.local_ip4[k];
+    s.ttl = 64;
+    s.sport = 16'(20000 + i);
+    s.dport = port >= 0 ? 16'(port) : 16'(9000 + i % 7);
+    s.ip_id = 16'($urandom);
+    s.seq = $urandom;
+    s.ack = (flags & TCP_ACK) ? $urandom : 0;
+    s.flags = flags;
+    s.wnd = 16'hFFFF;
+    if (!(flags & TCP_RST)) begin
+      if (count) rst_needed++;
+      env.peer.stray_rst_seq.push_back((flags & TCP_ACK) ? s.ack : 0);
+    end
+    return s.build();
+  endfunction
+
+  // The reply a case's TCP segment for no connection must get: a RST at its ACK number, or at 0 without ACK
+  function void expect_rst_for(bytes_t d);
+    int at = ({d[12], d[13]} == 16'h8100) ? 18 : 14;
+    int tcp = ({d[at-2], d[at-1]} == 16'h86DD) ? at + 40 : at + 4 * (d[at] & 8'h0F);
+    byte unsigned flags = d[tcp+13];
+    if (flags & TCP_RST) return;
+    rst_needed++;
+    env.peer.stray_rst_seq.push_back((flags & TCP_ACK) ? {d[tcp+8], d[tcp+9], d[tcp+10], d[tcp+11]} : 0);
+  endfunction
+
+  virtual task body();
+    bmj_conn list[$];
+    bmj_conn reset_conn, timeout_conn;
+    bmj_cmd listener;
+    bmj_exc_case cases[$];
+    bytes_t tcp_plain;
+    longint start;
+    longint unsigned expected[int];
+    string what[int];
+    int rto_starts = 0;
+    longint rsts_before_listen;
+    byte unsigned broadcast[6] = '{default: 8'hFF};
+    byte unsigned nobody[6] = '{default: 8'h00};
+    byte unsigned peer_ip4[4];
+    byte unsigned local_ip4[4];
+    env.host.n_qp_used = 2;
+    env.host.raw_qp = 1;
+    env.rto_min_us = 20;
+    env.max_cycles = 12000000;
+    use_case_addresses();
+    for (int i = 0; i < EXC_CASES; i++) begin
+      bmj_exc_case x = new(i);
+      cases.push_back(x);
+      if (x.name == "tcp_plain") tcp_plain = x.data;
+    end
+
+    // frames before INIT_DONE and while ENABLE is clear
+    env.open_pcaps();
+    env.apply_reset(8);
+    for (int i = 0; i < 3; i++) void'(inject(cases[i].data, 0));
+    env.wait_init();
+    env.configure();
+    for (int i = 0; i < 2; i++) void'(inject(tcp_plain, 0));
+    while (env.link_in.pending() > 0 || env.mac_rx.busy()) env.wait_cycles(4);
+    env.wait_cycles(64);
+    env.enable();
+    env.lite.write(REG_RAW_QP, 1);
+    env.lite.write(REG_RETRY, 32'h3961);
+    for (int i = 0; i < 64; i++) void'(env.host.raw_post(0, 1536));
+    env.peer.strays_expected = 1;
+
+    // offloaded traffic, one connection the peer resets and one whose peer goes silent
+    for (int i = 0; i < 3; i++) begin
+      bmj_conn c = env.new_conn(i % 2, i == 1, i != 2, i == 0);
+      traffic(c, 80000, 80000);
+      list.push_back(c);
+    end
+    reset_conn = env.new_conn(0, 0, 1, 0);
+    traffic(reset_conn, 5000, 5000);
+    timeout_conn = env.new_conn(1, 0, 1, 0);
+    traffic(timeout_conn, 60000, 0);
+    timeout_conn.send_max = 2000;
+    list.push_back(reset_conn);
+    list.push_back(timeout_conn);
+    install_all(list);
+    void'(list.pop_back());
+    void'(list.pop_back());
+    for (int i = 0; i < 4; i++) peer_ip4[i] = list[0].peer_ip[i];
+    for (int i = 0; i < 4; i++) local_ip4[i] = env.local_ip4[i];
+
+    // every exception and length case, MAC errors, checksum failures and raw sends, spread over the traffic
+    foreach (cases[i]) begin
+      bmj_exc_case x = cases[i];
+      bmj_frame f;
+      if (x.outcome == "exc") f = inject(x.data, x.reason);
+      else if (x.outcome == "drop") f = inject(x.data, 0, 1);
+      else if (x.outcome == "segbad") begin
+        f = inject(x.data, 0);
+        f.corrupt = 1;
+      end else begin
+        expect_rst_for(x.data);
+        f = inject(x.data, 0);
+      end
+      if (i % 16 == 0) begin
+        bmj_frame e = inject(tcp_plain, 0);
+        e.mac_error = 1;
+        void'(env.host.raw_send(i % 2, arp_frame(2, list[0].peer_mac, env.local_mac, local_ip4, list[0].peer_mac, peer_ip4)));
+      end
+      env.wait_cycles(rand_range(150, 400));
+    end
+
+    // the silent peer: its data goes unacknowledged until retries run out
+    while (timeout_conn.tx_completed < 20000) env.wait_cycles(64);
+    timeout_conn.p_hold = 1;
+    timeout_conn.aborting = 1;
+    timeout_conn.expect_close_status = ST_TIMEOUT;
+
+    // a RST at RCV.NXT from the peer
+    begin
+      bmj_conn one[$];
+      one.push_back(reset_conn);
+      env.wait_done(one, "data before the peer's RST");
+      reset_conn.aborting = 1;
+      reset_conn.expect_close_status = ST_RESET;
+      env.peer.send_seg(reset_conn, peer_segment(reset_conn, reset_conn.p_nxt, 0, TCP_RST));
+    end
+    env.wait_done(list, "data");
+    close_all(list);
+    start = cycle;
+    while (!reset_conn.closed || !timeout_conn.closed) begin
+      env.wait_cycles(256);
+      if (cycle - start > 9000000)
+        tb_fail($sformatf("connection closes not reported: reset by the peer %0d, timed out %0d", reset_conn.closed,
+                          timeout_conn.closed));
+    end
+    tb_note($sformatf("silent peer's connection timed out at cycle %0d", cycle));
+
+    // segments for no connection while the transmit side is slow, so stateless RSTs can find their queue full
+    env.mac_tx.ready_pct = 3;
+    for (int i = 0; i < 300; i++) void'(inject(stray_segment(i, i % 5 == 0 ? TCP_SYN : TCP_ACK | (i % 3 == 0 ? TCP_PSH : 0)), 0));
+    void'(inject(stray_segment(300, TCP_RST | TCP_ACK), 0));
+    while (env.link_in.pending() > 0 || env.mac_rx.busy()) env.wait_cycles(16);
+    env.wait_cycles(2000);
+    env.mac_tx.ready_pct = 100;
+    env.wait_quiet(2000);
+
+    rsts_before_listen = env.peer.stray_rsts;
+
+    // a listener with a backlog of one takes the first of three SYNs
+    listener = env.host.listen(0, 7000, 1, 0);
+    start = cycle;
+    while (!listener.done && cycle - start < 20000) env.wait_cycles(16);
+    if (!listener.done) errors.push_back("LISTEN not completed in 20,000 cycles");
+    else if (listener.status != ST_OK) errors.push_back($sformatf("LISTEN completed with status 0x%02x", listener.status));
+    // a RST answering one of these SYNs is tolerated here and shows in counters 7, 15 and 17
+    for (int i = 0; i < 3; i++) begin
+      void'(inject(stray_segment(400 + i, TCP_SYN, 7000, 0), 0));
+      env.wait_cycles(300);
+    end
+    env.wait_quiet(2000);
+    tb_note($sformatf("listener: %0d SYN-ACKs, stateless RSTs so far %0d", env.peer.stray_synacks, env.peer.stray_rsts));
+
+    // expected values
+    foreach (list[i]) rto_starts += list[i].b_rto_starts;
+    rto_starts += reset_conn.b_rto_starts + timeout_conn.b_rto_starts;
+    expected[STAT_RX_FRAMES] = env.rx_frames;
+    expected[STAT_RX_DROP_NO_SLOT] = 0;
+    expected[STAT_RX_DROP_ERR] = env.rx_mac_errors;
+    expected[STAT_RX_DROP_INIT] = env.rx_before_init;
+    expected[STAT_RX_CSUM_FAIL] = env.rx_corrupt;
+    expected[STAT_RX_EXC] = env.host.raw_rx_done;
+    expected[STAT_RX_EXC_DROP] = 0;
+    foreach (env.exc_frames[r]) expected[STAT_RX_EXC_DROP] += env.exc_frames[r];
+    expected[STAT_RX_EXC_DROP] -= env.host.raw_rx_done;
+    expected[STAT_RX_RST_SENT] = env.peer.stray_rsts;
+    expected[STAT_TX_FRAMES] = env.tx_frames;
+    expected[STAT_TX_DATA_SEGS] = env.peer.total_data_segs;
+    expected[STAT_TX_PURE_ACKS] = env.peer.total_pure_acks;
+    expected[STAT_TX_RTX_SEGS] = env.peer.total_rtx_segs;
+    expected[STAT_TX_RAW] = env.host.raw_tx_frames;
+    expected[STAT_RX_BYTES] = env.rx_bytes;
+    expected[STAT_TX_BYTES] = env.tx_bytes;
+    expected[STAT_RX_DROP_BACKLOG] = 2;
+    expected[STAT_TX_DROP_RST] = rst_needed - rsts_before_listen;
+    expected[STAT_CONN_OPENED] = env.host.opened + 1;
+    expected[STAT_CONN_CLOSED] = env.host.closed_reports;
+    expected[STAT_CONN_RESET] = 1;
+    expected[STAT_CONN_TIMEOUT] = 1;
+    expected[STAT_RTO] = rto_starts;
+    for (int r = 1; r <= 11; r++) expected[STAT_EXC_BASE + r] = env.exc_frames[r];
+    what[STAT_RX_FRAMES] = "frames received";
+    what[STAT_RX_DROP_NO_SLOT] = "no frame slot";
+    what[STAT_RX_DROP_ERR] = "MAC error or length";
+    what[STAT_RX_DROP_INIT] = "before INIT_DONE or ENABLE";
+    what[STAT_RX_CSUM_FAIL] = "TCP checksum failure";
+    what[STAT_RX_EXC] = "raw receive completions";
+    what[STAT_RX_EXC_DROP] = "exception frames dropped";
+    what[STAT_RX_RST_SENT] = "stateless RSTs sent";
+    what[STAT_TX_FRAMES] = "frames transmitted";
+    what[STAT_TX_DATA_SEGS] = "data segments";
+    what[STAT_TX_PURE_ACKS] = "pure ACKs";
+    what[STAT_TX_RTX_SEGS] = "retransmitted segments";
+    what[STAT_TX_RAW] = "raw frames transmitted";
+    what[STAT_RX_BYTES] = "bytes received";
+    what[STAT_TX_BYTES] = "bytes transmitted";
+    what[STAT_RX_DROP_BACKLOG] = "SYNs dropped, backlog full";
+    what[STAT_TX_DROP_RST] = "stateless RSTs dropped";
+    what[STAT_CONN_OPENED] = "connections opened";
+    what[STAT_CONN_CLOSED] = "connections closed";
+    what[STAT_CONN_RESET] = "reset by the peer";
+    what[STAT_CONN_TIMEOUT] = "retries ran out";
+    what[STAT_RTO] = "retransmission timeouts";
+    for (int i = 0; i < N_STATS; i++) begin
+      if (!expected.exists(i)) begin
+        expected[i] = 0;
+        what[i] = "reserved";
+      end
+      if (i > STAT_EXC_BASE && i <= STAT_EXC_BASE + 11) what[i] = $sformatf("exception reason %0d", i - STAT_EXC_BASE);
+    end
+    tb_note($sformatf("stateless RSTs: %0d needed, %0d seen; exception frames %0d delivered", rst_needed,
+                      env.peer.stray_rsts, env.host.raw_rx_done));
+    if (rsts_before_listen >= rst_needed) errors.push_back("no stateless RST was dropped; the slow transmit side did not fill the queue");
+    if (rto_starts == 0) errors.push_back("the silent peer's connection saw no retransmission timeout");
+    for (int i = 0; i < N_STATS; i++) env.compare_stat(i, expected[i], what[i], errors);
+    if (errors.size() > 0) begin
+      foreach (errors[i]) tb_note(errors[i]);
+      tb_fail($sformatf("%0d counter checks failed, the first: %s", errors.size(), errors[0]));
+    end
+    env.final_checks(0);
+  endtask
+endclass
+
+// CONN_STATS records against the peer's own counts, and UNKNOWN_CONN for a dead handle
+class test_conn_stats extends bmj_test;
+  string errors[$];
+
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  function longint unsigned field(bmj_cmd k, int at, int n);
+    longint unsigned v = 0;
+    for (int i = n - 1; i >= 0; i--) v = (v << 8) | env.mem.read8(k.rec_addr + at + i);
+    return v;
+  endfunction
+
+  function void expect_field(bmj_conn c, string what, longint unsigned got, longint unsigned expected);
+    tb_note($sformatf("%s: %s %0d, peer counts %0d", c.name, what, got, expected));
+    if (got != expected) errors.push_back($sformatf("%s: CONN_STATS %s is %0d, expected %0d", c.name, what, got, expected));
+  endfunction
+
+  task check_record(bmj_conn c, int state);
+    bmj_cmd k = env.host.conn_stats(c, 1);
+    longint unsigned srtt;
+    wait_cmd(k, $sformatf("%s: CONN_STATS", c.name), 20000);
+    expect_field(c, "segments received", field(k, 0, 8), c.d_segs);
+    expect_field(c, "bytes received", field(k, 8, 8), c.d_bytes);
+    expect_field(c, "segments sent", field(k, 16, 8), c.b_segs);
+    expect_field(c, "bytes sent", field(k, 24, 8), c.b_bytes);
+    expect_field(c, "retransmitted segments", field(k, 32, 4), c.b_rtx_segs);
+    expect_field(c, "duplicate ACKs received", field(k, 36, 4), c.d_dups_strict);
+    srtt = field(k, 40, 4);
+    // RTT samples come from timestamp echoes in 1,024 us units; the peer answers within a unit
+    if (!c.ts) expect_field(c, "smoothed RTT (us)", srtt, 0);
+    else if (srtt > 1024) errors.push_back($sformatf("%s: CONN_STATS smoothed RTT %0d us, at most 1,024 expected", c.name, srtt));
+    if (c.cwnd_exact) expect_field(c, "congestion window", field(k, 44, 4), c.d_cwnd);
+    expect_field(c, "state", field(k, 48, 1), state);
+    for (int i = 49; i < 64; i++)
+      if (field(k, i, 1) != 0) errors.push_back($sformatf("%s: CONN_STATS reserved byte %0d is 0x%02x", c.name, i, field(k, i, 1)));
+  endtask
+
+  virtual task body();
+    bmj_conn list[$];
+    bmj_conn lossy, dead;
+    bmj_cmd k;
+    longint start, sent_edge;
+    env.host.n_qp_used = 1;
+    env.bring_up();
+    list.push_back(env.new_conn(0, 0, 1, 1));
+    list.push_back(env.new_conn(0, 1, 1, 0));
+    list.push_back(env.new_conn(0, 0, 0, 1));
+    dead = env.new_conn(0, 0, 1, 0);
+    traffic(list[0], 30000, 20000);
+    traffic(list[1], 10000, 40000);
+    traffic(list[2], 25000, 25000);
+    traffic(dead, 2000, 2000);
+    list.push_back(dead);
+    install_all(list);
+    env.wait_done(list, "data");
+    void'(list.pop_back());
+
+    // three duplicate ACKs on the first connection while its data is outstanding: a fast retransmit
+    lossy = list[0];
+    lossy.cwnd_exact = 0;
+    lossy.p_hold = 1;
+    lossy.tx_target += 12000;
+    env.host.poke(lossy);
+    start = cycle;
+    do begin
+      sent_edge = lossy.b_nxt_max;
+      env.wait_cycles(400);
+      if (cycle - start > 40000) tb_fail("data never left on the held connection");
+    end while (lossy.b_nxt_max == 30000 || lossy.b_nxt_max != sent_edge);
+    for (int i = 0; i < 3; i++) begin
+      bmj_seg s = env.peer.make_seg(lossy);
+      s.seq = off_to_seq(lossy.peer_isn, lossy.p_nxt);
+      s.ack = off_to_seq(lossy.blk_isn, lossy.d_ack_max);
+      s.wnd = 16'(lossy.d_wnd_last);
+      s.nsack = 0;
+      env.peer.send_seg(lossy, s);
+      env.wait_cycles(200);
+    end
+    env.wait_cycles(2000);
+    lossy.p_hold = 0;
+    lossy.p_ack_pending = 1;
+
+    // the peer closes its side of the third connection
+    list[2].p_want_fin = 1;
+    env.wait_done(list, "data after the duplicate ACKs");
+    start = cycle;
+    while (!list[2].fin_reported) begin
+      env.wait_cycles(64);
+      if (cycle - start > 40000) tb_fail("the peer's FIN was not reported");
+    end
+
+    // a dead handle
+    env.host.simple(dead, OP_ABORT);
+    start = cycle;
+    while (!dead.closed) begin
+      env.wait_cycles(64);
+      if (cycle - start > 40000) tb_fail("ABORT not reported closed");
+    end
+    env.wait_quiet(600);
+
+    check_record(list[0], 4);
+    check_record(list[1], 4);
+    check_record(list[2], 7);
+    k = env.host.conn_stats(dead, 0);
+    wait_cmd(k, "CONN_STATS for a dead handle", 20000);
+    if (lossy.b_rtx_segs == 0) errors.push_back("three duplicate ACKs gave no retransmission");
+    if (errors.size() > 0) begin
+      foreach (errors[i]) tb_note(errors[i]);
+      tb_fail($sformatf("%0d CONN_STATS checks failed, the first: %s", errors.size(), errors[0]));
+    end
+    env.final_checks(0);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// In-order minimum segments of several connections interleaved at wire spacing: one ACK each at the fixed count.
+// The connections of a round share an option mix, so their segments and ACKs take the same number of beats and
+// each ACK finds the transmit side idle.
+class test_ack_interleaved extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn groups[3][$];
+    int rounds = 6;
+    int burst_len = 32;
+    int total = 0;
+    bmj_conn all[$];
+    env.host.n_qp_used = 1;
+    env.mac_tx.ready_pct = 100;
+    env.bring_up();
+    for (int i = 0; i < 4; i++) groups[0].push_back(env.new_conn(0, 0, 0, i % 2));
+    for (int i = 0; i < 4; i++) groups[1].push_back(env.new_conn(0, 0, 1, i % 2));
+    for (int i = 0; i < 2; i++) groups[2].push_back(env.new_conn(0, 1, 1, i % 2));
+    foreach (groups[g]) foreach (groups[g][i]) all.push_back(groups[g][i]);
+    foreach (all[i]) begin
+      all[i].auto_run = 0;
+      traffic(all[i], 0, 0);
+    end
+    install_all(all);
+    foreach (all[i]) void'(env.host.post(all[i], 4096, 0));
+    foreach (all[i]) wait_posted(all[i]);
+    for (int r = 0; r < rounds; r++) begin
+      bmj_conn list[$] = groups[r % 3];
+      int count, acks0[$], per_conn[$];
+      idle_wait();
+      count = env.peer.latency_samples.size();
+      foreach (list[i]) begin
+        acks0.push_back(list[i].b_pure_acks);
+        per_conn.push_back(0);
+      end
+      for (int k = 0; k < burst_len; k++) begin
+        int i = r < 3 ? k % list.size() : int'($urandom % list.size());
+        bmj_conn c = list[i];
+        int len = rand_range(1, 6);
+        env.peer.send_seg(c, peer_segment(c, c.p_nxt, len));
+        advance_peer(c, c.p_nxt + len);
+        per_conn[i]++;
+      end
+      idle_wait();
+      if (env.peer.latency_samples.size() - count != burst_len)
+        tb_fail($sformatf("round %0d: %0d interleaved segments gave %0d ACKs carrying their own segment's ACK number", r,
+                          burst_len, env.peer.latency_samples.size() - count));
+      foreach (list[i])
+        if (list[i].b_pure_acks - acks0[i] != per_conn[i])
+          tb_fail($sformatf("round %0d: %s got %0d pure ACKs for %0d segments", r, list[i].name,
+                            list[i].b_pure_acks - acks0[i], per_conn[i]));
+      for (int k = count; k < env.peer.latency_samples.size(); k++) begin
+        if (env.peer.latency_samples[k] != ACK_LATENCY_CYCLES)
+          tb_fail($sformatf("round %0d: ACK of %s left %0d cycles after its segment, expected %0d", r,
+                            env.peer.latency_conn[k].name, env.peer.latency_samples[k], ACK_LATENCY_CYCLES));
+        total++;
+      end
+    end
+    $display("ACK LATENCY interleaved %0d cycles over %0d samples", ACK_LATENCY_CYCLES, total);
+    foreach (all[i]) all[i].rx_target = all[i].p_target;
+    env.wait_done(all, "data");
+    env.final_checks(1);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// Doorbells written before INIT_DONE take effect after it, on many connections
+class test_init_doorbell extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn list[$];
+    int unsigned status;
+    longint start;
+    env.host.n_qp_used = 2;
+    env.open_pcaps();
+    env.apply_reset(8);
+    env.configure();
+    env.enable();
+    for (int i = 0; i < 24; i++) begin
+      bmj_conn c = env.new_conn(i % 2, i % 5 == 4, i % 3 != 2, i % 2 == 0);
+      traffic(c, 20000, 20000);
+      list.push_back(c);
+      env.host.offload(c);
+    end
+    start = cycle;
+    while (env.host.qps[0].sq_db_pending || env.host.qps[0].sq_db_busy || env.host.qps[1].sq_db_pending ||
+           env.host.qps[1].sq_db_busy) begin
+      env.wait_cycles(1);
+      if (cycle - start > 2000) tb_fail("doorbells not written in 2,000 cycles");
+    end
+    env.lite.read(REG_STATUS, status);
+    if (status[0]) tb_fail("INIT_DONE was set before the doorbells were written, so the test covers nothing");
+    env.wait_init();
+    start = cycle;
+    foreach (list[i])
+      while (!list[i].have_handle) begin
+        env.wait_cycles(32);
+        if (cycle - start > 400000) tb_fail("OFFLOAD commands written before INIT_DONE not completed");
+      end
+    env.wait_done(list, "data");
+    close_all(list);
+    env.final_checks(1);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// TCP checksums over IPv4 pseudo headers with extreme addresses, with corrupted and readdressed copies dropped
+class test_csum_ipv4 extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // A copy of a segment with one bit of the IPv4 source address flipped and the header checksum redone
+  function bmj_frame readdressed(bmj_conn c, longint off, int len);
+    bmj_frame f = new();
+    bmj_seg s;
+    bytes_t d;
+    int bit_index = rand_range(0, 31);
+    shortint unsigned header_sum;
+    if (off + len > c.p_max) len = int'(c.p_max - off);
+    s = peer_segment(c, off, len);
+    d = s.build();
+    d[26 + bit_index / 8] ^= 8'(1 << (bit_index % 8));
+    {d[24], d[25]} = 16'h0000;
+    header_sum = csum_fold(csum_add(0, d, 14, 34));
+    {d[24], d[25]} = header_sum;
+    f.data = d;
+    f.seg = s;
+    f.corrupt = 1;
+    return f;
+  endfunction
+
+  virtual task body();
+    bmj_conn list[$];
+    byte unsigned addresses[6][4] = '{'{223, 255, 255, 254}, '{1, 0, 0, 1}, '{255, 255, 255, 253}, '{128, 0, 255, 255},
+                                      '{0, 255, 0, 255}, '{254, 254, 254, 254}};
+    env.host.n_qp_used = 2;
+    env.bring_up();
+    env.peer.strays_expected = 1;
+    for (int i = 0; i < 6; i++) begin
+      bmj_conn c = env.new_conn(i % 2, 0, i % 3 != 1, i % 2 == 0);
+      for (int k = 0; k < 4; k++) c.peer_ip[k] = addresses[i][k];
+      c.p_seg_min = 1;
+      c.p_seg_max = 1460;
+      traffic(c, 40000, 60000);
+      list.push_back(c);
+    end
+    env.link_in.corrupt_ppm = 20000;
+    install_all(list);
+    for (int i = 0; i < 60; i++) begin
+      bmj_conn c = list[i % list.size()];
+      env.link_in.push(readdressed(c, c.p_una, rand_range(0, 200)));
+      env.wait_cycles(rand_range(200, 1500));
+    end
+    env.wait_done(list, "data");
+    tb_note($sformatf("%0d corrupted segments, %0d in all with bad checksums", env.link_in.corrupted, env.rx_corrupt));
+    env.final_checks(0);
+    env.tshark_checks(int'(env.rx_corrupt));
+  endtask
+endclass
+
 class bmj_test_factory;
   static function bmj_test create(bmj_env env);
     string name;
@@ -1951,6 +2817,34 @@ class bmj_test_factory;
       end
       "reset_first_access": begin
         test_reset_first_access t = new(env, name);
+        return t;
+      end
+      "raw_arp": begin
+        test_raw_arp t = new(env, name);
+        return t;
+      end
+      "raw_interleave": begin
+        test_raw_interleave t = new(env, name);
+        return t;
+      end
+      "counters": begin
+        test_counters t = new(env, name);
+        return t;
+      end
+      "conn_stats": begin
+        test_conn_stats t = new(env, name);
+        return t;
+      end
+      "ack_interleaved": begin
+        test_ack_interleaved t = new(env, name);
+        return t;
+      end
+      "init_doorbell": begin
+        test_init_doorbell t = new(env, name);
+        return t;
+      end
+      "csum_ipv4": begin
+        test_csum_ipv4 t = new(env, name);
         return t;
       end
       default: tb_fail($sformatf("unknown test %s", name));

@@ -1,6 +1,7 @@
 -f rtl/bmj_large.f
 +incdir+dv/tb
 +incdir+dv/top
++incdir+dv/cases
 dv/tb/bmj_tb_if.sv
 dv/tb/bmj_tb_pkg.sv
 dv/tb/bmj_axi_checker.sv

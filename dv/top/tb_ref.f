@@ -1,5 +1,6 @@
 +incdir+dv/tb
 +incdir+dv/top
++incdir+dv/cases
 +define+BMJ_REF_MODEL
 dv/tb/bmj_tb_if.sv
 dv/tb/bmj_tb_pkg.sv

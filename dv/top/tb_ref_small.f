@@ -1,5 +1,6 @@
 +incdir+dv/tb
 +incdir+dv/top
++incdir+dv/cases
 +define+BMJ_REF_MODEL
 -GDATA_W=64
 -GN_CONN=1024
