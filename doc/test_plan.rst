@@ -127,8 +127,9 @@ Top-level tests
        ``RECV`` edge must stay at 0 until its own data flows
    * - ``init_doorbell``
      - queue pairs set up, ``ENABLE`` set and 24 ``OFFLOAD`` doorbells written
-       before ``INIT_DONE`` (checked), then data both ways and ``CLOSE`` on
-       every connection
+       before ``INIT_DONE`` (checked), at power-up and again after a reset in
+       mid-traffic on those connections, so the sweep must clear their state;
+       then data both ways and ``CLOSE`` on every connection
    * - ``raw_arp``
      - an ARP request from the peer, broadcast, reaches the raw receive queue
        of ``RAW_QP`` (another queue pair than the one that posted the buffer)

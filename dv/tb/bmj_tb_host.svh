@@ -98,6 +98,7 @@ class bmj_host;
   longint raw_rx_done;
   longint raw_tx_done;
   longint raw_tx_frames;
+  longint raw_tx_on_raw_qp;
   longint opened;
   longint closed_reports;
 
@@ -422,7 +423,11 @@ class bmj_host;
         tb_fail($sformatf("RAW_RECV of %0d bytes with reason %0d matches no exception frame the block received", v0, v1));
     end else if (k.opcode == OP_RAW_SEND) begin
       if (kind != CQ_RAW_SEND) tb_fail($sformatf("RAW_SEND completed with kind %0d, entry %s", kind, entry_hex(e)));
-      if (k.qp != q.index) tb_fail($sformatf("RAW_SEND of QP %0d completed on QP %0d", k.qp, q.index));
+      // The specification names no ring for RAW_SEND completions beyond writing them in turn with RAW_RECV ones, so
+      // the submitting queue pair and RAW_QP are both taken, and the choice is logged
+      if (k.qp != q.index && q.index != raw_qp)
+        tb_fail($sformatf("RAW_SEND of QP %0d completed on QP %0d, which is neither its own nor RAW_QP", k.qp, q.index));
+      if (k.qp != q.index) raw_tx_on_raw_qp++;
       if (status != k.exp_status)
         tb_fail($sformatf("RAW_SEND of %0d bytes completed with status 0x%02x, expected 0x%02x", k.raw.len, status, k.exp_status));
       if (int'(v0) != k.raw.len) tb_fail($sformatf("RAW_SEND completion value %0d for a %0d-byte frame", v0, k.raw.len));

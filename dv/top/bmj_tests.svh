@@ -1173,6 +1173,7 @@ class test_ack_back_to_back extends bmj_test;
       for (int b = 0; b < bursts; b++) begin
         int count, acks0;
         bit bunched = b % 2 == 1;
+        string kind = bunched ? "bunched" : "wire-spaced";
         longint previous;
         idle_wait();
         count = env.peer.latency_samples.size();
@@ -1197,7 +1198,7 @@ class test_ack_back_to_back extends bmj_test;
           end
           if (got != expected)
             tb_fail($sformatf({"%s: ACK %0d of a %s burst left %0d cycles after its segment's last beat and %0d after the ",
-                               "previous ACK, expected %0d and %0d"}, c.name, k - count, bunched ? "bunched" : "wire-spaced",
+                               "previous ACK, expected %0d and %0d"}, c.name, k - count, kind,
                               got - env.peer.latency_seg_cycle[k], previous < 0 ? -1 : got - previous,
                               expected - env.peer.latency_seg_cycle[k], previous < 0 ? -1 : expected - previous));
           if (lat_min < 0 || env.peer.latency_samples[k] < lat_min) lat_min = env.peer.latency_samples[k];
@@ -2055,7 +2056,7 @@ class test_raw_arp extends bmj_test;
 
     // reply by RAW_SEND, checked byte for byte as it leaves
     answer = arp_frame(2, c.peer_mac, env.local_mac, local_ip4, c.peer_mac, peer_ip4);
-    reply = env.host.raw_send(1, answer);
+    reply = env.host.raw_send(0, answer);
     wait_cmd(reply, "RAW_SEND of the ARP reply", 20000);
     tb_note($sformatf("ARP reply left at cycle %0d and completed at cycle %0d", reply.raw.left_cycle, reply.done_cycle));
 
@@ -2070,6 +2071,8 @@ class test_raw_arp extends bmj_test;
     env.check_stat(STAT_RX_EXC_DROP, 0, "exception frames dropped");
     env.check_stat(STAT_TX_RAW, env.host.raw_tx_frames, "raw frames transmitted");
     env.check_stat(STAT_EXC_BASE + 1, env.exc_frames[1], "exception frames, ARP");
+    tb_note($sformatf("%0d of 3 RAW_SEND completions written to RAW_QP rather than their own queue pair",
+                      env.host.raw_tx_on_raw_qp));
     env.final_checks(1);
     env.tshark_checks(0);
   endtask
@@ -2170,8 +2173,8 @@ class test_raw_interleave extends bmj_test;
       if (cycle - start > 100000) tb_fail($sformatf("%0d of %0d RAW_SENDs completed", env.host.raw_tx_done, raw_sent));
     end
     env.wait_quiet(400);
-    tb_note($sformatf("%0d exception frames sent, %0d delivered; %0d raw frames sent", exc_sent, env.host.raw_rx_done,
-                      env.host.raw_tx_frames));
+    tb_note($sformatf("%0d exception frames sent, %0d delivered; %0d raw frames sent, %0d completed on RAW_QP from the other queue pair",
+                      exc_sent, env.host.raw_rx_done, env.host.raw_tx_frames, env.host.raw_tx_on_raw_qp));
     if (env.host.raw_rx_done == 0 || env.host.raw_rx_done >= exc_sent)
       tb_fail($sformatf("%0d of %0d exception frames delivered; the test needs some of each", env.host.raw_rx_done, exc_sent));
     env.check_stat(STAT_RX_EXC, env.host.raw_rx_done, "raw receive completions");
@@ -2612,27 +2615,20 @@ class test_ack_interleaved extends bmj_test;
   endtask
 endclass
 
-// Doorbells written before INIT_DONE take effect after it, on many connections
+// Doorbells written before INIT_DONE take effect after it, on many connections: at power-up, and after a reset in
+// mid-traffic that leaves the old connections' state in the RAMs for the sweep to clear
 class test_init_doorbell extends bmj_test;
   function new(bmj_env env, string name);
     super.new(env, name);
   endfunction
 
-  virtual task body();
-    bmj_conn list[$];
+  // Queue pairs, ENABLE and one OFFLOAD per connection, all written before the sweep ends
+  task early_doorbells(bmj_conn list[$]);
     int unsigned status;
     longint start;
-    env.host.n_qp_used = 2;
-    env.open_pcaps();
-    env.apply_reset(8);
     env.configure();
     env.enable();
-    for (int i = 0; i < 24; i++) begin
-      bmj_conn c = env.new_conn(i % 2, i % 5 == 4, i % 3 != 2, i % 2 == 0);
-      traffic(c, 20000, 20000);
-      list.push_back(c);
-      env.host.offload(c);
-    end
+    foreach (list[i]) env.host.offload(list[i]);
     start = cycle;
     while (env.host.qps[0].sq_db_pending || env.host.qps[0].sq_db_busy || env.host.qps[1].sq_db_pending ||
            env.host.qps[1].sq_db_busy) begin
@@ -2648,6 +2644,37 @@ class test_init_doorbell extends bmj_test;
         env.wait_cycles(32);
         if (cycle - start > 400000) tb_fail("OFFLOAD commands written before INIT_DONE not completed");
       end
+  endtask
+
+  function void new_list(ref bmj_conn list[$], input longint bytes);
+    list.delete();
+    for (int i = 0; i < 24; i++) begin
+      bmj_conn c = env.new_conn(i % 2, i % 5 == 4, i % 3 != 2, i % 2 == 0);
+      traffic(c, bytes, bytes);
+      list.push_back(c);
+    end
+  endfunction
+
+  virtual task body();
+    bmj_conn list[$];
+    env.host.n_qp_used = 2;
+
+    // power-up
+    env.open_pcaps();
+    env.apply_reset(8);
+    new_list(list, 200000);
+    early_doorbells(list);
+    env.wait_cycles(rand_range(8000, 16000));
+    if (env.tx_frames == 0 || env.rx_frames == 0) tb_fail("no traffic before the reset");
+
+    // reset in mid-traffic, then the same again on a fresh set of connections
+    env.rst_next = 0;
+    env.wait_cycles(rand_range(2, 40));
+    forget_all();
+    env.rst_next = 1;
+    env.wait_cycles(2);
+    new_list(list, 20000);
+    early_doorbells(list);
     env.wait_done(list, "data");
     close_all(list);
     env.final_checks(1);
