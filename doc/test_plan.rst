@@ -200,9 +200,10 @@ stand-in run. It acknowledges every segment at once, so its run of
 ``timer_ack_stream`` only checks the upper bound on the delayed ACK.
 ``tb_ref_abort_long_frame`` builds it with the small build's parameters
 (``dv/top/tb_ref_small.f``). It takes no RTT samples, so its RTO is
-``RTO_MIN`` or 1,024 µs, whichever is larger. It has no raw path, no listen
-table, no ``CONN_STATS`` and only counters 0 to 15, so ``raw_arp``,
-``raw_interleave``, ``counters`` and ``conn_stats`` have no stand-in run.
+``RTO_MIN`` or 1,024 µs, whichever is larger, and its ``CONN_STATS`` record
+shows a smoothed RTT of 0. Its raw path classifies by the Ethernet, ARP and IP
+rules only, and it has no listen table and no stateless RST, so ``counters``
+has no stand-in run.
 
 Design-review cases
 -------------------

@@ -46,6 +46,13 @@ class bmj_ref_conn;
   bit tx_reading;
   longint rto_due = -1;
   longint last_ack_at = -1;
+  shortint unsigned last_wnd;
+  longint unsigned segs_rx;
+  longint unsigned bytes_rx;
+  longint unsigned segs_tx;
+  longint unsigned bytes_tx;
+  int unsigned rtx_segs;
+  int unsigned dups_rx;
   int rto_shift;
   bit closing;
   bit close_qp;
@@ -66,6 +73,10 @@ class bmj_ref_job;
   int unsigned seq;
   int pending;
   bit err;
+  longint unsigned cookie;
+  int unsigned handle;
+  int len;
+  int reason;
 endclass
 
 class bmj_ref_burst;
@@ -100,6 +111,9 @@ localparam int REF_SQ = 1;
 localparam int REF_CQ = 2;
 localparam int REF_TX = 3;
 localparam int REF_RX = 4;
+localparam int REF_RAW_TX = 5;
+localparam int REF_RAW_RX = 6;
+localparam int REF_RECORD = 7;
 
 class bmj_ref_model;
   // transmit frame kinds
@@ -109,6 +123,7 @@ class bmj_ref_model;
   localparam int TX_DUP = 4;
   localparam int TX_REPLY = 5;
   localparam int TX_UPDATE = 6;
+  localparam int TX_RAW = 7;
 
   int beat_bytes;
   int n_conn;
@@ -160,7 +175,18 @@ class bmj_ref_model;
   int unsigned keepalive;
   int unsigned retry;
   int unsigned raw_qp;
-  longint unsigned stats[16];
+  longint unsigned stats[48];
+
+  // raw path: posted buffers, frames waiting for their buffer writes, the raw frame on the wire
+  longint unsigned raw_buf_addr[$];
+  int raw_buf_len[$];
+  longint unsigned raw_buf_cookie[$];
+  int raw_waiting;
+  longint unsigned tx_raw_cookie[$];
+  int tx_raw_qp[$];
+  bit cur_raw;
+  longint unsigned cur_raw_cookie;
+  int cur_raw_qp;
   int unsigned stat_hi;
   bmj_ref_qp qps[];
   bit have_aw, have_w;
@@ -222,6 +248,13 @@ class bmj_ref_model;
     ip4 = '{default: 0};
     ip6 = '{default: 0};
     foreach (stats[i]) stats[i] = 0;
+    raw_buf_addr.delete();
+    raw_buf_len.delete();
+    raw_buf_cookie.delete();
+    raw_waiting = 0;
+    tx_raw_cookie.delete();
+    tx_raw_qp.delete();
+    cur_raw = 0;
     qps = new[n_qp];
     foreach (qps[i]) qps[i] = new();
     conns.delete();
@@ -423,7 +456,7 @@ class bmj_ref_model;
         default: return 0;
       endcase
     end
-    if (a >= 'h80 && a < 'h100) begin
+    if (a >= 'h80 && a < 'h80 + 8 * 48) begin
       int i = (a - 'h80) / 8;
       if (a % 8 == 0) begin
         stat_hi = stats[i][63:32];
@@ -697,9 +730,76 @@ class bmj_ref_model;
           free_conn(c);
         end
       end
+      'h08: begin
+        int len = le(e, 24, 2);
+        if (len == 0 || len > 1518) complete(qp, 5, 'h0C, op, 0, cookie, len, 0);
+        else begin
+          bmj_ref_job j = new();
+          j.addr = le64(e, 16);
+          for (int i = 0; i < len; i++) j.data.push_back(0);
+          j.kind = REF_RAW_TX;
+          j.qp = qp;
+          j.cookie = cookie;
+          dma(j);
+        end
+      end
+      'h09: begin
+        raw_buf_addr.push_back(le64(e, 16));
+        raw_buf_len.push_back(le(e, 24, 2));
+        raw_buf_cookie.push_back(cookie);
+      end
+      'h0B: begin
+        c = conn_of(handle);
+        if (c == null) complete(qp, 1, 1, op, handle, cookie, 0, 0);
+        else begin
+          bmj_ref_job j = new();
+          j.write = 1;
+          j.addr = le64(e, 16);
+          j.data = record(c);
+          j.kind = REF_RECORD;
+          j.qp = qp;
+          j.cookie = cookie;
+          j.handle = handle;
+          dma(j);
+        end
+      end
       default: complete(qp, 1, 8, op, handle, cookie, 0, 0);
     endcase
     return 1;
+  endfunction
+
+  // CONN_STATS record. The stand-in takes no RTT samples, so its smoothed RTT is 0
+  function bytes_t record(bmj_ref_conn c);
+    bytes_t r;
+    int state = 4;
+    longint unsigned fields[8] = '{c.segs_rx, c.bytes_rx, c.segs_tx, c.bytes_tx, 0, 0, 0, 0};
+    if (c.peer_fin && !c.closing) state = 7;
+    else if (c.closing && !c.peer_fin) state = c.fin_sent ? 5 : 4;
+    else if (c.closing && c.peer_fin) state = 9;
+    for (int k = 0; k < 4; k++) for (int i = 0; i < 8; i++) r.push_back(fields[k][8*i+:8]);
+    for (int i = 0; i < 4; i++) r.push_back(c.rtx_segs[8*i+:8]);
+    for (int i = 0; i < 4; i++) r.push_back(c.dups_rx[8*i+:8]);
+    for (int i = 0; i < 4; i++) r.push_back(8'h00);
+    for (int i = 0; i < 4; i++) r.push_back(c.cwnd[8*i+:8]);
+    r.push_back(8'(state));
+    while (r.size() < 64) r.push_back(8'h00);
+    return r;
+  endfunction
+
+  function void queue_raw(bytes_t frame, longint unsigned cookie, int qp);
+    int k = tx_q.size();
+    while (k > 0 && tx_at[k-1] > cyc) k--;
+    tx_q.insert(k, frame);
+    tx_at.insert(k, cyc);
+    tx_conn_q.insert(k, null);
+    tx_kind.insert(k, TX_RAW);
+    tx_fin.insert(k, 0);
+    tx_seq_q.insert(k, 0);
+    tx_ev_ack.insert(k, 0);
+    tx_ev_wnd.insert(k, 0);
+    tx_ev_tsecr.insert(k, 0);
+    tx_raw_cookie.push_back(cookie);
+    tx_raw_qp.push_back(qp);
   endfunction
 
   function void free_conn(bmj_ref_conn c);
@@ -720,6 +820,9 @@ class bmj_ref_model;
       end
       used = dispatch(j.qp, j.data, j.data.size() / 64);
       q.sq_head = (q.sq_head + used) & ((1 << q.sq_log) - 1);
+    end else if (j.kind == REF_RAW_TX) begin
+      if (j.err) complete(j.qp, 5, 'h09, 8, 0, j.cookie, j.data.size(), 0);
+      else queue_raw(j.data, j.cookie, j.qp);
     end else if (j.kind == REF_TX) begin
       bmj_ref_conn c = j.conn;
       c.tx_reading = 0;
@@ -730,7 +833,13 @@ class bmj_ref_model;
   endfunction
 
   function void write_done(bmj_ref_job j);
-    if (j.kind == REF_CQ) begin
+    if (j.kind == REF_RAW_RX) begin
+      raw_waiting--;
+      stats[5]++;
+      complete(raw_qp, 6, j.err ? 'h09 : 0, 0, 0, j.cookie, j.len, j.reason);
+    end else if (j.kind == REF_RECORD) begin
+      complete(j.qp, 1, j.err ? 'h09 : 0, 'h0B, j.handle, j.cookie, 0, 0);
+    end else if (j.kind == REF_CQ) begin
       if (j.err) begin
         qps[j.qp].error = 1;
         qps[j.qp].error_pending = 1;
@@ -800,7 +909,12 @@ class bmj_ref_model;
     stats[8]++;
     if (kind != TX_DATA && kind != TX_PROBE) stats[10]++;
     if (payload.size() > 0) stats[9]++;
-    if (int'(seq - c.snd_max) < 0 && payload.size() > 0) stats[11]++;
+    if (int'(seq - c.snd_max) < 0 && payload.size() > 0) begin
+      stats[11]++;
+      c.rtx_segs++;
+    end
+    c.segs_tx++;
+    c.bytes_tx += payload.size();
     if (kind == TX_DATA && int'(seq + payload.size() + fin - c.snd_max) > 0) c.snd_max = seq + payload.size() + fin;
     c.sent_any = 1;
     c.ack_sent = s.ack;
@@ -888,6 +1002,8 @@ class bmj_ref_model;
     int len = s.payload_len();
     longint ack_at = last_cycle + 39;
     bit fin = (s.flags & TCP_FIN) != 0;
+    c.segs_rx++;
+    c.bytes_rx += len;
     // ACKs of segments bunched closer than wire spacing keep a minimum distance
     if (c.last_ack_at >= 0 && c.last_ack_at + ACK_BUNCHED_GAP > ack_at) ack_at = c.last_ack_at + ACK_BUNCHED_GAP;
     c.last_ack_at = ack_at;
@@ -906,7 +1022,7 @@ class bmj_ref_model;
       int unsigned acked = ack - c.snd_una;
       c.snd_una = ack;
       if (int'(c.snd_nxt - ack) < 0) c.snd_nxt = ack;
-      c.cwnd += acked < c.mss ? acked : c.mss;
+      c.cwnd += acked < 2 * c.mss ? acked : 2 * c.mss;
       c.dupacks = 0;
       c.rto_shift = 0;
       c.rto_due = c.snd_una == c.snd_max ? -1 : cyc + rto_cycles(0);
@@ -918,14 +1034,16 @@ class bmj_ref_model;
         void'(c.send_cookie.pop_front());
         void'(c.send_qp.pop_front());
       end
-    end else if (ack == c.snd_una && len == 0 && c.snd_una != c.snd_max && !fin) begin
+    end else if (ack == c.snd_una && len == 0 && c.snd_una != c.snd_max && !fin && s.wnd == c.last_wnd) begin
       c.dupacks++;
+      c.dups_rx++;
       if (c.dupacks == 3) begin
         c.snd_nxt = c.snd_una;
         c.fin_sent = 0;
         c.cwnd = c.cwnd / 2 > 2 * c.mss ? c.cwnd / 2 : 2 * c.mss;
       end
     end
+    if (int'(ack - c.snd_una) >= 0) c.last_wnd = s.wnd;
     if (int'(ack + (int'(s.wnd) << c.snd_ws) - c.snd_right) > 0) c.snd_right = ack + (int'(s.wnd) << c.snd_ws);
     if (len > 0 || fin) begin
       if (s.seq == c.rcv_nxt) begin
@@ -970,16 +1088,91 @@ class bmj_ref_model;
     end
   endfunction
 
+  // Exception reason of a frame, 0 for a TCP segment for the block, -1 for a length drop. The stand-in covers the
+  // Ethernet, ARP and IP rules; IPv6 extension headers and malformed TCP are left to the TCP parser.
+  function int classify(bytes_t f);
+    int at = 14;
+    int etype = {f[12], f[13]};
+    bit mac_ok = 1;
+    for (int i = 0; i < 6; i++) if (f[i] != mac[i]) mac_ok = 0;
+    if (etype == 'h8100) begin
+      at = 18;
+      etype = {f[16], f[17]};
+    end
+    if (f[6][0] || etype == 'h8100 || etype == 'h88A8) return 7;
+    if (etype == 'h0806) return f.size() < at + 28 ? -1 : 1;
+    if (!mac_ok) return 4;
+    if (etype == 'h0800) begin
+      int ihl = f[at] & 8'h0F;
+      int total = {f[at+2], f[at+3]};
+      int unsigned sum = 0;
+      bit ip_ok = 1;
+      if (f.size() < at + 20) return -1;
+      if (f[at][7:4] != 4 || ihl < 5 || total < 4 * ihl || at + total > f.size()) return 8;
+      sum = csum_add(0, f, at, at + 4 * ihl);
+      if (csum_fold(sum) != 0) return 9;
+      for (int i = 0; i < 4; i++) if (f[at+16+i] != ip4[i]) ip_ok = 0;
+      if (!ip_ok) return 4;
+      if (f[at+6][5] || f[at+6][4:0] != 0 || f[at+7] != 0) return 5;
+      if (f[at+9] == 1) return 2;
+      if (f[at+9] != 6) return 3;
+      return 0;
+    end
+    if (etype == 'h86DD) begin
+      bit ip_ok = 1;
+      if (f.size() < at + 40) return -1;
+      if (f[at][7:4] != 6 || at + 40 + {f[at+4], f[at+5]} > f.size()) return 8;
+      for (int i = 0; i < 16; i++) if (f[at+24+i] != ip6[i]) ip_ok = 0;
+      if (!ip_ok) return 4;
+      if (f[at+6] == 58) return 2;
+      if (f[at+6] != 6) return 3;
+      return 0;
+    end
+    return 11;
+  endfunction
+
+  function void raw_frame(bytes_t f, int reason);
+    bytes_t part;
+    bmj_ref_job j;
+    stats[32+reason]++;
+    if (raw_buf_addr.size() == 0 || raw_waiting >= 8) begin
+      stats[6]++;
+      return;
+    end
+    j = new();
+    j.write = 1;
+    j.addr = raw_buf_addr.pop_front();
+    for (int i = 0; i < f.size() && i < raw_buf_len[0]; i++) j.data.push_back(f[i]);
+    void'(raw_buf_len.pop_front());
+    j.cookie = raw_buf_cookie.pop_front();
+    j.kind = REF_RAW_RX;
+    j.len = f.size();
+    j.reason = reason;
+    raw_waiting++;
+    dma(j);
+  endfunction
+
   function void rx_frame(bytes_t f, bit err, longint last_cycle);
     bmj_seg s = new();
     bmj_ref_conn c;
+    int reason;
     stats[0]++;
-    if (err || f.size() < 60 || f.size() > 1522) begin
+    stats[13] += f.size();
+    if (err || f.size() < 14 || f.size() > 1522) begin
       stats[2]++;
       return;
     end
     if (!enable || init_count < INIT_CYCLES) begin
       stats[3]++;
+      return;
+    end
+    reason = classify(f);
+    if (reason < 0) begin
+      stats[2]++;
+      return;
+    end
+    if (reason > 0) begin
+      raw_frame(f, reason);
       return;
     end
     if (!s.parse(f)) begin
@@ -1048,7 +1241,15 @@ class bmj_ref_model;
 
     if (tx_tvalid && tx_tready) begin
       tx_beat++;
-      if (tx_beat * beat_bytes >= tx_cur.size()) tx_busy = 0;
+      if (tx_beat * beat_bytes >= tx_cur.size()) begin
+        tx_busy = 0;
+        stats[14] += tx_cur.size();
+        if (cur_raw) begin
+          stats[12]++;
+          complete(cur_raw_qp, 5, 0, 8, 0, cur_raw_cookie, tx_cur.size(), 0);
+          cur_raw = 0;
+        end
+      end
     end
     while (!tx_busy && tx_q.size() > 0 && tx_at[0] <= cyc) begin
       bmj_ref_conn c = tx_conn_q.pop_front();
@@ -1061,7 +1262,15 @@ class bmj_ref_model;
       bytes_t payload = tx_q.pop_front();
       void'(tx_at.pop_front());
       tx_cur.delete();
-      if (conns.exists(c.ctx) && conns[c.ctx] == c) tx_cur = launch(payload, c, kind, seq, fin, ev_ack, ev_wnd, ev_tsecr);
+      if (kind == TX_RAW) begin
+        tx_cur = payload;
+        cur_raw = 1;
+        cur_raw_cookie = tx_raw_cookie.pop_front();
+        cur_raw_qp = tx_raw_qp.pop_front();
+        stats[8]++;
+      end else if (conns.exists(c.ctx) && conns[c.ctx] == c) begin
+        tx_cur = launch(payload, c, kind, seq, fin, ev_ack, ev_wnd, ev_tsecr);
+      end
       tx_beat = 0;
       tx_busy = tx_cur.size() > 0;
     end
