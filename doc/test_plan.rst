@@ -150,7 +150,8 @@ Top-level tests
        ``ENABLE`` clear, every exception and length case of
        ``dv/cases/exc_frames.svh``, MAC errors, checksum failures, raw sends,
        data with a peer that resets one connection at ``RCV.NXT`` and goes
-       silent on another until its one retry runs out (counters 19, 20, 21),
+       silent on another until its one retry runs out, with ``RTO_MAX`` at
+       200 µs so that takes 400 µs (counters 19, 20, 21),
        300 segments for no connection with the transmitter ready 3% of the
        time so stateless RSTs are dropped (7 and 16, each RST checked against
        RFC 9293 section 3.10.7.1), and three SYNs to a listener with a backlog

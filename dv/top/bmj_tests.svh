@@ -2245,8 +2245,10 @@ class test_counters extends bmj_test;
     byte unsigned local_ip4[4];
     env.host.n_qp_used = 2;
     env.host.raw_qp = 1;
+    // RTO_MAX caps the timeout below the 1,024 us floor, so the silent peer's connection times out in 400 us
     env.rto_min_us = 20;
-    env.max_cycles = 12000000;
+    env.rto_max_us = 200;
+    env.max_cycles = 3000000;
     use_case_addresses();
     for (int i = 0; i < EXC_CASES; i++) begin
       bmj_exc_case x = new(i);
@@ -2329,7 +2331,7 @@ class test_counters extends bmj_test;
     start = cycle;
     while (!reset_conn.closed || !timeout_conn.closed) begin
       env.wait_cycles(256);
-      if (cycle - start > 9000000)
+      if (cycle - start > 2000000)
         tb_fail($sformatf("connection closes not reported: reset by the peer %0d, timed out %0d", reset_conn.closed,
                           timeout_conn.closed));
     end
