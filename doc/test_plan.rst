@@ -52,7 +52,8 @@ Top-level tests
      - zero window with queued data, then reopening. ``RTO_MIN`` is 20 µs,
        so the persist timer runs on SRTT + 1,024 µs. The peer answers within
        one timestamp unit, so RTT samples are 0 or 1 unit, and the first probe
-       must come 1 to 5 units after the window closed. The second must follow
+       must come 1 to 5 units after the window closed (less 1 µs, because
+       timers count whole microseconds). The second must follow
        after twice that interval, within half a unit
    * - ``throughput``
      - 1,024 connections with 1,448-byte payloads and 1 µs host reads, which

@@ -864,7 +864,8 @@ endclass
 
 // Peer window closes with data queued, probes follow, then the window opens. RTO_MIN is set low, so the persist
 // timer runs on SRTT + 1,024 us. RTT samples are 0 or 1 timestamp unit here, so the first probe is due 1 to 5
-// units after the window closed, and the second one twice that interval later.
+// units after the window closed, and the second one twice that interval later. Timers count whole microseconds,
+// so a probe may come up to 1 us short of the interval measured in cycles.
 class test_zero_window extends bmj_test;
   function new(bmj_env env, string name);
     super.new(env, name);
@@ -877,9 +878,10 @@ class test_zero_window extends bmj_test;
     longint unit = 1024 * 480;
     longint first_limit = 5 * unit + 2000;
     longint slack = unit / 2;
+    longint tick = 480;
     env.host.n_qp_used = 1;
     env.rto_min_us = 20;
-    env.probe_min_gap = int'(unit);
+    env.probe_min_gap = int'(unit - tick);
     env.max_cycles = 9000000;
     env.bring_up();
     c = env.new_conn(0, 0, 1, 1);
@@ -911,8 +913,9 @@ class test_zero_window extends bmj_test;
     gap1 = first - zero_at;
     gap2 = c.b_last_probe - first;
     tb_note($sformatf("window probes %0d and %0d cycles apart (%0d and %0d us)", gap1, gap2, gap1 / 480, gap2 / 480));
-    if (gap1 < unit || gap1 > first_limit)
-      tb_fail($sformatf("first window probe %0d cycles after the window closed, expected %0d to %0d", gap1, unit, first_limit));
+    if (gap1 < unit - tick || gap1 > first_limit)
+      tb_fail($sformatf("first window probe %0d cycles after the window closed, expected %0d to %0d", gap1, unit - tick,
+                        first_limit));
     if (gap2 < 2 * gap1 - slack || gap2 > 2 * gap1 + slack)
       tb_fail($sformatf("second window probe %0d cycles after the first, expected twice %0d within %0d", gap2, gap1, slack));
     if (c.b_nxt_max > c.p_adv_right) tb_fail("data sent past the closed window");
