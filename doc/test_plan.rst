@@ -34,7 +34,8 @@ Top-level tests
    * - ``dupack_ooo``
      - out-of-order arrivals with queued data give pure duplicate ACKs
    * - ``lossy_link``
-     - drops, duplicates, reordering, corruption and delay in both directions
+     - drops, duplicates, reordering, corruption and delay in both directions,
+       with ``RTO_MAX`` at 100 µs so tail losses recover quickly
    * - ``reset_mid_traffic``, ``reset_mid_traffic_seed2``
      - reset in mid-traffic, a register access in the first cycle after it,
        then a new offload

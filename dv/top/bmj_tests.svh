@@ -583,7 +583,9 @@ class test_lossy_link extends bmj_test;
     bmj_conn list[$];
     bmj_link links[2] = '{env.link_in, env.link_out};
     env.host.n_qp_used = 2;
+    // RTO is at least SRTT + 1,024 us unless RTO_MAX caps it, and tail losses wait for it
     env.rto_min_us = 20;
+    env.rto_max_us = 100;
     env.bring_up();
     foreach (links[i]) begin
       links[i].drop_ppm = 20000;
