@@ -127,11 +127,12 @@ Top-level tests
        sequence and ACK numbers, so any of their bytes that reached it would
        be placed and caught by the memory model, and its ACK number and
        ``RECV`` edge must stay at 0 until its own data flows
-   * - ``init_doorbell``
+   * - ``init_doorbell``, ``init_doorbell_reset``
      - queue pairs set up, ``ENABLE`` set and 24 ``OFFLOAD`` doorbells written
-       before ``INIT_DONE`` (checked), at power-up and again after a reset in
-       mid-traffic on those connections, so the sweep must clear their state;
-       then data both ways and ``CLOSE`` on every connection
+       before ``INIT_DONE`` (checked), then data both ways and ``CLOSE`` on
+       every connection. ``init_doorbell_reset`` does it again after a reset
+       in mid-traffic on the first 24 connections, so the sweep must clear
+       their state
    * - ``raw_arp``
      - an ARP request from the peer, broadcast, reaches the raw receive queue
        of ``RAW_QP`` (another queue pair than the one that posted the buffer)

@@ -2273,7 +2273,6 @@ class test_counters extends bmj_test;
     env.enable();
     env.lite.write(REG_RAW_QP, 1);
     env.lite.write(REG_RETRY, 32'h3961);
-    for (int i = 0; i < 64; i++) void'(env.host.raw_post(0, 1536));
     env.peer.strays_expected = 1;
 
     // offloaded traffic, one connection the peer resets and one whose peer goes silent
@@ -2296,9 +2295,11 @@ class test_counters extends bmj_test;
     for (int i = 0; i < 4; i++) local_ip4[i] = env.local_ip4[i];
 
     // every exception and length case, MAC errors, checksum failures and raw sends, spread over the traffic
+    // The specification gives no limit on posted raw buffers, so a few are kept posted rather than all at once
     foreach (cases[i]) begin
       bmj_exc_case x = cases[i];
       bmj_frame f;
+      while (env.host.raw_posted < 4) void'(env.host.raw_post(0, 1536));
       if (x.outcome == "exc") f = inject(x.data, x.reason);
       else if (x.outcome == "drop") f = inject(x.data, 0, 1);
       else if (x.outcome == "segbad") begin
@@ -2622,11 +2623,14 @@ class test_ack_interleaved extends bmj_test;
   endtask
 endclass
 
-// Doorbells written before INIT_DONE take effect after it, on many connections: at power-up, and after a reset in
-// mid-traffic that leaves the old connections' state in the RAMs for the sweep to clear
+// Doorbells written before INIT_DONE take effect after it, on many connections: at power-up, and with after_reset
+// set also after a reset in mid-traffic that leaves the old connections' state in the RAMs for the sweep to clear
 class test_init_doorbell extends bmj_test;
-  function new(bmj_env env, string name);
+  bit after_reset;
+
+  function new(bmj_env env, string name, bit after_reset);
     super.new(env, name);
+    this.after_reset = after_reset;
   endfunction
 
   // Queue pairs, ENABLE and one OFFLOAD per connection, all written before the sweep ends
@@ -2669,8 +2673,15 @@ class test_init_doorbell extends bmj_test;
     // power-up
     env.open_pcaps();
     env.apply_reset(8);
-    new_list(list, 200000);
+    new_list(list, after_reset ? 200000 : 20000);
     early_doorbells(list);
+    if (!after_reset) begin
+      env.wait_done(list, "data");
+      close_all(list);
+      env.final_checks(1);
+      env.tshark_checks(0);
+      return;
+    end
     env.wait_cycles(rand_range(8000, 16000));
     if (env.tx_frames == 0 || env.rx_frames == 0) tb_fail("no traffic before the reset");
 
@@ -2874,7 +2885,11 @@ class bmj_test_factory;
         return t;
       end
       "init_doorbell": begin
-        test_init_doorbell t = new(env, name);
+        test_init_doorbell t = new(env, name, 0);
+        return t;
+      end
+      "init_doorbell_reset": begin
+        test_init_doorbell t = new(env, name, 1);
         return t;
       end
       "csum_ipv4": begin
