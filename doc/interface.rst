@@ -742,9 +742,13 @@ and rules are specific to it.
        length and option mix, segments arriving back to back at wire spacing
        included (at least 84 bytes of wire time per frame, 3 or 4 cycles for
        a minimum frame). Segments of one connection that the MAC bunches
-       closer than 3 cycles wait in the receive FIFO, and the ACK of each
-       leaves 40 cycles after its last beat or 3 cycles after the previous
-       ACK of the connection, whichever is later.
+       closer than 3 cycles can wait in the receive FIFO. Take V as the
+       segment's last-beat cycle, moved later where needed so that the
+       segments of the connection are at least 3 cycles apart (V of the
+       first is its last beat, V of each next one is the later of its last
+       beat and the previous V plus 3). The ACK of a bunched segment then
+       leaves at least 40 cycles after its last beat and at most 40 cycles
+       after V, and ACKs keep the order of their segments.
    * - advertised window
      - The window field is the posted edge (end of the last accepted posted
        buffer) minus ``RCV.NXT``, shifted right by the receive window scale

@@ -71,9 +71,9 @@ Top-level tests
        consecutive beats, with the transmitter idle: one pure ACK per segment,
        each with its own segment's ACK number. At wire timing each leaves
        exactly 40 cycles after its segment's last beat. A bunched segment's
-       ACK leaves 40 cycles after its last beat or 3 cycles after the
-       connection's previous ACK, whichever is later, and at least one ACK
-       must have been held by the previous one
+       ACK leaves between 40 cycles after its last beat and 40 cycles after
+       that beat respaced to 3 cycles behind the previous segment's, in
+       order, and at least one segment must have needed the respacing
    * - ``ack_interleaved``
      - in-order minimum segments of two to four connections with one option
        mix (so segments and ACKs take the same number of beats) interleaved

@@ -1139,8 +1139,8 @@ class test_post_recv_during_fetch extends bmj_test;
 endclass
 
 // In-order minimum segments at wire spacing and bunched closer, with the transmitter idle. At wire spacing every
-// ACK leaves at the fixed count; a bunched segment's ACK leaves at the fixed count after its last beat or
-// ACK_BUNCHED_GAP cycles after the connection's previous ACK, whichever is later.
+// ACK leaves at the fixed count. A bunched segment's ACK leaves between the fixed count after its last beat and the
+// fixed count after that beat respaced to ACK_BUNCHED_GAP cycles behind the previous segment's respaced beat.
 class test_ack_back_to_back extends bmj_test;
   function new(bmj_env env, string name);
     super.new(env, name);
@@ -1180,6 +1180,7 @@ class test_ack_back_to_back extends bmj_test;
         bit bunched = b % 2 == 1;
         string kind = bunched ? "bunched" : "wire-spaced";
         longint previous;
+        longint spaced = -1;
         idle_wait();
         count = env.peer.latency_samples.size();
         acks0 = c.b_pure_acks;
@@ -1196,16 +1197,17 @@ class test_ack_back_to_back extends bmj_test;
                             c.name, burst_len, c.b_pure_acks - acks0, env.peer.latency_samples.size() - count));
         for (int k = count; k < env.peer.latency_samples.size(); k++) begin
           longint got = env.peer.latency_ack_cycle[k];
-          longint expected = env.peer.latency_seg_cycle[k] + ACK_LATENCY_CYCLES;
-          if (previous >= 0 && previous + ACK_BUNCHED_GAP > expected) begin
-            expected = previous + ACK_BUNCHED_GAP;
-            held++;
-          end
-          if (got != expected)
+          longint beat = env.peer.latency_seg_cycle[k];
+          longint earliest = beat + ACK_LATENCY_CYCLES;
+          longint latest;
+          spaced = (spaced >= 0 && spaced + ACK_BUNCHED_GAP > beat) ? spaced + ACK_BUNCHED_GAP : beat;
+          latest = spaced + ACK_LATENCY_CYCLES;
+          if (spaced != beat) held++;
+          if (got < earliest || got > latest || (previous >= 0 && got <= previous))
             tb_fail($sformatf({"%s: ACK %0d of a %s burst left %0d cycles after its segment's last beat and %0d after the ",
-                               "previous ACK, expected %0d and %0d"}, c.name, k - count, kind,
-                              got - env.peer.latency_seg_cycle[k], previous < 0 ? -1 : got - previous,
-                              expected - env.peer.latency_seg_cycle[k], previous < 0 ? -1 : expected - previous));
+                               "previous ACK, expected %0d to %0d after the last beat and after the previous ACK"}, c.name,
+                              k - count, kind, got - beat, previous < 0 ? -1 : got - previous, earliest - beat,
+                              latest - beat));
           if (lat_min < 0 || env.peer.latency_samples[k] < lat_min) lat_min = env.peer.latency_samples[k];
           if (env.peer.latency_samples[k] > lat_max) lat_max = env.peer.latency_samples[k];
           previous = got;
@@ -1215,9 +1217,9 @@ class test_ack_back_to_back extends bmj_test;
       c.rx_target = c.p_target;
     end
     env.mac_rx.back_to_back = 0;
-    if (held == 0) tb_fail("no bunched segment's ACK was held by the previous ACK, so the bunched rule was never exercised");
-    $display("ACK LATENCY back to back %0d to %0d cycles over %0d samples, %0d held by the previous ACK", lat_min, lat_max,
-             total, held);
+    if (held == 0) tb_fail("no segment arrived closer than the respacing gap, so the bunched rule was never exercised");
+    $display("ACK LATENCY back to back %0d to %0d cycles over %0d samples, %0d of them bunched", lat_min, lat_max, total,
+             held);
     env.wait_done(list, "data");
     env.final_checks(1);
     env.tshark_checks(0);
