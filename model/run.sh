@@ -38,7 +38,7 @@ for m in "${models[@]}"; do
     echo "FAIL $name (see $log)"
     fail=1
   else
-    echo "PASS $name ($(grep -m1 "states" "$log" | tr -s ' '))"
+    echo "PASS $name ($(grep -E "states, .* rules fired" "$log" | tail -1 | tr -s ' \t' ' '))"
   fi
 done
 exit "$fail"
