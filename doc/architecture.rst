@@ -182,14 +182,9 @@ word returns the old data, so forwarding covers W and the two write-back
 cycles after it, bank by bank, each gated by its own write enable and by the
 checksum squash. Events without a connection skip the hold and never write.
 Only the head of a port can issue, so a held event is never overtaken by a
-later event of its own port. For the connection states we settled that a
-duplicate ACK is counted only for a pure ACK that acknowledges nothing new
-while data is outstanding, that TIME_WAIT answers a retransmitted FIN with an
-ACK, and that a segment for a closed connection is answered by a RST. The
-pipeline model keeps one bit per bank for one connection and at most three
-events in flight, and the connection model leaves out windows, SACK,
-timestamps, the out-of-order list and context reuse, to stay under five
-minutes each.
+later event of its own port. The pipeline model keeps one bit per bank for
+one connection and at most three events in flight, to stay under five
+minutes. The connection models are described under Connections and timers.
 
 Receive path
 ------------
@@ -521,6 +516,60 @@ of a failed insert owes none, because the host never got the handle. We also
 wait until the completion queue of ``bmj_tx_build`` is empty, because that unit
 acknowledges the barrier once its ``ABORTED`` entries are queued rather than
 once they have left.
+
+A listener is an entry of the listen table in ``bmj_lookup``, not a context.
+An entry holds the family, the local address (zero for the wildcard) and the
+local port in flops, and every lookup compares its key with all
+``N_LISTEN`` entries in parallel in the same stage as the CAM. An exact entry
+wins over a wildcard one, and the lowest index wins within each kind. The
+receive event carries the listener's index. ``LISTEN`` and ``UNLISTEN`` go
+from ``bmj_conn`` to the lookup's insert and delete engine, which hands them
+to the listen table. The table compares the command's key with every entry
+in a second set of comparators, registers the result with the free entries,
+and in the next cycle adds or removes the entry and answers with one of
+``OK``, ``LISTEN_FULL``, ``ADDR_IN_USE`` and ``NOT_LISTENING``. The engine
+takes one command at a time, so no other table change falls between the
+compare and the write. ``bmj_conn`` turns the answer into the ``CMD``
+completion, from a completion slot it reserved when it took the command, and
+takes the next listen command only after that.
+
+A SYN on a listener is an allocating receive event. The plan for the passive
+open keeps the rules that the connection model found necessary. The SYN-ACK
+is requested only when the lookup insert is done, as the SYN of an active
+open is, because a SYN-ACK sent from the allocating event's W can be answered
+by the peer before the insert lands, and that ACK would hit the listener and
+draw a RST. A SYN that hits the listener is checked by ``bmj_conn`` against
+the inserts in flight, and one whose tuple is being inserted goes to that
+connection as a repeated SYN, because a retransmitted SYN can arrive inside
+the insert window and would otherwise allocate a second context.
+
+Two rumur models (``make model``) cover the connection states. The
+retransmission model (``model/conn_retx.m``) starts from an established
+connection and checks the block's retransmission frontier, fast retransmit
+and the close against a peer that rewinds ``SND.NXT``. It settled that a
+duplicate ACK is counted only for a pure ACK that acknowledges nothing new
+while data is outstanding. The states model (``model/conn_states.m``) runs one
+connection between the block and an RFC 9293 peer from the open to the end
+of ``TIME_WAIT``, over a link that drops and reorders, at a sequence space of
+8 in which both streams wrap. It starts three ways (the block connects to a
+listening peer, the peer connects to a listening block, both connect at once)
+and lets either host close in any state, so both closing orders and the
+simultaneous close are covered. Every segment that the receiving state could
+not get from a correct peer is an error. It checks that ``SND.UNA`` <=
+``SND.NXT`` <= the highest sequence sent <= the end of the stream, that the
+block never rewinds ``SND.NXT`` and keeps its retransmission frontier inside
+the flight, that each byte is delivered once and in order and the FIN after
+it, that a connection closes or reaches ``FIN_WAIT_2`` or ``TIME_WAIT`` only
+after the peer has every byte and the FIN, and that no state is stuck. Apart
+from the two passive-open rules above, it settled the choices listed under
+Connection states in the interface specification: the SYN-ACK repeated for
+a repeated SYN, the SYN-ACK of a simultaneous open taken as the ACK of our
+SYN, and RST closing ``CLOSING`` and ``LAST_ACK`` but ignored in
+``TIME_WAIT``. Each of the two passive-open rules can be turned off by a
+constant in the model, which then fails within a few thousand states. The
+states model leaves out fast retransmit, windows and congestion control, SACK,
+timestamps and PAWS, retry limits and abort, a second connection on one
+listener, ``TIME_WAIT`` reuse and more than one data byte each way.
 
 Each connection has two timer records, the protocol timer (retransmission,
 persist, keepalive, SYN retry or TIME_WAIT) and the delayed-ACK timer. Only

@@ -444,8 +444,9 @@ the first four bytes of its field). Every entry starts with the same header.
    * - 0x01
      - ``LISTEN``
      - 16: [0] IPv6, [2] timestamps, [3] SACK, [4] ECN, [5] delayed ACK;
-       17: backlog; 18 to 19: local port; 20: receive window scale; 21:
-       congestion algorithm; 22 to 23: MSS
+       17: backlog (1 to 255); 18 to 19: local port; 20: receive window
+       scale; 21: congestion algorithm; 22 to 23: MSS; 32 to 47: local IP
+       address, all zero for any
      - ``CMD``
    * - 0x02
      - ``CONNECT``
@@ -481,7 +482,8 @@ the first four bytes of its field). Every entry starts with the same header.
      - ``RAW_RECV`` when a frame has been written into it
    * - 0x0A
      - ``UNLISTEN``
-     - 18 to 19: local port; 16: [0] IPv6
+     - 16: [0] IPv6; 18 to 19: local port; 32 to 47: local IP address, all
+       zero for any
      - ``CMD``
    * - 0x0B
      - ``CONN_STATS``
@@ -539,6 +541,53 @@ as is a 0x83 entry that follows no first entry.
      - local IP address
    * - 2, 32 to 47
      - peer IP address
+
+``LISTEN`` adds a listener to the listen table, which has ``N_LISTEN``
+entries. A listener is named by its family, local address and local port, and
+a local address of all zeros is the wildcard, which stands for any local
+address of the family. A SYN without ACK that matches no connection goes to
+the listener with its exact local address and port if there is one, and else
+to the wildcard listener of its port. So an exact and a wildcard listener on
+one port can coexist. The queue pair that the ``LISTEN`` was submitted on is
+the listener's accepting queue pair, which gets the completions of its
+passive connections. The backlog is the number of its connections that may be
+in ``SYN_RCVD`` at once. A passive connection is reported on the accepting
+queue pair by a ``STATE`` entry with value 0 = 3 and its new handle when it
+becomes established, and nothing is reported of one that never does. A SYN
+that would exceed the backlog is dropped and counted in counter 15.
+``UNLISTEN`` removes the listener with exactly that
+family, address and port (a wildcard is removed only by a wildcard), and the
+connections it has accepted stay. Both commands complete with ``CMD`` on
+their own queue pair, with handle 0 and both values 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - condition
+     - status
+   * - ``LISTEN``
+     - backlog 0
+     - ``BAD_PARAM``
+   * - ``LISTEN``
+     - a listener with the same family, address and port exists
+     - ``ADDR_IN_USE``
+   * - ``LISTEN``
+     - every entry is taken
+     - ``LISTEN_FULL``
+   * - ``LISTEN``
+     - otherwise, the listener is added
+     - ``OK``
+   * - ``UNLISTEN``
+     - no listener with that family, address and port
+     - ``NOT_LISTENING``
+   * - ``UNLISTEN``
+     - otherwise, the listener is removed
+     - ``OK``
+
+Only the conditions in the first row that applies are checked, and a command
+that fails changes nothing. Listen commands are carried out one at a time, in
+the order they leave dispatch.
 
 ``CONN_STATS`` writes one 64-byte record of the connection's own counters and
 state to host memory. The counters start at 0 when the context is allocated
@@ -680,6 +729,12 @@ written yet.
    * - 0x0C
      - ``BAD_PARAM``
      - a length or field is out of range
+   * - 0x0D
+     - ``ADDR_IN_USE``
+     - a listener with that family, local address and port already exists
+   * - 0x0E
+     - ``NOT_LISTENING``
+     - no listener with that family, local address and port exists
 
 A ``SEND`` that cannot be accepted (unknown connection, wrong state, ring
 full, bad length) completes at once with kind ``SEND`` and its status. A
@@ -826,6 +881,68 @@ and rules are specific to it.
        control segments can overtake waiting data, but never carry a sequence
        number past data that has not been sent. Zero-window probes keep
        ``SND.UNA`` - 1.
+
+Connection states
+~~~~~~~~~~~~~~~~~
+
+Each connection goes through the states of RFC 9293 section 3.3.2, numbered
+as in the ``CONN_STATS`` record. ``LISTEN`` is not a connection state here,
+because a listener is a listen table entry and owns no context. ``OFFLOAD``
+starts a connection in ``ESTABLISHED``, ``CONNECT`` in ``SYN_SENT``, and a SYN
+on a listener in ``SYN_RCVD``. A ``CLOSE`` puts the FIN mark at the end of the
+queued data, and the FIN leaves with the last byte or after it.
+
+The rules below are where the block chooses among what RFC 9293 allows, or
+departs from its text. The rumur model of connection states
+(``model/conn_states.m``) checks them against a lossy, reordering peer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - situation
+     - behaviour
+   * - passive open
+     - The SYN allocates the context in ``SYN_RCVD``. The SYN-ACK is sent
+       once the lookup insert of the new connection is done, so every segment
+       the peer sends in answer finds the connection. A SYN-ACK sent before
+       the insert lets the peer's ACK reach the listener, which answers it
+       with a RST.
+   * - SYN arriving while its connection's insert is in flight
+     - Belongs to that connection and is answered like a repeated SYN in
+       ``SYN_RCVD``. It never allocates a second context.
+   * - repeated SYN in ``SYN_RCVD`` (same sequence number, no ACK)
+     - The SYN-ACK is sent again. A bare ACK, as in RFC 9293, would be
+       dropped by a peer in ``SYN_SENT``.
+   * - SYN without ACK in ``SYN_SENT`` (simultaneous open)
+     - Goes to ``SYN_RCVD`` and sends a SYN-ACK with the connection's ISS.
+   * - SYN-ACK in ``SYN_RCVD`` after a simultaneous open
+     - When its sequence number plus 1 is ``RCV.NXT`` and its ACK is
+       ``SND.NXT``, the connection becomes ``ESTABLISHED`` and nothing is
+       sent. The sequence test of RFC 9293 section 3.10.7.4 would reject it
+       as old.
+   * - ACK for something never sent, in ``SYN_SENT`` or ``SYN_RCVD``
+     - Answered with a RST whose sequence number is the segment's ACK.
+   * - ``CLOSE`` in ``SYN_SENT`` or ``SYN_RCVD``
+     - The FIN mark is kept and the FIN leaves once the connection is
+       established and its data has been sent. ``ABORT`` ends the attempt at
+       once.
+   * - segment outside the receive window, a repeated FIN included
+     - Answered with an ACK, in every synchronized state. This is how
+       ``CLOSE_WAIT``, ``CLOSING``, ``LAST_ACK`` and ``TIME_WAIT`` answer a
+       FIN whose ACK was lost.
+   * - RST
+     - Takes effect only at exactly ``RCV.NXT``. Elsewhere in the window it
+       gets a challenge ACK (RFC 5961). In a passive ``SYN_RCVD`` the
+       context is released without a ``STATE`` entry, because the host never
+       saw the connection. In ``TIME_WAIT`` a RST is ignored (RFC 1337).
+   * - both sides close at once
+     - ``FIN_WAIT_1`` goes to ``CLOSING`` on the peer's FIN and to
+       ``TIME_WAIT`` on the ACK of its own FIN. A RST in ``CLOSING`` or
+       ``LAST_ACK`` closes the connection with status ``RESET``. It comes
+       from a peer whose ``TIME_WAIT`` ended before our FIN's ACK arrived.
+   * - ``TIME_WAIT``
+     - Lasts ``TIME_WAIT`` microseconds from the last FIN received, and the
+       context is then released with a ``STATE`` entry of status ``OK``.
 
 Congestion control
 ~~~~~~~~~~~~~~~~~~
@@ -1056,6 +1173,11 @@ counter 4 and not acknowledged.
      - outcome
    * - TCP for the local address with no connection and no listener
      - answered with a RST (RFC 9293 section 3.10.7.1) unless it is a RST
+   * - TCP with no connection that hits a listener, other than a SYN without
+       ACK
+     - answered with a RST unless it is a RST (RFC 9293 section 3.10.7.2)
+   * - SYN without ACK with no connection that hits a listener
+     - passive open (see Connection states)
    * - exception frame with a raw receive buffer posted
      - written to the buffer, up to the buffer length, and completed with
        ``RAW_RECV`` (value 0 is the whole frame length, so a truncated frame
@@ -1151,6 +1273,12 @@ Ordering where requests meet
    * - ``ABORT`` while a segment of that connection is being received
      - the segment is discarded, and nothing of it reaches any later
        connection on the same context ID
+   * - a segment arriving while a ``LISTEN`` or ``UNLISTEN`` of its port is
+       carried out
+     - order is free: the segment sees the table before or after the change
+   * - a ``LISTEN`` and an ``UNLISTEN`` of one listener on different queue
+       pairs
+     - carried out in the order they leave dispatch, which is free
    * - a posted buffer and data arriving for it in the same cycle
      - bytes beyond the posted space at the moment the segment is processed
        are trimmed

@@ -169,6 +169,83 @@ Design-review cases
    * - L3, a long frame of an aborted connection reaching the reused ID
      - ``abort_long_frame``
 
+Connection state cases
+----------------------
+
+The states model (``model/conn_states.m``) fails in two ways when a rule of
+the passive open is left out, and it settled the other choices listed under
+Connection states in the interface specification. Each becomes a top-level
+test. None of them is written yet, because the active and passive open and
+the closing states other than the FIN after ``CLOSE`` are not built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it shows
+   * - ``passive_open_fast_ack``
+     - a peer that answers the SYN-ACK within a few cycles: its ACK is
+       taken, no RST leaves, and a ``STATE`` entry (value 0 = 3) reaches the
+       accepting queue pair. This is the model's trace with the SYN-ACK sent
+       before the lookup insert is done, where the ACK hits the listener
+   * - ``passive_open_syn_repeat``
+     - the peer's SYN twice, back to back, so the second arrives while the
+       insert is in flight: counter 17 rises by one, and a SYN-ACK with the
+       same ISS answers each SYN. This is the model's trace without the
+       check against inserts in flight, which allocates a second context
+   * - ``syn_rcvd_repeat``
+     - the SYN-ACK lost and the SYN repeated: the same SYN-ACK again, then
+       the open completes
+   * - ``simultaneous_open``
+     - ``CONNECT`` while the peer's SYN for the same tuple crosses ours: a
+       SYN-ACK with our ISS, then ``ESTABLISHED`` on the peer's SYN-ACK with
+       no further segment
+   * - ``simultaneous_close``
+     - ``CLOSE`` on both sides at once: ``CLOSING``, then ``TIME_WAIT``, a
+       repeated FIN in ``TIME_WAIT`` answered by an ACK, a RST in
+       ``TIME_WAIT`` ignored, and the closing ``STATE`` entry after
+       ``TIME_WAIT``
+   * - ``closing_rst``
+     - the ACK of our FIN lost in ``LAST_ACK`` and in ``CLOSING``, and the
+       peer answering our repeated FIN with a RST: the connection closes
+       with ``RESET``
+   * - ``close_before_established``
+     - ``CLOSE`` in ``SYN_SENT`` and in ``SYN_RCVD``: the FIN leaves after
+       the open and after the data
+
+Listen unit tests
+-----------------
+
+The listen table and the listen commands are checked in the unit tests of
+``bmj_lookup`` and ``bmj_conn``, each against its own model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it shows
+   * - ``lookup_random``, ``lookup_collide``, ``lookup_reset``,
+       ``lookup_large``
+     - ``LISTEN`` and ``UNLISTEN`` commands among the inserts and deletes,
+       on exact and wildcard keys of IPv4 and IPv6, filling the table past
+       full. Every answer (``OK``, ``LISTEN_FULL``, ``ADDR_IN_USE``,
+       ``NOT_LISTENING``) and the entry taken or freed is checked against a
+       model of the table, and every lookup's listener against the rule that
+       an exact listener wins over a wildcard one. ``lookup_random`` and
+       ``lookup_large`` require every answer at least once, and
+       ``lookup_random`` wildcard and exact hits
+   * - ``conn_alloc_release``
+     - listen commands mixed with allocations, releases and plain events,
+       then 300 back to back with the completion output stalled 95% of the
+       time: none reaches the pipeline, one at a time reaches the lookup with
+       the host's key, each completes once on its own queue pair with its
+       cookie and opcode and the status that the lookup stand-in's answer
+       maps to, a backlog of 0 completes with ``BAD_PARAM`` without a lookup
+       command, and the completion FIFO never overflows
+   * - ``host_large``, ``host_small``
+     - the dispatcher's decode of ``LISTEN`` and ``UNLISTEN`` entries into
+       the key, options and backlog
+
 Congestion control unit tests
 -----------------------------
 

@@ -130,7 +130,9 @@ enum bmj_status {
   BMJ_ST_DMA_ERROR = 0x09,
   BMJ_ST_RESET = 0x0A,
   BMJ_ST_TIMEOUT = 0x0B,
-  BMJ_ST_BAD_PARAM = 0x0C
+  BMJ_ST_BAD_PARAM = 0x0C,
+  BMJ_ST_ADDR_IN_USE = 0x0D,
+  BMJ_ST_NOT_LISTENING = 0x0E
 };
 
 /* STATE completion values */

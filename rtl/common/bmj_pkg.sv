@@ -191,11 +191,21 @@ package bmj_pkg;
     logic [LISTEN_W-1:0] listen_idx;
   } lookup_cmd_t;
 
+  // Answer of the listen table to LISTEN and UNLISTEN
+  typedef enum logic [1:0] {
+    LS_OK = 2'd0,
+    LS_FULL = 2'd1,
+    LS_IN_USE = 2'd2,
+    LS_NOT_LISTENING = 2'd3
+  } listen_status_e;
+
   typedef struct packed {
     lookup_op_e op;
     logic ok;
     conn_id_t conn;
     inc_t inc;
+    listen_status_e listen_status;
+    logic [LISTEN_W-1:0] listen_idx;
   } lookup_resp_t;
 
   // Template bank: written only by the receive compute (connection part)
@@ -425,7 +435,9 @@ package bmj_pkg;
     ST_DMA_ERROR = 8'h09,
     ST_RESET = 8'h0A,
     ST_TIMEOUT = 8'h0B,
-    ST_BAD_PARAM = 8'h0C
+    ST_BAD_PARAM = 8'h0C,
+    ST_ADDR_IN_USE = 8'h0D,
+    ST_NOT_LISTENING = 8'h0E
   } status_e;
 
   // Completion entry kinds (completion entry byte 0)

@@ -1,4 +1,4 @@
-// Context ID allocation, lookup insert results and the close barrier
+// Context ID allocation, lookup insert results, listen commands and the close barrier
 //
 // IDs come from a free list in a RAM, filled by a sweep after reset. An
 // allocating host event takes the next ID and a pending entry that keeps its
@@ -6,7 +6,8 @@
 // deletes the tuple, broadcasts the barrier and returns the ID once every
 // unit and the delete have answered, one release at a time. The closing STATE
 // entry is written here after the barrier, so the ABORTED entries of the
-// connection's sends and buffers are always ahead of it.
+// connection's sends and buffers are always ahead of it. LISTEN and UNLISTEN
+// stay here and go to the lookup's listen table one at a time.
 module bmj_conn
   import bmj_pkg::*;
 #(
@@ -55,6 +56,13 @@ module bmj_conn
   localparam logic [31:0] STATE_CLOSED = 32'd2;
 
   typedef logic [ID_W-1:0] id_t;
+
+  typedef enum logic [1:0] {
+    LIS_IDLE = 2'd0,
+    LIS_ISSUE = 2'd1,
+    LIS_WAIT = 2'd2,
+    LIS_DONE = 2'd3
+  } listen_state_e;
 
   typedef enum logic [2:0] {
     REL_IDLE = 3'd0,
@@ -150,9 +158,26 @@ module bmj_conn
   // Lookup responses
   logic ins_resp;
   logic del_resp;
+  logic listen_resp;
 
   assign ins_resp = i_lookup_resp_valid && (i_lookup_resp.op == LK_INSERT);
   assign del_resp = i_lookup_resp_valid && (i_lookup_resp.op == LK_DELETE);
+  assign listen_resp = i_lookup_resp_valid &&
+      (i_lookup_resp.op == LK_LISTEN_ADD || i_lookup_resp.op == LK_LISTEN_DEL);
+
+  // Listen commands, one at a time, each holding a completion slot from the
+  // moment it is taken
+  listen_state_e listen_state_r;
+  host_event_t listen_ev_r;
+  status_e listen_status_r;
+  logic listen_busy;
+  logic listen_take;
+  logic listen_issue;
+  logic listen_push;
+  logic [INS_COUNT_W:0] reserved;
+
+  assign listen_busy = (listen_state_r != LIS_IDLE);
+  assign reserved = (INS_COUNT_W + 1)'(waiting_count) + (INS_COUNT_W + 1)'(listen_busy);
 
   always_comb begin
     resp_idx = '0;
@@ -178,7 +203,12 @@ module bmj_conn
     cpl_push_data.kind = CQ_CMD;
     // Command completions carry their opcode in value1
     cpl_push_data.value1 = 32'(OP_OFFLOAD);
-    if (report_push) begin
+    if (listen_push) begin
+      cpl_push_data.status = listen_status_r;
+      cpl_push_data.value1 = 32'(listen_ev_r.op);
+      cpl_push_data.qp = listen_ev_r.qp;
+      cpl_push_data.cookie = listen_ev_r.cookie;
+    end else if (report_push) begin
       cpl_push_data.kind = CQ_STATE;
       cpl_push_data.status = rel_head.status;
       cpl_push_data.qp = rel_head.rel.qp;
@@ -200,7 +230,7 @@ module bmj_conn
     end
   end
 
-  assign cpl_push = ins_resp || no_context || report_push;
+  assign cpl_push = ins_resp || no_context || report_push || listen_push;
 
   bmj_fifo #(
       .WIDTH($bits(cpl_req_t)),
@@ -257,20 +287,25 @@ module bmj_conn
   logic host_take;
   logic cpl_room;
   logic free_empty;
+  logic host_listen;
   host_event_t abort_ev;
 
   assign ev_load = !ev_valid_r || i_ev_ready;
   assign host_alloc = i_host_event.alloc;
+  assign host_listen = (i_host_event.op == OP_LISTEN) || (i_host_event.op == OP_UNLISTEN);
   assign abort_pop = ev_load && abort_valid;
 
-  // Every allocation keeps room for its completion beside one per insert still waiting
-  assign cpl_room = int'(cpl_count) + int'(waiting_count) < CPL_DEPTH;
+  // Every allocation and listen command keeps room for its completion beside
+  // one per insert still waiting and one for a listen command in progress
+  assign cpl_room = int'(cpl_count) + int'(reserved) < CPL_DEPTH;
   assign free_empty = (free_count == '0);
 
   always_comb begin
     host_take = 1'b0;
     if (!init_r && i_host_valid && ev_load && !abort_valid) begin
-      if (!host_alloc) begin
+      if (host_listen) begin
+        host_take = !listen_busy && cpl_room;
+      end else if (!host_alloc) begin
         host_take = 1'b1;
       end else if (free_valid) begin
         host_take = (pend_free != '0) && cpl_room;
@@ -297,7 +332,7 @@ module bmj_conn
     if (!i_rst_n) begin
       ev_valid_r <= 1'b0;
     end else if (ev_load) begin
-      ev_valid_r <= abort_valid || (host_take && !no_context);
+      ev_valid_r <= abort_valid || (host_take && !no_context && !host_listen);
     end
   end
 
@@ -388,24 +423,31 @@ module bmj_conn
   assign rel_waiting = (rel_match & ~pend_failed_r) != '0;
   assign rel_failed  = (rel_match & pend_failed_r) != '0;
 
-  // Lookup commands: inserts first, then the release's delete. A command
-  // offered and not taken stays offered, so the choice is held.
+  // Lookup commands: inserts first, then the release's delete, then a listen
+  // command. A command offered and not taken stays offered, so the choice is held.
   logic sel_del;
+  logic sel_listen;
   logic hold_r;
   logic held_del_r;
+  logic held_listen_r;
 
   assign sel_del = hold_r ? held_del_r : (!ins_q_valid && rel_state_r == REL_DELETE);
+  assign sel_listen = hold_r ? held_listen_r :
+      (!ins_q_valid && rel_state_r != REL_DELETE && listen_state_r == LIS_ISSUE);
   assign del_issue = sel_del && i_lookup_ready;
-  assign ins_q_pop = !sel_del && ins_q_valid && i_lookup_ready;
-  assign o_lookup_valid = sel_del || ins_q_valid;
+  assign listen_issue = sel_listen && i_lookup_ready;
+  assign ins_q_pop = !sel_del && !sel_listen && ins_q_valid && i_lookup_ready;
+  assign o_lookup_valid = sel_del || sel_listen || ins_q_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_r <= 1'b0;
       held_del_r <= 1'b0;
+      held_listen_r <= 1'b0;
     end else begin
       hold_r <= o_lookup_valid && !i_lookup_ready;
       held_del_r <= sel_del;
+      held_listen_r <= sel_listen;
     end
   end
 
@@ -417,6 +459,58 @@ module bmj_conn
       o_lookup_cmd.tuple = rel_head.rel.tuple;
       o_lookup_cmd.conn = rel_head.rel.conn;
       o_lookup_cmd.inc = rel_head.rel.inc;
+    end else if (sel_listen) begin
+      o_lookup_cmd = '0;
+      o_lookup_cmd.op = (listen_ev_r.op == OP_LISTEN) ? LK_LISTEN_ADD : LK_LISTEN_DEL;
+      o_lookup_cmd.tuple = listen_ev_r.offload.tuple;
+    end
+  end
+
+  // Listen command progress; a backlog of 0 is refused without the lookup
+  assign listen_take = host_take && host_listen;
+  assign listen_push = (listen_state_r == LIS_DONE) && !ins_resp && !no_context && !report_push;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      listen_state_r <= LIS_IDLE;
+    end else begin
+      unique case (listen_state_r)
+        LIS_IDLE: begin
+          if (listen_take) begin
+            listen_state_r <= (i_host_event.op == OP_LISTEN && i_host_event.len[7:0] == '0) ?
+                LIS_DONE : LIS_ISSUE;
+          end
+        end
+        LIS_ISSUE: begin
+          if (listen_issue) begin
+            listen_state_r <= LIS_WAIT;
+          end
+        end
+        LIS_WAIT: begin
+          if (listen_resp) begin
+            listen_state_r <= LIS_DONE;
+          end
+        end
+        default: begin
+          if (listen_push) begin
+            listen_state_r <= LIS_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (listen_take) begin
+      listen_ev_r <= i_host_event;
+      listen_status_r <= ST_BAD_PARAM;
+    end else if (listen_resp) begin
+      unique case (i_lookup_resp.listen_status)
+        LS_OK: listen_status_r <= ST_OK;
+        LS_FULL: listen_status_r <= ST_LISTEN_FULL;
+        LS_IN_USE: listen_status_r <= ST_ADDR_IN_USE;
+        default: listen_status_r <= ST_NOT_LISTENING;
+      endcase
     end
   end
 
@@ -462,7 +556,7 @@ module bmj_conn
   // when they have left, so the report also waits for its completion output to
   // drain. The report keeps one entry free beside the reserve of the allocations.
   assign report_push = (rel_state_r == REL_REPORT) && !i_tx_cpl_busy && !ins_resp &&
-      !no_context && (int'(cpl_count) + int'(waiting_count) + 1 < CPL_DEPTH);
+      !no_context && (int'(cpl_count) + int'(reserved) + 1 < CPL_DEPTH);
 
   assign rel_free = (rel_state_r == REL_FREE);
   assign rel_free_id = id_t'(rel_head.rel.conn);
@@ -561,6 +655,12 @@ module bmj_conn
   a_report_after_barrier :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       report_push |-> ((&acks_r) && deleted_r));
+  a_listen_resp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      listen_resp |-> (listen_state_r == LIS_WAIT));
+  a_listen_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      listen_busy |-> (int'(cpl_count) + int'(waiting_count) < CPL_DEPTH));
   a_pend_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_state_r == REL_CHECK |-> $onehot0(
       rel_match

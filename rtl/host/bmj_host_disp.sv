@@ -151,6 +151,23 @@ module bmj_host_disp
     return o;
   endfunction
 
+  // LISTEN and UNLISTEN: the listener's key and options, with the backlog in len
+  function automatic offload_t listen_from(input logic [SQE_W-1:0] e);
+    offload_t o;
+    o = '0;
+    o.tuple.v6 = byte_at(e, 16) [0];
+    o.tuple.local_ip = ip_field(e, 32, byte_at(e, 16) [0]);
+    o.tuple.local_port = le16(e, 18);
+    o.ts_ok = byte_at(e, 16) [2];
+    o.sack_ok = byte_at(e, 16) [3];
+    o.ecn_ok = byte_at(e, 16) [4];
+    o.delack_en = byte_at(e, 16) [5];
+    o.rcv_wscale = byte_at(e, 20) [3:0];
+    o.cc_algo = cc_algo_e'(byte_at(e, 21) [1:0]);
+    o.mss = le16(e, 22);
+    return o;
+  endfunction
+
   function automatic host_event_t event_from(input logic [SQE_W-1:0] e, input qp_id_t qp);
     host_event_t ev;
     ev = '0;
@@ -161,6 +178,10 @@ module bmj_host_disp
     ev.cookie = le64(e, 8);
     ev.addr = le64(e, 16);
     ev.len = le32(e, 24);
+    if (ev.op == OP_LISTEN || ev.op == OP_UNLISTEN) begin
+      ev.offload = listen_from(e);
+      ev.len = 32'(byte_at(e, 17));
+    end
     return ev;
   endfunction
 

@@ -144,8 +144,10 @@ module bmj_lookup
   logic [CAM_INDEX_W-1:0] cam_wr_index;
   logic cam_clr_en;
   logic [CAM_INDEX_W-1:0] cam_clr_index;
-  logic listen_add;
-  logic listen_del;
+  logic listen_cmd_valid;
+  logic listen_cmd_add;
+  logic listen_done;
+  listen_status_e listen_status;
   logic [LISTEN_W-1:0] listen_index;
   logic listen_hit;
   logic [LISTEN_W-1:0] listen_hit_index;
@@ -363,21 +365,22 @@ module bmj_lookup
   bmj_lookup_listen #(
       .N_LISTEN(N_LISTEN)
   ) u_listen (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_key   (s2_key_r),
-      .o_hit   (listen_hit),
-      .o_index (listen_hit_index),
-      .i_add_en(listen_add),
-      .i_del_en(listen_del),
-      .i_index (listen_index),
-      .i_entry (eng_key)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_key       (s2_key_r),
+      .o_hit       (listen_hit),
+      .o_index     (listen_hit_index),
+      .i_cmd_valid (listen_cmd_valid),
+      .i_cmd_add   (listen_cmd_add),
+      .i_cmd_key   (eng_key),
+      .o_cmd_done  (listen_done),
+      .o_cmd_status(listen_status),
+      .o_cmd_index (listen_index)
   );
 
   // Insert and delete engine
   bmj_lookup_engine #(
       .INDEX_W   (INDEX_W),
-      .N_LISTEN  (N_LISTEN),
       .KICK_LIMIT(KICK_LIMIT),
       .WAY_SEEDS (WAY_SEEDS)
   ) u_engine (
@@ -415,9 +418,11 @@ module bmj_lookup
       .o_stash_valid   (stash_valid),
       .o_key_conn      (eng_key_conn),
       .o_key_inc       (eng_key_inc),
-      .o_listen_add    (listen_add),
-      .o_listen_del    (listen_del),
-      .o_listen_index  (listen_index)
+      .o_listen_valid  (listen_cmd_valid),
+      .o_listen_add    (listen_cmd_add),
+      .i_listen_done   (listen_done),
+      .i_listen_status (listen_status),
+      .i_listen_index  (listen_index)
   );
 
   // Checks

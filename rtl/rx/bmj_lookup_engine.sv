@@ -9,7 +9,6 @@ module bmj_lookup_engine
   import bmj_pkg::*;
 #(
     parameter int INDEX_W = 12,
-    parameter int N_LISTEN = 64,
     parameter int KICK_LIMIT = 16,
     parameter logic [CUCKOO_WAYS-1:0][31:0] WAY_SEEDS = '0,
     localparam int CAM_INDEX_W = width_of(CAM_DEPTH)
@@ -57,9 +56,11 @@ module bmj_lookup_engine
     output inc_t     o_key_inc,
 
     // Listen table
-    output logic                o_listen_add,
-    output logic                o_listen_del,
-    output logic [LISTEN_W-1:0] o_listen_index
+    output logic                           o_listen_valid,
+    output logic                           o_listen_add,
+    input  logic                           i_listen_done,
+    input  listen_status_e                 i_listen_status,
+    input  logic           [LISTEN_W-1:0] i_listen_index
 );
 
   localparam int WAY_W = width_of(CUCKOO_WAYS);
@@ -68,6 +69,7 @@ module bmj_lookup_engine
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_LISTEN,
+    ST_LISTEN_WAIT,
     ST_HASH,
     ST_READ,
     ST_WAIT,
@@ -81,7 +83,6 @@ module bmj_lookup_engine
   lookup_op_e op_r;
   conn_id_t cmd_conn_r;
   inc_t cmd_inc_r;
-  logic [LISTEN_W-1:0] listen_index_r;
 
   tuple_t key_r;
   conn_id_t key_conn_r;
@@ -233,12 +234,13 @@ module bmj_lookup_engine
   assign o_cam_clr_en = cam_delete;
   assign o_cam_clr_index = i_cam_index;
 
-  // Listen table
-  assign o_listen_add = (state_r == ST_LISTEN) && (op_r == LK_LISTEN_ADD)
-      && (int'(listen_index_r) < N_LISTEN);
-  assign o_listen_del = (state_r == ST_LISTEN) && (op_r == LK_LISTEN_DEL)
-      && (int'(listen_index_r) < N_LISTEN);
-  assign o_listen_index = listen_index_r;
+  // Listen table, which answers in the cycle after the command and changes at
+  // the edge that raises the response
+  logic listen_answer;
+
+  assign o_listen_valid = (state_r == ST_LISTEN);
+  assign o_listen_add = (op_r == LK_LISTEN_ADD);
+  assign listen_answer = (state_r == ST_LISTEN_WAIT) && i_listen_done;
 
   // State
   always_comb begin
@@ -249,7 +251,12 @@ module bmj_lookup_engine
           state_nxt = (i_cmd.op == LK_INSERT || i_cmd.op == LK_DELETE) ? ST_HASH : ST_LISTEN;
         end
       end
-      ST_LISTEN: state_nxt = ST_IDLE;
+      ST_LISTEN: state_nxt = ST_LISTEN_WAIT;
+      ST_LISTEN_WAIT: begin
+        if (i_listen_done) begin
+          state_nxt = ST_IDLE;
+        end
+      end
       ST_HASH:   state_nxt = ST_READ;
       ST_READ: begin
         if (o_rd_en) begin
@@ -272,7 +279,7 @@ module bmj_lookup_engine
       resp_valid_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
-      resp_valid_r <= done || (state_r == ST_LISTEN);
+      resp_valid_r <= done || listen_answer;
       if (cmd_fire) begin
         kicks_r <= '0;
       end else if (kick) begin
@@ -293,7 +300,6 @@ module bmj_lookup_engine
       op_r <= i_cmd.op;
       cmd_conn_r <= i_cmd.conn;
       cmd_inc_r <= i_cmd.inc;
-      listen_index_r <= i_cmd.listen_idx;
       key_r <= i_cmd.tuple;
       key_conn_r <= i_cmd.conn;
       key_inc_r <= i_cmd.inc;
@@ -306,11 +312,13 @@ module bmj_lookup_engine
 
   // Response
   always_ff @(posedge i_clk) begin
-    if (done || state_r == ST_LISTEN) begin
-      resp_r.op   <= op_r;
-      resp_r.ok   <= (state_r == ST_LISTEN) ? (int'(listen_index_r) < N_LISTEN) : ok;
+    if (done || listen_answer) begin
+      resp_r.op <= op_r;
+      resp_r.ok <= listen_answer ? (i_listen_status == LS_OK) : ok;
       resp_r.conn <= cmd_conn_r;
-      resp_r.inc  <= cmd_inc_r;
+      resp_r.inc <= cmd_inc_r;
+      resp_r.listen_status <= listen_answer ? i_listen_status : LS_OK;
+      resp_r.listen_idx <= listen_answer ? i_listen_index : '0;
     end
   end
 
@@ -355,9 +363,13 @@ module bmj_lookup_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_en |-> !i_port_busy);
   a_stash_in_insert :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stash_valid_r |-> (op_r == LK_INSERT) && (state_r != ST_IDLE) && (state_r != ST_LISTEN));
+      stash_valid_r |-> (op_r == LK_INSERT) && (state_r != ST_IDLE) && (state_r != ST_LISTEN) &&
+      (state_r != ST_LISTEN_WAIT));
   a_stash_after_kick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stash_valid_r |-> (kicks_r != '0));
+  a_listen_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_listen_done |-> (state_r == ST_LISTEN_WAIT));
   a_kick_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(kicks_r) <= KICK_LIMIT);
   a_cam_reserved :

@@ -1,9 +1,10 @@
-// Testbench for bmj_conn: free list sweep, allocation, insert results and the close barrier
+// Testbench for bmj_conn: free list sweep, allocation, insert results, listen commands and the close barrier
 module tb_conn;
   import bmj_pkg::*;
 
   localparam int N_CONN = 16;
   localparam int WATCHDOG_CYCLES = 200000;
+  localparam int LISTEN_CAP = 4;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -77,7 +78,15 @@ module tb_conn;
     qp_id_t qp;
     int conn;
     inc_t inc;
+    opcode_e op;
   } exp_cpl_t;
+
+  // Listener key as the listen table sees it
+  typedef struct packed {
+    logic v6;
+    ip_addr_t local_ip;
+    logic [15:0] local_port;
+  } listen_key_t;
 
   typedef struct {
     longint at;
@@ -142,6 +151,10 @@ module tb_conn;
   int ev_ready_pct;
   int cpl_ready_pct;
   int lookup_ready_pct;
+  host_event_t listen_expect[$];
+  bit listen_table[listen_key_t];
+  int listen_status_seen[status_e];
+  int listen_outstanding;
 
   function automatic void fail(input string msg);
     $display("ERROR at cycle %0d: %s", cycle, msg);
@@ -174,6 +187,35 @@ module tb_conn;
     host_q.push_back(h);
   endtask
 
+  // LISTEN or UNLISTEN on a small key set, so every answer comes up
+  task automatic queue_listen(input bit add, input int backlog);
+    host_event_t h;
+    h = '0;
+    h.op = add ? OP_LISTEN : OP_UNLISTEN;
+    h.qp = qp_id_t'($urandom_range(0, 63));
+    h.cookie = 64'(next_cookie);
+    h.conn = conn_id_t'($urandom);
+    h.offload.tuple.v6 = 1'($urandom_range(0, 1));
+    case ($urandom_range(0, 2))
+      0: h.offload.tuple.local_ip = '0;
+      1: h.offload.tuple.local_ip = 128'h0a00_0001;
+      default: h.offload.tuple.local_ip = 128'hfd00_0000_0000_0000_0000_0000_0000_0001;
+    endcase
+    h.offload.tuple.local_port = ($urandom_range(0, 1) == 0) ? 16'd80 : 16'd443;
+    h.len = 32'(backlog);
+    if (add && backlog == 0) begin
+      exp_cpl[next_cookie] = '{CQ_CMD, ST_BAD_PARAM, h.qp, 0, '0, h.op};
+    end else begin
+      listen_expect.push_back(h);
+    end
+    next_cookie++;
+    host_q.push_back(h);
+  endtask
+
+  function automatic bit is_listen(input opcode_e op);
+    return op == OP_LISTEN || op == OP_UNLISTEN;
+  endfunction
+
   task automatic queue_plain(input int conn);
     host_event_t h;
     h = '0;
@@ -192,7 +234,9 @@ module tb_conn;
     end else begin
       if (host_valid && host_ready) begin
         if (!init_done) fail("host event taken before init done");
-        if (!(host_q[0].alloc && expect_no_context)) fwd_q.push_back(host_q[0]);
+        if (!(host_q[0].alloc && expect_no_context) && !is_listen(host_q[0].op)) begin
+          fwd_q.push_back(host_q[0]);
+        end
         void'(host_q.pop_front());
       end
       host_valid <= (host_q.size() != 0);
@@ -205,6 +249,7 @@ module tb_conn;
     host_event_t h;
     timed_ins_t  ti;
     if (rst_n && ev_valid && ev_ready) begin
+      if (is_listen(ev.op)) fail("listen command passed to the pipeline");
       if (ev.op == OP_ABORT && ev.silent) begin
         if (!conn_fail.exists(int'(ev.conn)) || ev.inc != conn_inc[int'(ev.conn)]) begin
           fail($sformatf("unexpected silent abort for %0d", ev.conn));
@@ -240,7 +285,8 @@ module tb_conn;
               fail_plan[longint'(ev.cookie)] ? ST_TUPLE_IN_USE : ST_OK,
               ev.qp,
               int'(ev.conn),
-              conn_inc[int'(ev.conn)]
+              conn_inc[int'(ev.conn)],
+              ev.op
           };
           if (fail_plan[longint'(ev.cookie)]) begin
             conn_fail[int'(ev.conn)] = 1'b1;
@@ -262,12 +308,58 @@ module tb_conn;
     end
   end
 
+  // Listen table stand-in with room for LISTEN_CAP listeners. Its answer
+  // sets the completion expected from the command.
+  function automatic lookup_resp_t listen_answer(input lookup_cmd_t c);
+    lookup_resp_t r;
+    host_event_t h;
+    listen_key_t k;
+    status_e st;
+    if (listen_expect.size() == 0) fail("listen command that the host never sent");
+    if (listen_outstanding != 0) fail("second listen command before the first was answered");
+    h = listen_expect.pop_front();
+    if (c.op != (h.op == OP_LISTEN ? LK_LISTEN_ADD : LK_LISTEN_DEL)) fail("listen command kind");
+    if (c.tuple.v6 != h.offload.tuple.v6 || c.tuple.local_ip != h.offload.tuple.local_ip ||
+        c.tuple.local_port != h.offload.tuple.local_port) begin
+      fail("listen command with another key");
+    end
+    k = '{c.tuple.v6, c.tuple.local_ip, c.tuple.local_port};
+    r = '0;
+    r.op = c.op;
+    if (c.op == LK_LISTEN_ADD) begin
+      if (listen_table.exists(k)) begin
+        r.listen_status = LS_IN_USE;
+        st = ST_ADDR_IN_USE;
+      end else if (listen_table.size() == LISTEN_CAP) begin
+        r.listen_status = LS_FULL;
+        st = ST_LISTEN_FULL;
+      end else begin
+        r.listen_status = LS_OK;
+        st = ST_OK;
+        listen_table[k] = 1'b1;
+      end
+    end else if (listen_table.exists(k)) begin
+      r.listen_status = LS_OK;
+      st = ST_OK;
+      listen_table.delete(k);
+    end else begin
+      r.listen_status = LS_NOT_LISTENING;
+      st = ST_NOT_LISTENING;
+    end
+    r.ok = (r.listen_status == LS_OK);
+    r.listen_idx = LISTEN_W'($urandom);
+    exp_cpl[longint'(h.cookie)] = '{CQ_CMD, st, h.qp, 0, '0, h.op};
+    listen_outstanding++;
+    return r;
+  endfunction
+
   // Lookup model: answers every command after a delay, in order
   always @(posedge clk) begin
     timed_resp_t tr;
     lookup_resp_valid <= 1'b0;
     if (rst_n && lookup_valid && lookup_ready) begin
       tr.at = (resp_q.size() != 0 ? resp_q[$].at : cycle) + $urandom_range(1, 12);
+      tr.resp = '0;
       tr.resp.op = lookup_cmd.op;
       tr.resp.conn = lookup_cmd.conn;
       tr.resp.inc = lookup_cmd.inc;
@@ -281,7 +373,7 @@ module tb_conn;
           fail("delete with the wrong tuple");
         end
       end else begin
-        fail("unexpected lookup command");
+        tr.resp = listen_answer(lookup_cmd);
       end
       resp_q.push_back(tr);
     end
@@ -290,6 +382,7 @@ module tb_conn;
       lookup_resp_valid <= 1'b1;
       lookup_resp <= tr.resp;
       if (tr.resp.op == LK_DELETE) delete_done[int'(tr.resp.conn)] = 1'b1;
+      if (tr.resp.op == LK_LISTEN_ADD || tr.resp.op == LK_LISTEN_DEL) listen_outstanding--;
     end
     lookup_ready <= $urandom_range(0, 99) < lookup_ready_pct;
   end
@@ -430,9 +523,12 @@ module tb_conn;
       if (!exp_cpl.exists(longint'(cpl.cookie))) fail("unexpected completion");
       e = exp_cpl[longint'(cpl.cookie)];
       if (cpl.kind != e.kind || cpl.status != e.status || cpl.qp != e.qp ||
+          cpl.value1 != 32'(e.op) || cpl.value0 != 0 ||
           (e.status != ST_NO_CONTEXT && (int'(cpl.conn) != e.conn || cpl.inc != e.inc))) begin
-        fail($sformatf("completion %0d status %0d", cpl.cookie, cpl.status));
+        fail($sformatf("completion %0d status %0d, expected %0d", cpl.cookie, cpl.status,
+                       e.status));
       end
+      if (is_listen(e.op)) listen_status_seen[e.status]++;
       if (e.status == ST_NO_CONTEXT) no_context_seen++;
       if (e.status == ST_TUPLE_IN_USE) failed_inserts++;
       exp_cpl.delete(longint'(cpl.cookie));
@@ -452,6 +548,7 @@ module tb_conn;
     int n;
     n = 0;
     while ((host_q.size() != 0 || fwd_q.size() != 0 || ins_q.size() != 0 || resp_q.size() != 0 ||
+            listen_expect.size() != 0 ||
             rel_q.size() != 0 || exp_cpl.size() != 0 || exp_report.size() != 0 ||
             barrier_conn >= 0) && n < limit) begin
       @(posedge clk);
@@ -501,6 +598,7 @@ module tb_conn;
     passed_through = 0;
     expect_no_context = 1'b0;
     for (int u = 0; u < 4; u++) ack_at[u] = -1;
+    listen_outstanding = 0;
     ev_ready_pct = 70;
     cpl_ready_pct = 60;
     lookup_ready_pct = 60;
@@ -533,7 +631,7 @@ module tb_conn;
     next_cookie = 1000;
     expect_no_context = 1'b1;
     queue_offload(1'b0);
-    exp_cpl[1000] = '{CQ_CMD, ST_NO_CONTEXT, host_q[0].qp, 0, '0};
+    exp_cpl[1000] = '{CQ_CMD, ST_NO_CONTEXT, host_q[0].qp, 0, '0, OP_OFFLOAD};
     wait_quiet(5000);
     expect_no_context = 1'b0;
     if (no_context_seen != 1) fail("no ST_NO_CONTEXT completion");
@@ -550,14 +648,25 @@ module tb_conn;
       for (int i = 0; i < N_CONN; i++) begin
         queue_offload($urandom_range(0, 5) == 0);
         if ($urandom_range(0, 1) == 0) queue_plain($urandom_range(0, N_CONN - 1));
+        if ($urandom_range(0, 1) == 0) queue_listen($urandom_range(0, 2) != 0, $urandom_range(0, 3));
       end
       cpl_ready_pct = 10 + round * 40;
       wait_quiet(50000);
       if (allocated != N_CONN) fail($sformatf("round %0d: %0d IDs allocated", round, allocated));
     end
 
+    // Listen commands alone, back to back, with the completion output mostly stalled
+    cpl_ready_pct = 5;
+    for (int i = 0; i < 300; i++) queue_listen($urandom_range(0, 2) != 0, $urandom_range(0, 8));
+    wait_quiet(100000);
+
     $display("%0d releases, %0d failed inserts, %0d closing STATE entries, %0d passed through",
              released, failed_inserts, reports_seen, passed_through);
+    $display("listen answers: OK %0d, LISTEN_FULL %0d, ADDR_IN_USE %0d, NOT_LISTENING %0d, BAD_PARAM %0d",
+             listen_status_seen[ST_OK], listen_status_seen[ST_LISTEN_FULL],
+             listen_status_seen[ST_ADDR_IN_USE], listen_status_seen[ST_NOT_LISTENING],
+             listen_status_seen[ST_BAD_PARAM]);
+    if (listen_status_seen.size() != 5) fail("listen answers too little exercised");
     if (released < 2 * N_CONN || failed_inserts == 0) fail("too little exercised");
     if (reports_seen < 2 * N_CONN || passed_through == 0) fail("closing reports too little exercised");
     $display("TEST PASSED");

@@ -463,6 +463,19 @@ module tb_host
     x.cookie = le(e, 8, 8);
     x.addr = le(e, 16, 8);
     x.len = 32'(le(e, 24, 4));
+    if (x.op == OP_LISTEN || x.op == OP_UNLISTEN) begin
+      x.len = 32'(e[17]);
+      x.offload.tuple.v6 = e[16][0];
+      x.offload.tuple.local_ip = e[16][0] ? be(e, 32, 16) : {96'd0, be(e, 32, 4) [31:0]};
+      x.offload.tuple.local_port = 16'(le(e, 18, 2));
+      x.offload.ts_ok = e[16][2];
+      x.offload.sack_ok = e[16][3];
+      x.offload.ecn_ok = e[16][4];
+      x.offload.delack_en = e[16][5];
+      x.offload.rcv_wscale = e[20][3:0];
+      x.offload.cc_algo = cc_algo_e'(e[21][1:0]);
+      x.offload.mss = 16'(le(e, 22, 2));
+    end
     return x;
   endfunction
 

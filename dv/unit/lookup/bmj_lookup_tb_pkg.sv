@@ -104,6 +104,8 @@ package bmj_lookup_tb_pkg;
     int n_lookups;
     int n_hits;
     int n_listen_hits;
+    int n_listen_status[4];
+    int n_wild_hits;
     int n_inserts_ok;
     int n_inserts_fail;
     int n_deletes_ok;
@@ -264,13 +266,17 @@ package bmj_lookup_tb_pkg;
         r.owner = ref_map[key];
         return r;
       end
+      // An exact listener first, then a wildcard one, lowest index within each
       t = key;
-      for (int i = 0; i < N_LISTEN; i++) begin
-        if (listen_valid[i] && listen_key[i].v6 == t.v6 && listen_key[i].local_ip == t.local_ip
-            && listen_key[i].local_port == t.local_port) begin
-          r.listen_hit = 1'b1;
-          r.listen_idx = i;
-          return r;
+      for (int pass = 0; pass < 2; pass++) begin
+        for (int i = 0; i < N_LISTEN; i++) begin
+          if (listen_valid[i] && listen_key[i].v6 == t.v6 && listen_key[i].local_port == t.local_port
+              && (pass == 0 ? (listen_key[i].local_ip != '0 && listen_key[i].local_ip == t.local_ip)
+                            : (listen_key[i].local_ip == '0))) begin
+            r.listen_hit = 1'b1;
+            r.listen_idx = i;
+            return r;
+          end
         end
       end
       return r;
@@ -336,15 +342,56 @@ package bmj_lookup_tb_pkg;
           end
         end
         default: begin
-          want_ok = int'(inflight_cmd.listen_idx) < N_LISTEN;
-          if (resp.ok != want_ok) error($sformatf("listen ok %0d, expected %0d", resp.ok, want_ok));
-          if (want_ok) begin
-            listen_valid[inflight_cmd.listen_idx] = (inflight_cmd.op == LK_LISTEN_ADD);
-            listen_key[inflight_cmd.listen_idx]   = inflight_cmd.tuple;
-          end
+          take_listen_response(resp);
         end
       endcase
       inflight = 1'b0;
+    endfunction
+
+    // Listen table: a LISTEN takes the lowest free entry unless the same
+    // family, address and port is listening or the table is full; an UNLISTEN
+    // needs exactly that listener
+    function void take_listen_response(lookup_resp_t resp);
+      tuple_t t;
+      int same;
+      int free;
+      listen_status_e want;
+      t = inflight_cmd.tuple;
+      same = -1;
+      free = -1;
+      for (int i = N_LISTEN - 1; i >= 0; i--) begin
+        if (listen_valid[i] && listen_key[i].v6 == t.v6 && listen_key[i].local_ip == t.local_ip
+            && listen_key[i].local_port == t.local_port) begin
+          same = i;
+        end
+        if (!listen_valid[i]) free = i;
+      end
+      if (inflight_cmd.op == LK_LISTEN_ADD) begin
+        want = (same >= 0) ? LS_IN_USE : (free < 0) ? LS_FULL : LS_OK;
+      end else begin
+        want = (same >= 0) ? LS_OK : LS_NOT_LISTENING;
+      end
+      if (resp.listen_status != want || resp.ok != (want == LS_OK)) begin
+        error($sformatf("listen op %0d status %0d ok %0d, expected %0d", inflight_cmd.op,
+                        resp.listen_status, resp.ok, want));
+      end
+      n_listen_status[want]++;
+      if (want != LS_OK) return;
+      if (inflight_cmd.op == LK_LISTEN_ADD) begin
+        if (int'(resp.listen_idx) != free) begin
+          error($sformatf("listener added at %0d, expected %0d", resp.listen_idx, free));
+        end
+        listen_valid[free] = 1'b1;
+        listen_key[free] = '0;
+        listen_key[free].v6 = t.v6;
+        listen_key[free].local_ip = t.local_ip;
+        listen_key[free].local_port = t.local_port;
+      end else begin
+        if (int'(resp.listen_idx) != same) begin
+          error($sformatf("listener removed at %0d, expected %0d", resp.listen_idx, same));
+        end
+        listen_valid[same] = 1'b0;
+      end
     endfunction
 
     // Expectation of a lookup, taken in its stage 2. A key whose insert is still
@@ -411,7 +458,10 @@ package bmj_lookup_tb_pkg;
       end
       n_lookups++;
       if (e.hit) n_hits++;
-      if (e.listen_hit) n_listen_hits++;
+      if (e.listen_hit) begin
+        n_listen_hits++;
+        if (p.want.listen_hit && listen_key[p.want.listen_idx].local_ip == '0) n_wild_hits++;
+      end
       if (p.sweep) sweep_outstanding--;
     endfunction
 
@@ -429,7 +479,7 @@ package bmj_lookup_tb_pkg;
         idx = $urandom_range(N_LISTEN - 1);
         if (listen_valid[idx]) begin
           t = rand_tuple(listen_key[idx].v6);
-          t.local_ip = listen_key[idx].local_ip;
+          if (listen_key[idx].local_ip != '0) t.local_ip = listen_key[idx].local_ip;
           t.local_port = listen_key[idx].local_port;
           return t;
         end
@@ -604,19 +654,31 @@ package bmj_lookup_tb_pkg;
       send(make_cmd(LK_DELETE, key, owner, 0));
     endtask
 
-    task listen_cmd(bit add, int idx);
+    // Listener keys: a quarter are wildcards, most use the common ports, and
+    // an UNLISTEN usually names a listener that exists
+    function tuple_t listen_tuple(bit existing);
       tuple_t t;
-      t = rand_tuple(1'($urandom_range(1)));
-      t.local_port = LISTEN_PORTS[$urandom_range(7)];
-      send(make_cmd(add ? LK_LISTEN_ADD : LK_LISTEN_DEL, t, rand_owner(), idx));
-    endtask
-
-    function int listen_index();
-      if (N_LISTEN < LISTEN_SLOTS && $urandom_range(7) == 0) begin
-        return $urandom_range(LISTEN_SLOTS - 1, N_LISTEN);
+      int idx;
+      idx = $urandom_range(N_LISTEN - 1);
+      if (existing && listen_valid[idx]) begin
+        t = rand_tuple(listen_key[idx].v6);
+        t.local_ip = listen_key[idx].local_ip;
+        t.local_port = listen_key[idx].local_port;
+        return t;
       end
-      return $urandom_range(N_LISTEN - 1);
+      t = rand_tuple(1'($urandom_range(1)));
+      if ($urandom_range(3) == 0) t.local_ip = '0;
+      t.local_port = ($urandom_range(3) == 0) ? 16'(rand32()) : LISTEN_PORTS[$urandom_range(7)];
+      return t;
     endfunction
+
+    task listen_cmd(bit add, bit fresh = 1'b0);
+      tuple_t t;
+      t = listen_tuple(!add || $urandom_range(7) == 0);
+      if (fresh) t.local_port = 16'(rand32());
+      send(make_cmd(add ? LK_LISTEN_ADD : LK_LISTEN_DEL, t, rand_owner(), $urandom_range(
+                    LISTEN_SLOTS - 1)));
+    endtask
 
     task sweep_all();
       int t;
@@ -667,9 +729,9 @@ package bmj_lookup_tb_pkg;
         key = ($urandom_range(1) == 0) ? pick_universe() : rand_tuple(1'($urandom_range(1)));
         send(make_cmd(LK_DELETE, key, rand_owner(), 0));
       end else if (r < 96) begin
-        listen_cmd(1'b1, listen_index());
+        listen_cmd(1'b1);
       end else begin
-        listen_cmd(1'b0, listen_index());
+        listen_cmd(1'b0);
       end
     endtask
 
@@ -689,12 +751,10 @@ package bmj_lookup_tb_pkg;
       drain();
     endtask
 
+    // Fill the listen table past full, then free some entries again
     task listen_setup();
-      for (int i = 0; i < N_LISTEN; i++) begin
-        if ($urandom_range(3) != 0) listen_cmd(1'b1, i);
-      end
-      listen_cmd(1'b1, listen_index());
-      listen_cmd(1'b0, listen_index());
+      for (int i = 0; i < N_LISTEN + 8; i++) listen_cmd(1'b1, $urandom_range(1));
+      for (int i = 0; i < N_LISTEN / 4; i++) listen_cmd(1'b0);
       drain();
     endtask
 
@@ -869,6 +929,9 @@ package bmj_lookup_tb_pkg;
                n_hits, n_listen_hits, n_stash_hits, n_cam_hits);
       $display("inserts ok %0d failed %0d, deletes ok %0d failed %0d, kicks %0d, CAM writes %0d",
                n_inserts_ok, n_inserts_fail, n_deletes_ok, n_deletes_fail, n_kicks, n_cam_writes);
+      $display("listen answers ok %0d full %0d in use %0d not listening %0d, wildcard hits %0d",
+               n_listen_status[LS_OK], n_listen_status[LS_FULL], n_listen_status[LS_IN_USE],
+               n_listen_status[LS_NOT_LISTENING], n_wild_hits);
       $display("resets %0d, present at end %0d, cycles %0d", n_resets, present.size(), cycle);
     endfunction
 
@@ -898,6 +961,8 @@ package bmj_lookup_tb_pkg;
           delete_all();
           sweep_all();
           require(n_listen_hits > 0 && n_hits > 0, "hits and listen hits");
+          foreach (n_listen_status[i]) require(n_listen_status[i] > 0, "every listen status");
+          require(n_wild_hits > 0 && n_wild_hits < n_listen_hits, "wildcard and exact listen hits");
           require(n_inserts_fail > 0 && n_cam_writes >= CAM_DEPTH, "full table and CAM");
         end
         "collide": begin
@@ -933,6 +998,7 @@ package bmj_lookup_tb_pkg;
           delete_all();
           sweep_all();
           require(n_stash_hits > 0 && n_cam_hits > 0 && n_inserts_fail > 0, "collisions");
+          foreach (n_listen_status[i]) require(n_listen_status[i] > 0, "every listen status");
         end
         default: error($sformatf("unknown test %s", test));
       endcase

@@ -1,6 +1,6 @@
 # bmj_lookup testbench
 
-The testbench drives bmj_lookup with lookups at the full rate of one key every two cycles while it issues inserts, deletes and listen commands, and checks every result against a reference model. The model is a SystemVerilog associative array from tuple to connection and incarnation, plus the listen table. Each command's response is checked against the model and then applied to it in the cycle of o_resp_valid.
+The testbench drives bmj_lookup with lookups at the full rate of one key every two cycles while it issues inserts, deletes and listen commands, and checks every result against a reference model. The model is a SystemVerilog associative array from tuple to connection and incarnation, plus the listen table. Each command's response is checked against the model and then applied to it in the cycle of o_resp_valid. For LISTEN the model expects the lowest free entry, ADDR_IN_USE for a key that is already listening and LISTEN_FULL for a full table, and for UNLISTEN the entry with exactly that key or NOT_LISTENING. A lookup with no connection expects the lowest exact listener of its family, address and port, else the lowest wildcard listener (address zero) of its family and port.
 
 A lookup issued in cycle v is expected to see every command whose response came in cycle v + 2 or earlier, and none that came later. The one exception is a key whose insert is still running when the lookup passes stage 2. A kick may already have placed that key in a way, so a hit with the new owner is accepted as well as a miss. Every other key must be found exactly, including keys that the engine is moving through the stash.
 
