@@ -58,10 +58,10 @@ module bmj_conn
   typedef logic [ID_W-1:0] id_t;
 
   typedef enum logic [1:0] {
-    LIS_IDLE = 2'd0,
+    LIS_IDLE  = 2'd0,
     LIS_ISSUE = 2'd1,
-    LIS_WAIT = 2'd2,
-    LIS_DONE = 2'd3
+    LIS_WAIT  = 2'd2,
+    LIS_DONE  = 2'd3
   } listen_state_e;
 
   typedef enum logic [2:0] {

@@ -56,10 +56,10 @@ module bmj_lookup_engine
     output inc_t     o_key_inc,
 
     // Listen table
-    output logic                           o_listen_valid,
-    output logic                           o_listen_add,
-    input  logic                           i_listen_done,
-    input  listen_status_e                 i_listen_status,
+    output logic                          o_listen_valid,
+    output logic                          o_listen_add,
+    input  logic                          i_listen_done,
+    input  listen_status_e                i_listen_status,
     input  logic           [LISTEN_W-1:0] i_listen_index
 );
 
@@ -239,8 +239,8 @@ module bmj_lookup_engine
   logic listen_answer;
 
   assign o_listen_valid = (state_r == ST_LISTEN);
-  assign o_listen_add = (op_r == LK_LISTEN_ADD);
-  assign listen_answer = (state_r == ST_LISTEN_WAIT) && i_listen_done;
+  assign o_listen_add   = (op_r == LK_LISTEN_ADD);
+  assign listen_answer  = (state_r == ST_LISTEN_WAIT) && i_listen_done;
 
   // State
   always_comb begin

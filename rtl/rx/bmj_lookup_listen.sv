@@ -17,11 +17,11 @@ module bmj_lookup_listen
     output logic                  o_hit,
     output logic   [LISTEN_W-1:0] o_index,
 
-    input  logic                           i_cmd_valid,
-    input  logic                           i_cmd_add,
-    input  tuple_t                         i_cmd_key,
-    output logic                           o_cmd_done,
-    output listen_status_e                 o_cmd_status,
+    input  logic                          i_cmd_valid,
+    input  logic                          i_cmd_add,
+    input  tuple_t                        i_cmd_key,
+    output logic                          o_cmd_done,
+    output listen_status_e                o_cmd_status,
     output logic           [LISTEN_W-1:0] o_cmd_index
 );
 
@@ -146,14 +146,14 @@ module bmj_lookup_listen
 
   always_ff @(posedge i_clk) begin
     if (add_en) begin
-      key_r[cmd_index[INDEX_W-1:0]]  <= cmd_key_r;
+      key_r[cmd_index[INDEX_W-1:0]] <= cmd_key_r;
       any_addr_r[cmd_index[INDEX_W-1:0]] <= (cmd_key_r.local_ip == '0);
     end
   end
 
-  assign o_cmd_done = cmd_valid_r;
+  assign o_cmd_done   = cmd_valid_r;
   assign o_cmd_status = cmd_status;
-  assign o_cmd_index = cmd_index;
+  assign o_cmd_index  = cmd_index;
 
   // Checks
 `ifndef SYNTHESIS
