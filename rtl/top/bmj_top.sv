@@ -594,15 +594,18 @@ module bmj_top
       .o_barrier_ack  (barrier_ack.timer)
   );
 
-  // Next paced booking and raw frame bookings, for the output gate once the
-  // transmit mux takes them
+  // Next paced booking and raw frame bookings, between the scheduler and the
+  // transmit mux. A raw frame's departure is not needed, because the gate
+  // lets it go whenever it ends before the next paced booking.
   logic next_resv_valid;
   logic [39:0] next_resv_ns;
+  logic raw_book_valid;
+  logic [15:0] raw_book_len;
   logic raw_book_ready;
   logic [39:0] raw_book_depart_ns;
-  logic unused_next_resv;
+  logic unused_raw_book_depart;
 
-  assign unused_next_resv = ^{next_resv_valid, next_resv_ns, raw_book_ready, raw_book_depart_ns};
+  assign unused_raw_book_depart = ^raw_book_depart_ns;
 
   bmj_tx_sched #(
       .N_CONN(N_CONN)
@@ -624,8 +627,8 @@ module bmj_top
       .o_grant        (grant),
       .o_next_resv_valid(next_resv_valid),
       .o_next_resv_ns (next_resv_ns),
-      .i_raw_book_valid(1'b0),
-      .i_raw_book_len (16'd0),
+      .i_raw_book_valid(raw_book_valid),
+      .i_raw_book_len (raw_book_len),
       .o_raw_book_ready(raw_book_ready),
       .o_raw_book_depart_ns(raw_book_depart_ns),
       .i_barrier_valid(barrier_valid),
@@ -644,6 +647,11 @@ module bmj_top
       .i_cfg            (cfg),
       .i_cycle          (cycle_r),
       .i_time_ns        (i_time_ns),
+      .i_next_resv_valid(next_resv_valid),
+      .i_next_resv_ns   (next_resv_ns),
+      .o_raw_book_valid (raw_book_valid),
+      .o_raw_book_len   (raw_book_len),
+      .i_raw_book_ready (raw_book_ready),
       .i_tsval          (tsval_now),
       .i_send_valid     (send_valid),
       .o_send_ready     (send_ready),

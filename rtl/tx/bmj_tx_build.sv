@@ -20,6 +20,13 @@ module bmj_tx_build
     input cfg_t i_cfg,
     input stamp_t i_cycle,
     input logic [63:0] i_time_ns,
+    // Pacing: the next paced booking and the raw frame bookings. Benches
+    // without a scheduler leave them at no booking and an immediate grant.
+    input logic i_next_resv_valid = 1'b0,
+    input logic [39:0] i_next_resv_ns = '0,
+    output logic o_raw_book_valid,
+    output logic [15:0] o_raw_book_len,
+    input logic i_raw_book_ready = 1'b1,
     input logic [31:0] i_tsval,
     input logic i_send_valid,
     output logic o_send_ready,
@@ -365,6 +372,12 @@ module bmj_tx_build
       .i_tsval        (i_tsval),
       .o_done_valid   (depart_valid),
       .o_done         (depart),
+      .i_time_ns      (i_time_ns),
+      .i_next_resv_valid(i_next_resv_valid),
+      .i_next_resv_ns (i_next_resv_ns),
+      .o_raw_book_valid(o_raw_book_valid),
+      .o_raw_book_len (o_raw_book_len),
+      .i_raw_book_ready(i_raw_book_ready),
       .i_raw_valid    (i_raw_valid),
       .o_raw_ready    (o_raw_ready),
       .i_raw_data     (i_raw_data),
@@ -420,10 +433,6 @@ module bmj_tx_build
     o_stat_inc[STAT_IDX_W'(STAT_TX_RAW)] = stat_raw;
     o_stat_inc[STAT_IDX_W'(STAT_RX_RST_SENT)] = stat_rst;
   end
-
-  // Time is used only by pacing, which the scheduler does not grant yet
-  logic unused_time;
-  assign unused_time = ^i_time_ns;
 
   // Checks
 `ifndef SYNTHESIS

@@ -1,8 +1,9 @@
 // Transmit mux of bmj_tx_build
 //
 // At each frame boundary we pick, in order, a due lane frame (pure ACK or
-// RST), a control segment, a raw frame and a data segment, and stream it one
-// beat per cycle. A lane frame's first beat leaves OUT_LEAD cycles after it is
+// RST), a paced data segment whose departure has come, then a control
+// segment, a raw frame or an unpaced data segment that the output gate lets
+// through, and stream it one beat per cycle. A lane frame's first beat leaves OUT_LEAD cycles after it is
 // picked. A segment, and a required reply from the lane, takes its
 // connection's newest ACK state when picked, gets its TCP checksum and that
 // patch applied to the header register, then merges header and store beats.
@@ -60,6 +61,13 @@ module bmj_tx_build_out
     output logic o_done_valid,
     output ack_done_t o_done,
 
+    input logic [63:0] i_time_ns,
+    input logic i_next_resv_valid,
+    input logic [39:0] i_next_resv_ns,
+    output logic o_raw_book_valid,
+    output logic [15:0] o_raw_book_len,
+    input logic i_raw_book_ready,
+
     input logic i_raw_valid,
     output logic o_raw_ready,
     input logic [DATA_W-1:0] i_raw_data,
@@ -84,6 +92,13 @@ module bmj_tx_build_out
   localparam int BEAT_W = $clog2(SLOT_BEATS + 1);
   localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
   localparam int PATCH_TERMS = 16;
+  localparam int NS_W = 40;
+  // The raw queue does not tell the frame length ahead, so raw frames book
+  // and pass the gate as the longest frame the raw queue takes
+  localparam logic [15:0] RAW_BOOK_BYTES = 16'd1518;
+  // A segment's first beat leaves four cycles (8.3 ns) after its pick, so
+  // both gates look that far ahead
+  localparam logic [NS_W-1:0] PICK_TO_WIRE_NS = NS_W'(8);
 
   typedef enum logic [2:0] {
     ST_IDLE = 3'd0,
@@ -114,7 +129,100 @@ module bmj_tx_build_out
 
   assign advance = !o_tx_tvalid || i_tx_tready;
 
-  // Frame choice at the boundary
+  // Raw frame booking, made once the frame is at the head of the raw queue
+  logic raw_booked_r;
+  logic raw_end;
+
+  assign o_raw_book_valid = i_raw_valid && !raw_booked_r;
+  assign o_raw_book_len = RAW_BOOK_BYTES;
+  assign raw_end = state_r == ST_RAW && advance && i_raw_valid && i_raw_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      raw_booked_r <= 1'b0;
+    end else if (raw_end) begin
+      raw_booked_r <= 1'b0;
+    end else if (o_raw_book_valid && i_raw_book_ready) begin
+      raw_booked_r <= 1'b1;
+    end
+  end
+
+  // Gate candidates. The paced data head waits for its departure. The other
+  // candidate is the first of a control segment, a booked raw frame and an
+  // unpaced data head, and must end before the next paced booking. A verdict
+  // stands for the candidate of the cycle before, so a pick also needs the
+  // candidate unchanged since then.
+  logic paced_cand;
+  logic other_ctrl;
+  logic other_raw;
+  logic other_data;
+  logic other_cand;
+  logic [15:0] other_len;
+  logic [NS_W-1:0] paced_depart;
+  logic [NS_W-1:0] other_limit;
+  logic paced_ok;
+  logic other_ok;
+  logic [SEG_SLOT_W:0] paced_key;
+  logic [SEG_SLOT_W:0] paced_key_r;
+  logic [SEG_SLOT_W+2:0] other_key;
+  logic [SEG_SLOT_W+2:0] other_key_r;
+  logic paced_go;
+  logic other_go;
+
+  assign paced_cand = i_data_ready && !i_info_data.drop && i_info_data.paced;
+  assign other_ctrl = i_ctrl_ready && !i_info_ctrl.drop;
+  assign other_raw = !other_ctrl && i_raw_valid && raw_booked_r;
+  assign other_data = !other_ctrl && !other_raw && i_data_ready && !i_info_data.drop &&
+      !i_info_data.paced;
+  assign other_cand = other_ctrl || other_raw || other_data;
+  assign other_len = other_ctrl ? 16'(i_info_ctrl.frame_len) :
+      (other_raw ? RAW_BOOK_BYTES : 16'(i_info_data.frame_len));
+  assign paced_depart = i_info_data.depart_ns - PICK_TO_WIRE_NS;
+  assign other_limit = i_next_resv_ns - PICK_TO_WIRE_NS;
+
+  assign paced_key = {paced_cand, i_data_slot};
+  assign other_key = {other_ctrl, other_raw, other_data, other_ctrl ? i_ctrl_slot : i_data_slot};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      paced_key_r <= '0;
+      other_key_r <= '0;
+    end else begin
+      paced_key_r <= paced_key;
+      other_key_r <= other_key;
+    end
+  end
+
+  bmj_tx_gate u_paced_gate (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_time_ns        (i_time_ns),
+      .i_next_resv_valid(1'b0),
+      .i_next_resv_ns   ('0),
+      .i_cand_valid     (paced_cand),
+      .i_cand_len       (16'(i_info_data.frame_len)),
+      .i_cand_paced     (1'b1),
+      .i_cand_depart_ns (paced_depart),
+      .o_start_ok       (paced_ok)
+  );
+
+  bmj_tx_gate u_other_gate (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_time_ns        (i_time_ns),
+      .i_next_resv_valid(i_next_resv_valid),
+      .i_next_resv_ns   (other_limit),
+      .i_cand_valid     (other_cand),
+      .i_cand_len       (other_len),
+      .i_cand_paced     (1'b0),
+      .i_cand_depart_ns ('0),
+      .o_start_ok       (other_ok)
+  );
+
+  assign paced_go = paced_cand && paced_ok && paced_key == paced_key_r;
+  assign other_go = other_cand && other_ok && other_key == other_key_r;
+
+  // Frame choice at the boundary. Segments that are dropped need no gate.
   logic pick_lane;
   logic pick_ctrl;
   logic pick_raw;
@@ -131,12 +239,16 @@ module bmj_tx_build_out
     if (state_r == ST_IDLE) begin
       if (i_lane_due) begin
         pick_lane = 1'b1;
-      end else if (i_ctrl_ready) begin
+      end else if (i_ctrl_ready && i_info_ctrl.drop) begin
         pick_ctrl = 1'b1;
-      end else if (i_raw_valid) begin
-        pick_raw = 1'b1;
-      end else if (i_data_ready) begin
+      end else if (i_data_ready && i_info_data.drop) begin
         pick_data = 1'b1;
+      end else if (paced_go) begin
+        pick_data = 1'b1;
+      end else if (other_go) begin
+        pick_ctrl = other_ctrl;
+        pick_raw  = other_raw;
+        pick_data = other_data;
       end
     end
   end
@@ -553,6 +665,8 @@ module bmj_tx_build_out
   a_done_before_next_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_done_valid && o_done.sent) |=> !(pick_lane || early_lane));
+  a_raw_booked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_raw |-> raw_booked_r);
   a_early_header_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       early_wait_r |-> (state_r == ST_STREAM && !o_lane_rd_en));

@@ -104,6 +104,7 @@ package bmj_tx_build_pkg;
     inc_t inc;
     logic has_payload;
     logic paced;
+    logic [39:0] depart_ns;
     logic drop;
     logic [10:0] frame_len;
     logic [HDR_LEN_W-1:0] hdr_len;

@@ -424,6 +424,7 @@ module bmj_tx_build_seg
       info_r[free_slot].inc <= seg_head.inc;
       info_r[free_slot].has_payload <= seg_has_payload;
       info_r[free_slot].paced <= seg_head.paced;
+      info_r[free_slot].depart_ns <= seg_head.depart_ns;
       info_r[free_slot].frame_len <= 11'(seg_hdr_len) + seg_head.len[10:0];
       info_r[free_slot].ts_present <= seg_head.ts_present;
       info_r[free_slot].sack_count <= seg_head.sack_count;

@@ -11,6 +11,7 @@ rtl/tx/bmj_tx_build_fetch.sv
 rtl/tx/bmj_tx_build_seg.sv
 rtl/tx/bmj_tx_build_acks.sv
 rtl/tx/bmj_tx_build_lane.sv
+rtl/tx/bmj_tx_gate.sv
 rtl/tx/bmj_tx_build_out.sv
 rtl/tx/bmj_tx_build.sv
 dv/unit/tx_build/tb_tx_build.sv
