@@ -112,11 +112,12 @@ The context is split into four banks, each a ``bmj_ram_1r1w`` with
        IPv4 ID, last ACK and window sent, FIN sent, pacing departure
      - transmit compute
 
-Four ports feed the pipeline: receive events, timer expiries, TX events and
-host events. One event enters per cycle. The stages are A (arbitrate and
-check hazards), R1 and R2 (RAM read, registered on both sides), F (forward),
-X1 and X2 (compute) and W (write back). Receive events win arbitration, timer
-expiries come next, and TX and host events share the rest in round robin.
+Five ports feed the pipeline: receive events, congestion results, timer
+expiries, TX events and host events. One event enters per cycle. The stages
+are A (arbitrate and check hazards), R1 and R2 (RAM read, registered on both
+sides), F (forward), X1 and X2 (compute) and W (write back). Receive events
+win arbitration, congestion results and timer expiries come next in that
+order, and TX and host events share the rest in round robin.
 
 Two events of one connection must see each other's writes. We hold an event
 at A while another event of its connection is in R1 or R2, so two events of
@@ -174,7 +175,20 @@ receive compute writes it through the result inputs of ``bmj_cc`` like any
 other bank change. A generation count in the bank drops a K or target that a
 newer loss has overtaken. An ACK that arrives before its result simply uses
 the older values, which is why the rules in the interface specification say
-that results take effect from the next event.
+that results take effect from the next event. DCTCP counts marked bytes from
+the ECE flag of each ACK of new data, which the receive compute hands to
+``bmj_cc`` with the rest of its congestion request.
+
+The results wait in a FIFO of 64 entries in ``bmj_top`` and enter
+``bmj_ctx`` on their own port (``EV_CC`` events carrying a ``cc_result_t``).
+A result event needs no queue space, runs only ``bmj_cc`` and raises no new
+request, so results cannot feed themselves. Only receive events outrank
+results. A burst of receive events lasts at most about 64 cycles (the 32
+frame slots of the receive FIFO draining at one per cycle while bunched
+frames keep arriving), and the engines return at most one result per cycle,
+so the FIFO cannot fill. The assertion ``a_cc_result_kept`` at the top checks
+this in simulation, and a result that found the FIFO full would be lost, which
+only leaves the connection on its older values.
 
 Two rumur models (``make model``) settled the details of this pipeline and
 of the connection states. A RAM read in the same cycle as a write to that
@@ -341,7 +355,8 @@ own unscaled window and ECN setup flags (RFC 7323 section 2.2). An ACK state
 with ``hold`` set belongs to the ACK that DCTCP sends at a change of CE state
 (RFC 8257 section 3.2). That ACK keeps its own fields, and until it has left,
 the other frames of the connection are patched with the held state instead of
-a newer one. DCTCP is not built yet, so nothing sets ``hold`` today.
+a newer one. The receiving side of DCTCP is not built yet, so nothing sets
+``hold`` today.
 
 Header fields split into a per-connection template written at establishment
 and per-segment fields computed in hardware, and the payload checksum
@@ -378,10 +393,12 @@ end, and any other grant at the later of now plus ``PACE_LEAD`` and that end,
 because its segment takes about that long to build. The mux books each raw
 frame from the host when it reaches the head of the raw queue, from now
 (``i_raw_book_valid``, ``i_raw_book_len``, ``o_raw_book_ready``), after
-control grants and ahead of data grants. The frame then
-waits in the segment store, and the output gate (``bmj_tx_gate``) lets a paced
-frame start at its departure and any other frame only if it ends 8 ns before
-the next paced booking. Because grants are booked, paced load cannot crowd
+control grants and ahead of data grants. The raw queue does not give a
+frame's length before its last beat, so every raw frame books 1,518 bytes,
+the longest it can be. A segment waits in the segment store and a raw frame
+at the head of the raw queue, and the output gate (``bmj_tx_gate``) lets a
+paced frame start at its departure and any other frame only if it ends 8 ns
+before the next paced booking. Because grants are booked, paced load cannot crowd
 out control, raw or unpaced data (review case R1). They get their share
 through the control class, the raw booking and deficit round robin like any
 other connection.
@@ -451,9 +468,19 @@ ideal time, the segment departs 30 ns late, but the next ideal time is still
 
 The gate takes the candidate's length and works out its wire time in four
 stages, so its verdict holds only for a candidate presented unchanged for
-five cycles. The mux is expected to present the next candidate while the
-current frame streams, which hides that latency. The mux in
-``bmj_tx_build_out`` does not use the gate yet.
+five cycles. The mux presents the next candidates while the current frame
+streams, which hides that latency.
+
+The mux in ``bmj_tx_build_out`` has two gates. One holds the data head when
+it is paced and opens at its departure. The other takes the first of a
+control segment, a booked raw frame and an unpaced data head, and opens when
+that frame ends in time. A paced head whose departure has come goes first,
+so a control segment that does not fit before the paced booking never holds
+it back. A verdict belongs to the candidate of the cycle before, so the mux
+also checks that its candidate has not changed. Both gates look 8 ns ahead,
+because a segment's first beat leaves four cycles (8.3 ns) after its pick.
+Pure ACKs and RSTs of the ACK lane are neither booked nor gated, to keep
+their latency fixed. Segments marked for dropping are picked at once.
 
 .. list-table:: ``bmj_tx_gate`` ports
    :header-rows: 1

@@ -937,8 +937,8 @@ fractional bits as interval × 67,109 / 1,024, rounded down.
 Every frame the scheduler grants books wire time at 0.08 ns per byte. A paced
 segment books its full frame (1,538 bytes). An unpaced data segment books its
 sendable bytes plus 90, up to 1,538, and a control segment books 142 bytes.
-A raw frame books its length plus 24 bytes when it reaches the head of the
-raw queue. Unpaced, control and raw bookings are 24 ns longer than that. They
+A raw frame books 1,542 bytes (the longest raw frame, 1,518 bytes, plus 24)
+when it reaches the head of the raw queue, whatever its length. Unpaced, control and raw bookings are 24 ns longer than that. They
 start at the end of the last booking, but no sooner than the current time
 plus ``PACE_LEAD`` for control and unpaced data, and no sooner than the
 current time for raw frames. Control segments are booked first, raw frames
@@ -965,9 +965,11 @@ the next paced booking. With the link unsaturated, a paced segment must start
 within 16 ns of its computed departure, and its long-run rate must stay within
 0.1% of the rate set by the pacing interval.
 
-The scheduler side and the gate are built and tested as units. The transmit
-mux does not apply the gate or request raw bookings yet, so at the ports a
-paced segment can still leave before its departure.
+Pure ACKs and RSTs that the block sends on its own (the fixed-latency ACKs
+of received segments, duplicate ACKs and stateless RSTs) are neither booked
+nor gated, so their latency stays as specified. One that starts just before
+a paced segment's departure delays that segment by up to its own wire time
+(11.4 ns for a 118-byte ACK).
 
 Frames that the block does not terminate
 ----------------------------------------

@@ -162,8 +162,8 @@ Design-review cases
    * - P3, required replies suppressed as repeats
      - ``required_replies``
    * - P4, SYN-ACK and the CE-change ACK patched
-     - not tested, because SYN handling, ECN and DCTCP are not built (see
-       Planned tests)
+     - not tested, because SYN handling, ECN and the receiving side of DCTCP
+       are not built (see Planned tests)
    * - O1, a close overtaking data that the congestion window holds back
      - ``close_cwnd_limited``
    * - L3, a long frame of an aborted connection reaching the reused ID
@@ -201,11 +201,32 @@ specification.
        window end, every cut checked, and alpha settling within 0.03 of the
        marked fraction
 
+The loop through the pipeline is tested with the protocol computes in
+``dv/unit/rx_tcp``, where the testbench feeds ``bmj_cc_side`` from the
+congestion write at W as ``bmj_top`` does and hands each result back as an
+``EV_CC`` event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it shows
+   * - ``rx_tcp_dctcp``
+     - ECE of ACKs of new data counted, the cut asked at the first marked
+       ACK and not again in its window, a window closed only once
+       ``SND.UNA`` passes its end, alpha and the cut within the specified
+       differences, a result of a stale incarnation writing nothing, and a
+       result writing only the congestion bank
+   * - ``rx_tcp_cubic``
+     - K asked at fast retransmit and returned within the specified
+       difference, then a timeout before the result is back, after which
+       the older K is dropped by its generation and the newer one applied
+
 Planned tests
 -------------
 
-Cases B4, R1 and R5 wait for the pacing calendar, and P4 waits for SYN
-handling, ECN and DCTCP.
+Cases B4, R1 and R5 are top-level pacing tests not yet written, and P4
+waits for SYN handling, ECN and the receiving side of DCTCP.
 
 .. list-table::
    :header-rows: 1

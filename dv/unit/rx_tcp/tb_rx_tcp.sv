@@ -1,4 +1,5 @@
 // Directed testbench of the protocol computes (bmj_rx_tcp with bmj_cc and bmj_tx_compute)
+// and of the side engines of congestion control in their loop through the pipeline
 //
 // We stand in for bmj_ctx: the testbench holds the four banks of each
 // connection, presents an event with its banks in X1 and applies the bank
@@ -137,6 +138,36 @@ module tb_rx_tcp;
       .o_sched_valid(tx_sched_valid),
       .o_sched      (tx_sched),
       .o_tsval      ()
+  );
+
+  // Side engines fed from the congestion write at W, as at the top
+  conn_id_t side_x2_conn_r;
+  inc_t side_x2_inc_r;
+  conn_id_t side_w_conn_r;
+  inc_t side_w_inc_r;
+  logic side_valid;
+  cc_event_t side_ev;
+  cc_event_t side_q[$];
+
+  always_ff @(posedge clk) begin
+    side_x2_conn_r <= x_ev.conn;
+    side_x2_inc_r  <= x_ev.inc;
+    side_w_conn_r  <= side_x2_conn_r;
+    side_w_inc_r   <= side_x2_inc_r;
+    if (rst_n && side_valid) side_q.push_back(side_ev);
+  end
+
+  bmj_cc_side u_cc_side (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_valid (w_cong_we),
+      .i_conn  (side_w_conn_r),
+      .i_inc   (side_w_inc_r),
+      .i_cong  (w_cong),
+      .o_valid (side_valid),
+      .o_conn  (side_ev.conn),
+      .o_inc   (side_ev.inc),
+      .o_result(side_ev.result)
   );
 
   // Bank model
@@ -955,6 +986,192 @@ module tb_rx_tcp;
     check(r.release_v && m_rxs[10].state == TCP_CLOSED, "closed at the restarted deadline");
   endtask
 
+  // Congestion side results come back as events of their connection
+  function automatic pipe_ev_t ev_cc(input cc_event_t side);
+    pipe_ev_t ev;
+    ev = '0;
+    ev.kind = EV_CC;
+    ev.conn = side.conn;
+    ev.inc = side.inc;
+    ev.cc = side.result;
+    return ev;
+  endfunction
+
+  task automatic wait_side(output cc_event_t side);
+    int waited;
+    waited = 0;
+    while (side_q.size() == 0 && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(side_q.size() == 1, $sformatf("one side result, %0d found", side_q.size()));
+    side = side_q.pop_front();
+  endtask
+
+  // Allowed differences of the interface specification
+  function automatic bit near(input real got, input real exp, input real tol);
+    return (got - exp <= tol) && (exp - got <= tol);
+  endfunction
+
+  // DCTCP (RFC 8257) through the side engine: the ECE of ACKs of new data,
+  // the cut at the first marked ACK of a window, and alpha at its end
+  task automatic scenario_dctcp();
+    seq_t u;
+    seq_t q;
+    int tsv;
+    cc_event_t side;
+    cc_event_t held;
+    longint unsigned cwnd_w;
+    real alpha;
+    real alpha_exp;
+    real cut_exp;
+    real tol;
+    longint unsigned ce;
+    longint unsigned total;
+    localparam tcp_flags_t F_ACK_ECE = '{ack: 1'b1, ece: 1'b1, default: 1'b0};
+    u   = 32'h0100_0000;
+    q   = u + 40 * MSS;
+    tsv = 100;
+    step = "dctcp offload";
+    begin
+      pipe_ev_t ev;
+      ev = ev_offload(11, 1, u, 32'h300, 65535, 32'd50, 0, 0, 1'b0);
+      ev.host.offload.cc_algo = CC_DCTCP;
+      run(ev);
+    end
+    check_eq(m_cong[11].dctcp_alpha, 16'hFFFF, "alpha starts at one");
+    for (int i = 0; i < 10; i++) run(ev_tx(11, q));
+    check_eq(m_txs[11].snd_nxt, seq_t'(u + 10 * MSS), "initial window sent");
+
+    step = "first marked ACK";
+    tsv++;
+    run(ev_seg(11, 32'h300, u + 2 * MSS, F_ACK_ECE, 65535, 0, 1'b1, tsv, 0));
+    check(r.cong_we && m_cong[11].dctcp_req_reduce && m_cong[11].dctcp_req_alpha,
+          "the first ACK ends the empty first window and asks for alpha and the cut");
+    check_eq(m_cong[11].dctcp_ce_bytes, 2 * MSS, "marked bytes counted from ECE");
+    check_eq(m_cong[11].dctcp_total_bytes, 2 * MSS, "every acknowledged byte counted");
+    check_eq(m_cong[11].dctcp_window_end, 8 * MSS, "next window is the rest of the flight");
+    cwnd_w = m_cong[11].cwnd;
+    check_eq(cwnd_w, 12 * MSS, "slow start by two MSS");
+    wait_side(side);
+    check(side.conn == 11 && side.inc == m_tmpl[11].inc, "result tagged with the connection");
+    check(side.result.alpha_valid && side.result.reduce_valid, "alpha and cut returned");
+    alpha = 65535.0 / 65536.0;
+    alpha_exp = alpha * 15.0 / 16.0 + 1.0 / 16.0;
+    check(near(real'(side.result.alpha) / 65536.0, alpha_exp, 1.0 / 256.0),
+          $sformatf("alpha %0d, expected %f", side.result.alpha, alpha_exp * 65536.0));
+    cut_exp = real'(cwnd_w) * (1.0 - alpha / 2.0);
+    if (cut_exp < 2.0 * MSS) cut_exp = 2.0 * MSS;
+    tol = 2.0 * MSS + cut_exp / 64.0;
+    check(near(real'(side.result.ssthresh), cut_exp, tol),
+          $sformatf("ssthresh %0d, expected %f", side.result.ssthresh, cut_exp));
+
+    step = "result of a stale incarnation";
+    run(ev_cc(side), 1'b1);
+    check(!r.cong_we && !r.rxs_we && !r.tmpl_we && !r.txs_we, "nothing written");
+
+    step = "cut applied";
+    run(ev_cc(side));
+    check(r.cong_we && !r.rxs_we && !r.seg_v && !r.ack_v, "only the congestion bank written");
+    check_eq(m_cong[11].ssthresh, side.result.ssthresh, "ssthresh from the result");
+    check_eq(m_cong[11].cwnd, lmin(cwnd_w, side.result.ssthresh), "cwnd lowered to it");
+    check_eq(m_cong[11].dctcp_alpha, side.result.alpha, "alpha from the result");
+    check(!m_cong[11].dctcp_req_alpha && !m_cong[11].dctcp_req_reduce, "requests cleared");
+    alpha = real'(m_cong[11].dctcp_alpha) / 65536.0;
+
+    step = "second mark in the window";
+    tsv++;
+    run(ev_seg(11, 32'h300, u + 3 * MSS, F_ACK_ECE, 65535, 0, 1'b1, tsv, 0));
+    check(!m_cong[11].dctcp_req_reduce && !m_cong[11].dctcp_req_alpha, "no second cut");
+    ce = MSS;
+    total = MSS;
+    repeat (60) @(posedge clk);
+    check(side_q.size() == 0, "neither the result event nor this ACK asked for anything");
+
+    // The window ends only once SND.UNA passes the SND.NXT of its start
+    step = "window ends unmarked";
+    tsv++;
+    run(ev_seg(11, 32'h300, u + 10 * MSS, F_ACK, 65535, 0, 1'b1, tsv, 0));
+    total += 7 * MSS;
+    check(!m_cong[11].dctcp_req_alpha, "an ACK up to the window's end does not close it");
+    run(ev_tx(11, q));
+    check(r.seg_v && r.seg.seq == u + 10 * MSS, "one more segment");
+    tsv++;
+    run(ev_seg(11, 32'h300, u + 11 * MSS, F_ACK, 65535, 0, 1'b1, tsv, 0));
+    total += MSS;
+    check(m_cong[11].dctcp_req_alpha && !m_cong[11].dctcp_req_reduce, "alpha asked, no cut");
+    check_eq(m_cong[11].dctcp_ce_bytes, ce, "marked bytes of the window");
+    check_eq(m_cong[11].dctcp_total_bytes, total, "bytes of the window");
+    wait_side(side);
+    alpha_exp = alpha * 15.0 / 16.0 + (real'(ce) / real'(total)) / 16.0;
+    check(near(real'(side.result.alpha) / 65536.0, alpha_exp, 1.0 / 256.0),
+          $sformatf("alpha %0d, expected %f", side.result.alpha, alpha_exp * 65536.0));
+    held = side;
+    run(ev_cc(held));
+    check_eq(m_cong[11].dctcp_alpha, held.result.alpha, "alpha applied");
+    check_eq(m_cong[11].dctcp_ce_bytes, 0, "next window starts empty");
+  endtask
+
+  // CUBIC (RFC 9438) through the side engine: K after a loss, and a K that
+  // a newer loss has overtaken is dropped by its generation
+  task automatic scenario_cubic();
+    seq_t u;
+    seq_t q;
+    int tsv;
+    cc_event_t first;
+    cc_event_t second;
+    real k_exp;
+    real wmax;
+    real ssthresh;
+    u   = 32'h0200_0000;
+    q   = u + 40 * MSS;
+    tsv = 100;
+    step = "cubic offload";
+    begin
+      pipe_ev_t ev;
+      ev = ev_offload(12, 1, u, 32'h400, 65535, 32'd50, 0, 0, 1'b0);
+      ev.host.offload.cc_algo = CC_CUBIC;
+      ev.host.offload.sack_ok = 1'b0;
+      run(ev);
+    end
+    for (int i = 0; i < 10; i++) run(ev_tx(12, q));
+
+    step = "fast retransmit";
+    for (int i = 0; i < 3; i++) begin
+      tsv++;
+      run(ev_seg(12, 32'h400, u, F_ACK, 65535, 0, 1'b1, tsv, 0));
+    end
+    check(m_rxs[12].in_recovery, "recovery entered");
+    check(m_cong[12].cubic_req_k && m_cong[12].cubic_gen == 4'd1, "K asked, generation 1");
+    check_eq(m_cong[12].ssthresh, (10 * MSS * 179) / 256, "beta_cubic of the flight");
+    wait_side(first);
+    check(first.result.k_valid && first.result.gen == 4'd1,
+          $sformatf("K returned with its generation: %p", first.result));
+    check_eq(first.result.wmax, 10 * MSS, "W_max is cwnd without fast convergence");
+    wmax = real'(first.result.wmax);
+    ssthresh = real'(m_cong[12].ssthresh);
+    k_exp = $pow((wmax - ssthresh) / (0.4 * MSS), 1.0 / 3.0) * 1.0e6 / 1024.0;
+    check(near(real'(first.result.k), k_exp, 2.0 + k_exp / 1024.0),
+          $sformatf("K %0d ticks, expected %f", first.result.k, k_exp));
+
+    step = "timeout before the result is back";
+    now_us = m_rxs[12].ptimer_deadline;
+    run(ev_timer(12, TMR_PROTO, m_rxs[12].ptimer_gen, m_rxs[12].ptimer_deadline));
+    check(m_cong[12].cubic_req_k && m_cong[12].cubic_gen == 4'd2, "K asked again, generation 2");
+    check_eq(m_cong[12].cwnd, MSS, "one segment after RTO");
+    wait_side(second);
+
+    step = "overtaken K dropped";
+    run(ev_cc(first));
+    check(!m_cong[12].cubic_k_valid, "generation 1 result not applied");
+
+    step = "current K applied";
+    run(ev_cc(second));
+    check(m_cong[12].cubic_k_valid, "K valid");
+    check_eq(m_cong[12].cubic_k, second.result.k, "K from the result");
+    check_eq(m_cong[12].cubic_wmax, second.result.wmax, "W_max from the result");
+  endtask
+
   initial begin
     cfg = '0;
     cfg.enable = 1'b1;
@@ -995,6 +1212,8 @@ module tb_rx_tcp;
         "sack": scenario_sack();
         "persist": scenario_persist();
         "time_wait": scenario_time_wait();
+        "dctcp": scenario_dctcp();
+        "cubic": scenario_cubic();
         default: check(1'b0, {"unknown scenario ", scenario});
       endcase
       $display("TEST PASSED");
