@@ -752,7 +752,10 @@ and rules are specific to it.
        free. Bytes past the posted edge are trimmed. So the right edge
        (``RCV.NXT`` plus the field shifted left by the scale) never moves left
        by a whole scale unit or more between any two frames sent, and never
-       passes the posted edge by a scale unit or more.
+       passes the posted edge by a scale unit or more. A FIN needs no buffer,
+       so one that ends the data exactly at the posted edge is taken, and the
+       posted edge then counts the FIN's sequence number too (a zero window
+       at ``RCV.NXT`` one past the last posted byte).
    * - ACK fields of departing frames
      - Data segments, FINs and control-class frames (window updates, delayed
        ACKs, probes, challenge ACKs) carry the connection's newest ACK number,

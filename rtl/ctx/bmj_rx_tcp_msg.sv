@@ -131,8 +131,15 @@ module bmj_rx_tcp_msg
   end
 
 `ifndef SYNTHESIS
-  // The right edge falls back by less than one unit, and passes the posted
-  // edge only by the one-unit minimum
+  // A FIN takes a sequence number but no buffer, so a FIN taken at the posted
+  // edge leaves RCV.NXT and a zero window's right edge one past that edge
+  seq_t space_top;
+
+  assign space_top = i_rxs_nxt.posted_edge +
+      {31'd0, i_rxs_nxt.fin_rcvd && i_rxs_nxt.fin_seq == i_rxs_nxt.posted_edge};
+
+  // The right edge falls back by less than one unit, and passes the top of
+  // the receive space only by the one-unit minimum
   a_rcv_edge_within_unit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_valid && i_edge_update && !i_alloc && i_rxs_nxt.state != TCP_CLOSED &&
@@ -140,7 +147,7 @@ module bmj_rx_tcp_msg
       (seq_lt(
       i_rxs.rcv_edge, o_rxs.rcv_edge + (32'd1 << i_rcv_ws)
   ) && seq_lt(
-      o_rxs.rcv_edge, i_rxs_nxt.posted_edge + (32'd1 << i_rcv_ws)
+      o_rxs.rcv_edge, space_top + (32'd1 << i_rcv_ws)
   )));
 `endif
 
