@@ -153,6 +153,7 @@ module bmj_tx_build
   logic [ACKS_DEPTH-1:0] sent_valid;
   logic [ACKS_DEPTH-1:0][ACK_VER_W-1:0] sent_version;
   seq_t [ACKS_DEPTH-1:0] sent_ack;
+  logic [ACKS_DEPTH-1:0][15:0] sent_wnd;
   logic [ACKS_DEPTH-1:0] edge_valid;
   seq_t [ACKS_DEPTH-1:0] send_edge;
 
@@ -199,6 +200,7 @@ module bmj_tx_build
       .o_sent_valid   (sent_valid),
       .o_sent_version (sent_version),
       .o_sent_ack     (sent_ack),
+      .o_sent_wnd     (sent_wnd),
       .o_edge_valid   (edge_valid),
       .o_edge         (send_edge)
   );
@@ -306,6 +308,7 @@ module bmj_tx_build
       .i_sent_valid   (sent_valid),
       .i_sent_version (sent_version),
       .i_sent_ack     (sent_ack),
+      .i_sent_wnd     (sent_wnd),
       .o_head_due     (lane_due),
       .o_head_drop    (lane_drop),
       .o_head_rst     (lane_rst),

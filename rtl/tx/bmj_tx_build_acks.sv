@@ -37,6 +37,7 @@ module bmj_tx_build_acks
     output logic [ACKS_DEPTH-1:0] o_sent_valid,
     output logic [ACKS_DEPTH-1:0][ACK_VER_W-1:0] o_sent_version,
     output seq_t [ACKS_DEPTH-1:0] o_sent_ack,
+    output logic [ACKS_DEPTH-1:0][15:0] o_sent_wnd,
     output logic [ACKS_DEPTH-1:0] o_edge_valid,
     output seq_t [ACKS_DEPTH-1:0] o_edge
 );
@@ -58,6 +59,7 @@ module bmj_tx_build_acks
   logic [ACKS_DEPTH-1:0] sent_valid_r;
   logic [ACKS_DEPTH-1:0][ACK_VER_W-1:0] sent_version_r;
   seq_t [ACKS_DEPTH-1:0] sent_ack_r;
+  logic [ACKS_DEPTH-1:0][15:0] sent_wnd_r;
   logic [ACKS_DEPTH-1:0][ACKS_COUNT_W-1:0] new_count_r;
   logic [ACKS_DEPTH-1:0] edge_valid_r;
   seq_t [ACKS_DEPTH-1:0] edge_r;
@@ -213,10 +215,14 @@ module bmj_tx_build_acks
         end
       end
 
-      // Last sent, kept as the newest of what left
+      // Last sent, kept as the newest of what left. The window goes with the
+      // newest version, so a duplicate ACK can repeat the right edge on the wire.
       if (done_here[e] && i_done.sent) begin
         if (!sent_valid_r[e] || ver_lt(sent_version_r[e], i_done.version)) begin
           sent_version_r[e] <= i_done.version;
+        end
+        if (!sent_valid_r[e] || !ver_lt(i_done.version, sent_version_r[e])) begin
+          sent_wnd_r[e] <= i_done.wnd;
         end
         if (!sent_valid_r[e] || seq_lt(sent_ack_r[e], i_done.ack)) begin
           sent_ack_r[e] <= i_done.ack;
@@ -235,6 +241,7 @@ module bmj_tx_build_acks
   assign o_sent_valid   = sent_valid_r;
   assign o_sent_version = sent_version_r;
   assign o_sent_ack     = sent_ack_r;
+  assign o_sent_wnd     = sent_wnd_r;
 
   // Keys taken in the last three cycles, for the gap check
   logic [2:0] recent_valid_r;

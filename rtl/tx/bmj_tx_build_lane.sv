@@ -7,6 +7,8 @@
 // request to the scheduler, and a full RST queue drops the RST. An ACK keeps
 // its own fields and is dropped at the head once a frame that already left
 // carried its state, except a required reply, which the mux patches instead.
+// A duplicate ACK keeps its ACK number and SACK blocks but takes the window
+// of a newer frame that already left, so the right edge never moves back.
 module bmj_tx_build_lane
   import bmj_pkg::*;
   import bmj_tx_build_pkg::*;
@@ -35,6 +37,7 @@ module bmj_tx_build_lane
     input logic [ACKS_DEPTH-1:0] i_sent_valid,
     input logic [ACKS_DEPTH-1:0][ACK_VER_W-1:0] i_sent_version,
     input seq_t [ACKS_DEPTH-1:0] i_sent_ack,
+    input logic [ACKS_DEPTH-1:0][15:0] i_sent_wnd,
 
     output logic o_head_due,
     output logic o_head_drop,
@@ -336,6 +339,9 @@ module bmj_tx_build_lane
   logic stale_r;
   logic [LANE_W-1:0] stale_idx_r;
   logic head_stale;
+  logic head_wnd_behind;
+  logic wnd_behind_r;
+  logic [15:0] wnd_sent_r;
 
   always_comb begin
     logic [ACKS_W-1:0] e;
@@ -343,16 +349,24 @@ module bmj_tx_build_lane
     head_stale = has_entry_r[head_r] && !required_r[head_r] && i_sent_valid[e] &&
         (dupack_r[head_r] ? seq_lt(ack_field_r[head_r], i_sent_ack[e]) :
          !ver_lt(i_sent_version[e], version_r[head_r]));
+    head_wnd_behind = has_entry_r[head_r] && !required_r[head_r] && dupack_r[head_r] &&
+        i_sent_valid[e] && ver_lt(version_r[head_r], i_sent_version[e]);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stale_r <= 1'b0;
       stale_idx_r <= '0;
+      wnd_behind_r <= 1'b0;
     end else begin
       stale_r <= head_stale;
       stale_idx_r <= head_r;
+      wnd_behind_r <= head_wnd_behind;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wnd_sent_r <= i_sent_wnd[entry_r[head_r]];
   end
 
   // Head release. An ACK that is already late leaves at once.
@@ -387,6 +401,8 @@ module bmj_tx_build_lane
     o_head_info.seq = seq_r[head_r];
     o_head_info.tsval = tsval_r[head_r];
     o_head_info.at_edge = timed_r[head_r] && has_entry_r[head_r];
+    o_head_info.move_wnd = timed_r[head_r] && wnd_behind_r;
+    o_head_info.wnd_now = wnd_sent_r;
   end
 
   // An ACK turned into a control request gives its table reference back

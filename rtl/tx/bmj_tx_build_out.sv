@@ -10,7 +10,8 @@
 // two beats of the frame before it, so ACKs of back-to-back segments follow
 // each other without a gap. Every frame of a connection also takes the send
 // edge as its sequence number if it is dataless, and the timestamp clock as
-// its TSval, so neither goes backwards on the wire.
+// its TSval, so neither goes backwards on the wire. A duplicate ACK from the
+// lane can also take the window of a newer frame that already left.
 module bmj_tx_build_out
   import bmj_pkg::*;
   import bmj_tx_build_pkg::*;
@@ -248,6 +249,8 @@ module bmj_tx_build_out
     o_done.own = !pick_info.patchable;
     o_done.version = pick_info.patchable ? pick_fresh.version : pick_info.version;
     o_done.ack = pick_info.patchable ? pick_fresh.ack : pick_info.ack;
+    o_done.wnd = pick_info.patchable ? pick_fresh.wnd :
+        (pick_info.move_wnd ? pick_info.wnd_now : pick_info.wnd);
     o_done.new_data = pick_info.new_data;
     o_done.seq_end = pick_info.seq_end;
   end
@@ -296,7 +299,7 @@ module bmj_tx_build_out
   // starts past the first beat in both widths. The checksum is taken from the
   // lane's header sum, not from the header, so a stalled beat 0 rewrites the
   // same value.
-  logic [3:0][15:0] lane_diff_r;
+  logic [4:0][15:0] lane_diff_r;
   logic [15:0] lane_sum_r;
   logic [18:0] lane_part_r;
   logic [16:0] lane_once;
@@ -316,15 +319,18 @@ module bmj_tx_build_out
         lane_diff_r[2] <= csum_add(~pick_info.tsval[31:16], pick_moved.tsval_now[31:16]);
         lane_diff_r[3] <= csum_add(~pick_info.tsval[15:0], pick_moved.tsval_now[15:0]);
       end
+      if (pick_info.move_wnd) begin
+        lane_diff_r[4] <= csum_add(~pick_info.wnd, pick_info.wnd_now);
+      end
     end
     lane_part_r <= 19'(lane_sum_r) + 19'(lane_diff_r[0]) + 19'(lane_diff_r[1]) +
-        19'(lane_diff_r[2]) + 19'(lane_diff_r[3]);
+        19'(lane_diff_r[2]) + 19'(lane_diff_r[3]) + 19'(lane_diff_r[4]);
   end
 
   assign lane_once = {1'b0, lane_part_r[15:0]} + 17'(lane_part_r[18:16]);
   assign lane_csum = ~(lane_once[15:0] + {15'd0, lane_once[16]});
   assign lane_move = state_r == ST_STREAM && kind_r == KIND_LANE && !info_r.patch &&
-      beat_r == '0 && (info_r.move_seq || info_r.move_tsval);
+      beat_r == '0 && (info_r.move_seq || info_r.move_tsval || info_r.move_wnd);
 
   always_comb begin
     hdr_lane_moved = hdr_r;
@@ -334,6 +340,10 @@ module bmj_tx_build_out
           for (int k = 0; k < 4; k++) begin
             hdr_lane_moved[8*(b+4+k)+:8] = info_r.seq_now[8*(3-k)+:8];
           end
+        end
+        if (info_r.move_wnd) begin
+          hdr_lane_moved[8*(b+14)+:8] = info_r.wnd_now[15:8];
+          hdr_lane_moved[8*(b+15)+:8] = info_r.wnd_now[7:0];
         end
         hdr_lane_moved[8*(b+16)+:8] = lane_csum[15:8];
         hdr_lane_moved[8*(b+17)+:8] = lane_csum[7:0];

@@ -31,6 +31,7 @@ package bmj_tx_build_pkg;
     logic own;
     logic [ACK_VER_W-1:0] version;
     seq_t ack;
+    logic [15:0] wnd;
     logic new_data;
     seq_t seq_end;
   } ack_done_t;
@@ -131,6 +132,8 @@ package bmj_tx_build_pkg;
     seq_t seq_now;
     logic move_tsval;
     logic [31:0] tsval_now;
+    logic move_wnd;
+    logic [15:0] wnd_now;
   } slot_info_t;
 
 endpackage

@@ -955,6 +955,26 @@ module tb_rx_tcp;
     check(r.release_v && m_rxs[10].state == TCP_CLOSED, "closed at the restarted deadline");
   endtask
 
+  // A FIN that ends the data exactly at the posted edge needs no buffer
+  task automatic scenario_fin_edge();
+    seq_t u;
+    seq_t n;
+    u = 32'h0100_0000;
+    n = 32'h0200_0000;
+    run(ev_offload(12, 1, u, n, 5000, 32'd10, 0, 0, 1'b0));
+    run(ev_host(12, OP_POST_RECV, 1000));
+    run(ev_seg(12, n, u, F_ACK, 5000, 1000, 1'b1, 20, 0));
+    check_eq(m_rxs[12].rcv_nxt, n + 1000, "posted space filled");
+    check(r.ack_v && r.ack.wnd == 16'd0, "zero window");
+
+    step = "FIN at the posted edge";
+    run(ev_seg(12, n + 1000, u, F_FIN_ACK, 5000, 0, 1'b1, 21, 0));
+    check_eq(m_rxs[12].state, TCP_CLOSE_WAIT, "FIN taken");
+    check_eq(m_rxs[12].rcv_nxt, n + 1001, "FIN takes one sequence number");
+    check(r.ack_v && r.ack.ack == n + 1001 && r.ack.wnd == 16'd0, "FIN acknowledged, window 0");
+    check(r.cpl_v, "peer close reported");
+  endtask
+
   initial begin
     cfg = '0;
     cfg.enable = 1'b1;
@@ -995,6 +1015,7 @@ module tb_rx_tcp;
         "sack": scenario_sack();
         "persist": scenario_persist();
         "time_wait": scenario_time_wait();
+        "fin_edge": scenario_fin_edge();
         default: check(1'b0, {"unknown scenario ", scenario});
       endcase
       $display("TEST PASSED");
