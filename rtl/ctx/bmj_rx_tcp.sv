@@ -1,10 +1,11 @@
 // Receive part of the protocol compute
 //
-// Every pipeline event passes through here. In X1 we classify it against the
-// connection state (acceptance, out-of-order list, ACK and SACK processing,
-// FIN, timers and host commands) and decide the new receive state, the
-// messages and the results the transmit compute needs. bmj_rx_tcp_wb then runs
-// congestion control and the send limit in X2 and presents everything at W.
+// Every pipeline event passes through here. In X1 the segment is measured
+// against the receive space (bmj_rx_tcp_seg) and its ACK field against the
+// send state (bmj_rx_tcp_ack), bmj_rx_tcp_event decides the new receive state
+// and the messages, and bmj_rx_tcp_msg forms the window and the results the
+// transmit compute needs. bmj_rx_tcp_wb then runs congestion control and the
+// send limit in X2 and presents everything at W.
 module bmj_rx_tcp
   import bmj_pkg::*;
   import bmj_rx_tcp_pkg::*;
@@ -55,31 +56,9 @@ module bmj_rx_tcp
   localparam int PERSIST_W = TICK_W + 16;
   localparam logic [3:0] MAX_WSCALE = 4'd14;
   localparam logic [15:0] TS_OPTION_BYTES = 16'd12;
-  localparam logic [31:0] CQ_VALUE_PEER_FIN = 32'd1;
-  localparam logic [31:0] CQ_VALUE_CLOSED = 32'd2;
-  localparam logic [1:0] OWED_NONE = 2'd0;
-  localparam logic [1:0] OWED_SMALL = 2'd1;
-  localparam logic [1:0] OWED_FULL = 2'd2;
-
-  function automatic logic is_synchronized(input tcp_state_e state);
-    return state inside {TCP_ESTABLISHED, TCP_FIN_WAIT_1, TCP_FIN_WAIT_2, TCP_CLOSE_WAIT,
-                         TCP_CLOSING, TCP_LAST_ACK, TCP_TIME_WAIT};
-  endfunction
-
-  function automatic logic is_receiving(input tcp_state_e state);
-    return state inside {TCP_ESTABLISHED, TCP_FIN_WAIT_1, TCP_FIN_WAIT_2};
-  endfunction
-
-  function automatic logic is_sending(input tcp_state_e state);
-    return state inside {TCP_ESTABLISHED, TCP_CLOSE_WAIT, TCP_FIN_WAIT_1, TCP_CLOSING,
-                         TCP_LAST_ACK};
-  endfunction
-
   // Event decode
   rx_seg_t seg;
   host_event_t host;
-  tmr_event_t tmr;
-  tx_event_t txev;
   logic ev_rx;
   logic ev_host;
   logic ev_timer;
@@ -90,13 +69,10 @@ module bmj_rx_tcp
   logic [15:0] eff_mss;
   logic [3:0] rcv_ws;
   logic [3:0] snd_ws;
-  seq_t snd_una;
   seq_t snd_nxt;
 
   assign seg = i_x_ev.rx.seg;
   assign host = i_x_ev.host;
-  assign tmr = i_x_ev.tmr;
-  assign txev = i_x_ev.tx;
   assign ev_rx = i_x_valid && i_x_ev.kind == EV_RX;
   assign ev_host = i_x_valid && (i_x_ev.kind == EV_HOST || i_x_ev.kind == EV_CONN);
   assign ev_timer = i_x_valid && i_x_ev.kind == EV_TIMER;
@@ -104,7 +80,6 @@ module bmj_rx_tcp
   assign alloc = ev_host && host.alloc && host.op == OP_OFFLOAD;
   assign live = i_x_valid && !i_x_stale && i_x_tmpl.in_use && !(ev_rx && !i_x_ev.rx.hit);
   assign new_inc = i_x_tmpl.inc + 1'b1;
-  assign snd_una = i_x_rxs.snd_una;
   assign snd_nxt = i_x_txs.snd_nxt;
 
   always_comb begin
@@ -211,15 +186,6 @@ module bmj_rx_tcp
   assign rtt_us = (rtt_ticks >= TS_W'(1 << (RTT_W - TS_TICK_SHIFT))) ? '1 :
       {rtt_ticks[RTT_W-TS_TICK_SHIFT-1:0], {TS_TICK_SHIFT{1'b0}}};
 
-  // Timer expiry match
-  logic ptimer_match;
-  logic dtimer_match;
-
-  assign ptimer_match = tmr.which == TMR_PROTO && i_x_rxs.ptimer_armed &&
-      tmr.gen == i_x_rxs.ptimer_gen && tmr.deadline_us == i_x_rxs.ptimer_deadline;
-  assign dtimer_match = tmr.which == TMR_DELACK && i_x_rxs.dtimer_armed &&
-      tmr.gen == i_x_rxs.dtimer_gen && tmr.deadline_us == i_x_rxs.dtimer_deadline;
-
   // Backed-off intervals
   logic [23:0] rto_backoff;
   logic [PERSIST_W-1:0] persist_raw;
@@ -231,7 +197,7 @@ module bmj_rx_tcp
   assign persist_interval = (persist_raw > {{(PERSIST_W - 24) {1'b0}}, i_cfg.rto_max_us}) ?
       {8'd0, i_cfg.rto_max_us} : persist_raw[TICK_W-1:0];
 
-  // Event processing
+  // Event decision
   tmpl_t tmpl_nxt;
   logic tmpl_we_nxt;
   rxs_t rxs_nxt;
@@ -285,528 +251,80 @@ module bmj_rx_tcp
     end
   end
 
-  always_comb begin
-    logic proceed;
-    logic delack_wanted;
-    logic go_closed;
-    logic go_time_wait;
-    logic arm_rtx;
-    logic rearm_rto;
-    logic arm_persist;
-    logic cancel_proto;
-    logic data_taken;
-    logic fin_take;
-    logic new_epoch;
-    logic full_size;
-    logic [1:0] owed_nxt;
-    logic [3:0] retries_nxt;
-
-    tmpl_nxt = i_x_tmpl;
-    tmpl_we_nxt = 1'b0;
-    rxs_nxt = i_x_rxs;
-    rxs_we_nxt = 1'b0;
-    msg_inc_nxt = i_x_ev.inc;
-
-    cc_nxt = '0;
-    cc_nxt.acked = acked;
-    cc_nxt.flight = snd_nxt - snd_una;
-    cc_nxt.rtt_us = rtt_us;
-    cc_nxt.ece = seg.flags.ece;
-    cc_nxt.result_valid = live && i_x_ev.kind == EV_CC;
-    cc_nxt.result = i_x_ev.cc;
-
-    place_valid_nxt = ev_rx;
-    place_nxt = '0;
-    place_nxt.conn = i_x_ev.conn;
-    place_nxt.inc = i_x_ev.inc;
-    place_nxt.slot = seg.slot;
-    place_nxt.frame_off = seg.payload_off;
-    place_nxt.seq = i_x_rxs.rcv_nxt;
-    place_nxt.rcv_nxt = i_x_rxs.rcv_nxt;
-    place_nxt.qp = i_x_tmpl.qp;
-
-    rxbuf_valid_nxt = 1'b0;
-    tmr_nxt = '0;
-    tmr_nxt.cmd.conn = i_x_ev.conn;
-    retire_valid_nxt = 1'b0;
-    cpl_valid_nxt = 1'b0;
-    cpl_nxt = '0;
-    cpl_nxt.kind = CQ_STATE;
-    cpl_nxt.status = ST_OK;
-    cpl_nxt.qp = i_x_tmpl.qp;
-    cpl_nxt.conn = i_x_ev.conn;
-    cpl_nxt.inc = i_x_ev.inc;
-    ins_valid_nxt = 1'b0;
-    sched_valid_nxt = 1'b0;
-    sched_op_nxt = SM_LIMIT;
-    sched_ctrl_nxt = '0;
-    release_valid_nxt = 1'b0;
-    rst_valid_nxt = 1'b0;
-    rst_nxt = '0;
-
-    ack_now = 1'b0;
-    dupack = 1'b0;
-    required = 1'b0;
-    challenge = 1'b0;
-    rst_now = 1'b0;
-    edge_update = 1'b0;
-
-    proceed = 1'b0;
-    delack_wanted = 1'b0;
-    go_closed = 1'b0;
-    go_time_wait = 1'b0;
-    arm_rtx = 1'b0;
-    rearm_rto = 1'b0;
-    arm_persist = 1'b0;
-    cancel_proto = 1'b0;
-    data_taken = 1'b0;
-    fin_take = 1'b0;
-    new_epoch = 1'b0;
-    full_size = seg.payload_len >= eff_mss;
-    owed_nxt = OWED_SMALL;
-    retries_nxt = i_x_rxs.retries;
-
-    // Allocation of a host-established connection
-    if (alloc) begin
-      tmpl_we_nxt = 1'b1;
-      rxs_we_nxt = 1'b1;
-      cc_nxt.init = 1'b1;
-      ins_valid_nxt = 1'b1;
-      rxbuf_valid_nxt = 1'b1;
-      msg_inc_nxt = new_inc;
-
-      tmpl_nxt = tmpl_from_offload(host, new_inc);
-
-      // Timer generations carry over so an expiry of the old incarnation never matches
-      rxs_nxt = '0;
-      rxs_nxt.state = TCP_ESTABLISHED;
-      rxs_nxt.rcv_nxt = host.offload.rcv_nxt;
-      rxs_nxt.ts_recent = host.offload.ts_recent;
-      rxs_nxt.rcv_edge = host.offload.rcv_nxt;
-      rxs_nxt.posted_edge = host.offload.rcv_nxt;
-      rxs_nxt.ack_version = i_x_rxs.ack_version;
-      rxs_nxt.snd_una = host.offload.snd_nxt;
-      rxs_nxt.snd_wnd = host.offload.snd_wnd;
-      rxs_nxt.snd_wl1 = host.offload.rcv_nxt;
-      rxs_nxt.snd_wl2 = host.offload.snd_nxt;
-      rxs_nxt.recover = host.offload.snd_nxt;
-      rxs_nxt.ptimer_kind = PT_NONE;
-      rxs_nxt.ptimer_gen = i_x_rxs.ptimer_gen;
-      rxs_nxt.dtimer_gen = i_x_rxs.dtimer_gen;
-
-      // Segment for no connection: stateless RST (RFC 9293 section 3.10.7.1)
-    end else if (ev_rx && !live) begin
-      if (!seg.flags.rst && !(i_x_ev.rx.listen_hit && seg.flags.syn && !seg.flags.ack)) begin
-        rst_valid_nxt = 1'b1;
-      end
-      rst_nxt.tuple = seg.tuple;
-      rst_nxt.remote_mac = seg.remote_mac;
-      rst_nxt.vlan_present = seg.vlan_present;
-      rst_nxt.vlan_tci = seg.vlan_tci;
-      rst_nxt.ack_flag = !seg.flags.ack;
-      rst_nxt.seq = seg.flags.ack ? seg.ack : '0;
-      rst_nxt.ack = seg.seq + seg_len;
-
-    end else if (ev_rx && is_synchronized(i_x_rxs.state)) begin
-      rxs_we_nxt  = 1'b1;
-      edge_update = 1'b1;
-
-      // RST (RFC 5961 section 3.2)
-      if (seg.flags.rst) begin
-        if (seg.seq == i_x_rxs.rcv_nxt) begin
-          go_closed = 1'b1;
-          cpl_valid_nxt = 1'b1;
-          cpl_nxt.status = ST_RESET;
-        end else if (seq_in_wnd) begin
-          dupack    = 1'b1;
-          required  = 1'b1;
-          challenge = 1'b1;
-        end
-      end else if (i_x_rxs.state == TCP_TIME_WAIT && seg.flags.fin && !seg.flags.syn &&
-                   !paws_fail && data_end == i_x_rxs.fin_seq) begin
-        // Retransmitted FIN: acknowledge it and restart the 2 MSL wait (RFC 9293 section 3.10.7.4)
-        dupack = 1'b1;
-        required = 1'b1;
-        go_time_wait = 1'b1;
-      end else if (paws_fail || !(acceptable || zero_wnd_ack_ok)) begin
-        dupack   = 1'b1;
-        required = 1'b1;
-      end else if (seg.flags.syn) begin
-        // SYN in a synchronized state gets a challenge ACK (RFC 5961 section 4.2)
-        dupack    = 1'b1;
-        required  = 1'b1;
-        challenge = 1'b1;
-      end else if (!seg.flags.ack) begin
-        proceed = 1'b0;
-      end else if (ack_beyond) begin
-        dupack    = 1'b1;
-        required  = 1'b1;
-        challenge = 1'b1;
-      end else begin
-        proceed = 1'b1;
-      end
-
-      if (proceed) begin
-        if (ts_update) begin
-          rxs_nxt.ts_recent = seg.opts.tsval;
-        end
-        rxs_nxt.sacked_valid = sacked_valid_new;
-        rxs_nxt.sacked = sacked_new;
-
-        // New data acknowledged
-        if (ack_new) begin
-          rxs_nxt.snd_una = seg.ack;
-          rxs_nxt.dupacks = '0;
-          retries_nxt = '0;
-          retire_valid_nxt = 1'b1;
-          sched_valid_nxt = 1'b1;
-          cc_nxt.ack_new = !i_x_rxs.in_recovery;
-          cc_nxt.rtt_valid = i_x_tmpl.ts_ok && seg.opts.ts_present && seg.opts.tsecr != '0;
-          if (i_x_rxs.in_recovery) begin
-            if (recover_reached) begin
-              cc_nxt.full_ack = 1'b1;
-              rxs_nxt.in_recovery = 1'b0;
-            end else begin
-              // With a scoreboard the frontier carries on, so only NewReno starts over
-              cc_nxt.partial_ack = 1'b1;
-              new_epoch = sacked_valid_new == '0;
-            end
-          end
-          if (i_x_rxs.recover_valid && recover_reached) begin
-            rxs_nxt.recover_valid = 1'b0;
-          end
-          if (ack_all) begin
-            cancel_proto = i_x_rxs.ptimer_armed && i_x_rxs.ptimer_kind == PT_RTX;
-          end else begin
-            arm_rtx = 1'b1;
-          end
-
-          // Duplicate ACK
-        end else if (dup_candidate) begin
-          rxs_nxt.dupacks = (i_x_rxs.dupacks == '1) ? i_x_rxs.dupacks : i_x_rxs.dupacks + 1'b1;
-          if (i_x_rxs.in_recovery) begin
-            cc_nxt.dup_inflate = 1'b1;
-            sched_valid_nxt = 1'b1;
-          end else if (!i_x_rxs.recover_valid &&
-                       i_x_rxs.dupacks + 1'b1 == i_cfg.dupack_threshold) begin
-            // Fast retransmit (RFC 6582 section 3.2)
-            cc_nxt.recovery_enter = 1'b1;
-            rxs_nxt.in_recovery = 1'b1;
-            rxs_nxt.recover_valid = 1'b1;
-            rxs_nxt.recover = snd_nxt;
-            new_epoch = 1'b1;
-            arm_rtx = 1'b1;
-          end
-        end
-
-        if (wnd_update_ok) begin
-          rxs_nxt.snd_wnd = wnd_scaled;
-          rxs_nxt.snd_wl1 = seg.seq;
-          rxs_nxt.snd_wl2 = seg.ack;
-          if (wnd_scaled != i_x_rxs.snd_wnd) begin
-            sched_valid_nxt = 1'b1;
-          end
-        end
-
-        // Zero window with nothing in flight: persist; an open window ends it
-        if (rxs_nxt.snd_wnd == '0) begin
-          if (is_sending(
-                  i_x_rxs.state
-              ) && rxs_nxt.snd_una == snd_nxt &&
-                  !(i_x_rxs.ptimer_armed && i_x_rxs.ptimer_kind == PT_PERSIST)) begin
-            arm_persist = 1'b1;
-          end
-        end else begin
-          rxs_nxt.persist_shift = '0;
-          if (i_x_rxs.ptimer_armed && i_x_rxs.ptimer_kind == PT_PERSIST) begin
-            cancel_proto = 1'b1;
-          end
-        end
-
-        // Our FIN acknowledged
-        if (fin_acked) begin
-          unique case (i_x_rxs.state)
-            TCP_FIN_WAIT_1: rxs_nxt.state = TCP_FIN_WAIT_2;
-            TCP_CLOSING: go_time_wait = 1'b1;
-            TCP_LAST_ACK: begin
-              go_closed = 1'b1;
-              cpl_valid_nxt = 1'b1;
-              cpl_nxt.value0 = CQ_VALUE_CLOSED;
-            end
-            default: ;
-          endcase
-        end
-
-        // Data, in order or held out of order inside the posted space
-        if (is_receiving(i_x_rxs.state)) begin
-          data_taken = in_order;
-          fin_take = seg.flags.fin && !i_x_rxs.fin_rcvd && fin_fits;
-          place_nxt.seq = place_seq;
-          place_nxt.len = place_len;
-          place_nxt.frame_off = frame_off;
-          if (in_order || ooo_take) begin
-            rxs_nxt.ooo_valid = ooo_valid_new;
-            rxs_nxt.ooo = ooo_new;
-          end
-          if (fin_take) begin
-            rxs_nxt.rcv_nxt = data_end + 1'b1;
-            rxs_nxt.fin_rcvd = 1'b1;
-            rxs_nxt.fin_seq = data_end;
-            rxs_nxt.ooo_valid = '0;
-            cpl_valid_nxt = 1'b1;
-            cpl_nxt.value0 = CQ_VALUE_PEER_FIN;
-            unique case (i_x_rxs.state)
-              TCP_ESTABLISHED: rxs_nxt.state = TCP_CLOSE_WAIT;
-              TCP_FIN_WAIT_1: begin
-                if (fin_acked) go_time_wait = 1'b1;
-                else rxs_nxt.state = TCP_CLOSING;
-              end
-              default: go_time_wait = 1'b1;
-            endcase
-          end else if (data_taken) begin
-            rxs_nxt.rcv_nxt = data_rcv_nxt;
-          end
-        end
-
-        // ACK decision: a second full-size segment, a filled hole or a FIN goes at once
-        owed_nxt = (full_size || i_x_rxs.ack_owed == OWED_FULL) ? OWED_FULL : OWED_SMALL;
-        if (fin_take) begin
-          ack_now = 1'b1;
-        end else if (data_taken) begin
-          if (!i_x_tmpl.delack_en || hole_filled ||
-              (full_size && i_x_rxs.ack_owed == OWED_FULL)) begin
-            ack_now = 1'b1;
-          end else begin
-            delack_wanted = 1'b1;
-          end
-        end else if (seg.payload_len != '0) begin
-          // Data into a closed window is a window probe, whose reply is required
-          dupack   = 1'b1;
-          required = !acceptable;
-        end
-      end
-
-      place_nxt.rcv_nxt = rxs_nxt.rcv_nxt;
-
-      // Transmit event: data into an empty flight starts the retransmission
-      // timer, and queued data held by a zero window starts the persist timer
-    end else if (ev_tx && live) begin
-      rxs_we_nxt  = 1'b1;
-      edge_update = 1'b1;
-      if (is_sending(i_x_rxs.state) && snd_una == snd_nxt && seq_lt(snd_nxt, txev.queued_end)) begin
-        if (i_x_rxs.snd_wnd == '0) begin
-          arm_persist = !i_x_rxs.ptimer_armed;
-        end else if (txev.kind != GRANT_CTRL && i_x_cong.cwnd != '0) begin
-          arm_rtx = 1'b1;
-        end
-      end
-
-      // Timer expiries
-    end else if (ev_timer && live) begin
-      if (ptimer_match) begin
-        rxs_we_nxt = 1'b1;
-        rxs_nxt.ptimer_armed = 1'b0;
-        rxs_nxt.ptimer_kind = PT_NONE;
-        unique case (i_x_rxs.ptimer_kind)
-          PT_RTX: begin
-            if (snd_una != snd_nxt) begin
-              retries_nxt = i_x_rxs.retries + 1'b1;
-              if (i_x_rxs.retries >= i_cfg.rtx_retries) begin
-                go_closed = 1'b1;
-                cpl_valid_nxt = 1'b1;
-                cpl_nxt.status = ST_TIMEOUT;
-              end else begin
-                // Go back to SND.UNA in a new epoch and forget the scoreboard
-                // (RFC 5681 section 3.1, RFC 6582 section 3.2, RFC 2018 section 8)
-                cc_nxt.timeout = 1'b1;
-                new_epoch = 1'b1;
-                rearm_rto = 1'b1;
-                rxs_nxt.in_recovery = 1'b0;
-                rxs_nxt.recover_valid = 1'b1;
-                rxs_nxt.recover = snd_nxt;
-                rxs_nxt.dupacks = '0;
-                rxs_nxt.sacked_valid = '0;
-              end
-            end
-          end
-          PT_PERSIST: begin
-            // The probe's own transmit event rearms the timer
-            if (is_sending(i_x_rxs.state) && i_x_rxs.snd_wnd == '0) begin
-              sched_valid_nxt = 1'b1;
-              sched_op_nxt = SM_CTRL;
-              sched_ctrl_nxt.probe = 1'b1;
-              rxs_nxt.persist_shift = (i_x_rxs.persist_shift == '1) ? i_x_rxs.persist_shift :
-                  i_x_rxs.persist_shift + 1'b1;
-            end
-          end
-          PT_TIME_WAIT: begin
-            go_closed = 1'b1;
-            cpl_valid_nxt = 1'b1;
-            cpl_nxt.value0 = CQ_VALUE_CLOSED;
-          end
-          default: ;
-        endcase
-      end else if (dtimer_match) begin
-        rxs_we_nxt = 1'b1;
-        rxs_nxt.dtimer_armed = 1'b0;
-        rxs_nxt.ack_owed = OWED_NONE;
-        if (i_x_rxs.ack_owed != OWED_NONE && is_synchronized(i_x_rxs.state)) begin
-          sched_valid_nxt = 1'b1;
-          sched_op_nxt = SM_CTRL;
-          sched_ctrl_nxt.ack = 1'b1;
-        end
-      end
-
-      // Host commands
-    end else if (ev_host) begin
-      cpl_nxt.kind = CQ_CMD;
-      cpl_nxt.value1 = 32'(host.op);
-      cpl_nxt.qp = host.qp;
-      cpl_nxt.cookie = host.cookie;
-      cpl_nxt.conn = host.conn;
-      cpl_nxt.inc = host.inc;
-      unique case (host.op)
-        OP_POST_RECV: begin
-          cpl_valid_nxt = 1'b1;
-          if (!live) begin
-            cpl_nxt.status = ST_UNKNOWN_CONN;
-          end else if (!is_synchronized(i_x_rxs.state)) begin
-            cpl_nxt.status = ST_WRONG_STATE;
-          end else begin
-            rxs_we_nxt = 1'b1;
-            edge_update = 1'b1;
-            rxbuf_valid_nxt = 1'b1;
-            rxs_nxt.posted_edge = i_x_rxs.posted_edge + host.len;
-            if (i_x_rxs.posted_edge - i_x_rxs.rcv_nxt < {16'd0, eff_mss} && host.len != '0 &&
-                is_receiving(
-                    i_x_rxs.state
-                )) begin
-              sched_valid_nxt = 1'b1;
-              sched_op_nxt = SM_CTRL;
-              sched_ctrl_nxt.wnd_update = 1'b1;
-            end
-          end
-        end
-        OP_CLOSE: begin
-          cpl_valid_nxt = 1'b1;
-          if (!live) begin
-            cpl_nxt.status = ST_UNKNOWN_CONN;
-          end else if (i_x_rxs.state == TCP_ESTABLISHED) begin
-            rxs_we_nxt = 1'b1;
-            rxs_nxt.state = TCP_FIN_WAIT_1;
-            rxs_nxt.close_requested = 1'b1;
-          end else if (i_x_rxs.state == TCP_CLOSE_WAIT) begin
-            rxs_we_nxt = 1'b1;
-            rxs_nxt.state = TCP_LAST_ACK;
-            rxs_nxt.close_requested = 1'b1;
-          end else begin
-            cpl_nxt.status = ST_WRONG_STATE;
-          end
-        end
-        OP_ABORT: begin
-          cpl_valid_nxt = !host.silent;
-          if (!live) begin
-            cpl_nxt.status = ST_UNKNOWN_CONN;
-          end else begin
-            rxs_we_nxt = 1'b1;
-            go_closed = 1'b1;
-            rxs_nxt.abort_requested = 1'b1;
-            rst_now = !host.silent && is_synchronized(i_x_rxs.state);
-          end
-        end
-        default: cpl_valid_nxt = 1'b0;
-      endcase
-    end
-
-    // Recovery epochs and the scheduler
-    if (new_epoch) begin
-      rxs_nxt.epoch = i_x_rxs.epoch + 1'b1;
-      sched_valid_nxt = 1'b1;
-      sched_op_nxt = SM_RTX;
-    end
-    rxs_nxt.retries = retries_nxt;
-
-    if (go_time_wait) begin
-      rxs_nxt.state = TCP_TIME_WAIT;
-    end
-
-    // Over the limit the challenge ACK is not sent, and the segment is still dropped
-    if (challenge && !challenge_room) begin
-      dupack   = 1'b0;
-      required = 1'b0;
-    end
-
-    if (go_closed) begin
-      rxs_nxt.state = TCP_CLOSED;
-      rxs_nxt.ptimer_armed = 1'b0;
-      rxs_nxt.dtimer_armed = 1'b0;
-      tmpl_we_nxt = 1'b1;
-      tmpl_nxt.in_use = 1'b0;
-      release_valid_nxt = 1'b1;
-      retire_valid_nxt = 1'b0;
-      sched_valid_nxt = 1'b0;
-      ack_now = 1'b0;
-      dupack = 1'b0;
-      required = 1'b0;
-      delack_wanted = 1'b0;
-      arm_rtx = 1'b0;
-      arm_persist = 1'b0;
-      cancel_proto = 1'b0;
-    end
-
-    // One timer command per event: a protocol arm, then a delayed-ACK arm, then a cancel
-    tmr_nxt.cmd.op = TMR_ARM;
-    tmr_nxt.cmd.which = TMR_PROTO;
-    tmr_nxt.cmd.gen = i_x_rxs.ptimer_gen + 1'b1;
-    if (go_time_wait || rearm_rto || arm_rtx || arm_persist) begin
-      tmr_nxt.valid = 1'b1;
-      rxs_nxt.ptimer_armed = 1'b1;
-      rxs_nxt.ptimer_gen = tmr_nxt.cmd.gen;
-      if (go_time_wait) begin
-        rxs_nxt.ptimer_kind = PT_TIME_WAIT;
-        tmr_nxt.interval_us = i_cfg.time_wait_us;
-      end else if (rearm_rto) begin
-        rxs_nxt.ptimer_kind = PT_RTX;
-        tmr_nxt.interval_us = {8'd0, rto_backoff};
-      end else if (arm_rtx) begin
-        rxs_nxt.ptimer_kind = PT_RTX;
-        tmr_nxt.interval_us = {8'd0, i_x_cong.rto_us};
-      end else begin
-        rxs_nxt.ptimer_kind = PT_PERSIST;
-        tmr_nxt.interval_us = persist_interval;
-      end
-    end
-
-    if (delack_wanted) begin
-      if (tmr_nxt.valid) begin
-        ack_now = 1'b1;
-      end else begin
-        rxs_nxt.ack_owed = owed_nxt;
-        if (!i_x_rxs.dtimer_armed) begin
-          tmr_nxt.valid = 1'b1;
-          tmr_nxt.cmd.which = TMR_DELACK;
-          tmr_nxt.cmd.gen = i_x_rxs.dtimer_gen + 1'b1;
-          tmr_nxt.interval_us = {8'd0, i_cfg.delack_us};
-          rxs_nxt.dtimer_armed = 1'b1;
-          rxs_nxt.dtimer_gen = tmr_nxt.cmd.gen;
-        end
-      end
-    end else if (cancel_proto && !tmr_nxt.valid) begin
-      rxs_nxt.ptimer_armed = 1'b0;
-      rxs_nxt.ptimer_kind = PT_NONE;
-      tmr_nxt.valid = 1'b1;
-      tmr_nxt.cmd.op = TMR_CANCEL;
-      tmr_nxt.cmd.gen = i_x_rxs.ptimer_gen;
-      tmr_nxt.cmd.deadline_us = i_x_rxs.ptimer_deadline;
-    end
-
-    if (ack_now || dupack) begin
-      rxs_nxt.ack_owed = OWED_NONE;
-      rxs_nxt.dtimer_armed = i_x_rxs.dtimer_armed && delack_wanted;
-    end
-
-    tmr_nxt.cmd.inc = msg_inc_nxt;
-  end
+  bmj_rx_tcp_event u_event (
+      .i_cfg(i_cfg),
+      .i_x_ev(i_x_ev),
+      .i_x_tmpl(i_x_tmpl),
+      .i_x_rxs(i_x_rxs),
+      .i_x_cong(i_x_cong),
+      .i_ev_rx(ev_rx),
+      .i_ev_host(ev_host),
+      .i_ev_timer(ev_timer),
+      .i_ev_tx(ev_tx),
+      .i_alloc(alloc),
+      .i_live(live),
+      .i_new_inc(new_inc),
+      .i_eff_mss(eff_mss),
+      .i_snd_nxt(snd_nxt),
+      .i_seg_len(seg_len),
+      .i_data_end(data_end),
+      .i_seq_in_wnd(seq_in_wnd),
+      .i_acceptable(acceptable),
+      .i_zero_wnd_ack_ok(zero_wnd_ack_ok),
+      .i_paws_fail(paws_fail),
+      .i_ts_update(ts_update),
+      .i_in_order(in_order),
+      .i_ooo_take(ooo_take),
+      .i_hole_filled(hole_filled),
+      .i_place_seq(place_seq),
+      .i_place_len(place_len),
+      .i_frame_off(frame_off),
+      .i_data_rcv_nxt(data_rcv_nxt),
+      .i_fin_fits(fin_fits),
+      .i_ooo_valid(ooo_valid_new),
+      .i_ooo(ooo_new),
+      .i_acked(acked),
+      .i_ack_beyond(ack_beyond),
+      .i_ack_new(ack_new),
+      .i_ack_all(ack_all),
+      .i_wnd_scaled(wnd_scaled),
+      .i_wnd_update_ok(wnd_update_ok),
+      .i_dup_candidate(dup_candidate),
+      .i_fin_acked(fin_acked),
+      .i_recover_reached(recover_reached),
+      .i_sacked_valid(sacked_valid_new),
+      .i_sacked(sacked_new),
+      .i_rtt_us(rtt_us),
+      .i_rto_backoff(rto_backoff),
+      .i_persist_interval(persist_interval),
+      .i_challenge_room(challenge_room),
+      .o_tmpl(tmpl_nxt),
+      .o_tmpl_we(tmpl_we_nxt),
+      .o_rxs(rxs_nxt),
+      .o_rxs_we(rxs_we_nxt),
+      .o_msg_inc(msg_inc_nxt),
+      .o_cc(cc_nxt),
+      .o_place_valid(place_valid_nxt),
+      .o_place(place_nxt),
+      .o_rxbuf_valid(rxbuf_valid_nxt),
+      .o_tmr(tmr_nxt),
+      .o_retire_valid(retire_valid_nxt),
+      .o_cpl_valid(cpl_valid_nxt),
+      .o_cpl(cpl_nxt),
+      .o_ins_valid(ins_valid_nxt),
+      .o_sched_valid(sched_valid_nxt),
+      .o_sched_op(sched_op_nxt),
+      .o_sched_ctrl(sched_ctrl_nxt),
+      .o_release_valid(release_valid_nxt),
+      .o_rst_valid(rst_valid_nxt),
+      .o_rst(rst_nxt),
+      .o_ack_now(ack_now),
+      .o_dupack(dupack),
+      .o_required(required),
+      .o_rst_now(rst_now),
+      .o_edge_update(edge_update),
+      .o_challenge(challenge)
+  );
 
   // Window, results and messages
   rxs_t rxs_out;

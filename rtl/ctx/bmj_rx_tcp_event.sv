@@ -1,0 +1,656 @@
+// Event decision of the receive compute (X1)
+//
+// We take one pipeline event with the connection's banks and the segment and
+// ACK classification, and decide the new receive state, the congestion
+// request, the timer command and every message of the event. Segments are
+// checked and acted on in the order of RFC 9293 section 3.10.7.4, and host
+// commands, transmit events and timer expiries each have their own branch.
+// The timer command is chosen once at the end, so one event issues one.
+module bmj_rx_tcp_event
+  import bmj_pkg::*;
+  import bmj_rx_tcp_pkg::*;
+(
+    input cfg_t i_cfg,
+    input pipe_ev_t i_x_ev,
+    input tmpl_t i_x_tmpl,
+    input rxs_t i_x_rxs,
+    input cong_t i_x_cong,
+    input logic i_ev_rx,
+    input logic i_ev_host,
+    input logic i_ev_timer,
+    input logic i_ev_tx,
+    input logic i_alloc,
+    input logic i_live,
+    input inc_t i_new_inc,
+    input logic [15:0] i_eff_mss,
+    input seq_t i_snd_nxt,
+    input seq_t i_seg_len,
+    input seq_t i_data_end,
+    input logic i_seq_in_wnd,
+    input logic i_acceptable,
+    input logic i_zero_wnd_ack_ok,
+    input logic i_paws_fail,
+    input logic i_ts_update,
+    input logic i_in_order,
+    input logic i_ooo_take,
+    input logic i_hole_filled,
+    input seq_t i_place_seq,
+    input logic [15:0] i_place_len,
+    input logic [10:0] i_frame_off,
+    input seq_t i_data_rcv_nxt,
+    input logic i_fin_fits,
+    input logic [OOO_RANGES-1:0] i_ooo_valid,
+    input seq_range_t [OOO_RANGES-1:0] i_ooo,
+    input logic [31:0] i_acked,
+    input logic i_ack_beyond,
+    input logic i_ack_new,
+    input logic i_ack_all,
+    input logic [31:0] i_wnd_scaled,
+    input logic i_wnd_update_ok,
+    input logic i_dup_candidate,
+    input logic i_fin_acked,
+    input logic i_recover_reached,
+    input logic [SACK_BLOCKS-1:0] i_sacked_valid,
+    input seq_range_t [SACK_BLOCKS-1:0] i_sacked,
+    input logic [RTT_W-1:0] i_rtt_us,
+    input logic [23:0] i_rto_backoff,
+    input logic [TICK_W-1:0] i_persist_interval,
+    input logic i_challenge_room,
+    output tmpl_t o_tmpl,
+    output logic o_tmpl_we,
+    output rxs_t o_rxs,
+    output logic o_rxs_we,
+    output inc_t o_msg_inc,
+    output cc_req_t o_cc,
+    output logic o_place_valid,
+    output place_cmd_t o_place,
+    output logic o_rxbuf_valid,
+    output tmr_plan_t o_tmr,
+    output logic o_retire_valid,
+    output logic o_cpl_valid,
+    output cpl_req_t o_cpl,
+    output logic o_ins_valid,
+    output logic o_sched_valid,
+    output sched_op_e o_sched_op,
+    output ctrl_bits_t o_sched_ctrl,
+    output logic o_release_valid,
+    output logic o_rst_valid,
+    output rst_req_t o_rst,
+    output logic o_ack_now,
+    output logic o_dupack,
+    output logic o_required,
+    output logic o_rst_now,
+    output logic o_edge_update,
+    output logic o_challenge
+);
+
+  localparam logic [31:0] CQ_VALUE_PEER_FIN = 32'd1;
+  localparam logic [31:0] CQ_VALUE_CLOSED = 32'd2;
+  localparam logic [1:0] OWED_NONE = 2'd0;
+  localparam logic [1:0] OWED_SMALL = 2'd1;
+  localparam logic [1:0] OWED_FULL = 2'd2;
+
+  function automatic logic is_synchronized(input tcp_state_e state);
+    return state inside {TCP_ESTABLISHED, TCP_FIN_WAIT_1, TCP_FIN_WAIT_2, TCP_CLOSE_WAIT,
+                         TCP_CLOSING, TCP_LAST_ACK, TCP_TIME_WAIT};
+  endfunction
+
+  function automatic logic is_receiving(input tcp_state_e state);
+    return state inside {TCP_ESTABLISHED, TCP_FIN_WAIT_1, TCP_FIN_WAIT_2};
+  endfunction
+
+  function automatic logic is_sending(input tcp_state_e state);
+    return state inside {TCP_ESTABLISHED, TCP_CLOSE_WAIT, TCP_FIN_WAIT_1, TCP_CLOSING,
+                         TCP_LAST_ACK};
+  endfunction
+
+  // Event fields
+  rx_seg_t seg;
+  host_event_t host;
+  tmr_event_t tmr;
+  tx_event_t txev;
+  seq_t snd_una;
+
+  assign seg = i_x_ev.rx.seg;
+  assign host = i_x_ev.host;
+  assign tmr = i_x_ev.tmr;
+  assign txev = i_x_ev.tx;
+  assign snd_una = i_x_rxs.snd_una;
+
+  // Timer expiry match
+  logic ptimer_match;
+  logic dtimer_match;
+
+  assign ptimer_match = tmr.which == TMR_PROTO && i_x_rxs.ptimer_armed &&
+      tmr.gen == i_x_rxs.ptimer_gen && tmr.deadline_us == i_x_rxs.ptimer_deadline;
+  assign dtimer_match = tmr.which == TMR_DELACK && i_x_rxs.dtimer_armed &&
+      tmr.gen == i_x_rxs.dtimer_gen && tmr.deadline_us == i_x_rxs.dtimer_deadline;
+
+  always_comb begin
+    logic proceed;
+    logic delack_wanted;
+    logic go_closed;
+    logic go_time_wait;
+    logic arm_rtx;
+    logic rearm_rto;
+    logic arm_persist;
+    logic cancel_proto;
+    logic data_taken;
+    logic fin_take;
+    logic new_epoch;
+    logic full_size;
+    logic [1:0] owed_nxt;
+    logic [3:0] retries_nxt;
+
+    o_tmpl = i_x_tmpl;
+    o_tmpl_we = 1'b0;
+    o_rxs = i_x_rxs;
+    o_rxs_we = 1'b0;
+    o_msg_inc = i_x_ev.inc;
+
+    o_cc = '0;
+    o_cc.acked = i_acked;
+    o_cc.flight = i_snd_nxt - snd_una;
+    o_cc.rtt_us = i_rtt_us;
+    o_cc.ece = seg.flags.ece;
+    o_cc.result_valid = i_live && i_x_ev.kind == EV_CC;
+    o_cc.result = i_x_ev.cc;
+
+    o_place_valid = i_ev_rx;
+    o_place = '0;
+    o_place.conn = i_x_ev.conn;
+    o_place.inc = i_x_ev.inc;
+    o_place.slot = seg.slot;
+    o_place.frame_off = seg.payload_off;
+    o_place.seq = i_x_rxs.rcv_nxt;
+    o_place.rcv_nxt = i_x_rxs.rcv_nxt;
+    o_place.qp = i_x_tmpl.qp;
+
+    o_rxbuf_valid = 1'b0;
+    o_tmr = '0;
+    o_tmr.cmd.conn = i_x_ev.conn;
+    o_retire_valid = 1'b0;
+    o_cpl_valid = 1'b0;
+    o_cpl = '0;
+    o_cpl.kind = CQ_STATE;
+    o_cpl.status = ST_OK;
+    o_cpl.qp = i_x_tmpl.qp;
+    o_cpl.conn = i_x_ev.conn;
+    o_cpl.inc = i_x_ev.inc;
+    o_ins_valid = 1'b0;
+    o_sched_valid = 1'b0;
+    o_sched_op = SM_LIMIT;
+    o_sched_ctrl = '0;
+    o_release_valid = 1'b0;
+    o_rst_valid = 1'b0;
+    o_rst = '0;
+
+    o_ack_now = 1'b0;
+    o_dupack = 1'b0;
+    o_required = 1'b0;
+    o_challenge = 1'b0;
+    o_rst_now = 1'b0;
+    o_edge_update = 1'b0;
+
+    proceed = 1'b0;
+    delack_wanted = 1'b0;
+    go_closed = 1'b0;
+    go_time_wait = 1'b0;
+    arm_rtx = 1'b0;
+    rearm_rto = 1'b0;
+    arm_persist = 1'b0;
+    cancel_proto = 1'b0;
+    data_taken = 1'b0;
+    fin_take = 1'b0;
+    new_epoch = 1'b0;
+    full_size = seg.payload_len >= i_eff_mss;
+    owed_nxt = OWED_SMALL;
+    retries_nxt = i_x_rxs.retries;
+
+    // Allocation of a host-established connection
+    if (i_alloc) begin
+      o_tmpl_we = 1'b1;
+      o_rxs_we = 1'b1;
+      o_cc.init = 1'b1;
+      o_ins_valid = 1'b1;
+      o_rxbuf_valid = 1'b1;
+      o_msg_inc = i_new_inc;
+
+      o_tmpl = tmpl_from_offload(host, i_new_inc);
+
+      // Timer generations carry over so an expiry of the old incarnation never matches
+      o_rxs = '0;
+      o_rxs.state = TCP_ESTABLISHED;
+      o_rxs.rcv_nxt = host.offload.rcv_nxt;
+      o_rxs.ts_recent = host.offload.ts_recent;
+      o_rxs.rcv_edge = host.offload.rcv_nxt;
+      o_rxs.posted_edge = host.offload.rcv_nxt;
+      o_rxs.ack_version = i_x_rxs.ack_version;
+      o_rxs.snd_una = host.offload.snd_nxt;
+      o_rxs.snd_wnd = host.offload.snd_wnd;
+      o_rxs.snd_wl1 = host.offload.rcv_nxt;
+      o_rxs.snd_wl2 = host.offload.snd_nxt;
+      o_rxs.recover = host.offload.snd_nxt;
+      o_rxs.ptimer_kind = PT_NONE;
+      o_rxs.ptimer_gen = i_x_rxs.ptimer_gen;
+      o_rxs.dtimer_gen = i_x_rxs.dtimer_gen;
+
+      // Segment for no connection: stateless RST (RFC 9293 section 3.10.7.1)
+    end else if (i_ev_rx && !i_live) begin
+      if (!seg.flags.rst && !(i_x_ev.rx.listen_hit && seg.flags.syn && !seg.flags.ack)) begin
+        o_rst_valid = 1'b1;
+      end
+      o_rst.tuple = seg.tuple;
+      o_rst.remote_mac = seg.remote_mac;
+      o_rst.vlan_present = seg.vlan_present;
+      o_rst.vlan_tci = seg.vlan_tci;
+      o_rst.ack_flag = !seg.flags.ack;
+      o_rst.seq = seg.flags.ack ? seg.ack : '0;
+      o_rst.ack = seg.seq + i_seg_len;
+
+    end else if (i_ev_rx && is_synchronized(i_x_rxs.state)) begin
+      o_rxs_we = 1'b1;
+      o_edge_update = 1'b1;
+
+      // RST (RFC 5961 section 3.2)
+      if (seg.flags.rst) begin
+        if (seg.seq == i_x_rxs.rcv_nxt) begin
+          go_closed = 1'b1;
+          o_cpl_valid = 1'b1;
+          o_cpl.status = ST_RESET;
+        end else if (i_seq_in_wnd) begin
+          o_dupack    = 1'b1;
+          o_required  = 1'b1;
+          o_challenge = 1'b1;
+        end
+      end else if (i_x_rxs.state == TCP_TIME_WAIT && seg.flags.fin && !seg.flags.syn &&
+                   !i_paws_fail && i_data_end == i_x_rxs.fin_seq) begin
+        // Retransmitted FIN: acknowledge it and restart the 2 MSL wait (RFC 9293 section 3.10.7.4)
+        o_dupack = 1'b1;
+        o_required = 1'b1;
+        go_time_wait = 1'b1;
+      end else if (i_paws_fail || !(i_acceptable || i_zero_wnd_ack_ok)) begin
+        o_dupack   = 1'b1;
+        o_required = 1'b1;
+      end else if (seg.flags.syn) begin
+        // SYN in a synchronized state gets a challenge ACK (RFC 5961 section 4.2)
+        o_dupack    = 1'b1;
+        o_required  = 1'b1;
+        o_challenge = 1'b1;
+      end else if (!seg.flags.ack) begin
+        proceed = 1'b0;
+      end else if (i_ack_beyond) begin
+        o_dupack    = 1'b1;
+        o_required  = 1'b1;
+        o_challenge = 1'b1;
+      end else begin
+        proceed = 1'b1;
+      end
+
+      if (proceed) begin
+        if (i_ts_update) begin
+          o_rxs.ts_recent = seg.opts.tsval;
+        end
+        o_rxs.sacked_valid = i_sacked_valid;
+        o_rxs.sacked = i_sacked;
+
+        // New data acknowledged
+        if (i_ack_new) begin
+          o_rxs.snd_una = seg.ack;
+          o_rxs.dupacks = '0;
+          retries_nxt = '0;
+          o_retire_valid = 1'b1;
+          o_sched_valid = 1'b1;
+          o_cc.ack_new = !i_x_rxs.in_recovery;
+          o_cc.rtt_valid = i_x_tmpl.ts_ok && seg.opts.ts_present && seg.opts.tsecr != '0;
+          if (i_x_rxs.in_recovery) begin
+            if (i_recover_reached) begin
+              o_cc.full_ack = 1'b1;
+              o_rxs.in_recovery = 1'b0;
+            end else begin
+              // With a scoreboard the frontier carries on, so only NewReno starts over
+              o_cc.partial_ack = 1'b1;
+              new_epoch = i_sacked_valid == '0;
+            end
+          end
+          if (i_x_rxs.recover_valid && i_recover_reached) begin
+            o_rxs.recover_valid = 1'b0;
+          end
+          if (i_ack_all) begin
+            cancel_proto = i_x_rxs.ptimer_armed && i_x_rxs.ptimer_kind == PT_RTX;
+          end else begin
+            arm_rtx = 1'b1;
+          end
+
+          // Duplicate ACK
+        end else if (i_dup_candidate) begin
+          o_rxs.dupacks = (i_x_rxs.dupacks == '1) ? i_x_rxs.dupacks : i_x_rxs.dupacks + 1'b1;
+          if (i_x_rxs.in_recovery) begin
+            o_cc.dup_inflate = 1'b1;
+            o_sched_valid = 1'b1;
+          end else if (!i_x_rxs.recover_valid &&
+                       i_x_rxs.dupacks + 1'b1 == i_cfg.dupack_threshold) begin
+            // Fast retransmit (RFC 6582 section 3.2)
+            o_cc.recovery_enter = 1'b1;
+            o_rxs.in_recovery = 1'b1;
+            o_rxs.recover_valid = 1'b1;
+            o_rxs.recover = i_snd_nxt;
+            new_epoch = 1'b1;
+            arm_rtx = 1'b1;
+          end
+        end
+
+        if (i_wnd_update_ok) begin
+          o_rxs.snd_wnd = i_wnd_scaled;
+          o_rxs.snd_wl1 = seg.seq;
+          o_rxs.snd_wl2 = seg.ack;
+          if (i_wnd_scaled != i_x_rxs.snd_wnd) begin
+            o_sched_valid = 1'b1;
+          end
+        end
+
+        // Zero window with nothing in flight: persist; an open window ends it
+        if (o_rxs.snd_wnd == '0) begin
+          if (is_sending(
+                  i_x_rxs.state
+              ) && o_rxs.snd_una == i_snd_nxt &&
+                  !(i_x_rxs.ptimer_armed && i_x_rxs.ptimer_kind == PT_PERSIST)) begin
+            arm_persist = 1'b1;
+          end
+        end else begin
+          o_rxs.persist_shift = '0;
+          if (i_x_rxs.ptimer_armed && i_x_rxs.ptimer_kind == PT_PERSIST) begin
+            cancel_proto = 1'b1;
+          end
+        end
+
+        // Our FIN acknowledged
+        if (i_fin_acked) begin
+          unique case (i_x_rxs.state)
+            TCP_FIN_WAIT_1: o_rxs.state = TCP_FIN_WAIT_2;
+            TCP_CLOSING: go_time_wait = 1'b1;
+            TCP_LAST_ACK: begin
+              go_closed = 1'b1;
+              o_cpl_valid = 1'b1;
+              o_cpl.value0 = CQ_VALUE_CLOSED;
+            end
+            default: ;
+          endcase
+        end
+
+        // Data, in order or held out of order inside the posted space
+        if (is_receiving(i_x_rxs.state)) begin
+          data_taken = i_in_order;
+          fin_take = seg.flags.fin && !i_x_rxs.fin_rcvd && i_fin_fits;
+          o_place.seq = i_place_seq;
+          o_place.len = i_place_len;
+          o_place.frame_off = i_frame_off;
+          if (i_in_order || i_ooo_take) begin
+            o_rxs.ooo_valid = i_ooo_valid;
+            o_rxs.ooo = i_ooo;
+          end
+          if (fin_take) begin
+            o_rxs.rcv_nxt = i_data_end + 1'b1;
+            o_rxs.fin_rcvd = 1'b1;
+            o_rxs.fin_seq = i_data_end;
+            o_rxs.ooo_valid = '0;
+            o_cpl_valid = 1'b1;
+            o_cpl.value0 = CQ_VALUE_PEER_FIN;
+            unique case (i_x_rxs.state)
+              TCP_ESTABLISHED: o_rxs.state = TCP_CLOSE_WAIT;
+              TCP_FIN_WAIT_1: begin
+                if (i_fin_acked) go_time_wait = 1'b1;
+                else o_rxs.state = TCP_CLOSING;
+              end
+              default: go_time_wait = 1'b1;
+            endcase
+          end else if (data_taken) begin
+            o_rxs.rcv_nxt = i_data_rcv_nxt;
+          end
+        end
+
+        // ACK decision: a second full-size segment, a filled hole or a FIN goes at once
+        owed_nxt = (full_size || i_x_rxs.ack_owed == OWED_FULL) ? OWED_FULL : OWED_SMALL;
+        if (fin_take) begin
+          o_ack_now = 1'b1;
+        end else if (data_taken) begin
+          if (!i_x_tmpl.delack_en || i_hole_filled ||
+              (full_size && i_x_rxs.ack_owed == OWED_FULL)) begin
+            o_ack_now = 1'b1;
+          end else begin
+            delack_wanted = 1'b1;
+          end
+        end else if (seg.payload_len != '0) begin
+          // Data into a closed window is a window probe, whose reply is required
+          o_dupack   = 1'b1;
+          o_required = !i_acceptable;
+        end
+      end
+
+      o_place.rcv_nxt = o_rxs.rcv_nxt;
+
+      // Transmit event: data into an empty flight starts the retransmission
+      // timer, and queued data held by a zero window starts the persist timer
+    end else if (i_ev_tx && i_live) begin
+      o_rxs_we = 1'b1;
+      o_edge_update = 1'b1;
+      if (is_sending(
+              i_x_rxs.state
+          ) && snd_una == i_snd_nxt && seq_lt(
+              i_snd_nxt, txev.queued_end
+          )) begin
+        if (i_x_rxs.snd_wnd == '0) begin
+          arm_persist = !i_x_rxs.ptimer_armed;
+        end else if (txev.kind != GRANT_CTRL && i_x_cong.cwnd != '0) begin
+          arm_rtx = 1'b1;
+        end
+      end
+
+      // Timer expiries
+    end else if (i_ev_timer && i_live) begin
+      if (ptimer_match) begin
+        o_rxs_we = 1'b1;
+        o_rxs.ptimer_armed = 1'b0;
+        o_rxs.ptimer_kind = PT_NONE;
+        unique case (i_x_rxs.ptimer_kind)
+          PT_RTX: begin
+            if (snd_una != i_snd_nxt) begin
+              retries_nxt = i_x_rxs.retries + 1'b1;
+              if (i_x_rxs.retries >= i_cfg.rtx_retries) begin
+                go_closed = 1'b1;
+                o_cpl_valid = 1'b1;
+                o_cpl.status = ST_TIMEOUT;
+              end else begin
+                // Go back to SND.UNA in a new epoch and forget the scoreboard
+                // (RFC 5681 section 3.1, RFC 6582 section 3.2, RFC 2018 section 8)
+                o_cc.timeout = 1'b1;
+                new_epoch = 1'b1;
+                rearm_rto = 1'b1;
+                o_rxs.in_recovery = 1'b0;
+                o_rxs.recover_valid = 1'b1;
+                o_rxs.recover = i_snd_nxt;
+                o_rxs.dupacks = '0;
+                o_rxs.sacked_valid = '0;
+              end
+            end
+          end
+          PT_PERSIST: begin
+            // The probe's own transmit event rearms the timer
+            if (is_sending(i_x_rxs.state) && i_x_rxs.snd_wnd == '0) begin
+              o_sched_valid = 1'b1;
+              o_sched_op = SM_CTRL;
+              o_sched_ctrl.probe = 1'b1;
+              o_rxs.persist_shift = (i_x_rxs.persist_shift == '1) ? i_x_rxs.persist_shift :
+                  i_x_rxs.persist_shift + 1'b1;
+            end
+          end
+          PT_TIME_WAIT: begin
+            go_closed = 1'b1;
+            o_cpl_valid = 1'b1;
+            o_cpl.value0 = CQ_VALUE_CLOSED;
+          end
+          default: ;
+        endcase
+      end else if (dtimer_match) begin
+        o_rxs_we = 1'b1;
+        o_rxs.dtimer_armed = 1'b0;
+        o_rxs.ack_owed = OWED_NONE;
+        if (i_x_rxs.ack_owed != OWED_NONE && is_synchronized(i_x_rxs.state)) begin
+          o_sched_valid = 1'b1;
+          o_sched_op = SM_CTRL;
+          o_sched_ctrl.ack = 1'b1;
+        end
+      end
+
+      // Host commands
+    end else if (i_ev_host) begin
+      o_cpl.kind = CQ_CMD;
+      o_cpl.value1 = 32'(host.op);
+      o_cpl.qp = host.qp;
+      o_cpl.cookie = host.cookie;
+      o_cpl.conn = host.conn;
+      o_cpl.inc = host.inc;
+      unique case (host.op)
+        OP_POST_RECV: begin
+          o_cpl_valid = 1'b1;
+          if (!i_live) begin
+            o_cpl.status = ST_UNKNOWN_CONN;
+          end else if (!is_synchronized(i_x_rxs.state)) begin
+            o_cpl.status = ST_WRONG_STATE;
+          end else begin
+            o_rxs_we = 1'b1;
+            o_edge_update = 1'b1;
+            o_rxbuf_valid = 1'b1;
+            o_rxs.posted_edge = i_x_rxs.posted_edge + host.len;
+            if (i_x_rxs.posted_edge - i_x_rxs.rcv_nxt < {16'd0, i_eff_mss} && host.len != '0 &&
+                is_receiving(
+                    i_x_rxs.state
+                )) begin
+              o_sched_valid = 1'b1;
+              o_sched_op = SM_CTRL;
+              o_sched_ctrl.wnd_update = 1'b1;
+            end
+          end
+        end
+        OP_CLOSE: begin
+          o_cpl_valid = 1'b1;
+          if (!i_live) begin
+            o_cpl.status = ST_UNKNOWN_CONN;
+          end else if (i_x_rxs.state == TCP_ESTABLISHED) begin
+            o_rxs_we = 1'b1;
+            o_rxs.state = TCP_FIN_WAIT_1;
+            o_rxs.close_requested = 1'b1;
+          end else if (i_x_rxs.state == TCP_CLOSE_WAIT) begin
+            o_rxs_we = 1'b1;
+            o_rxs.state = TCP_LAST_ACK;
+            o_rxs.close_requested = 1'b1;
+          end else begin
+            o_cpl.status = ST_WRONG_STATE;
+          end
+        end
+        OP_ABORT: begin
+          o_cpl_valid = !host.silent;
+          if (!i_live) begin
+            o_cpl.status = ST_UNKNOWN_CONN;
+          end else begin
+            o_rxs_we = 1'b1;
+            go_closed = 1'b1;
+            o_rxs.abort_requested = 1'b1;
+            o_rst_now = !host.silent && is_synchronized(i_x_rxs.state);
+          end
+        end
+        default: o_cpl_valid = 1'b0;
+      endcase
+    end
+
+    // Recovery epochs and the scheduler
+    if (new_epoch) begin
+      o_rxs.epoch = i_x_rxs.epoch + 1'b1;
+      o_sched_valid = 1'b1;
+      o_sched_op = SM_RTX;
+    end
+    o_rxs.retries = retries_nxt;
+
+    if (go_time_wait) begin
+      o_rxs.state = TCP_TIME_WAIT;
+    end
+
+    // Over the limit the challenge ACK is not sent, and the segment is still dropped
+    if (o_challenge && !i_challenge_room) begin
+      o_dupack   = 1'b0;
+      o_required = 1'b0;
+    end
+
+    if (go_closed) begin
+      o_rxs.state = TCP_CLOSED;
+      o_rxs.ptimer_armed = 1'b0;
+      o_rxs.dtimer_armed = 1'b0;
+      o_tmpl_we = 1'b1;
+      o_tmpl.in_use = 1'b0;
+      o_release_valid = 1'b1;
+      o_retire_valid = 1'b0;
+      o_sched_valid = 1'b0;
+      o_ack_now = 1'b0;
+      o_dupack = 1'b0;
+      o_required = 1'b0;
+      delack_wanted = 1'b0;
+      arm_rtx = 1'b0;
+      arm_persist = 1'b0;
+      cancel_proto = 1'b0;
+    end
+
+    // One timer command per event: a protocol arm, then a delayed-ACK arm, then a cancel
+    o_tmr.cmd.op = TMR_ARM;
+    o_tmr.cmd.which = TMR_PROTO;
+    o_tmr.cmd.gen = i_x_rxs.ptimer_gen + 1'b1;
+    if (go_time_wait || rearm_rto || arm_rtx || arm_persist) begin
+      o_tmr.valid = 1'b1;
+      o_rxs.ptimer_armed = 1'b1;
+      o_rxs.ptimer_gen = o_tmr.cmd.gen;
+      if (go_time_wait) begin
+        o_rxs.ptimer_kind = PT_TIME_WAIT;
+        o_tmr.interval_us = i_cfg.time_wait_us;
+      end else if (rearm_rto) begin
+        o_rxs.ptimer_kind = PT_RTX;
+        o_tmr.interval_us = {8'd0, i_rto_backoff};
+      end else if (arm_rtx) begin
+        o_rxs.ptimer_kind = PT_RTX;
+        o_tmr.interval_us = {8'd0, i_x_cong.rto_us};
+      end else begin
+        o_rxs.ptimer_kind = PT_PERSIST;
+        o_tmr.interval_us = i_persist_interval;
+      end
+    end
+
+    if (delack_wanted) begin
+      if (o_tmr.valid) begin
+        o_ack_now = 1'b1;
+      end else begin
+        o_rxs.ack_owed = owed_nxt;
+        if (!i_x_rxs.dtimer_armed) begin
+          o_tmr.valid = 1'b1;
+          o_tmr.cmd.which = TMR_DELACK;
+          o_tmr.cmd.gen = i_x_rxs.dtimer_gen + 1'b1;
+          o_tmr.interval_us = {8'd0, i_cfg.delack_us};
+          o_rxs.dtimer_armed = 1'b1;
+          o_rxs.dtimer_gen = o_tmr.cmd.gen;
+        end
+      end
+    end else if (cancel_proto && !o_tmr.valid) begin
+      o_rxs.ptimer_armed = 1'b0;
+      o_rxs.ptimer_kind = PT_NONE;
+      o_tmr.valid = 1'b1;
+      o_tmr.cmd.op = TMR_CANCEL;
+      o_tmr.cmd.gen = i_x_rxs.ptimer_gen;
+      o_tmr.cmd.deadline_us = i_x_rxs.ptimer_deadline;
+    end
+
+    if (o_ack_now || o_dupack) begin
+      o_rxs.ack_owed = OWED_NONE;
+      o_rxs.dtimer_armed = i_x_rxs.dtimer_armed && delack_wanted;
+    end
+
+    o_tmr.cmd.inc = o_msg_inc;
+  end
+
+endmodule
