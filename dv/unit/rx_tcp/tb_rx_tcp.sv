@@ -1170,6 +1170,24 @@ module tb_rx_tcp;
     check(m_cong[12].cubic_k_valid, "K valid");
     check_eq(m_cong[12].cubic_k, second.result.k, "K from the result");
     check_eq(m_cong[12].cubic_wmax, second.result.wmax, "W_max from the result");
+  // A FIN that ends the data exactly at the posted edge needs no buffer
+  task automatic scenario_fin_edge();
+    seq_t u;
+    seq_t n;
+    u = 32'h0100_0000;
+    n = 32'h0200_0000;
+    run(ev_offload(12, 1, u, n, 5000, 32'd10, 0, 0, 1'b0));
+    run(ev_host(12, OP_POST_RECV, 1000));
+    run(ev_seg(12, n, u, F_ACK, 5000, 1000, 1'b1, 20, 0));
+    check_eq(m_rxs[12].rcv_nxt, n + 1000, "posted space filled");
+    check(r.ack_v && r.ack.wnd == 16'd0, "zero window");
+
+    step = "FIN at the posted edge";
+    run(ev_seg(12, n + 1000, u, F_FIN_ACK, 5000, 0, 1'b1, 21, 0));
+    check_eq(m_rxs[12].state, TCP_CLOSE_WAIT, "FIN taken");
+    check_eq(m_rxs[12].rcv_nxt, n + 1001, "FIN takes one sequence number");
+    check(r.ack_v && r.ack.ack == n + 1001 && r.ack.wnd == 16'd0, "FIN acknowledged, window 0");
+    check(r.cpl_v, "peer close reported");
   endtask
 
   initial begin
@@ -1214,6 +1232,7 @@ module tb_rx_tcp;
         "time_wait": scenario_time_wait();
         "dctcp": scenario_dctcp();
         "cubic": scenario_cubic();
+        "fin_edge": scenario_fin_edge();
         default: check(1'b0, {"unknown scenario ", scenario});
       endcase
       $display("TEST PASSED");
