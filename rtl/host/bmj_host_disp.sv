@@ -29,7 +29,7 @@ module bmj_host_disp
     input logic i_send_ready,
     output send_req_t o_send,
     input logic i_send_resp_valid,
-    input logic i_send_resp_ok,
+    input status_e i_send_resp_status,
     output logic o_offer_valid,
     input logic i_offer_ready,
     output rxbuf_offer_t o_offer,
@@ -243,14 +243,14 @@ module bmj_host_disp
         D_EVENT: if (i_ev_ready) state_r <= D_NEXT;
         D_SEND: begin
           if (send_answer) begin
-            state_r <= !i_send_resp_ok ? D_CPL : (is_close_r ? D_EVENT : D_NEXT);
+            state_r <= (i_send_resp_status != ST_OK) ? D_CPL : (is_close_r ? D_EVENT : D_NEXT);
           end else if (i_send_ready) begin
             state_r <= D_SEND_WAIT;
           end
         end
         D_SEND_WAIT: begin
           if (send_answer) begin
-            state_r <= !i_send_resp_ok ? D_CPL : (is_close_r ? D_EVENT : D_NEXT);
+            state_r <= (i_send_resp_status != ST_OK) ? D_CPL : (is_close_r ? D_EVENT : D_NEXT);
           end
         end
         D_OFFER: begin
@@ -329,9 +329,9 @@ module bmj_host_disp
         cpl_r <= local_cpl(first_r, chunk_r.qp, CQ_CMD, ST_BAD_OPCODE, '0);
       end
       D_SEND, D_SEND_WAIT: begin
-        if (send_answer && !i_send_resp_ok) begin
-          cpl_r <= is_close_r ? local_cpl(first_r, chunk_r.qp, CQ_CMD, ST_RING_FULL, '0) :
-              local_cpl(first_r, chunk_r.qp, CQ_SEND, ST_RING_FULL, send_r.len);
+        if (send_answer && i_send_resp_status != ST_OK) begin
+          cpl_r <= is_close_r ? local_cpl(first_r, chunk_r.qp, CQ_CMD, i_send_resp_status, '0) :
+              local_cpl(first_r, chunk_r.qp, CQ_SEND, i_send_resp_status, send_r.len);
         end
       end
       D_OFFER, D_OFFER_WAIT: begin

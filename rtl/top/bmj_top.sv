@@ -227,7 +227,7 @@ module bmj_top
   logic send_ready;
   send_req_t send_req;
   logic send_resp_valid;
-  logic send_resp_ok;
+  status_e send_resp_status;
   logic tx_cpl_valid;
   logic tx_cpl_ready;
   cpl_req_t tx_cpl;
@@ -591,7 +591,7 @@ module bmj_top
       .o_send_ready     (send_ready),
       .i_send           (send_req),
       .o_send_resp_valid(send_resp_valid),
-      .o_send_resp_ok   (send_resp_ok),
+      .o_send_resp_status(send_resp_status),
       .i_grant_valid    (grant_valid),
       .o_grant_ready    (grant_ready),
       .i_grant          (grant),
@@ -778,7 +778,7 @@ module bmj_top
       .i_send_ready    (send_ready),
       .o_send          (send_req),
       .i_send_resp_valid(send_resp_valid),
-      .i_send_resp_ok  (send_resp_ok),
+      .i_send_resp_status(send_resp_status),
       .o_offer_valid   (offer_valid),
       .i_offer_ready   (offer_ready),
       .o_offer         (offer),

@@ -69,7 +69,6 @@ package bmj_tx_build_pkg;
     seq_t end_seq;
     logic [63:0] cookie;
     qp_id_t qp;
-    logic fin;
   } ring_entry_t;
 
   // Segment mapping request to the send ring

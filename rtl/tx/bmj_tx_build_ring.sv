@@ -5,7 +5,8 @@
 // second RAM. Every request goes through one read-modify-write pipeline (S0
 // read, S1 update, S2 write and answer), so appends, grants, segment mapping,
 // fetch completions, retires and barriers all see each other's writes. A send
-// completes only when it is acknowledged and no payload read of it is left.
+// completes only when it is acknowledged and no payload read of it is left. A
+// close takes no entry: it marks the FIN after the queued data in the state.
 module bmj_tx_build_ring
   import bmj_pkg::*;
   import bmj_tx_build_pkg::*;
@@ -24,7 +25,7 @@ module bmj_tx_build_ring
     output logic o_send_ready,
     input send_req_t i_send,
     output logic o_send_resp_valid,
-    output logic o_send_resp_ok,
+    output status_e o_send_resp_status,
     output logic o_sched_valid,
     output sched_msg_t o_sched,
 
@@ -422,7 +423,8 @@ module bmj_tx_build_ring
   entries_t s1_new_entries;
   logic s1_entries_we;
   logic s1_live;
-  logic s1_send_ok;
+  status_e s1_send_status;
+  seq_t s1_send_end;
   logic s1_complete;
   cpl_req_t s1_cpl;
   logic [IDX_W-1:0] s1_tail;
@@ -473,7 +475,22 @@ module bmj_tx_build_ring
   end
 
   assign done_idx = IDX_W'(s1_req_r.done.idx);
-  assign s1_live = s1_state.valid && (s1_state.inc == s1_req_r.inc);
+  assign s1_live  = s1_state.valid && (s1_state.inc == s1_req_r.inc);
+
+  // Send answer. A close needs no entry, so only a send can find the ring full.
+  always_comb begin
+    if (!s1_live) begin
+      s1_send_status = ST_UNKNOWN_CONN;
+    end else if (s1_state.fin_marked) begin
+      s1_send_status = ST_WRONG_STATE;
+    end else if (!s1_req_r.send.fin && int'(s1_state.count) == N_RING) begin
+      s1_send_status = ST_RING_FULL;
+    end else begin
+      s1_send_status = ST_OK;
+    end
+  end
+
+  assign s1_send_end = s1_state.next_seq + (s1_req_r.send.fin ? 32'd1 : s1_req_r.send.len);
   assign s1_tail = s1_state.head + IDX_W'(s1_state.count);
   assign head_entry = s1_entries[s1_state.head];
 
@@ -512,7 +529,6 @@ module bmj_tx_build_ring
     s1_new = s1_state;
     s1_new_entries = s1_entries;
     s1_entries_we = 1'b0;
-    s1_send_ok = 1'b0;
     unique case (s1_op_r)
       RING_OP_INIT: begin
         s1_new = '0;
@@ -523,19 +539,18 @@ module bmj_tx_build_ring
         s1_new.una = s1_req_r.seq_a;
       end
       RING_OP_SEND: begin
-        if (s1_live && int'(s1_state.count) < N_RING && !s1_state.fin_marked) begin
-          s1_send_ok = 1'b1;
+        if (s1_send_status == ST_OK) begin
+          s1_new.next_seq   = s1_send_end;
+          s1_new.fin_marked = s1_req_r.send.fin;
+        end
+        if (s1_send_status == ST_OK && !s1_req_r.send.fin) begin
           s1_entries_we = 1'b1;
           s1_new_entries[s1_tail].addr = s1_req_r.send.addr;
           s1_new_entries[s1_tail].len = s1_req_r.send.len;
           s1_new_entries[s1_tail].start = s1_state.next_seq;
-          s1_new_entries[s1_tail].end_seq = s1_state.next_seq + s1_req_r.send.len +
-              32'(s1_req_r.send.fin);
+          s1_new_entries[s1_tail].end_seq = s1_send_end;
           s1_new_entries[s1_tail].cookie = s1_req_r.send.cookie;
           s1_new_entries[s1_tail].qp = s1_req_r.send.qp;
-          s1_new_entries[s1_tail].fin = s1_req_r.send.fin;
-          s1_new.next_seq = s1_state.next_seq + s1_req_r.send.len + 32'(s1_req_r.send.fin);
-          s1_new.fin_marked = s1_req_r.send.fin;
           s1_new.count = s1_state.count + 1'b1;
           s1_new.err[s1_tail] = 1'b0;
           s1_new.fetch[s1_tail] = '0;
@@ -575,12 +590,11 @@ module bmj_tx_build_ring
   // S2: completion, answers and write-back. At most one send completes per
   // pass, and the walk queue brings the connection back for the next head.
   req_t s2_req_r;
-  logic s2_send_ok_r;
+  status_e s2_send_status_r;
   logic s2_complete;
   logic [N_RING-1:0] s2_overlap_r;
   logic s2_new_complete_r;
   cpl_req_t s2_cpl_r;
-  logic s2_silent_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -629,13 +643,12 @@ module bmj_tx_build_ring
     s2_state_r <= s1_after;
     s2_entries_r <= s1_new_entries;
     s2_entries_we_r <= s1_entries_we;
-    s2_send_ok_r <= s1_send_ok;
+    s2_send_status_r <= s1_send_status;
     s2_overlap_r <= s1_overlap;
     s2_new_complete_r <= s1_do_complete;
     s2_completes_r <= s1_completes_r;
     s2_push_walk_r <= s1_push_walk;
     s2_cpl_r <= s1_cpl;
-    s2_silent_r <= head_entry.fin && (head_entry.len == '0) && !s1_new.closing;
     s2_barrier_done_r <= s1_barrier_done && barrier_active_r &&
         (s1_conn_r == ID_W'(barrier_r.conn));
   end
@@ -666,12 +679,12 @@ module bmj_tx_build_ring
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_send_resp_valid <= 1'b0;
-      o_send_resp_ok <= 1'b0;
+      o_send_resp_status <= ST_OK;
       o_sched_valid <= 1'b0;
     end else begin
       o_send_resp_valid <= s2_valid_r && s2_op_r == RING_OP_SEND;
-      o_send_resp_ok <= s2_send_ok_r;
-      o_sched_valid <= s2_valid_r && s2_op_r == RING_OP_SEND && s2_send_ok_r;
+      o_send_resp_status <= s2_send_status_r;
+      o_sched_valid <= s2_valid_r && s2_op_r == RING_OP_SEND && s2_send_status_r == ST_OK;
     end
   end
 
@@ -716,12 +729,12 @@ module bmj_tx_build_ring
 
   assign o_txev = tx_event_t'(txev_bits);
 
-  // Completions. A FIN mark without data completes silently.
+  // Completions
   logic cpl_in_ready;
   logic [$bits(cpl_req_t)-1:0] cpl_bits;
   logic cpl_push;
 
-  assign cpl_push = s2_complete && !s2_silent_r;
+  assign cpl_push = s2_complete;
 
   bmj_fifo #(
       .WIDTH($bits(cpl_req_t)),

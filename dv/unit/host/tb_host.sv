@@ -103,7 +103,7 @@ module tb_host
   logic send_ready = 1'b0;
   send_req_t send;
   logic send_resp_valid = 1'b0;
-  logic send_resp_ok = 1'b0;
+  status_e send_resp_status = ST_OK;
   logic offer_valid;
   logic offer_ready = 1'b0;
   rxbuf_offer_t offer;
@@ -173,7 +173,7 @@ module tb_host
       .i_send_ready     (send_ready),
       .o_send           (send),
       .i_send_resp_valid(send_resp_valid),
-      .i_send_resp_ok   (send_resp_ok),
+      .i_send_resp_status(send_resp_status),
       .o_offer_valid    (offer_valid),
       .i_offer_ready    (offer_ready),
       .o_offer          (offer),
@@ -624,7 +624,7 @@ module tb_host
       raw_post_ready = ($urandom % 100) < ready_pct;
       irq_ready = ($urandom % 100) < ready_pct;
       send_resp_valid = 1'b0;
-      send_resp_ok = 1'b0;
+      send_resp_status = ST_OK;
       offer_ready = ($urandom % 100) < ready_pct;
       offer_resp_valid = 1'b0;
       offer_status = ST_OK;
@@ -650,10 +650,14 @@ module tb_host
         if (send_resp_delay == 0) begin
           automatic bit ok = ($urandom % 100) >= send_refuse_pct;
           automatic int q = send_pending_qp;
+          automatic status_e st = ST_OK;
+          // A refusal carries any of the ring's statuses, and the completion takes it
+          if (!ok) st = status_e'(8'($urandom_range(int'(ST_UNKNOWN_CONN), int'(ST_RING_FULL))));
           send_resp_valid = 1'b1;
-          send_resp_ok = ok;
+          send_resp_status = st;
           if (!ok) begin
             n_refused++;
+            send_pending.cpl.status = st;
             if (send_pending.close) begin
               settle(q);
               if (act_q[q].size() == 0 || act_q[q][0].kind != A_EV) fail("close event missing");

@@ -23,7 +23,7 @@ module tb_tx_build;
   logic send_ready;
   send_req_t send;
   logic send_resp_valid;
-  logic send_resp_ok;
+  status_e send_resp_status;
   logic grant_valid;
   logic grant_ready;
   grant_t grant;
@@ -87,7 +87,7 @@ module tb_tx_build;
       .o_send_ready     (send_ready),
       .i_send           (send),
       .o_send_resp_valid(send_resp_valid),
-      .o_send_resp_ok   (send_resp_ok),
+      .o_send_resp_status(send_resp_status),
       .i_grant_valid    (grant_valid),
       .o_grant_ready    (grant_ready),
       .i_grant          (grant),
@@ -583,6 +583,7 @@ module tb_tx_build;
   logic [63:0] send_addr[N_CONN][$];
   int send_len[N_CONN][$];
   seq_t send_start[N_CONN][$];
+  bit fin_marked[N_CONN];
 
   task automatic do_snoop_init(input int c, input seq_t s);
     @(posedge clk);
@@ -596,6 +597,10 @@ module tb_tx_build;
     @(posedge clk);
     snoop_valid <= 1'b0;
     base_seq[c] = s;
+    fin_marked[c] = 0;
+    send_addr[c].delete();
+    send_len[c].delete();
+    send_start[c].delete();
     // The connection's first ACK state, as its allocation left it
     acks_now[c].version = 8'($urandom);
     acks_now[c].ack = $urandom();
@@ -610,16 +615,28 @@ module tb_tx_build;
     step(4);
   endtask
 
+  // Queue ends reported for one connection, oldest first
+  function automatic void queue_ends(input int c, output seq_t ends[$]);
+    ends.delete();
+    foreach (sched_q[i])
+      if (sched_q[i].op == SM_QUEUED && sched_q[i].conn == conn_id_t'(c)) ends.push_back(sched_q[i].queued_end);
+  endfunction
+
+  // A send, or a close when fin is set, with the answer it must get. A stale
+  // request carries the connection's previous incarnation.
   task automatic do_send(input int c, input logic [63:0] addr, input int len, input bit fin,
-                         input bit expect_ok);
+                         input status_e expect_status, input bit stale = 0);
     seq_t start;
-    start = base_seq[c];
+    seq_t ends_before[$];
+    seq_t ends_after[$];
+    start = base_seq[c] + seq_t'(fin_marked[c]);
     for (int i = 0; i < send_len[c].size(); i++) start += seq_t'(send_len[c][i]);
+    queue_ends(c, ends_before);
     @(posedge clk);
     send_valid <= 1'b1;
     send <= '0;
     send.conn <= conn_id_t'(c);
-    send.inc <= tmpl[c].inc;
+    send.inc <= stale ? tmpl[c].inc - 8'd1 : tmpl[c].inc;
     send.qp <= qp_id_t'(c % 7);
     send.addr <= addr;
     send.len <= 32'(len);
@@ -628,15 +645,28 @@ module tb_tx_build;
     do @(posedge clk); while (!send_ready);
     send_valid <= 1'b0;
     while (!send_resp_valid) @(posedge clk);
-    if (send_resp_ok != expect_ok)
-      fail($sformatf("send response %0d, expected %0d", send_resp_ok, expect_ok));
-    if (expect_ok) begin
-      send_addr[c].push_back(addr);
-      send_len[c].push_back(len + int'(fin));
-      send_start[c].push_back(start);
-      step(2);
-      if (sched_q.size() == 0) fail("no SM_QUEUED after a send");
-      if (sched_q[$].op != SM_QUEUED || sched_q[$].queued_end != start + seq_t'(len + int'(fin)))
+    if (send_resp_status != expect_status)
+      fail($sformatf(
+           "%s on connection %0d answered %s, expected %s",
+           fin ? "close" : "send",
+           c,
+           send_resp_status.name(),
+           expect_status.name()
+           ));
+    step(2);
+    queue_ends(c, ends_after);
+    if (expect_status != ST_OK) begin
+      if (ends_after.size() != ends_before.size()) fail("SM_QUEUED after a refused send");
+    end else begin
+      if (fin) begin
+        fin_marked[c] = 1;
+      end else begin
+        send_addr[c].push_back(addr);
+        send_len[c].push_back(len);
+        send_start[c].push_back(start);
+      end
+      if (ends_after.size() != ends_before.size() + 1) fail("no SM_QUEUED after a send");
+      else if (ends_after[$] != start + seq_t'(fin ? 1 : len))
         fail("SM_QUEUED carries a wrong queue end");
     end
   endtask
@@ -980,14 +1010,14 @@ module tb_tx_build;
     do_snoop_init(12, 32'h7FFF_FFF0);
 
     // Sends and ring capacity
-    do_send(3, 64'h0000_0001_0000_0003, 700, 0, 1);
-    do_send(3, 64'h0000_0002_0000_1001, 300, 0, 1);
-    do_send(3, 64'h0000_0003_0000_0FFF, 3000, 0, 1);
-    do_send(7, 64'h0000_0010_0000_0000, 5000, 0, 1);
-    do_send(12, 64'h0000_0020_0000_0011, 4000, 0, 1);
+    do_send(3, 64'h0000_0001_0000_0003, 700, 0, ST_OK);
+    do_send(3, 64'h0000_0002_0000_1001, 300, 0, ST_OK);
+    do_send(3, 64'h0000_0003_0000_0FFF, 3000, 0, ST_OK);
+    do_send(7, 64'h0000_0010_0000_0000, 5000, 0, ST_OK);
+    do_send(12, 64'h0000_0020_0000_0011, 4000, 0, ST_OK);
     for (int i = 0; i < N_RING - 3; i++)
-    do_send(3, 64'h0000_0030_0000_0000 + 64'(i * 4096), 100, 0, 1);
-    do_send(3, 64'h0000_0040_0000_0000, 100, 0, 0);
+    do_send(3, 64'h0000_0030_0000_0000 + 64'(i * 4096), 100, 0, ST_OK);
+    do_send(3, 64'h0000_0040_0000_0000, 100, 0, ST_RING_FULL);
     $display("send ring: appends, queue ends and the full ring checked");
 
     // Grant to TX event
@@ -1294,8 +1324,8 @@ module tb_tx_build;
       c = 30;
       tmpl[c] = make_tmpl(0, 0, 0);
       do_snoop_init(c, 32'h0000_1000);
-      do_send(c, 64'h0000_0050_0000_0000, 600, 0, 1);
-      do_send(c, 64'h0000_0051_0000_0000, 600, 0, 1);
+      do_send(c, 64'h0000_0050_0000_0000, 600, 0, ST_OK);
+      do_send(c, 64'h0000_0051_0000_0000, 600, 0, ST_OK);
       cpl_q.delete();
       dma_hold = 1;
       do_seg(c, 32'h0000_1000, 600, fl_ack, 0, 0, 0, "segment whose read fails");
@@ -1329,7 +1359,7 @@ module tb_tx_build;
         c = conns[k];
         for (int i = 0; i < N_RING; i++) begin
           do_send(c, {$urandom(), $urandom()} & 64'h0000_FFFF_FFFF_FFFF, int'($urandom_range(1, 4000
-                  )), 0, 1);
+                  )), 0, ST_OK);
         end
         nxt[k]  = base_seq[c];
         stop[k] = send_start[c][N_RING-1] + seq_t'(send_len[c][N_RING-1]);
@@ -1388,7 +1418,7 @@ module tb_tx_build;
       c = 33;
       tmpl[c] = make_tmpl(0, 0, 1);
       do_snoop_init(c, 32'h0033_0000);
-      do_send(c, 64'h0000_0070_0000_0100, 1000, 0, 1);
+      do_send(c, 64'h0000_0070_0000_0100, 1000, 0, ST_OK);
       raw_gap_pct = 0;
       tready_pct  = 0;
       step(2);
@@ -1450,7 +1480,7 @@ module tb_tx_build;
       tmpl[c] = make_tmpl(0, 0, 0);
       do_snoop_init(c, 32'h0040_0000);
       for (int i = 0; i < 3; i++)
-      do_send(c, 64'h0000_0080_0000_0000 + 64'(i * 8192), 200 + i, 0, 1);
+      do_send(c, 64'h0000_0080_0000_0000 + 64'(i * 8192), 200 + i, 0, ST_OK);
       cpl_q.delete();
       held_barrier(c, tmpl[c].inc, 8);
       for (int i = 0; i < 3; i++) expect_cpl(c, i, ST_ABORTED);
@@ -1464,7 +1494,7 @@ module tb_tx_build;
       tmpl[c] = make_tmpl(1, 0, 1);
       do_snoop_init(c, 32'hFFFF_FF00);
       for (int i = 0; i < 3; i++)
-      do_send(c, 64'h0000_0090_0000_0007 + 64'(i * 8192), 300 + 100 * i, 0, 1);
+      do_send(c, 64'h0000_0090_0000_0007 + 64'(i * 8192), 300 + 100 * i, 0, ST_OK);
       do_seg(c, 32'hFFFF_FF00, 300, fl_ack, 1, 0, 0, "segment before a held barrier");
       drain_frames(3000);
       do_retire(c, 32'hFFFF_FF00 + 32'd300);
@@ -1474,6 +1504,72 @@ module tb_tx_build;
       if (cpl_q.size() != 0) fail("extra completions after the held barrier");
     end
     $display("held barrier: one acknowledgement and one aborted completion per send");
+
+    // Send answers: no live connection, full ring, a close behind a full ring and
+    // requests after a close. A close takes no ring entry and has no completion.
+    begin
+      int   c;
+      seq_t data_end;
+      c = 50;
+      tmpl[c] = make_tmpl(0, 0, 0);
+      do_send(c, 64'h0000_00A0_0000_0000, 100, 0, ST_UNKNOWN_CONN);
+      do_send(c, 64'h0, 0, 1, ST_UNKNOWN_CONN);
+      do_snoop_init(c, 32'hFFFF_F000);
+      do_send(c, 64'h0000_00A0_0000_0000, 100, 0, ST_UNKNOWN_CONN, 1);
+      do_send(c, 64'h0, 0, 1, ST_UNKNOWN_CONN, 1);
+      for (int i = 0; i < N_RING; i++)
+      do_send(c, 64'h0000_00A1_0000_0000 + 64'(i * 8192), 500 + i, 0, ST_OK);
+      do_send(c, 64'h0000_00A2_0000_0000, 100, 0, ST_RING_FULL);
+      do_send(c, 64'h0, 0, 1, ST_OK);
+      do_send(c, 64'h0000_00A2_0000_0000, 100, 0, ST_WRONG_STATE);
+      do_send(c, 64'h0, 0, 1, ST_WRONG_STATE);
+      data_end = 32'hFFFF_F000;
+      foreach (send_len[c][i]) data_end += seq_t'(send_len[c][i]);
+
+      // The TX event carries the FIN mark one past the data
+      @(posedge clk);
+      grant_valid <= 1'b1;
+      grant <= '0;
+      grant.conn <= conn_id_t'(c);
+      grant.inc <= tmpl[c].inc;
+      grant.kind <= GRANT_DATA;
+      do @(posedge clk); while (!grant_ready);
+      grant_valid <= 1'b0;
+      while (!txev_valid) @(posedge clk);
+      if (txev.conn != conn_id_t'(c) || txev.queued_end != data_end + 32'd1 || !txev.fin_marked)
+        fail("TX event after a close behind a full ring carries a wrong queue end or no FIN mark");
+      step(2);
+
+      // Every send completes once the FIN is acknowledged, and the FIN adds nothing
+      cpl_q.delete();
+      do_retire(c, data_end + 32'd1);
+      for (int i = 0; i < N_RING; i++) expect_cpl(c, i, ST_OK);
+      step(100);
+      if (cpl_q.size() != 0) fail("a completion for a close");
+      held_barrier(c, tmpl[c].inc, 0);
+      if (cpl_q.size() != 0) fail("completions from the barrier of a finished connection");
+      do_send(c, 64'h0000_00A3_0000_0000, 100, 0, ST_UNKNOWN_CONN);
+      do_send(c, 64'h0, 0, 1, ST_UNKNOWN_CONN);
+
+      // A close on a partly filled ring: the data completes before the FIN is
+      // acknowledged, and the barrier finds nothing left
+      c = 51;
+      tmpl[c] = make_tmpl(1, 0, 1);
+      do_snoop_init(c, 32'h7FFF_FF00);
+      do_send(c, 64'h0000_00B0_0000_0000, 256, 0, ST_OK);
+      do_send(c, 64'h0000_00B1_0000_0000, 300, 0, ST_OK);
+      do_send(c, 64'h0, 0, 1, ST_OK);
+      cpl_q.delete();
+      do_retire(c, 32'h7FFF_FF00 + 32'd556);
+      expect_cpl(c, 0, ST_OK);
+      expect_cpl(c, 1, ST_OK);
+      do_retire(c, 32'h7FFF_FF00 + 32'd557);
+      step(100);
+      if (cpl_q.size() != 0) fail("a completion for an acknowledged FIN");
+      held_barrier(c, tmpl[c].inc, 0);
+      if (cpl_q.size() != 0) fail("completions from the barrier after a close");
+    end
+    $display("send answers: UNKNOWN_CONN, RING_FULL, WRONG_STATE and a close behind a full ring");
 
     step(50);
     if (expect_q.size() != 0) fail("frames left unsent");
