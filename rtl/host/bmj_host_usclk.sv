@@ -79,10 +79,14 @@ module bmj_host_usclk (
 
   // Checks
 `ifndef SYNTHESIS
+  // The first cycle after a reset compares with the count the reset cleared,
+  // so the step is checked only when the cycle before was out of reset too.
   a_count_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_now_us != $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ($past(
+      i_rst_n
+  ) && (o_now_us != $past(
       o_now_us
-  )) |-> (o_now_us == $past(
+  ))) |-> (o_now_us == $past(
       o_now_us
   ) + 1'b1));
 `endif
