@@ -88,6 +88,30 @@ package bmj_tx_build_pkg;
     logic err;
   } fetch_done_t;
 
+  // Send-ring request kinds
+  typedef enum logic [2:0] {
+    RING_OP_NONE = 3'd0,
+    RING_OP_INIT = 3'd1,
+    RING_OP_SEND = 3'd2,
+    RING_OP_GRANT = 3'd3,
+    RING_OP_MAP = 3'd4,
+    RING_OP_DONE = 3'd5,
+    RING_OP_RETIRE = 3'd6,
+    RING_OP_BARRIER = 3'd7
+  } ring_op_e;
+
+  // Request fields carried down the send-ring pipeline. The sequence number is
+  // SND.NXT for an init and SND.UNA for a retire.
+  typedef struct packed {
+    logic walk;
+    inc_t inc;
+    seq_t seq;
+    send_req_t send;
+    grant_t grant;
+    map_req_t map;
+    fetch_done_t done;
+  } ring_req_t;
+
   // Send-ring pieces that one segment reads, in sequence order
   typedef struct packed {
     logic valid;

@@ -3,10 +3,12 @@
 // Each connection keeps its queued sends in one wide RAM word and its ring
 // state (head, count, next sequence, acknowledged edge, fetch counts) in a
 // second RAM. Every request goes through one read-modify-write pipeline (S0
-// read, S1 update, S2 write and answer), so appends, grants, segment mapping,
-// fetch completions, retires and barriers all see each other's writes. A send
-// completes only when it is acknowledged and no payload read of it is left. A
-// close takes no entry: it marks the FIN after the queued data in the state.
+// pick and read, S1 update, S2 write and answer), so appends, grants, segment
+// mapping, fetch completions, retires and barriers all see each other's
+// writes. A send completes only when it is acknowledged and no payload read of
+// it is left. A close takes no entry: it marks the FIN after the queued data
+// in the state. The pick is made in bmj_tx_build_ring_intake, and the answers
+// and output queues sit in bmj_tx_build_ring_out.
 module bmj_tx_build_ring
   import bmj_pkg::*;
   import bmj_tx_build_pkg::*;
@@ -62,9 +64,7 @@ module bmj_tx_build_ring
   localparam int FETCH_W = $clog2(N_SEG_SLOT + 1);
   localparam int COUNT_W = $clog2(N_RING + 1);
   localparam int IDX_W = $clog2(N_RING);
-  localparam int FIFO_DEPTH = 16;
   localparam int OUT_DEPTH = 4;
-  localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   typedef struct packed {
@@ -86,17 +86,6 @@ module bmj_tx_build_ring
   localparam int STATE_W = $bits(state_t);
   localparam int ENTRIES_W = $bits(entries_t);
 
-  typedef enum logic [2:0] {
-    RING_OP_NONE = 3'd0,
-    RING_OP_INIT = 3'd1,
-    RING_OP_SEND = 3'd2,
-    RING_OP_GRANT = 3'd3,
-    RING_OP_MAP = 3'd4,
-    RING_OP_DONE = 3'd5,
-    RING_OP_RETIRE = 3'd6,
-    RING_OP_BARRIER = 3'd7
-  } op_e;
-
   // Initialization sweep
   logic init_active_r;
   logic [ID_W-1:0] init_idx_r;
@@ -115,142 +104,26 @@ module bmj_tx_build_ring
 
   assign o_init_done = !init_active_r;
 
-  // Message queues without back-pressure
-  logic snoop_push;
-  logic snoop_ready;
-  logic snoop_valid;
-  logic snoop_pop;
-  logic [$bits(sched_msg_t)-1:0] snoop_bits;
-  sched_msg_t snoop_head;
-  logic [FIFO_COUNT_W-1:0] snoop_count;
-  logic done_ready;
-  logic done_valid;
-  logic done_pop;
-  logic [$bits(fetch_done_t)-1:0] done_bits;
-  fetch_done_t done_head;
-  logic [FIFO_COUNT_W-1:0] done_count;
-  logic retire_ready;
-  logic retire_valid;
-  logic retire_pop;
-  logic [$bits(retire_t)-1:0] retire_bits;
-  retire_t retire_head;
-  logic [FIFO_COUNT_W-1:0] retire_count;
-  logic walk_push;
-  logic walk_valid;
-  logic walk_pop;
-  logic walk_empty;
-  logic [ID_W-1:0] walk_head;
-  logic [ID_W-1:0] walk_conn;
-
-  assign snoop_push  = i_snoop_valid && (i_snoop.op == SM_INIT);
-  assign snoop_head  = sched_msg_t'(snoop_bits);
-  assign done_head   = fetch_done_t'(done_bits);
-  assign retire_head = retire_t'(retire_bits);
-
-  bmj_fifo #(
-      .WIDTH($bits(sched_msg_t)),
-      .DEPTH(FIFO_DEPTH)
-  ) u_snoop_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(snoop_push),
-      .o_ready(snoop_ready),
-      .i_data (i_snoop),
-      .o_valid(snoop_valid),
-      .i_ready(snoop_pop),
-      .o_data (snoop_bits),
-      .o_count(snoop_count)
-  );
-
-  bmj_fifo #(
-      .WIDTH($bits(fetch_done_t)),
-      .DEPTH(FIFO_DEPTH)
-  ) u_done_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_done_valid),
-      .o_ready(done_ready),
-      .i_data (i_done),
-      .o_valid(done_valid),
-      .i_ready(done_pop),
-      .o_data (done_bits),
-      .o_count(done_count)
-  );
-
-  bmj_fifo #(
-      .WIDTH($bits(retire_t)),
-      .DEPTH(FIFO_DEPTH)
-  ) u_retire_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_retire_valid),
-      .o_ready(retire_ready),
-      .i_data (i_retire),
-      .o_valid(retire_valid),
-      .i_ready(retire_pop),
-      .o_data (retire_bits),
-      .o_count(retire_count)
-  );
-
-  // Connections whose head send may complete next, each listed at most once
-  bmj_tx_sched_list #(
-      .N_CONN(N_CONN)
-  ) u_walk_list (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(walk_push),
-      .i_push_id   (walk_conn),
-      .o_head_valid(walk_valid),
-      .i_pop       (walk_pop),
-      .o_head_id   (walk_head),
-      .o_empty     (walk_empty)
-  );
-
-  // Barrier capture
-  logic barrier_seen_r;
-  logic barrier_pending_r;
-  logic barrier_active_r;
-  barrier_req_t barrier_r;
-  logic barrier_issue;
-  logic barrier_finish;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      barrier_seen_r <= 1'b0;
-      barrier_pending_r <= 1'b0;
-      barrier_active_r <= 1'b0;
-      barrier_r <= '0;
-    end else begin
-      if (!i_barrier_valid) begin
-        barrier_seen_r <= 1'b0;
-      end else if (!barrier_seen_r && !barrier_pending_r && !barrier_active_r) begin
-        barrier_seen_r <= 1'b1;
-        barrier_pending_r <= 1'b1;
-        barrier_r <= i_barrier;
-      end
-      if (barrier_issue) begin
-        barrier_pending_r <= 1'b0;
-        barrier_active_r  <= 1'b1;
-      end
-      if (barrier_finish) begin
-        barrier_active_r <= 1'b0;
-      end
-    end
-  end
-
-  // S0: one request per cycle
+  // S0: request intake
   logic s1_valid_r;
-  op_e s1_op_r;
+  ring_op_e s1_op_r;
   logic s2_valid_r;
-  op_e s2_op_r;
+  ring_op_e s2_op_r;
   logic [OUT_COUNT_W-1:0] txev_count;
   logic [OUT_COUNT_W-1:0] cpl_count;
   int txev_pending;
   int cpl_pending;
   logic txev_room;
   logic cpl_room;
-  op_e s0_op;
+  ring_op_e s0_op;
   logic [ID_W-1:0] s0_conn;
+  ring_req_t s0_req;
+  logic walk_push;
+  logic [ID_W-1:0] walk_conn;
+  logic barrier_issue;
+  logic barrier_active;
+  conn_id_t barrier_conn;
+  logic barrier_finish;
 
   // Only walks and barriers write completions, so retires and fetch ends never
   // wait for completion space (their queues have no back-pressure)
@@ -263,97 +136,41 @@ module bmj_tx_build_ring
   assign txev_room = int'(txev_count) + txev_pending < OUT_DEPTH;
   assign cpl_room = int'(cpl_count) + cpl_pending < OUT_DEPTH;
 
-  // A walk is a retire check without a new acknowledged edge
-  logic s0_walk;
-
-  always_comb begin
-    s0_op = RING_OP_NONE;
-    s0_conn = '0;
-    s0_walk = 1'b0;
-    barrier_issue = 1'b0;
-    snoop_pop = 1'b0;
-    done_pop = 1'b0;
-    retire_pop = 1'b0;
-    walk_pop = 1'b0;
-    o_send_ready = 1'b0;
-    o_grant_ready = 1'b0;
-    o_map_ready = 1'b0;
-    if (init_active_r) begin
-      s0_op = RING_OP_NONE;
-    end else if (snoop_valid) begin
-      s0_op = RING_OP_INIT;
-      s0_conn = ID_W'(snoop_head.conn);
-      snoop_pop = 1'b1;
-    end else if (done_valid) begin
-      s0_op = RING_OP_DONE;
-      s0_conn = ID_W'(done_head.conn);
-      done_pop = 1'b1;
-    end else if (barrier_pending_r && cpl_room) begin
-      s0_op = RING_OP_BARRIER;
-      s0_conn = ID_W'(barrier_r.conn);
-      barrier_issue = 1'b1;
-    end else if (i_map_valid) begin
-      s0_op = RING_OP_MAP;
-      s0_conn = ID_W'(i_map.conn);
-      o_map_ready = 1'b1;
-    end else if (walk_valid && cpl_room) begin
-      s0_op = RING_OP_RETIRE;
-      s0_conn = walk_head;
-      s0_walk = 1'b1;
-      walk_pop = 1'b1;
-    end else if (retire_valid) begin
-      s0_op = RING_OP_RETIRE;
-      s0_conn = ID_W'(retire_head.conn);
-      retire_pop = 1'b1;
-    end else if (i_grant_valid && txev_room) begin
-      s0_op = RING_OP_GRANT;
-      s0_conn = ID_W'(i_grant.conn);
-      o_grant_ready = 1'b1;
-    end else if (i_send_valid) begin
-      s0_op = RING_OP_SEND;
-      s0_conn = ID_W'(i_send.conn);
-      o_send_ready = 1'b1;
-    end
-  end
-
-  // Request fields carried down the pipeline
-  typedef struct packed {
-    logic walk;
-    inc_t inc;
-    seq_t seq_a;
-    seq_t seq_b;
-    send_req_t send;
-    grant_t grant;
-    map_req_t map;
-    fetch_done_t done;
-  } req_t;
-
-  req_t s0_req;
-
-  always_comb begin
-    s0_req = '0;
-    s0_req.walk = s0_walk;
-    s0_req.send = i_send;
-    s0_req.grant = i_grant;
-    s0_req.map = i_map;
-    s0_req.done = done_head;
-    unique case (s0_op)
-      RING_OP_INIT: begin
-        s0_req.inc   = snoop_head.inc;
-        s0_req.seq_a = snoop_head.snd_nxt;
-      end
-      RING_OP_SEND: s0_req.inc = i_send.inc;
-      RING_OP_GRANT: s0_req.inc = i_grant.inc;
-      RING_OP_MAP: s0_req.inc = i_map.inc;
-      RING_OP_RETIRE: begin
-        s0_req.inc   = retire_head.inc;
-        s0_req.seq_a = retire_head.snd_una;
-      end
-      RING_OP_BARRIER: s0_req.inc = barrier_r.inc;
-      default: begin
-      end
-    endcase
-  end
+  bmj_tx_build_ring_intake #(
+      .N_CONN(N_CONN)
+  ) u_intake (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_hold          (init_active_r),
+      .i_snoop_valid   (i_snoop_valid),
+      .i_snoop         (i_snoop),
+      .i_send_valid    (i_send_valid),
+      .o_send_ready    (o_send_ready),
+      .i_send          (i_send),
+      .i_grant_valid   (i_grant_valid),
+      .o_grant_ready   (o_grant_ready),
+      .i_grant         (i_grant),
+      .i_map_valid     (i_map_valid),
+      .o_map_ready     (o_map_ready),
+      .i_map           (i_map),
+      .i_done_valid    (i_done_valid),
+      .i_done          (i_done),
+      .i_retire_valid  (i_retire_valid),
+      .i_retire        (i_retire),
+      .i_barrier_valid (i_barrier_valid),
+      .i_barrier       (i_barrier),
+      .i_txev_room     (txev_room),
+      .i_cpl_room      (cpl_room),
+      .i_walk_push     (walk_push),
+      .i_walk_conn     (walk_conn),
+      .i_barrier_finish(barrier_finish),
+      .o_op            (s0_op),
+      .o_conn          (s0_conn),
+      .o_req           (s0_req),
+      .o_barrier_issue (barrier_issue),
+      .o_barrier_active(barrier_active),
+      .o_barrier_conn  (barrier_conn)
+  );
 
   // Tables
   logic state_wr_en;
@@ -411,7 +228,7 @@ module bmj_tx_build_ring
 
   // S1: forward and update
   logic [ID_W-1:0] s1_conn_r;
-  req_t s1_req_r;
+  ring_req_t s1_req_r;
   logic s3_valid_r;
   logic [ID_W-1:0] s3_conn_r;
   state_t s3_state_r;
@@ -450,7 +267,7 @@ module bmj_tx_build_ring
   end
 
   always_ff @(posedge i_clk) begin
-    s1_completes_r <= s0_walk || barrier_issue;
+    s1_completes_r <= s0_req.walk || barrier_issue;
   end
 
   always_ff @(posedge i_clk) begin
@@ -508,7 +325,7 @@ module bmj_tx_build_ring
   assign s1_acked = seq_le(
       head_entry.end_seq, s1_state.una
   ) || (s1_op_r == RING_OP_RETIRE && !s1_req_r.walk && s1_live && seq_le(
-      head_entry.end_seq, s1_req_r.seq_a
+      head_entry.end_seq, s1_req_r.seq
   ));
   assign s1_complete = (s1_new.valid || s1_new.closing) && (s1_state.count != '0) &&
       (s1_new.fetch[s1_state.head] == '0) && (s1_new.closing || s1_acked);
@@ -535,8 +352,8 @@ module bmj_tx_build_ring
         s1_new.walk_pending = s1_state.walk_pending;
         s1_new.valid = 1'b1;
         s1_new.inc = s1_req_r.inc;
-        s1_new.next_seq = s1_req_r.seq_a;
-        s1_new.una = s1_req_r.seq_a;
+        s1_new.next_seq = s1_req_r.seq;
+        s1_new.una = s1_req_r.seq;
       end
       RING_OP_SEND: begin
         if (s1_send_status == ST_OK) begin
@@ -572,8 +389,8 @@ module bmj_tx_build_ring
         end
       end
       RING_OP_RETIRE: begin
-        if (!s1_req_r.walk && s1_live && seq_lt(s1_state.una, s1_req_r.seq_a)) begin
-          s1_new.una = s1_req_r.seq_a;
+        if (!s1_req_r.walk && s1_live && seq_lt(s1_state.una, s1_req_r.seq)) begin
+          s1_new.una = s1_req_r.seq;
         end
       end
       RING_OP_BARRIER: begin
@@ -589,7 +406,7 @@ module bmj_tx_build_ring
 
   // S2: completion, answers and write-back. At most one send completes per
   // pass, and the walk queue brings the connection back for the next head.
-  req_t s2_req_r;
+  ring_req_t s2_req_r;
   status_e s2_send_status_r;
   logic s2_complete;
   logic [N_RING-1:0] s2_overlap_r;
@@ -605,7 +422,6 @@ module bmj_tx_build_ring
       s2_op_r <= s1_op_r;
     end
   end
-
 
   assign s1_do_complete = s1_completes_r && s1_complete;
 
@@ -649,8 +465,7 @@ module bmj_tx_build_ring
     s2_completes_r <= s1_completes_r;
     s2_push_walk_r <= s1_push_walk;
     s2_cpl_r <= s1_cpl;
-    s2_barrier_done_r <= s1_barrier_done && barrier_active_r &&
-        (s1_conn_r == ID_W'(barrier_r.conn));
+    s2_barrier_done_r <= s1_barrier_done && barrier_active && (s1_conn_r == ID_W'(barrier_conn));
   end
 
   assign s2_complete = s2_valid_r && s2_new_complete_r;
@@ -675,132 +490,49 @@ module bmj_tx_build_ring
     s3_entries_we_r <= s2_entries_we_r;
   end
 
-  // Send answers and queue end
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_send_resp_valid <= 1'b0;
-      o_send_resp_status <= ST_OK;
-      o_sched_valid <= 1'b0;
-    end else begin
-      o_send_resp_valid <= s2_valid_r && s2_op_r == RING_OP_SEND;
-      o_send_resp_status <= s2_send_status_r;
-      o_sched_valid <= s2_valid_r && s2_op_r == RING_OP_SEND && s2_send_status_r == ST_OK;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_sched <= '0;
-    o_sched.op <= SM_QUEUED;
-    o_sched.conn <= conn_id_t'(s2_conn_r);
-    o_sched.inc <= s2_state_r.inc;
-    o_sched.queued_end <= s2_state_r.next_seq;
-    o_sched.snd_nxt <= s2_state_r.next_seq;
-  end
-
-  // TX events
-  tx_event_t txev_nxt;
-  logic txev_in_ready;
-  logic [$bits(tx_event_t)-1:0] txev_bits;
-
-  always_comb begin
-    txev_nxt.conn = s2_req_r.grant.conn;
-    txev_nxt.inc = s2_req_r.grant.inc;
-    txev_nxt.kind = s2_req_r.grant.kind;
-    txev_nxt.ctrl = s2_req_r.grant.ctrl;
-    txev_nxt.queued_end = s2_state_r.next_seq;
-    txev_nxt.fin_marked = s2_state_r.fin_marked;
-    txev_nxt.depart_ns = s2_req_r.grant.depart_ns;
-  end
-
-  bmj_fifo #(
-      .WIDTH($bits(tx_event_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_txev_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(s2_valid_r && s2_op_r == RING_OP_GRANT),
-      .o_ready(txev_in_ready),
-      .i_data (txev_nxt),
-      .o_valid(o_txev_valid),
-      .i_ready(i_txev_ready),
-      .o_data (txev_bits),
-      .o_count(txev_count)
-  );
-
-  assign o_txev = tx_event_t'(txev_bits);
-
-  // Completions
-  logic cpl_in_ready;
-  logic [$bits(cpl_req_t)-1:0] cpl_bits;
-  logic cpl_push;
-
-  assign cpl_push = s2_complete;
-
-  bmj_fifo #(
-      .WIDTH($bits(cpl_req_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_cpl_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(cpl_push),
-      .o_ready(cpl_in_ready),
-      .i_data (s2_cpl_r),
-      .o_valid(o_cpl_valid),
-      .i_ready(i_cpl_ready),
-      .o_data (cpl_bits),
-      .o_count(cpl_count)
-  );
-
-  assign o_cpl = cpl_req_t'(cpl_bits);
-
-  // Payload pieces of a mapped segment
-  bmj_tx_build_piece #(
-      .N_RING(N_RING)
-  ) u_piece (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_valid       (s2_valid_r && s2_op_r == RING_OP_MAP),
-      .i_map         (s2_req_r.map),
-      .i_entries     (s2_entries_r),
-      .i_overlap     (s2_overlap_r),
-      .i_head        (s2_state_r.head),
-      .o_pieces_valid(o_pieces_valid),
-      .o_pieces_slot (o_pieces_slot),
-      .o_pieces      (o_pieces)
+  // S2: answers and output queues
+  bmj_tx_build_ring_out #(
+      .N_CONN   (N_CONN),
+      .N_RING   (N_RING),
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_out (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_valid           (s2_valid_r),
+      .i_op              (s2_op_r),
+      .i_conn            (s2_conn_r),
+      .i_req             (s2_req_r),
+      .i_send_status     (s2_send_status_r),
+      .i_inc             (s2_state_r.inc),
+      .i_next_seq        (s2_state_r.next_seq),
+      .i_fin_marked      (s2_state_r.fin_marked),
+      .i_head            (s2_state_r.head),
+      .i_entries         (s2_entries_r),
+      .i_overlap         (s2_overlap_r),
+      .i_complete        (s2_complete),
+      .i_cpl             (s2_cpl_r),
+      .o_txev_count      (txev_count),
+      .o_cpl_count       (cpl_count),
+      .o_send_resp_valid (o_send_resp_valid),
+      .o_send_resp_status(o_send_resp_status),
+      .o_sched_valid     (o_sched_valid),
+      .o_sched           (o_sched),
+      .o_txev_valid      (o_txev_valid),
+      .i_txev_ready      (i_txev_ready),
+      .o_txev            (o_txev),
+      .o_cpl_valid       (o_cpl_valid),
+      .i_cpl_ready       (i_cpl_ready),
+      .o_cpl             (o_cpl),
+      .o_pieces_valid    (o_pieces_valid),
+      .o_pieces_slot     (o_pieces_slot),
+      .o_pieces          (o_pieces)
   );
 
   // Checks
 `ifndef SYNTHESIS
-  a_snoop_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) snoop_push |-> snoop_ready);
-  a_done_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> done_ready);
-  a_retire_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_valid |-> retire_ready);
-  a_walk_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_valid |-> !walk_empty);
-  a_txev_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (s2_valid_r && s2_op_r == RING_OP_GRANT) |-> txev_in_ready);
-  a_cpl_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cpl_push |-> cpl_in_ready);
-  a_txev_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_txev_valid && !i_txev_ready) |=> (o_txev_valid && $stable(
-      o_txev
-  )));
-  a_cpl_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_cpl_valid && !i_cpl_ready) |=> (o_cpl_valid && $stable(
-      o_cpl
-  )));
   a_no_fetch_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (s1_valid_r && s1_op_r == RING_OP_DONE) |-> (s1_state.fetch[done_idx] != '0));
-  a_queues_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(snoop_count) <= FIFO_DEPTH && int'(done_count) <= FIFO_DEPTH &&
-      int'(retire_count) <= FIFO_DEPTH);
 `endif
 
 endmodule

@@ -6,6 +6,8 @@ rtl/tx/bmj_tx_sched_list.sv
 rtl/tx/bmj_tx_build_pkg.sv
 rtl/tx/bmj_tx_build_hdr.sv
 rtl/tx/bmj_tx_build_piece.sv
+rtl/tx/bmj_tx_build_ring_intake.sv
+rtl/tx/bmj_tx_build_ring_out.sv
 rtl/tx/bmj_tx_build_ring.sv
 rtl/tx/bmj_tx_build_fetch.sv
 rtl/tx/bmj_tx_build_seg.sv
