@@ -500,6 +500,14 @@ A close is a FIN mark at the end of queued data. The data class sends the FIN
 on the segment that reaches it, under the same send limit and pacing, so a
 FIN never overtakes data.
 
+The send ring answers every ``SEND`` and ``CLOSE`` before dispatch takes the
+next entry of that submission ring. It answers ``UNKNOWN_CONN`` when it holds
+no live ring of that incarnation, ``WRONG_STATE`` once the FIN is marked and
+``RING_FULL`` for a send with ``N_RING`` sends queued, and otherwise takes the
+request. The FIN mark is a bit and one sequence number in the ring state, not
+an entry, so a close is taken behind ``N_RING`` queued sends and has no
+``SEND`` completion of its own.
+
 Connections and timers
 ----------------------
 
