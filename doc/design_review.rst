@@ -33,9 +33,10 @@ peer found no fault either.
      - high
      - A close is a FIN mark at the end of queued data, sent by the data
        class under the same send limit.
-     - top-level ``close_cwnd_limited``, which passes on the stand-in and
-       fails on the block (the ``CLOSE`` behind ``N_RING`` sends is refused
-       with ``RING_FULL``)
+     - top-level ``close_cwnd_limited``, which passes on the stand-in. On
+       the block the ``CLOSE`` behind ``N_RING`` sends is now taken, and the
+       test stops at the receive compute's assertion
+       ``a_rcv_edge_within_unit`` (known issue)
    * - O2
      - An offload on a reused ID kept ``SND.NXT`` and the epoch of the old
        connection, so the peer's first ACK seemed to cover unsent data.
