@@ -1170,6 +1170,8 @@ module tb_rx_tcp;
     check(m_cong[12].cubic_k_valid, "K valid");
     check_eq(m_cong[12].cubic_k, second.result.k, "K from the result");
     check_eq(m_cong[12].cubic_wmax, second.result.wmax, "W_max from the result");
+  endtask
+
   // A FIN that ends the data exactly at the posted edge needs no buffer
   task automatic scenario_fin_edge();
     seq_t u;
