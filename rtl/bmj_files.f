@@ -72,4 +72,7 @@ rtl/host/bmj_host_cpl.sv
 rtl/host/bmj_host.sv
 rtl/host/bmj_exc.sv
 rtl/host/bmj_stats.sv
+rtl/host/bmj_stats_pkg.sv
+rtl/host/bmj_stats_lane.sv
+rtl/host/bmj_stats_conn.sv
 rtl/top/bmj_top.sv

@@ -408,7 +408,8 @@ package bmj_pkg;
     OP_ABORT = 8'h07,
     OP_RAW_SEND = 8'h08,
     OP_RAW_POST_RECV = 8'h09,
-    OP_UNLISTEN = 8'h0A
+    OP_UNLISTEN = 8'h0A,
+    OP_CONN_STATS = 8'h0B
   } opcode_e;
 
   // Completion status codes
@@ -776,6 +777,7 @@ package bmj_pkg;
     STAT_CONN_CLOSED = 6'd18,
     STAT_CONN_RESET = 6'd19,
     STAT_CONN_TIMEOUT = 6'd20,
+    STAT_RTO = 6'd21,
     STAT_EXC_ARP = 6'd33,
     STAT_EXC_ICMP = 6'd34,
     STAT_EXC_NON_TCP = 6'd35,

@@ -47,7 +47,9 @@ module bmj_rx_tcp
     output logic o_rst_valid,
     output rst_req_t o_rst,
     output logic o_ackst_valid,
-    output ack_state_t o_ackst
+    output ack_state_t o_ackst,
+    output logic o_x_dupack,
+    output logic o_x_rto
 );
 
   localparam int TS_TICK_SHIFT = 10;
@@ -258,6 +260,8 @@ module bmj_rx_tcp
   logic rst_now;
   logic edge_update;
   logic challenge;
+  logic stat_dupack;
+  logic stat_rto;
 
   // Challenge ACK limit (RFC 5961 section 7), one budget for the whole block.
   // The window is 1,024 us long, taken from bit 10 of the microsecond count.
@@ -347,6 +351,8 @@ module bmj_rx_tcp
     challenge = 1'b0;
     rst_now = 1'b0;
     edge_update = 1'b0;
+    stat_dupack = 1'b0;
+    stat_rto = 1'b0;
 
     proceed = 1'b0;
     delack_wanted = 1'b0;
@@ -480,6 +486,7 @@ module bmj_rx_tcp
 
           // Duplicate ACK
         end else if (dup_candidate) begin
+          stat_dupack = 1'b1;
           rxs_nxt.dupacks = (i_x_rxs.dupacks == '1) ? i_x_rxs.dupacks : i_x_rxs.dupacks + 1'b1;
           if (i_x_rxs.in_recovery) begin
             cc_nxt.dup_inflate = 1'b1;
@@ -616,6 +623,7 @@ module bmj_rx_tcp
                 // Go back to SND.UNA in a new epoch and forget the scoreboard
                 // (RFC 5681 section 3.1, RFC 6582 section 3.2, RFC 2018 section 8)
                 cc_nxt.timeout = 1'b1;
+                stat_rto = 1'b1;
                 new_epoch = 1'b1;
                 rearm_rto = 1'b1;
                 rxs_nxt.in_recovery = 1'b0;
@@ -804,6 +812,10 @@ module bmj_rx_tcp
 
     tmr_nxt.cmd.inc = msg_inc_nxt;
   end
+
+  // Counter events at X1, aligned to W by bmj_stats_conn
+  assign o_x_dupack = stat_dupack;
+  assign o_x_rto = stat_rto;
 
   // Window, results and messages
   rxs_t rxs_out;

@@ -82,17 +82,21 @@ module bmj_host
     input logic i_exc_cpl_valid,
     output logic o_exc_cpl_ready,
     input cpl_req_t i_exc_cpl,
+    input logic i_stats_cpl_valid,
+    output logic o_stats_cpl_ready,
+    input cpl_req_t i_stats_cpl,
     output logic [STAT_INDEX_W-1:0] o_stat_rd_idx,
     input logic [63:0] i_stat_rd_value
 );
 
 
-  localparam int N_SRC = 5;
+  localparam int N_SRC = 6;
   localparam int SRC_PLACE = 0;
   localparam int SRC_TX = 1;
   localparam int SRC_CONN = 2;
   localparam int SRC_EXC = 3;
   localparam int SRC_LOCAL = 4;
+  localparam int SRC_STATS = 5;
 
   logic s_bvalid;
   logic s_rvalid;
@@ -238,6 +242,7 @@ module bmj_host
 
   // Completion sources with a ready
   assign src_valid = {
+    i_stats_cpl_valid,
     local_cpl_valid, i_exc_cpl_valid, i_conn_cpl_valid, i_tx_cpl_valid, i_place_cpl_valid
   };
   assign src_cpl[SRC_PLACE] = i_place_cpl;
@@ -245,11 +250,13 @@ module bmj_host
   assign src_cpl[SRC_CONN] = i_conn_cpl;
   assign src_cpl[SRC_EXC] = i_exc_cpl;
   assign src_cpl[SRC_LOCAL] = local_cpl;
+  assign src_cpl[SRC_STATS] = i_stats_cpl;
   assign o_place_cpl_ready = src_ready[SRC_PLACE];
   assign o_tx_cpl_ready = src_ready[SRC_TX];
   assign o_conn_cpl_ready = src_ready[SRC_CONN];
   assign o_exc_cpl_ready = src_ready[SRC_EXC];
   assign local_cpl_ready = src_ready[SRC_LOCAL];
+  assign o_stats_cpl_ready = src_ready[SRC_STATS];
 
   bmj_host_cpl #(
       .N_QP (N_QP),

@@ -225,6 +225,7 @@ module bmj_host_disp
             end
             OP_POST_RECV: state_r <= bad_len(le32(ent_r, 24)) ? D_CPL : D_OFFER;
             OP_ABORT, OP_LISTEN, OP_UNLISTEN: state_r <= D_EVENT;
+            OP_CONN_STATS: state_r <= D_EVENT;
             OP_RAW_SEND: state_r <= D_RAW_SEND;
             OP_RAW_POST_RECV: state_r <= D_RAW_POST;
             default: state_r <= D_CPL;

@@ -96,13 +96,14 @@ module bmj_top
 
   localparam int FB_ADDR_W = SLOT_W + $clog2(RX_SLOT_BYTES / KEEP_W);
   localparam int N_RDQ = 3;
-  localparam int N_WRQ = 3;
+  localparam int N_WRQ = 4;
   localparam int RDQ_SQ = 0;
   localparam int RDQ_TX = 1;
   localparam int RDQ_RAW = 2;
   localparam int WRQ_RX = 0;
   localparam int WRQ_RAW = 1;
   localparam int WRQ_CQ = 2;
+  localparam int WRQ_STATS = 3;
 
   // Free-running cycle count for last-beat stamps
   stamp_t cycle_r;
@@ -123,11 +124,12 @@ module bmj_top
   logic rx_place_init_done;
   logic tx_sched_init_done;
   logic tx_build_init_done;
+  logic stats_init_done;
   logic init_done;
   logic [TICK_W-1:0] now_us;
 
   assign init_done = lookup_init_done && timer_init_done && conn_init_done &&
-      rx_place_init_done && tx_sched_init_done && tx_build_init_done;
+      rx_place_init_done && tx_sched_init_done && tx_build_init_done && stats_init_done;
 
   // Receive front end
   logic seg_valid;
@@ -266,6 +268,17 @@ module bmj_top
   logic [63:0] stat_rd_value;
   logic [N_STATS-1:0] exc_stat_inc;
   logic [N_STATS-1:0] stat_inc;
+  logic [N_STATS-1:0] conn_stat_inc;
+
+  // Per-connection counters and CONN_STATS
+  logic x_dupack;
+  logic x_rto;
+  logic stats_room;
+  logic stats_admit;
+  logic conn_host_valid;
+  logic stats_cpl_valid;
+  logic stats_cpl_ready;
+  cpl_req_t stats_cpl;
 
   // Close barrier
   logic barrier_valid;
@@ -294,7 +307,11 @@ module bmj_top
 
   assign queues_ok = place_space_ok && timer_space_ok && sched_space_ok && host_space_ok;
 
-  assign stat_inc = parse_stat_inc | build_stat_inc | exc_stat_inc;
+  assign stat_inc = parse_stat_inc | build_stat_inc | exc_stat_inc | conn_stat_inc;
+
+  // CONN_STATS enters the pipeline only with a record place waiting for it
+  assign conn_host_valid = host_ev_valid && ((host_ev.op != OP_CONN_STATS) || stats_room);
+  assign stats_admit = conn_host_valid && host_ev_ready && (host_ev.op == OP_CONN_STATS);
 
   // Handshake outputs held low in reset, including the cycles before the first reset edge
   logic rx_tready_unit;
@@ -452,7 +469,9 @@ module bmj_top
       .o_rst_valid    (rst_valid),
       .o_rst          (rst_req),
       .o_ackst_valid  (ackst_valid),
-      .o_ackst        (ackst)
+      .o_ackst        (ackst),
+      .o_x_dupack     (x_dupack),
+      .o_x_rto        (x_rto)
   );
 
   logic [31:0] tsval_now;
@@ -489,7 +508,7 @@ module bmj_top
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .o_init_done      (conn_init_done),
-      .i_host_valid     (host_ev_valid),
+      .i_host_valid     (conn_host_valid),
       .o_host_ready     (host_ev_ready),
       .i_host_event     (host_ev),
       .o_ev_valid       (conn_ev_valid),
@@ -804,6 +823,9 @@ module bmj_top
       .i_exc_cpl_valid (exc_cpl_valid),
       .o_exc_cpl_ready (exc_cpl_ready),
       .i_exc_cpl       (exc_cpl),
+      .i_stats_cpl_valid(stats_cpl_valid),
+      .o_stats_cpl_ready(stats_cpl_ready),
+      .i_stats_cpl     (stats_cpl),
       .o_stat_rd_idx   (stat_rd_idx),
       .i_stat_rd_value (stat_rd_value)
   );
@@ -845,6 +867,40 @@ module bmj_top
       .i_cpl_ready     (exc_cpl_ready),
       .o_cpl           (exc_cpl),
       .o_stat_inc      (exc_stat_inc)
+  );
+
+  bmj_stats_conn #(
+      .N_CONN(N_CONN)
+  ) u_stats_conn (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .o_init_done(stats_init_done),
+      .i_x_valid  (x_valid),
+      .i_x_ev     (x_ev),
+      .i_x_tmpl   (x_tmpl),
+      .i_x_rxs    (x_rxs),
+      .i_x_cong   (x_cong),
+      .i_x_stale  (x_stale),
+      .i_x_dupack (x_dupack),
+      .i_x_rto    (x_rto),
+      .i_w_squash (w_squash),
+      .i_ins_valid(ins_valid),
+      .i_ins      (ins_cmd),
+      .i_seg_valid(seg_cmd_valid),
+      .i_seg      (seg_cmd),
+      .i_ack_valid(ack_valid),
+      .i_ack      (ack_req),
+      .i_admit    (stats_admit),
+      .o_room     (stats_room),
+      .o_wr_valid (dma_wr_valid[WRQ_STATS]),
+      .i_wr_ready (dma_wr_ready[WRQ_STATS]),
+      .o_wr_req   (dma_wr_req[WRQ_STATS]),
+      .i_wrr_valid(dma_wrr_valid[WRQ_STATS]),
+      .i_wrr      (dma_wrr),
+      .o_cpl_valid(stats_cpl_valid),
+      .i_cpl_ready(stats_cpl_ready),
+      .o_cpl      (stats_cpl),
+      .o_stat_inc (conn_stat_inc)
   );
 
   bmj_stats #(

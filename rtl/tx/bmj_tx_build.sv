@@ -284,6 +284,7 @@ module bmj_tx_build
   logic lane_rd_en;
   logic [LANE_W-1:0] lane_rd_idx;
   logic [HDR_BYTES*8-1:0] lane_rd_data;
+  logic stat_rst_drop;
 
   bmj_tx_build_lane #(
       .OUT_LEAD(OUT_LEAD),
@@ -317,7 +318,8 @@ module bmj_tx_build
       .i_rd_idx       (lane_rd_idx),
       .o_rd_data      (lane_rd_data),
       .i_barrier_valid(i_barrier_valid),
-      .i_barrier      (i_barrier)
+      .i_barrier      (i_barrier),
+      .o_stat_rst_drop(stat_rst_drop)
   );
 
   // Transmit mux
@@ -419,6 +421,7 @@ module bmj_tx_build
     o_stat_inc[STAT_IDX_W'(STAT_TX_RTX_SEGS)] = stat_rtx;
     o_stat_inc[STAT_IDX_W'(STAT_TX_RAW)] = stat_raw;
     o_stat_inc[STAT_IDX_W'(STAT_RX_RST_SENT)] = stat_rst;
+    o_stat_inc[STAT_IDX_W'(STAT_TX_DROP_RST)] = stat_rst_drop;
   end
 
   // Time is used only by pacing, which the scheduler does not grant yet

@@ -48,7 +48,9 @@ module bmj_tx_build_lane
     output logic [HDR_BYTES*8-1:0] o_rd_data,
 
     input logic i_barrier_valid,
-    input barrier_req_t i_barrier
+    input barrier_req_t i_barrier,
+
+    output logic o_stat_rst_drop
 );
 
   localparam int RST_DEPTH = 4;
@@ -136,6 +138,7 @@ module bmj_tx_build_lane
   );
 
   assign rst_head = rst_req_t'(rst_bits);
+  assign o_stat_rst_drop = i_rst_valid && !rst_in_ready;
 
   // Builder input: the ACK goes first, an RST takes a free cycle
   logic ack_enter;

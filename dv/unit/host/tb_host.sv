@@ -199,6 +199,9 @@ module tb_host
       .i_exc_cpl_valid  (src_valid[3]),
       .o_exc_cpl_ready  (src_ready[3]),
       .i_exc_cpl        (src_cpl[3]),
+      .i_stats_cpl_valid(1'b0),
+      .o_stats_cpl_ready(),
+      .i_stats_cpl      ('0),
       .o_stat_rd_idx    (stat_rd_idx),
       .i_stat_rd_value  (stat_rd_value)
   );

@@ -1,0 +1,7 @@
+rtl/common/bmj_pkg.sv
+rtl/common/bmj_ram_1r1w.sv
+rtl/common/bmj_fifo.sv
+rtl/host/bmj_stats_pkg.sv
+rtl/host/bmj_stats_lane.sv
+rtl/host/bmj_stats_conn.sv
+dv/unit/stats/tb_stats_conn.sv
