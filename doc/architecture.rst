@@ -62,7 +62,7 @@ Units
    * - ``bmj_exc``
      - raw receive and raw transmit between the wire and the host raw queue
    * - ``bmj_stats``
-     - global counters
+     - global counters, per-connection counters, ``CONN_STATS`` records
 
 The shared modules sit in ``rtl/common``: the package ``bmj_pkg`` with every
 type and message format, the RAM wrappers ``bmj_ram_1r1w`` and
@@ -689,6 +689,51 @@ keeps the two halves of a read consistent. Units send one-cycle pulses on a
 shared vector indexed by ``stat_e``. The byte counters take the beats at the
 network ports, and the connection counters are decoded from the allocation,
 release and ``STATE`` completion messages of the receive compute.
+
+The per-connection counters sit in ``bmj_stats_conn``, which watches W of
+both computes. Each direction has its own lane, a ``bmj_ram_1r1w`` of
+``N_CONN`` words with two 64-bit counters and one 32-bit counter, so a
+receive event that also builds a pure ACK updates both lanes in the same
+cycle. A lane is a read-modify-write pipeline: read, wait, add the low
+halves, add the carries into the high halves, write. The read of an
+operation misses the writes of the four operations ahead of it, so we compare
+IDs a stage early and forward the newest result. The low half comes from the
+stage that computed it, and the high half of the operation just ahead is taken
+from W a cycle later. The allocating event clears both words, and a sweep
+zeroes every word after reset before ``INIT_DONE``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter
+     - lane
+     - counted at W for
+   * - segments, payload bytes
+     - receive
+     - a receive event of the live connection that the checksum did not
+       squash
+   * - duplicate ACKs
+     - receive
+     - such an event that the receive compute counts as a duplicate ACK
+   * - segments, payload bytes
+     - transmit
+     - a segment command or a pure ACK request of the transmit compute
+   * - retransmissions
+     - transmit
+     - a segment command that carries old data or a FIN again
+
+``CONN_STATS`` is a host event like any other. At X1 we keep SRTT, cwnd and
+state, and at W the command reads both lanes as an operation that adds
+nothing, so it sees exactly the events ahead of it in the pipeline. Four
+cycles later the counts and the kept fields go into a small record queue. A
+command enters ``bmj_conn`` only while the queue has a place that no earlier
+command has claimed, so nothing after A ever waits for it. The record goes out
+as two 32-byte inline writes on a DMA write queue of its own, tagged with a
+completion slot, and the ``CMD`` completion leaves its slot in command order
+once both responses are back. Counters are taken at W rather than at the MAC,
+so a pure ACK that the lane later drops, because a later frame carried its
+state, still counts as sent, and one that a full lane turns into a control
+request counts again when its TX event builds the control segment.
 
 RAM macros
 ----------
