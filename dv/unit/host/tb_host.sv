@@ -577,7 +577,7 @@ module tb_host
           a.ev   = exp_event(e, q);
         end
       end
-      OP_ABORT, OP_LISTEN, OP_UNLISTEN: begin
+      OP_ABORT, OP_LISTEN, OP_UNLISTEN, OP_CONN_STATS: begin
         a.kind = A_EV;
         a.ev   = exp_event(e, q);
       end
