@@ -48,7 +48,9 @@ module bmj_rx_tcp
     output logic o_rst_valid,
     output rst_req_t o_rst,
     output logic o_ackst_valid,
-    output ack_state_t o_ackst
+    output ack_state_t o_ackst,
+    output logic o_x_dupack,
+    output logic o_x_rto
 );
 
   localparam int TS_TICK_SHIFT = 10;
@@ -323,7 +325,9 @@ module bmj_rx_tcp
       .o_required(required),
       .o_rst_now(rst_now),
       .o_edge_update(edge_update),
-      .o_challenge(challenge)
+      .o_challenge(challenge),
+      .o_stat_dupack(o_x_dupack),
+      .o_stat_rto(o_x_rto)
   );
 
   // Window, results and messages

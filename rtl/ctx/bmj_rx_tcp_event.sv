@@ -81,7 +81,9 @@ module bmj_rx_tcp_event
     output logic o_required,
     output logic o_rst_now,
     output logic o_edge_update,
-    output logic o_challenge
+    output logic o_challenge,
+    output logic o_stat_dupack,
+    output logic o_stat_rto
 );
 
   localparam logic [31:0] CQ_VALUE_PEER_FIN = 32'd1;
@@ -191,6 +193,8 @@ module bmj_rx_tcp_event
     o_challenge = 1'b0;
     o_rst_now = 1'b0;
     o_edge_update = 1'b0;
+    o_stat_dupack = 1'b0;
+    o_stat_rto = 1'b0;
 
     proceed = 1'b0;
     delack_wanted = 1'b0;
@@ -324,6 +328,7 @@ module bmj_rx_tcp_event
 
           // Duplicate ACK
         end else if (i_dup_candidate) begin
+          o_stat_dupack = 1'b1;
           o_rxs.dupacks = (i_x_rxs.dupacks == '1) ? i_x_rxs.dupacks : i_x_rxs.dupacks + 1'b1;
           if (i_x_rxs.in_recovery) begin
             o_cc.dup_inflate = 1'b1;
@@ -464,6 +469,7 @@ module bmj_rx_tcp_event
                 // Go back to SND.UNA in a new epoch and forget the scoreboard
                 // (RFC 5681 section 3.1, RFC 6582 section 3.2, RFC 2018 section 8)
                 o_cc.timeout = 1'b1;
+                o_stat_rto = 1'b1;
                 new_epoch = 1'b1;
                 rearm_rto = 1'b1;
                 o_rxs.in_recovery = 1'b0;
