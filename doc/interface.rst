@@ -286,7 +286,7 @@ captured half. Counters that are reserved read 0.
    * - 10
      - pure ACK segments transmitted
    * - 11
-     - retransmitted segments
+     - retransmitted segments (data or a FIN below ``SND.NXT`` sent again)
    * - 12
      - raw frames transmitted
    * - 13
@@ -297,7 +297,7 @@ captured half. Counters that are reserved read 0.
    * - 15
      - SYN segments dropped because the listener's backlog was full
    * - 16
-     - stateless RST segments dropped because their queue was full
+     - stateless RST segments dropped because four RSTs were already waiting
    * - 17
      - connections opened (context allocated by ``OFFLOAD``, ``CONNECT`` or
        a SYN on a listener)
@@ -309,8 +309,9 @@ captured half. Counters that are reserved read 0.
      - connections closed because retries ran out (``STATE`` completion with
        ``TIMEOUT``)
    * - 21
-     - retransmission timeouts (expiries of the retransmission timer that
-       start a recovery epoch)
+     - retransmission timeouts (expiries of the retransmission timer with
+       data outstanding and retries left; the expiry that closes the
+       connection with ``TIMEOUT`` counts in 20 only)
    * - 22 to 32
      - reserved
    * - 32 + r, r = 1 to 11
@@ -593,8 +594,13 @@ the order they leave dispatch.
 state to host memory. The counters start at 0 when the context is allocated
 and wrap. The record is a snapshot taken when the command passes the context
 pipeline, so it counts every segment whose receive or transmit event came
-earlier. A handle with no live connection completes with ``UNKNOWN_CONN`` and
-writes nothing, and a failed write completes with ``DMA_ERROR``.
+earlier. A handle with no live connection, or whose context ID is not below
+``N_CONN``, completes with ``UNKNOWN_CONN`` and writes nothing. The low six
+bits of the record address are ignored. The record is written as two 32-byte
+writes, and the ``CMD`` entry is written after both are answered. If either
+fails, the status is ``DMA_ERROR`` and the record may be partly written.
+Entries of later commands on the same ring may come before the ``CMD``
+entry.
 
 .. list-table::
    :header-rows: 1
@@ -602,20 +608,26 @@ writes nothing, and a failed write completes with ``DMA_ERROR``.
    * - bytes
      - field
    * - 0 to 7
-     - segments received (every segment of the connection that reached the
-       receive compute, duplicates and pure ACKs included)
+     - segments received (every segment of the connection with a good
+       checksum that reached the receive compute, duplicates, out-of-window
+       segments and pure ACKs included)
    * - 8 to 15
      - payload bytes of those segments
    * - 16 to 23
-     - segments sent (data, retransmissions, pure ACKs, FINs and probes)
+     - segments the pipeline built for the connection (data,
+       retransmissions, FINs, probes, pure ACKs, window updates and the RST
+       of ``ABORT``)
    * - 24 to 31
      - payload bytes of those segments
    * - 32 to 35
-     - retransmitted segments
+     - retransmitted segments (data or a FIN below ``SND.NXT`` sent again)
    * - 36 to 39
-     - duplicate ACKs received
+     - duplicate ACKs received (acceptable segments without data, FIN, SYN
+       or RST that acknowledge exactly ``SND.UNA``, leave the send window
+       unchanged and arrive while data is outstanding)
    * - 40 to 43
-     - smoothed RTT in microseconds (0 before the first sample)
+     - smoothed RTT in microseconds, rounded down (0 before the first
+       sample)
    * - 44 to 47
      - congestion window in bytes
    * - 48
