@@ -27,9 +27,9 @@ package bmj_tx_sched_pkg;
   // Wire time at 100 Gb/s is 0.08 ns per byte, 5,243 in Q16 (rounded up)
   localparam int WIRE_Q16_PER_BYTE = 5243;
 
-  // A paced booking behind an unpaced, control or raw one starts this much
-  // after its end: the gate's guard and the few cycles the gate takes to see
-  // the next paced booking, so such a frame still fits before it
+  // Unpaced and control bookings are longer than the frame by the gate's
+  // guard and the few cycles the gate takes to see the next paced booking, so
+  // such a frame still fits its own booking when paced bookings surround it
   localparam int UNPACED_SLACK_NS = 24;
 
   typedef logic [PACE_T_W-1:0] pace_t;

@@ -2,11 +2,9 @@
 //
 // Every grant and raw frame books the port from its departure for its wire
 // time. A paced grant departs at the later of its ideal departure and the end
-// of the previous booking, and the others no sooner than that end either. A
-// paced booking behind any other kind also leaves the gate's slack after it,
-// so unpaced frames back to back fill the wire. The stage books every other
-// cycle, because the next departure needs the end just booked, and it keeps
-// paced bookings until they end, for the output gate.
+// of the previous booking, and the others no sooner than that end either. The
+// stage books every other cycle, because the next departure needs the end just
+// booked, and it keeps paced bookings until they end, for the output gate.
 module bmj_tx_sched_resv
   import bmj_pkg::*;
   import bmj_tx_sched_pkg::*;
@@ -73,8 +71,6 @@ module bmj_tx_sched_resv
 
   // Departure
   pace_t res_end_r;
-  pace_t guard_end_r;
-  pace_t end_q;
   pace_t floor_q;
   pace_t depart;
   logic book_valid_r;
@@ -82,7 +78,6 @@ module bmj_tx_sched_resv
   pace_t book_depart_r;
   pace_t book_wire_r;
   logic book_raw_r;
-  pace_t book_guard_r;
   logic paced_room;
   logic [PACED_COUNT_W-1:0] paced_count;
   logic out_free;
@@ -121,9 +116,8 @@ module bmj_tx_sched_resv
   // their difference
   pace_t floor_past_end;
 
-  assign end_q = book_paced ? guard_end_r : res_end_r;
-  assign floor_past_end = floor_q - end_q;
-  assign depart = floor_past_end[PACE_T_W-1] ? end_q : floor_q;
+  assign floor_past_end = floor_q - res_end_r;
+  assign depart = floor_past_end[PACE_T_W-1] ? res_end_r : floor_q;
   assign book_bytes = raw_first ? i_raw_len + 16'(WIRE_EXTRA_BYTES) : head.wire_bytes;
 
   always_ff @(posedge i_clk) begin
@@ -139,8 +133,7 @@ module bmj_tx_sched_resv
       book_raw_r <= take_raw;
       book_grant_r <= head.grant;
       book_depart_r <= depart;
-      book_wire_r <= pace_t'(32'(book_bytes) * 32'(WIRE_Q16_PER_BYTE));
-      book_guard_r <= pace_t'(32'(book_bytes) * 32'(WIRE_Q16_PER_BYTE)) +
+      book_wire_r <= pace_t'(32'(book_bytes) * 32'(WIRE_Q16_PER_BYTE)) +
           (book_paced ? '0 : (pace_t'(UNPACED_SLACK_NS) << PACE_FRAC_W));
     end
   end
@@ -161,14 +154,11 @@ module bmj_tx_sched_resv
   // pulled back too.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      res_end_r   <= {i_now_ns, PACE_FRAC_W'(0)};
-      guard_end_r <= {i_now_ns, PACE_FRAC_W'(0)};
+      res_end_r <= {i_now_ns, PACE_FRAC_W'(0)};
     end else if (book_valid_r) begin
-      res_end_r   <= book_end;
-      guard_end_r <= book_depart_r + book_guard_r;
+      res_end_r <= book_end;
     end else if (end_stale) begin
-      res_end_r   <= {i_now_ns, PACE_FRAC_W'(0)};
-      guard_end_r <= {i_now_ns, PACE_FRAC_W'(0)};
+      res_end_r <= {i_now_ns, PACE_FRAC_W'(0)};
     end
   end
 

@@ -160,7 +160,6 @@ module tb_tx_pace;
   sched_msg_t rx_q[$];
 
   longint res_end_q16;
-  longint guard_q16;
   longint wire_free_ps;
   int seg_ids;
   int paced_cand_id;
@@ -271,11 +270,6 @@ module tb_tx_pace;
     longint kick_ideal;
     c = int'(g.conn);
     floor_ns = res_end_q16 >>> 16;
-    // A paced grant also waits out the slack behind an unpaced booking
-    if (g.kind == GRANT_PACED) begin
-      res_end_q16 += guard_q16;
-      floor_ns = res_end_q16 >>> 16;
-    end
     if (g.kind == GRANT_PACED) begin
       if (longint'(g.depart_ns) < floor_ns)
         fail($sformatf("connection %0d departs %0d, inside the booking ending %0d", c, g.depart_ns,
@@ -343,7 +337,7 @@ module tb_tx_pace;
       end
     end
     res_end_q16 = depart_q16 + longint'(bytes) * WIRE_Q16_PER_BYTE;
-    guard_q16 = (g.kind != GRANT_PACED) ? longint'(UNPACED_SLACK_NS) <<< 16 : 0;
+    if (g.kind != GRANT_PACED) res_end_q16 += longint'(UNPACED_SLACK_NS) <<< 16;
   endtask
 
   // A raw frame booked at the scheduler's own time, or behind the last booking
@@ -360,8 +354,8 @@ module tb_tx_pace;
                        seen_ns));
       depart_q16 = depart_ns <<< 16;
     end
-    res_end_q16 = depart_q16 + longint'(len + 24) * WIRE_Q16_PER_BYTE;
-    guard_q16 = longint'(UNPACED_SLACK_NS) <<< 16;
+    res_end_q16 = depart_q16 + longint'(len + 24) * WIRE_Q16_PER_BYTE +
+        (longint'(UNPACED_SLACK_NS) <<< 16);
     raw_booked++;
     s = '{default: 0};
     s.conn = N_CONN;
@@ -693,7 +687,6 @@ module tb_tx_pace;
     other_cand_len = '0;
     paced_cand_depart = '0;
     res_end_q16 = 0;
-    guard_q16 = 0;
     wire_free_ps = 0;
     seg_ids = 0;
     paced_checked = 0;
