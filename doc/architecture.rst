@@ -454,12 +454,10 @@ ahead. Because an idle connection's ideal time is never more than one step
 (about 26 ms at the slowest rate) past the lead, one that reads 2\ :sup:`26`
 ns ahead or more is raised like one in the past.
 
-A paced booking that follows an unpaced, control or raw booking starts at
-least 24 ns after that booking's end. Without that slack, a frame booked
-exactly between two paced bookings could never pass the gate, whose 8 ns
-guard and few cycles of latency make it need a little more than the frame's
-own wire time. Bookings of unpaced frames follow each other with no slack,
-because the slack would cap unpaced data at 84% of the wire.
+Unpaced and control bookings are 24 ns longer than the frame. Without that
+slack, a frame booked exactly between two paced bookings could never pass the
+gate, whose 8 ns guard and few cycles of latency make it need a little more
+than the frame's own wire time.
 
 For a new colleague, here is an example. A connection paced at 10 Gb/s has
 an interval of 800 ps per byte, which converts to 52,428 (0.79999 ns per byte

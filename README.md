@@ -96,16 +96,16 @@ output gate that applies pacing at the ports are not built yet.
 | area | built and tested | not built |
 |---|---|---|
 | receive parsing | Ethernet, one VLAN tag, IPv4 with options skipped, IPv6, TCP options with edge cases, checksums, 32-slot frame buffer, exception classification with reason codes | |
-| lookup | 4-way cuckoo hash with stash and 32-entry CAM, insert and delete beside lookups, listen table | |
+| lookup | 4-way cuckoo hash with stash and 32-entry CAM, insert and delete beside lookups, listen table with `LISTEN` and `UNLISTEN` by address and port (wildcard address, exact before wildcard) | the listener's queue pair, backlog and options are checked but not kept |
 | context | four banks, four-port arbiter, interlock and forwarding, incarnation check, checksum squash at W | |
-| receive compute | acceptance with serial arithmetic, trimming, PAWS, ACK processing, window scaling, stateless window rule, four-range out-of-order list, SACK option, duplicate ACKs, delayed ACK, FIN, RST and challenge ACKs with a rate limit, stateless RST, TIME_WAIT, persist, ACK state sent at every change | CONNECT, LISTEN and SYN handling, keepalive, ECN |
-| congestion | RTT and RTO per RFC 6298, NewReno with byte counting and fast recovery; CUBIC (RFC 9438) and DCTCP (RFC 8257) rules in the compute and their side engines (cube root, window target, alpha), tested in their unit | side engines not connected at the top level, so CUBIC grows by NewReno's rule and DCTCP runs NewReno; SACK recovery per RFC 6675 |
-| transmit | send rings, segment sizing under the send limit, payload fetch with checksum, header build, pure-ACK lane at a fixed 40 cycles, ACK fields, send edge and TSval patched at departure (RFC 1624), control class, deficit round robin, stateless RST queue; pacing calendar of 16 ns slots with wire-time bookings for every grant, and an output gate module, tested at the scheduler | the transmit mux does not apply the output gate yet, so paced segments can leave before their departure |
+| receive compute | acceptance with serial arithmetic, trimming, PAWS, ACK processing, window scaling, stateless window rule, four-range out-of-order list, SACK option, duplicate ACKs, delayed ACK, FIN, RST and challenge ACKs with a rate limit, stateless RST, TIME_WAIT, persist, ACK state sent at every change | `CONNECT`, passive open (a SYN on a listener is dropped without reply or count), the closing states beyond the FIN after `CLOSE`, keepalive, ECN |
+| congestion | RTT and RTO per RFC 6298, NewReno with byte counting and fast recovery; CUBIC (RFC 9438) and DCTCP (RFC 8257) rules in the compute and their side engines (cube root, window target, alpha), connected at the top level and tested in their units | SACK recovery per RFC 6675, limited transmit, DCTCP's receiver side (CE echo); no top-level test runs CUBIC or DCTCP |
+| transmit | send rings answering each command with its status (a `CLOSE` takes no ring entry), segment sizing under the send limit, payload fetch with checksum, header build, pure-ACK lane at a fixed 40 cycles, ACK fields, send edge and TSval patched at departure (RFC 1624), control class, deficit round robin, stateless RST queue; pacing calendar of 16 ns slots with wire-time bookings, and the output gate in the transmit mux for paced data and for other booked frames (lane ACKs and RSTs are not gated) | |
 | timers | three-level wheel with a command pipeline, rearms and cancels in place in levels 1 and 2, structural moves in level 0 and for barriers, 16 ns release stage, generations | |
-| host | registers, queue pairs, submission fetch of up to four entries, two-entry offload, POST_RECV decided by the receive ring, completions with phase bits, coalescing, interrupts, error state | per-connection statistics command |
-| DMA | 64 read tags, 256-byte bursts split at 4 KB, one lane rotation, in-order return per queue, error reporting | |
+| host | registers, queue pairs, submission fetch of up to four entries with up to 32 fetches in flight, two-entry offload, POST_RECV decided by the receive ring, `CONN_STATS`, completions with phase bits, coalescing, interrupts, error state | |
+| DMA | 64 read tags, 256-byte bursts split at 4 KB, one lane rotation, in-order return per queue, error reporting, a release report once a write's source has been read (receive frame slots are freed then) | |
 | exception path | raw receive with class and reason, at most 8 raw frames waiting, raw transmit | |
-| statistics | 48 global 64-bit counters with split carry and consistent halves | counters 15 and 16 are specified but not driven; per-connection counters |
+| statistics | 48 global 64-bit counters with split carry and consistent halves; per-connection counters of segments and bytes each way, retransmissions and duplicate ACKs, read with `CONN_STATS` | counter 15 (SYNs dropped for a full backlog) is not driven |
 
 ### Measured results
 
@@ -128,24 +128,27 @@ output gate that applies pacing at the ports are not built yet.
 times it at the slow corner (SS, 2,083 ps) before placement, so nets are not
 buffered yet. The whole block was not synthesized in one run, for time and
 memory on this machine. The RAM wrapper maps every array over 4,096 bits to
-a grid of `fakeregfile` tiles (doc/architecture.rst, RAM macros), and in
-ctx, rx_place, conn and tx_sched every one of the worst paths crosses a tile
-address net of hundreds of loads, so their logic paths are not known until
-placement. The figures for bmj_rx_tcp and bmj_tx_compute were taken before
-the last changes to the ACK fields at departure.
+a grid of `fakeregfile` tiles (doc/architecture.rst, RAM macros). Tiled RAMs
+with a registered output now register a copy of their inputs per block of
+4 x 4 tiles instead, and large FIFOs keep their first words in flops, so no
+pop reaches a tile address. Rows are from different revisions of the RTL, as
+the notes say.
 
-| unit | cells | macros | area (µm²) | worst slack (ps) |
-|---|---|---|---|---|
-| bmj_rx_parse | 38,902 | 64 | 23,485 | +68 |
-| bmj_stats | 7,115 | 0 | 1,000 | +1,258 |
-| bmj_dma | 77,972 | 20 | 15,837 | −60 |
-| bmj_rx_tcp | 42,558 | 0 | 6,363 | −1,628 |
-| bmj_tx_compute | 12,163 | 0 | 1,827 | −1,924 |
-| bmj_conn | 45,148 | 384 | 111,790 | −1,751 |
-| bmj_tx_sched | 32,008 | 391 | 110,541 | −6,485 |
-| bmj_ctx | 122,786 | 2,196 | 618,950 | −21,362 |
-| bmj_rx_place | 146,403 | 1,216 | 354,354 | −36,176 |
-| bmj_lookup, bmj_timer, bmj_host, bmj_exc, bmj_tx_build | | | | not synthesized yet |
+| unit | cells | macros | area (µm²) | worst slack (ps) | notes |
+|---|---|---|---|---|---|
+| bmj_rx_parse | 38,902 | 64 | 23,485 | +68 | before this revision's changes |
+| bmj_stats | 7,115 | 0 | 1,000 | +1,258 | before the per-connection counters |
+| bmj_lookup | 191,935 | 640 | 204,336 | +1,218 | input copies per 8 tile rows, before the listen commands; 37 minutes |
+| bmj_exc | 31,838 | 4 | 5,536 | +1,018 | input copies per 8 tile rows |
+| bmj_dma | 77,972 | 20 | 15,837 | −60 | two attempts, before the early slot release |
+| bmj_tx_compute | 12,374 | 0 | 1,916 | −75 | first of two timing changes; the second is not synthesized |
+| bmj_ctx | 193,395 | 2,324 | 664,876 | −990 | input copies per 8 tile rows, before the FIFO change and the congestion result port; worst path a copy in the congestion bank driving 289 loads |
+| bmj_rx_tcp | 42,558 | 0 | 6,363 | −1,628 | before the ACK-state and split changes |
+| bmj_conn | 46,616 | 448 | 129,569 | −2,426 | every reported path crosses the unregistered pointer RAM of `bmj_conn_queue` (389 loads) |
+| bmj_tx_sched | 32,008 | 391 | 110,541 | −6,485 | before the input copies |
+| bmj_rx_place | 146,403 | 1,216 | 354,354 | −36,176 | before the input copies |
+| bmj_timer | | | | | not finished: killed after 47 minutes |
+| bmj_host, bmj_tx_build | | | | | not synthesized (host stopped after 40 minutes in ABC) |
 
 ### Verification
 
