@@ -614,9 +614,9 @@ entry.
    * - 8 to 15
      - payload bytes of those segments
    * - 16 to 23
-     - segments the pipeline built for the connection (data,
-       retransmissions, FINs, probes, pure ACKs, window updates and the RST
-       of ``ABORT``)
+     - segments sent (data, retransmissions, FINs, probes, pure ACKs,
+       window updates and the RST of ``ABORT``, each counted once when it
+       leaves)
    * - 24 to 31
      - payload bytes of those segments
    * - 32 to 35
