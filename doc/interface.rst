@@ -228,7 +228,8 @@ Global registers
      - ``RAW_QP``
      - RW
      - 0
-     - queue pair whose completion ring receives raw receive completions
+     - queue pair whose completion ring receives every ``RAW_RECV`` and
+       ``RAW_SEND`` completion, whichever ring the command came from
    * - 0x0080 + 8 i
      - ``STAT_LO[i]``
      - RO
