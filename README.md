@@ -85,11 +85,12 @@ table only when its mutant does not build or its line is gone.
 Every unit of the architecture is written and connected at the top level. An
 established connection installed by the host carries data both ways through
 every unit, and the top-level tests run the whole block against the reference
-TCP peer. 16 of the 28 top-level tests pass, and every unit test passes. The
+TCP peer. 30 of the 36 top-level tests pass, and every unit test passes. The
 tests that fail are listed with their reason in `dv/known_issues.txt` and
-below. Connection setup and teardown in hardware (CONNECT, LISTEN, the
-closing states), SACK recovery per RFC 6675, keepalive, ECN, and the
-output gate that applies pacing at the ports are not built yet.
+below. The listen table takes `LISTEN` and `UNLISTEN`, but connection setup
+and teardown in hardware (`CONNECT`, the passive open, the closing states
+beyond the FIN after `CLOSE`), SACK recovery per RFC 6675, keepalive and ECN
+are not built yet.
 
 ### Features
 
@@ -111,7 +112,7 @@ output gate that applies pacing at the ports are not built yet.
 
 | figure | requirement | measured | make target |
 |---|---|---|---|
-| ACK latency at the ports, delayed ACK off, transmitter idle | one count, at most 48 cycles | 40 cycles in all 336 samples; bunched back-to-back segments miss it (known issue 1) | `make test` (ack_latency) |
+| ACK latency at the ports, delayed ACK off, transmitter idle | one count, at most 48 cycles | 40 cycles in all 336 samples; segments bunched closer than wire spacing 40 to 44 cycles, within the specified bound, over 288 samples | `make test` (ack_latency, ack_back_to_back) |
 | timer lateness, 256 due in one µs sharing slots with 8,192 not due | none early, at most 1 µs | none early, worst 58 ns | `make test` (timer_unit) |
 | 8,192 timers due in one tick | all within 40 µs | worst 23.2 µs | `make test` (timer_unit) |
 | timer commands at 148.8 Mpps, 1,024 connections, 256 expiring per µs | filed within the specified 128 cycles, none late from queueing | worst 71 cycles, worst 90 ns late, no expiry on a superseded deadline | `make test` (timer_unit) |
@@ -119,9 +120,9 @@ output gate that applies pacing at the ports are not built yet.
 | DMA reads of 1,448 bytes at 1 µs latency, large build | about 100 Gb/s needed | 115.3 Gb/s | `make test` (dma_perf_large) |
 | DMA reads of 1,448 bytes at 1 µs latency, small build | 25 Gb/s needed | 27.4 Gb/s | `make test` (dma_perf_small) |
 | deficit round robin, 24 connections, 200 to 1,448-byte segments | fair | bytes per connection 140,026 to 141,520 | `make test` (tx_sched_basic) |
-| throughput, 1,024 connections | 100 Gb/s each way | not measured (the test ends first, known issue 8) | `make test` (throughput) |
-| 64-byte ACKs received | 148.8 Mpps, none dropped | not measured (as above) | `make test` (throughput) |
-| pacing at the scheduler and gate, 18 paced connections at 0.2 to 60 Gb/s beside unpaced, control and raw traffic | within 16 ns, rate within 0.1% | every paced start 0 to 4 ns after its departure, worst long-run rate error 0.016%; not yet at the ports (known issue 9) | `make test` (tx_sched_pace) |
+| throughput, 1,024 connections, 1,448-byte payloads, 1 µs host reads, over 400,000 cycles | 100 Gb/s each way | receive 100.000 Gb/s on the wire (94.150 Gb/s payload), transmit 93.356 Gb/s on the wire (82.390 Gb/s payload); installs of 1,040 connections end at cycle 185,331 | `make test` (throughput) |
+| 64-byte ACKs received | 148.8 Mpps, none dropped | 148.81 Mpps, none dropped | `make test` (throughput) |
+| pacing at the scheduler and gate, 18 paced connections at 0.2 to 60 Gb/s beside unpaced, control and raw traffic | within 16 ns, rate within 0.1% | every paced start 0 to 4 ns after its departure, worst long-run rate error 0.016%; the gate is in the transmit mux, but no top-level test runs a paced connection | `make test` (tx_sched_pace) |
 | clock | 480 MHz in ASAP7 | not met in most units synthesized so far (table below) | `make synth` |
 
 `make synth` runs the ORFS synthesis step on each unit of the large build and
@@ -156,8 +157,8 @@ the notes say.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint.vlt` and in the files | clean |
 | `make elab` | Yosys with `read_slang`, whole design, both builds | no latch, loop, undriven or multiply driven net |
-| `make test` | 49 unit tests, 28 top-level tests and 15 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | unit and stand-in tests pass; 16 top-level tests pass and 12 are known issues |
-| `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | in CI: 25 active rows, 3 known survivors (M32, M37, M39), 2 proved equivalent by eqy, none waived |
+| `make test` | 56 unit tests, 36 top-level tests and 23 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | unit and stand-in tests pass; 30 top-level tests pass and 6 are known issues |
+| `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | in CI: 25 active rows, 3 known survivors (M32, M37, M39, now run against the top-level tests init_doorbell, ack_interleaved and csum_ipv4), 2 proved equivalent by eqy, none waived |
 | `make model` | rumur: context pipeline (385,952 states), connection states and retransmission against a lossy peer (711,081 states) | no error found; not rerun after this revision's changes |
 | `make formal` | SymbiYosys: FIFO order, arbiter fairness and CAM proved unbounded, context pipeline to depth 30, timer release to depth 12 | timer release rerun and proved; the others not rerun after this revision's changes; not in CI |
 
@@ -178,89 +179,94 @@ The testbench was checked against a behavioural stand-in for the block
 Failing tests are listed with their reason in `dv/known_issues.txt`, and
 `make test` reports them apart from its count.
 
-1. Minimum segments of one connection bunched 2 cycles apart (faster than
-   wire timing) reach W 3 cycles apart because of the per-connection
-   interlock, so from the twelfth segment of a burst the ACK leaves after 41
-   cycles (`ack_back_to_back`). The architecture lets bunched frames wait in
-   the receive FIFO, so the specification must still say whether the fixed
-   count covers them.
-2. Frame slots are freed only when the DMA write response of their payload
-   arrives, so bunched minimum frames with data run out of the 32 slots when
-   host write latency exceeds about 100 cycles, and frames are dropped
-   (`min_segments`). Freeing a slot once `bmj_dma_wr` has read it is the
-   planned fix.
-3. The peer sees three duplicate ACKs that no received segment explains in
-   `recv_buffers`, `lossy_link` and `completion_ring_full`. The cause is not
-   found. Frames dropped for want of a slot explain some of them.
-4. A `SEND` on an aborted handle completes with `RING_FULL` instead of
-   `UNKNOWN_CONN`, because the send ring answers only accepted or refused
-   (`abort_reoffload`). A `CLOSE` behind `N_RING` queued sends is refused with
-   `RING_FULL`, and the specification does not say whether it may be
-   (`close_cwnd_limited`).
-5. `zero_window` expects window probes at the 20 µs `RTO_MIN` it sets, but the
-   specified RTO is at least SRTT + 1,024 µs (the timestamp granule), so its
-   first probe comes after its 200,000-cycle limit. The test needs rework.
-6. With 1,024 connections at 1 µs host read latency, the 1,040 `OFFLOAD`
-   commands take about 316,000 cycles and transmit falls far short of line
-   rate, so `throughput` ends before its measured window. The throughput and
-   pure-ACK rate targets are not measured.
-7. `smoke_ipv4` and `multi_conn_64` passed earlier in this revision's
-   development and fail since the last merges (the shared testbench's new
-   reset and timer tests, and pacing): the receive compute's assertion
-   `a_rcv_edge_within_unit` fires in `smoke_ipv4`, and the peer sees three
-   unexplained duplicate ACKs in `multi_conn_64`. The cause is not found.
-8. A one-cycle reset in mid-traffic fires the assertion `a_count_step` in the
-   interrupt unit's microsecond clock (`reset_first_access`).
-9. Not built: CONNECT, LISTEN, UNLISTEN and SYN handling with the closing
-   states (these commands get no completion), SACK recovery per RFC 6675
-   (a hole counts as lost when any SACKed byte lies above it, and
-   retransmissions are limited by NewReno's inflated cwnd), limited transmit,
-   keepalive, ECN, the connection of the CUBIC and DCTCP side engines to the
-   receive compute, the use of the output gate and raw-frame bookings in the
-   transmit mux (so paced segments can leave before their departure, and the
-   pacing figures are measured at the scheduler and gate only), review case
-   B4 with 1,024 connections, per-connection statistics, global counters 15
-   and 16, and a count of retransmission timeouts.
-10. Timing is not met at 480 MHz in seven of the nine units synthesized, and
-    five units are not synthesized yet. `bmj_timer` and `bmj_exc` keep arrays
-    over 4,096 bits outside the RAM wrappers. The `fakeregfile` models assume
-    that a read of the address being written returns the old word and that
-    read data holds while the read enable is low, which the platform does not
-    specify. `bmj_dma` misses by 60 ps after two attempts.
-11. `bmj_rx_tcp.sv`, `bmj_tx_build_ring.sv`, `bmj_tx_sched.sv` and
-    `bmj_rx_place.sv` are still over the 600-line split guideline.
-12. Mutants M32, M37 and M39 survive (`dv/mutants/mutants.tsv` gives each
-    reason). M32 needs a test that uses a connection before its
-    initialization message.
-13. Timer deadlines are 32-bit microsecond counts, so a timer can be armed at
+1. Transmit reaches 93.356 Gb/s on the wire in `throughput` against the
+   100 Gb/s target, while receive reaches 100.000 Gb/s and 148.81 Mpps of
+   pure ACKs with none dropped. Unpaced and control bookings carry 24 ns of
+   slack, which by reasoning caps unpaced 1,448-byte segments at about 84%
+   of the wire when the wire is booked back to back. Booking unpaced frames
+   with no slack was tried and taken back, because raw frames then missed
+   the scheduler test's bound. Submission entries are dispatched one at a
+   time, about 8 cycles each (estimated, not measured).
+2. The top-level peer counts as unexplained the duplicate ACKs that answer
+   frames the block dropped for want of a frame slot, and `min_segments`
+   offers one connection's minimum frames 2 cycles apart (about 240 Mpps,
+   above line rate), which the per-connection interlock takes one every 3
+   cycles, so frames are dropped there. `completion_ring_full` also fails on
+   three unexplained duplicate ACKs, cause not analysed. `bmj_exc` still
+   frees its slots at the write response.
+3. `CONN_STATS` counts a segment sent when it is built, so a pure ACK that
+   the ACK lane drops, or one rebuilt after a full lane, is counted though it
+   does not leave once (`conn_stats`). `CONN_STATS` holds dispatch while four
+   records wait for their writes or completions, and its completions leave
+   in order across queue pairs.
+4. In `counters` the silent peer's connection is not reported closed with
+   `TIMEOUT` within the test, so counters 20 and 21 are not compared on the
+   block; the cause is not analysed. Counter 15 is never counted, because
+   the passive open is not built.
+5. Not built: `CONNECT` (no completion) and the passive open (a SYN on a
+   listener is dropped without reply or count), the SYN backlog, simultaneous
+   open and close, the closing states, RST rules and TIME_WAIT of the
+   specification's connection states beyond the FIN after `CLOSE` (the
+   receive compute closes on an exact RST in every synchronized state, while
+   the specification has TIME_WAIT ignore it), and `LISTEN` keeps no queue
+   pair, backlog or options yet. SACK recovery per RFC 6675 (a hole counts as
+   lost when any SACKed byte lies above it, and retransmissions are limited
+   by NewReno's inflated cwnd), limited transmit, keepalive (the probe
+   interval and per-connection enable are not specified yet), ECN and
+   DCTCP's receiver side (CE echo), and review case B4 with 1,024
+   connections. No top-level test runs CUBIC, DCTCP or a paced connection.
+6. Pacing, by reasoning and unit tests only: control segments can wait up to
+   `PACE_LEAD` for their booking under paced load, raw frames book 1,542
+   bytes whatever their length, lane ACKs and RSTs are not booked and can
+   delay a paced segment by up to 11.4 ns, and the gate needs its candidate
+   unchanged for about 6 cycles, which adds a gap between back-to-back short
+   control frames. The pacing rate counts payload plus 90 bytes per segment,
+   so IPv6 or no-timestamp connections are paced about 1.3% off. A forward
+   step of the time input past the 33 µs calendar stops paced connections
+   until the walk catches up, and after a backward step paced bookings made
+   before it can hold every grant. The 64-entry queue of congestion results
+   is sized by reasoning, with an assertion.
+7. Timing is not met at 480 MHz in seven of the eleven units synthesized
+   (table above), `bmj_timer`'s synthesis did not finish, and `bmj_host` and
+   `bmj_tx_build` are not synthesized. `bmj_conn` misses on the unregistered
+   pointer RAM of `bmj_conn_queue`, and RAMs without a registered output
+   still drive every tile from one address. The timer's 7,936-bit bin array
+   in `bmj_timer_release.sv` is outside the RAM wrappers, because it is read
+   in the cycle its address arrives. The tile input copies and FIFO head
+   slots are exercised only by `ram_macros`, since unit tests simulate the
+   plain array. The `fakeregfile` models assume that a read of the address
+   being written returns the old word and that read data holds while the
+   read enable is low, which the platform does not specify. `bmj_dma` misses
+   by 60 ps after two attempts. The ACK lane's checksum now sums six terms.
+8. `bmj_timer_wheel.sv` (820 lines), `bmj_tx_build_out.sv` and
+   `bmj_rx_place.sv` (685 each) and `bmj_conn.sv` (670) are above the
+   600-line split guideline, counting ports and comments.
+9. Mutants M32, M37 and M39 survive (`dv/mutants/mutants.tsv` gives each
+   reason), and their new top-level tests have not yet been run against them
+   outside CI.
+10. Timer deadlines are 32-bit microsecond counts, so a timer can be armed at
     most about 35 minutes ahead. A command for a record in the level-0 slot
     being walked waits for that walk, and cascades use only the cycles that
     commands leave free. The ordering property `f_last_command_wins` runs as
     SVA in simulation and is not proved in SymbiYosys, because the wheel
     clears 8,192 heads after reset at any size.
-14. The transmit builder's record of the last ACK state sent lives only while
+11. The transmit builder's record of the last ACK state sent lives only while
     the connection has an entry in its ACK state table, so after the entry is
     reused a lane ACK repeating a state already sent is not dropped.
     `txs.last_ack_sent` is recorded when a frame is built, not when it
     leaves. Required replies leave 42 cycles after the stamp. Nothing sets
     the hold bit for DCTCP's CE-change ACK yet.
-15. CUBIC uses a reduction factor of 179/256 (0.7 in RFC 9438). NewReno and
+12. CUBIC uses a reduction factor of 179/256 (0.7 in RFC 9438). NewReno and
     CUBIC connections do not react to ECE.
-16. An in-order segment that overlaps bytes already held out of order is cut
+13. An in-order segment that overlaps bytes already held out of order is cut
     at that range and the peer must resend the rest. A connection's closing
     `STATE` entry waits for the transmit builder's completion queue to empty.
-17. Every grant books wire time, including grants whose TX event finds
-    nothing to send, unpaced and control bookings are 24 ns longer than the
-    frame, control and unpaced data book no sooner than `PACE_LEAD` ahead
-    (so a delayed ACK or window update waits that long for its booking), and
-    grants stop while the wire is booked `PACE_LEAD` ahead. By
-    that rule unpaced data is capped at about 84% of 100 Gb/s (found by
-    reasoning, not measured). The pacing rate counts payload plus 90 bytes
-    per segment, so IPv6 or no-timestamp connections are paced about 1.3%
-    off. A forward step of the time input past the 33 µs calendar stops
-    paced connections until the walk catches up, and after a backward step
-    paced bookings made before it can hold every grant.
-18. Queues without back-pressure in `bmj_tx_build`, `bmj_tx_sched` and
+14. Queues without back-pressure in `bmj_tx_build`, `bmj_tx_sched` and
     `bmj_rx_place` are sized by argument, with an overflow assertion, and not
     proved. The global counter of opened connections also counts an `OFFLOAD`
     that fails with `TUPLE_IN_USE`, which the closed counter counts too.
+15. No limit on posted raw buffers is specified. In one run, 64
+    `RAW_POST_RECV` entries posted ahead of `OFFLOAD` entries on the same ring
+    kept those from completing within 400,000 cycles. `ack_interleaved` mixes
+    only connections with one option set, and the specification does not say
+    how ACKs of connections with different option sets share the port.
