@@ -534,8 +534,9 @@ class bmj_peer;
       return;
     end
     if (!other && len == 0 && off >= high && off < confirmed - (longint'(1) << c.rcv_wscale)) return;
+    // A required reply carries the newest ACK state when it leaves, which can cover anything sent so far
     c.excuse_lo.push_back(low);
-    c.excuse_hi.push_back(c.d_data.front + 1);
+    c.excuse_hi.push_back((c.p_max > c.d_data.front ? c.p_max : c.d_data.front) + 1);
   endfunction
 
   // Bookkeeping for a frame the block accepted

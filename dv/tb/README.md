@@ -61,9 +61,12 @@ own count of outstanding buffers lags the block's.
 The peer counts duplicate ACKs as RFC 5681 defines them (same ACK number and
 window, no data, data outstanding). Each segment delivered to the block that
 could not move its ACK number (out of order, old, trimmed, unacceptable, a
-RST) may explain one duplicate carrying an ACK number in the range the block
-could have held then. Three unexplained duplicates in a row fail the test as a
-spurious fast retransmit.
+RST) may explain one duplicate carrying an ACK number from the block's
+ACK number at that segment up to the highest byte the peer has sent. The
+upper end is that high because the reply leaves with the newest ACK state, so
+a reply to an old retransmission can acknowledge data that arrived after it.
+Three unexplained duplicates in a row fail the test as a spurious fast
+retransmit.
 
 The host checks each completion against its command: status, cookie, handle,
 ring order, phase bit, and that a `SEND` completes only after the peer's ACK for
