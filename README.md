@@ -85,7 +85,7 @@ table only when its mutant does not build or its line is gone.
 Every unit of the architecture is written and connected at the top level. An
 established connection installed by the host carries data both ways through
 every unit, and the top-level tests run the whole block against the reference
-TCP peer. 30 of the 36 top-level tests pass, and every unit test passes. The
+TCP peer. 31 of the 36 top-level tests pass, and every unit test passes. The
 tests that fail are listed with their reason in `dv/known_issues.txt` and
 below. The listen table takes `LISTEN` and `UNLISTEN`, but connection setup
 and teardown in hardware (`CONNECT`, the passive open, the closing states
@@ -157,9 +157,9 @@ the notes say.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint.vlt` and in the files | clean |
 | `make elab` | Yosys with `read_slang`, whole design, both builds | no latch, loop, undriven or multiply driven net |
-| `make test` | 56 unit tests, 36 top-level tests and 23 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | unit and stand-in tests pass; 30 top-level tests pass and 6 are known issues |
+| `make test` | 56 unit tests, 36 top-level tests and 23 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | unit and stand-in tests pass; 31 top-level tests pass and 5 are known issues |
 | `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | in CI: 25 active rows, 3 known survivors (M32, M37, M39, now run against the top-level tests init_doorbell, ack_interleaved and csum_ipv4), 2 proved equivalent by eqy, none waived |
-| `make model` | rumur: context pipeline (385,952 states), connection states and retransmission against a lossy peer (711,081 states) | no error found; not rerun after this revision's changes |
+| `make model` | rumur: context pipeline (385,952 states, 52 s), connection states from the open to TIME_WAIT against a lossy, reordering peer (1,260,571 states, 12 s), retransmission and close against that peer (711,081 states, 7 s) | no error found |
 | `make formal` | SymbiYosys: FIFO order, arbiter fairness and CAM proved unbounded, context pipeline to depth 30, timer release to depth 12 | timer release rerun and proved; the others not rerun after this revision's changes; not in CI |
 
 Coverage is not collected yet, and `make pnr` does not exist yet.
