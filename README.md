@@ -191,9 +191,10 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    frames the block dropped for want of a frame slot, and `min_segments`
    offers one connection's minimum frames 2 cycles apart (about 240 Mpps,
    above line rate), which the per-connection interlock takes one every 3
-   cycles, so frames are dropped there. `completion_ring_full` also fails on
-   three unexplained duplicate ACKs, cause not analysed. `bmj_exc` still
-   frees its slots at the write response.
+   cycles, so frames are dropped there. In `completion_ring_full` frames are
+   dropped for want of a frame slot while the completion ring is full (seen
+   with a probe on the drop count's event), and why the slots run out there
+   is not found. `bmj_exc` still frees its slots at the write response.
 3. `CONN_STATS` counts a segment sent when it is built, so a pure ACK that
    the ACK lane drops, or one rebuilt after a full lane, is counted though it
    does not leave once (`conn_stats`). `CONN_STATS` holds dispatch while four
