@@ -85,7 +85,7 @@ table only when its mutant does not build or its line is gone.
 Every unit of the architecture is written and connected at the top level. An
 established connection installed by the host carries data both ways through
 every unit, and the top-level tests run the whole block against the reference
-TCP peer. 31 of the 36 top-level tests pass, and every unit test passes. The
+TCP peer. 30 of the 36 top-level tests pass, and every unit test passes. The
 tests that fail are listed with their reason in `dv/known_issues.txt` and
 below. The listen table takes `LISTEN` and `UNLISTEN`, but connection setup
 and teardown in hardware (`CONNECT`, the passive open, the closing states
@@ -120,7 +120,7 @@ are not built yet.
 | DMA reads of 1,448 bytes at 1 µs latency, large build | about 100 Gb/s needed | 115.3 Gb/s | `make test` (dma_perf_large) |
 | DMA reads of 1,448 bytes at 1 µs latency, small build | 25 Gb/s needed | 27.4 Gb/s | `make test` (dma_perf_small) |
 | deficit round robin, 24 connections, 200 to 1,448-byte segments | fair | bytes per connection 140,026 to 141,520 | `make test` (tx_sched_basic) |
-| throughput, 1,024 connections, 1,448-byte payloads, 1 µs host reads, over 400,000 cycles | 100 Gb/s each way | receive 100.000 Gb/s on the wire (94.150 Gb/s payload), transmit 93.356 Gb/s on the wire (82.390 Gb/s payload); installs of 1,040 connections end at cycle 185,331 | `make test` (throughput) |
+| throughput, 1,024 connections, 1,448-byte payloads, 1 µs host reads, over 400,000 cycles | 100 Gb/s each way | receive 100.000 Gb/s on the wire (94.150 Gb/s payload), transmit 84.569 Gb/s on the wire (74.105 Gb/s payload); installs of 1,040 connections end at cycle 185,203 | `make test` (throughput) |
 | 64-byte ACKs received | 148.8 Mpps, none dropped | 148.81 Mpps, none dropped | `make test` (throughput) |
 | pacing at the scheduler and gate, 18 paced connections at 0.2 to 60 Gb/s beside unpaced, control and raw traffic | within 16 ns, rate within 0.1% | every paced start 0 to 4 ns after its departure, worst long-run rate error 0.016%; the gate is in the transmit mux, but no top-level test runs a paced connection | `make test` (tx_sched_pace) |
 | clock | 480 MHz in ASAP7 | not met in most units synthesized so far (table below) | `make synth` |
@@ -157,7 +157,7 @@ the notes say.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint.vlt` and in the files | clean |
 | `make elab` | Yosys with `read_slang`, whole design, both builds | no latch, loop, undriven or multiply driven net |
-| `make test` | 56 unit tests, 36 top-level tests and 23 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | unit and stand-in tests pass; 31 top-level tests pass and 5 are known issues |
+| `make test` | 56 unit tests, 36 top-level tests and 23 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | unit and stand-in tests pass; 30 top-level tests pass and 6 are known issues |
 | `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | in CI: 25 active rows, 3 known survivors (M32, M37, M39, now run against the top-level tests init_doorbell, ack_interleaved and csum_ipv4), 2 proved equivalent by eqy, none waived |
 | `make model` | rumur: context pipeline (385,952 states, 52 s), connection states from the open to TIME_WAIT against a lossy, reordering peer (1,260,571 states, 12 s), retransmission and close against that peer (711,081 states, 7 s) | no error found |
 | `make formal` | SymbiYosys: FIFO order, arbiter fairness and CAM proved unbounded, context pipeline to depth 30, timer release to depth 12 | timer release rerun and proved; the others not rerun after this revision's changes; not in CI |
@@ -179,14 +179,15 @@ The testbench was checked against a behavioural stand-in for the block
 Failing tests are listed with their reason in `dv/known_issues.txt`, and
 `make test` reports them apart from its count.
 
-1. Transmit reaches 93.356 Gb/s on the wire in `throughput` against the
+1. Transmit reaches 84.569 Gb/s on the wire in `throughput` against the
    100 Gb/s target, while receive reaches 100.000 Gb/s and 148.81 Mpps of
    pure ACKs with none dropped. Unpaced and control bookings carry 24 ns of
-   slack, which by reasoning caps unpaced 1,448-byte segments at about 84%
-   of the wire when the wire is booked back to back. Booking unpaced frames
-   with no slack was tried and taken back, because raw frames then missed
-   the scheduler test's bound. Submission entries are dispatched one at a
-   time, about 8 cycles each (estimated, not measured).
+   slack, which caps unpaced 1,448-byte segments at about 84% of the wire.
+   Booking unpaced frames with no slack gave 93.356 Gb/s in one run of the
+   same test, and was taken back because raw frames then missed the
+   scheduler tests' bounds (`tx_sched_pace`, `_r1`, `_late_base`).
+   Submission entries are dispatched one at a time, about 8 cycles each
+   (estimated, not measured).
 2. The top-level peer counts as unexplained the duplicate ACKs that answer
    frames the block dropped for want of a frame slot, and `min_segments`
    offers one connection's minimum frames 2 cycles apart (about 240 Mpps,
@@ -266,7 +267,12 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
     `bmj_rx_place` are sized by argument, with an overflow assertion, and not
     proved. The global counter of opened connections also counts an `OFFLOAD`
     that fails with `TUPLE_IN_USE`, which the closed counter counts too.
-15. No limit on posted raw buffers is specified. In one run, 64
+15. The specification does not say whether data may arrive for a
+    `POST_RECV` buffer as soon as its completion is written. The block can
+    write the completion before the receive compute has the buffer, so a
+    segment in that gap is trimmed, and the peer in `recv_buffers` counts
+    the duplicate ACKs that follow as unexplained.
+16. No limit on posted raw buffers is specified. In one run, 64
     `RAW_POST_RECV` entries posted ahead of `OFFLOAD` entries on the same ring
     kept those from completing within 400,000 cycles. `ack_interleaved` mixes
     only connections with one option set, and the specification does not say
