@@ -158,7 +158,7 @@ the notes say.
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint.vlt` and in the files | clean |
 | `make elab` | Yosys with `read_slang`, whole design, both builds | no latch, loop, undriven or multiply driven net |
 | `make test` | 56 unit tests, 36 top-level tests and 23 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | unit and stand-in tests pass; 30 top-level tests pass and 6 are known issues |
-| `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | in CI: 25 active rows, 3 known survivors (M32, M37, M39, now run against the top-level tests init_doorbell, ack_interleaved and csum_ipv4), 2 proved equivalent by eqy, none waived |
+| `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | in CI: 25 active rows, 3 known survivors (M32, M37, M39, run against the top-level tests init_doorbell, ack_interleaved and csum_ipv4), 2 proved equivalent by eqy, none waived |
 | `make model` | rumur: context pipeline (385,952 states, 52 s), connection states from the open to TIME_WAIT against a lossy, reordering peer (1,260,571 states, 12 s), retransmission and close against that peer (711,081 states, 7 s) | no error found |
 | `make formal` | SymbiYosys: FIFO order, arbiter fairness and CAM proved unbounded, context pipeline to depth 30, timer release to depth 12 | timer release rerun and proved; the others not rerun after this revision's changes; not in CI |
 
@@ -244,8 +244,9 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    `bmj_rx_place.sv` (685 each) and `bmj_conn.sv` (670) are above the
    600-line split guideline, counting ports and comments.
 9. Mutants M32, M37 and M39 survive (`dv/mutants/mutants.tsv` gives each
-   reason), and their new top-level tests have not yet been run against them
-   outside CI.
+   reason), also against the top-level tests `init_doorbell`,
+   `ack_interleaved` and `csum_ipv4` now named in their rows (`make
+   mutants`).
 10. Timer deadlines are 32-bit microsecond counts, so a timer can be armed at
     most about 35 minutes ahead. A command for a record in the level-0 slot
     being walked waits for that walk, and cascades use only the cycles that
