@@ -230,6 +230,17 @@ Global registers
      - 0
      - queue pair whose completion ring receives every ``RAW_RECV`` and
        ``RAW_SEND`` completion, whichever ring the command came from
+   * - 0x0050
+     - ``SYN_RTO``
+     - RW
+     - 1,000,000
+     - [23:0] first retransmission timeout of a SYN or SYN-ACK in
+       microseconds
+   * - 0x0054
+     - ``ISN_KEY``
+     - RW
+     - 0
+     - secret mixed into the initial sequence numbers of passive opens
    * - 0x0080 + 8 i
      - ``STAT_LO[i]``
      - RO
@@ -242,10 +253,10 @@ Global registers
      - 0
      - bits [63:32] captured by the last read of any ``STAT_LO``
 
-Configuration registers (0x0010 to 0x004C) may be written at any time. A
-connection takes its RTO limits, delayed-ACK time and retry counts from the
-registers when it uses them, so a change applies to every connection from
-then on.
+Configuration registers (0x0010 to 0x0054) may be written at any time. A
+connection takes its RTO limits, delayed-ACK time, SYN timeout and retry
+counts from the registers when it uses them, so a change applies to every
+connection from then on.
 
 Global counters
 ~~~~~~~~~~~~~~~
@@ -323,8 +334,11 @@ captured half. Counters that are reserved read 0.
      - reserved
 
 Counters 17 and 18 count contexts, so their difference is the number of
-contexts in use. An ``OFFLOAD`` that fails with ``TUPLE_IN_USE`` has taken a
-context and released it, and counts in both. A host ``ABORT`` counts in 18
+contexts in use. An ``OFFLOAD`` or ``CONNECT`` that fails with
+``TUPLE_IN_USE`` or ``LOOKUP_FULL`` has taken a context and released it, and
+counts in both. A failed ``CONNECT`` attempt (``RESET`` or ``TIMEOUT``)
+counts in 18 and in 19 or 20, and a passive connection released in
+``SYN_RCVD`` counts in 18 only. A host ``ABORT`` counts in 18
 only. When every frame has been handled, counters 33 to 43 add up to counters
 5 and 6 together.
 
@@ -452,8 +466,9 @@ the first four bytes of its field). Every entry starts with the same header.
      - ``CMD``
    * - 0x02
      - ``CONNECT``
-     - two entries, laid out as ``OFFLOAD`` with the sequence fields ignored
-     - ``CMD``, then ``STATE`` when established
+     - two entries, see below
+     - ``CMD`` with the new handle, then ``STATE`` when established or
+       when the attempt ends
    * - 0x03
      - ``OFFLOAD``
      - two entries, see below
@@ -544,6 +559,104 @@ as is a 0x83 entry that follows no first entry.
    * - 2, 32 to 47
      - peer IP address
 
+``CONNECT`` opens a connection actively. Its two entries (opcodes 0x02 and
+0x83) are fetched and paired as those of ``OFFLOAD``, and keep the ``OFFLOAD``
+layout with the differences below. The block allocates a context in
+``SYN_SENT``, inserts the tuple into the lookup, and completes the command
+with ``CMD`` and the new handle once the insert is done. Only then does the
+SYN leave, so the SYN-ACK always finds the connection.
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry, bytes
+     - field in ``CONNECT``
+   * - 1, 16
+     - as in ``OFFLOAD``, except that [2] timestamps, [3] SACK permitted and
+       [4] ECN request the option in the SYN, and the connection uses it
+       only if the SYN-ACK agrees
+   * - 1, 17
+     - [3:0] ignored, [7:4] receive window scale offered in the SYN (0 to
+       14)
+   * - 1, 22 to 23
+     - MSS sent in the SYN (536 to 9,000)
+   * - 1, 40 to 43
+     - ISS, the initial send sequence number, chosen by the host (RFC 6528)
+   * - 1, 44 to 55
+     - ignored
+
+The SYN always carries the MSS and window scale options and carries SACK
+permitted and timestamps as requested, laid out as MSS, then a 4- or 12-byte
+group of SACK permitted and timestamps padded with ``NOP`` at its front, then
+``NOP`` and window scale. A requested ECN sets ECE and CWR in the SYN (RFC
+3168 section 6.1.1). Its window field is 0, because no receive buffer can be
+posted before the connection is established. The SYN-ACK decides the
+options:
+
+.. list-table::
+   :header-rows: 1
+
+   * - option
+     - in use when
+   * - MSS
+     - always; the send MSS is the smaller of the SYN-ACK's MSS option (536
+       without one, 1,220 for IPv6) and the command's MSS
+   * - window scale
+     - the SYN offered it and the SYN-ACK has one; otherwise both scales are
+       0
+   * - SACK
+     - requested and the SYN-ACK has SACK permitted
+   * - timestamps
+     - requested and the SYN-ACK has timestamps
+   * - ECN
+     - requested and the SYN-ACK has ECE without CWR
+
+A SYN-ACK whose ACK is ISS + 1 makes the connection ``ESTABLISHED``. The
+block answers it with an ACK and writes a ``STATE`` entry with value 0 = 3
+and the negotiated options in value 1 (see Completion entries). An ACK other
+than ISS + 1 gets a RST with that ACK as its sequence number and changes
+nothing. A RST whose ACK is ISS + 1 ends the attempt with a ``STATE`` entry
+with value 0 = 2 and status ``RESET``, and other RSTs are ignored (RFC 9293
+section 3.10.7.3). A SYN without ACK is a simultaneous open (see Connection
+states).
+
+The SYN is sent again when ``SYN_RTO`` microseconds pass without a SYN-ACK,
+and the timeout doubles with each retry, limited to ``RTO_MAX``. After the
+SYN retries of ``RETRY`` the next expiry ends the attempt with a ``STATE``
+entry with value 0 = 2 and status ``TIMEOUT``. ``ABORT`` during the attempt
+ends it without a RST, and ``CLOSE`` keeps the FIN mark for later (see
+Connection states). Data may be sent with ``SEND`` from the ``CMD``
+completion on. It waits until the connection is established. ``POST_RECV``
+fails with ``WRONG_STATE`` until the ``STATE`` entry with value 0 = 3,
+because the receive sequence space is not known before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - condition
+     - status
+   * - ``CONNECT``
+     - receive window scale above 14, or MSS below 536 or above 9,000
+     - ``BAD_PARAM``
+   * - ``CONNECT``, ``OFFLOAD``
+     - no free context ID
+     - ``NO_CONTEXT``
+   * - ``CONNECT``, ``OFFLOAD``
+     - a connection with the same 4-tuple exists
+     - ``TUPLE_IN_USE``
+   * - ``CONNECT``, ``OFFLOAD``
+     - the lookup has no room for the tuple (its four ways and the overflow
+       CAM are taken)
+     - ``LOOKUP_FULL``
+   * - ``CONNECT``, ``OFFLOAD``
+     - otherwise
+     - ``OK``, with the new handle
+
+A command that fails with ``TUPLE_IN_USE`` or ``LOOKUP_FULL`` has taken a
+context and released it, and its ``CMD`` entry carries the handle of that
+context, which names no live connection. A failed command sends nothing.
+
 ``LISTEN`` adds a listener to the listen table, which has ``N_LISTEN``
 entries. A listener is named by its family, local address and local port, and
 a local address of all zeros is the wildcard, which stands for any local
@@ -557,6 +670,19 @@ in ``SYN_RCVD`` at once. A passive connection is reported on the accepting
 queue pair by a ``STATE`` entry with value 0 = 3 and its new handle when it
 becomes established, and nothing is reported of one that never does. A SYN
 that would exceed the backlog is dropped and counted in counter 15.
+The SYN-ACK of a passive open has the initial sequence number ISS = 4 × T +
+H, where T is the time input in microseconds and H a hash of the 4-tuple and
+``ISN_KEY`` (RFC 6528), so tests take the ISS from the SYN-ACK. It answers
+the SYN's options with the listener's settings: MSS with the listener's MSS,
+window scale with the listener's receive scale when the SYN has one, SACK
+permitted and timestamps when both the SYN and the listener have them, and
+ECE alone when the listener has ECN and the SYN has ECE and CWR. Its window
+field is 0, as in the SYN of ``CONNECT``, and the send MSS and the options
+in use follow the table for ``CONNECT`` with the SYN in place of the
+SYN-ACK. The SYN-ACK is sent again on ``SYN_RTO`` with the backoff and retry
+count of the SYN, and a passive connection whose retries run out is released
+without a report. The ACK that acknowledges ISS + 1 makes the connection
+``ESTABLISHED``, and data on that ACK is taken as on any later segment.
 ``UNLISTEN`` removes the listener with exactly that
 family, address and port (a wildcard is removed only by a wildcard), and the
 connections it has accepted stay. Both commands complete with ``CMD`` on
@@ -689,7 +815,9 @@ written yet.
    * - ``STATE``
      - 1 peer closed its side (FIN received), 2 connection closed and its
        handle released, 3 established
-     - 0
+     - with value 0 = 3, the negotiated options: [2] timestamps, [3] SACK,
+       [4] ECN, [11:8] send window scale, [15:12] receive window scale,
+       [31:16] send MSS; otherwise 0
    * - ``RAW_SEND``
      - frame length
      - 0
@@ -748,6 +876,9 @@ written yet.
    * - 0x0E
      - ``NOT_LISTENING``
      - no listener with that family, local address and port exists
+   * - 0x0F
+     - ``LOOKUP_FULL``
+     - the connection lookup has no room for the tuple
 
 A ``SEND`` that cannot be accepted (unknown connection, wrong state, ring
 full, bad length) completes at once with kind ``SEND`` and its status. A

@@ -21,6 +21,8 @@
 #define BMJ_KEEPALIVE       0x0044u
 #define BMJ_RETRY           0x0048u
 #define BMJ_RAW_QP          0x004Cu
+#define BMJ_SYN_RTO         0x0050u
+#define BMJ_ISN_KEY         0x0054u
 #define BMJ_STAT_LO(i)      (0x0080u + 8u * (i))
 #define BMJ_STAT_HI(i)      (0x0084u + 8u * (i))
 
@@ -132,7 +134,8 @@ enum bmj_status {
   BMJ_ST_TIMEOUT = 0x0B,
   BMJ_ST_BAD_PARAM = 0x0C,
   BMJ_ST_ADDR_IN_USE = 0x0D,
-  BMJ_ST_NOT_LISTENING = 0x0E
+  BMJ_ST_NOT_LISTENING = 0x0E,
+  BMJ_ST_LOOKUP_FULL = 0x0F
 };
 
 /* STATE completion values */
@@ -140,7 +143,15 @@ enum bmj_status {
 #define BMJ_STATE_CLOSED      2u
 #define BMJ_STATE_ESTABLISHED 3u
 
-/* Offload flags, entry byte 16 */
+/* Negotiated options, value 1 of STATE with value 0 = 3 */
+#define BMJ_NEG_TS          0x04u
+#define BMJ_NEG_SACK        0x08u
+#define BMJ_NEG_ECN         0x10u
+#define BMJ_NEG_SND_WSCALE(v) (((v) >> 8) & 0xFu)
+#define BMJ_NEG_RCV_WSCALE(v) (((v) >> 12) & 0xFu)
+#define BMJ_NEG_MSS(v)      ((v) >> 16)
+
+/* Offload and connect flags, entry byte 16 */
 #define BMJ_OFL_IPV6    0x01u
 #define BMJ_OFL_VLAN    0x02u
 #define BMJ_OFL_TS      0x04u
