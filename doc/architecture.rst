@@ -573,6 +573,29 @@ compare and the write. ``bmj_conn`` turns the answer into the ``CMD``
 completion, from a completion slot it reserved when it took the command, and
 takes the next listen command only after that.
 
+An active open follows the same path as an offload up to the insert.
+``CONNECT`` allocates the context in ``SYN_SENT`` with ``SND.UNA`` at the ISS
+and ``SND.NXT`` one above it, because the SYN takes the ISS. The template
+holds the options the host asked for until the SYN-ACK decides them. When the
+insert succeeds, ``bmj_conn`` writes the ``CMD`` entry and queues a second
+host event, the SYN request, in the same queue as the silent aborts of failed
+inserts. The pending entry is kept until that event has left, so the queue
+never holds more than one event per pending entry, and a host command that
+follows the ``CMD`` entry always reaches the pipeline after it. The SYN
+request sets the control bit ``syn`` in ``bmj_tx_sched`` and arms the
+protocol timer as a SYN retry. The SYN itself is a control segment built by
+a TX event, with ``SND.UNA`` as its sequence number, and ``bmj_tx_build``
+lays out its options from the template. ``bmj_rx_tcp_state`` decides every
+event of a connection in ``SYN_SENT`` or ``SYN_RCVD``, and
+``bmj_rx_tcp_event`` applies its plan through the same write, message and
+timer logic as its own decisions. The SYN-ACK writes the negotiated template,
+starts congestion control again with the send MSS, opens the receive ring
+again at ``RCV.NXT`` and sends the limit to ``bmj_tx_sched``. The ACK that
+answers it is built in the same event, and takes its timestamp option from
+the template as that event writes it. An ACK that completes a ``SYN_RCVD``
+handshake is only marked by ``bmj_rx_tcp_state``, and the event goes on as in
+``ESTABLISHED``, so data on it is taken at once.
+
 A SYN on a listener is an allocating receive event. The plan for the passive
 open keeps the rules that the connection model found necessary. The SYN-ACK
 is requested only when the lookup insert is done, as the SYN of an active

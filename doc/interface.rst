@@ -238,9 +238,10 @@ Global registers
        microseconds
    * - 0x0054
      - ``ISN_KEY``
-     - RW
+     - WO
      - 0
-     - secret mixed into the initial sequence numbers of passive opens
+     - secret mixed into the initial sequence numbers of passive opens,
+       read as 0
    * - 0x0080 + 8 i
      - ``STAT_LO[i]``
      - RO
@@ -673,8 +674,8 @@ that would exceed the backlog is dropped and counted in counter 15.
 The SYN-ACK of a passive open has the initial sequence number ISS = 4 × T +
 H, where T is the time input in microseconds and H a hash of the 4-tuple and
 ``ISN_KEY`` (RFC 6528), so tests take the ISS from the SYN-ACK. It answers
-the SYN's options with the listener's settings: MSS with the listener's MSS,
-window scale with the listener's receive scale when the SYN has one, SACK
+the SYN's options with the listener's settings: MSS with the send MSS (the
+smaller of the listener's MSS and the SYN's), window scale with the listener's receive scale when the SYN has one, SACK
 permitted and timestamps when both the SYN and the listener have them, and
 ECE alone when the listener has ECN and the SYN has ECE and CWR. Its window
 field is 0, as in the SYN of ``CONNECT``, and the send MSS and the options

@@ -33,10 +33,12 @@ rtl/ctx/bmj_rx_tcp_seg.sv
 rtl/ctx/bmj_rx_tcp_ack.sv
 rtl/ctx/bmj_rx_tcp_wb.sv
 rtl/ctx/bmj_rx_tcp_msg.sv
+rtl/ctx/bmj_rx_tcp_state.sv
 rtl/ctx/bmj_rx_tcp_event.sv
 rtl/ctx/bmj_rx_tcp.sv
 rtl/ctx/bmj_conn_queue.sv
 rtl/ctx/bmj_conn.sv
+rtl/tx/bmj_tx_compute_syn.sv
 rtl/tx/bmj_tx_compute.sv
 rtl/tx/bmj_tx_sched_pkg.sv
 rtl/tx/bmj_tx_sched_list.sv

@@ -206,6 +206,7 @@ package bmj_pkg;
     inc_t inc;
     listen_status_e listen_status;
     logic [LISTEN_W-1:0] listen_idx;
+    logic full;
   } lookup_resp_t;
 
   // Template bank: written only by the receive compute (connection part)
@@ -272,6 +273,7 @@ package bmj_pkg;
     logic close_requested;
     logic abort_requested;
     logic [3:0] persist_shift;
+    logic passive;
   } rxs_t;
 
   // Congestion bank: written only by the receive compute (congestion part)
@@ -460,7 +462,8 @@ package bmj_pkg;
     ST_TIMEOUT = 8'h0B,
     ST_BAD_PARAM = 8'h0C,
     ST_ADDR_IN_USE = 8'h0D,
-    ST_NOT_LISTENING = 8'h0E
+    ST_NOT_LISTENING = 8'h0E,
+    ST_LOOKUP_FULL = 8'h0F
   } status_e;
 
   // Completion entry kinds (completion entry byte 0)
@@ -662,6 +665,8 @@ package bmj_pkg;
     logic [3:0] keepalive_probes;
     logic [3:0] dupack_threshold;
     qp_id_t raw_qp;
+    logic [23:0] syn_rto_us;
+    logic [31:0] isn_key;
   } cfg_t;
 
   // One pipeline event; kind selects which member is meaningful
@@ -694,6 +699,7 @@ package bmj_pkg;
     tcp_state_e state;
     logic required;
     logic [ACK_VER_W-1:0] version;
+    logic ts_ok;
   } rx2tx_t;
 
   // Host send appended to the send ring; fin marks a close at the end of queued data

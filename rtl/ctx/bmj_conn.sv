@@ -54,6 +54,9 @@ module bmj_conn
   localparam int ABORT_COUNT_W = $clog2(ABORT_DEPTH + 1);
   localparam int INS_COUNT_W = $clog2(N_PEND + 1);
   localparam logic [31:0] STATE_CLOSED = 32'd2;
+  localparam logic [15:0] CONNECT_MSS_MIN = 16'd536;
+  localparam logic [15:0] CONNECT_MSS_MAX = 16'd9000;
+  localparam logic [3:0] WSCALE_MAX = 4'd14;
 
   typedef logic [ID_W-1:0] id_t;
 
@@ -80,8 +83,11 @@ module bmj_conn
     status_e status;
   } closing_t;
 
-  // Failed-insert aborts waiting for the pipeline
+  // Events that follow an insert result: a silent abort when it failed, the
+  // SYN request of a CONNECT when it succeeded
   typedef struct packed {
+    logic start;
+    logic [PEND_W-1:0] pend;
     conn_id_t conn;
     inc_t inc;
     qp_id_t qp;
@@ -133,6 +139,8 @@ module bmj_conn
   // Pending inserts: qp and cookie of the allocating command per connection
   logic [N_PEND-1:0] pend_valid_r;
   logic [N_PEND-1:0] pend_failed_r;
+  logic [N_PEND-1:0] pend_connect_r;
+  logic [N_PEND-1:0] pend_start_r;
   conn_id_t pend_conn_r[N_PEND];
   qp_id_t pend_qp_r[N_PEND];
   logic [63:0] pend_cookie_r[N_PEND];
@@ -146,7 +154,7 @@ module bmj_conn
 
   assign pend_free = ~pend_valid_r;
   assign pend_new = pend_free & (~pend_free + 1'b1);
-  assign pend_waiting = pend_valid_r & ~pend_failed_r;
+  assign pend_waiting = pend_valid_r & ~pend_failed_r & ~pend_start_r;
 
   always_comb begin
     waiting_count = '0;
@@ -194,7 +202,8 @@ module bmj_conn
   cpl_req_t cpl_push_data;
   logic cpl_fifo_ready;
   logic [CPL_COUNT_W-1:0] cpl_count;
-  logic no_context;
+  logic refuse;
+  logic bad_param;
   logic report_push;
   closing_t rel_head;
 
@@ -217,20 +226,25 @@ module bmj_conn
       cpl_push_data.value0 = STATE_CLOSED;
       cpl_push_data.value1 = '0;
     end else if (ins_resp) begin
-      cpl_push_data.status = i_lookup_resp.ok ? ST_OK : ST_TUPLE_IN_USE;
+      if (i_lookup_resp.ok) begin
+        cpl_push_data.status = ST_OK;
+      end else begin
+        cpl_push_data.status = i_lookup_resp.full ? ST_LOOKUP_FULL : ST_TUPLE_IN_USE;
+      end
+      cpl_push_data.value1 = pend_connect_r[resp_idx] ? 32'(OP_CONNECT) : 32'(OP_OFFLOAD);
       cpl_push_data.qp = pend_qp_r[resp_idx];
       cpl_push_data.conn = i_lookup_resp.conn;
       cpl_push_data.inc = i_lookup_resp.inc;
       cpl_push_data.cookie = pend_cookie_r[resp_idx];
     end else begin
-      cpl_push_data.status = ST_NO_CONTEXT;
+      cpl_push_data.status = bad_param ? ST_BAD_PARAM : ST_NO_CONTEXT;
       cpl_push_data.value1 = 32'(i_host_event.op);
       cpl_push_data.qp = i_host_event.qp;
       cpl_push_data.cookie = i_host_event.cookie;
     end
   end
 
-  assign cpl_push = ins_resp || no_context || report_push || listen_push;
+  assign cpl_push = ins_resp || refuse || report_push || listen_push;
 
   bmj_fifo #(
       .WIDTH($bits(cpl_req_t)),
@@ -247,7 +261,7 @@ module bmj_conn
       .o_count(cpl_count)
   );
 
-  // Silent aborts for failed inserts
+  // Silent aborts for failed inserts and SYN requests for done ones
   logic abort_push;
   abort_t abort_push_data;
   logic abort_valid;
@@ -259,7 +273,9 @@ module bmj_conn
   logic [ABORT_COUNT_W-1:0] abort_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign abort_push = ins_resp && !i_lookup_resp.ok;
+  assign abort_push = ins_resp && (!i_lookup_resp.ok || pend_connect_r[resp_idx]);
+  assign abort_push_data.start = i_lookup_resp.ok;
+  assign abort_push_data.pend = resp_idx;
   assign abort_push_data.conn = i_lookup_resp.conn;
   assign abort_push_data.inc = i_lookup_resp.inc;
   assign abort_push_data.qp = pend_qp_r[resp_idx];
@@ -288,11 +304,15 @@ module bmj_conn
   logic cpl_room;
   logic free_empty;
   logic host_listen;
+  logic host_connect;
   host_event_t abort_ev;
 
   assign ev_load = !ev_valid_r || i_ev_ready;
   assign host_alloc = i_host_event.alloc;
   assign host_listen = (i_host_event.op == OP_LISTEN) || (i_host_event.op == OP_UNLISTEN);
+  assign host_connect = i_host_event.op == OP_CONNECT;
+  assign bad_param = host_alloc && host_connect && (i_host_event.offload.rcv_wscale > WSCALE_MAX ||
+      i_host_event.offload.mss < CONNECT_MSS_MIN || i_host_event.offload.mss > CONNECT_MSS_MAX);
   assign abort_pop = ev_load && abort_valid;
 
   // Every allocation and listen command keeps room for its completion beside
@@ -307,6 +327,8 @@ module bmj_conn
         host_take = !listen_busy && cpl_room;
       end else if (!host_alloc) begin
         host_take = 1'b1;
+      end else if (bad_param) begin
+        host_take = cpl_room && !ins_resp;
       end else if (free_valid) begin
         host_take = (pend_free != '0) && cpl_room;
       end else begin
@@ -316,23 +338,23 @@ module bmj_conn
   end
 
   assign o_host_ready = host_take;
-  assign free_pop = host_take && host_alloc && free_valid;
-  assign no_context = host_take && host_alloc && !free_valid;
+  assign free_pop = host_take && host_alloc && free_valid && !bad_param;
+  assign refuse = host_take && host_alloc && (!free_valid || bad_param);
 
   always_comb begin
     abort_ev = '0;
-    abort_ev.op = OP_ABORT;
+    abort_ev.op = abort_head.start ? OP_CONNECT : OP_ABORT;
     abort_ev.qp = abort_head.qp;
     abort_ev.conn = abort_head.conn;
     abort_ev.inc = abort_head.inc;
-    abort_ev.silent = 1'b1;
+    abort_ev.silent = !abort_head.start;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ev_valid_r <= 1'b0;
     end else if (ev_load) begin
-      ev_valid_r <= abort_valid || (host_take && !no_context && !host_listen);
+      ev_valid_r <= abort_valid || (host_take && !refuse && !host_listen);
     end
   end
 
@@ -468,7 +490,7 @@ module bmj_conn
 
   // Listen command progress; a backlog of 0 is refused without the lookup
   assign listen_take = host_take && host_listen;
-  assign listen_push = (listen_state_r == LIS_DONE) && !ins_resp && !no_context && !report_push;
+  assign listen_push = (listen_state_r == LIS_DONE) && !ins_resp && !refuse && !report_push;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -556,7 +578,7 @@ module bmj_conn
   // when they have left, so the report also waits for its completion output to
   // drain. The report keeps one entry free beside the reserve of the allocations.
   assign report_push = (rel_state_r == REL_REPORT) && !i_tx_cpl_busy && !ins_resp &&
-      !no_context && (int'(cpl_count) + int'(reserved) + 1 < CPL_DEPTH);
+      !refuse && (int'(cpl_count) + int'(reserved) + 1 < CPL_DEPTH);
 
   assign rel_free = (rel_state_r == REL_FREE);
   assign rel_free_id = id_t'(rel_head.rel.conn);
@@ -581,19 +603,27 @@ module bmj_conn
     end
   end
 
-  // Pending entries: taken at allocation, closed by the insert result or the release
+  // Pending entries: taken at allocation, closed by the insert result or the
+  // release. A CONNECT keeps its entry until its SYN request has left, which
+  // bounds the follow-up queue by the pending entries.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pend_valid_r  <= '0;
       pend_failed_r <= '0;
+      pend_start_r  <= '0;
     end else begin
       for (int i = 0; i < N_PEND; i++) begin
         if (free_pop && pend_new[i]) begin
           pend_valid_r[i]  <= 1'b1;
           pend_failed_r[i] <= 1'b0;
+          pend_start_r[i]  <= 1'b0;
         end else if (ins_resp && resp_match[i]) begin
-          pend_valid_r[i]  <= !i_lookup_resp.ok;
+          pend_valid_r[i]  <= !i_lookup_resp.ok || pend_connect_r[i];
           pend_failed_r[i] <= !i_lookup_resp.ok;
+          pend_start_r[i]  <= i_lookup_resp.ok;
+        end else if (abort_pop && abort_head.start && int'(abort_head.pend) == i) begin
+          pend_valid_r[i] <= 1'b0;
+          pend_start_r[i] <= 1'b0;
         end else if (o_barrier_valid && rel_match[i]) begin
           pend_valid_r[i] <= 1'b0;
         end
@@ -605,6 +635,7 @@ module bmj_conn
     for (int i = 0; i < N_PEND; i++) begin
       if (free_pop && pend_new[i]) begin
         pend_conn_r[i] <= conn_id_t'(free_head);
+        pend_connect_r[i] <= host_connect;
         pend_qp_r[i] <= i_host_event.qp;
         pend_cookie_r[i] <= i_host_event.cookie;
       end
@@ -661,6 +692,12 @@ module bmj_conn
   a_listen_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       listen_busy |-> (int'(cpl_count) + int'(waiting_count) < CPL_DEPTH));
+  a_start_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (abort_pop && abort_head.start) |-> pend_start_r[abort_head.pend]);
+  a_no_release_while_starting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_barrier_valid |-> ((rel_match & pend_start_r) == '0));
   a_pend_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_state_r == REL_CHECK |-> $onehot0(
       rel_match

@@ -79,14 +79,38 @@ module bmj_rx_tcp
   assign ev_host = i_x_valid && (i_x_ev.kind == EV_HOST || i_x_ev.kind == EV_CONN);
   assign ev_timer = i_x_valid && i_x_ev.kind == EV_TIMER;
   assign ev_tx = i_x_valid && i_x_ev.kind == EV_TX;
-  assign alloc = ev_host && host.alloc && host.op == OP_OFFLOAD;
+  assign alloc = ev_host && host.alloc && (host.op == OP_OFFLOAD || host.op == OP_CONNECT);
   assign live = i_x_valid && !i_x_stale && i_x_tmpl.in_use && !(ev_rx && !i_x_ev.rx.hit);
   assign new_inc = i_x_tmpl.inc + 1'b1;
   assign snd_nxt = i_x_txs.snd_nxt;
 
+  // Connection setup
+  hs_plan_t hs_plan;
+  rxs_t event_rxs;
+
+  bmj_rx_tcp_state u_state (
+      .i_cfg      (i_cfg),
+      .i_x_ev     (i_x_ev),
+      .i_x_tmpl   (i_x_tmpl),
+      .i_x_rxs    (i_x_rxs),
+      .i_ev_rx    (ev_rx),
+      .i_ev_host  (ev_host),
+      .i_ev_timer (ev_timer),
+      .i_alloc    (alloc),
+      .i_live     (live),
+      .i_new_inc  (new_inc),
+      .i_snd_nxt  (snd_nxt),
+      .o_plan     (hs_plan)
+  );
+
+  assign event_rxs = hs_plan.establish ? hs_plan.rxs : i_x_rxs;
+
   always_comb begin
     tmpl_t tmpl_src;
     tmpl_src = i_x_tmpl;
+    if (hs_plan.cc_init) begin
+      tmpl_src = hs_plan.tmpl;
+    end
     if (alloc) begin
       tmpl_src.mss = host.offload.mss;
       tmpl_src.ts_ok = host.offload.ts_ok;
@@ -257,7 +281,7 @@ module bmj_rx_tcp
       .i_cfg(i_cfg),
       .i_x_ev(i_x_ev),
       .i_x_tmpl(i_x_tmpl),
-      .i_x_rxs(i_x_rxs),
+      .i_x_rxs(event_rxs),
       .i_x_cong(i_x_cong),
       .i_ev_rx(ev_rx),
       .i_ev_host(ev_host),
@@ -300,6 +324,7 @@ module bmj_rx_tcp
       .i_rto_backoff(rto_backoff),
       .i_persist_interval(persist_interval),
       .i_challenge_room(challenge_room),
+      .i_hs(hs_plan),
       .o_tmpl(tmpl_nxt),
       .o_tmpl_we(tmpl_we_nxt),
       .o_rxs(rxs_nxt),
@@ -333,6 +358,7 @@ module bmj_rx_tcp
   // Window, results and messages
   rxs_t rxs_out;
   rx2tx_t rx2tx_nxt;
+  rx2tx_t rx2tx_out;
   rxbuf_post_t rxbuf_nxt;
   retire_t retire_nxt;
   lookup_cmd_t ins_nxt;
@@ -349,6 +375,7 @@ module bmj_rx_tcp
       .i_rxs_nxt    (rxs_nxt),
       .i_cwnd       (i_x_cong.cwnd),
       .i_alloc      (alloc),
+      .i_ring_init  (hs_plan.ring_init),
       .i_edge_update(edge_update),
       .i_eff_mss    (eff_mss),
       .i_rcv_ws     (rcv_ws),
@@ -370,6 +397,12 @@ module bmj_rx_tcp
       .o_release    (release_nxt)
   );
 
+  // Timestamps as negotiated by this event, for the frames it sends
+  always_comb begin
+    rx2tx_out = rx2tx_nxt;
+    rx2tx_out.ts_ok = tmpl_we_nxt ? tmpl_nxt.ts_ok : i_x_tmpl.ts_ok;
+  end
+
   // X2 and W
   bmj_rx_tcp_wb u_wb (
       .i_clk          (i_clk),
@@ -382,7 +415,7 @@ module bmj_rx_tcp
       .i_conn         (i_x_ev.conn),
       .i_msg_inc      (msg_inc_nxt),
       .i_old_rxs      (i_x_rxs),
-      .i_rx2tx        (rx2tx_nxt),
+      .i_rx2tx        (rx2tx_out),
       .i_tmpl_we      (tmpl_we_nxt),
       .i_tmpl         (tmpl_nxt),
       .i_rxs_we       (rxs_we_nxt),

@@ -56,6 +56,7 @@ module bmj_rx_tcp_event
     input logic [23:0] i_rto_backoff,
     input logic [TICK_W-1:0] i_persist_interval,
     input logic i_challenge_room,
+    input hs_plan_t i_hs,
     output tmpl_t o_tmpl,
     output logic o_tmpl_we,
     output rxs_t o_rxs,
@@ -136,6 +137,7 @@ module bmj_rx_tcp_event
     logic arm_rtx;
     logic rearm_rto;
     logic arm_persist;
+    logic arm_syn;
     logic cancel_proto;
     logic data_taken;
     logic fin_take;
@@ -203,6 +205,7 @@ module bmj_rx_tcp_event
     arm_rtx = 1'b0;
     rearm_rto = 1'b0;
     arm_persist = 1'b0;
+    arm_syn = 1'b0;
     cancel_proto = 1'b0;
     data_taken = 1'b0;
     fin_take = 1'b0;
@@ -238,6 +241,32 @@ module bmj_rx_tcp_event
       o_rxs.ptimer_kind = PT_NONE;
       o_rxs.ptimer_gen = i_x_rxs.ptimer_gen;
       o_rxs.dtimer_gen = i_x_rxs.dtimer_gen;
+      if (i_hs.connect) begin
+        o_tmpl = i_hs.tmpl;
+        o_rxs  = i_hs.rxs;
+      end
+
+      // Connection setup
+    end else if (i_hs.take) begin
+      o_tmpl = i_hs.tmpl;
+      o_tmpl_we = i_hs.tmpl_we;
+      o_rxs = i_hs.rxs;
+      o_rxs_we = 1'b1;
+      o_edge_update = i_hs.ring_init;
+      o_rxbuf_valid = i_hs.ring_init;
+      o_cc.init = i_hs.cc_init;
+      o_cpl_valid = i_hs.cpl_valid;
+      o_cpl = i_hs.cpl;
+      o_rst_valid = i_hs.rst_valid;
+      o_rst = i_hs.rst;
+      o_ack_now = i_hs.ack_now;
+      o_sched_valid = i_hs.syn || i_hs.limit;
+      o_sched_op = i_hs.syn ? SM_CTRL : SM_LIMIT;
+      o_sched_ctrl.syn = i_hs.syn;
+      go_closed = i_hs.close;
+      arm_syn = i_hs.arm;
+      cancel_proto = i_hs.cancel;
+      retries_nxt = i_hs.rxs.retries;
 
       // Segment for no connection: stateless RST (RFC 9293 section 3.10.7.1)
     end else if (i_ev_rx && !i_live) begin
@@ -386,7 +415,7 @@ module bmj_rx_tcp_event
         // Data, in order or held out of order inside the posted space
         if (is_receiving(i_x_rxs.state)) begin
           data_taken = i_in_order;
-          fin_take = seg.flags.fin && !i_x_rxs.fin_rcvd && i_fin_fits;
+          fin_take = seg.flags.fin && !i_x_rxs.fin_rcvd && i_fin_fits && !i_hs.establish;
           o_place.seq = i_place_seq;
           o_place.len = i_place_len;
           o_place.frame_off = i_frame_off;
@@ -433,6 +462,12 @@ module bmj_rx_tcp_event
       end
 
       o_place.rcv_nxt = o_rxs.rcv_nxt;
+
+      // Handshake completed by this ACK
+      if (i_hs.establish) begin
+        o_cpl_valid = 1'b1;
+        o_cpl = i_hs.cpl;
+      end
 
       // Transmit event: data into an empty flight starts the retransmission
       // timer, and queued data held by a zero window starts the persist timer
@@ -609,13 +644,16 @@ module bmj_rx_tcp_event
     o_tmr.cmd.op = TMR_ARM;
     o_tmr.cmd.which = TMR_PROTO;
     o_tmr.cmd.gen = i_x_rxs.ptimer_gen + 1'b1;
-    if (go_time_wait || rearm_rto || arm_rtx || arm_persist) begin
+    if (go_time_wait || rearm_rto || arm_rtx || arm_persist || arm_syn) begin
       o_tmr.valid = 1'b1;
       o_rxs.ptimer_armed = 1'b1;
       o_rxs.ptimer_gen = o_tmr.cmd.gen;
       if (go_time_wait) begin
         o_rxs.ptimer_kind = PT_TIME_WAIT;
         o_tmr.interval_us = i_cfg.time_wait_us;
+      end else if (arm_syn) begin
+        o_rxs.ptimer_kind = PT_SYN;
+        o_tmr.interval_us = i_hs.interval_us;
       end else if (rearm_rto) begin
         o_rxs.ptimer_kind = PT_RTX;
         o_tmr.interval_us = {8'd0, i_rto_backoff};

@@ -11,6 +11,7 @@ module bmj_rx_tcp_msg
     input rxs_t i_rxs_nxt,
     input logic [31:0] i_cwnd,
     input logic i_alloc,
+    input logic i_ring_init,
     input logic i_edge_update,
     input logic [15:0] i_eff_mss,
     input logic [3:0] i_rcv_ws,
@@ -90,15 +91,19 @@ module bmj_rx_tcp_msg
     end
   end
 
-  // Messages
+  // Messages; a CONNECT opens its receive ring again once the SYN-ACK gives RCV.NXT
+  logic ring_open;
+
+  assign ring_open = i_alloc || i_ring_init;
+
   always_comb begin
-    o_rxbuf.init = i_alloc;
+    o_rxbuf.init = ring_open;
     o_rxbuf.conn = i_ev.conn;
     o_rxbuf.inc = i_msg_inc;
     o_rxbuf.qp = i_alloc ? i_ev.host.qp : i_tmpl.qp;
     o_rxbuf.addr = i_ev.host.addr;
     o_rxbuf.len = i_ev.host.len;
-    o_rxbuf.seq_start = i_alloc ? i_rxs_nxt.posted_edge : i_rxs.posted_edge;
+    o_rxbuf.seq_start = ring_open ? i_rxs_nxt.posted_edge : i_rxs.posted_edge;
 
     o_retire.conn = i_ev.conn;
     o_retire.inc = i_msg_inc;
@@ -142,7 +147,7 @@ module bmj_rx_tcp_msg
   // the receive space only by the one-unit minimum
   a_rcv_edge_within_unit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_valid && i_edge_update && !i_alloc && i_rxs_nxt.state != TCP_CLOSED &&
+      (i_valid && i_edge_update && !ring_open && i_rxs_nxt.state != TCP_CLOSED &&
        wnd_units != MAX_WND_UNITS) |->
       (seq_lt(
       i_rxs.rcv_edge, o_rxs.rcv_edge + (32'd1 << i_rcv_ws)

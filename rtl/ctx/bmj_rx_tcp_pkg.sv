@@ -63,4 +63,28 @@ package bmj_rx_tcp_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Handshake decision of bmj_rx_tcp_state. take hands the whole event to it;
+  // establish lets the event go on as in ESTABLISHED from the state in rxs.
+  typedef struct packed {
+    logic take;
+    logic establish;
+    logic connect;
+    tmpl_t tmpl;
+    logic tmpl_we;
+    rxs_t rxs;
+    logic cpl_valid;
+    cpl_req_t cpl;
+    logic syn;
+    logic limit;
+    logic ack_now;
+    logic rst_valid;
+    rst_req_t rst;
+    logic close;
+    logic arm;
+    logic [TICK_W-1:0] interval_us;
+    logic cancel;
+    logic cc_init;
+    logic ring_init;
+  } hs_plan_t;
+
 endpackage

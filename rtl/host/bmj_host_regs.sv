@@ -70,6 +70,8 @@ module bmj_host_regs
   localparam logic [LITE_ADDR_W-1:0] A_KEEPALIVE = 16'h0044;
   localparam logic [LITE_ADDR_W-1:0] A_RETRY = 16'h0048;
   localparam logic [LITE_ADDR_W-1:0] A_RAW_QP = 16'h004C;
+  localparam logic [LITE_ADDR_W-1:0] A_SYN_RTO = 16'h0050;
+  localparam logic [LITE_ADDR_W-1:0] A_ISN_KEY = 16'h0054;
 
   typedef struct packed {
     logic enable;
@@ -85,6 +87,8 @@ module bmj_host_regs
     logic [31:0] keepalive;
     logic [15:0] retry;
     qp_id_t raw_qp;
+    logic [23:0] syn_rto;
+    logic [31:0] isn_key;
   } glob_t;
 
   localparam glob_t GLOB_RESET = '{
@@ -100,7 +104,9 @@ module bmj_host_regs
       time_wait: 32'd60_000_000,
       keepalive: '0,
       retry: 16'h396F,
-      raw_qp: '0
+      raw_qp: '0,
+      syn_rto: 24'd1_000_000,
+      isn_key: '0
   };
 
   glob_t glob_r;
@@ -213,6 +219,9 @@ module bmj_host_regs
         A_RETRY: glob_nxt.retry = (glob_r.retry & ~w_mask[15:0]) | (w_data_r[15:0] & w_mask[15:0]);
         A_RAW_QP:
         glob_nxt.raw_qp = (glob_r.raw_qp & ~w_mask[QP_W-1:0]) | (w_data_r[QP_W-1:0] & w_mask[QP_W-1:0]);
+        A_SYN_RTO:
+        glob_nxt.syn_rto = (glob_r.syn_rto & ~w_mask[23:0]) | (w_data_r[23:0] & w_mask[23:0]);
+        A_ISN_KEY: glob_nxt.isn_key = (glob_r.isn_key & ~w_mask) | (w_data_r & w_mask);
         default: ;
       endcase
     end
@@ -318,6 +327,7 @@ module bmj_host_regs
       A_KEEPALIVE: glob_rd = glob_r.keepalive;
       A_RETRY: glob_rd = {16'd0, glob_r.retry};
       A_RAW_QP: glob_rd = 32'(glob_r.raw_qp);
+      A_SYN_RTO: glob_rd = {8'd0, glob_r.syn_rto};
       default: ;
     endcase
   end
@@ -369,6 +379,8 @@ module bmj_host_regs
     o_cfg.keepalive_probes = glob_r.retry[11:8];
     o_cfg.dupack_threshold = glob_r.retry[15:12];
     o_cfg.raw_qp = glob_r.raw_qp;
+    o_cfg.syn_rto_us = glob_r.syn_rto;
+    o_cfg.isn_key = glob_r.isn_key;
   end
 
   // Checks

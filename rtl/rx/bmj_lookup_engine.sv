@@ -319,6 +319,7 @@ module bmj_lookup_engine
       resp_r.inc <= cmd_inc_r;
       resp_r.listen_status <= listen_answer ? i_listen_status : LS_OK;
       resp_r.listen_idx <= listen_answer ? i_listen_index : '0;
+      resp_r.full <= !listen_answer && op_r == LK_INSERT && !ok && !(first_round && present);
     end
   end
 

@@ -114,6 +114,12 @@ module bmj_tx_build_hdr
       end
       opt_len = opt_len + 4 + 8 * int'(sack_blocks);
     end
+    if (i_req.flags.syn) begin
+      opt_nxt = '0;
+      opt_nxt[0+:SYN_OPT_BYTES*8] = syn_opt_bytes(i_req.syn, i_req.ts_present, i_req.tsval,
+                                                  i_req.tsecr);
+      opt_len = syn_opt_len(i_req.syn.sack_ok, i_req.syn.ws_present, i_req.ts_present);
+    end
 
     // TCP header with the checksum field zero
     l4_nxt = '0;

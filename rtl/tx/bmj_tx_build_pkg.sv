@@ -36,6 +36,71 @@ package bmj_tx_build_pkg;
     seq_t seq_end;
   } ack_done_t;
 
+  // Options of a SYN or SYN-ACK, from the template
+  localparam int SYN_OPT_BYTES = 20;
+
+  typedef struct packed {
+    logic [15:0] mss;
+    logic sack_ok;
+    logic ws_present;
+    logic [3:0] wscale;
+  } syn_opts_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the option fields of the template and the ACK flag matter here
+  function automatic syn_opts_t syn_opts_of(input tmpl_t tmpl, input tcp_flags_t flags);
+    syn_opts_t o;
+    o.mss = tmpl.mss;
+    o.sack_ok = tmpl.sack_ok;
+    o.ws_present = !flags.ack || tmpl.rcv_wscale != '0 || tmpl.snd_wscale != '0;
+    o.wscale = tmpl.rcv_wscale;
+    return o;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // MSS, then SACK permitted and timestamps padded to a word, then window scale
+  function automatic int syn_opt_len(input logic sack_ok, input logic ws_present,
+                                     input logic ts_present);
+    return 4 + (ts_present ? 12 : (sack_ok ? 4 : 0)) + (ws_present ? 4 : 0);
+  endfunction
+
+  function automatic logic [SYN_OPT_BYTES*8-1:0] syn_opt_bytes(
+      input syn_opts_t o, input logic ts_present, input logic [31:0] tsval,
+      input logic [31:0] tsecr);
+    logic [SYN_OPT_BYTES*8-1:0] b;
+    int at;
+    b = '0;
+    b[0+:8] = 8'd2;
+    b[8+:8] = 8'd4;
+    b[16+:8] = o.mss[15:8];
+    b[24+:8] = o.mss[7:0];
+    at = 4;
+    if (ts_present) begin
+      b[8*at+:8] = o.sack_ok ? 8'd4 : 8'd1;
+      b[8*(at+1)+:8] = o.sack_ok ? 8'd2 : 8'd1;
+      b[8*(at+2)+:8] = 8'd8;
+      b[8*(at+3)+:8] = 8'd10;
+      for (int k = 0; k < 4; k++) begin
+        b[8*(at+4+k)+:8] = tsval[8*(3-k)+:8];
+        b[8*(at+8+k)+:8] = tsecr[8*(3-k)+:8];
+      end
+      at = at + 12;
+    end else if (o.sack_ok) begin
+      b[8*at+:8] = 8'd1;
+      b[8*(at+1)+:8] = 8'd1;
+      b[8*(at+2)+:8] = 8'd4;
+      b[8*(at+3)+:8] = 8'd2;
+      at = at + 4;
+    end
+    if (o.ws_present) begin
+      b[8*at+:8] = 8'd1;
+      b[8*(at+1)+:8] = 8'd3;
+      b[8*(at+2)+:8] = 8'd3;
+      b[8*(at+3)+:8] = {4'd0, o.wscale};
+    end
+    return b;
+  endfunction
+
   // Everything the header builder needs for one frame
   typedef struct packed {
     logic v6;
@@ -60,6 +125,7 @@ package bmj_tx_build_pkg;
     logic [2:0] sack_count;
     seq_range_t [SACK_BLOCKS-1:0] sack;
     logic [15:0] payload_len;
+    syn_opts_t syn;
   } hdr_req_t;
 
   // One queued host send

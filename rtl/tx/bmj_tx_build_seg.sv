@@ -159,11 +159,17 @@ module bmj_tx_build_seg
     if (seg_head.tmpl.v6) begin
       seg_hdr_len = seg_hdr_len + HDR_LEN_W'(20);
     end
-    if (seg_head.ts_present) begin
-      seg_hdr_len = seg_hdr_len + HDR_LEN_W'(12);
-    end
-    if (seg_sack != '0) begin
-      seg_hdr_len = seg_hdr_len + HDR_LEN_W'(4) + HDR_LEN_W'(8 * int'(seg_sack));
+    if (seg_head.flags.syn) begin
+      seg_hdr_len = seg_hdr_len + HDR_LEN_W'(syn_opt_len(hdr_req.syn.sack_ok,
+                                                          hdr_req.syn.ws_present,
+                                                          seg_head.ts_present));
+    end else begin
+      if (seg_head.ts_present) begin
+        seg_hdr_len = seg_hdr_len + HDR_LEN_W'(12);
+      end
+      if (seg_sack != '0) begin
+        seg_hdr_len = seg_hdr_len + HDR_LEN_W'(4) + HDR_LEN_W'(8 * int'(seg_sack));
+      end
     end
   end
 
@@ -190,6 +196,7 @@ module bmj_tx_build_seg
     hdr_req.sack_count = seg_head.sack_count;
     hdr_req.sack = seg_head.sack;
     hdr_req.payload_len = seg_head.len;
+    hdr_req.syn = syn_opts_of(seg_head.tmpl, seg_head.flags);
   end
 
   bmj_tx_build_hdr #(

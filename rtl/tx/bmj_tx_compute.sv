@@ -96,7 +96,8 @@ module bmj_tx_compute
   assign ev_rx = i_x_valid && i_x_ev.kind == EV_RX;
   assign ev_tx = i_x_valid && i_x_ev.kind == EV_TX;
   assign ev_host = i_x_valid && (i_x_ev.kind == EV_HOST || i_x_ev.kind == EV_CONN);
-  assign alloc = ev_host && i_x_ev.host.alloc && i_x_ev.host.op == OP_OFFLOAD;
+  assign alloc = ev_host && i_x_ev.host.alloc &&
+      (i_x_ev.host.op == OP_OFFLOAD || i_x_ev.host.op == OP_CONNECT);
   assign live = i_x_valid && !i_x_stale && i_x_tmpl.in_use;
   assign eff_mss = {16'd0, i_x_tmpl.ts_ok ? i_x_tmpl.mss - TS_OPTION_BYTES : i_x_tmpl.mss};
 
@@ -220,6 +221,21 @@ module bmj_tx_compute
   assign data_end = txev.fin_marked ? txev.queued_end - 1'b1 : txev.queued_end;
   assign avail = seq_lt(snd_nxt, data_end) ? data_end - snd_nxt : '0;
 
+  // SYN and SYN-ACK; a CONNECT's SYN takes the ISS, so SND.NXT starts one above it
+  logic syn_now;
+  tcp_flags_t syn_flags;
+  seq_t alloc_snd_nxt;
+
+  bmj_tx_compute_syn u_syn (
+      .i_request(txev.ctrl.syn),
+      .i_state  (i_x_rxs.state),
+      .i_ecn_ok (i_x_tmpl.ecn_ok),
+      .o_syn    (syn_now),
+      .o_flags  (syn_flags)
+  );
+
+  assign alloc_snd_nxt = i_x_ev.host.offload.snd_nxt + {31'd0, i_x_ev.host.op == OP_CONNECT};
+
   // ---------------------------------------------------------------------------
   // X1 to X2 registers
 
@@ -250,6 +266,8 @@ module bmj_tx_compute
   logic x2_init_r;
   logic x2_abort_rst_r;
   logic x2_reply_r;
+  logic x2_syn_r;
+  tcp_flags_t x2_syn_flags_r;
   conn_id_t x2_conn_r;
   inc_t x2_inc_r;
   tmpl_t x2_tmpl_r;
@@ -267,11 +285,13 @@ module bmj_tx_compute
       x2_init_r <= 1'b0;
       x2_abort_rst_r <= 1'b0;
       x2_reply_r <= 1'b0;
+      x2_syn_r <= 1'b0;
     end else begin
       x2_ev_rx_r <= ev_rx && live;
       x2_init_r <= alloc;
       x2_abort_rst_r <= !alloc && ev_host && live && i_x_ev.host.op == OP_ABORT;
       x2_reply_r <= ev_tx && live;
+      x2_syn_r <= syn_now;
     end
   end
 
@@ -292,7 +312,8 @@ module bmj_tx_compute
     x2_size_r.eff_mss <= eff_mss;
     x2_size_r.room <= room;
     x2_size_r.avail <= avail;
-    x2_size_r.offload_snd_nxt <= i_x_ev.host.offload.snd_nxt;
+    x2_size_r.offload_snd_nxt <= alloc_snd_nxt;
+    x2_syn_flags_r <= syn_flags;
     x2_size_r.offload_rcv_nxt <= i_x_ev.host.offload.rcv_nxt;
     x2_txs_in_r <= i_x_txs;
 
@@ -305,7 +326,7 @@ module bmj_tx_compute
     end
     x2_stamp_r <= i_x_ev.rx.seg.stamp;
     x2_limit_r <= send_limit;
-    x2_queued_end_r <= alloc ? i_x_ev.host.offload.snd_nxt : txev.queued_end;
+    x2_queued_end_r <= alloc ? alloc_snd_nxt : txev.queued_end;
     x2_epoch_r <= alloc ? '0 : i_x_rxs.epoch;
     x2_paced_r <= txev.kind == GRANT_PACED;
     x2_depart_r <= txev.depart_ns;
@@ -401,7 +422,7 @@ module bmj_tx_compute
 
     data_grant = size.data_grant;
     ctrl_any = size.ctrl.ack || size.ctrl.wnd_update || size.ctrl.probe || size.ctrl.rst ||
-        size.ctrl.dupacks != '0;
+        size.ctrl.syn || size.ctrl.dupacks != '0;
 
     x2_send = 1'b0;
     x2_send_rtx = 1'b0;
@@ -459,6 +480,10 @@ module bmj_tx_compute
           if (size.ctrl.rst) begin
             x2_flags.rst = 1'b1;
             x2_built.rst = 1'b1;
+            x2_built.probe = 1'b0;
+          end else if (x2_syn_r) begin
+            x2_flags = x2_syn_flags_r;
+            x2_seq = size.snd_una;
             x2_built.probe = 1'b0;
           end else if (size.ctrl.probe) begin
             // Zero-window probe below SND.UNA, so SND.NXT is never moved
@@ -534,7 +559,7 @@ module bmj_tx_compute
     o_seg.flags <= x2_flags;
     o_seg.len <= x2_len;
     o_seg.ip_id <= x2_txs.ip_id;
-    o_seg.ts_present <= x2_tmpl_r.ts_ok && !x2_flags.rst;
+    o_seg.ts_present <= i_rx2tx.ts_ok && !x2_flags.rst;
     o_seg.tsval <= x2_tsval_r;
     o_seg.tsecr <= i_rx2tx.tsecr;
     o_seg.sack_count <= i_rx2tx.sack_count;
@@ -543,7 +568,7 @@ module bmj_tx_compute
     o_seg.depart_ns <= x2_depart_r;
     o_seg.version <= i_rx2tx.version;
     o_seg.new_data <= x2_send && !x2_send_rtx;
-    o_seg.at_edge <= x2_send_ctrl && !size.ctrl.rst && !size.ctrl.probe;
+    o_seg.at_edge <= x2_send_ctrl && !size.ctrl.rst && !size.ctrl.probe && !x2_syn_r;
 
     o_ack.conn <= x2_conn_r;
     o_ack.stamp <= x2_stamp_r;
@@ -553,7 +578,7 @@ module bmj_tx_compute
     o_ack.wnd <= i_rx2tx.wnd;
     o_ack.flags <= '{ack: 1'b1, ece: i_rx2tx.ece, default: 1'b0};
     o_ack.ip_id <= x2_txs.ip_id;
-    o_ack.ts_present <= x2_tmpl_r.ts_ok;
+    o_ack.ts_present <= i_rx2tx.ts_ok;
     o_ack.tsval <= x2_tsval_r;
     o_ack.tsecr <= i_rx2tx.tsecr;
     o_ack.sack_count <= i_rx2tx.sack_count;

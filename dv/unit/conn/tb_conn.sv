@@ -1,4 +1,4 @@
-// Testbench for bmj_conn: free list sweep, allocation, insert results, listen commands and the close barrier
+// Testbench for bmj_conn: free list sweep, allocation, insert results, CONNECT, listen commands and the close barrier
 module tb_conn;
   import bmj_pkg::*;
 
@@ -130,10 +130,18 @@ module tb_conn;
   longint ack_at[4];
   bit conn_busy[int];
   bit conn_fail[int];
+  bit conn_full[int];
   inc_t conn_inc[int];
   qp_id_t conn_qp[int];
   bit conn_returning[int];
-  bit fail_plan[longint];
+  int fail_plan[longint];
+  bit conn_connect[int];
+  inc_t start_expect[int];
+  bit connect_told[int];
+  bit after_told[longint];
+  int starts_seen;
+  int bad_params_seen;
+  int lookup_full_seen;
   bit delete_done[int];
   int acks_left[int];
   int allocated;
@@ -172,17 +180,64 @@ module tb_conn;
     return t;
   endfunction
 
-  // Host commands: an allocating offload, or an event that goes through untouched
-  task automatic queue_offload(input bit insert_fails);
+  // Insert outcomes planned per command
+  localparam int INS_OK = 0;
+  localparam int INS_TUPLE = 1;
+  localparam int INS_FULL = 2;
+
+  // Host commands: an allocating offload or connect, or an event that goes through untouched
+  task automatic queue_alloc(input bit connect, input int insert_fails);
     host_event_t h;
     h = '0;
-    h.op = OP_OFFLOAD;
+    h.op = connect ? OP_CONNECT : OP_OFFLOAD;
     h.alloc = 1'b1;
+    if (connect) begin
+      case ($urandom_range(0, 3))
+        0: h.offload.mss = 16'd536;
+        1: h.offload.mss = 16'd9000;
+        default: h.offload.mss = 16'($urandom_range(536, 9000));
+      endcase
+      h.offload.rcv_wscale = ($urandom_range(0, 3) == 0) ? 4'd14 : 4'($urandom_range(0, 14));
+    end else begin
+      h.offload.mss = 16'($urandom);
+      h.offload.rcv_wscale = 4'($urandom);
+    end
     h.qp = qp_id_t'($urandom_range(0, 63));
     h.cookie = 64'(next_cookie);
     h.conn = conn_id_t'($urandom);
     h.inc = inc_t'($urandom);
     fail_plan[next_cookie] = insert_fails;
+    next_cookie++;
+    host_q.push_back(h);
+  endtask
+
+  task automatic queue_offload(input bit insert_fails);
+    queue_alloc(1'b0, insert_fails ? (($urandom_range(0, 1) == 0) ? INS_TUPLE : INS_FULL) : INS_OK);
+  endtask
+
+  // CONNECT with a field out of range: refused before an ID is taken
+  function automatic bit bad_connect(input host_event_t h);
+    return h.alloc && h.op == OP_CONNECT &&
+        (h.offload.rcv_wscale > 4'd14 || h.offload.mss < 16'd536 || h.offload.mss > 16'd9000);
+  endfunction
+
+  task automatic queue_bad_connect();
+    host_event_t h;
+    h = '0;
+    h.op = OP_CONNECT;
+    h.alloc = 1'b1;
+    h.qp = qp_id_t'($urandom_range(0, 63));
+    h.cookie = 64'(next_cookie);
+    h.offload.mss = 16'($urandom_range(536, 9000));
+    h.offload.rcv_wscale = 4'($urandom_range(0, 14));
+    case ($urandom_range(0, 4))
+      0: h.offload.mss = 16'd535;
+      1: h.offload.mss = 16'd9001;
+      2: h.offload.mss = 16'($urandom_range(0, 535));
+      3: h.offload.mss = 16'($urandom_range(9001, 65535));
+      default: h.offload.rcv_wscale = 4'($urandom_range(15, 15));
+    endcase
+    exp_cpl[next_cookie] = '{CQ_CMD, ST_BAD_PARAM, h.qp, 0, '0, OP_CONNECT};
     next_cookie++;
     host_q.push_back(h);
   endtask
@@ -234,7 +289,13 @@ module tb_conn;
     end else begin
       if (host_valid && host_ready) begin
         if (!init_done) fail("host event taken before init done");
-        if (!(host_q[0].alloc && expect_no_context) && !is_listen(host_q[0].op)) begin
+        // A command the host sends once it knows the handle must reach the
+        // pipeline after the SYN request
+        if (!host_q[0].alloc && connect_told.exists(int'(host_q[0].conn))) begin
+          after_told[longint'(host_q[0].cookie)] = 1'b1;
+        end
+        if (!(host_q[0].alloc && expect_no_context) && !is_listen(host_q[0].op) &&
+            !bad_connect(host_q[0])) begin
           fwd_q.push_back(host_q[0]);
         end
         void'(host_q.pop_front());
@@ -257,6 +318,15 @@ module tb_conn;
         rel_q.push_back('{cycle + $urandom_range(2, 40),
                         '{ev.conn, ev.inc, tuple_of(ev.conn, ev.inc), ev.qp}, CLOSE_SILENT,
                         ST_OK});
+      end else if (ev.op == OP_CONNECT && !ev.alloc) begin
+        // SYN request of a CONNECT whose insert is done
+        if (!start_expect.exists(int'(ev.conn)) || ev.inc != start_expect[int'(ev.conn)] ||
+            ev.qp != conn_qp[int'(ev.conn)] || ev.silent) begin
+          fail($sformatf("unexpected SYN request for %0d", ev.conn));
+        end
+        start_expect.delete(int'(ev.conn));
+        connect_told.delete(int'(ev.conn));
+        starts_seen++;
       end else begin
         if (fwd_q.size() == 0) fail("event that the host never sent");
         h = fwd_q.pop_front();
@@ -272,6 +342,7 @@ module tb_conn;
           conn_busy[int'(ev.conn)] = 1'b1;
           conn_inc[int'(ev.conn)]  = inc_t'($urandom);
           conn_qp[int'(ev.conn)]   = ev.qp;
+          conn_connect[int'(ev.conn)] = (ev.op == OP_CONNECT);
           allocated++;
           ti.at = cycle + $urandom_range(7, 20);
           ti.cmd = '0;
@@ -282,17 +353,21 @@ module tb_conn;
           ins_q.push_back(ti);
           exp_cpl[longint'(ev.cookie)] = '{
               CQ_CMD,
-              fail_plan[longint'(ev.cookie)] ? ST_TUPLE_IN_USE : ST_OK,
+              (fail_plan[longint'(ev.cookie)] == INS_TUPLE) ? ST_TUPLE_IN_USE :
+              (fail_plan[longint'(ev.cookie)] == INS_FULL) ? ST_LOOKUP_FULL : ST_OK,
               ev.qp,
               int'(ev.conn),
               conn_inc[int'(ev.conn)],
               ev.op
           };
-          if (fail_plan[longint'(ev.cookie)]) begin
+          if (fail_plan[longint'(ev.cookie)] != INS_OK) begin
             conn_fail[int'(ev.conn)] = 1'b1;
+            conn_full[int'(ev.conn)] = (fail_plan[longint'(ev.cookie)] == INS_FULL);
           end
         end else if (ev != h) begin
           fail("plain host event changed");
+        end else if (after_told.exists(longint'(h.cookie)) && start_expect.exists(int'(h.conn))) begin
+          fail($sformatf("command for %0d overtook its SYN request", h.conn));
         end
       end
     end
@@ -365,7 +440,10 @@ module tb_conn;
       tr.resp.inc = lookup_cmd.inc;
       tr.resp.ok = 1'b1;
       if (lookup_cmd.op == LK_INSERT) begin
-        if (conn_fail.exists(int'(lookup_cmd.conn))) tr.resp.ok = 1'b0;
+        if (conn_fail.exists(int'(lookup_cmd.conn))) begin
+          tr.resp.ok = 1'b0;
+          tr.resp.full = conn_full[int'(lookup_cmd.conn)];
+        end
       end else if (lookup_cmd.op == LK_DELETE) begin
         if (conn_fail.exists(int'(lookup_cmd.conn))) fail("delete after a failed insert");
         if (lookup_cmd.conn != barrier_conn || barrier_conn < 0) fail("delete for another ID");
@@ -382,6 +460,9 @@ module tb_conn;
       lookup_resp_valid <= 1'b1;
       lookup_resp <= tr.resp;
       if (tr.resp.op == LK_DELETE) delete_done[int'(tr.resp.conn)] = 1'b1;
+      if (tr.resp.op == LK_INSERT && tr.resp.ok && conn_connect[int'(tr.resp.conn)]) begin
+        start_expect[int'(tr.resp.conn)] = tr.resp.inc;
+      end
       if (tr.resp.op == LK_LISTEN_ADD || tr.resp.op == LK_LISTEN_DEL) listen_outstanding--;
     end
     lookup_ready <= $urandom_range(0, 99) < lookup_ready_pct;
@@ -524,13 +605,17 @@ module tb_conn;
       e = exp_cpl[longint'(cpl.cookie)];
       if (cpl.kind != e.kind || cpl.status != e.status || cpl.qp != e.qp ||
           cpl.value1 != 32'(e.op) || cpl.value0 != 0 ||
-          (e.status != ST_NO_CONTEXT && (int'(cpl.conn) != e.conn || cpl.inc != e.inc))) begin
+          (e.status != ST_NO_CONTEXT && e.status != ST_BAD_PARAM &&
+           (int'(cpl.conn) != e.conn || cpl.inc != e.inc))) begin
         fail($sformatf("completion %0d status %0d, expected %0d", cpl.cookie, cpl.status,
                        e.status));
       end
       if (is_listen(e.op)) listen_status_seen[e.status]++;
       if (e.status == ST_NO_CONTEXT) no_context_seen++;
-      if (e.status == ST_TUPLE_IN_USE) failed_inserts++;
+      if (e.status == ST_TUPLE_IN_USE || e.status == ST_LOOKUP_FULL) failed_inserts++;
+      if (e.status == ST_LOOKUP_FULL) lookup_full_seen++;
+      if (e.status == ST_BAD_PARAM && e.op == OP_CONNECT) bad_params_seen++;
+      if (e.op == OP_CONNECT && e.status == ST_OK) connect_told[int'(cpl.conn)] = 1'b1;
       exp_cpl.delete(longint'(cpl.cookie));
     end
     cpl_ready <= $urandom_range(0, 99) < cpl_ready_pct;
@@ -548,7 +633,7 @@ module tb_conn;
     int n;
     n = 0;
     while ((host_q.size() != 0 || fwd_q.size() != 0 || ins_q.size() != 0 || resp_q.size() != 0 ||
-            listen_expect.size() != 0 ||
+            listen_expect.size() != 0 || start_expect.size() != 0 ||
             rel_q.size() != 0 || exp_cpl.size() != 0 || exp_report.size() != 0 ||
             barrier_conn >= 0) && n < limit) begin
       @(posedge clk);
@@ -562,7 +647,7 @@ module tb_conn;
   task automatic release_all();
     int ids[$];
     foreach (conn_busy[c]) begin
-      if (!conn_fail.exists(c)) ids.push_back(c);
+      if (!conn_fail.exists(c) && !start_expect.exists(c)) ids.push_back(c);
     end
     ids.shuffle();
     foreach (ids[i]) begin
@@ -596,6 +681,9 @@ module tb_conn;
     busy_until = 0;
     reports_seen = 0;
     passed_through = 0;
+    starts_seen = 0;
+    bad_params_seen = 0;
+    lookup_full_seen = 0;
     expect_no_context = 1'b0;
     for (int u = 0; u < 4; u++) ack_at[u] = -1;
     listen_outstanding = 0;
@@ -646,7 +734,13 @@ module tb_conn;
       next_cookie = 2000 + round * 100;
       allocated   = 0;
       for (int i = 0; i < N_CONN; i++) begin
-        queue_offload($urandom_range(0, 5) == 0);
+        if ($urandom_range(0, 1) == 0) begin
+          queue_offload($urandom_range(0, 5) == 0);
+        end else begin
+          queue_alloc(1'b1, ($urandom_range(0, 5) != 0) ? INS_OK :
+                      ($urandom_range(0, 1) == 0) ? INS_TUPLE : INS_FULL);
+        end
+        if ($urandom_range(0, 3) == 0) queue_bad_connect();
         if ($urandom_range(0, 1) == 0) queue_plain($urandom_range(0, N_CONN - 1));
         if ($urandom_range(0, 1) == 0) queue_listen($urandom_range(0, 2) != 0, $urandom_range(0, 3));
       end
@@ -667,7 +761,12 @@ module tb_conn;
              listen_status_seen[ST_ADDR_IN_USE], listen_status_seen[ST_NOT_LISTENING],
              listen_status_seen[ST_BAD_PARAM]);
     if (listen_status_seen.size() != 5) fail("listen answers too little exercised");
+    $display("%0d SYN requests, %0d LOOKUP_FULL, %0d CONNECT BAD_PARAM", starts_seen,
+             lookup_full_seen, bad_params_seen);
     if (released < 2 * N_CONN || failed_inserts == 0) fail("too little exercised");
+    if (starts_seen < N_CONN || lookup_full_seen == 0 || bad_params_seen == 0) begin
+      fail("CONNECT too little exercised");
+    end
     if (reports_seen < 2 * N_CONN || passed_through == 0) fail("closing reports too little exercised");
     $display("TEST PASSED");
     $finish;

@@ -501,7 +501,8 @@ module tb_rx_tcp;
     ack_state_t want;
     c = int'(ev.conn);
     ws = (m_tmpl[c].rcv_wscale > 14) ? 14 : int'(m_tmpl[c].rcv_wscale);
-    alloc = !stale && !squash && ev.kind == EV_HOST && ev.host.alloc && ev.host.op == OP_OFFLOAD;
+    alloc = !stale && !squash && ev.kind == EV_HOST && ev.host.alloc &&
+        (ev.host.op == OP_OFFLOAD || ev.host.op == OP_CONNECT);
     want = m_acks[c];
     want.conn = conn_id_t'(c);
     want.inc = m_tmpl[c].inc;
@@ -986,6 +987,249 @@ module tb_rx_tcp;
     check(r.release_v && m_rxs[10].state == TCP_CLOSED, "closed at the restarted deadline");
   endtask
 
+  // Active open: CONNECT allocation, SYN, retries, SYN-ACK processing, the
+  // error paths of SYN_SENT and a simultaneous open. The expected fields come
+  // from RFC 9293 section 3.10.7.3, RFC 7323, RFC 2018, RFC 3168 section 6.1.1
+  // and the CONNECT rules of the interface specification.
+  localparam int SYN_RTO = 3000;
+
+  function automatic pipe_ev_t ev_connect(input int conn, input seq_t iss, input int mss,
+                                          input int rws, input bit ts, input bit sack,
+                                          input bit ecn);
+    pipe_ev_t ev;
+    ev = ev_offload(conn, 2, iss, 32'hDEAD_BEEF, 12345, 32'd99, 4'd9, 4'(rws), 1'b0);
+    ev.host.op = OP_CONNECT;
+    ev.host.offload.mss = 16'(mss);
+    ev.host.offload.ts_ok = ts;
+    ev.host.offload.sack_ok = sack;
+    ev.host.offload.ecn_ok = ecn;
+    return ev;
+  endfunction
+
+  function automatic pipe_ev_t ev_start(input int conn);
+    pipe_ev_t ev;
+    ev = ev_host(conn, OP_CONNECT);
+    ev.host.alloc = 1'b0;
+    return ev;
+  endfunction
+
+  function automatic pipe_ev_t ev_synack(input int conn, input seq_t irs, input seq_t ack,
+                                         input tcp_flags_t flags, input int wnd, input bit mss_on,
+                                         input int mss, input bit ws_on, input int ws,
+                                         input bit sack, input bit ts, input int tsval);
+    pipe_ev_t ev;
+    ev = ev_seg(conn, irs, ack, flags, wnd, 0, ts, tsval, 0);
+    ev.rx.seg.opts.mss_present = mss_on;
+    ev.rx.seg.opts.mss = 16'(mss);
+    ev.rx.seg.opts.ws_present = ws_on;
+    ev.rx.seg.opts.ws = 4'(ws);
+    ev.rx.seg.opts.sack_ok = sack;
+    return ev;
+  endfunction
+
+  function automatic logic [31:0] options_value(input bit ts, input bit sack, input bit ecn,
+                                                input int sws, input int rws, input int mss);
+    return {16'(mss), 4'(rws), 4'(sws), 3'd0, ecn, sack, ts, 2'd0};
+  endfunction
+
+  // Connect on conn and answer the insert, leaving the first SYN built
+  task automatic open_active(input int conn, input seq_t iss, input int rws, input bit ts,
+                             input bit sack, input bit ecn);
+    tcp_flags_t f;
+    step = $sformatf("CONNECT %0d", conn);
+    run(ev_connect(conn, iss, 1460, rws, ts, sack, ecn));
+    check(r.tmpl_we && r.rxs_we && r.cong_we && r.txs_we, "every bank written");
+    check(r.ins_v && r.ins.op == LK_INSERT && r.ins.inc == 8'd42, "insert from W");
+    check(!r.seg_v && !r.ack_v && !r.cpl_v && !r.tmr_v, "nothing sent before the insert");
+    check_eq(m_rxs[conn].state, TCP_SYN_SENT, "SYN_SENT");
+    check_eq(m_rxs[conn].snd_una, iss, "SND.UNA is the ISS");
+    check_eq(m_txs[conn].snd_nxt, seq_t'(iss + 1), "the SYN takes the ISS");
+    check_eq(m_tmpl[conn].mss, 1460, "MSS offered");
+    check_eq(m_tmpl[conn].snd_wscale, 0, "no send scale before the SYN-ACK");
+    check_eq(m_tmpl[conn].rcv_wscale, rws, "receive scale offered");
+    check(r.tx_sched_v && r.tx_sched.op == SM_INIT && r.tx_sched.snd_nxt == iss + 1 &&
+          r.tx_sched.queued_end == iss + 1, "send ring opened above the SYN");
+    check(seq_le(r.tx_sched.snd_limit, iss + 1), "no data before the handshake");
+
+    step = $sformatf("SYN request %0d", conn);
+    run(ev_start(conn));
+    check(r.rx_sched_v && r.rx_sched.op == SM_CTRL && r.rx_sched.ctrl.syn, "SYN requested");
+    check(r.tmr_v && r.tmr.op == TMR_ARM && r.tmr.which == TMR_PROTO, "SYN timer");
+    check_eq(r.tmr.deadline_us, TICK_W'(now_us + SYN_RTO), "first timeout SYN_RTO");
+    check_eq(m_rxs[conn].ptimer_kind, PT_SYN, "timer kind");
+    check(!r.cpl_v, "the CMD entry is written by bmj_conn");
+
+    step = $sformatf("SYN %0d", conn);
+    f = '0;
+    f.syn = 1'b1;
+    f.ece = ecn;
+    f.cwr = ecn;
+    run(ev_tx(conn, iss + 1, 1'b0, GRANT_CTRL, '{syn: 1'b1, default: 1'b0}));
+    check(r.seg_v && r.seg.flags == f, $sformatf("SYN flags %b", r.seg.flags));
+    check_eq(r.seg.seq, iss, "SYN sequence number");
+    check_eq(r.seg.len, 0, "no data");
+    check_eq(r.seg.wnd, 0, "window 0");
+    check_eq(r.seg.ts_present, ts, "timestamps as requested");
+    check(!ts || r.seg.tsecr == 0, "TSecr 0");
+    check(!r.seg.at_edge, "sequence number kept");
+    check(r.tx_sched_v && r.tx_sched.ctrl.syn, "SYN request cleared");
+    check_eq(m_txs[conn].snd_nxt, seq_t'(iss + 1), "SND.NXT unchanged");
+  endtask
+
+  task automatic scenario_connect();
+    seq_t iss;
+    seq_t irs;
+    logic [GEN_W-1:0] g;
+    logic [TICK_W-1:0] d;
+    int exp_mss;
+    cfg.syn_rto_us = 24'(SYN_RTO);
+    cfg.syn_retries = 4'd2;
+    cfg.rto_max_us = 24'd10_000;
+
+    // Full options
+    iss = 32'hFFFF_FFFF;
+    irs = 32'h5000_0000;
+    open_active(7, iss, 7, 1'b1, 1'b1, 1'b1);
+
+    step = "SYN retry";
+    g = m_rxs[7].ptimer_gen;
+    d = m_rxs[7].ptimer_deadline;
+    run(ev_timer(7, TMR_PROTO, g, d));
+    check(r.rx_sched_v && r.rx_sched.ctrl.syn, "SYN requested again");
+    check(r.tmr_v && r.tmr.op == TMR_ARM, "rearmed");
+    check_eq(r.tmr.deadline_us, TICK_W'(now_us + 2 * SYN_RTO), "timeout doubled");
+    check_eq(m_rxs[7].retries, 1, "one retry");
+
+    step = "SYN-ACK with a wrong ACK";
+    run(ev_synack(7, irs, iss + 5, '{syn: 1'b1, ack: 1'b1, default: 1'b0}, 5000, 1, 1400, 1, 3,
+                  1, 1, 777));
+    check(r.rst_v && r.rst.seq == iss + 5 && !r.rst.ack_flag, "RST with the segment's ACK");
+    check_eq(m_rxs[7].state, TCP_SYN_SENT, "state kept");
+    run(ev_synack(7, irs, iss + 5, '{rst: 1'b1, ack: 1'b1, default: 1'b0}, 0, 0, 0, 0, 0, 0, 0,
+                  0));
+    check(!r.rst_v && !r.release_v && m_rxs[7].state == TCP_SYN_SENT, "RST with a wrong ACK ignored");
+    run(ev_synack(7, irs, 0, F_RST, 0, 0, 0, 0, 0, 0, 0, 0));
+    check(!r.release_v && m_rxs[7].state == TCP_SYN_SENT, "RST without ACK ignored");
+    run(ev_synack(7, irs, iss + 1, F_ACK, 5000, 0, 0, 0, 0, 0, 1, 5));
+    check(!r.rst_v && !r.cpl_v && m_rxs[7].state == TCP_SYN_SENT, "ACK without SYN dropped");
+
+    step = "SYN-ACK";
+    exp_mss = 1400 - 12;
+    run(ev_synack(7, irs, iss + 1, '{syn: 1'b1, ack: 1'b1, ece: 1'b1, default: 1'b0}, 5000, 1,
+                  1400, 1, 3, 1, 1, 777));
+    check_eq(m_rxs[7].state, TCP_ESTABLISHED, "ESTABLISHED");
+    check_eq(m_rxs[7].rcv_nxt, seq_t'(irs + 1), "RCV.NXT past the peer's SYN");
+    check_eq(m_rxs[7].snd_una, seq_t'(iss + 1), "our SYN acknowledged");
+    check_eq(m_rxs[7].snd_wnd, 5000, "SYN-ACK window taken unscaled");
+    check_eq(m_rxs[7].ts_recent, 777, "TS.Recent");
+    check_eq(m_tmpl[7].mss, 1400, "send MSS");
+    check_eq(m_tmpl[7].snd_wscale, 3, "send scale");
+    check_eq(m_tmpl[7].rcv_wscale, 7, "receive scale");
+    check(m_tmpl[7].ts_ok && m_tmpl[7].sack_ok && m_tmpl[7].ecn_ok, "options in use");
+    check(r.cpl_v && r.cpl.kind == CQ_STATE && r.cpl.status == ST_OK && r.cpl.value0 == 3,
+          "established reported");
+    check_eq(r.cpl.value1, options_value(1, 1, 1, 3, 7, 1400), "negotiated options");
+    check(r.ack_v && r.ack.ack == irs + 1 && r.ack.seq == iss + 1 && r.ack.ts_present &&
+          r.ack.tsecr == 777, "ACK of the SYN-ACK");
+    check(r.rx_sched_v && r.rx_sched.op == SM_LIMIT, "send limit");
+    check_eq(r.rx_sched.snd_limit, seq_t'(iss + 1 + 5000), "SND.UNA + min(cwnd, SND.WND)");
+    check_eq(m_cong[7].cwnd, 10 * exp_mss, "initial window from the send MSS");
+    check(r.tmr_v && r.tmr.op == TMR_CANCEL, "SYN timer cancelled");
+    check(r.rxbuf_v && r.rxbuf.init && r.rxbuf.seq_start == irs + 1, "receive ring at RCV.NXT");
+    check(!r.release_v, "kept");
+    run(ev_timer(7, TMR_PROTO, g + 1'b1, d));
+    check(!r.seg_v && !r.rx_sched_v && m_rxs[7].state == TCP_ESTABLISHED, "old expiry ignored");
+
+    // Options refused: no timestamps, no scale, no SACK, no MSS, ECN with CWR
+    iss = 32'h1234_0000;
+    irs = 32'h0000_0010;
+    open_active(8, iss, 5, 1'b1, 1'b1, 1'b1);
+    step = "SYN-ACK without options";
+    run(ev_synack(8, irs, iss + 1, '{syn: 1'b1, ack: 1'b1, ece: 1'b1, cwr: 1'b1, default: 1'b0},
+                  700, 0, 0, 0, 0, 0, 0, 0));
+    check_eq(m_rxs[8].state, TCP_ESTABLISHED, "ESTABLISHED");
+    check_eq(m_tmpl[8].mss, 536, "default MSS for IPv4");
+    check(m_tmpl[8].snd_wscale == 0 && m_tmpl[8].rcv_wscale == 0, "no scaling");
+    check(!m_tmpl[8].ts_ok && !m_tmpl[8].sack_ok && !m_tmpl[8].ecn_ok, "nothing else");
+    check_eq(r.cpl.value1, options_value(0, 0, 0, 0, 0, 536), "negotiated options");
+    check(r.ack_v && !r.ack.ts_present, "ACK without timestamps");
+    check_eq(m_cong[8].cwnd, 10 * 536, "initial window");
+
+    step = "SYN-ACK with a larger MSS";
+    open_active(9, iss, 14, 1'b0, 1'b0, 1'b0);
+    run(ev_synack(9, irs, iss + 1, '{syn: 1'b1, ack: 1'b1, default: 1'b0}, 700, 1, 9000, 1, 15,
+                  1, 1, 3));
+    check_eq(m_tmpl[9].mss, 1460, "our MSS bounds the send MSS");
+    check_eq(m_tmpl[9].snd_wscale, 14, "scale above 14 taken as 14");
+    check(!m_tmpl[9].ts_ok && !m_tmpl[9].sack_ok, "options not requested stay off");
+    check(r.ack_v && !r.ack.ts_present, "ACK without timestamps");
+
+    step = "RST in SYN_SENT";
+    open_active(10, iss, 0, 1'b0, 1'b0, 1'b0);
+    run(ev_synack(10, 0, iss + 1, '{rst: 1'b1, ack: 1'b1, default: 1'b0}, 0, 0, 0, 0, 0, 0, 0, 0));
+    check(r.release_v && m_rxs[10].state == TCP_CLOSED, "released");
+    check(r.cpl_v && r.cpl.kind == CQ_STATE && r.cpl.status == ST_RESET, "RESET reported");
+    check(!r.seg_v && !r.ack_v && !r.rst_v, "nothing sent");
+
+    step = "SYN timeout";
+    open_active(11, iss, 0, 1'b0, 1'b0, 1'b0);
+    for (int i = 1; i <= 2; i++) begin
+      g = m_rxs[11].ptimer_gen;
+      d = m_rxs[11].ptimer_deadline;
+      run(ev_timer(11, TMR_PROTO, g, d));
+      check(r.rx_sched_v && r.rx_sched.ctrl.syn && !r.release_v, "retry");
+      check_eq(r.tmr.deadline_us, TICK_W'(now_us + ((SYN_RTO << i) > 10_000 ? 10_000 : (SYN_RTO << i))),
+               "backoff limited to RTO_MAX");
+    end
+    g = m_rxs[11].ptimer_gen;
+    d = m_rxs[11].ptimer_deadline;
+    run(ev_timer(11, TMR_PROTO, g, d));
+    check(r.release_v && m_rxs[11].state == TCP_CLOSED, "closed after the SYN retries");
+    check(r.cpl_v && r.cpl.status == ST_TIMEOUT, "TIMEOUT reported");
+    check(!r.rx_sched_v, "no SYN after the last retry");
+
+    step = "ABORT in SYN_SENT";
+    open_active(12, iss, 0, 1'b0, 1'b0, 1'b0);
+    run(ev_host(12, OP_ABORT));
+    check(r.release_v && !r.seg_v, "released without a RST");
+
+    step = "simultaneous open";
+    iss = 32'h0000_F000;
+    irs = 32'h8000_0000;
+    open_active(13, iss, 2, 1'b1, 1'b0, 1'b0);
+    run(ev_synack(13, irs, 0, F_SYN, 4000, 1, 1300, 1, 1, 0, 1, 55));
+    check_eq(m_rxs[13].state, TCP_SYN_RCVD, "SYN_RCVD");
+    check_eq(m_rxs[13].rcv_nxt, seq_t'(irs + 1), "RCV.NXT");
+    check(r.rx_sched_v && r.rx_sched.ctrl.syn, "SYN-ACK requested");
+    check(!r.cpl_v, "not reported yet");
+    run(ev_tx(13, iss + 1, 1'b0, GRANT_CTRL, '{syn: 1'b1, default: 1'b0}));
+    check(r.seg_v && r.seg.flags == '{syn: 1'b1, ack: 1'b1, default: 1'b0}, "SYN-ACK flags");
+    check(r.seg.seq == iss && r.seg.ack == irs + 1, "SYN-ACK with our ISS");
+    check(r.seg.ts_present && r.seg.tsecr == 55, "timestamps echo the SYN");
+    run(ev_synack(13, irs, 0, F_SYN, 4000, 1, 1300, 1, 1, 0, 1, 56));
+    check(r.rx_sched_v && r.rx_sched.ctrl.syn, "repeated SYN answered with the SYN-ACK");
+    run(ev_synack(13, irs, iss + 1, '{syn: 1'b1, ack: 1'b1, default: 1'b0}, 4000, 1, 1300, 1, 1, 0,
+                  1, 57));
+    check_eq(m_rxs[13].state, TCP_ESTABLISHED, "their SYN-ACK completes it");
+    check(r.cpl_v && r.cpl.value0 == 3, "established reported");
+    check_eq(r.cpl.value1, options_value(1, 0, 0, 1, 2, 1300), "negotiated options");
+    check(!r.seg_v && !r.ack_v, "nothing sent");
+    check(r.rx_sched_v && r.rx_sched.op == SM_LIMIT, "send limit");
+
+    step = "simultaneous open ended by an ACK";
+    open_active(14, iss, 2, 1'b1, 1'b0, 1'b0);
+    run(ev_synack(14, irs, 0, F_SYN, 4000, 1, 1300, 1, 1, 0, 1, 55));
+    run(ev_synack(14, irs + 1, iss + 3, F_ACK, 4000, 0, 0, 0, 0, 0, 1, 56));
+    check(r.rst_v && r.rst.seq == iss + 3, "bad ACK answered with a RST");
+    check_eq(m_rxs[14].state, TCP_SYN_RCVD, "state kept");
+    run(ev_synack(14, irs + 1, iss + 1, F_ACK, 4000, 0, 0, 0, 0, 0, 1, 57));
+    check_eq(m_rxs[14].state, TCP_ESTABLISHED, "ESTABLISHED");
+    check(r.cpl_v && r.cpl.value0 == 3, "established reported");
+    check_eq(m_rxs[14].snd_una, seq_t'(iss + 1), "SYN acknowledged");
+    check(r.retire_v && r.retire.snd_una == iss + 1, "send ring told");
+    check(r.tmr_v && r.tmr.op == TMR_CANCEL, "SYN timer cancelled");
+  endtask
+
   // Congestion side results come back as events of their connection
   function automatic pipe_ev_t ev_cc(input cc_event_t side);
     pipe_ev_t ev;
@@ -1235,6 +1479,7 @@ module tb_rx_tcp;
         "dctcp": scenario_dctcp();
         "cubic": scenario_cubic();
         "fin_edge": scenario_fin_edge();
+        "connect": scenario_connect();
         default: check(1'b0, {"unknown scenario ", scenario});
       endcase
       $display("TEST PASSED");

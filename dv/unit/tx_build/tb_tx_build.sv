@@ -262,12 +262,26 @@ module tb_tx_build;
     put16(tcp, wnd);
     put16(tcp, 16'h0000);
     put16(tcp, 16'h0000);
-    if (ts) begin
+    if (flags.syn) begin
+      // SYN options: MSS, SACK permitted and timestamps, window scale
+      put16(tcp, 16'h0204);
+      put16(tcp, t.mss);
+      if (ts) begin
+        put32(tcp, t.sack_ok ? 32'h0402_080A : 32'h0101_080A);
+        put32(tcp, tsval);
+        put32(tcp, tsecr);
+      end else if (t.sack_ok) begin
+        put32(tcp, 32'h0101_0402);
+      end
+      if (!flags.ack || t.rcv_wscale != 0 || t.snd_wscale != 0) begin
+        put32(tcp, {24'h01_0303, 4'd0, t.rcv_wscale});
+      end
+    end else if (ts) begin
       put32(tcp, 32'h0101_080A);
       put32(tcp, tsval);
       put32(tcp, tsecr);
     end
-    if (nsack > 0) begin
+    if (nsack > 0 && !flags.syn) begin
       put16(tcp, 16'h0101);
       tcp.push_back(8'd5);
       tcp.push_back(8'(2 + 8 * nsack));
@@ -1045,6 +1059,36 @@ module tb_tx_build;
     do_seg(12, 32'h7FFF_FFF0 + 32'd1387, 0, fl_ack, 1, 0, 0, "IPv6 pure control segment");
     drain_frames(5000);
     $display("segments: frames match the reference builder");
+
+    // SYN and SYN-ACK options laid out from the template
+    begin
+      tmpl_t saved[3];
+      int conns[3] = '{3, 7, 12};
+      foreach (conns[i]) saved[i] = tmpl[conns[i]];
+      tmpl[3].sack_ok = 1'b1;
+      tmpl[3].rcv_wscale = 4'd7;
+      tmpl[3].mss = 16'd1460;
+      do_seg(3, 32'h0000_1000, 0, '{syn: 1'b1, default: 1'b0}, 0, 0, 0,
+             "SYN with SACK permitted and window scale");
+      tmpl[7].sack_ok = 1'b1;
+      tmpl[7].rcv_wscale = 4'd0;
+      do_seg(7, 32'hFFFF_FFFF, 0, '{syn: 1'b1, cwr: 1'b1, default: 1'b0}, 1, 0, 0,
+             "SYN with SACK permitted, timestamps and scale 0");
+      tmpl[12].sack_ok = 1'b0;
+      tmpl[12].rcv_wscale = 4'd0;
+      tmpl[12].snd_wscale = 4'd0;
+      tmpl[12].mss = 16'd8960;
+      do_seg(12, 32'h8000_0000, 0, '{syn: 1'b1, ack: 1'b1, default: 1'b0}, 1, 0, 0,
+             "IPv6 SYN-ACK with timestamps and no scaling");
+      tmpl[3].sack_ok = 1'b0;
+      tmpl[3].rcv_wscale = 4'd0;
+      tmpl[3].snd_wscale = 4'd2;
+      do_seg(3, 32'h0000_2000, 0, '{syn: 1'b1, ack: 1'b1, default: 1'b0}, 0, 0, 0,
+             "SYN-ACK answering a peer's scale with 0");
+      drain_frames(5000);
+      foreach (conns[i]) tmpl[conns[i]] = saved[i];
+    end
+    $display("SYN options: frames match the reference builder");
 
     // Pure ACK released exactly ACK_LATENCY after its stamp
     tready_pct = 100;
