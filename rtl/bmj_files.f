@@ -37,6 +37,10 @@ rtl/ctx/bmj_rx_tcp_state.sv
 rtl/ctx/bmj_rx_tcp_event.sv
 rtl/ctx/bmj_rx_tcp.sv
 rtl/ctx/bmj_conn_queue.sv
+rtl/ctx/bmj_conn_pkg.sv
+rtl/ctx/bmj_conn_free.sv
+rtl/ctx/bmj_conn_listen.sv
+rtl/ctx/bmj_conn_release.sv
 rtl/ctx/bmj_conn.sv
 rtl/tx/bmj_tx_compute_syn.sv
 rtl/tx/bmj_tx_compute.sv

@@ -1,15 +1,15 @@
 // Context ID allocation, lookup insert results, listen commands and the close barrier
 //
-// IDs come from a free list in a RAM, filled by a sweep after reset. An
-// allocating host event takes the next ID and a pending entry that keeps its
-// queue pair and cookie until the lookup answers its insert. A release
-// deletes the tuple, broadcasts the barrier and returns the ID once every
-// unit and the delete have answered, one release at a time. The closing STATE
-// entry is written here after the barrier, so the ABORTED entries of the
-// connection's sends and buffers are always ahead of it. LISTEN and UNLISTEN
-// stay here and go to the lookup's listen table one at a time.
+// An allocating host event takes the next ID from bmj_conn_free and a pending
+// entry that keeps its queue pair and cookie until the lookup answers its
+// insert. A failed insert is followed by a silent abort and a CONNECT's by its
+// SYN request, both from one queue that goes ahead of host events. Releases
+// go through the close barrier in bmj_conn_release, and LISTEN and UNLISTEN
+// through bmj_conn_listen. Lookup commands are issued here: inserts first,
+// then the release's delete, then a listen command.
 module bmj_conn
   import bmj_pkg::*;
+  import bmj_conn_pkg::*;
 #(
     parameter int N_CONN = 8192
 ) (
@@ -60,29 +60,6 @@ module bmj_conn
 
   typedef logic [ID_W-1:0] id_t;
 
-  typedef enum logic [1:0] {
-    LIS_IDLE  = 2'd0,
-    LIS_ISSUE = 2'd1,
-    LIS_WAIT  = 2'd2,
-    LIS_DONE  = 2'd3
-  } listen_state_e;
-
-  typedef enum logic [2:0] {
-    REL_IDLE = 3'd0,
-    REL_CHECK = 3'd1,
-    REL_DELETE = 3'd2,
-    REL_COLLECT = 3'd3,
-    REL_FREE = 3'd4,
-    REL_REPORT = 3'd5
-  } rel_state_e;
-
-  // Release with the closing report it owes the host
-  typedef struct packed {
-    release_t rel;
-    logic report;
-    status_e status;
-  } closing_t;
-
   // Events that follow an insert result: a silent abort when it failed, the
   // SYN request of a CONNECT when it succeeded
   typedef struct packed {
@@ -93,11 +70,8 @@ module bmj_conn
     qp_id_t qp;
   } abort_t;
 
-  // Free list with its initialization sweep
-  logic init_r;
-  id_t sweep_r;
-  logic free_push;
-  id_t free_push_id;
+  // Free list
+  logic init_done;
   logic free_valid;
   id_t free_head;
   logic free_pop;
@@ -105,36 +79,21 @@ module bmj_conn
   logic rel_free;
   id_t rel_free_id;
 
-  assign free_push = init_r || rel_free;
-  assign free_push_id = init_r ? sweep_r : rel_free_id;
-
-  bmj_conn_queue #(
-      .WIDTH(ID_W),
-      .DEPTH(N_CONN)
+  bmj_conn_free #(
+      .N_CONN(N_CONN)
   ) u_free (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push      (free_push),
-      .i_push_data (free_push_id),
+      .o_init_done (init_done),
+      .i_return    (rel_free),
+      .i_return_id (rel_free_id),
       .o_head_valid(free_valid),
       .o_head      (free_head),
       .i_pop       (free_pop),
       .o_count     (free_count)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_r  <= 1'b1;
-      sweep_r <= '0;
-    end else if (init_r) begin
-      sweep_r <= sweep_r + 1'b1;
-      if (int'(sweep_r) == N_CONN - 1) begin
-        init_r <= 1'b0;
-      end
-    end
-  end
-
-  assign o_init_done = !init_r;
+  assign o_init_done = init_done;
 
   // Pending inserts: qp and cookie of the allocating command per connection
   logic [N_PEND-1:0] pend_valid_r;
@@ -173,20 +132,6 @@ module bmj_conn
   assign listen_resp = i_lookup_resp_valid &&
       (i_lookup_resp.op == LK_LISTEN_ADD || i_lookup_resp.op == LK_LISTEN_DEL);
 
-  // Listen commands, one at a time, each holding a completion slot from the
-  // moment it is taken
-  listen_state_e listen_state_r;
-  host_event_t listen_ev_r;
-  status_e listen_status_r;
-  logic listen_busy;
-  logic listen_take;
-  logic listen_issue;
-  logic listen_push;
-  logic [INS_COUNT_W:0] reserved;
-
-  assign listen_busy = (listen_state_r != LIS_IDLE);
-  assign reserved = (INS_COUNT_W + 1)'(waiting_count) + (INS_COUNT_W + 1)'(listen_busy);
-
   always_comb begin
     resp_idx = '0;
     for (int i = 0; i < N_PEND; i++) begin
@@ -196,6 +141,35 @@ module bmj_conn
       end
     end
   end
+
+  // Listen commands, each holding a completion slot from the moment it is taken
+  logic listen_busy;
+  logic listen_want_issue;
+  logic listen_done;
+  host_event_t listen_ev;
+  status_e listen_status;
+  logic listen_take;
+  logic listen_issue;
+  logic listen_push;
+  logic [INS_COUNT_W:0] reserved;
+
+  assign reserved = (INS_COUNT_W + 1)'(waiting_count) + (INS_COUNT_W + 1)'(listen_busy);
+
+  bmj_conn_listen u_listen (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_take       (listen_take),
+      .i_event      (i_host_event),
+      .i_issue      (listen_issue),
+      .i_resp_valid (listen_resp),
+      .i_resp_status(i_lookup_resp.listen_status),
+      .i_push       (listen_push),
+      .o_busy       (listen_busy),
+      .o_want_issue (listen_want_issue),
+      .o_done       (listen_done),
+      .o_event      (listen_ev),
+      .o_status     (listen_status)
+  );
 
   // Completions from the host path and from insert results
   logic cpl_push;
@@ -213,10 +187,10 @@ module bmj_conn
     // Command completions carry their opcode in value1
     cpl_push_data.value1 = 32'(OP_OFFLOAD);
     if (listen_push) begin
-      cpl_push_data.status = listen_status_r;
-      cpl_push_data.value1 = 32'(listen_ev_r.op);
-      cpl_push_data.qp = listen_ev_r.qp;
-      cpl_push_data.cookie = listen_ev_r.cookie;
+      cpl_push_data.status = listen_status;
+      cpl_push_data.value1 = 32'(listen_ev.op);
+      cpl_push_data.qp = listen_ev.qp;
+      cpl_push_data.cookie = listen_ev.cookie;
     end else if (report_push) begin
       cpl_push_data.kind = CQ_STATE;
       cpl_push_data.status = rel_head.status;
@@ -322,7 +296,7 @@ module bmj_conn
 
   always_comb begin
     host_take = 1'b0;
-    if (!init_r && i_host_valid && ev_load && !abort_valid) begin
+    if (init_done && i_host_valid && ev_load && !abort_valid) begin
       if (host_listen) begin
         host_take = !listen_busy && cpl_room;
       end else if (!host_alloc) begin
@@ -409,32 +383,13 @@ module bmj_conn
   assign o_rx_cpl_valid = i_rx_cpl_valid && !(i_release_valid && closing_state);
   assign o_rx_cpl = i_rx_cpl;
 
-  // Release queue, served one at a time
-  logic rel_valid;
-  logic rel_pop;
-  logic [ID_COUNT_W-1:0] rel_count;
-  rel_state_e rel_state_r;
-  rel_state_e rel_state_nxt;
-  barrier_t acks_r;
-  logic deleted_r;
-  logic skip_delete_r;
+  // Close barrier
   logic rel_waiting;
   logic rel_failed;
+  logic rel_checking;
+  logic rel_want_delete;
+  logic rel_want_report;
   logic del_issue;
-
-  bmj_conn_queue #(
-      .WIDTH($bits(closing_t)),
-      .DEPTH(N_CONN)
-  ) u_release (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push      (i_release_valid),
-      .i_push_data (closing),
-      .o_head_valid(rel_valid),
-      .o_head      (rel_head),
-      .i_pop       (rel_pop),
-      .o_count     (rel_count)
-  );
 
   always_comb begin
     for (int i = 0; i < N_PEND; i++) begin
@@ -445,6 +400,35 @@ module bmj_conn
   assign rel_waiting = (rel_match & ~pend_failed_r) != '0;
   assign rel_failed  = (rel_match & pend_failed_r) != '0;
 
+  bmj_conn_release #(
+      .N_CONN(N_CONN)
+  ) u_release (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_release_valid(i_release_valid),
+      .i_closing      (closing),
+      .o_head         (rel_head),
+      .i_waiting      (rel_waiting),
+      .i_failed       (rel_failed),
+      .o_checking     (rel_checking),
+      .o_want_delete  (rel_want_delete),
+      .i_delete_issue (del_issue),
+      .i_delete_resp  (del_resp),
+      .o_barrier_valid(o_barrier_valid),
+      .o_barrier      (o_barrier),
+      .i_barrier_ack  (i_barrier_ack),
+      .o_want_report  (rel_want_report),
+      .i_report_push  (report_push),
+      .o_free         (rel_free),
+      .o_free_id      (rel_free_id)
+  );
+
+  // tx_build acknowledges its barrier when its ABORTED entries are queued, not
+  // when they have left, so the report also waits for its completion output to
+  // drain. The report keeps one entry free beside the reserve of the allocations.
+  assign report_push = rel_want_report && !i_tx_cpl_busy && !ins_resp && !refuse &&
+      (int'(cpl_count) + int'(reserved) + 1 < CPL_DEPTH);
+
   // Lookup commands: inserts first, then the release's delete, then a listen
   // command. A command offered and not taken stays offered, so the choice is held.
   logic sel_del;
@@ -453,9 +437,9 @@ module bmj_conn
   logic held_del_r;
   logic held_listen_r;
 
-  assign sel_del = hold_r ? held_del_r : (!ins_q_valid && rel_state_r == REL_DELETE);
+  assign sel_del = hold_r ? held_del_r : (!ins_q_valid && rel_want_delete);
   assign sel_listen = hold_r ? held_listen_r :
-      (!ins_q_valid && rel_state_r != REL_DELETE && listen_state_r == LIS_ISSUE);
+      (!ins_q_valid && !rel_want_delete && listen_want_issue);
   assign del_issue = sel_del && i_lookup_ready;
   assign listen_issue = sel_listen && i_lookup_ready;
   assign ins_q_pop = !sel_del && !sel_listen && ins_q_valid && i_lookup_ready;
@@ -483,125 +467,13 @@ module bmj_conn
       o_lookup_cmd.inc = rel_head.rel.inc;
     end else if (sel_listen) begin
       o_lookup_cmd = '0;
-      o_lookup_cmd.op = (listen_ev_r.op == OP_LISTEN) ? LK_LISTEN_ADD : LK_LISTEN_DEL;
-      o_lookup_cmd.tuple = listen_ev_r.offload.tuple;
+      o_lookup_cmd.op = (listen_ev.op == OP_LISTEN) ? LK_LISTEN_ADD : LK_LISTEN_DEL;
+      o_lookup_cmd.tuple = listen_ev.offload.tuple;
     end
   end
 
-  // Listen command progress; a backlog of 0 is refused without the lookup
   assign listen_take = host_take && host_listen;
-  assign listen_push = (listen_state_r == LIS_DONE) && !ins_resp && !refuse && !report_push;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      listen_state_r <= LIS_IDLE;
-    end else begin
-      unique case (listen_state_r)
-        LIS_IDLE: begin
-          if (listen_take) begin
-            listen_state_r <= (i_host_event.op == OP_LISTEN && i_host_event.len[7:0] == '0) ?
-                LIS_DONE : LIS_ISSUE;
-          end
-        end
-        LIS_ISSUE: begin
-          if (listen_issue) begin
-            listen_state_r <= LIS_WAIT;
-          end
-        end
-        LIS_WAIT: begin
-          if (listen_resp) begin
-            listen_state_r <= LIS_DONE;
-          end
-        end
-        default: begin
-          if (listen_push) begin
-            listen_state_r <= LIS_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (listen_take) begin
-      listen_ev_r <= i_host_event;
-      listen_status_r <= ST_BAD_PARAM;
-    end else if (listen_resp) begin
-      unique case (i_lookup_resp.listen_status)
-        LS_OK: listen_status_r <= ST_OK;
-        LS_FULL: listen_status_r <= ST_LISTEN_FULL;
-        LS_IN_USE: listen_status_r <= ST_ADDR_IN_USE;
-        default: listen_status_r <= ST_NOT_LISTENING;
-      endcase
-    end
-  end
-
-  always_comb begin
-    rel_state_nxt = rel_state_r;
-    case (rel_state_r)
-      REL_IDLE: begin
-        if (rel_valid) begin
-          rel_state_nxt = REL_CHECK;
-        end
-      end
-      REL_CHECK: begin
-        if (!rel_waiting) begin
-          rel_state_nxt = rel_failed ? REL_COLLECT : REL_DELETE;
-        end
-      end
-      REL_DELETE: begin
-        if (del_issue) begin
-          rel_state_nxt = REL_COLLECT;
-        end
-      end
-      REL_COLLECT: begin
-        if ((&(acks_r | i_barrier_ack)) && (deleted_r || del_resp)) begin
-          rel_state_nxt = rel_head.report ? REL_REPORT : REL_FREE;
-        end
-      end
-      REL_REPORT: begin
-        if (report_push) begin
-          rel_state_nxt = REL_FREE;
-        end
-      end
-      default: begin
-        rel_state_nxt = REL_IDLE;
-      end
-    endcase
-  end
-
-  // The barrier goes out as the check ends; acks may come in that same cycle
-  assign o_barrier_valid = (rel_state_r == REL_CHECK) && !rel_waiting;
-  assign o_barrier.conn = rel_head.rel.conn;
-  assign o_barrier.inc = rel_head.rel.inc;
-  // tx_build acknowledges its barrier when its ABORTED entries are queued, not
-  // when they have left, so the report also waits for its completion output to
-  // drain. The report keeps one entry free beside the reserve of the allocations.
-  assign report_push = (rel_state_r == REL_REPORT) && !i_tx_cpl_busy && !ins_resp &&
-      !refuse && (int'(cpl_count) + int'(reserved) + 1 < CPL_DEPTH);
-
-  assign rel_free = (rel_state_r == REL_FREE);
-  assign rel_free_id = id_t'(rel_head.rel.conn);
-  assign rel_pop = rel_free;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rel_state_r <= REL_IDLE;
-      acks_r <= '0;
-      deleted_r <= 1'b0;
-      skip_delete_r <= 1'b0;
-    end else begin
-      rel_state_r <= rel_state_nxt;
-      if (o_barrier_valid) begin
-        acks_r <= i_barrier_ack;
-        deleted_r <= rel_failed;
-        skip_delete_r <= rel_failed;
-      end else if (rel_state_r != REL_IDLE) begin
-        acks_r <= acks_r | i_barrier_ack;
-        deleted_r <= deleted_r || del_resp;
-      end
-    end
-  end
+  assign listen_push = listen_done && !ins_resp && !refuse && !report_push;
 
   // Pending entries: taken at allocation, closed by the insert result or the
   // release. A CONNECT keeps its entry until its SYN request has left, which
@@ -650,25 +522,8 @@ module bmj_conn
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cpl_push |-> cpl_fifo_ready);
   a_abort_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_push |-> abort_fifo_ready);
-  a_release_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_release_valid |-> (int'(rel_count) < N_CONN));
-  a_free_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      free_push |-> (int'(free_count) < N_CONN));
   a_ins_resp_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ins_resp |-> $onehot(resp_match));
-  a_del_resp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      del_resp |-> (rel_state_r == REL_COLLECT && !deleted_r && !skip_delete_r));
-  a_ack_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_barrier_ack != '0) |->
-      (o_barrier_valid || rel_state_r == REL_DELETE || rel_state_r == REL_COLLECT));
-  a_ack_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (rel_state_r == REL_DELETE || rel_state_r == REL_COLLECT) |->
-      ((acks_r & i_barrier_ack) == '0));
   a_ev_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_ev_valid && !i_ev_ready) |=> (o_ev_valid && $stable(
@@ -683,12 +538,6 @@ module bmj_conn
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_release_valid && i_rx_cpl_valid) |->
       ((i_rx_cpl.kind == CQ_STATE) || (i_rx_cpl.kind == CQ_CMD)));
-  a_report_after_barrier :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      report_push |-> ((&acks_r) && deleted_r));
-  a_listen_resp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      listen_resp |-> (listen_state_r == LIS_WAIT));
   a_listen_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       listen_busy |-> (int'(cpl_count) + int'(waiting_count) < CPL_DEPTH));
@@ -699,9 +548,7 @@ module bmj_conn
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_barrier_valid |-> ((rel_match & pend_start_r) == '0));
   a_pend_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_state_r == REL_CHECK |-> $onehot0(
-      rel_match
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_checking |-> $onehot0(rel_match));
 `endif
 
 endmodule
