@@ -973,8 +973,8 @@ The congestion algorithm of the offload command selects NewReno (0), CUBIC
 (RFC 6582). NewReno sets ssthresh to max(FlightSize / 2, 2 MSS) at a loss and
 grows cwnd by one MSS for each cwnd of bytes acknowledged in congestion
 avoidance. CUBIC follows RFC 9438 with fast convergence and the Reno-friendly
-region. DCTCP follows RFC 8257 and reacts to loss as NewReno does. NewReno
-and CUBIC connections do not reduce cwnd on ECE.
+region. DCTCP follows RFC 8257 and reacts to loss as NewReno does. How a
+connection reacts to ECE is given under Explicit congestion notification.
 
 Windows are kept in bytes. The CUBIC and DCTCP quantities use these formats
 and constants:
@@ -1057,6 +1057,64 @@ byte from rounding 17/32 MSS.
      - 1/256
    * - cwnd and ssthresh at every event of a trajectory
      - 2 MSS plus 1/64 of the model's value
+
+Explicit congestion notification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A connection uses ECN (RFC 3168) when flag [4] of its ``OFFLOAD`` command is
+set. The host sets it when the handshake it ran agreed on ECN. The block
+sends no ECN-setup SYN or SYN-ACK of its own, so connections opened by
+``CONNECT`` or by a listener never use ECN, whatever their flag [4]. On a
+connection without ECN every frame is Not-ECT, ECE and CWR are never sent,
+and received CE marks, ECE and CWR are ignored.
+
+On an ECN connection the two ECN bits of the IP header (bits [1:0] of the
+IPv4 type of service or the IPv6 traffic class) replace those of the command's
+byte 34, and the IPv4 header checksum covers them. The receive compute keeps
+one ECE state per connection, and every frame with ACK set except SYN and
+SYN-ACK carries it in the ECE flag, under the same rules as the other ACK
+fields (see TCP behaviour). A segment counts below when it is acceptable (RFC 9293
+section 3.10.7.4, PAWS included) in a synchronized state and carries data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - rule
+   * - ECT on frames sent
+     - ECT(0) (binary 10) on every segment of new data (payload of at least
+       one byte from ``SND.NXT``, a FIN with it included). Not-ECT (00) on
+       retransmissions (RFC 3168 section 6.1.5), pure ACKs, window updates,
+       zero-window probes, keepalives, a FIN without data, SYN, SYN-ACK and
+       RST (section 6.1.4).
+   * - CE received
+     - A counted segment whose IP ECN field is CE (11) is marked. Other
+       segments, and segments that fail the checksum, leave the state alone.
+   * - ECE state, NewReno and CUBIC
+     - Set by a marked segment. Cleared by a counted segment with CWR that is
+       not itself marked (RFC 3168 section 6.1.3), so ECE stays on every ACK
+       until the peer's CWR arrives.
+   * - ECE state, DCTCP
+     - The CE bit of the last counted segment (RFC 8257 section 3.2). CWR is
+       ignored.
+   * - ACK at a change of the DCTCP state
+     - A counted segment that changes the state is acknowledged at once,
+       never delayed, and its ACK carries the new state. Bytes whose ACK was
+       delayed before that segment are covered by the same ACK. The ACK keeps
+       its own ACK number, window and ECE, and until it has left, the other
+       frames of the connection carry its state rather than a newer one.
+   * - reaction to ECE, NewReno and CUBIC
+     - The first ACK of new data with ECE outside recovery reduces cwnd as a
+       loss would (ssthresh by the connection's rule, cwnd set to ssthresh),
+       at most once per window of data: the next reduction needs an ECE ACK
+       that acknowledges data sent after the previous one (RFC 3168 section
+       6.1.2). No segment is retransmitted for it.
+   * - reaction to ECE, DCTCP
+     - As under Congestion control, with alpha.
+   * - CWR sent
+     - After a reduction for ECE, the first segment of new data to leave
+       carries CWR (RFC 3168 section 6.1.2). Retransmissions and pure ACKs
+       never carry it.
 
 Pacing
 ~~~~~~
