@@ -230,6 +230,11 @@ Global registers
      - 0
      - queue pair whose completion ring receives every ``RAW_RECV`` and
        ``RAW_SEND`` completion, whichever ring the command came from
+   * - 0x0050
+     - ``KEEPALIVE_INTVL``
+     - RW
+     - 75,000,000
+     - keepalive probe interval in microseconds
    * - 0x0080 + 8 i
      - ``STAT_LO[i]``
      - RO
@@ -242,9 +247,9 @@ Global registers
      - 0
      - bits [63:32] captured by the last read of any ``STAT_LO``
 
-Configuration registers (0x0010 to 0x004C) may be written at any time. A
-connection takes its RTO limits, delayed-ACK time and retry counts from the
-registers when it uses them, so a change applies to every connection from
+Configuration registers (0x0010 to 0x0050) may be written at any time. A
+connection takes its RTO limits, delayed-ACK time, keepalive times and retry
+counts from the registers when it uses them, so a change applies to every connection from
 then on.
 
 Global counters
@@ -506,7 +511,7 @@ as is a 0x83 entry that follows no first entry.
      - field
    * - 1, 16
      - [0] IPv6, [1] VLAN tag present, [2] timestamps, [3] SACK permitted,
-       [4] ECN, [5] delayed ACK, [6] paced
+       [4] ECN, [5] delayed ACK, [6] paced, [7] keepalive
    * - 1, 17
      - [3:0] send window scale (the peer's shift), [7:4] receive window scale
        (ours)
@@ -901,6 +906,117 @@ and rules are specific to it.
        control segments can overtake waiting data, but never carry a sequence
        number past data that has not been sent. Zero-window probes keep
        ``SND.UNA`` - 1.
+
+Loss recovery
+~~~~~~~~~~~~~
+
+With SACK permitted, the block recovers per RFC 6675, and without it per RFC
+6582 with limited transmit (RFC 3042). Both kinds start a recovery on the
+DupThresh-th duplicate ACK, where DupThresh is ``RETRY[15:12]``, and set the
+recovery point to ``SND.NXT``. A duplicate ACK acknowledges nothing new,
+carries no data, no FIN and no window change, and arrives while data is in
+flight. An ACK at or above the recovery point ends the recovery. SMSS below
+is the segment size of the connection (the MSS, less 12 bytes with
+timestamps). The retransmission frontier is the RFC's HighRxt. It starts at
+``SND.UNA`` when a recovery or an RTO begins, and it never moves back within
+one recovery.
+
+The scoreboard holds up to 4 SACKed ranges per connection. Each acceptable
+ACK rebuilds it from its own SACK blocks and the ranges held before:
+
+* A block is taken when its left edge is below its right edge, its right
+  edge is above the new ``SND.UNA`` and at most ``SND.NXT``. Other blocks,
+  D-SACK blocks below ``SND.UNA`` among them, are ignored.
+* The ACK's blocks come first, in the order sent, then the held ranges that
+  no block overlaps or touches, in their order. Ranges past the fourth are
+  forgotten, and so are ranges at or below the new ``SND.UNA``.
+* A range that starts below ``SND.UNA`` counts as SACKed from ``SND.UNA``.
+* An RTO clears the scoreboard (RFC 2018 section 8). An ACK that is dropped
+  changes nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - rule
+   * - IsLost
+     - An unSACKed byte is lost when the SACKed bytes above it total more
+       than (DupThresh - 1) × SMSS, or when DupThresh or more ranges lie
+       above it. With DupThresh 3 and SMSS 1,448, one range of 2,000 bytes
+       above a hole does not make it lost, and one of 2,897 bytes does.
+   * - pipe
+     - ``SND.NXT`` - ``SND.UNA`` less the SACKed bytes, less the lost bytes
+       at or above the frontier, plus the bytes below the frontier that are
+       neither SACKed nor lost. This is SetPipe of RFC 6675 section 4 with
+       every byte below the frontier taken as retransmitted.
+   * - cwnd at entry
+     - ssthresh of the connection's algorithm (see Congestion control).
+       Duplicate ACKs and partial ACKs in a SACK recovery leave cwnd as it
+       is, and the full ACK sets it to ssthresh.
+
+During a SACK recovery each transmit event sends at most one segment of up
+to SMSS, and only while cwnd - pipe is at least SMSS. It takes the first of
+these that exists (NextSeg, RFC 6675 section 4):
+
+1. the first unSACKed range at or above the frontier that ends at a SACKed
+   range and is lost, from its start up to that range;
+2. new data, within ``SND.UNA`` + ``SND.WND``;
+3. the first unSACKed range at or above the frontier that ends at a SACKed
+   range, lost or not;
+4. once per recovery, the rescue retransmission: the bytes from the later of
+   ``SND.NXT`` - SMSS and the highest SACKed right edge up to ``SND.NXT``.
+
+Rules 1 and 3 move the frontier to the end of the segment, and rule 4 leaves
+it. A FIN already sent is part of the unSACKed space and is sent again with
+the byte before it.
+
+Without SACK, the segment at ``SND.UNA`` is sent at once on entry and again
+after every partial ACK (RFC 6582 section 3.2 steps 3 and 5). On entry
+ssthresh follows the algorithm and cwnd is ssthresh + 3 SMSS. Each further
+duplicate ACK adds SMSS to cwnd. A partial ACK takes the bytes it
+acknowledges off cwnd and adds back SMSS when it acknowledged at least SMSS,
+and the full ACK sets cwnd to ssthresh. Outside a recovery, the first and the
+second duplicate ACK each let one segment of new data go past cwnd, up to
+cwnd + 2 SMSS of flight, when the peer's window and the queued data allow
+(RFC 3042). Limited transmit applies with SACK too.
+
+When the retransmission timer expires with data in flight (RFC 6298 section
+5), RTO doubles up to ``RTO_MAX``, the timer restarts with it, ssthresh
+follows the algorithm and cwnd becomes one SMSS. The scoreboard is cleared,
+any recovery ends, the recovery point becomes ``SND.NXT`` and the frontier
+goes back to ``SND.UNA``. Everything from ``SND.UNA`` to the recovery point is
+then sent again in order as cwnd opens in slow start, before new data, and
+ACKs below the recovery point start no fast recovery. ``RETRY[3:0]``
+expiries in a row without an ACK of new data close the connection without
+sending anything, and the host gets the ``STATE`` entry with status
+``TIMEOUT``. RTT
+samples come only from timestamp echoes, so a retransmission never gives a
+wrong sample. A retransmission after a spurious RTO is not undone.
+
+Keepalive and persist
+~~~~~~~~~~~~~~~~~~~~~
+
+A connection offloaded with the keepalive bit sends keepalive probes while
+``KEEPALIVE`` is not 0. The protocol timer runs as the keepalive timer while
+the connection is ``ESTABLISHED`` or ``CLOSE_WAIT`` with nothing in flight
+and no persist timer. It expires ``KEEPALIVE`` microseconds after the last
+segment received from the peer. Each expiry with no segment received since
+the last one sends one probe and counts it, and the next expiry is
+``KEEPALIVE_INTVL`` microseconds later. A probe is a zero-length segment with
+sequence number ``SND.UNA`` - 1 and the current ACK fields, which the peer
+answers with an ACK (RFC 9293 section 3.8.4). Any acceptable segment from
+the peer clears the count and restarts the idle time. When ``RETRY[11:8]``
+probes have been sent and ``KEEPALIVE_INTVL`` has passed after the last one
+with no segment received, the block sends a RST, closes the connection and
+writes its ``STATE`` entry with status ``TIMEOUT``. With ``RETRY[11:8]`` at 0
+this happens at the first expiry.
+
+A zero window with queued data and nothing in flight starts the persist
+timer. Its interval is RTO × 2\ :sup:`n` after the n-th probe, limited to
+``RTO_MAX``, and each expiry sends one zero-window probe, a zero-length
+segment with sequence number ``SND.UNA`` - 1. A window that opens ends
+persist and resets n. Persist never closes a connection, because the peer
+answers its probes.
 
 Connection states
 ~~~~~~~~~~~~~~~~~
