@@ -56,6 +56,8 @@ rtl/tx/bmj_tx_build_fetch.sv
 rtl/tx/bmj_tx_build_seg.sv
 rtl/tx/bmj_tx_build_acks.sv
 rtl/tx/bmj_tx_build_lane.sv
+rtl/tx/bmj_tx_build_out_pick.sv
+rtl/tx/bmj_tx_build_out_patch.sv
 rtl/tx/bmj_tx_build_out.sv
 rtl/tx/bmj_tx_build.sv
 rtl/timer/bmj_timer_release.sv

@@ -1,18 +1,16 @@
 // Transmit mux of bmj_tx_build
 //
-// At each frame boundary we pick, in order, a due lane frame (pure ACK or
-// RST), a paced data segment whose departure has come, then a control
-// segment, a raw frame or an unpaced data segment that the output gate lets
-// through, and stream it one beat per cycle. A lane frame's first beat leaves OUT_LEAD cycles after it is
-// picked. A segment, and a required reply from the lane, takes its
-// connection's newest ACK state when picked, gets its TCP checksum and that
-// patch applied to the header register, then merges header and store beats.
-// A lane frame that keeps its own fields can also be picked during the last
-// two beats of the frame before it, so ACKs of back-to-back segments follow
-// each other without a gap. Every frame of a connection also takes the send
-// edge as its sequence number if it is dataless, and the timestamp clock as
-// its TSval, so neither goes backwards on the wire. A duplicate ACK from the
-// lane can also take the window of a newer frame that already left.
+// The pick module chooses the next frame at each frame boundary, and we
+// stream it one beat per cycle. A lane frame's first beat leaves OUT_LEAD
+// cycles after it is picked. A segment, and a required reply from the lane,
+// takes its connection's newest ACK state when picked and passes the patch
+// states, then merges header and store beats. A lane frame that keeps its
+// own fields can also be picked during the last two beats of the frame
+// before it, so ACKs of back-to-back segments follow each other without a
+// gap. Every frame of a connection also takes the send edge as its sequence
+// number if it is dataless, and the timestamp clock as its TSval, so neither
+// goes backwards on the wire. A duplicate ACK from the lane can also take the
+// window of a newer frame that already left.
 module bmj_tx_build_out
   import bmj_pkg::*;
   import bmj_tx_build_pkg::*;
@@ -92,14 +90,6 @@ module bmj_tx_build_out
   localparam int HDR_BEATS = (HDR_BYTES + BEAT_BYTES - 1) / BEAT_BYTES;
   localparam int BEAT_W = $clog2(SLOT_BEATS + 1);
   localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
-  localparam int PATCH_TERMS = 16;
-  localparam int NS_W = 40;
-  // The raw queue does not tell the frame length ahead, so raw frames book
-  // and pass the gate as the longest frame the raw queue takes
-  localparam logic [15:0] RAW_BOOK_BYTES = 16'd1518;
-  // A segment's first beat leaves four cycles (8.3 ns) after its pick, so
-  // both gates look that far ahead
-  localparam logic [NS_W-1:0] PICK_TO_WIRE_NS = NS_W'(8);
 
   typedef enum logic [2:0] {
     ST_IDLE = 3'd0,
@@ -130,100 +120,9 @@ module bmj_tx_build_out
 
   assign advance = !o_tx_tvalid || i_tx_tready;
 
-  // Raw frame booking, made once the frame is at the head of the raw queue
-  logic raw_booked_r;
+  // Frame choice at the boundary
+  logic idle;
   logic raw_end;
-
-  assign o_raw_book_valid = i_raw_valid && !raw_booked_r;
-  assign o_raw_book_len = RAW_BOOK_BYTES;
-  assign raw_end = state_r == ST_RAW && advance && i_raw_valid && i_raw_last;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      raw_booked_r <= 1'b0;
-    end else if (raw_end) begin
-      raw_booked_r <= 1'b0;
-    end else if (o_raw_book_valid && i_raw_book_ready) begin
-      raw_booked_r <= 1'b1;
-    end
-  end
-
-  // Gate candidates. The paced data head waits for its departure. The other
-  // candidate is the first of a control segment, a booked raw frame and an
-  // unpaced data head, and must end before the next paced booking. A verdict
-  // stands for the candidate of the cycle before, so a pick also needs the
-  // candidate unchanged since then.
-  logic paced_cand;
-  logic other_ctrl;
-  logic other_raw;
-  logic other_data;
-  logic other_cand;
-  logic [15:0] other_len;
-  logic [NS_W-1:0] paced_depart;
-  logic [NS_W-1:0] other_limit;
-  logic paced_ok;
-  logic other_ok;
-  logic [SEG_SLOT_W:0] paced_key;
-  logic [SEG_SLOT_W:0] paced_key_r;
-  logic [SEG_SLOT_W+2:0] other_key;
-  logic [SEG_SLOT_W+2:0] other_key_r;
-  logic paced_go;
-  logic other_go;
-
-  assign paced_cand = i_data_ready && !i_info_data.drop && i_info_data.paced;
-  assign other_ctrl = i_ctrl_ready && !i_info_ctrl.drop;
-  assign other_raw = !other_ctrl && i_raw_valid && raw_booked_r;
-  assign other_data = !other_ctrl && !other_raw && i_data_ready && !i_info_data.drop &&
-      !i_info_data.paced;
-  assign other_cand = other_ctrl || other_raw || other_data;
-  assign other_len = other_ctrl ? 16'(i_info_ctrl.frame_len) :
-      (other_raw ? RAW_BOOK_BYTES : 16'(i_info_data.frame_len));
-  assign paced_depart = i_info_data.depart_ns - PICK_TO_WIRE_NS;
-  assign other_limit = i_next_resv_ns - PICK_TO_WIRE_NS;
-
-  assign paced_key = {paced_cand, i_data_slot};
-  assign other_key = {other_ctrl, other_raw, other_data, other_ctrl ? i_ctrl_slot : i_data_slot};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      paced_key_r <= '0;
-      other_key_r <= '0;
-    end else begin
-      paced_key_r <= paced_key;
-      other_key_r <= other_key;
-    end
-  end
-
-  bmj_tx_gate u_paced_gate (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_time_ns        (i_time_ns),
-      .i_next_resv_valid(1'b0),
-      .i_next_resv_ns   ('0),
-      .i_cand_valid     (paced_cand),
-      .i_cand_len       (16'(i_info_data.frame_len)),
-      .i_cand_paced     (1'b1),
-      .i_cand_depart_ns (paced_depart),
-      .o_start_ok       (paced_ok)
-  );
-
-  bmj_tx_gate u_other_gate (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_time_ns        (i_time_ns),
-      .i_next_resv_valid(i_next_resv_valid),
-      .i_next_resv_ns   (other_limit),
-      .i_cand_valid     (other_cand),
-      .i_cand_len       (other_len),
-      .i_cand_paced     (1'b0),
-      .i_cand_depart_ns ('0),
-      .o_start_ok       (other_ok)
-  );
-
-  assign paced_go = paced_cand && paced_ok && paced_key == paced_key_r;
-  assign other_go = other_cand && other_ok && other_key == other_key_r;
-
-  // Frame choice at the boundary. Segments that are dropped need no gate.
   logic pick_lane;
   logic pick_ctrl;
   logic pick_raw;
@@ -232,27 +131,33 @@ module bmj_tx_build_out
   logic drop_data;
   logic drop_lane;
 
-  always_comb begin
-    pick_lane = 1'b0;
-    pick_ctrl = 1'b0;
-    pick_raw  = 1'b0;
-    pick_data = 1'b0;
-    if (state_r == ST_IDLE) begin
-      if (i_lane_due) begin
-        pick_lane = 1'b1;
-      end else if (i_ctrl_ready && i_info_ctrl.drop) begin
-        pick_ctrl = 1'b1;
-      end else if (i_data_ready && i_info_data.drop) begin
-        pick_data = 1'b1;
-      end else if (paced_go) begin
-        pick_data = 1'b1;
-      end else if (other_go) begin
-        pick_ctrl = other_ctrl;
-        pick_raw  = other_raw;
-        pick_data = other_data;
-      end
-    end
-  end
+  assign idle = state_r == ST_IDLE;
+  assign raw_end = state_r == ST_RAW && advance && i_raw_valid && i_raw_last;
+
+  bmj_tx_build_out_pick u_pick (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_idle           (idle),
+      .i_raw_end        (raw_end),
+      .i_lane_due       (i_lane_due),
+      .i_ctrl_ready     (i_ctrl_ready),
+      .i_data_ready     (i_data_ready),
+      .i_ctrl_slot      (i_ctrl_slot),
+      .i_data_slot      (i_data_slot),
+      .i_info_ctrl      (i_info_ctrl),
+      .i_info_data      (i_info_data),
+      .i_time_ns        (i_time_ns),
+      .i_next_resv_valid(i_next_resv_valid),
+      .i_next_resv_ns   (i_next_resv_ns),
+      .o_raw_book_valid (o_raw_book_valid),
+      .o_raw_book_len   (o_raw_book_len),
+      .i_raw_book_ready (i_raw_book_ready),
+      .i_raw_valid      (i_raw_valid),
+      .o_pick_lane      (pick_lane),
+      .o_pick_ctrl      (pick_ctrl),
+      .o_pick_raw       (pick_raw),
+      .o_pick_data      (pick_data)
+  );
 
   // Lane frame picked while streaming. On the second-to-last beat its header
   // waits at the lane RAM output and is loaded with the last beat.
@@ -279,56 +184,6 @@ module bmj_tx_build_out
   assign o_free_valid = drop_ctrl || drop_data ||
       (state_r == ST_STREAM && kind_r == KIND_SEG && advance && beat_r == last_beat_r);
   assign o_free_slot = drop_ctrl ? i_ctrl_slot : (drop_data ? i_data_slot : slot_r);
-
-  // Checksum with the ACK patch as an RFC 1624 update of the words it
-  // changes. The flags word differs only in its low byte.
-  logic [PATCH_TERMS-1:0][15:0] terms;
-  logic [19:0] part_a_r;
-  logic [19:0] part_b_r;
-  logic [15:0] csum_r;
-  logic [20:0] total;
-  logic [16:0] total_once;
-  logic [15:0] total_fold;
-
-  always_comb begin
-    terms = '0;
-    terms[0] = info_r.hdr_sum;
-    terms[1] = info_r.pay_sum;
-    if (info_r.patch) begin
-      terms[2] = ~info_r.ack[31:16];
-      terms[3] = ~info_r.ack[15:0];
-      terms[4] = ~info_r.wnd;
-      terms[5] = ~{8'd0, info_r.flags};
-      terms[6] = info_r.fresh.ack[31:16];
-      terms[7] = info_r.fresh.ack[15:0];
-      terms[8] = info_r.fresh.wnd;
-      terms[9] = {8'd0, info_r.flags[7], info_r.fresh.ece, info_r.flags[5:0]};
-      if (info_r.ts_present) begin
-        terms[10] = csum_add(~info_r.tsecr[31:16], info_r.fresh.tsecr[31:16]);
-        terms[11] = csum_add(~info_r.tsecr[15:0], info_r.fresh.tsecr[15:0]);
-      end
-    end
-    if (info_r.move_seq) begin
-      terms[12] = csum_add(~info_r.seq[31:16], info_r.seq_now[31:16]);
-      terms[13] = csum_add(~info_r.seq[15:0], info_r.seq_now[15:0]);
-    end
-    if (info_r.move_tsval) begin
-      terms[14] = csum_add(~info_r.tsval[31:16], info_r.tsval_now[31:16]);
-      terms[15] = csum_add(~info_r.tsval[15:0], info_r.tsval_now[15:0]);
-    end
-  end
-
-  assign total = 21'(part_a_r) + 21'(part_b_r);
-  assign total_once = {1'b0, total[15:0]} + 17'(total[20:16]);
-  assign total_fold = total_once[15:0] + {15'd0, total_once[16]};
-
-  always_ff @(posedge i_clk) begin
-    part_a_r <= 20'(terms[0]) + 20'(terms[1]) + 20'(terms[2]) + 20'(terms[3]) + 20'(terms[4]) +
-        20'(terms[5]) + 20'(terms[12]) + 20'(terms[14]);
-    part_b_r <= 20'(terms[6]) + 20'(terms[7]) + 20'(terms[8]) + 20'(terms[9]) + 20'(terms[10]) +
-        20'(terms[11]) + 20'(terms[13]) + 20'(terms[15]);
-    csum_r <= ~total_fold;
-  end
 
   // What the picked frame carries, reported at its pick
   slot_info_t pick_info;
@@ -367,106 +222,25 @@ module bmj_tx_build_out
     o_done.seq_end = pick_info.seq_end;
   end
 
-  // Header patch at the template's offsets
-  logic [HDR_BYTES*8-1:0] hdr_patched;
-  int tcp_off;
-
-  assign tcp_off = int'(info_r.tcp_off);
-
-  always_comb begin
-    hdr_patched = hdr_r;
-    for (int b = 0; b < HDR_BYTES - 4; b++) begin
-      if (b == tcp_off) begin
-        if (info_r.patch) begin
-          for (int k = 0; k < 4; k++) begin
-            hdr_patched[8*(b+8+k)+:8] = info_r.fresh.ack[8*(3-k)+:8];
-          end
-          hdr_patched[8*(b+13)+6]  = info_r.fresh.ece;
-          hdr_patched[8*(b+14)+:8] = info_r.fresh.wnd[15:8];
-          hdr_patched[8*(b+15)+:8] = info_r.fresh.wnd[7:0];
-        end
-        if (info_r.move_seq) begin
-          for (int k = 0; k < 4; k++) begin
-            hdr_patched[8*(b+4+k)+:8] = info_r.seq_now[8*(3-k)+:8];
-          end
-        end
-        hdr_patched[8*(b+16)+:8] = csum_r[15:8];
-        hdr_patched[8*(b+17)+:8] = csum_r[7:0];
-      end
-      if (b == tcp_off + 24 && info_r.move_tsval) begin
-        for (int k = 0; k < 4; k++) begin
-          hdr_patched[8*(b+k)+:8] = info_r.tsval_now[8*(3-k)+:8];
-        end
-      end
-      if (b == tcp_off + 28 && info_r.patch && info_r.ts_present) begin
-        for (int k = 0; k < 4; k++) begin
-          hdr_patched[8*(b+k)+:8] = info_r.fresh.tsecr[8*(3-k)+:8];
-        end
-      end
-    end
-  end
-
-  // Lane frames that keep their own ACK fields skip the patch states, so we
-  // move their sequence number and TSval while beat 0 leaves. The TCP header
-  // starts past the first beat in both widths. The checksum is taken from the
-  // lane's header sum, not from the header, so a stalled beat 0 rewrites the
-  // same value.
-  logic [4:0][15:0] lane_diff_r;
-  logic [15:0] lane_sum_r;
-  logic [18:0] lane_part_r;
-  logic [16:0] lane_once;
-  logic [15:0] lane_csum;
+  // Header patch, and the moves of a lane frame that keeps its own fields
+  logic lane_pick;
   logic lane_move;
+  logic [HDR_BYTES*8-1:0] hdr_patched;
   logic [HDR_BYTES*8-1:0] hdr_lane_moved;
 
-  always_ff @(posedge i_clk) begin
-    if (pick_lane || early_lane) begin
-      lane_diff_r <= '0;
-      lane_sum_r  <= i_lane_info.hdr_sum;
-      if (pick_moved.move_seq) begin
-        lane_diff_r[0] <= csum_add(~pick_info.seq[31:16], pick_moved.seq_now[31:16]);
-        lane_diff_r[1] <= csum_add(~pick_info.seq[15:0], pick_moved.seq_now[15:0]);
-      end
-      if (pick_moved.move_tsval) begin
-        lane_diff_r[2] <= csum_add(~pick_info.tsval[31:16], pick_moved.tsval_now[31:16]);
-        lane_diff_r[3] <= csum_add(~pick_info.tsval[15:0], pick_moved.tsval_now[15:0]);
-      end
-      if (pick_info.move_wnd) begin
-        lane_diff_r[4] <= csum_add(~pick_info.wnd, pick_info.wnd_now);
-      end
-    end
-    lane_part_r <= 19'(lane_sum_r) + 19'(lane_diff_r[0]) + 19'(lane_diff_r[1]) +
-        19'(lane_diff_r[2]) + 19'(lane_diff_r[3]) + 19'(lane_diff_r[4]);
-  end
-
-  assign lane_once = {1'b0, lane_part_r[15:0]} + 17'(lane_part_r[18:16]);
-  assign lane_csum = ~(lane_once[15:0] + {15'd0, lane_once[16]});
+  assign lane_pick = pick_lane || early_lane;
   assign lane_move = state_r == ST_STREAM && kind_r == KIND_LANE && !info_r.patch &&
       beat_r == '0 && (info_r.move_seq || info_r.move_tsval || info_r.move_wnd);
 
-  always_comb begin
-    hdr_lane_moved = hdr_r;
-    for (int b = 0; b < HDR_BYTES - 4; b++) begin
-      if (b == tcp_off) begin
-        if (info_r.move_seq) begin
-          for (int k = 0; k < 4; k++) begin
-            hdr_lane_moved[8*(b+4+k)+:8] = info_r.seq_now[8*(3-k)+:8];
-          end
-        end
-        if (info_r.move_wnd) begin
-          hdr_lane_moved[8*(b+14)+:8] = info_r.wnd_now[15:8];
-          hdr_lane_moved[8*(b+15)+:8] = info_r.wnd_now[7:0];
-        end
-        hdr_lane_moved[8*(b+16)+:8] = lane_csum[15:8];
-        hdr_lane_moved[8*(b+17)+:8] = lane_csum[7:0];
-      end
-      if (b == tcp_off + 24 && info_r.move_tsval) begin
-        for (int k = 0; k < 4; k++) begin
-          hdr_lane_moved[8*(b+k)+:8] = info_r.tsval_now[8*(3-k)+:8];
-        end
-      end
-    end
-  end
+  bmj_tx_build_out_patch u_patch (
+      .i_clk           (i_clk),
+      .i_info          (info_r),
+      .i_hdr           (hdr_r),
+      .o_hdr_patched   (hdr_patched),
+      .i_lane_pick     (lane_pick),
+      .i_pick          (pick_moved),
+      .o_hdr_lane_moved(hdr_lane_moved)
+  );
 
   // Sequencer
   logic [DATA_W-1:0] beat_data;
@@ -663,10 +437,6 @@ module bmj_tx_build_out
   ) && $stable(
       o_tx_tlast
   )));
-  a_one_pick :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {pick_lane, pick_ctrl, pick_raw, pick_data}
-  ));
   a_frame_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == ST_STREAM) |-> (int'(last_beat_r) < SLOT_BEATS));
@@ -675,8 +445,6 @@ module bmj_tx_build_out
   a_done_before_next_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_done_valid && o_done.sent) |=> !(pick_lane || early_lane));
-  a_raw_booked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_raw |-> raw_booked_r);
   a_early_header_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       early_wait_r |-> (state_r == ST_STREAM && !o_lane_rd_en));

@@ -14,6 +14,8 @@ rtl/tx/bmj_tx_build_seg.sv
 rtl/tx/bmj_tx_build_acks.sv
 rtl/tx/bmj_tx_build_lane.sv
 rtl/tx/bmj_tx_gate.sv
+rtl/tx/bmj_tx_build_out_pick.sv
+rtl/tx/bmj_tx_build_out_patch.sv
 rtl/tx/bmj_tx_build_out.sv
 rtl/tx/bmj_tx_build.sv
 dv/unit/tx_build/tb_tx_build.sv
