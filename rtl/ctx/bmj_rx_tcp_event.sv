@@ -585,6 +585,10 @@ module bmj_rx_tcp_event
             o_rxs_we = 1'b1;
             o_rxs.state = TCP_LAST_ACK;
             o_rxs.close_requested = 1'b1;
+          end else if (i_x_rxs.state == TCP_SYN_SENT || i_x_rxs.state == TCP_SYN_RCVD) begin
+            // The FIN mark waits for the handshake, which then ends in FIN_WAIT_1
+            o_rxs_we = 1'b1;
+            o_rxs.close_requested = 1'b1;
           end else begin
             o_cpl.status = ST_WRONG_STATE;
           end

@@ -4,7 +4,8 @@
 // allocation of a CONNECT, its SYN request once the insert is done, SYN retry
 // expiries, and segments in SYN_SENT and SYN_RCVD (RFC 9293 section
 // 3.10.7.3). The options are negotiated from the peer's SYN or SYN-ACK into
-// the template. An ACK that completes a SYN_RCVD handshake is not taken here:
+// the template. A CLOSE taken during the handshake makes it end in
+// FIN_WAIT_1, and the FIN leaves behind the queued data. An ACK that completes a SYN_RCVD handshake is not taken here:
 // we only mark it, and the event decision goes on as in ESTABLISHED, so data
 // on that ACK is handled as on any later segment.
 module bmj_rx_tcp_state
@@ -95,10 +96,12 @@ module bmj_rx_tcp_state
   // Segment checks in the synchronizing states
   logic ack_ok;
   logic syn_repeat;
+  tcp_state_e open_state;
   logic ptimer_syn;
   logic sync_state;
 
   assign ack_ok = seg.flags.ack && seg.ack == i_snd_nxt;
+  assign open_state = i_x_rxs.close_requested ? TCP_FIN_WAIT_1 : TCP_ESTABLISHED;
   assign syn_repeat = seg.seq + 1'b1 == i_x_rxs.rcv_nxt;
   assign sync_state = i_x_rxs.state == TCP_SYN_SENT || i_x_rxs.state == TCP_SYN_RCVD;
   assign ptimer_syn = tmr.which == TMR_PROTO && i_x_rxs.ptimer_armed &&
@@ -186,7 +189,7 @@ module bmj_rx_tcp_state
         o_plan.rxs.ts_recent = neg_tmpl.ts_ok ? seg.opts.tsval : '0;
         if (ack_ok) begin
           // The SYN's window is never scaled (RFC 7323 section 2.2)
-          o_plan.rxs.state = TCP_ESTABLISHED;
+          o_plan.rxs.state = open_state;
           o_plan.rxs.snd_una = seg.ack;
           o_plan.rxs.snd_wnd = {16'd0, seg.wnd};
           o_plan.rxs.snd_wl1 = seg.seq;
@@ -200,8 +203,11 @@ module bmj_rx_tcp_state
           o_plan.cpl.value0 = STATE_ESTABLISHED;
           o_plan.cpl.value1 = neg_value;
         end else begin
-          // Simultaneous open: our SYN is answered by a SYN-ACK with the same ISS
+          // Simultaneous open: our SYN is answered by a SYN-ACK with the same ISS.
+          // The window edges sit below the final ACK, so that ACK's window is taken.
           o_plan.rxs.state = TCP_SYN_RCVD;
+          o_plan.rxs.snd_wl1 = seg.seq;
+          o_plan.rxs.snd_wl2 = i_x_rxs.snd_una;
           o_plan.rxs.retries = '0;
           o_plan.syn = 1'b1;
         end
@@ -221,7 +227,7 @@ module bmj_rx_tcp_state
       end else if (seg.flags.ack && !ack_ok) begin
         o_plan.rst_valid = 1'b1;
       end else if (seg.flags.syn && syn_repeat) begin
-        o_plan.rxs.state = TCP_ESTABLISHED;
+        o_plan.rxs.state = open_state;
         o_plan.rxs.snd_una = seg.ack;
         o_plan.rxs.snd_wnd = {16'd0, seg.wnd};
         o_plan.rxs.snd_wl1 = seg.seq;
@@ -237,7 +243,7 @@ module bmj_rx_tcp_state
         // The protocol timer is relabelled so that the ACK's own handling cancels it
         o_plan.take = 1'b0;
         o_plan.establish = 1'b1;
-        o_plan.rxs.state = TCP_ESTABLISHED;
+        o_plan.rxs.state = open_state;
         o_plan.rxs.retries = '0;
         o_plan.rxs.ptimer_kind = i_x_rxs.ptimer_armed ? PT_RTX : PT_NONE;
         o_plan.cpl_valid = 1'b1;

@@ -31,6 +31,8 @@ module tb_host
   localparam int R_KEEPALIVE = 'h0044;
   localparam int R_RETRY = 'h0048;
   localparam int R_RAW_QP = 'h004C;
+  localparam int R_SYN_RTO = 'h0050;
+  localparam int R_ISN_KEY = 'h0054;
   localparam int SQ_BASE_LO = 'h00;
   localparam int SQ_BASE_HI = 'h04;
   localparam int SQ_SIZE = 'h08;
@@ -1215,7 +1217,9 @@ module tb_host
     expect_reg(R_KEEPALIVE, 0);
     expect_reg(R_RETRY, 32'h396F);
     expect_reg(R_RAW_QP, 0);
-    expect_reg('h0050, 0);
+    expect_reg(R_SYN_RTO, 1000000);
+    expect_reg(R_ISN_KEY, 0);
+    expect_reg('h007C, 0);
     expect_reg('h2000, 0);
     for (int off = 0; off < 'h40; off += 4) expect_reg(qpr(N_QP - 1, off), 0);
     if (N_QP < 64) expect_reg(qpr(N_QP, 0), 0);
@@ -1232,6 +1236,11 @@ module tb_host
     axil_write(R_RETRY, 32'h00001234, 4'b0001);
     axil_write(R_KEEPALIVE, 32'hDEADBEEF);
     axil_write(R_RAW_QP, 32'd3);
+    axil_write(R_SYN_RTO, 32'hAB00_0BB8);
+    axil_write(R_ISN_KEY, 32'h0123_4567);
+    axil_write(R_ISN_KEY, 32'hFFFF_89FF, 4'b0010);
+    expect_reg(R_SYN_RTO, 32'h0000_0BB8);
+    expect_reg(R_ISN_KEY, 0);
     expect_reg(R_MAC_LO, 32'h33445566);
     expect_reg(R_MAC_HI, 32'h00001122);
     expect_reg(R_IPV4, 32'hC0A80102);
@@ -1250,6 +1259,7 @@ module tb_host
         cfg.keepalive_us == 32'hDEADBEEF && cfg.raw_qp == 3 && cfg.delack_us == 1000 &&
           cfg.pace_lead_ns == 1200 && cfg.time_wait_us == 60000000,
         "cfg timers");
+    check(cfg.syn_rto_us == 24'd3000 && cfg.isn_key == 32'h0123_8967, "cfg SYN timeout and ISN key");
     check(!cfg.enable, "cfg enable before CTRL write");
 
     // Queue-pair registers

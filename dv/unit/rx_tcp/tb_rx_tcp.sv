@@ -1193,6 +1193,19 @@ module tb_rx_tcp;
     run(ev_host(12, OP_ABORT));
     check(r.release_v && !r.seg_v, "released without a RST");
 
+    step = "CLOSE in SYN_SENT";
+    iss = 32'h0BAD_0000;
+    open_active(15, iss, 0, 1'b0, 1'b0, 1'b0);
+    run(ev_host(15, OP_CLOSE));
+    check(r.cpl_v && r.cpl.kind == CQ_CMD && r.cpl.status == ST_OK, "CLOSE accepted");
+    check_eq(m_rxs[15].state, TCP_SYN_SENT, "still SYN_SENT");
+    run(ev_synack(15, irs, iss + 1, '{syn: 1'b1, ack: 1'b1, default: 1'b0}, 3000, 0, 0, 0, 0, 0, 0,
+                  0));
+    check_eq(m_rxs[15].state, TCP_FIN_WAIT_1, "handshake ends in FIN_WAIT_1");
+    check(r.cpl_v && r.cpl.value0 == 3, "established reported");
+    run(ev_tx(15, iss + 2, 1'b1));
+    check(r.seg_v && r.seg.flags.fin && r.seg.seq == iss + 1, "FIN after the handshake");
+
     step = "simultaneous open";
     iss = 32'h0000_F000;
     irs = 32'h8000_0000;
@@ -1227,7 +1240,10 @@ module tb_rx_tcp;
     check(r.cpl_v && r.cpl.value0 == 3, "established reported");
     check_eq(m_rxs[14].snd_una, seq_t'(iss + 1), "SYN acknowledged");
     check(r.retire_v && r.retire.snd_una == iss + 1, "send ring told");
-    check(r.tmr_v && r.tmr.op == TMR_CANCEL, "SYN timer cancelled");
+    check_eq(m_rxs[14].snd_wnd, 4000 << 1, "the final ACK's window, scaled");
+    check(r.tmr_v && r.tmr.op == TMR_CANCEL,
+          $sformatf("SYN timer cancelled (valid %0d op %0d which %0d armed %0d kind %0d)", r.tmr_v,
+                    r.tmr.op, r.tmr.which, m_rxs[14].ptimer_armed, m_rxs[14].ptimer_kind));
   endtask
 
   // Congestion side results come back as events of their connection
