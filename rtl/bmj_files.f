@@ -19,6 +19,8 @@ rtl/rx/bmj_rx_place_idq.sv
 rtl/rx/bmj_rx_place_split.sv
 rtl/rx/bmj_rx_place_wr.sv
 rtl/rx/bmj_rx_place_bar.sv
+rtl/rx/bmj_rx_place_word.sv
+rtl/rx/bmj_rx_place_cpl.sv
 rtl/rx/bmj_rx_place.sv
 rtl/ctx/bmj_ctx.sv
 rtl/ctx/bmj_cc_pkg.sv

@@ -74,16 +74,6 @@ module bmj_rx_place
     rbuf_t [N_RING-1:0] ring;
   } ring_t;
 
-  typedef enum logic [2:0] {
-    RING_IDLE = 3'd0,
-    RING_EDGE = 3'd1,
-    RING_BARRIER = 3'd2,
-    RING_CPL = 3'd3,
-    RING_POST = 3'd4,
-    RING_PLACE = 3'd5,
-    RING_OFFER = 3'd6
-  } ring_op_e;
-
   localparam int RING_W = $bits(ring_t);
 
   // Initialization sweep
@@ -202,7 +192,7 @@ module bmj_rx_place
   inc_t bar_inc;
   logic split_pop;
   logic [CREDIT_W-1:0] split_credit_r;
-  logic cpl_hold_valid_r;
+  logic cpl_held;
   logic s1_valid_r;
   ring_op_e s1_op_r;
   conn_id_t s1_conn_r;
@@ -214,7 +204,7 @@ module bmj_rx_place
   logic s0_hold;
   logic s0_issue;
 
-  assign cpl_busy = cpl_hold_valid_r || (s1_valid_r && (s1_op_r == RING_CPL)) ||
+  assign cpl_busy = cpl_held || (s1_valid_r && (s1_op_r == RING_CPL)) ||
       (s2_valid_r && (s2_op_r == RING_CPL));
 
   always_comb begin
@@ -350,11 +340,6 @@ module bmj_rx_place
   inc_t s2_inc_r;
   rxbuf_post_t s2_post_r;
   edge_t s2_edge_r;
-  logic [IDX_W-1:0] s2_tail;
-  logic [CNT_W-1:0] s2_done_count;
-  logic s2_match;
-  logic s2_listed;
-  logic s2_full;
   status_e offer_status;
   logic cpl_load;
   cpl_req_t cpl_next;
@@ -386,127 +371,33 @@ module bmj_rx_place
     endcase
   end
 
-  assign s2_tail   = s2_word_r.head + IDX_W'(s2_word_r.count);
-  assign s2_match  = s2_word_r.live && (s2_word_r.inc == s2_inc_r);
-  assign s2_listed = s2_word_r.pend_ok || s2_word_r.pend_abort;
-  assign s2_full   = (int'(s2_word_r.count) + int'(s2_word_r.reserved) >= N_RING);
-
-  always_comb begin
-    s2_done_count = '0;
-    for (int i = 0; i < N_RING; i++) begin
-      s2_done_count = s2_done_count + CNT_W'(s2_done_r[i]);
-    end
-  end
-
-  always_comb begin
-    s2_new = s2_word_r;
-    s2_write = 1'b0;
-    idq_push = 1'b0;
-    idq_push_conn = s2_conn_r;
-    offer_status = ST_OK;
-    cpl_load = 1'b0;
-    cpl_next = '0;
-    cpl_next.kind = CQ_RECV;
-    cpl_next.qp = s2_word_r.qp;
-    cpl_next.conn = s2_conn_r;
-    cpl_next.inc = s2_word_r.inc;
-    cpl_next.value0 = s2_word_r.in_order;
-    bar_exec_done = 1'b0;
-    bar_exec_wait = 1'b0;
-    bar_report_done = 1'b0;
-
-    if (s2_valid_r) begin
-      case (s2_op_r)
-        // In-order edge passed after its writes completed
-        RING_EDGE: begin
-          if (s2_match) begin
-            s2_write = 1'b1;
-            s2_new.head = s2_word_r.head + IDX_W'(s2_done_count);
-            s2_new.count = s2_word_r.count - s2_done_count;
-            s2_new.done = s2_word_r.done + 32'(s2_done_count);
-            s2_new.in_order = s2_edge_r.rcv_nxt;
-            s2_new.err = s2_word_r.err || s2_edge_r.err;
-            if ((s2_done_count != '0) || (s2_edge_r.rcv_nxt != s2_word_r.in_order) ||
-                s2_edge_r.err) begin
-              s2_new.pend_ok = 1'b1;
-              idq_push = !s2_listed;
-            end
-          end
-        end
-
-        // Ring opened by an allocation, or a reserved entry filled from W
-        RING_POST: begin
-          if (s2_post_r.init) begin
-            s2_write = 1'b1;
-            s2_new = '0;
-            s2_new.live = 1'b1;
-            s2_new.inc = s2_post_r.inc;
-            s2_new.qp = s2_post_r.qp;
-            s2_new.in_order = s2_post_r.seq_start;
-          end else if (s2_match && (s2_word_r.reserved != '0)) begin
-            s2_write = 1'b1;
-            s2_new.count = s2_word_r.count + 1'b1;
-            s2_new.reserved = s2_word_r.reserved - 1'b1;
-            s2_new.ring[s2_tail].addr = s2_post_r.addr;
-            s2_new.ring[s2_tail].start = s2_post_r.seq_start;
-            s2_new.ring[s2_tail].stop = s2_post_r.seq_start + s2_post_r.len;
-          end
-        end
-
-        // Reservation for a buffer that dispatch offers
-        RING_OFFER: begin
-          if (!s2_match) begin
-            offer_status = ST_UNKNOWN_CONN;
-          end else if (s2_full) begin
-            offer_status = ST_RING_FULL;
-          end else begin
-            s2_write = 1'b1;
-            s2_new.reserved = s2_word_r.reserved + 1'b1;
-          end
-        end
-
-        // Remaining buffers are dropped and reported as aborted
-        RING_BARRIER: begin
-          bar_exec_done = 1'b1;
-          if (s2_match) begin
-            s2_write = 1'b1;
-            s2_new.live = 1'b0;
-            s2_new.count = '0;
-            s2_new.reserved = '0;
-            if (s2_word_r.count != '0) begin
-              s2_new.pend_abort = 1'b1;
-              s2_new.abort_count = s2_word_r.count;
-              idq_push = !s2_listed;
-            end
-          end
-          bar_exec_wait = s2_new.pend_ok || s2_new.pend_abort;
-        end
-
-        RING_CPL: begin
-          s2_write = 1'b1;
-          if (s2_word_r.pend_ok) begin
-            cpl_load = 1'b1;
-            cpl_next.status = s2_word_r.err ? ST_DMA_ERROR : ST_OK;
-            cpl_next.value1 = s2_word_r.done;
-            s2_new.pend_ok = 1'b0;
-            s2_new.err = 1'b0;
-            idq_push = s2_word_r.pend_abort;
-          end else if (s2_word_r.pend_abort) begin
-            cpl_load = 1'b1;
-            cpl_next.status = ST_ABORTED;
-            cpl_next.value1 = s2_word_r.done + 32'(s2_word_r.abort_count);
-            s2_new.pend_abort = 1'b0;
-            s2_new.abort_count = '0;
-          end
-          bar_report_done = bar_reporting && (s2_conn_r == bar_conn) &&
-              !s2_new.pend_ok && !s2_new.pend_abort;
-        end
-
-        default: begin
-        end
-      endcase
-    end
-  end
+  bmj_rx_place_word #(
+      .N_RING(N_RING),
+      .RING_T(ring_t)
+  ) u_word (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_valid          (s2_valid_r),
+      .i_op             (s2_op_r),
+      .i_conn           (s2_conn_r),
+      .i_word           (s2_word_r),
+      .i_done           (s2_done_r),
+      .i_inc            (s2_inc_r),
+      .i_post           (s2_post_r),
+      .i_edge           (s2_edge_r),
+      .i_bar_reporting  (bar_reporting),
+      .i_bar_conn       (bar_conn),
+      .o_write          (s2_write),
+      .o_word           (s2_new),
+      .o_idq_push       (idq_push),
+      .o_idq_conn       (idq_push_conn),
+      .o_offer_status   (offer_status),
+      .o_cpl_load       (cpl_load),
+      .o_cpl            (cpl_next),
+      .o_bar_exec_done  (bar_exec_done),
+      .o_bar_exec_wait  (bar_exec_wait),
+      .o_bar_report_done(bar_report_done)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -535,55 +426,20 @@ module bmj_rx_place
   end
 
   // Completion output
-  cpl_req_t cpl_hold_r;
-  logic cpl_out_load;
-  logic bar_hold_r;
-  logic bar_out_r;
+  logic bar_report_busy;
 
-  assign cpl_out_load = !o_cpl_valid || i_cpl_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cpl_hold_valid_r <= 1'b0;
-      o_cpl_valid <= 1'b0;
-    end else begin
-      if (cpl_load) begin
-        cpl_hold_valid_r <= 1'b1;
-      end else if (cpl_out_load) begin
-        cpl_hold_valid_r <= 1'b0;
-      end
-      if (cpl_out_load) begin
-        o_cpl_valid <= cpl_hold_valid_r;
-      end
-    end
-  end
-
-  // The barrier is acknowledged only once its last report has been taken, so
-  // the ABORTED entry is ahead of the connection's closing state entry
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bar_hold_r <= 1'b0;
-      bar_out_r  <= 1'b0;
-    end else begin
-      if (cpl_load) begin
-        bar_hold_r <= bar_report_done;
-      end else if (cpl_out_load) begin
-        bar_hold_r <= 1'b0;
-      end
-      if (cpl_out_load) begin
-        bar_out_r <= bar_hold_r;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (cpl_load) begin
-      cpl_hold_r <= cpl_next;
-    end
-    if (cpl_out_load) begin
-      o_cpl <= cpl_hold_r;
-    end
-  end
+  bmj_rx_place_cpl u_cpl (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (cpl_load),
+      .i_cpl     (cpl_next),
+      .i_bar_last(bar_report_done),
+      .o_busy    (cpl_held),
+      .o_bar_busy(bar_report_busy),
+      .o_valid   (o_cpl_valid),
+      .i_ready   (i_cpl_ready),
+      .o_cpl     (o_cpl)
+  );
 
   // Placement credit
   always_ff @(posedge i_clk) begin
@@ -644,7 +500,7 @@ module bmj_rx_place
       .i_exec_done    (bar_exec_done),
       .i_exec_wait    (bar_exec_wait),
       .i_report_done  (bar_report_done),
-      .i_report_busy  (bar_hold_r || bar_out_r)
+      .i_report_busy  (bar_report_busy)
   );
 
   // Checks
@@ -654,13 +510,6 @@ module bmj_rx_place
   a_post_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rxbuf_valid |-> (int'(post_count) < POST_DEPTH));
-  a_fill_reserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (s2_valid_r && (s2_op_r == RING_POST) && !s2_post_r.init && s2_match) |->
-      (s2_word_r.reserved != '0));
-  a_ring_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s2_write |-> (int'(s2_new.count) + int'(s2_new.reserved) <= N_RING));
   a_offer_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_offer_valid && !o_offer_ready) |=> (i_offer_valid && $stable(
@@ -670,14 +519,6 @@ module bmj_rx_place
   assert property (@(posedge i_clk) disable iff (!i_rst_n) edge_push |-> edge_in_ready);
   a_split_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(split_credit_r) <= SPLIT_DEPTH);
-  a_cpl_hold_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cpl_load |-> (!cpl_hold_valid_r || cpl_out_load));
-  a_cpl_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_cpl_valid && !i_cpl_ready) |=> (o_cpl_valid && $stable(
-      o_cpl
-  )));
   a_ring_pow2 :
   assert property (@(posedge i_clk) (N_RING & (N_RING - 1)) == 0);
 `endif

@@ -25,4 +25,15 @@ package bmj_rx_place_pkg;
     logic err;
   } edge_t;
 
+  // Ring pipeline operations
+  typedef enum logic [2:0] {
+    RING_IDLE = 3'd0,
+    RING_EDGE = 3'd1,
+    RING_BARRIER = 3'd2,
+    RING_CPL = 3'd3,
+    RING_POST = 3'd4,
+    RING_PLACE = 3'd5,
+    RING_OFFER = 3'd6
+  } ring_op_e;
+
 endpackage

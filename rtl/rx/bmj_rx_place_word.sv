@@ -1,0 +1,173 @@
+// New ring word of one ring operation in S2 of bmj_rx_place
+module bmj_rx_place_word
+  import bmj_pkg::*;
+  import bmj_rx_place_pkg::*;
+#(
+    parameter int N_RING = 8,
+    parameter type RING_T = logic
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_valid,
+    input ring_op_e i_op,
+    input conn_id_t i_conn,
+    input RING_T i_word,
+    input logic [N_RING-1:0] i_done,
+    input inc_t i_inc,
+    input rxbuf_post_t i_post,
+    input edge_t i_edge,
+    input logic i_bar_reporting,
+    input conn_id_t i_bar_conn,
+    output logic o_write,
+    output RING_T o_word,
+    output logic o_idq_push,
+    output conn_id_t o_idq_conn,
+    output status_e o_offer_status,
+    output logic o_cpl_load,
+    output cpl_req_t o_cpl,
+    output logic o_bar_exec_done,
+    output logic o_bar_exec_wait,
+    output logic o_bar_report_done
+);
+
+  localparam int IDX_W = width_of(N_RING);
+  localparam int CNT_W = $clog2(N_RING + 1);
+
+  logic [IDX_W-1:0] tail;
+  logic [CNT_W-1:0] done_count;
+  logic match;
+  logic listed;
+  logic full;
+
+  assign tail = i_word.head + IDX_W'(i_word.count);
+  assign match = i_word.live && (i_word.inc == i_inc);
+  assign listed = i_word.pend_ok || i_word.pend_abort;
+  assign full = (int'(i_word.count) + int'(i_word.reserved) >= N_RING);
+
+  always_comb begin
+    done_count = '0;
+    for (int i = 0; i < N_RING; i++) begin
+      done_count = done_count + CNT_W'(i_done[i]);
+    end
+  end
+
+  always_comb begin
+    o_word = i_word;
+    o_write = 1'b0;
+    o_idq_push = 1'b0;
+    o_idq_conn = i_conn;
+    o_offer_status = ST_OK;
+    o_cpl_load = 1'b0;
+    o_cpl = '0;
+    o_cpl.kind = CQ_RECV;
+    o_cpl.qp = i_word.qp;
+    o_cpl.conn = i_conn;
+    o_cpl.inc = i_word.inc;
+    o_cpl.value0 = i_word.in_order;
+    o_bar_exec_done = 1'b0;
+    o_bar_exec_wait = 1'b0;
+    o_bar_report_done = 1'b0;
+
+    if (i_valid) begin
+      case (i_op)
+        // In-order edge passed after its writes completed
+        RING_EDGE: begin
+          if (match) begin
+            o_write = 1'b1;
+            o_word.head = i_word.head + IDX_W'(done_count);
+            o_word.count = i_word.count - done_count;
+            o_word.done = i_word.done + 32'(done_count);
+            o_word.in_order = i_edge.rcv_nxt;
+            o_word.err = i_word.err || i_edge.err;
+            if ((done_count != '0) || (i_edge.rcv_nxt != i_word.in_order) ||
+                i_edge.err) begin
+              o_word.pend_ok = 1'b1;
+              o_idq_push = !listed;
+            end
+          end
+        end
+
+        // Ring opened by an allocation, or a reserved entry filled from W
+        RING_POST: begin
+          if (i_post.init) begin
+            o_write = 1'b1;
+            o_word = '0;
+            o_word.live = 1'b1;
+            o_word.inc = i_post.inc;
+            o_word.qp = i_post.qp;
+            o_word.in_order = i_post.seq_start;
+          end else if (match && (i_word.reserved != '0)) begin
+            o_write = 1'b1;
+            o_word.count = i_word.count + 1'b1;
+            o_word.reserved = i_word.reserved - 1'b1;
+            o_word.ring[tail].addr = i_post.addr;
+            o_word.ring[tail].start = i_post.seq_start;
+            o_word.ring[tail].stop = i_post.seq_start + i_post.len;
+          end
+        end
+
+        // Reservation for a buffer that dispatch offers
+        RING_OFFER: begin
+          if (!match) begin
+            o_offer_status = ST_UNKNOWN_CONN;
+          end else if (full) begin
+            o_offer_status = ST_RING_FULL;
+          end else begin
+            o_write = 1'b1;
+            o_word.reserved = i_word.reserved + 1'b1;
+          end
+        end
+
+        // Remaining buffers are dropped and reported as aborted
+        RING_BARRIER: begin
+          o_bar_exec_done = 1'b1;
+          if (match) begin
+            o_write = 1'b1;
+            o_word.live = 1'b0;
+            o_word.count = '0;
+            o_word.reserved = '0;
+            if (i_word.count != '0) begin
+              o_word.pend_abort = 1'b1;
+              o_word.abort_count = i_word.count;
+              o_idq_push = !listed;
+            end
+          end
+          o_bar_exec_wait = o_word.pend_ok || o_word.pend_abort;
+        end
+
+        RING_CPL: begin
+          o_write = 1'b1;
+          if (i_word.pend_ok) begin
+            o_cpl_load = 1'b1;
+            o_cpl.status = i_word.err ? ST_DMA_ERROR : ST_OK;
+            o_cpl.value1 = i_word.done;
+            o_word.pend_ok = 1'b0;
+            o_word.err = 1'b0;
+            o_idq_push = i_word.pend_abort;
+          end else if (i_word.pend_abort) begin
+            o_cpl_load = 1'b1;
+            o_cpl.status = ST_ABORTED;
+            o_cpl.value1 = i_word.done + 32'(i_word.abort_count);
+            o_word.pend_abort = 1'b0;
+            o_word.abort_count = '0;
+          end
+          o_bar_report_done = i_bar_reporting && (i_conn == i_bar_conn) &&
+              !o_word.pend_ok && !o_word.pend_abort;
+        end
+
+        default: begin
+        end
+      endcase
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_fill_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_valid && (i_op == RING_POST) && !i_post.init && match) |-> (i_word.reserved != '0));
+  a_ring_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_write |-> (int'(o_word.count) + int'(o_word.reserved) <= N_RING));
+`endif
+
+endmodule
