@@ -758,7 +758,10 @@ data and takes no ring entry, so it is accepted with ``N_RING`` sends queued.
 Sends of one connection complete in the order they were submitted. Posted buffers
 of a connection are laid end to end in sequence space in posting order, so
 the host finds its completed buffers from value 1 and the data in them from
-value 0 of ``RECV``. A buffer is reported as done exactly once. ``RECV``
+value 0 of ``RECV``. A ``POST_RECV`` buffer is inside the posted edge
+before its ``CMD`` completion is written, so a segment whose first beat
+arrives after the host has seen that completion finds the buffer. A buffer
+is reported as done exactly once. ``RECV``
 reports may be coalesced, so one entry can cover several segments and
 buffers. When a connection is aborted or reset, its outstanding sends and
 buffers complete with ``ABORTED`` before its ``STATE`` entry with value 0 = 2.
