@@ -230,6 +230,22 @@ Global registers
      - 0
      - queue pair whose completion ring receives every ``RAW_RECV`` and
        ``RAW_SEND`` completion, whichever ring the command came from
+   * - 0x0050
+     - ``SYN_RTO``
+     - RW
+     - 1,000,000
+     - [23:0] first retransmission timeout of a SYN or SYN-ACK in
+       microseconds
+   * - 0x0054
+     - ``ISN_KEY``
+     - RW
+     - 0
+     - secret mixed into the initial sequence numbers of passive opens
+   * - 0x0058
+     - ``KEEPALIVE_INTVL``
+     - RW
+     - 75,000,000
+     - keepalive probe interval in microseconds
    * - 0x0080 + 8 i
      - ``STAT_LO[i]``
      - RO
@@ -242,10 +258,10 @@ Global registers
      - 0
      - bits [63:32] captured by the last read of any ``STAT_LO``
 
-Configuration registers (0x0010 to 0x004C) may be written at any time. A
-connection takes its RTO limits, delayed-ACK time and retry counts from the
-registers when it uses them, so a change applies to every connection from
-then on.
+Configuration registers (0x0010 to 0x0058) may be written at any time. A
+connection takes its RTO limits, delayed-ACK time, SYN timeout, keepalive
+times and retry counts from the registers when it uses them, so a change
+applies to every connection from then on.
 
 Global counters
 ~~~~~~~~~~~~~~~
@@ -323,8 +339,11 @@ captured half. Counters that are reserved read 0.
      - reserved
 
 Counters 17 and 18 count contexts, so their difference is the number of
-contexts in use. An ``OFFLOAD`` that fails with ``TUPLE_IN_USE`` has taken a
-context and released it, and counts in both. A host ``ABORT`` counts in 18
+contexts in use. An ``OFFLOAD`` or ``CONNECT`` that fails with
+``TUPLE_IN_USE`` or ``LOOKUP_FULL`` has taken a context and released it, and
+counts in both. A failed ``CONNECT`` attempt (``RESET`` or ``TIMEOUT``)
+counts in 18 and in 19 or 20, and a passive connection released in
+``SYN_RCVD`` counts in 18 only. A host ``ABORT`` counts in 18
 only. When every frame has been handled, counters 33 to 43 add up to counters
 5 and 6 together.
 
@@ -452,8 +471,9 @@ the first four bytes of its field). Every entry starts with the same header.
      - ``CMD``
    * - 0x02
      - ``CONNECT``
-     - two entries, laid out as ``OFFLOAD`` with the sequence fields ignored
-     - ``CMD``, then ``STATE`` when established
+     - two entries, see below
+     - ``CMD`` with the new handle, then ``STATE`` when established or
+       when the attempt ends
    * - 0x03
      - ``OFFLOAD``
      - two entries, see below
@@ -506,7 +526,7 @@ as is a 0x83 entry that follows no first entry.
      - field
    * - 1, 16
      - [0] IPv6, [1] VLAN tag present, [2] timestamps, [3] SACK permitted,
-       [4] ECN, [5] delayed ACK, [6] paced
+       [4] ECN, [5] delayed ACK, [6] paced, [7] keepalive
    * - 1, 17
      - [3:0] send window scale (the peer's shift), [7:4] receive window scale
        (ours)
@@ -544,6 +564,104 @@ as is a 0x83 entry that follows no first entry.
    * - 2, 32 to 47
      - peer IP address
 
+``CONNECT`` opens a connection actively. Its two entries (opcodes 0x02 and
+0x83) are fetched and paired as those of ``OFFLOAD``, and keep the ``OFFLOAD``
+layout with the differences below. The block allocates a context in
+``SYN_SENT``, inserts the tuple into the lookup, and completes the command
+with ``CMD`` and the new handle once the insert is done. Only then does the
+SYN leave, so the SYN-ACK always finds the connection.
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry, bytes
+     - field in ``CONNECT``
+   * - 1, 16
+     - as in ``OFFLOAD``, except that [2] timestamps, [3] SACK permitted and
+       [4] ECN request the option in the SYN, and the connection uses it
+       only if the SYN-ACK agrees
+   * - 1, 17
+     - [3:0] ignored, [7:4] receive window scale offered in the SYN (0 to
+       14)
+   * - 1, 22 to 23
+     - MSS sent in the SYN (536 to 9,000)
+   * - 1, 40 to 43
+     - ISS, the initial send sequence number, chosen by the host (RFC 6528)
+   * - 1, 44 to 55
+     - ignored
+
+The SYN always carries the MSS and window scale options and carries SACK
+permitted and timestamps as requested, laid out as MSS, then a 4- or 12-byte
+group of SACK permitted and timestamps padded with ``NOP`` at its front, then
+``NOP`` and window scale. A requested ECN sets ECE and CWR in the SYN (RFC
+3168 section 6.1.1). Its window field is 0, because no receive buffer can be
+posted before the connection is established. The SYN-ACK decides the
+options:
+
+.. list-table::
+   :header-rows: 1
+
+   * - option
+     - in use when
+   * - MSS
+     - always; the send MSS is the smaller of the SYN-ACK's MSS option (536
+       without one, 1,220 for IPv6) and the command's MSS
+   * - window scale
+     - the SYN offered it and the SYN-ACK has one; otherwise both scales are
+       0
+   * - SACK
+     - requested and the SYN-ACK has SACK permitted
+   * - timestamps
+     - requested and the SYN-ACK has timestamps
+   * - ECN
+     - requested and the SYN-ACK has ECE without CWR
+
+A SYN-ACK whose ACK is ISS + 1 makes the connection ``ESTABLISHED``. The
+block answers it with an ACK and writes a ``STATE`` entry with value 0 = 3
+and the negotiated options in value 1 (see Completion entries). An ACK other
+than ISS + 1 gets a RST with that ACK as its sequence number and changes
+nothing. A RST whose ACK is ISS + 1 ends the attempt with a ``STATE`` entry
+with value 0 = 2 and status ``RESET``, and other RSTs are ignored (RFC 9293
+section 3.10.7.3). A SYN without ACK is a simultaneous open (see Connection
+states).
+
+The SYN is sent again when ``SYN_RTO`` microseconds pass without a SYN-ACK,
+and the timeout doubles with each retry, limited to ``RTO_MAX``. After the
+SYN retries of ``RETRY`` the next expiry ends the attempt with a ``STATE``
+entry with value 0 = 2 and status ``TIMEOUT``. ``ABORT`` during the attempt
+ends it without a RST, and ``CLOSE`` keeps the FIN mark for later (see
+Connection states). Data may be sent with ``SEND`` from the ``CMD``
+completion on. It waits until the connection is established. ``POST_RECV``
+fails with ``WRONG_STATE`` until the ``STATE`` entry with value 0 = 3,
+because the receive sequence space is not known before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - condition
+     - status
+   * - ``CONNECT``
+     - receive window scale above 14, or MSS below 536 or above 9,000
+     - ``BAD_PARAM``
+   * - ``CONNECT``, ``OFFLOAD``
+     - no free context ID
+     - ``NO_CONTEXT``
+   * - ``CONNECT``, ``OFFLOAD``
+     - a connection with the same 4-tuple exists
+     - ``TUPLE_IN_USE``
+   * - ``CONNECT``, ``OFFLOAD``
+     - the lookup has no room for the tuple (its four ways and the overflow
+       CAM are taken)
+     - ``LOOKUP_FULL``
+   * - ``CONNECT``, ``OFFLOAD``
+     - otherwise
+     - ``OK``, with the new handle
+
+A command that fails with ``TUPLE_IN_USE`` or ``LOOKUP_FULL`` has taken a
+context and released it, and its ``CMD`` entry carries the handle of that
+context, which names no live connection. A failed command sends nothing.
+
 ``LISTEN`` adds a listener to the listen table, which has ``N_LISTEN``
 entries. A listener is named by its family, local address and local port, and
 a local address of all zeros is the wildcard, which stands for any local
@@ -557,6 +675,19 @@ in ``SYN_RCVD`` at once. A passive connection is reported on the accepting
 queue pair by a ``STATE`` entry with value 0 = 3 and its new handle when it
 becomes established, and nothing is reported of one that never does. A SYN
 that would exceed the backlog is dropped and counted in counter 15.
+The SYN-ACK of a passive open has the initial sequence number ISS = 4 × T +
+H, where T is the time input in microseconds and H a hash of the 4-tuple and
+``ISN_KEY`` (RFC 6528), so tests take the ISS from the SYN-ACK. It answers
+the SYN's options with the listener's settings: MSS with the listener's MSS,
+window scale with the listener's receive scale when the SYN has one, SACK
+permitted and timestamps when both the SYN and the listener have them, and
+ECE alone when the listener has ECN and the SYN has ECE and CWR. Its window
+field is 0, as in the SYN of ``CONNECT``, and the send MSS and the options
+in use follow the table for ``CONNECT`` with the SYN in place of the
+SYN-ACK. The SYN-ACK is sent again on ``SYN_RTO`` with the backoff and retry
+count of the SYN, and a passive connection whose retries run out is released
+without a report. The ACK that acknowledges ISS + 1 makes the connection
+``ESTABLISHED``, and data on that ACK is taken as on any later segment.
 ``UNLISTEN`` removes the listener with exactly that
 family, address and port (a wildcard is removed only by a wildcard), and the
 connections it has accepted stay. Both commands complete with ``CMD`` on
@@ -689,7 +820,9 @@ written yet.
    * - ``STATE``
      - 1 peer closed its side (FIN received), 2 connection closed and its
        handle released, 3 established
-     - 0
+     - with value 0 = 3, the negotiated options: [2] timestamps, [3] SACK,
+       [4] ECN, [11:8] send window scale, [15:12] receive window scale,
+       [31:16] send MSS; otherwise 0
    * - ``RAW_SEND``
      - frame length
      - 0
@@ -748,6 +881,9 @@ written yet.
    * - 0x0E
      - ``NOT_LISTENING``
      - no listener with that family, local address and port exists
+   * - 0x0F
+     - ``LOOKUP_FULL``
+     - the connection lookup has no room for the tuple
 
 A ``SEND`` that cannot be accepted (unknown connection, wrong state, ring
 full, bad length) completes at once with kind ``SEND`` and its status. A
@@ -904,6 +1040,117 @@ and rules are specific to it.
        control segments can overtake waiting data, but never carry a sequence
        number past data that has not been sent. Zero-window probes keep
        ``SND.UNA`` - 1.
+
+Loss recovery
+~~~~~~~~~~~~~
+
+With SACK permitted, the block recovers per RFC 6675, and without it per RFC
+6582 with limited transmit (RFC 3042). Both kinds start a recovery on the
+DupThresh-th duplicate ACK, where DupThresh is ``RETRY[15:12]``, and set the
+recovery point to ``SND.NXT``. A duplicate ACK acknowledges nothing new,
+carries no data, no FIN and no window change, and arrives while data is in
+flight. An ACK at or above the recovery point ends the recovery. SMSS below
+is the segment size of the connection (the MSS, less 12 bytes with
+timestamps). The retransmission frontier is the RFC's HighRxt. It starts at
+``SND.UNA`` when a recovery or an RTO begins, and it never moves back within
+one recovery.
+
+The scoreboard holds up to 4 SACKed ranges per connection. Each acceptable
+ACK rebuilds it from its own SACK blocks and the ranges held before:
+
+* A block is taken when its left edge is below its right edge, its right
+  edge is above the new ``SND.UNA`` and at most ``SND.NXT``. Other blocks,
+  D-SACK blocks below ``SND.UNA`` among them, are ignored.
+* The ACK's blocks come first, in the order sent, then the held ranges that
+  no block overlaps or touches, in their order. Ranges past the fourth are
+  forgotten, and so are ranges at or below the new ``SND.UNA``.
+* A range that starts below ``SND.UNA`` counts as SACKed from ``SND.UNA``.
+* An RTO clears the scoreboard (RFC 2018 section 8). An ACK that is dropped
+  changes nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - rule
+   * - IsLost
+     - An unSACKed byte is lost when the SACKed bytes above it total more
+       than (DupThresh - 1) × SMSS, or when DupThresh or more ranges lie
+       above it. With DupThresh 3 and SMSS 1,448, one range of 2,000 bytes
+       above a hole does not make it lost, and one of 2,897 bytes does.
+   * - pipe
+     - ``SND.NXT`` - ``SND.UNA`` less the SACKed bytes, less the lost bytes
+       at or above the frontier, plus the bytes below the frontier that are
+       neither SACKed nor lost. This is SetPipe of RFC 6675 section 4 with
+       every byte below the frontier taken as retransmitted.
+   * - cwnd at entry
+     - ssthresh of the connection's algorithm (see Congestion control).
+       Duplicate ACKs and partial ACKs in a SACK recovery leave cwnd as it
+       is, and the full ACK sets it to ssthresh.
+
+During a SACK recovery each transmit event sends at most one segment of up
+to SMSS, and only while cwnd - pipe is at least SMSS. It takes the first of
+these that exists (NextSeg, RFC 6675 section 4):
+
+1. the first unSACKed range at or above the frontier that ends at a SACKed
+   range and is lost, from its start up to that range;
+2. new data, within ``SND.UNA`` + ``SND.WND``;
+3. the first unSACKed range at or above the frontier that ends at a SACKed
+   range, lost or not;
+4. once per recovery, the rescue retransmission: the bytes from the later of
+   ``SND.NXT`` - SMSS and the highest SACKed right edge up to ``SND.NXT``.
+
+Rules 1 and 3 move the frontier to the end of the segment, and rule 4 leaves
+it. A FIN already sent is part of the unSACKed space and is sent again with
+the byte before it.
+
+Without SACK, the segment at ``SND.UNA`` is sent at once on entry and again
+after every partial ACK (RFC 6582 section 3.2 steps 3 and 5). On entry
+ssthresh follows the algorithm and cwnd is ssthresh + 3 SMSS. Each further
+duplicate ACK adds SMSS to cwnd. A partial ACK takes the bytes it
+acknowledges off cwnd and adds back SMSS when it acknowledged at least SMSS,
+and the full ACK sets cwnd to ssthresh. Outside a recovery, the first and the
+second duplicate ACK each let one segment of new data go past cwnd, up to
+cwnd + 2 SMSS of flight, when the peer's window and the queued data allow
+(RFC 3042). Limited transmit applies with SACK too.
+
+When the retransmission timer expires with data in flight (RFC 6298 section
+5), RTO doubles up to ``RTO_MAX``, the timer restarts with it, ssthresh
+follows the algorithm and cwnd becomes one SMSS. The scoreboard is cleared,
+any recovery ends, the recovery point becomes ``SND.NXT`` and the frontier
+goes back to ``SND.UNA``. Everything from ``SND.UNA`` to the recovery point is
+then sent again in order as cwnd opens in slow start, before new data, and
+ACKs below the recovery point start no fast recovery. ``RETRY[3:0]``
+expiries in a row without an ACK of new data close the connection without
+sending anything, and the host gets the ``STATE`` entry with status
+``TIMEOUT``. RTT
+samples come only from timestamp echoes, so a retransmission never gives a
+wrong sample. A retransmission after a spurious RTO is not undone.
+
+Keepalive and persist
+~~~~~~~~~~~~~~~~~~~~~
+
+A connection offloaded with the keepalive bit sends keepalive probes while
+``KEEPALIVE`` is not 0. The protocol timer runs as the keepalive timer while
+the connection is ``ESTABLISHED`` or ``CLOSE_WAIT`` with nothing in flight
+and no persist timer. It expires ``KEEPALIVE`` microseconds after the last
+segment received from the peer. Each expiry with no segment received since
+the last one sends one probe and counts it, and the next expiry is
+``KEEPALIVE_INTVL`` microseconds later. A probe is a zero-length segment with
+sequence number ``SND.UNA`` - 1 and the current ACK fields, which the peer
+answers with an ACK (RFC 9293 section 3.8.4). Any acceptable segment from
+the peer clears the count and restarts the idle time. When ``RETRY[11:8]``
+probes have been sent and ``KEEPALIVE_INTVL`` has passed after the last one
+with no segment received, the block sends a RST, closes the connection and
+writes its ``STATE`` entry with status ``TIMEOUT``. With ``RETRY[11:8]`` at 0
+this happens at the first expiry.
+
+A zero window with queued data and nothing in flight starts the persist
+timer. Its interval is RTO × 2\ :sup:`n` after the n-th probe, limited to
+``RTO_MAX``, and each expiry sends one zero-window probe, a zero-length
+segment with sequence number ``SND.UNA`` - 1. A window that opens ends
+persist and resets n. Persist never closes a connection, because the peer
+answers its probes.
 
 Connection states
 ~~~~~~~~~~~~~~~~~
