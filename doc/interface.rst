@@ -1312,11 +1312,10 @@ Explicit congestion notification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A connection uses ECN (RFC 3168) when flag [4] of its ``OFFLOAD`` command is
-set. The host sets it when the handshake it ran agreed on ECN. The block
-sends no ECN-setup SYN or SYN-ACK of its own, so connections opened by
-``CONNECT`` or by a listener never use ECN, whatever their flag [4]. On a
-connection without ECN every frame is Not-ECT, ECE and CWR are never sent,
-and received CE marks, ECE and CWR are ignored.
+set, which the host does when its own handshake agreed on ECN, or when the
+handshake of ``CONNECT`` or of a passive open agreed on it as described
+above. On a connection without ECN every frame is Not-ECT, ECE and CWR are
+never sent, and received CE marks, ECE and CWR are ignored.
 
 On an ECN connection the two ECN bits of the IP header (bits [1:0] of the
 IPv4 type of service or the IPv6 traffic class) replace those of the command's
