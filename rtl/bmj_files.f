@@ -36,6 +36,7 @@ rtl/ctx/bmj_rx_tcp_ack.sv
 rtl/ctx/bmj_rx_tcp_wb.sv
 rtl/ctx/bmj_rx_tcp_msg.sv
 rtl/ctx/bmj_rx_tcp_event.sv
+rtl/ctx/bmj_rx_tcp_ecn.sv
 rtl/ctx/bmj_rx_tcp.sv
 rtl/ctx/bmj_conn_queue.sv
 rtl/ctx/bmj_conn.sv

@@ -330,6 +330,42 @@ module bmj_rx_tcp
       .o_stat_rto(o_x_rto)
   );
 
+  // ECN state of received segments
+  logic ece_nxt;
+  logic ecn_ack_now;
+  logic ack_now_ecn;
+  rxs_t rxs_ecn;
+
+  bmj_rx_tcp_ecn u_ecn (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (ev_rx && live),
+      .i_ecn_on     (i_x_tmpl.ecn_ok),
+      .i_algo       (i_x_tmpl.cc_algo),
+      .i_state      (i_x_rxs.state),
+      .i_acceptable (acceptable),
+      .i_paws_fail  (paws_fail),
+      .i_ack_beyond (ack_beyond),
+      .i_flags      (seg.flags),
+      .i_payload_len(seg.payload_len),
+      .i_ip_ecn     (seg.ip_ecn),
+      .i_ece        (i_x_rxs.ece_pending),
+      .o_ece        (ece_nxt),
+      .o_ack_now    (ecn_ack_now)
+  );
+
+  assign ack_now_ecn = ack_now || (ecn_ack_now && !dupack);
+
+  always_comb begin
+    rxs_ecn = rxs_nxt;
+    if (ev_rx && live) begin
+      rxs_ecn.ece_pending = ece_nxt;
+    end
+    if (ecn_ack_now) begin
+      rxs_ecn.ack_owed = '0;
+    end
+  end
+
   // Window, results and messages
   rxs_t rxs_out;
   rx2tx_t rx2tx_nxt;
@@ -346,13 +382,13 @@ module bmj_rx_tcp
       .i_ev         (i_x_ev),
       .i_tmpl       (i_x_tmpl),
       .i_rxs        (i_x_rxs),
-      .i_rxs_nxt    (rxs_nxt),
+      .i_rxs_nxt    (rxs_ecn),
       .i_cwnd       (i_x_cong.cwnd),
       .i_alloc      (alloc),
       .i_edge_update(edge_update),
       .i_eff_mss    (eff_mss),
       .i_rcv_ws     (rcv_ws),
-      .i_ack_now    (ack_now),
+      .i_ack_now    (ack_now_ecn),
       .i_dupack     (dupack),
       .i_required   (required),
       .i_rst_now    (rst_now),
@@ -391,6 +427,7 @@ module bmj_rx_tcp
       .i_mss          (eff_mss),
       .i_algo         (alloc ? host.offload.cc_algo : i_x_tmpl.cc_algo),
       .i_cc           (cc_nxt),
+      .i_ack_hold     (ecn_ack_now),
       .i_place_valid  (place_valid_nxt),
       .i_place        (place_nxt),
       .i_rxbuf_valid  (rxbuf_valid_nxt),

@@ -29,6 +29,7 @@ module bmj_rx_tcp_wb
     input logic [15:0] i_mss,
     input cc_algo_e i_algo,
     input cc_req_t i_cc,
+    input logic i_ack_hold,
     input logic i_place_valid,
     input place_cmd_t i_place,
     input logic i_rxbuf_valid,
@@ -114,6 +115,7 @@ module bmj_rx_tcp_wb
   seq_t x2_old_edge_r;
   logic [31:0] x2_old_tsecr_r;
   logic x2_old_ece_r;
+  logic x2_ack_hold_r;
   logic [ACK_VER_W-1:0] x2_old_version_r;
 
   always_ff @(posedge i_clk) begin
@@ -176,6 +178,7 @@ module bmj_rx_tcp_wb
     x2_old_edge_r <= i_old_rxs.rcv_edge;
     x2_old_tsecr_r <= i_old_rxs.ts_recent;
     x2_old_ece_r <= i_old_rxs.ece_pending;
+    x2_ack_hold_r <= i_ack_hold;
     x2_old_version_r <= i_old_rxs.ack_version;
   end
 
@@ -322,7 +325,7 @@ module bmj_rx_tcp_wb
     o_ackst.wnd <= x2_rx2tx_r.wnd;
     o_ackst.tsecr <= x2_rxs_r.ts_recent;
     o_ackst.ece <= x2_rxs_r.ece_pending;
-    o_ackst.hold <= 1'b0;
+    o_ackst.hold <= x2_ack_hold_r;
   end
 
   // W outputs

@@ -12,6 +12,7 @@ rtl/ctx/bmj_rx_tcp_ack.sv
 rtl/ctx/bmj_rx_tcp_wb.sv
 rtl/ctx/bmj_rx_tcp_msg.sv
 rtl/ctx/bmj_rx_tcp_event.sv
+rtl/ctx/bmj_rx_tcp_ecn.sv
 rtl/ctx/bmj_rx_tcp.sv
 rtl/tx/bmj_tx_compute.sv
 dv/unit/rx_tcp/tb_rx_tcp.sv

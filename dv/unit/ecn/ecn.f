@@ -1,0 +1,3 @@
+rtl/common/bmj_pkg.sv
+rtl/ctx/bmj_rx_tcp_ecn.sv
+dv/unit/ecn/tb_rx_tcp_ecn.sv
