@@ -355,12 +355,32 @@ own unscaled window and ECN setup flags (RFC 7323 section 2.2). An ACK state
 with ``hold`` set belongs to the ACK that DCTCP sends at a change of CE state
 (RFC 8257 section 3.2). That ACK keeps its own fields, and until it has left,
 the other frames of the connection are patched with the held state instead of
-a newer one. The receiving side of DCTCP is not built yet, so nothing sets
-``hold`` today.
+a newer one.
 
 Header fields split into a per-connection template written at establishment
 and per-segment fields computed in hardware, and the payload checksum
 accumulated during the DMA fetch, follow the paper (section 3.2.1).
+
+ECN
+---
+
+The ECE bit of the ACK state is the one ECN field of the receive bank
+(``ece_pending``). ``bmj_rx_tcp_ecn`` sits beside the event decision in X1
+and looks at each receive event of an ECN connection that is acceptable, in a
+synchronized state and carries data. For NewReno and CUBIC a CE mark sets the
+bit and a CWR without CE clears it. For DCTCP the bit copies the CE mark of
+every such segment, and when it changes we force an immediate ACK and clear
+any delayed-ACK debt, so the bytes owed are reported with the new state in
+the same ACK. That ACK goes out with ``hold`` set, so no frame of the
+connection that leaves before it carries a later ECE. The bit changes the
+ACK state like any other field, so it bumps the version and reaches
+``bmj_tx_build`` with the state.
+
+On the transmit side the ECN field of the IP header is set where the header
+request is formed. A segment command with ``new_data`` and a payload on an
+ECN connection gets ECT(0), and every other frame, lane ACKs included, gets
+Not-ECT. The IPv4 header checksum is summed after that, so it needs no
+patch.
 
 Transmit path
 -------------

@@ -166,7 +166,7 @@ module bmj_tx_build_lane
       build_req.local_port = ack_r.tmpl.local_port;
       build_req.remote_port = ack_r.tmpl.remote_port;
       build_req.ttl = ack_r.tmpl.ttl;
-      build_req.tclass = ack_r.tmpl.tclass;
+      build_req.tclass = {ack_r.tmpl.tclass[7:2], IP_ECN_NOT_ECT};
       build_req.flow_label = ack_r.tmpl.flow_label;
       build_req.seq = ack_r.seq;
       build_req.ack = ack_r.ack;

@@ -36,6 +36,10 @@ package bmj_tx_build_pkg;
     seq_t seq_end;
   } ack_done_t;
 
+  // ECN field of the IP header (RFC 3168 section 5)
+  localparam logic [1:0] IP_ECN_NOT_ECT = 2'b00;
+  localparam logic [1:0] IP_ECN_ECT0 = 2'b10;
+
   // Everything the header builder needs for one frame
   typedef struct packed {
     logic v6;

@@ -167,6 +167,13 @@ module bmj_tx_build_seg
     end
   end
 
+  // ECT(0) on new data of an ECN connection only, never on a retransmission
+  // or a dataless frame (RFC 3168 sections 6.1.4 and 6.1.5)
+  logic [1:0] seg_ecn;
+
+  assign seg_ecn = (seg_head.tmpl.ecn_ok && seg_head.new_data && (seg_head.len != '0)) ?
+      IP_ECN_ECT0 : IP_ECN_NOT_ECT;
+
   always_comb begin
     hdr_req.v6 = seg_head.tmpl.v6;
     hdr_req.remote_mac = seg_head.tmpl.remote_mac;
@@ -177,7 +184,7 @@ module bmj_tx_build_seg
     hdr_req.local_port = seg_head.tmpl.local_port;
     hdr_req.remote_port = seg_head.tmpl.remote_port;
     hdr_req.ttl = seg_head.tmpl.ttl;
-    hdr_req.tclass = seg_head.tmpl.tclass;
+    hdr_req.tclass = {seg_head.tmpl.tclass[7:2], seg_ecn};
     hdr_req.flow_label = seg_head.tmpl.flow_label;
     hdr_req.seq = seg_head.seq;
     hdr_req.ack = seg_head.ack;

@@ -373,10 +373,15 @@ module tb_tx_build;
     seq_range_t [SACK_BLOCKS-1:0] sack;
     bytes_t payload;
     ack_fields_t own;
+    bit ect;
   endclass
 
+  // The IP ECN field is ECT(0) on new data of an ECN connection, else Not-ECT
   function automatic bytes_t render(frame_recipe r, ack_fields_t st);
-    return frame_of(r.t, r.sq, st.ack, st.wnd, {r.flags[7], st.ece, r.flags[5:0]}, r.ip_id, r.ts,
+    tmpl_t t;
+    t = r.t;
+    t.tclass[1:0] = r.ect ? 2'b10 : 2'b00;
+    return frame_of(t, r.sq, st.ack, st.wnd, {r.flags[7], st.ece, r.flags[5:0]}, r.ip_id, r.ts,
                     r.tsval, st.tsecr, r.nsack, r.sack, r.payload);
   endfunction
 
@@ -780,6 +785,7 @@ module tb_tx_build;
     r.sack = blocks;
     r.payload = payload_of(c, sq, len);
     r.own = acks_now[c];
+    r.ect = tmpl[c].ecn_ok && new_data && len > 0;
     expect_frame(r, name);
     last_seg = s;
   endtask
@@ -947,6 +953,7 @@ module tb_tx_build;
     t.remote_port = 16'($urandom);
     t.ttl = 8'($urandom_range(1, 255));
     t.tclass = 8'($urandom);
+    t.ecn_ok = 1'($urandom);
     t.flow_label = 20'($urandom);
     t.mss = 16'd1448;
     t.ts_ok = ts;
@@ -1005,6 +1012,9 @@ module tb_tx_build;
     tmpl[3]  = make_tmpl(0, 0, 0);
     tmpl[7]  = make_tmpl(0, 1, 1);
     tmpl[12] = make_tmpl(1, 0, 1);
+    tmpl[3].ecn_ok = 1'b1;
+    tmpl[7].ecn_ok = 1'b1;
+    tmpl[12].ecn_ok = 1'b1;
     do_snoop_init(3, 32'hFFFF_FE00);
     do_snoop_init(7, 32'h1000_0000);
     do_snoop_init(12, 32'h7FFF_FFF0);
@@ -1037,11 +1047,11 @@ module tb_tx_build;
 
     // Segments across send boundaries, with options, on both families
     tready_pct = 70;
-    do_seg(3, 32'hFFFF_FE00, 1000, fl_ack, 0, 0, 0, "IPv4 segment over two sends");
+    do_seg(3, 32'hFFFF_FE00, 1000, fl_ack, 0, 0, 0, "IPv4 segment over two sends", 1);
     do_seg(3, 32'hFFFF_FE00 + 32'd1000, 1448, fl_ack, 0, 2, 0, "IPv4 segment with SACK");
     do_seg(7, 32'h1000_0000, 1408, fl_ack, 1, 3, 0, "VLAN segment with timestamps and SACK");
     do_seg(7, 32'h1000_0000 + 32'd1408, 1, fl_ack, 1, 0, 0, "one-byte segment");
-    do_seg(12, 32'h7FFF_FFF0, 1387, fl_ack, 1, 1, 0, "IPv6 segment across the sequence sign");
+    do_seg(12, 32'h7FFF_FFF0, 1387, fl_ack, 1, 1, 0, "IPv6 segment across the sequence sign", 1);
     do_seg(12, 32'h7FFF_FFF0 + 32'd1387, 0, fl_ack, 1, 0, 0, "IPv6 pure control segment");
     drain_frames(5000);
     $display("segments: frames match the reference builder");
