@@ -19,6 +19,8 @@ rtl/rx/bmj_rx_place_idq.sv
 rtl/rx/bmj_rx_place_split.sv
 rtl/rx/bmj_rx_place_wr.sv
 rtl/rx/bmj_rx_place_bar.sv
+rtl/rx/bmj_rx_place_word.sv
+rtl/rx/bmj_rx_place_cpl.sv
 rtl/rx/bmj_rx_place.sv
 rtl/ctx/bmj_ctx.sv
 rtl/ctx/bmj_cc_pkg.sv
@@ -35,6 +37,7 @@ rtl/ctx/bmj_rx_tcp_wb.sv
 rtl/ctx/bmj_rx_tcp_msg.sv
 rtl/ctx/bmj_rx_tcp_state.sv
 rtl/ctx/bmj_rx_tcp_event.sv
+rtl/ctx/bmj_rx_tcp_ecn.sv
 rtl/ctx/bmj_rx_tcp.sv
 rtl/ctx/bmj_conn_queue.sv
 rtl/ctx/bmj_conn_pkg.sv
