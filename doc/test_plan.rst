@@ -36,6 +36,68 @@ Top-level tests
    * - ``lossy_link``
      - drops, duplicates, reordering, corruption and delay in both directions,
        with ``RTO_MAX`` at 100 µs so tail losses recover quickly
+   * - ``cc_lossy_newreno_sack``, ``cc_lossy_newreno_nosack``,
+       ``cc_lossy_cubic_sack``, ``cc_lossy_cubic_nosack``,
+       ``cc_lossy_dctcp_sack``, ``cc_lossy_dctcp_nosack``
+     - four connections of one congestion algorithm, with SACK on or off,
+       over a link that drops, duplicates, reorders, corrupts and delays by
+       5 µs each way, one of them wrapping both sequence spaces. Streams must
+       be exact both ways, and every new data byte must lie below the peer's
+       window edge and below ``SND.UNA`` + cwnd of the testbench's congestion
+       model. The model keeps the largest cwnd the rules allow: slow start
+       with L = 2, NewReno growth in congestion avoidance, fast recovery at
+       the third duplicate ACK with ssthresh at beta (1/2, or 179/256 for
+       CUBIC) times the largest flight the block can have had, inflation and
+       partial-ACK deflation never below ssthresh. Where the block's timing
+       decides, the model takes the larger window: the flight at a loss, the
+       3,000 cycles an ACK may take to reach a send decision, and RTOs, which
+       it does not apply. CUBIC growth is bounded by slow start, not by the
+       cubic curve, and 2 MSS plus 1/64 of the bound is allowed for fixed
+       point. The model must see at least one fast recovery
+   * - ``sack_hole_update``
+     - one segment lost with SACK on, and while its hole waits the peer
+       starts sending data and opens its window from 64 KB to 256 KB. Only
+       the hole may be retransmitted, by fast retransmit (within 30,000
+       cycles of the loss, far below the 1 ms RTO floor), and no byte may
+       reach the peer twice
+   * - ``wrap_recovery``
+     - the segment that carries the send sequence past 2\ :sup:`32` is lost,
+       with timestamps on and SACK off: only it is retransmitted, by fast
+       retransmit, and both streams stay exact
+   * - ``rst_in_recovery``
+     - in fast recovery, a RST 1,000 bytes into the receive window gets a
+       challenge ACK and the connection goes on; in a second recovery, a RST
+       at ``RCV.NXT`` closes it with ``RESET`` after its sends complete with
+       ``ABORTED``, and counter 19 counts it
+   * - ``rto_backoff``
+     - everything the block sends is lost from some point on, with
+       ``RTO_MAX`` at 2,500 µs. The first timeout comes 1 to 5 ``TSval``
+       units after the last new data, each later one after twice the gap
+       before it or ``RTO_MAX``, within half a unit, and each is one segment
+       of at most one MSS at ``SND.UNA`` with nothing else sent. Once the
+       link heals, data leaves in order from ``SND.UNA``
+   * - ``persist_backoff``
+     - a zero window with queued data and ``RTO_MAX`` at 2,500 µs: window
+       probes back off by doubling up to ``RTO_MAX``, within half a unit,
+       then the window opens and the data completes
+   * - ``pace_64``
+     - 64 paced connections with random rates summing to 50 Gb/s, raw frames
+       every 1,500 to 3,000 cycles, and a transmit MAC that takes frames at
+       line rate. The ideal departure of each segment is the earliest start
+       of the connection's segments less the paced wire time before it.
+       Each segment must start within 16 ns (plus one cycle) of it, or later
+       only by the booked wire time of other frames that started since 160
+       ns before it. Each connection's rate from its first to its last
+       segment must be within 0.1% of its pacing interval
+   * - ``pace_starve``
+     - eight paced connections at 15 Gb/s each (120 Gb/s), two unpaced
+       connections with data both ways and raw frames: each raw frame must
+       leave within 20 µs, and each unpaced connection must reach 5 Gb/s,
+       half its deficit round robin share
+   * - ``pace_idle``
+     - a 10 Gb/s paced connection idle for 200 µs, then 200 segments queued:
+       no segment may start earlier than the paced wire time of the one
+       before it, less 16 ns and one cycle
    * - ``reset_mid_traffic``, ``reset_mid_traffic_seed2``
      - reset in mid-traffic, a register access in the first cycle after it,
        then a new offload

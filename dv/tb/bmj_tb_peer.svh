@@ -1,5 +1,7 @@
 // Reference TCP peer: holds the far end of every connection and checks the block's segments
 
+`include "bmj_tb_peer_cc.svh"
+
 class bmj_peer;
   bmj_env env;
   bmj_conn conns[$];
@@ -17,6 +19,7 @@ class bmj_peer;
   int confirm_margin = 200;
   bit keep_frames;
   bit trace = $test$plusargs("trace_frames");
+  bmj_cc_check cc = new();
   longint dropped_bad_csum;
   longint latency_samples[$];
   longint latency_seg_cycle[$];
@@ -440,6 +443,7 @@ class bmj_peer;
     c.b_bytes += len;
     f.probe = probe;
     if (keep_frames) c.b_frames.push_back(f);
+    cc.observe(f);
 
     // latency of the ACK for an in-order segment
     if (len == 0 && !fin && !probe) begin
@@ -583,5 +587,6 @@ class bmj_peer;
     end
     if ((s.flags & TCP_FIN) && c.d_data.front >= off + len) c.d_fin = 1;
     note_excuse(c, s, off, len, front_before);
+    cc.delivered(f);
   endfunction
 endclass

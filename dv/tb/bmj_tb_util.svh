@@ -113,6 +113,7 @@ localparam int unsigned REG_TIME_WAIT = 'h0040;
 localparam int unsigned REG_KEEPALIVE = 'h0044;
 localparam int unsigned REG_RETRY = 'h0048;
 localparam int unsigned REG_RAW_QP = 'h004C;
+localparam int unsigned REG_KEEPALIVE_INTVL = 'h0058;
 localparam int unsigned REG_STAT_LO = 'h0080;
 localparam int unsigned ID_VALUE = 32'h424D4A31;
 

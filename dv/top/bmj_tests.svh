@@ -2757,10 +2757,15 @@ class test_csum_ipv4 extends bmj_test;
   endtask
 endclass
 
+`include "bmj_tests_loss.svh"
+
 class bmj_test_factory;
   static function bmj_test create(bmj_env env);
     string name;
+    bmj_test loss;
     if (!$value$plusargs("test=%s", name)) tb_fail("no +test= given");
+    loss = bmj_loss_test(env, name);
+    if (loss != null) return loss;
     case (name)
       "smoke_ipv4": begin
         test_smoke t = new(env, name, 0);

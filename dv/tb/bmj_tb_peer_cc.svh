@@ -1,0 +1,226 @@
+// Congestion window bound of each connection, from the ACKs the block has received
+
+localparam int CC_NEWRENO = 0;
+localparam int CC_CUBIC = 1;
+localparam int CC_DCTCP = 2;
+
+// The model runs RFC 5681 and RFC 6582 on the ACKs that reached the block and keeps the largest cwnd the
+// specification allows. Where the block's own timing decides (its SND.NXT at a loss, the moment it reads an
+// ACK, an RTO) we take the choice that gives the larger window, so the bound never fails a correct block.
+// A SACK recovery sends by pipe, not by SND.UNA + cwnd, so new data is not bounded by cwnd while it lasts.
+class bmj_cc_state;
+  bmj_conn conn;
+  int generation;
+  int algo;
+  longint mss;
+  longint una;
+  longint cwnd;
+  longint ssthresh = longint'(1) << 40;
+  longint acked_ca;
+  int dups;
+  bit in_recovery;
+  longint recover_low;
+  longint recover_high;
+  longint exit_growth;
+  bit after_rto;
+  longint rto_recover;
+  shortint unsigned wnd_last;
+  bit wnd_seen;
+  int unsigned tsval_max;
+  bit ts_seen;
+  longint sent_max;
+  longint last_rx = -1;
+  longint edge_cycle[$];
+  longint edge_top[$];
+
+  // loss and recovery counts
+  int recoveries;
+  int rtos;
+  int unbounded;
+  int checked;
+  longint worst_margin = longint'(1) << 40;
+  longint cwnd_max;
+endclass
+
+class bmj_cc_check;
+  bmj_cc_state states[int];
+  int lag = 3000;
+  int fails;
+  bit enabled;
+
+  function bmj_cc_state state_of(bmj_conn c);
+    bmj_cc_state st;
+    if (states.exists(c.index) && states[c.index].generation == c.generation) return states[c.index];
+    st = new();
+    st.conn = c;
+    st.generation = c.generation;
+    st.algo = c.cc_algo;
+    st.mss = c.mss;
+    st.cwnd = 10 * st.mss;
+    st.edge_cycle.push_back(-1);
+    st.edge_top.push_back(st.cwnd);
+    states[c.index] = st;
+    return st;
+  endfunction
+
+  function void note_edge(bmj_cc_state st);
+    longint e = st.una + st.cwnd;
+    // Limited transmit (RFC 3042) lets the first two duplicate ACKs each send one segment past cwnd
+    if (!st.in_recovery) e += (st.dups < 2 ? st.dups : 2) * st.mss;
+    if (st.in_recovery && st.conn.sack) e = longint'(1) << 60;
+    if (st.cwnd > st.cwnd_max) st.cwnd_max = st.cwnd;
+    if (e == st.edge_top[st.edge_top.size()-1]) return;
+    st.edge_cycle.push_back(cycle);
+    st.edge_top.push_back(e);
+  endfunction
+
+  // Highest SND.UNA + cwnd the block can have used for a frame that started at cycle at
+  function longint edge_bound(bmj_cc_state st, longint at);
+    longint best = 0;
+    while (st.edge_cycle.size() > 1 && st.edge_cycle[1] <= at - lag) begin
+      void'(st.edge_cycle.pop_front());
+      void'(st.edge_top.pop_front());
+    end
+    foreach (st.edge_top[i]) if (st.edge_cycle[i] <= at && st.edge_top[i] > best) best = st.edge_top[i];
+    return best;
+  endfunction
+
+  // Beta of the multiplicative decrease, in 1/256
+  function longint beta_256(int algo);
+    return algo == CC_CUBIC ? 179 : 128;
+  endfunction
+
+  // An ACK that reached the block intact
+  function void delivered(bmj_frame f);
+    bmj_seg s = f.seg;
+    bmj_conn c = f.conn;
+    bmj_cc_state st;
+    longint a, acked;
+    bit fresh_ts;
+    if (!enabled || c == null || s == null || f.mac_error || f.corrupt || !(s.flags & TCP_ACK)) return;
+    st = state_of(c);
+    st.last_rx = f.last_cycle;
+    a = seq_to_off(st.una, c.blk_isn, s.ack);
+    fresh_ts = !s.has_ts || !st.ts_seen || int'(s.tsval - st.tsval_max) >= 0;
+    if (s.has_ts && fresh_ts) begin
+      st.tsval_max = s.tsval;
+      st.ts_seen = 1;
+    end
+    if (a > st.una && a <= c.b_nxt_max) begin
+      acked = a - st.una;
+      st.una = a;
+      if (st.after_rto && a >= st.rto_recover) st.after_rto = 0;
+      st.dups = 0;
+      if (st.in_recovery) begin
+        // Partial ACK (RFC 6582): deflate by the bytes acknowledged and add one MSS back, but never below
+        // ssthresh, which is where RFC 6675 keeps cwnd. Between the two recovery points the block may
+        // already have left recovery and be growing from ssthresh.
+        st.cwnd = st.cwnd - acked + st.mss;
+        if (a >= st.recover_low) begin
+          if (st.algo == CC_CUBIC) st.exit_growth += (acked * 17 + 31) / 32;
+          else begin
+            st.acked_ca += acked;
+            while (st.acked_ca >= st.ssthresh + st.exit_growth) begin
+              st.acked_ca -= st.ssthresh + st.exit_growth;
+              st.exit_growth += st.mss;
+            end
+          end
+        end
+        if (st.cwnd < st.ssthresh + st.exit_growth) st.cwnd = st.ssthresh + st.exit_growth;
+        if (a >= st.recover_high) begin
+          st.in_recovery = 0;
+          st.cwnd = st.ssthresh + st.exit_growth;
+        end
+      end else if (st.cwnd < st.ssthresh || st.after_rto) begin
+        // Slow start with L = 2 (RFC 3465), and after an RTO, whose ssthresh the model does not know
+        st.cwnd += acked < 2 * st.mss ? acked : 2 * st.mss;
+      end else if (st.algo == CC_CUBIC) begin
+        // Toward a target of at most 1.5 cwnd CUBIC grows by at most half the bytes acknowledged, and W_est
+        // by far less, so 17/32 of the bytes bounds both whatever the cubic curve says
+        st.cwnd += (acked * 17 + 31) / 32;
+      end else begin
+        st.acked_ca += acked;
+        while (st.acked_ca >= st.cwnd) begin
+          st.acked_ca -= st.cwnd;
+          st.cwnd += st.mss;
+        end
+      end
+    end else if (a == st.una && s.payload_len() == 0 && !(s.flags & (TCP_SYN | TCP_FIN | TCP_RST)) &&
+                 c.b_nxt_max > a && st.wnd_seen && s.wnd == st.wnd_last && fresh_ts) begin
+      st.dups++;
+      if (st.in_recovery) st.cwnd += st.mss;
+      else if (st.dups == 3 && a >= st.recover_high && !(st.after_rto && a < st.rto_recover)) begin
+        longint top = edge_bound(st, cycle);
+        longint flight;
+        if (top > c.d_right_max) top = c.d_right_max;
+        if (top < c.b_nxt_max) top = c.b_nxt_max;
+        flight = top - a;
+        st.ssthresh = flight * beta_256(st.algo) / 256;
+        if (st.ssthresh < 2 * st.mss) st.ssthresh = 2 * st.mss;
+        st.cwnd = st.ssthresh + 3 * st.mss;
+        st.in_recovery = 1;
+        st.exit_growth = 0;
+        st.acked_ca = 0;
+        st.recover_low = c.b_nxt_max;
+        st.recover_high = top;
+        st.recoveries++;
+      end
+    end
+    if (a >= st.una) begin
+      st.wnd_last = s.wnd;
+      st.wnd_seen = 1;
+    end
+    note_edge(st);
+  endfunction
+
+  // A segment the block sent, before the link; new data must lie below SND.UNA + cwnd
+  function void observe(bmj_frame f);
+    bmj_seg s = f.seg;
+    bmj_conn c = f.conn;
+    bmj_cc_state st;
+    longint off, top, limit, slack;
+    int len;
+    if (!enabled || c == null || s == null || (s.flags & TCP_RST)) return;
+    st = state_of(c);
+    len = s.payload_len();
+    if (len == 0) return;
+    off = seq_to_off(st.sent_max, c.blk_isn, s.seq);
+    top = off + len;
+    // A retransmission from SND.UNA outside a recovery is an RTO (or a fast retransmit the model missed).
+    // cwnd restarts at one SMSS then, and no fast recovery starts below the recovery point, which the
+    // model keeps by growing in slow start and starting none until SND.UNA passes the highest SND.NXT.
+    if (top <= st.sent_max) begin
+      if (off <= st.una && !st.in_recovery && !st.after_rto) begin
+        st.after_rto = 1;
+        st.rto_recover = edge_bound(st, f.first_cycle);
+        if (st.rto_recover > c.d_right_max) st.rto_recover = c.d_right_max;
+        if (st.rto_recover < st.sent_max) st.rto_recover = st.sent_max;
+        st.rtos++;
+      end
+      return;
+    end
+    st.sent_max = top;
+    limit = edge_bound(st, f.first_cycle);
+    if (limit >= longint'(1) << 59) begin
+      st.unbounded++;
+      return;
+    end
+    // Allowed fixed-point difference of the trajectory, 2 MSS plus 1/64 of the model's cwnd
+    slack = 2 * st.mss + (limit - st.una) / 64;
+    st.checked++;
+    if (limit + slack - top < st.worst_margin) st.worst_margin = limit + slack - top;
+    if (top > limit + slack) begin
+      fails++;
+      tb_fail($sformatf("%s: new data up to offset %0d, beyond SND.UNA + cwnd = %0d (+%0d allowed) of the congestion model (cwnd %0d, ssthresh %0d, recovery %0d)",
+                        c.name, top, limit, slack, st.cwnd, st.ssthresh, st.in_recovery));
+    end
+  endfunction
+
+  function void report();
+    foreach (states[i]) begin
+      bmj_cc_state st = states[i];
+      tb_note($sformatf("%s: congestion bound checked on %0d segments, %0d in SACK recovery unchecked, %0d fast recoveries, %0d RTOs, closest margin %0d bytes, highest model cwnd %0d",
+                        st.conn.name, st.checked, st.unbounded, st.recoveries, st.rtos, st.worst_margin, st.cwnd_max));
+    end
+  endfunction
+endclass

@@ -1,0 +1,903 @@
+// Loss recovery, congestion control, pacing and timer tests
+
+localparam real NS_PER_CYCLE = 25.0 / 12.0;
+
+function automatic real cycle_ns(longint c);
+  return real'(c) * NS_PER_CYCLE;
+endfunction
+
+// Lossy link in both directions with one congestion algorithm, SACK on or off
+class test_cc_lossy extends bmj_test;
+  int algo;
+  bit sack;
+
+  function new(bmj_env env, string name, int algo, bit sack);
+    super.new(env, name);
+    this.algo = algo;
+    this.sack = sack;
+  endfunction
+
+  virtual task body();
+    bmj_conn list[$];
+    bmj_link links[2] = '{env.link_in, env.link_out};
+    int recoveries = 0;
+    env.host.n_qp_used = 2;
+    env.rto_min_us = 20;
+    env.rto_max_us = 100;
+    env.max_cycles = 1000000;
+    env.peer.cc.enabled = 1;
+    env.bring_up();
+    // A one-way delay of 2,400 cycles (5 us) keeps a reduction in force for longer than the model's lag
+    foreach (links[i]) begin
+      links[i].drop_ppm = 15000;
+      links[i].dup_ppm = 10000;
+      links[i].reorder_ppm = 15000;
+      links[i].corrupt_ppm = 10000;
+      links[i].jitter = 40;
+      links[i].delay = 2400;
+    end
+    env.link_in.mac_error_ppm = 5000;
+    // The peer counts frames still on the link against its queue depth
+    env.peer.queue_depth = 256;
+    for (int i = 0; i < 4; i++) begin
+      bmj_conn c = env.new_conn(i % 2, i == 3, i != 2, sack);
+      c.cc_algo = algo;
+      c.p_rto_cycles = 40000;
+      c.send_max = 20000;
+      c.post_max = 20000;
+      c.p_seg_min = 200;
+      // One connection crosses 2^32 in both directions while it recovers
+      if (i == 1) begin
+        c.blk_isn = 32'hFFFF_FFFF - 32'd60000;
+        c.peer_isn = 32'hFFFF_FFFF - 32'd50000;
+      end
+      traffic(c, 80000, 40000);
+      list.push_back(c);
+    end
+    install_all(list);
+    env.wait_done(list, "data");
+    env.peer.cc.report();
+    foreach (env.peer.cc.states[i]) recoveries += env.peer.cc.states[i].recoveries;
+    tb_note($sformatf("link in: %0d dropped, %0d duplicated, %0d reordered, %0d corrupted, %0d MAC errors",
+                      env.link_in.dropped, env.link_in.duplicated, env.link_in.reordered, env.link_in.corrupted,
+                      env.link_in.mac_errors));
+    tb_note($sformatf("link out: %0d dropped, %0d duplicated, %0d reordered, %0d corrupted", env.link_out.dropped,
+                      env.link_out.duplicated, env.link_out.reordered, env.link_out.corrupted));
+    if (recoveries == 0 || env.link_out.dropped == 0 || env.link_in.corrupted == 0)
+      tb_fail("no fast recovery in the congestion model, or no loss or corruption on the link; lengthen the test");
+    env.final_checks(0);
+    env.tshark_checks(int'(env.rx_corrupt));
+  endtask
+endclass
+
+// Paced connections with raw frames, each paced segment checked against its departure and its rate
+class test_pace extends bmj_test;
+  int n_conn = 64;
+  real load_gbps = 50.0;
+  int span_us = 400;
+  bit with_raw = 1;
+  int raw_gap = 3000;
+  real pace_lead = 1200.0;
+  bmj_cmd raws[$];
+  bit raw_run;
+
+  function new(bmj_env env, string name, int n_conn);
+    super.new(env, name);
+    this.n_conn = n_conn;
+    // At 1,024 connections each runs at about 49 Mb/s and needs 2.4 ms for eight segments
+    if (n_conn > 64) span_us = 2400;
+  endfunction
+
+  task raw_traffic(bmj_conn list[$]);
+    while (raw_run) begin
+      bmj_conn c = list[$urandom % list.size()];
+      raws.push_back(env.host.raw_send(0, other_frame(c.peer_mac, env.local_mac, rand_range(60, 1518))));
+      env.wait_cycles(rand_range(raw_gap / 2, raw_gap));
+    end
+  endtask
+
+  // Booked wire time of a frame, as the scheduler books it
+  function real booked_ns(bmj_frame f, bmj_conn c);
+    int len = f.seg == null ? 0 : f.seg.payload_len();
+    if (f.seg == null) return 1542 * 0.08 + 24.0;
+    if (len > 0 && c != null && c.pace_ps != 0) return 1538 * 0.08;
+    if (len > 0) return (len + 90 > 1538 ? 1538 : len + 90) * 0.08 + 24.0;
+    return 142 * 0.08 + 24.0;
+  endfunction
+
+  // Checks every paced connection's segments; returns the worst unexplained lateness in ns
+  function real check_paced(bmj_conn list[$], bmj_frame others[$]);
+    real worst = 0.0;
+    foreach (list[i]) begin
+      bmj_conn c = list[i];
+      real step = real'(longint'(c.pace_ps) * 67109 / 1024) / 65536.0;
+      real offs[$];
+      real starts[$];
+      real sum = 0.0;
+      real dmin = 1.0e30;
+      real span, ideal_span, err;
+      foreach (c.b_frames[k]) begin
+        bmj_frame f = c.b_frames[k];
+        int len = f.seg.payload_len();
+        if (len == 0) continue;
+        offs.push_back(sum);
+        starts.push_back(cycle_ns(f.first_cycle));
+        sum += real'(len + 90) * step;
+      end
+      if (starts.size() < 8) tb_fail($sformatf("%s: only %0d paced segments", c.name, starts.size()));
+      foreach (starts[k]) if (starts[k] - offs[k] < dmin) dmin = starts[k] - offs[k];
+      foreach (starts[k]) begin
+        real late = starts[k] - offs[k] - dmin;
+        real ideal = dmin + offs[k];
+        real allowed = 16.0 + NS_PER_CYCLE;
+        int lo = 0, hi = others.size();
+        // Every other frame that started between the ideal departure and this one can have pushed it back
+        string near = "";
+        // Unpaced, control and raw frames can leave up to PACE_LEAD ahead of their booking
+        while (lo < hi) begin
+          int mid = (lo + hi) / 2;
+          if (cycle_ns(others[mid].first_cycle) < ideal - 160.0 - pace_lead) lo = mid + 1;
+          else hi = mid;
+        end
+        for (int j = lo; j < others.size() && cycle_ns(others[j].first_cycle) < starts[k]; j++) begin
+          bit paced = others[j].seg != null && others[j].seg.payload_len() > 0 && others[j].conn != null &&
+                      others[j].conn.pace_ps != 0;
+          if (others[j].conn == c && others[j].seg != null && others[j].seg.payload_len() > 0) continue;
+          if (paced && cycle_ns(others[j].first_cycle) < ideal - 160.0) continue;
+          allowed += booked_ns(others[j], others[j].conn);
+          near = {near, $sformatf(" %s at %.1f ns", others[j].seg == null ? "raw" : others[j].conn.name,
+                                  cycle_ns(others[j].first_cycle) - ideal)};
+        end
+        if (late - allowed > worst) worst = late - allowed;
+        if (late > allowed)
+          tb_fail($sformatf("%s: paced segment %0d left %.1f ns after its ideal departure, at most %.1f explained by frames booked before it (frames since, relative to the ideal departure:%s)",
+                            c.name, k, late, allowed, near));
+      end
+      span = starts[starts.size()-1] - starts[0];
+      ideal_span = offs[offs.size()-1] * real'(c.pace_ps) / 1000.0 / step;
+      err = (span - ideal_span) / ideal_span;
+      if (err > 0.001 || err < -0.001)
+        tb_fail($sformatf("%s: paced rate off by %.4f%% over %0d segments (%.1f ns against %.1f ns)", c.name, 100.0 * err,
+                          starts.size(), span, ideal_span));
+    end
+    return worst;
+  endfunction
+
+  virtual task body();
+    bmj_conn list[$];
+    bmj_frame others[$];
+    real weights[$];
+    real wsum = 0.0;
+    longint start;
+    real worst;
+    env.host.n_qp_used = 2;
+    env.host.raw_qp = 0;
+    env.max_cycles = 400000 + longint'(span_us) * 960;
+    env.mac_tx.paced = 1;
+    env.peer.keep_frames = 1;
+    env.peer.expect_no_rtx = 1;
+    env.bring_up();
+    env.lite.write(REG_RAW_QP, 0);
+    for (int i = 0; i < n_conn; i++) begin
+      weights.push_back(0.5 + real'($urandom % 1000) / 1000.0);
+      wsum += weights[i];
+    end
+    for (int i = 0; i < n_conn; i++) begin
+      bmj_conn c = env.new_conn(i % 2, 0, 1, i % 2 == 0);
+      real gbps = load_gbps * weights[i] / wsum;
+      longint bytes = longint'(gbps * real'(span_us) / 8.0 * 1000.0);
+      c.pace_ps = int'(8000.0 / gbps);
+      // Whole segments in one send, so every segment is 1,448 bytes but the last
+      bytes = (bytes / 1448 + 1) * 1448;
+      c.send_min = int'(bytes);
+      c.send_max = int'(bytes);
+      traffic(c, bytes, 0);
+      list.push_back(c);
+    end
+    install_all(list);
+    raw_run = with_raw;
+    fork
+      raw_traffic(list);
+    join_none
+    env.wait_done(list, "paced data");
+    raw_run = 0;
+    start = cycle;
+    foreach (raws[i])
+      while (!raws[i].raw.left) begin
+        env.wait_cycles(16);
+        if (cycle - start > 20000) tb_fail($sformatf("raw frame %0d of %0d never left", i, raws.size()));
+      end
+    foreach (list[i]) foreach (list[i].b_frames[k]) others.push_back(list[i].b_frames[k]);
+    foreach (raws[i]) begin
+      bmj_frame f = new();
+      f.first_cycle = raws[i].raw.left_cycle - (raws[i].raw.len + env.beat_bytes - 1) / env.beat_bytes + 1;
+      others.push_back(f);
+    end
+    others.sort() with (item.first_cycle);
+    worst = check_paced(list, others);
+    tb_note($sformatf("%0d paced connections, %0d raw frames, worst lateness beyond the allowance %.1f ns", n_conn,
+                      raws.size(), worst));
+    env.final_checks(1);
+  endtask
+endclass
+
+// Paced load at or above the line rate must not starve unpaced data or raw frames
+class test_pace_starve extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn paced[$];
+    bmj_conn plain[$];
+    bmj_conn all[$];
+    bmj_cmd raws[$];
+    longint start;
+    env.host.n_qp_used = 2;
+    env.host.raw_qp = 0;
+    env.max_cycles = 1200000;
+    env.mac_tx.paced = 1;
+    env.peer.keep_frames = 1;
+    env.bring_up();
+    env.lite.write(REG_RAW_QP, 0);
+    // Eight connections at 15 Gb/s each, 120 Gb/s in all
+    for (int i = 0; i < 8; i++) begin
+      bmj_conn c = env.new_conn(i % 2, 0, 1, 1);
+      c.pace_ps = 8000 * 1000 / 15000;
+      traffic(c, 2000000, 0);
+      paced.push_back(c);
+      all.push_back(c);
+    end
+    for (int i = 0; i < 2; i++) begin
+      bmj_conn c = env.new_conn(i % 2, 0, 1, 1);
+      traffic(c, 200000, 20000);
+      plain.push_back(c);
+      all.push_back(c);
+    end
+    install_all(all);
+    start = cycle;
+    // Raw frames one at a time, each must leave within 20 us of its submission
+    while (!env.conn_done(plain[0]) || !env.conn_done(plain[1])) begin
+      bmj_cmd k = env.host.raw_send(0, other_frame(plain[0].peer_mac, env.local_mac, rand_range(60, 1518)));
+      longint issued = cycle;
+      raws.push_back(k);
+      while (!k.raw.left) begin
+        env.wait_cycles(8);
+        if (cycle - issued > 9600)
+          tb_fail($sformatf("raw frame %0d not sent in 20 us under paced load above the line rate", raws.size()));
+      end
+      env.wait_cycles(rand_range(500, 2000));
+      if (cycle - start > 900000) tb_fail("unpaced connections not done in 900,000 cycles under paced load");
+    end
+    foreach (plain[i]) begin
+      bmj_conn c = plain[i];
+      longint lo = -1, hi = -1;
+      longint bytes = 0;
+      real gbps;
+      foreach (c.b_frames[k])
+        if (c.b_frames[k].seg.payload_len() > 0) begin
+          if (lo < 0) lo = c.b_frames[k].first_cycle;
+          hi = c.b_frames[k].last_cycle;
+          bytes += c.b_frames[k].seg.payload_len();
+        end
+      gbps = real'(bytes) * 8.0 / cycle_ns(hi - lo);
+      tb_note($sformatf("%s: unpaced data at %.2f Gb/s beside 120 Gb/s of paced load", c.name, gbps));
+      // Deficit round robin over ten connections gives each about 10 Gb/s
+      if (gbps < 5.0) tb_fail($sformatf("%s: unpaced data at %.2f Gb/s, below half its share of 10 Gb/s", c.name, gbps));
+    end
+    tb_note($sformatf("%0d raw frames sent under paced load", raws.size()));
+    foreach (paced[i]) paced[i].exempt = 1;
+    foreach (paced[i]) env.host.simple(paced[i], OP_ABORT);
+    env.wait_done(paced, "abort of the paced connections");
+    env.final_checks(0);
+  endtask
+endclass
+
+// A paced connection that goes idle must not burst to catch up when data comes back
+class test_pace_idle extends bmj_test;
+  int idle_us = 200;
+
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn c;
+    bmj_conn list[$];
+    real step;
+    int first_after;
+    longint seen;
+    env.host.n_qp_used = 1;
+    env.max_cycles = 1500000;
+    env.mac_tx.paced = 1;
+    env.peer.keep_frames = 1;
+    env.peer.expect_no_rtx = 1;
+    env.bring_up();
+    c = env.new_conn(0, 0, 1, 1);
+    c.pace_ps = 800;
+    c.auto_run = 0;
+    traffic(c, 0, 0);
+    list.push_back(c);
+    install(c);
+    step = real'(longint'(c.pace_ps) * 67109 / 1024) / 65536.0;
+    void'(env.host.send(c, 1448 * 20, 0));
+    c.tx_target = 1448 * 20;
+    env.wait_done(list, "first burst");
+    env.wait_cycles(idle_us * 480);
+    first_after = c.b_frames.size();
+    void'(env.host.send(c, 1448 * 200, 0));
+    c.tx_target += 1448 * 200;
+    env.wait_done(list, "data after idle");
+    // Every segment after the idle period is at least its paced interval after the one before it
+    seen = 0;
+    for (int k = first_after; k < c.b_frames.size(); k++) begin
+      bmj_frame f = c.b_frames[k];
+      if (f.seg.payload_len() == 0) continue;
+      for (int j = k - 1; j >= first_after; j--) begin
+        bmj_frame p = c.b_frames[j];
+        real gap, need;
+        if (p.seg.payload_len() == 0) continue;
+        gap = cycle_ns(f.first_cycle - p.first_cycle);
+        need = real'(p.seg.payload_len() + 90) * step;
+        if (gap < need - 16.0 - NS_PER_CYCLE)
+          tb_fail($sformatf("%s: segment %0d after the idle period %.1f ns after the one before, its interval is %.1f ns",
+                            c.name, k, gap, need));
+        break;
+      end
+      seen++;
+    end
+    tb_note($sformatf("%s: %0d segments after %0d us idle, none early", c.name, seen, idle_us));
+    if (seen < 150) tb_fail($sformatf("%s: only %0d segments after the idle period", c.name, seen));
+    env.final_checks(1);
+  endtask
+endclass
+
+// RTO with exponential backoff up to RTO_MAX, one segment from SND.UNA each time, then go-back from SND.UNA
+class test_rto_backoff extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn c;
+    bmj_conn list[$];
+    longint unit = 1024 * 480;
+    longint rto_max = 2500 * 480;
+    longint slack = unit / 2;
+    longint rtx_cycles[$];
+    longint una, cut, last, last_new, first_gap, sent_max;
+    int seen;
+    env.host.n_qp_used = 1;
+    env.rto_min_us = 20;
+    env.rto_max_us = 2500;
+    env.max_cycles = 7000000;
+    env.peer.keep_frames = 1;
+    env.bring_up();
+    c = env.new_conn(0, 0, 1, 0);
+    c.send_min = 1448 * 4;
+    c.send_max = 1448 * 4;
+    traffic(c, 1448 * 40, 0);
+    list.push_back(c);
+    install(c);
+    while (c.p_rcv.front < 1448 * 8) env.wait_cycles(16);
+
+    // everything the block sends from here on is lost, and the peer has nothing to answer
+    env.link_out.drop_ppm = 1000000;
+    seen = 0;
+    sent_max = 0;
+    last = cycle;
+    while (rtx_cycles.size() < 4) begin
+      env.wait_cycles(64);
+      for (int k = seen; k < c.b_frames.size(); k++) begin
+        bmj_frame f = c.b_frames[k];
+        int len = f.seg.payload_len();
+        longint off = seq_to_off(sent_max, c.blk_isn, f.seg.seq);
+        if (len == 0) continue;
+        if (f.first_cycle >= last && off + len <= sent_max) begin
+          if (off != c.d_ack_max || len > c.seg_limit())
+            tb_fail($sformatf("%s: retransmission of %0d bytes at offset %0d, SND.UNA is %0d", c.name, len, off, c.d_ack_max));
+          if (rtx_cycles.size() == 0) first_gap = f.first_cycle - last_new;
+          rtx_cycles.push_back(f.first_cycle);
+        end else if (f.first_cycle >= last && rtx_cycles.size() > 0) begin
+          tb_fail($sformatf("%s: segment at offset %0d after an RTO with no ACK since; cwnd must be one MSS", c.name, off));
+        end
+        if (off + len > sent_max) begin
+          sent_max = off + len;
+          last_new = f.first_cycle;
+        end
+      end
+      seen = c.b_frames.size();
+      if (rtx_cycles.size() > 0) last = rtx_cycles[rtx_cycles.size()-1];
+      if (cycle - last > 2 * rto_max + unit)
+        tb_fail($sformatf("%s: %0d retransmission timeouts, none in the last %0d cycles (RTO_MAX %0d cycles)", c.name,
+                          rtx_cycles.size(), cycle - last, rto_max));
+    end
+    tb_note($sformatf("%s: first timeout %0d cycles after the last new data", c.name, first_gap));
+    if (first_gap < unit - 480 || first_gap > 5 * unit + 2000)
+      tb_fail($sformatf("%s: first timeout %0d cycles after the last new data, expected %0d to %0d", c.name, first_gap,
+                        unit - 480, 5 * unit + 2000));
+    for (int k = 0; k + 1 < rtx_cycles.size(); k++) begin
+      longint g = k == 0 ? first_gap : rtx_cycles[k] - rtx_cycles[k-1];
+      longint h = rtx_cycles[k+1] - rtx_cycles[k];
+      longint want = 2 * g < rto_max ? 2 * g : rto_max;
+      tb_note($sformatf("%s: timeouts %0d and %0d cycles apart", c.name, g, h));
+      if (h < want - slack || h > want + slack)
+        tb_fail($sformatf("%s: RTO gap %0d cycles after a gap of %0d, expected %0d within %0d", c.name, h, g, want, slack));
+    end
+    if (rtx_cycles[rtx_cycles.size()-1] - rtx_cycles[rtx_cycles.size()-2] < rto_max - slack)
+      tb_fail($sformatf("%s: backoff never reached RTO_MAX", c.name));
+
+    // the link heals and the block goes back to SND.UNA, sending in order from there
+    env.link_out.drop_ppm = 0;
+    cut = c.b_frames.size();
+    env.wait_done(list, "data after the timeouts");
+    una = c.d_ack_max;
+    begin
+      longint expect_off = -1;
+      for (int k = cut; k < c.b_frames.size(); k++) begin
+        bmj_frame f = c.b_frames[k];
+        longint off = seq_to_off(una, c.blk_isn, f.seg.seq);
+        if (f.seg.payload_len() == 0) continue;
+        if (expect_off >= 0 && off != expect_off && off < expect_off)
+          tb_fail($sformatf("%s: after the timeouts segment at %0d, expected the frontier at %0d", c.name, off, expect_off));
+        expect_off = off + f.seg.payload_len();
+      end
+    end
+    env.final_checks(0);
+  endtask
+endclass
+
+// Zero window: probes back off exponentially up to RTO_MAX, then the window reopens
+class test_persist_backoff extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn c;
+    bmj_conn list[$];
+    longint unit = 1024 * 480;
+    longint rto_max = 2500 * 480;
+    longint slack = unit / 2;
+    longint probes[$];
+    longint start;
+    int seen;
+    env.host.n_qp_used = 1;
+    env.rto_min_us = 20;
+    env.rto_max_us = 2500;
+    env.max_cycles = 9000000;
+    env.peer.keep_frames = 1;
+    env.bring_up();
+    c = env.new_conn(0, 0, 1, 1);
+    c.send_min = 1448 * 5;
+    c.send_max = 1448 * 5;
+    c.snd_wscale = 0;
+    c.peer_wnd_init = 1448 * 14;
+    c.p_rcv_wnd = 1448 * 14;
+    c.p_adv_right = 1448 * 14;
+    c.p_zero_window = 1;
+    traffic(c, 1448 * 40, 0);
+    list.push_back(c);
+    install(c);
+    start = cycle;
+    seen = 0;
+    while (probes.size() < 4) begin
+      env.wait_cycles(256);
+      for (int k = seen; k < c.b_frames.size(); k++) if (c.b_frames[k].probe) probes.push_back(c.b_frames[k].first_cycle);
+      seen = c.b_frames.size();
+      if (cycle - start > 8000000) tb_fail($sformatf("%s: %0d window probes in 8,000,000 cycles", c.name, probes.size()));
+    end
+    for (int k = 1; k + 1 < probes.size(); k++) begin
+      longint g = probes[k] - probes[k-1];
+      longint h = probes[k+1] - probes[k];
+      longint want = 2 * g < rto_max ? 2 * g : rto_max;
+      tb_note($sformatf("%s: window probes %0d and %0d cycles apart", c.name, g, h));
+      if (h < want - slack || h > want + slack)
+        tb_fail($sformatf("%s: probe gap %0d cycles after a gap of %0d, expected %0d within %0d", c.name, h, g, want, slack));
+    end
+    if (probes[probes.size()-1] - probes[probes.size()-2] < rto_max - slack)
+      tb_fail($sformatf("%s: probe backoff never reached RTO_MAX", c.name));
+    if (c.b_nxt_max > c.p_adv_right) tb_fail("data sent past the closed window");
+    c.p_zero_window = 0;
+    c.p_ack_pending = 1;
+    env.wait_done(list, "data after the window opened");
+    env.final_checks(1);
+  endtask
+endclass
+
+// Helpers for tests that lose one chosen segment of the block
+class bmj_loss_test_base extends bmj_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Takes the first data segment of c at or above offset from off the block-to-peer link. The link delay must
+  // be long enough for the test thread to find the frame there.
+  task drop_segment(bmj_conn c, longint from, output longint off, output int len, input longint budget);
+    longint start = cycle;
+    forever begin
+      foreach (env.link_out.q[i]) begin
+        bmj_frame f = env.link_out.q[i];
+        if (f.conn == c && f.seg != null && f.seg.payload_len() > 0 && seq_to_off(from, c.blk_isn, f.seg.seq) >= from) begin
+          off = seq_to_off(from, c.blk_isn, f.seg.seq);
+          len = f.seg.payload_len();
+          env.link_out.q.delete(i);
+          env.link_out.dropped++;
+          return;
+        end
+      end
+      env.wait_cycles(1);
+      if (cycle - start > budget) tb_fail($sformatf("%s: no data segment at or above %0d in %0d cycles", c.name, from, budget));
+    end
+  endtask
+
+  // Retransmitted data segments of c from frame index first on, as offsets and lengths
+  function void retransmissions(bmj_conn c, ref longint offs[$], ref int lens[$], ref longint at[$]);
+    longint sent_max = 0;
+    offs.delete();
+    lens.delete();
+    at.delete();
+    foreach (c.b_frames[k]) begin
+      bmj_frame f = c.b_frames[k];
+      int len = f.seg.payload_len();
+      longint off = seq_to_off(sent_max, c.blk_isn, f.seg.seq);
+      if (len == 0) continue;
+      if (off < sent_max) begin
+        offs.push_back(off);
+        lens.push_back(len);
+        at.push_back(f.first_cycle);
+      end
+      if (off + len > sent_max) sent_max = off + len;
+    end
+  endfunction
+
+  // Waits until the peer has delivered three duplicate ACKs for SND.UNA at the block
+  task wait_dupacks(bmj_conn c, longint dups_before, longint budget);
+    longint start = cycle;
+    while (c.d_dups_strict < dups_before + 3) begin
+      env.wait_cycles(4);
+      if (cycle - start > budget) tb_fail($sformatf("%s: three duplicate ACKs not delivered in %0d cycles", c.name, budget));
+    end
+  endtask
+endclass
+
+// One segment lost with SACK; while its hole waits, the peer sends data and opens its window
+class test_sack_hole_update extends bmj_loss_test_base;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn c;
+    bmj_conn list[$];
+    longint hole, drop_at;
+    int hole_len;
+    longint offs[$], at[$];
+    int lens[$];
+    env.host.n_qp_used = 1;
+    env.max_cycles = 1500000;
+    env.peer.keep_frames = 1;
+    env.peer.cc.enabled = 1;
+    env.link_in.delay = 300;
+    env.peer.queue_depth = 64;
+    env.link_out.delay = 300;
+    env.bring_up();
+    c = env.new_conn(0, 0, 1, 1);
+    c.p_rcv_wnd = 65536;
+    c.peer_wnd_init = ((c.p_rcv_wnd >> c.snd_wscale) > 65535 ? 65535 : (c.p_rcv_wnd >> c.snd_wscale)) << c.snd_wscale;
+    c.restart();
+    c.p_hold = 1;
+    traffic(c, 400000, 150000);
+    list.push_back(c);
+    install(c);
+    while (c.b_nxt_max < 60000) env.wait_cycles(16);
+    drop_segment(c, c.b_nxt_max, hole, hole_len, 20000);
+    drop_at = cycle;
+    // new data from the peer and a window update reach the block while it recovers
+    c.p_rcv_wnd = 262144;
+    c.p_hold = 0;
+    env.wait_done(list, "data");
+    retransmissions(c, offs, lens, at);
+    if (offs.size() == 0) tb_fail($sformatf("%s: the hole at %0d was never retransmitted", c.name, hole));
+    foreach (offs[i]) begin
+      tb_note($sformatf("%s: retransmission of %0d bytes at %0d, %0d cycles after the loss", c.name, lens[i], offs[i],
+                        at[i] - drop_at));
+      if (offs[i] < hole || offs[i] + lens[i] > hole + hole_len)
+        tb_fail($sformatf("%s: retransmitted %0d..%0d, only the hole %0d..%0d was lost", c.name, offs[i], offs[i] + lens[i],
+                          hole, hole + hole_len));
+    end
+    // RTO is at least 1,024 us, so a retransmission within 60 us is the fast one
+    if (at[0] - drop_at > 30000)
+      tb_fail($sformatf("%s: the hole was retransmitted %0d cycles after the loss, not by fast retransmit", c.name,
+                        at[0] - drop_at));
+    if (c.p_dup_bytes != 0) tb_fail($sformatf("%s: the peer received %0d bytes twice", c.name, c.p_dup_bytes));
+    env.peer.cc.report();
+    env.final_checks(0);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// RST during recovery: in the window but not at RCV.NXT it gets a challenge ACK, at RCV.NXT it resets
+class test_rst_in_recovery extends bmj_loss_test_base;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn c;
+    bmj_conn list[$];
+    longint hole, dups;
+    int hole_len, first;
+    bmj_frame acks[$];
+    bit challenged;
+    longint start;
+    longint unsigned resets_before;
+    env.host.n_qp_used = 1;
+    env.max_cycles = 1500000;
+    env.peer.keep_frames = 1;
+    env.link_in.delay = 300;
+    env.peer.queue_depth = 64;
+    env.link_out.delay = 300;
+    env.bring_up();
+    c = env.new_conn(0, 0, 1, 1);
+    // Buffers posted so the receive window covers the RST's sequence number, but the peer sends no data
+    traffic(c, 2000000, 60000);
+    c.p_target = 0;
+    list.push_back(c);
+    install(c);
+    env.read_stat(19, resets_before);
+
+    // first recovery: a RST 1,000 bytes into the window
+    while (c.b_nxt_max < 60000) env.wait_cycles(16);
+    wait_posted(c);
+    dups = c.d_dups_strict;
+    drop_segment(c, c.b_nxt_max, hole, hole_len, 20000);
+    wait_dupacks(c, dups, 20000);
+    first = c.b_frames.size();
+    env.peer.send_seg(c, peer_segment(c, c.p_nxt + 1000, 0, TCP_RST));
+    start = cycle;
+    while (!challenged) begin
+      env.wait_cycles(4);
+      pure_acks(c, first, acks);
+      foreach (acks[k]) if (seq_to_off(c.p_nxt, c.peer_isn, acks[k].seg.ack) == c.p_nxt) challenged = 1;
+      if (cycle - start > 3000) tb_fail($sformatf("%s: no challenge ACK for a RST in the window during recovery", c.name));
+    end
+    if (!c.live) tb_fail($sformatf("%s: closed by a RST not at RCV.NXT", c.name));
+    while (c.p_rcv.front < hole + hole_len + 20000) begin
+      env.wait_cycles(16);
+      if (cycle - start > 100000) tb_fail($sformatf("%s: stalled after the challenged RST", c.name));
+    end
+
+    // second recovery: a RST at RCV.NXT resets the connection
+    dups = c.d_dups_strict;
+    drop_segment(c, c.b_nxt_max, hole, hole_len, 20000);
+    wait_dupacks(c, dups, 20000);
+    c.aborting = 1;
+    c.expect_close_status = ST_RESET;
+    c.exempt = 1;
+    env.peer.allow_rst = 1;
+    env.peer.send_seg(c, peer_segment(c, c.p_nxt, 0, TCP_RST));
+    start = cycle;
+    while (!c.closed) begin
+      env.wait_cycles(16);
+      if (cycle - start > 20000) tb_fail($sformatf("%s: no closing STATE with RESET 20,000 cycles after a RST at RCV.NXT", c.name));
+    end
+    env.check_stat(19, resets_before + 1, "connections reset by the peer");
+    env.final_checks(0);
+  endtask
+endclass
+
+// The segment that carries the sequence number past 2^32 is lost, with timestamps on and SACK off
+class test_wrap_recovery extends bmj_loss_test_base;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn c;
+    bmj_conn list[$];
+    longint hole, drop_at, wrap_off;
+    int hole_len;
+    longint offs[$], at[$];
+    int lens[$];
+    env.host.n_qp_used = 1;
+    env.max_cycles = 1000000;
+    env.peer.keep_frames = 1;
+    env.peer.cc.enabled = 1;
+    env.link_in.delay = 300;
+    env.peer.queue_depth = 64;
+    env.link_out.delay = 300;
+    env.bring_up();
+    c = env.new_conn(0, 0, 1, 0);
+    c.blk_isn = 32'hFFFF_FFFF - 32'd40000;
+    c.peer_isn = 32'hFFFF_FFFF - 32'd30000;
+    c.send_min = 4096;
+    c.send_max = 4096;
+    traffic(c, 200000, 60000);
+    list.push_back(c);
+    install(c);
+    wrap_off = 64'h1_0000_0000 - longint'(c.blk_isn);
+    drop_segment(c, wrap_off - c.seg_limit() + 1, hole, hole_len, 200000);
+    drop_at = cycle;
+    if (hole > wrap_off || hole + hole_len <= wrap_off)
+      tb_note($sformatf("%s: the lost segment %0d..%0d does not straddle the wrap at %0d", c.name, hole, hole + hole_len, wrap_off));
+    env.wait_done(list, "data");
+    retransmissions(c, offs, lens, at);
+    if (offs.size() == 0) tb_fail($sformatf("%s: the segment at %0d was never retransmitted", c.name, hole));
+    foreach (offs[i]) begin
+      tb_note($sformatf("%s: retransmission of %0d bytes at %0d, %0d cycles after the loss", c.name, lens[i], offs[i],
+                        at[i] - drop_at));
+      if (offs[i] < hole || offs[i] + lens[i] > hole + hole_len)
+        tb_fail($sformatf("%s: retransmitted %0d..%0d, only %0d..%0d was lost", c.name, offs[i], offs[i] + lens[i], hole,
+                          hole + hole_len));
+    end
+    if (at[0] - drop_at > 30000)
+      tb_fail($sformatf("%s: the lost segment was retransmitted %0d cycles after the loss, not by fast retransmit", c.name,
+                        at[0] - drop_at));
+    env.final_checks(0);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// Keepalive probes on an idle connection: answered ones keep it, and after the last unanswered one it closes
+class test_keepalive extends bmj_test;
+  longint idle = 200 * 480;
+  longint interval = 100 * 480;
+  longint late = 5 * 480;
+  int retries = 3;
+
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Waits for the next keepalive probe of c from frame index from on and checks that it left at due
+  task next_probe(bmj_conn c, ref int from, input longint due, input string what);
+    longint start = cycle;
+    forever begin
+      for (int k = from; k < c.b_frames.size(); k++)
+        if (c.b_frames[k].probe) begin
+          longint at = c.b_frames[k].first_cycle;
+          from = k + 1;
+          tb_note($sformatf("%s: %s %0d cycles from its due time", c.name, what, at - due));
+          if (at < due - 480 || at > due + late)
+            tb_fail($sformatf("%s: %s at cycle %0d, due at %0d (no earlier than 1 us before, at most 5 us after)", c.name,
+                              what, at, due));
+          return;
+        end
+      env.wait_cycles(16);
+      if (cycle > due + late + 480) tb_fail($sformatf("%s: no %s by cycle %0d, due at %0d", c.name, what, cycle, due));
+    end
+  endtask
+
+  virtual task body();
+    bmj_conn c;
+    bmj_conn list[$];
+    bmj_cc_state st;
+    longint due, start;
+    int from;
+    longint unsigned timeouts_before;
+    env.host.n_qp_used = 1;
+    env.max_cycles = 900000;
+    env.peer.keep_frames = 1;
+    env.peer.cc.enabled = 1;
+    env.bring_up();
+    env.lite.write(REG_KEEPALIVE, 200);
+    env.lite.write(REG_KEEPALIVE_INTVL, 100);
+    env.lite.write(REG_RETRY, 32'h3000 | (retries << 8) | 32'h6F);
+    env.read_stat(20, timeouts_before);
+    c = env.new_conn(0, 0, 1, 1);
+    c.keepalive = 1;
+    traffic(c, 20000, 20000);
+    list.push_back(c);
+    install(c);
+    env.wait_done(list, "data");
+    st = env.peer.cc.state_of(c);
+
+    // answered probes, each KEEPALIVE after the last segment from the peer
+    from = c.b_frames.size();
+    for (int i = 0; i < 2; i++) begin
+      longint answered = st.last_rx;
+      next_probe(c, from, answered + idle, $sformatf("answered keepalive probe %0d", i));
+      start = cycle;
+      while (st.last_rx == answered) begin
+        env.wait_cycles(16);
+        if (cycle - start > 20000) tb_fail($sformatf("%s: the peer's answer to a keepalive probe never arrived", c.name));
+      end
+    end
+    if (!c.live) tb_fail($sformatf("%s: closed although its keepalive probes were answered", c.name));
+
+    // unanswered probes every KEEPALIVE_INTVL, then a RST and TIMEOUT one interval after the last
+    env.link_out.drop_ppm = 1000000;
+    env.peer.allow_rst = 1;
+    c.aborting = 1;
+    c.exempt = 1;
+    c.expect_close_status = ST_TIMEOUT;
+    due = st.last_rx + idle;
+    for (int i = 0; i < retries; i++) begin
+      next_probe(c, from, due, $sformatf("unanswered keepalive probe %0d", i));
+      due = c.b_frames[from-1].first_cycle + interval;
+    end
+    start = cycle;
+    forever begin
+      for (int k = from; k < c.b_frames.size(); k++) begin
+        if (c.b_frames[k].probe) tb_fail($sformatf("%s: keepalive probe beyond RETRY[11:8] = %0d", c.name, retries));
+      end
+      if (c.closed) break;
+      env.wait_cycles(16);
+      if (cycle > due + 40000) tb_fail($sformatf("%s: not closed 40,000 cycles after the last keepalive interval ran out", c.name));
+    end
+    if (cycle < due - 480) tb_fail($sformatf("%s: closed at cycle %0d, before the last interval ran out at %0d", c.name, cycle, due));
+    env.check_stat(20, timeouts_before + 1, "connections closed because retries ran out");
+    env.final_checks(0);
+  endtask
+endclass
+
+function automatic bmj_test bmj_loss_test(bmj_env env, string name);
+  case (name)
+    "cc_lossy_newreno_sack": begin
+      test_cc_lossy t = new(env, name, CC_NEWRENO, 1);
+      return t;
+    end
+    "cc_lossy_newreno_nosack": begin
+      test_cc_lossy t = new(env, name, CC_NEWRENO, 0);
+      return t;
+    end
+    "cc_lossy_cubic_sack": begin
+      test_cc_lossy t = new(env, name, CC_CUBIC, 1);
+      return t;
+    end
+    "cc_lossy_cubic_nosack": begin
+      test_cc_lossy t = new(env, name, CC_CUBIC, 0);
+      return t;
+    end
+    "cc_lossy_dctcp_sack": begin
+      test_cc_lossy t = new(env, name, CC_DCTCP, 1);
+      return t;
+    end
+    "cc_lossy_dctcp_nosack": begin
+      test_cc_lossy t = new(env, name, CC_DCTCP, 0);
+      return t;
+    end
+    "pace_64": begin
+      test_pace t = new(env, name, 64);
+      return t;
+    end
+    "pace_1024": begin
+      test_pace t = new(env, name, 1024);
+      return t;
+    end
+    "pace_starve": begin
+      test_pace_starve t = new(env, name);
+      return t;
+    end
+    "pace_idle": begin
+      test_pace_idle t = new(env, name);
+      return t;
+    end
+    "rto_backoff": begin
+      test_rto_backoff t = new(env, name);
+      return t;
+    end
+    "persist_backoff": begin
+      test_persist_backoff t = new(env, name);
+      return t;
+    end
+    "sack_hole_update": begin
+      test_sack_hole_update t = new(env, name);
+      return t;
+    end
+    "rst_in_recovery": begin
+      test_rst_in_recovery t = new(env, name);
+      return t;
+    end
+    "wrap_recovery": begin
+      test_wrap_recovery t = new(env, name);
+      return t;
+    end
+    "keepalive": begin
+      test_keepalive t = new(env, name);
+      return t;
+    end
+    default: return null;
+  endcase
+endfunction
