@@ -42,18 +42,23 @@ Top-level tests
      - four connections of one congestion algorithm, with SACK on or off,
        over a link that drops, duplicates, reorders, corrupts and delays by
        5 µs each way, one of them wrapping both sequence spaces. Streams must
-       be exact both ways, and every new data byte must lie below the peer's
-       window edge and below ``SND.UNA`` + cwnd of the testbench's congestion
-       model. The model keeps the largest cwnd the rules allow: slow start
-       with L = 2, NewReno growth in congestion avoidance, fast recovery at
-       the third duplicate ACK with ssthresh at beta (1/2, or 179/256 for
-       CUBIC) times the largest flight the block can have had, inflation and
-       partial-ACK deflation never below ssthresh. Where the block's timing
-       decides, the model takes the larger window: the flight at a loss, the
-       3,000 cycles an ACK may take to reach a send decision, and RTOs, which
-       it does not apply. CUBIC growth is bounded by slow start, not by the
-       cubic curve, and 2 MSS plus 1/64 of the bound is allowed for fixed
-       point. The model must see at least one fast recovery
+       be exact both ways, every new data byte must lie below the peer's
+       window edge, and outside a SACK recovery below ``SND.UNA`` + cwnd of
+       the testbench's congestion model. The model keeps the largest cwnd
+       the rules allow: slow start with L = 2, NewReno growth in congestion
+       avoidance (for CUBIC 17/32 of the bytes acknowledged, which bounds
+       its growth toward a target of 1.5 cwnd), limited transmit, fast
+       recovery at the third duplicate ACK with ssthresh at beta (1/2, or
+       179/256 for CUBIC) times the largest flight the block can have had,
+       and inflation and partial-ACK deflation never below ssthresh. Where
+       the block's timing decides, the model takes the larger window: the
+       flight at a loss, the 3,000 cycles an ACK may take to reach a send
+       decision, and after an RTO (a retransmission from ``SND.UNA``
+       outside recovery) slow start with no fast recovery until the
+       recovery point. 2 MSS plus 1/64 of the bound is allowed for fixed
+       point. A SACK recovery sends by pipe, which the model does not keep,
+       so its new data is checked against the window edge only. The model
+       must see at least one fast recovery
    * - ``sack_hole_update``
      - one segment lost with SACK on, and while its hole waits the peer
        starts sending data and opens its window from 64 KB to 256 KB. Only
@@ -70,25 +75,47 @@ Top-level tests
        at ``RCV.NXT`` closes it with ``RESET`` after its sends complete with
        ``ABORTED``, and counter 19 counts it
    * - ``rto_backoff``
-     - everything the block sends is lost from some point on, with
-       ``RTO_MAX`` at 2,500 µs. The first timeout comes 1 to 5 ``TSval``
-       units after the last new data, each later one after twice the gap
-       before it or ``RTO_MAX``, within half a unit, and each is one segment
-       of at most one MSS at ``SND.UNA`` with nothing else sent. Once the
-       link heals, data leaves in order from ``SND.UNA``
+     - everything the block sends is lost from some point on. The first
+       timeout comes 1 to 5 ``TSval`` units after the last new data and the
+       second after twice that, within 20 µs. ``RTO_MAX`` is lowered to
+       300 µs after the first, so the third comes 300 µs after the second.
+       Each is one segment of at most one SMSS at ``SND.UNA`` with nothing
+       else sent. Once the link heals, data leaves in order from
+       ``SND.UNA`` up to what had been sent
    * - ``persist_backoff``
-     - a zero window with queued data and ``RTO_MAX`` at 2,500 µs: window
-       probes back off by doubling up to ``RTO_MAX``, within half a unit,
-       then the window opens and the data completes
+     - a zero window with queued data: the first probe comes 1 to 5 units
+       after the window closed and the second after twice that, within half
+       a unit. ``RTO_MAX`` is lowered to 300 µs after the first, so the
+       third and fourth come 300 µs apart. Then the window opens and the data
+       completes
+   * - ``keepalive``
+     - ``KEEPALIVE`` at 200 µs, ``KEEPALIVE_INTVL`` at 100 µs and three
+       keepalive probes: two answered probes, each ``KEEPALIVE`` after the
+       last segment from the peer, then with the peer silent three probes
+       ``KEEPALIVE_INTVL`` apart, no fourth, and the close with ``TIMEOUT``
+       no sooner than one interval after the last, counted in counter 20.
+       Each probe must leave at most 1 µs before and 5 µs after its time
+   * - ``ecn_dctcp``
+     - one DCTCP connection with ECN. As receiver it gets 30 segments, 40%
+       of them CE, and each pure ACK must carry its own segment's CE as ECE.
+       As sender it gets 40 ACKs of one SMSS from a quiet link, some with
+       ECE. After each, the flight it leaves open must match a model of
+       slow start, congestion avoidance, one cut to cwnd × (1 - alpha / 2)
+       per observation window and alpha × 15/16 + F/16 at each window's
+       end, within 2 MSS plus 1/64 (one SMSS more below). CWR must be on
+       the first new data after a cut and nowhere else, ECT(0) on every new
+       data segment and Not-ECT on every other frame
    * - ``pace_64``
      - 64 paced connections with random rates summing to 50 Gb/s, raw frames
        every 1,500 to 3,000 cycles, and a transmit MAC that takes frames at
        line rate. The ideal departure of each segment is the earliest start
        of the connection's segments less the paced wire time before it.
        Each segment must start within 16 ns (plus one cycle) of it, or later
-       only by the booked wire time of other frames that started since 160
-       ns before it. Each connection's rate from its first to its last
-       segment must be within 0.1% of its pacing interval
+       only by the booked wire time of other frames that started since: a
+       paced frame from 160 ns before the ideal departure, another frame
+       from ``PACE_LEAD`` earlier, because it can leave ahead of its
+       booking. Each connection's rate from its first to its last segment
+       must be within 0.1% of its pacing interval
    * - ``pace_starve``
      - eight paced connections at 15 Gb/s each (120 Gb/s), two unpaced
        connections with data both ways and raw frames: each raw frame must
@@ -430,8 +457,11 @@ congestion write at W as ``bmj_top`` does and hands each result back as an
 Planned tests
 -------------
 
-Cases B4, R1 and R5 are top-level pacing tests not yet written, and P4
-waits for SYN handling, ECN and the receiving side of DCTCP.
+Case B4 runs at 64 connections in ``pace_64``, and R1 and R5 are
+``pace_starve`` and ``pace_idle``. The 1,024-connection run of B4 is the test
+``pace_1024``, which is not listed in ``dv/top/tests.txt`` because each of its
+connections needs 2.4 ms for eight segments, about 1.6 million cycles. P4
+waits for SYN handling with ECN setup.
 
 .. list-table::
    :header-rows: 1

@@ -303,12 +303,13 @@ class bmj_peer;
       return;
     end
     if (s.ttl != c.ttl) tb_fail($sformatf("%s: TTL %0d, expected %0d", c.name, s.ttl, c.ttl));
-    if (s.tos != c.tos) tb_fail($sformatf("%s: traffic class 0x%02x, expected 0x%02x", c.name, s.tos, c.tos));
+    if (s.tos != c.tos && !(c.ecn && s.tos[7:2] == c.tos[7:2]))
+      tb_fail($sformatf("%s: traffic class 0x%02x, expected 0x%02x", c.name, s.tos, c.tos));
     if (c.ipv6 && s.flow != c.flow) tb_fail($sformatf("%s: flow label 0x%0h, expected 0x%0h", c.name, s.flow, c.flow));
     if (!c.live && !c.aborting && !c.closing) tb_fail($sformatf("%s: segment on a connection not installed: %s", c.name, s.describe()));
     if (s.flags & (TCP_SYN | 8'h20)) tb_fail($sformatf("%s: SYN or URG set: %s", c.name, s.describe()));
     if (!(s.flags & TCP_ACK)) tb_fail($sformatf("%s: ACK flag clear: %s", c.name, s.describe()));
-    if (s.flags & 8'hC0) tb_fail($sformatf("%s: ECN flags with ECN off", c.name));
+    if ((s.flags & 8'hC0) && !c.ecn) tb_fail($sformatf("%s: ECN flags with ECN off", c.name));
     if (s.has_syn_option) tb_fail($sformatf("%s: MSS, window scale or SACK-permitted option after the handshake", c.name));
     if (c.ts && !s.has_ts) tb_fail($sformatf("%s: timestamps negotiated but the segment has none: %s", c.name, s.describe()));
     if (!c.ts && s.has_ts) tb_fail($sformatf("%s: timestamp option on a connection without timestamps", c.name));

@@ -3,6 +3,8 @@
 localparam int CC_NEWRENO = 0;
 localparam int CC_CUBIC = 1;
 localparam int CC_DCTCP = 2;
+localparam byte unsigned TCP_ECE = 8'h40;
+localparam byte unsigned TCP_CWR = 8'h80;
 
 // The model runs RFC 5681 and RFC 6582 on the ACKs that reached the block and keeps the largest cwnd the
 // specification allows. Where the block's own timing decides (its SND.NXT at a loss, the moment it reads an
@@ -30,6 +32,9 @@ class bmj_cc_state;
   bit ts_seen;
   longint sent_max;
   longint last_rx = -1;
+  int ect_new;
+  int cwr_sent;
+  longint cwr_last = -1;
   longint edge_cycle[$];
   longint edge_top[$];
 
@@ -173,6 +178,25 @@ class bmj_cc_check;
     note_edge(st);
   endfunction
 
+  // ECN bits of a frame the block sent on an ECN connection: ECT(0) on new data only, CWR only with new data
+  function void check_ecn(bmj_cc_state st, bmj_frame f, longint off, int len);
+    bmj_seg s = f.seg;
+    bit fresh = len > 0 && off == st.sent_max;
+    bit old = len == 0 || off + len <= st.sent_max;
+    if (fresh && s.tos[1:0] != 2'b10)
+      tb_fail($sformatf("%s: new data at %0d with ECN field %0b, expected ECT(0)", st.conn.name, off, s.tos[1:0]));
+    if (old && s.tos[1:0] != 2'b00)
+      tb_fail($sformatf("%s: %0d-byte segment at %0d, not new data, with ECN field %0b, expected Not-ECT", st.conn.name, len,
+                        off, s.tos[1:0]));
+    if ((s.flags & TCP_CWR) && !fresh)
+      tb_fail($sformatf("%s: CWR on a %0d-byte segment at %0d that is not new data", st.conn.name, len, off));
+    if (fresh) st.ect_new++;
+    if (s.flags & TCP_CWR) begin
+      st.cwr_sent++;
+      st.cwr_last = off;
+    end
+  endfunction
+
   // A segment the block sent, before the link; new data must lie below SND.UNA + cwnd
   function void observe(bmj_frame f);
     bmj_seg s = f.seg;
@@ -180,9 +204,15 @@ class bmj_cc_check;
     bmj_cc_state st;
     longint off, top, limit, slack;
     int len;
-    if (!enabled || c == null || s == null || (s.flags & TCP_RST)) return;
+    if (c == null || s == null || (s.flags & TCP_RST) || !(enabled || c.ecn)) return;
     st = state_of(c);
     len = s.payload_len();
+    if (c.ecn) check_ecn(st, f, seq_to_off(st.sent_max, c.blk_isn, s.seq), len);
+    if (!enabled) begin
+      if (len > 0 && seq_to_off(st.sent_max, c.blk_isn, s.seq) + len > st.sent_max)
+        st.sent_max = seq_to_off(st.sent_max, c.blk_isn, s.seq) + len;
+      return;
+    end
     if (len == 0) return;
     off = seq_to_off(st.sent_max, c.blk_isn, s.seq);
     top = off + len;

@@ -24,7 +24,7 @@ class test_cc_lossy extends bmj_test;
     env.host.n_qp_used = 2;
     env.rto_min_us = 20;
     env.rto_max_us = 100;
-    env.max_cycles = 1000000;
+    env.max_cycles = 700000;
     env.peer.cc.enabled = 1;
     env.bring_up();
     // A one-way delay of 2,400 cycles (5 us) keeps a reduction in force for longer than the model's lag
@@ -51,7 +51,7 @@ class test_cc_lossy extends bmj_test;
         c.blk_isn = 32'hFFFF_FFFF - 32'd60000;
         c.peer_isn = 32'hFFFF_FFFF - 32'd50000;
       end
-      traffic(c, 80000, 40000);
+      traffic(c, 200000, 60000);
       list.push_back(c);
     end
     install_all(list);
@@ -78,6 +78,7 @@ class test_pace extends bmj_test;
   bit with_raw = 1;
   int raw_gap = 3000;
   real pace_lead = 1200.0;
+  real worst_rate;
   bmj_cmd raws[$];
   bit raw_run;
 
@@ -153,9 +154,22 @@ class test_pace extends bmj_test;
           tb_fail($sformatf("%s: paced segment %0d left %.1f ns after its ideal departure, at most %.1f explained by frames booked before it (frames since, relative to the ideal departure:%s)",
                             c.name, k, late, allowed, near));
       end
-      span = starts[starts.size()-1] - starts[0];
-      ideal_span = offs[offs.size()-1] * real'(c.pace_ps) / 1000.0 / step;
+      // The rate runs between the first and the last segment that left on time, because a segment that
+      // waited for another frame's booking does not delay the ones after it
+      begin
+        int first_ok = -1, last_ok = -1;
+        foreach (starts[k])
+          if (starts[k] - offs[k] - dmin <= 16.0 + NS_PER_CYCLE) begin
+            if (first_ok < 0) first_ok = k;
+            last_ok = k;
+          end
+        if (first_ok < 0 || last_ok - first_ok < starts.size() / 2)
+          tb_fail($sformatf("%s: only segments %0d to %0d of %0d left on time", c.name, first_ok, last_ok, starts.size()));
+        span = starts[last_ok] - starts[first_ok];
+        ideal_span = (offs[last_ok] - offs[first_ok]) * real'(c.pace_ps) / 1000.0 / step;
+      end
       err = (span - ideal_span) / ideal_span;
+      if (err > worst_rate || -err > worst_rate) worst_rate = err > 0 ? err : -err;
       if (err > 0.001 || err < -0.001)
         tb_fail($sformatf("%s: paced rate off by %.4f%% over %0d segments (%.1f ns against %.1f ns)", c.name, 100.0 * err,
                           starts.size(), span, ideal_span));
@@ -215,8 +229,8 @@ class test_pace extends bmj_test;
     end
     others.sort() with (item.first_cycle);
     worst = check_paced(list, others);
-    tb_note($sformatf("%0d paced connections, %0d raw frames, worst lateness beyond the allowance %.1f ns", n_conn,
-                      raws.size(), worst));
+    tb_note($sformatf("%0d paced connections, %0d raw frames, worst lateness beyond the allowance %.1f ns, worst rate error %.4f%%",
+                      n_conn, raws.size(), worst, 100.0 * worst_rate));
     env.final_checks(1);
   endtask
 endclass
@@ -352,7 +366,8 @@ class test_pace_idle extends bmj_test;
   endtask
 endclass
 
-// RTO with exponential backoff up to RTO_MAX, one segment from SND.UNA each time, then go-back from SND.UNA
+// RTO with exponential backoff, then RTO_MAX lowered below the next interval, one segment from SND.UNA each
+// time, then data in order from SND.UNA once the link heals
 class test_rto_backoff extends bmj_test;
   function new(bmj_env env, string name);
     super.new(env, name);
@@ -362,15 +377,14 @@ class test_rto_backoff extends bmj_test;
     bmj_conn c;
     bmj_conn list[$];
     longint unit = 1024 * 480;
-    longint rto_max = 2500 * 480;
-    longint slack = unit / 2;
+    longint cap = 300 * 480;
+    longint slack = 20 * 480;
     longint rtx_cycles[$];
-    longint una, cut, last, last_new, first_gap, sent_max;
+    longint una, cut, last, last_new, first_gap, sent_max, g1, g2;
     int seen;
     env.host.n_qp_used = 1;
     env.rto_min_us = 20;
-    env.rto_max_us = 2500;
-    env.max_cycles = 7000000;
+    env.max_cycles = 2500000;
     env.peer.keep_frames = 1;
     env.bring_up();
     c = env.new_conn(0, 0, 1, 0);
@@ -386,8 +400,9 @@ class test_rto_backoff extends bmj_test;
     seen = 0;
     sent_max = 0;
     last = cycle;
-    while (rtx_cycles.size() < 4) begin
-      env.wait_cycles(64);
+    while (rtx_cycles.size() < 3) begin
+      int count_before = rtx_cycles.size();
+      env.wait_cycles(16);
       for (int k = seen; k < c.b_frames.size(); k++) begin
         bmj_frame f = c.b_frames[k];
         int len = f.seg.payload_len();
@@ -399,7 +414,7 @@ class test_rto_backoff extends bmj_test;
           if (rtx_cycles.size() == 0) first_gap = f.first_cycle - last_new;
           rtx_cycles.push_back(f.first_cycle);
         end else if (f.first_cycle >= last && rtx_cycles.size() > 0) begin
-          tb_fail($sformatf("%s: segment at offset %0d after an RTO with no ACK since; cwnd must be one MSS", c.name, off));
+          tb_fail($sformatf("%s: segment at offset %0d after an RTO with no ACK since; cwnd must be one SMSS", c.name, off));
         end
         if (off + len > sent_max) begin
           sent_max = off + len;
@@ -407,39 +422,39 @@ class test_rto_backoff extends bmj_test;
         end
       end
       seen = c.b_frames.size();
+      // The first timeout has armed the second with twice its RTO, so the new limit shows at the third
+      if (count_before == 0 && rtx_cycles.size() > 0) env.lite.write(REG_RTO_MAX, 300);
       if (rtx_cycles.size() > 0) last = rtx_cycles[rtx_cycles.size()-1];
-      if (cycle - last > 2 * rto_max + unit)
-        tb_fail($sformatf("%s: %0d retransmission timeouts, none in the last %0d cycles (RTO_MAX %0d cycles)", c.name,
-                          rtx_cycles.size(), cycle - last, rto_max));
+      if (cycle - last > 10 * unit + slack)
+        tb_fail($sformatf("%s: %0d retransmission timeouts, none in the last %0d cycles", c.name, rtx_cycles.size(),
+                          cycle - last));
     end
-    tb_note($sformatf("%s: first timeout %0d cycles after the last new data", c.name, first_gap));
+    g1 = rtx_cycles[1] - rtx_cycles[0];
+    g2 = rtx_cycles[2] - rtx_cycles[1];
+    tb_note($sformatf("%s: timeouts %0d, %0d and %0d cycles apart", c.name, first_gap, g1, g2));
     if (first_gap < unit - 480 || first_gap > 5 * unit + 2000)
       tb_fail($sformatf("%s: first timeout %0d cycles after the last new data, expected %0d to %0d", c.name, first_gap,
                         unit - 480, 5 * unit + 2000));
-    for (int k = 0; k + 1 < rtx_cycles.size(); k++) begin
-      longint g = k == 0 ? first_gap : rtx_cycles[k] - rtx_cycles[k-1];
-      longint h = rtx_cycles[k+1] - rtx_cycles[k];
-      longint want = 2 * g < rto_max ? 2 * g : rto_max;
-      tb_note($sformatf("%s: timeouts %0d and %0d cycles apart", c.name, g, h));
-      if (h < want - slack || h > want + slack)
-        tb_fail($sformatf("%s: RTO gap %0d cycles after a gap of %0d, expected %0d within %0d", c.name, h, g, want, slack));
-    end
-    if (rtx_cycles[rtx_cycles.size()-1] - rtx_cycles[rtx_cycles.size()-2] < rto_max - slack)
-      tb_fail($sformatf("%s: backoff never reached RTO_MAX", c.name));
+    if (g1 < 2 * first_gap - slack || g1 > 2 * first_gap + slack)
+      tb_fail($sformatf("%s: second timeout %0d cycles after the first, expected twice %0d within %0d", c.name, g1,
+                        first_gap, slack));
+    if (g2 < cap - 480 || g2 > cap + slack)
+      tb_fail($sformatf("%s: third timeout %0d cycles after the second, expected RTO_MAX (%0d)", c.name, g2, cap));
 
-    // the link heals and the block goes back to SND.UNA, sending in order from there
+    // the link heals and the block sends again in order from SND.UNA up to what it had sent
     env.link_out.drop_ppm = 0;
     cut = c.b_frames.size();
-    env.wait_done(list, "data after the timeouts");
     una = c.d_ack_max;
+    env.wait_done(list, "data after the timeouts");
     begin
-      longint expect_off = -1;
-      for (int k = cut; k < c.b_frames.size(); k++) begin
+      longint expect_off = una;
+      for (int k = cut; k < c.b_frames.size() && expect_off < sent_max; k++) begin
         bmj_frame f = c.b_frames[k];
         longint off = seq_to_off(una, c.blk_isn, f.seg.seq);
         if (f.seg.payload_len() == 0) continue;
-        if (expect_off >= 0 && off != expect_off && off < expect_off)
-          tb_fail($sformatf("%s: after the timeouts segment at %0d, expected the frontier at %0d", c.name, off, expect_off));
+        if (off != expect_off && off != una)
+          tb_fail($sformatf("%s: after the timeouts a segment at %0d, expected the frontier at %0d (SND.UNA %0d, sent up to %0d)",
+                            c.name, off, expect_off, una, sent_max));
         expect_off = off + f.seg.payload_len();
       end
     end
@@ -447,7 +462,7 @@ class test_rto_backoff extends bmj_test;
   endtask
 endclass
 
-// Zero window: probes back off exponentially up to RTO_MAX, then the window reopens
+// Zero window: the persist interval doubles after a probe, and RTO_MAX lowered below the next one limits it
 class test_persist_backoff extends bmj_test;
   function new(bmj_env env, string name);
     super.new(env, name);
@@ -457,15 +472,14 @@ class test_persist_backoff extends bmj_test;
     bmj_conn c;
     bmj_conn list[$];
     longint unit = 1024 * 480;
-    longint rto_max = 2500 * 480;
+    longint cap = 300 * 480;
     longint slack = unit / 2;
     longint probes[$];
-    longint start;
+    longint start, zero_at, g0, g1, g2;
     int seen;
     env.host.n_qp_used = 1;
     env.rto_min_us = 20;
-    env.rto_max_us = 2500;
-    env.max_cycles = 9000000;
+    env.max_cycles = 2500000;
     env.peer.keep_frames = 1;
     env.bring_up();
     c = env.new_conn(0, 0, 1, 1);
@@ -481,22 +495,31 @@ class test_persist_backoff extends bmj_test;
     install(c);
     start = cycle;
     seen = 0;
+    zero_at = -1;
     while (probes.size() < 4) begin
-      env.wait_cycles(256);
+      int count_before = probes.size();
+      env.wait_cycles(16);
+      if (zero_at < 0 && c.d_zero_since >= 0) zero_at = c.d_zero_since;
       for (int k = seen; k < c.b_frames.size(); k++) if (c.b_frames[k].probe) probes.push_back(c.b_frames[k].first_cycle);
       seen = c.b_frames.size();
-      if (cycle - start > 8000000) tb_fail($sformatf("%s: %0d window probes in 8,000,000 cycles", c.name, probes.size()));
+      // The first probe has armed the second interval already, so the new limit shows from the third
+      if (count_before == 0 && probes.size() > 0) env.lite.write(REG_RTO_MAX, 300);
+      if (cycle - start > 2000000) tb_fail($sformatf("%s: %0d window probes in 2,000,000 cycles", c.name, probes.size()));
     end
-    for (int k = 1; k + 1 < probes.size(); k++) begin
-      longint g = probes[k] - probes[k-1];
-      longint h = probes[k+1] - probes[k];
-      longint want = 2 * g < rto_max ? 2 * g : rto_max;
-      tb_note($sformatf("%s: window probes %0d and %0d cycles apart", c.name, g, h));
-      if (h < want - slack || h > want + slack)
-        tb_fail($sformatf("%s: probe gap %0d cycles after a gap of %0d, expected %0d within %0d", c.name, h, g, want, slack));
-    end
-    if (probes[probes.size()-1] - probes[probes.size()-2] < rto_max - slack)
-      tb_fail($sformatf("%s: probe backoff never reached RTO_MAX", c.name));
+    g0 = probes[0] - zero_at;
+    g1 = probes[1] - probes[0];
+    g2 = probes[2] - probes[1];
+    tb_note($sformatf("%s: window probes %0d, %0d, %0d and %0d cycles apart", c.name, g0, g1, g2, probes[3] - probes[2]));
+    if (g0 < unit - 480 || g0 > 5 * unit + 2000)
+      tb_fail($sformatf("%s: first window probe %0d cycles after the window closed, expected %0d to %0d", c.name, g0,
+                        unit - 480, 5 * unit + 2000));
+    if (g1 < 2 * g0 - slack || g1 > 2 * g0 + slack)
+      tb_fail($sformatf("%s: second window probe %0d cycles after the first, expected twice %0d within %0d", c.name, g1, g0,
+                        slack));
+    for (int k = 2; k < 4; k++)
+      if (probes[k] - probes[k-1] < cap - 480 || probes[k] - probes[k-1] > cap + 20 * 480)
+        tb_fail($sformatf("%s: window probe %0d came %0d cycles after the one before, expected RTO_MAX (%0d)", c.name, k,
+                          probes[k] - probes[k-1], cap));
     if (c.b_nxt_max > c.p_adv_right) tb_fail("data sent past the closed window");
     c.p_zero_window = 0;
     c.p_ack_pending = 1;
@@ -575,7 +598,7 @@ class test_sack_hole_update extends bmj_loss_test_base;
     longint offs[$], at[$];
     int lens[$];
     env.host.n_qp_used = 1;
-    env.max_cycles = 1500000;
+    env.max_cycles = 600000;
     env.peer.keep_frames = 1;
     env.peer.cc.enabled = 1;
     env.link_in.delay = 300;
@@ -586,8 +609,9 @@ class test_sack_hole_update extends bmj_loss_test_base;
     c.p_rcv_wnd = 65536;
     c.peer_wnd_init = ((c.p_rcv_wnd >> c.snd_wscale) > 65535 ? 65535 : (c.p_rcv_wnd >> c.snd_wscale)) << c.snd_wscale;
     c.restart();
-    c.p_hold = 1;
+    // The peer acknowledges but has no data of its own until the loss
     traffic(c, 400000, 150000);
+    c.p_target = 0;
     list.push_back(c);
     install(c);
     while (c.b_nxt_max < 60000) env.wait_cycles(16);
@@ -595,7 +619,7 @@ class test_sack_hole_update extends bmj_loss_test_base;
     drop_at = cycle;
     // new data from the peer and a window update reach the block while it recovers
     c.p_rcv_wnd = 262144;
-    c.p_hold = 0;
+    c.p_target = 150000;
     env.wait_done(list, "data");
     retransmissions(c, offs, lens, at);
     if (offs.size() == 0) tb_fail($sformatf("%s: the hole at %0d was never retransmitted", c.name, hole));
@@ -832,6 +856,180 @@ class test_keepalive extends bmj_test;
   endtask
 endclass
 
+// DCTCP with ECN: the block echoes the CE of each segment on its ACK, and as a sender cuts cwnd by alpha / 2
+// once per observation window, with alpha from the marked fraction of each window
+class test_ecn_dctcp extends bmj_test;
+  longint smss = 1460;
+  longint una;
+  longint cwnd;
+  longint ssthresh = longint'(1) << 40;
+  longint acked_ca;
+  longint alpha = 65535;
+  longint window_end;
+  longint window_bytes;
+  longint window_marked;
+  bit cut_in_window;
+  int cuts;
+
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // No frame either way for n cycles, long enough to cover a payload read
+  task quiet_wait(int n);
+    int still = 0;
+    longint last = env.tx_frames + env.rx_frames;
+    while (still < n) begin
+      env.wait_cycles(16);
+      if (env.tx_frames + env.rx_frames == last && env.link_in.pending() == 0 && env.link_out.pending() == 0) still += 16;
+      else still = 0;
+      last = env.tx_frames + env.rx_frames;
+    end
+  endtask
+
+  // One ACK of one SMSS from the peer, with or without ECE, then the model's step and the block's flight
+  task ack_step(bmj_conn c, bit ece, int step);
+    bmj_seg s = peer_segment(c, c.p_nxt, 0);
+    longint nxt_before = c.b_nxt_max;
+    longint right = 2000000;
+    longint flight, tol;
+    int first = c.b_frames.size();
+    bit cut = 0;
+    una += smss;
+    s.ack = off_to_seq(c.blk_isn, una);
+    s.wnd = 16'((right - una) >> c.snd_wscale);
+    if (ece) s.flags |= TCP_ECE;
+    env.peer.send_seg(c, s);
+    quiet_wait(1500);
+
+    // the model, in the order the specification gives
+    window_bytes += smss;
+    if (ece) window_marked += smss;
+    if (ece && !cut_in_window) begin
+      ssthresh = cwnd - cwnd * alpha / 131072;
+      if (ssthresh < 2 * smss) ssthresh = 2 * smss;
+      cwnd = ssthresh;
+      acked_ca = 0;
+      cut = 1;
+      cuts++;
+    end else if (cwnd < ssthresh) begin
+      cwnd += smss;
+    end else begin
+      acked_ca += smss;
+      if (acked_ca >= cwnd) begin
+        acked_ca -= cwnd;
+        cwnd += smss;
+      end
+    end
+    if (cut) cut_in_window = 1;
+    if (una > window_end) begin
+      alpha = alpha - alpha / 16 + window_marked * 65535 / window_bytes / 16;
+      window_end = nxt_before;
+      window_bytes = 0;
+      window_marked = 0;
+      // the cut of an ACK that ends a window counts for the new one
+      cut_in_window = cut;
+    end
+
+    // the flight the block has left open
+    flight = c.b_nxt_max - una;
+    tol = 2 * smss + cwnd / 64;
+    tb_note($sformatf("%s: step %0d, ACK %0d%s: flight %0d, model cwnd %0d, alpha %0d/65536", c.name, step, una,
+                      ece ? " with ECE" : "", flight, cwnd, alpha));
+    if (c.b_nxt_max > nxt_before && flight > cwnd + tol)
+      tb_fail($sformatf("%s: step %0d: flight %0d after the ACK, the model's cwnd is %0d (allowed %0d more)", c.name, step,
+                        flight, cwnd, tol));
+    if (flight < cwnd - tol - smss)
+      tb_fail($sformatf("%s: step %0d: flight %0d after the ACK with data queued, the model's cwnd is %0d", c.name, step,
+                        flight, cwnd));
+
+    // CWR goes with the first new data after a cut, and only then
+    for (int k = first; k < c.b_frames.size(); k++) begin
+      bmj_frame f = c.b_frames[k];
+      longint off = seq_to_off(una, c.blk_isn, f.seg.seq);
+      if (f.seg.payload_len() == 0 || off < nxt_before) continue;
+      if (((f.seg.flags & TCP_CWR) != 0) != (off == cwr_due))
+        tb_fail($sformatf("%s: step %0d: new data at %0d with CWR %0d, CWR due on the first new data after a cut (%0d)",
+                          c.name, step, off, (f.seg.flags & TCP_CWR) != 0, cwr_due));
+      if (off == cwr_due) cwr_due = -1;
+    end
+    if (cut && cwr_due < 0) cwr_due = c.b_nxt_max;
+  endtask
+
+  longint cwr_due = -1;
+
+  virtual task body();
+    bmj_conn c;
+    bmj_conn list[$];
+    bmj_frame acks[$];
+    bit ce[$];
+    longint ends[$];
+    int first, matched;
+    env.host.n_qp_used = 1;
+    env.max_cycles = 900000;
+    env.peer.keep_frames = 1;
+    env.bring_up();
+    c = env.new_conn(0, 0, 0, 0);
+    c.ecn = 1;
+    c.cc_algo = CC_DCTCP;
+    c.snd_wscale = 7;
+    c.peer_wnd_init = ((c.p_rcv_wnd >> 7) > 65535 ? 65535 : (c.p_rcv_wnd >> 7)) << 7;
+    c.restart();
+    c.auto_run = 0;
+    traffic(c, 0, 0);
+    c.p_hold = 1;
+    list.push_back(c);
+    install(c);
+
+    // the block as receiver: each pure ACK carries the CE of its own segment (RFC 8257 section 3.2)
+    void'(env.host.post(c, 30000, 0));
+    wait_posted(c);
+    quiet_wait(1500);
+    first = c.b_frames.size();
+    for (int k = 0; k < 30; k++) begin
+      bmj_seg s = peer_segment(c, c.p_nxt, 1000);
+      ce.push_back(($urandom % 100) < 40);
+      s.tos = ce[k] ? 8'h03 : 8'h02;
+      env.peer.send_seg(c, s);
+      advance_peer(c, c.p_nxt + 1000);
+      ends.push_back(c.p_nxt);
+      env.wait_cycles(rand_range(60, 300));
+    end
+    c.rx_target = c.p_nxt;
+    quiet_wait(1500);
+    pure_acks(c, first, acks);
+    matched = 0;
+    foreach (acks[i]) begin
+      longint a = seq_to_off(0, c.peer_isn, acks[i].seg.ack);
+      foreach (ends[k])
+        if (ends[k] == a) begin
+          matched++;
+          if (((acks[i].seg.flags & TCP_ECE) != 0) != ce[k])
+            tb_fail($sformatf("%s: ACK of segment %0d has ECE %0d, the segment's CE was %0d", c.name, k,
+                              (acks[i].seg.flags & TCP_ECE) != 0, ce[k]));
+        end
+    end
+    if (matched != 30) tb_fail($sformatf("%s: %0d of 30 segments got their own pure ACK", c.name, matched));
+
+    // the block as sender: ACKs of one SMSS with ECE on chosen steps
+    void'(env.host.send(c, 300000, 0));
+    c.tx_target = 300000;
+    quiet_wait(1500);
+    cwnd = 10 * smss;
+    una = 0;
+    window_end = 0;
+    if (c.b_nxt_max != cwnd) tb_fail($sformatf("%s: %0d bytes sent in the initial window of 10 SMSS", c.name, c.b_nxt_max));
+    for (int step = 1; step <= 40; step++) ack_step(c, step == 6 || step == 7 || step == 14 || step == 15 || step == 30, step);
+    if (cuts < 3) tb_fail($sformatf("%s: only %0d cuts in the model; the steps no longer cross the windows", c.name, cuts));
+
+    // the peer takes over and the rest of the data flows
+    c.p_hold = 0;
+    c.p_ack_pending = 1;
+    env.wait_done(list, "data");
+    env.final_checks(1);
+  endtask
+endclass
+
 function automatic bmj_test bmj_loss_test(bmj_env env, string name);
   case (name)
     "cc_lossy_newreno_sack": begin
@@ -896,6 +1094,10 @@ function automatic bmj_test bmj_loss_test(bmj_env env, string name);
     end
     "keepalive": begin
       test_keepalive t = new(env, name);
+      return t;
+    end
+    "ecn_dctcp": begin
+      test_ecn_dctcp t = new(env, name);
       return t;
     end
     default: return null;
