@@ -76,7 +76,7 @@ Top-level tests
        ``ABORTED``, and counter 19 counts it
    * - ``rto_backoff``
      - everything the block sends is lost from some point on. The first
-       timeout comes 1 to 5 ``TSval`` units after the last new data and the
+       timeout comes 1 to 5 ``TSval`` units after the last ACK of new data and the
        second after twice that, within 20 µs. ``RTO_MAX`` is lowered to
        300 µs after the first, so the third comes 300 µs after the second.
        Each is one segment of at most one SMSS at ``SND.UNA`` with nothing

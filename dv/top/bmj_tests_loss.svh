@@ -386,6 +386,7 @@ class test_rto_backoff extends bmj_test;
     env.rto_min_us = 20;
     env.max_cycles = 2500000;
     env.peer.keep_frames = 1;
+    env.peer.cc.enabled = 1;
     env.bring_up();
     c = env.new_conn(0, 0, 1, 0);
     c.send_min = 1448 * 4;
@@ -411,7 +412,8 @@ class test_rto_backoff extends bmj_test;
         if (f.first_cycle >= last && off + len <= sent_max) begin
           if (off != c.d_ack_max || len > c.seg_limit())
             tb_fail($sformatf("%s: retransmission of %0d bytes at offset %0d, SND.UNA is %0d", c.name, len, off, c.d_ack_max));
-          if (rtx_cycles.size() == 0) first_gap = f.first_cycle - last_new;
+          // The timer restarts at each ACK of new data (RFC 6298 section 5.3), not when data leaves
+          if (rtx_cycles.size() == 0) first_gap = f.first_cycle - env.peer.cc.state_of(c).last_rx;
           rtx_cycles.push_back(f.first_cycle);
         end else if (f.first_cycle >= last && rtx_cycles.size() > 0) begin
           tb_fail($sformatf("%s: segment at offset %0d after an RTO with no ACK since; cwnd must be one SMSS", c.name, off));
@@ -431,9 +433,9 @@ class test_rto_backoff extends bmj_test;
     end
     g1 = rtx_cycles[1] - rtx_cycles[0];
     g2 = rtx_cycles[2] - rtx_cycles[1];
-    tb_note($sformatf("%s: timeouts %0d, %0d and %0d cycles apart", c.name, first_gap, g1, g2));
+    tb_note($sformatf("%s: timeouts %0d (from the last ACK), %0d and %0d cycles apart", c.name, first_gap, g1, g2));
     if (first_gap < unit - 480 || first_gap > 5 * unit + 2000)
-      tb_fail($sformatf("%s: first timeout %0d cycles after the last new data, expected %0d to %0d", c.name, first_gap,
+      tb_fail($sformatf("%s: first timeout %0d cycles after the last ACK, expected %0d to %0d", c.name, first_gap,
                         unit - 480, 5 * unit + 2000));
     if (g1 < 2 * first_gap - slack || g1 > 2 * first_gap + slack)
       tb_fail($sformatf("%s: second timeout %0d cycles after the first, expected twice %0d within %0d", c.name, g1,
