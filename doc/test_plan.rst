@@ -114,7 +114,9 @@ Top-level tests
        only by the booked wire time of other frames that started since: a
        paced frame from 160 ns before the ideal departure, another frame
        from ``PACE_LEAD`` earlier, because it can leave ahead of its
-       booking. Each connection's rate must be within 0.1% of its pacing
+       booking, plus one cycle for each such frame, because the MAC model
+       starts each frame on a whole cycle. Each connection's rate must be
+       within 0.1% of its pacing
        interval, measured between the first and the last of its segments
        that left within 16 ns plus a cycle of the ideal departure, which
        must be at least a quarter of its segments apart

@@ -145,7 +145,8 @@ class test_pace extends bmj_test;
                       others[j].conn.pace_ps != 0;
           if (others[j].conn == c && others[j].seg != null && others[j].seg.payload_len() > 0) continue;
           if (paced && cycle_ns(others[j].first_cycle) < ideal - 160.0) continue;
-          allowed += booked_ns(others[j], others[j].conn);
+          // The MAC model times each frame from its start cycle, so a chain of frames loses up to a cycle each
+          allowed += booked_ns(others[j], others[j].conn) + NS_PER_CYCLE;
           near = {near, $sformatf(" %s at %.1f ns", others[j].seg == null ? "raw" : others[j].conn.name,
                                   cycle_ns(others[j].first_cycle) - ideal)};
         end
