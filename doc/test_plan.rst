@@ -36,6 +36,99 @@ Top-level tests
    * - ``lossy_link``
      - drops, duplicates, reordering, corruption and delay in both directions,
        with ``RTO_MAX`` at 100 µs so tail losses recover quickly
+   * - ``cc_lossy_newreno_sack``, ``cc_lossy_newreno_nosack``,
+       ``cc_lossy_cubic_sack``, ``cc_lossy_cubic_nosack``,
+       ``cc_lossy_dctcp_sack``, ``cc_lossy_dctcp_nosack``
+     - four connections of one congestion algorithm, with SACK on or off,
+       over a link that drops, duplicates, reorders, corrupts and delays by
+       5 µs each way, one of them wrapping both sequence spaces. Streams must
+       be exact both ways, every new data byte must lie below the peer's
+       window edge, and outside a SACK recovery below ``SND.UNA`` + cwnd of
+       the testbench's congestion model. The model keeps the largest cwnd
+       the rules allow: slow start with L = 2, NewReno growth in congestion
+       avoidance (for CUBIC 17/32 of the bytes acknowledged, which bounds
+       its growth toward a target of 1.5 cwnd), limited transmit, fast
+       recovery at the third duplicate ACK with ssthresh at beta (1/2, or
+       179/256 for CUBIC) times the largest flight the block can have had,
+       and inflation and partial-ACK deflation never below ssthresh. Where
+       the block's timing decides, the model takes the larger window: the
+       flight at a loss, the 3,000 cycles an ACK may take to reach a send
+       decision, and after an RTO (a retransmission from ``SND.UNA``
+       outside recovery) slow start with no fast recovery until the
+       recovery point. 2 MSS plus 1/64 of the bound is allowed for fixed
+       point. A SACK recovery sends by pipe, which the model does not keep,
+       so its new data is checked against the window edge only. The model
+       must see at least one fast recovery
+   * - ``sack_hole_update``
+     - one segment lost with SACK on, and while its hole waits the peer
+       starts sending data and opens its window from 64 KB to 256 KB. Only
+       the hole may be retransmitted, by fast retransmit (within 30,000
+       cycles of the loss, far below the 1 ms RTO floor), and no byte may
+       reach the peer twice
+   * - ``wrap_recovery``
+     - the segment that carries the send sequence past 2\ :sup:`32` is lost,
+       with timestamps on and SACK off: only it is retransmitted, by fast
+       retransmit, and both streams stay exact
+   * - ``rst_in_recovery``
+     - in fast recovery, a RST 1,000 bytes into the receive window gets a
+       challenge ACK and the connection goes on; in a second recovery, a RST
+       at ``RCV.NXT`` closes it with ``RESET`` after its sends complete with
+       ``ABORTED``, and counter 19 counts it
+   * - ``rto_backoff``
+     - everything the block sends is lost from some point on. The first
+       timeout comes 1 to 5 ``TSval`` units after the last ACK of new data and the
+       second after twice that, within 20 µs. ``RTO_MAX`` is lowered to
+       300 µs after the first, so the third comes 300 µs after the second.
+       Each is one segment of at most one SMSS at ``SND.UNA`` with nothing
+       else sent. Once the link heals, data leaves in order from
+       ``SND.UNA`` up to what had been sent
+   * - ``persist_backoff``
+     - a zero window with queued data: the first probe comes 1 to 5 units
+       after the window closed and the second after twice that, within half
+       a unit. ``RTO_MAX`` is lowered to 300 µs after the first, so the
+       third and fourth come 300 µs apart. Then the window opens and the data
+       completes
+   * - ``keepalive``
+     - ``KEEPALIVE`` at 200 µs, ``KEEPALIVE_INTVL`` at 100 µs and three
+       keepalive probes: two answered probes, each ``KEEPALIVE`` after the
+       last segment from the peer, then with the peer silent three probes
+       ``KEEPALIVE_INTVL`` apart, no fourth, and the close with ``TIMEOUT``
+       no sooner than one interval after the last, counted in counter 20.
+       Each probe must leave at most 1 µs before and 5 µs after its time
+   * - ``ecn_dctcp``
+     - one DCTCP connection with ECN. As receiver it gets 30 segments, 40%
+       of them CE, and each pure ACK must carry its own segment's CE as ECE.
+       As sender it gets 40 ACKs of one SMSS from a quiet link, some with
+       ECE. After each, the flight it leaves open must match a model of
+       slow start, congestion avoidance, one cut to cwnd × (1 - alpha / 2)
+       per observation window and alpha × 15/16 + F/16 at each window's
+       end, within 2 MSS plus 1/64 (one SMSS more below). CWR must be on
+       the first new data after a cut and nowhere else, ECT(0) on every new
+       data segment and Not-ECT on every other frame
+   * - ``pace_64``
+     - 64 paced connections with random rates summing to 50 Gb/s, raw frames
+       every 1,500 to 3,000 cycles, and a transmit MAC that takes frames at
+       line rate. The ideal departure of each segment is the earliest start
+       of the connection's segments less the paced wire time before it.
+       Each segment must start within 16 ns (plus one cycle) of it, or later
+       only by the booked wire time of other frames that started since: a
+       paced frame from 160 ns before the ideal departure, another frame
+       from ``PACE_LEAD`` earlier, because it can leave ahead of its
+       booking, plus one cycle for each such frame, because the MAC model
+       starts each frame on a whole cycle. Each connection's rate must be
+       within 0.1% of its pacing
+       interval, measured between the first and the last of its segments
+       that left within 16 ns plus a cycle of the ideal departure, which
+       must be at least a quarter of its segments apart
+   * - ``pace_starve``
+     - eight paced connections at 15 Gb/s each (120 Gb/s), two unpaced
+       connections with data both ways and raw frames: each raw frame must
+       leave within 20 µs, and each unpaced connection must reach 5 Gb/s,
+       half its deficit round robin share
+   * - ``pace_idle``
+     - a 10 Gb/s paced connection idle for 200 µs, then 200 segments queued:
+       no segment may start earlier than the paced wire time of the one
+       before it, less 16 ns and one cycle
    * - ``reset_mid_traffic``, ``reset_mid_traffic_seed2``
      - reset in mid-traffic, a register access in the first cycle after it,
        then a new offload
@@ -368,8 +461,11 @@ congestion write at W as ``bmj_top`` does and hands each result back as an
 Planned tests
 -------------
 
-Cases B4, R1 and R5 are top-level pacing tests not yet written, and P4
-waits for SYN handling, ECN and the receiving side of DCTCP.
+Case B4 runs at 64 connections in ``pace_64``, and R1 and R5 are
+``pace_starve`` and ``pace_idle``. The 1,024-connection run of B4 is the test
+``pace_1024``, which is not listed in ``dv/top/tests.txt`` because each of its
+connections needs 2.4 ms for eight segments, about 1.6 million cycles. P4
+waits for SYN handling with ECN setup.
 
 .. list-table::
    :header-rows: 1

@@ -1,5 +1,7 @@
 // Reference TCP peer: holds the far end of every connection and checks the block's segments
 
+`include "bmj_tb_peer_cc.svh"
+
 class bmj_peer;
   bmj_env env;
   bmj_conn conns[$];
@@ -17,6 +19,7 @@ class bmj_peer;
   int confirm_margin = 200;
   bit keep_frames;
   bit trace = $test$plusargs("trace_frames");
+  bmj_cc_check cc = new();
   longint dropped_bad_csum;
   longint latency_samples[$];
   longint latency_seg_cycle[$];
@@ -300,12 +303,13 @@ class bmj_peer;
       return;
     end
     if (s.ttl != c.ttl) tb_fail($sformatf("%s: TTL %0d, expected %0d", c.name, s.ttl, c.ttl));
-    if (s.tos != c.tos) tb_fail($sformatf("%s: traffic class 0x%02x, expected 0x%02x", c.name, s.tos, c.tos));
+    if (s.tos != c.tos && !(c.ecn && s.tos[7:2] == c.tos[7:2]))
+      tb_fail($sformatf("%s: traffic class 0x%02x, expected 0x%02x", c.name, s.tos, c.tos));
     if (c.ipv6 && s.flow != c.flow) tb_fail($sformatf("%s: flow label 0x%0h, expected 0x%0h", c.name, s.flow, c.flow));
     if (!c.live && !c.aborting && !c.closing) tb_fail($sformatf("%s: segment on a connection not installed: %s", c.name, s.describe()));
     if (s.flags & (TCP_SYN | 8'h20)) tb_fail($sformatf("%s: SYN or URG set: %s", c.name, s.describe()));
     if (!(s.flags & TCP_ACK)) tb_fail($sformatf("%s: ACK flag clear: %s", c.name, s.describe()));
-    if (s.flags & 8'hC0) tb_fail($sformatf("%s: ECN flags with ECN off", c.name));
+    if ((s.flags & 8'hC0) && !c.ecn) tb_fail($sformatf("%s: ECN flags with ECN off", c.name));
     if (s.has_syn_option) tb_fail($sformatf("%s: MSS, window scale or SACK-permitted option after the handshake", c.name));
     if (c.ts && !s.has_ts) tb_fail($sformatf("%s: timestamps negotiated but the segment has none: %s", c.name, s.describe()));
     if (!c.ts && s.has_ts) tb_fail($sformatf("%s: timestamp option on a connection without timestamps", c.name));
@@ -440,6 +444,7 @@ class bmj_peer;
     c.b_bytes += len;
     f.probe = probe;
     if (keep_frames) c.b_frames.push_back(f);
+    cc.observe(f);
 
     // latency of the ACK for an in-order segment
     if (len == 0 && !fin && !probe) begin
@@ -583,5 +588,6 @@ class bmj_peer;
     end
     if ((s.flags & TCP_FIN) && c.d_data.front >= off + len) c.d_fin = 1;
     note_excuse(c, s, off, len, front_before);
+    cc.delivered(f);
   endfunction
 endclass
