@@ -1183,8 +1183,10 @@ that matches decides:
 The payload length comes from the IP length, so Ethernet padding is ignored.
 TCP options are read as follows. An option of a known kind with the wrong
 length is skipped. The first instance of each kind is used. A window scale
-above 14 is taken as 14. A kind byte in the last byte of the option space, or
-a length that runs past it, makes the options malformed (reason 10). A TCP
+above 14 is taken as 14. EOL ends the walk, and NOP is a whole option
+wherever it stands. Any other kind in the last byte of the option space, a
+length below 2 or a length that runs past the option space makes the options
+malformed (reason 10). Unknown kinds with a valid length are skipped. A TCP
 checksum failure is not an exception: the segment is dropped, counted in
 counter 4 and not acknowledged.
 

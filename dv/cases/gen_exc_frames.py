@@ -87,13 +87,14 @@ def tcp(**fields):
     return TCP(**values)
 
 
-def tcp_raw_options(option_bytes, v6=False, payload=b""):
+def tcp_raw_options(option_bytes, v6=False, payload=b"", flags=0x10):
     """TCP bytes with the option bytes exactly as given and a valid checksum.
 
     scapy rewrites options that it parses, so the segment is kept as raw bytes.
     """
+    assert len(option_bytes) % 4 == 0
     header = struct.pack("!HHIIBBHHH", 5000, 80, 1000, 2000, (5 + len(option_bytes) // 4) << 4,
-                         0x10, 512, 0, 0)
+                         flags, 512, 0, 0)
     segment = header + option_bytes + payload
     if v6:
         checksum = in6_chksum(6, IPv6(src=PEER_IP6, dst=LOCAL_IP6), segment)
@@ -127,6 +128,9 @@ exc("arp_request_broadcast",
 exc("arp_reply", eth() / ARP(op=2, hwsrc=PEER_MAC, psrc=PEER_IP4, pdst=LOCAL_IP4), ARP_R)
 exc("arp_vlan", eth() / Dot1Q(vlan=5) / ARP(op=1, hwsrc=PEER_MAC, psrc=PEER_IP4, pdst=LOCAL_IP4), ARP_R)
 drop("arp_short", bytes(eth() / ARP(op=1, hwsrc=PEER_MAC))[:14 + 20])
+# ARP is taken before the destination MAC check
+exc("arp_other_unicast_mac",
+    eth(dst="02:00:00:00:cc:03") / ARP(op=1, hwsrc=PEER_MAC, psrc=PEER_IP4, pdst="10.0.0.9"), ARP_R)
 
 # ICMP and ICMPv6, errors that quote an offloaded connection's tuple included
 exc("icmp_echo", eth() / ip4() / ICMP(type=8) / Raw(b"ping" * 8), ICMP_R)
@@ -176,12 +180,21 @@ exc("ipv6_fragment", eth() / ip6() / IPv6ExtHdrFragment(m=1) / tcp(), V6_EXT)
 exc("ipv6_destination_options", eth() / ip6() / IPv6ExtHdrDestOpt() / tcp(), V6_EXT)
 exc("ipv6_esp", eth() / ip6(nh=50) / Raw(b"e" * 24), V6_EXT)
 exc("ipv6_ah", eth() / ip6(nh=51) / Raw(b"a" * 24), V6_EXT)
+exc("ipv6_mobility", eth() / ip6(nh=135) / Raw(b"m" * 24), V6_EXT)
+exc("ipv6_hip", eth() / ip6(nh=139) / Raw(b"h" * 24), V6_EXT)
+exc("ipv6_shim6", eth() / ip6(nh=140) / Raw(b"s" * 24), V6_EXT)
+exc("ipv6_experimental_253", eth() / ip6(nh=253) / Raw(b"x" * 24), V6_EXT)
+exc("ipv6_experimental_254", eth() / ip6(nh=254) / Raw(b"x" * 24), V6_EXT)
+exc("ipv6_no_next_header", eth() / ip6(nh=59) / Raw(b"n" * 24), NON_TCP)
 
 # Malformed Ethernet headers
 exc("source_mac_multicast", eth(src="03:00:00:00:bb:02") / ip4() / tcp(), BAD_ETH)
 exc("double_vlan_8100", eth() / Dot1Q(vlan=5) / Dot1Q(vlan=6) / ip4() / tcp(), BAD_ETH)
 exc("double_vlan_88a8_inner", eth() / Dot1Q(vlan=5, type=0x88A8) / Raw(bytes(ip4() / tcp())),
     BAD_ETH)
+# The source check comes first of all
+exc("arp_source_mac_multicast",
+    eth(src="01:00:5e:00:00:01") / ARP(op=2, hwsrc=PEER_MAC, psrc=PEER_IP4, pdst=LOCAL_IP4), BAD_ETH)
 
 # Malformed IP headers
 exc("ipv4_version_6", eth() / ip4(version=6) / tcp(), BAD_IP)
@@ -200,6 +213,19 @@ exc("headers_past_capture",
 exc("ipv4_bad_header_checksum", eth() / ip4(chksum=0x1234) / tcp(), BAD_IP_CSUM)
 exc("ipv4_bad_header_checksum_other_ip",
     eth() / IP(src=PEER_IP4, dst="10.0.0.9", chksum=0x1234) / tcp(), BAD_IP_CSUM)
+exc("ipv4_bad_header_checksum_fragment", eth() / ip4(flags="MF", chksum=0x1234) / tcp(),
+    BAD_IP_CSUM)
+exc("ipv4_bad_header_checksum_udp", eth() / ip4(chksum=0x1234) / UDP() / Raw(b"u" * 8),
+    BAD_IP_CSUM)
+
+# Rules in order: the address before fragments and extension headers, fragments
+# before the protocol
+exc("ipv4_fragment_other_ip", eth() / IP(src=PEER_IP4, dst="10.0.0.9", flags="MF") / tcp(),
+    NOT_LOCAL)
+exc("ipv6_extension_other_ip",
+    eth() / IPv6(src=PEER_IP6, dst="fd00::9") / IPv6ExtHdrHopByHop() / tcp(), NOT_LOCAL)
+exc("icmp_fragment", eth() / ip4(flags="MF") / ICMP(type=8) / Raw(b"p" * 32), FRAGMENT)
+exc("udp_fragment_offset", eth() / ip4(proto=17, frag=3) / Raw(b"u" * 24), FRAGMENT)
 
 # Malformed TCP headers and options
 exc("tcp_data_offset_4", eth() / ip4() / tcp(dataofs=4), BAD_TCP)
@@ -211,6 +237,17 @@ exc("tcp_option_length_past_end", eth() / ip4(proto=6) / tcp_raw_options(b"\x01\
     BAD_TCP)
 exc("tcp_option_length_past_end_ipv6", eth() / ip6(nh=6) / tcp_raw_options(b"\x02\x08\x05\xb4", v6=True),
     BAD_TCP)
+exc("tcp_unknown_kind_length_past_end", eth() / ip4(proto=6) / tcp_raw_options(b"\x01\x01\xfe\x08"),
+    BAD_TCP)
+exc("tcp_option_length_zero", eth() / ip4(proto=6) / tcp_raw_options(b"\x1e\x00\x01\x01"),
+    BAD_TCP)
+exc("tcp_option_length_one", eth() / ip4(proto=6) / tcp_raw_options(b"\x01\x1e\x01\x01"),
+    BAD_TCP)
+exc("tcp_syn_option_length_past_end",
+    eth() / ip4(proto=6) / tcp_raw_options(b"\x02\x04\x05\xb4\x04\x02\x08\x0a\x00\x00\x00\x01",
+                                          flags=0x02),
+    BAD_TCP)
+exc("tcp_data_offset_past_ip_payload_ipv6", eth() / ip6() / tcp(dataofs=8), BAD_TCP, size=86)
 
 # Other ethertypes
 exc("lldp_multicast", Ether(dst="01:80:c2:00:00:0e", src=PEER_MAC, type=0x88CC) /
@@ -244,10 +281,56 @@ seg("tcp_eol_then_junk", eth() / ip4(proto=6) / tcp_raw_options(b"\x02\x04\x05\x
 seg("tcp_ipv6_options", eth() / ip6() / tcp(options=[("MSS", 1440), ("NOP", None),
                                                      ("WScale", 0)]) / Raw(b"d" * 10),
     (1, 1440, 1, 0, 0, 0))
+# Unknown kinds of any valid length are skipped, and the walk goes on past them
+seg("tcp_unknown_kind_then_mss",
+    eth() / ip4(proto=6) / tcp_raw_options(b"\x1e\x04\xaa\xbb\x02\x04\x05\x78"),
+    (1, 1400, 0, 0, 0, 0))
+seg("tcp_unknown_kinds_then_timestamps",
+    eth() / ip4(proto=6) / tcp_raw_options(b"\xfe\x06\x00\x01\x02\x03\xfd\x02\x01\x01" +
+                                          b"\x08\x0a\x00\x00\x00\x07\x00\x00\x00\x00"),
+    (0, 0, 0, 0, 0, 1))
+seg("tcp_unknown_kind_fills_options",
+    eth() / ip4(proto=6) / tcp_raw_options(b"\x22\x28" + b"\x5a" * 38),
+    (0, 0, 0, 0, 0, 0))
+# A NOP is a whole option, so one in the last byte is well formed
+seg("tcp_nop_in_last_byte", eth() / ip4(proto=6) / tcp_raw_options(b"\x03\x03\x07\x01"),
+    (0, 0, 1, 7, 0, 0))
+seg("tcp_nops_only", eth() / ip4(proto=6) / tcp_raw_options(b"\x01" * 12), (0, 0, 0, 0, 0, 0))
+seg("tcp_window_scale_wrong_length",
+    eth() / ip4(proto=6) / tcp_raw_options(b"\x03\x04\x07\x00\x03\x03\x05\x01"),
+    (0, 0, 1, 5, 0, 0))
+seg("tcp_sack_permitted_wrong_length",
+    eth() / ip4(proto=6) / tcp_raw_options(b"\x04\x03\x00\x01"), (0, 0, 0, 0, 0, 0))
+seg("tcp_timestamps_wrong_length",
+    eth() / ip4(proto=6) / tcp_raw_options(b"\x08\x08\x00\x00\x00\x09\x00\x00\x01\x01\x01\x01"),
+    (0, 0, 0, 0, 0, 0))
+seg("tcp_syn_nop_padded",
+    eth() / ip4(proto=6) / tcp_raw_options(b"\x01\x01\x02\x04\x05\xb4\x01\x03\x03\x02" +
+                                          b"\x01\x01\x04\x02\x01\x01", flags=0x02),
+    (1, 1460, 1, 2, 1, 0))
+seg("tcp_syn_unknown_kind",
+    eth() / ip4(proto=6) / tcp_raw_options(b"\x1e\x0c" + b"\x00" * 10 + b"\x02\x04\x05\x64",
+                                          flags=0x02),
+    (1, 1380, 0, 0, 0, 0))
+seg("tcp_syn_ack_options",
+    eth() / ip4() / tcp(flags="SA", options=[("MSS", 8960), ("NOP", None), ("WScale", 14),
+                                             ("SAckOK", b""), ("NOP", None), ("NOP", None)]),
+    (1, 8960, 1, 14, 1, 0))
+seg("tcp_ipv6_syn_options",
+    eth() / ip6() / tcp(flags="S", options=[("MSS", 1440), ("SAckOK", b""), ("Timestamp", (9, 0)),
+                                            ("NOP", None), ("WScale", 9)]),
+    (1, 1440, 1, 9, 1, 1))
+# IPv4 options alone are not an exception
+seg("tcp_ipv4_options", Ether(dst=LOCAL_MAC, src=PEER_MAC, type=0x0800) /
+    ip4_with_options(b"\x01\x01\x01\x00", tcp_raw_options(b"\x02\x04\x05\xb4")),
+    (1, 1460, 0, 0, 0, 0))
+# The longest frame that passes the length check, with a VLAN tag
+seg("tcp_vlan_1522", eth() / Dot1Q(vlan=9) / ip4() / tcp() / Raw(b"l" * 1464))
 seg("tcp_bad_checksum", eth() / ip4() / tcp(chksum=0xBEEF) / Raw(b"c" * 30), outcome="segbad")
 
 # Dropped before classification
 drop("runt_13", bytes(eth())[:13])
+drop("runt_vlan_17", bytes(eth() / Dot1Q(vlan=5) / ip4() / tcp())[:17])
 drop("oversize_1523", bytes(eth() / ip4() / tcp() / Raw(b"o" * 1469)))
 drop("ipv4_short_header", bytes(eth() / ip4())[:14 + 16])
 drop("ipv6_short_header", bytes(eth() / ip6())[:14 + 36])
