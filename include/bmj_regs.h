@@ -171,6 +171,20 @@ struct bmj_cqe {
   uint8_t phase;
 };
 
+/* CONN_STATS record, 64 bytes, little-endian */
+struct bmj_conn_stats {
+  uint64_t rx_segs;
+  uint64_t rx_bytes;
+  uint64_t tx_segs;
+  uint64_t tx_bytes;
+  uint32_t rtx_segs;
+  uint32_t dup_acks;
+  uint32_t srtt_us;
+  uint32_t cwnd;
+  uint8_t state;
+  uint8_t reserved[15];
+};
+
 #define BMJ_CQE_PHASE 0x80u
 #define BMJ_HANDLE(id, inc) (((uint32_t)(inc) << 16) | ((uint32_t)(id) & 0x1FFFu))
 
