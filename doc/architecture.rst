@@ -786,10 +786,9 @@ network ports, and the connection counters are decoded from the allocation,
 release and ``STATE`` completion messages of the receive compute.
 
 The per-connection counters sit in ``bmj_stats_conn``, which watches W of
-both computes. Each direction has its own lane, a ``bmj_ram_1r1w`` of
-``N_CONN`` words with two 64-bit counters and one 32-bit counter, so a
-receive event that also builds a pure ACK updates both lanes in the same
-cycle. A lane is a read-modify-write pipeline: read, wait, add the low
+the receive compute and the frames leaving the transmit mux. Each direction
+has its own lane, a ``bmj_ram_1r1w`` of ``N_CONN`` words with two 64-bit
+counters and one 32-bit counter. A lane is a read-modify-write pipeline: read, wait, add the low
 halves, add the carries into the high halves, write. The read of an
 operation misses the writes of the four operations ahead of it, so we compare
 IDs a stage early and forward the newest result. The low half comes from the
@@ -802,20 +801,21 @@ zeroes every word after reset before ``INIT_DONE``.
 
    * - counter
      - lane
-     - counted at W for
+     - counted for
    * - segments, payload bytes
      - receive
-     - a receive event of the live connection that the checksum did not
+     - a receive event at W of the live connection that the checksum did not
        squash
    * - duplicate ACKs
      - receive
      - such an event that the receive compute counts as a duplicate ACK
    * - segments, payload bytes
      - transmit
-     - a segment command or a pure ACK request of the transmit compute
+     - a frame of the connection whose last beat the transmit mux hands to
+       the MAC (stateless RSTs and raw frames are not counted)
    * - retransmissions
      - transmit
-     - a segment command that carries old data or a FIN again
+     - such a frame that carries old data or a FIN again
 
 ``CONN_STATS`` is a host event like any other. At X1 we keep SRTT, cwnd and
 state, and at W the command reads both lanes as an operation that adds
@@ -825,10 +825,18 @@ command enters ``bmj_conn`` only while the queue has a place that no earlier
 command has claimed, so nothing after A ever waits for it. The record goes out
 as two 32-byte inline writes on a DMA write queue of its own, tagged with a
 completion slot, and the ``CMD`` completion leaves its slot in command order
-once both responses are back. Counters are taken at W rather than at the MAC,
-so a pure ACK that the lane later drops, because a later frame carried its
-state, still counts as sent, and one that a full lane turns into a control
-request counts again when its TX event builds the control segment.
+once both responses are back.
+
+Sent segments are counted as they leave rather than when they are built,
+because a pure ACK that the lane drops never leaves and one that a full lane
+turns into a control request is built twice. The transmit mux reports each
+frame after its last beat with the connection, the payload length and a
+retransmission mark. The report waits in a four-entry queue while W holds the
+transmit lane for a clear or a read. Frames leave at most one per two cycles
+and W holds the lane for one cycle per allocation or ``CONN_STATS``, so the
+queue stays short, and an assertion checks that it never overflows. A frame
+that leaves while a ``CONN_STATS`` command is in the pipeline can land on
+either side of its snapshot.
 
 RAM macros
 ----------

@@ -725,8 +725,10 @@ the order they leave dispatch.
 ``CONN_STATS`` writes one 64-byte record of the connection's own counters and
 state to host memory. The counters start at 0 when the context is allocated
 and wrap. The record is a snapshot taken when the command passes the context
-pipeline, so it counts every segment whose receive or transmit event came
-earlier. A handle with no live connection, or whose context ID is not below
+pipeline. It counts every segment received before that point and every
+segment of the connection that left before the command was dispatched. A
+segment that leaves while the command is on its way may fall on either side.
+A handle with no live connection, or whose context ID is not below
 ``N_CONN``, completes with ``UNKNOWN_CONN`` and writes nothing. The low six
 bits of the record address are ignored. The record is written as two 32-byte
 writes, and the ``CMD`` entry is written after both are answered. If either

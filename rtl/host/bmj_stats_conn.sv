@@ -1,12 +1,12 @@
 // Per-connection counters and the CONN_STATS command
 //
-// We take the receive and transmit events of the context pipeline at W and
-// count them per context ID in two bmj_stats_lane units, one per direction, so
-// a receive event that also builds a pure ACK updates both in one cycle. The
-// allocating event clears both words. CONN_STATS reaches W as a host event and
-// reads both lanes in order with the updates, with SRTT, cwnd and state taken
-// from the banks at X1. The record is written to host memory in two 32-byte
-// halves, and the CMD completion follows the second write response.
+// We count received segments per context ID at W of the context pipeline and
+// sent segments as the transmit mux hands their last beat to the MAC, in two
+// bmj_stats_lane units, one per direction. The allocating event clears both
+// words. CONN_STATS reaches W as a host event and reads both lanes in order with
+// the updates, with SRTT, cwnd and state taken from the banks at X1. The record
+// is written to host memory in two 32-byte halves, and the CMD completion
+// follows the second write response.
 module bmj_stats_conn
   import bmj_pkg::*;
   import bmj_stats_pkg::*;
@@ -32,10 +32,12 @@ module bmj_stats_conn
     input logic i_w_squash,
     input logic i_ins_valid,
     input lookup_cmd_t i_ins,
-    input logic i_seg_valid,
-    input seg_cmd_t i_seg,
-    input logic i_ack_valid,
-    input ack_req_t i_ack,
+
+    // Segments of a connection leaving the transmit mux
+    input logic i_sent_valid,
+    input conn_id_t i_sent_conn,
+    input logic [15:0] i_sent_bytes,
+    input logic i_sent_rtx,
 
     // CONN_STATS admission into the pipeline
     input  logic i_admit,
@@ -61,6 +63,7 @@ module bmj_stats_conn
   localparam int N_SLOT = 4;
   localparam int SLOT_IDX_W = $clog2(N_SLOT);
   localparam int CREDIT_W = $clog2(REC_DEPTH + 1);
+  localparam int SENT_DEPTH = 4;
 
   typedef struct packed {
     stats_cmd_t cmd;
@@ -137,6 +140,44 @@ module bmj_stats_conn
     w_meta_r <= x2_meta_r;
   end
 
+  // Departures wait here while W holds the transmit lane. They come at most
+  // one per frame of two beats and W takes it only for a clear or a read, so
+  // the queue stays short.
+  typedef struct packed {
+    conn_id_t conn;
+    logic [15:0] bytes;
+    logic rtx;
+  } sent_t;
+
+  sent_t sent_in;
+  logic sent_in_ready;
+  logic sent_valid;
+  logic sent_pop;
+  logic [$bits(sent_t)-1:0] sent_bits;
+  sent_t sent_head;
+  logic [$clog2(SENT_DEPTH+1)-1:0] sent_count;
+
+  assign sent_in.conn  = i_sent_conn;
+  assign sent_in.bytes = i_sent_bytes;
+  assign sent_in.rtx   = i_sent_rtx;
+
+  bmj_fifo #(
+      .WIDTH($bits(sent_t)),
+      .DEPTH(SENT_DEPTH)
+  ) u_sent (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_sent_valid),
+      .o_ready(sent_in_ready),
+      .i_data (sent_in),
+      .o_valid(sent_valid),
+      .i_ready(sent_pop),
+      .o_data (sent_bits),
+      .o_count(sent_count)
+  );
+
+  assign sent_head = sent_t'(sent_bits);
+
   // Lane operations at W. A squashed receive event counts nothing.
   logic w_rx_count;
   logic w_read;
@@ -144,12 +185,10 @@ module bmj_stats_conn
   count_op_t rx_op;
   logic tx_op_valid;
   count_op_t tx_op;
-  logic tx_rtx;
 
   assign w_rx_count = w_rx_r && !i_w_squash;
   assign w_read = w_cmd_r && w_meta_r.live;
-  assign tx_rtx = !i_seg.new_data && ((i_seg.len != '0) || i_seg.flags.fin) && !i_seg.flags.rst &&
-      !i_seg.flags.syn;
+  assign sent_pop = sent_valid && !w_read && !i_ins_valid;
 
   always_comb begin
     rx_op_valid = w_rx_count || w_read || i_ins_valid;
@@ -160,21 +199,19 @@ module bmj_stats_conn
     rx_op.bytes = w_rx_count ? w_len_r : '0;
     rx_op.mark = w_rx_count && w_dupack_r;
 
-    tx_op_valid = i_seg_valid || i_ack_valid || w_read || i_ins_valid;
+    tx_op_valid = sent_pop || w_read || i_ins_valid;
     tx_op = '0;
     tx_op.clear = i_ins_valid;
-    if (i_seg_valid) begin
-      tx_op.id = i_seg.conn;
-    end else if (i_ack_valid) begin
-      tx_op.id = i_ack.conn;
-    end else if (i_ins_valid) begin
+    if (i_ins_valid) begin
       tx_op.id = i_ins.conn;
-    end else begin
+    end else if (w_read) begin
       tx_op.id = w_conn_r;
+    end else begin
+      tx_op.id = sent_head.conn;
     end
-    tx_op.seg = i_seg_valid || i_ack_valid;
-    tx_op.bytes = i_seg_valid ? i_seg.len : '0;
-    tx_op.mark = i_seg_valid && tx_rtx;
+    tx_op.seg = sent_pop;
+    tx_op.bytes = sent_pop ? sent_head.bytes : '0;
+    tx_op.mark = sent_pop && sent_head.rtx;
   end
 
   // Counter lanes
@@ -435,14 +472,18 @@ module bmj_stats_conn
   a_admit_with_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_admit |-> o_room);
   a_one_event_at_w :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({w_rx_r, w_cmd_r, i_ins_valid}));
+  a_sent_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(sent_count) <= SENT_DEPTH);
+  a_sent_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sent_valid |-> sent_in_ready);
+  a_sent_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0({w_rx_r, w_cmd_r, i_ins_valid, i_seg_valid && !w_rx_r && !w_cmd_r}));
+      i_sent_valid |-> (int'(i_sent_conn) < N_CONN));
   a_read_before_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rec_push && rec_in.cmd.live |-> (rx_out_valid && tx_out_valid &&
       (rx_out_id == ID_W'(rec_in.cmd.conn)) && (tx_out_id == ID_W'(rec_in.cmd.conn))));
-  a_no_ack_with_seg :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_seg_valid && i_ack_valid));
   a_resp_for_busy_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wrr_valid |-> (busy_r[resp_slot] && live_r[resp_slot] && (answered_r[resp_slot] != 2'd2)));

@@ -272,6 +272,10 @@ module bmj_top
   logic [N_STATS-1:0] exc_stat_inc;
   logic [N_STATS-1:0] stat_inc;
   logic [N_STATS-1:0] conn_stat_inc;
+  logic tx_sent_valid;
+  conn_id_t tx_sent_conn;
+  logic [15:0] tx_sent_bytes;
+  logic tx_sent_rtx;
 
   // Per-connection counters and CONN_STATS
   logic x_dupack;
@@ -728,7 +732,11 @@ module bmj_top
       .i_barrier_valid  (barrier_valid),
       .i_barrier        (barrier_req),
       .o_barrier_ack    (barrier_ack.tx_build),
-      .o_stat_inc       (build_stat_inc)
+      .o_stat_inc       (build_stat_inc),
+      .o_sent_valid     (tx_sent_valid),
+      .o_sent_conn      (tx_sent_conn),
+      .o_sent_bytes     (tx_sent_bytes),
+      .o_sent_rtx       (tx_sent_rtx)
   );
 
   bmj_rx_place #(
@@ -962,10 +970,10 @@ module bmj_top
       .i_w_squash (w_squash),
       .i_ins_valid(ins_valid),
       .i_ins      (ins_cmd),
-      .i_seg_valid(seg_cmd_valid),
-      .i_seg      (seg_cmd),
-      .i_ack_valid(ack_valid),
-      .i_ack      (ack_req),
+      .i_sent_valid(tx_sent_valid),
+      .i_sent_conn(tx_sent_conn),
+      .i_sent_bytes(tx_sent_bytes),
+      .i_sent_rtx (tx_sent_rtx),
       .i_admit    (stats_admit),
       .o_room     (stats_room),
       .o_wr_valid (dma_wr_valid[WRQ_STATS]),

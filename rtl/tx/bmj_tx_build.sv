@@ -78,7 +78,11 @@ module bmj_tx_build
     input logic i_barrier_valid,
     input barrier_req_t i_barrier,
     output logic o_barrier_ack,
-    output logic [N_STATS-1:0] o_stat_inc
+    output logic [N_STATS-1:0] o_stat_inc,
+    output logic o_sent_valid,
+    output conn_id_t o_sent_conn,
+    output logic [15:0] o_sent_bytes,
+    output logic o_sent_rtx
 );
 
   localparam int BEAT_BYTES = DATA_W / 8;
@@ -398,7 +402,11 @@ module bmj_tx_build
       .o_stat_data    (stat_data),
       .o_stat_ack     (stat_ack),
       .o_stat_rst     (stat_rst),
-      .o_stat_raw     (stat_raw)
+      .o_stat_raw     (stat_raw),
+      .o_sent_valid   (o_sent_valid),
+      .o_sent_conn    (o_sent_conn),
+      .o_sent_bytes   (o_sent_bytes),
+      .o_sent_rtx     (o_sent_rtx)
   );
 
   // Scheduler messages, queue ends ahead of lane overflow

@@ -84,7 +84,11 @@ module bmj_tx_build_out
     output logic o_stat_data,
     output logic o_stat_ack,
     output logic o_stat_rst,
-    output logic o_stat_raw
+    output logic o_stat_raw,
+    output logic o_sent_valid,
+    output conn_id_t o_sent_conn,
+    output logic [15:0] o_sent_bytes,
+    output logic o_sent_rtx
 );
 
   localparam int HDR_BEATS = (HDR_BYTES + BEAT_BYTES - 1) / BEAT_BYTES;
@@ -424,6 +428,23 @@ module bmj_tx_build_out
       o_stat_rst   <= frame_end && state_r == ST_STREAM && kind_r == KIND_LANE && rst_frame_r;
       o_stat_raw   <= frame_end && state_r == ST_RAW;
     end
+  end
+
+  // Per-connection count of the frame leaving, every frame but stateless RSTs and raw frames
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_sent_valid <= 1'b0;
+    end else begin
+      o_sent_valid <= frame_end && state_r == ST_STREAM && (kind_r == KIND_SEG || !rst_frame_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_sent_conn  <= info_r.conn;
+    o_sent_bytes <= (kind_r == KIND_SEG) ?
+        info_r.seq_end[15:0] - info_r.seq[15:0] - 16'(info_r.flags.fin) : '0;
+    o_sent_rtx   <= kind_r == KIND_SEG && !info_r.new_data && (info_r.has_payload || info_r.flags.fin) &&
+        !info_r.flags.syn && !info_r.flags.rst;
   end
 
   // Checks

@@ -1,5 +1,6 @@
-// Testbench of bmj_stats_conn: pipeline events at X1 and W, CONN_STATS
-// records checked byte by byte against a reference count of the same events
+// Testbench of bmj_stats_conn: pipeline events at X1 and W, departures from
+// the transmit mux, CONN_STATS records checked byte by byte against a reference
+// count of the same events
 module tb_stats_conn;
   import bmj_pkg::*;
   import bmj_stats_pkg::*;
@@ -23,10 +24,10 @@ module tb_stats_conn;
   logic w_squash;
   logic ins_valid;
   lookup_cmd_t ins;
-  logic seg_valid;
-  seg_cmd_t seg;
-  logic ack_valid;
-  ack_req_t ack;
+  logic sent_valid;
+  conn_id_t sent_conn;
+  logic [15:0] sent_bytes;
+  logic sent_rtx;
   logic admit;
   logic room;
   logic wr_valid;
@@ -56,10 +57,10 @@ module tb_stats_conn;
       .i_w_squash (w_squash),
       .i_ins_valid(ins_valid),
       .i_ins      (ins),
-      .i_seg_valid(seg_valid),
-      .i_seg      (seg),
-      .i_ack_valid(ack_valid),
-      .i_ack      (ack),
+      .i_sent_valid(sent_valid),
+      .i_sent_conn(sent_conn),
+      .i_sent_bytes(sent_bytes),
+      .i_sent_rtx (sent_rtx),
       .i_admit    (admit),
       .o_room     (room),
       .o_wr_valid (wr_valid),
@@ -81,11 +82,18 @@ module tb_stats_conn;
     logic squash;
     logic ins_valid;
     lookup_cmd_t ins;
-    logic seg_valid;
-    seg_cmd_t seg;
-    logic ack_valid;
-    ack_req_t ack;
+    bit read;
+    int cmd;
   } w_side_t;
+
+  // A departure, taken by the transmit lane in the first cycle from eligible on
+  // in which W neither clears nor reads
+  typedef struct {
+    int id;
+    int bytes;
+    bit rtx;
+    int eligible;
+  } sent_t;
 
   typedef struct {
     longint unsigned rx_segs;
@@ -119,6 +127,11 @@ module tb_stats_conn;
   int errors = 0;
   int cycle = 0;
   counts_t model[N_CONN];
+  counts_t tx_model[N_CONN];
+  sent_t sent_q[$];
+  int last_sent = 0;
+  int n_sent = 0;
+  int n_sent_waited = 0;
   int hot[N_HOT];
   w_side_t w_queue[$];
   cmd_t cmds[$];
@@ -198,32 +211,10 @@ module tb_stats_conn;
       end else if (w.squash) begin
         n_squashed++;
       end
-      // A pure ACK built by the receive event
-      if (x_ev.rx.hit && !x_stale && ($urandom % 2) == 0) begin
-        w.ack_valid = !w.squash;
-        w.ack.conn = x_ev.conn;
-        if (!w.squash) model[id].tx_segs++;
-      end
     end else if (kind < 60) begin
-      // Transmit event building a segment: new data, retransmission, FIN,
-      // probe or control
-      int what;
+      // Transmit event: what it builds is counted only when it leaves
       x_valid = 1'b1;
       x_ev.kind = EV_TX;
-      w.seg_valid = 1'b1;
-      w.seg.conn = x_ev.conn;
-      what = int'($urandom % 5);
-      w.seg.flags.ack = 1'b1;
-      w.seg.new_data = (what == 0);
-      w.seg.len = (what <= 1) ? 16'(1 + $urandom % 1460) : '0;
-      w.seg.flags.fin = (what == 2) || ((what <= 1) && ($urandom % 8) == 0);
-      if (what == 4) w.seg.at_edge = 1'b1;
-      model[id].tx_segs++;
-      model[id].tx_bytes += w.seg.len;
-      if (!w.seg.new_data && (w.seg.len != 0 || w.seg.flags.fin)) begin
-        model[id].rtx++;
-        n_rtx++;
-      end
     end else if (kind < 66) begin
       // Allocating event: clears the ID
       x_valid = 1'b1;
@@ -233,7 +224,9 @@ module tb_stats_conn;
       w.ins_valid = 1'b1;
       w.ins.op = LK_INSERT;
       w.ins.conn = x_ev.conn;
-      model[id] = '{default: 0};
+      model[id].rx_segs = 0;
+      model[id].rx_bytes = 0;
+      model[id].dupacks = 0;
       n_clear++;
     end else if (kind < 70) begin
       // Timer event that starts a recovery epoch
@@ -279,28 +272,71 @@ module tb_stats_conn;
       foreach (c.rec[i]) c.rec[i] = 0;
       put(c.rec, 0, 8, m.rx_segs);
       put(c.rec, 8, 8, m.rx_bytes);
-      put(c.rec, 16, 8, m.tx_segs);
-      put(c.rec, 24, 8, m.tx_bytes);
-      put(c.rec, 32, 4, m.rtx);
       put(c.rec, 36, 4, m.dupacks);
       put(c.rec, 40, 4, x_cong.rtt_valid ? x_cong.srtt_us8 / 8 : 0);
       put(c.rec, 44, 4, x_cong.cwnd);
       put(c.rec, 48, 1, x_rxs.state);
       cmds.push_back(c);
+      w.read = c.live;
+      w.cmd = cmds.size() - 1;
     end
     w_queue.push_back(w);
   endtask
 
+  // Departures at most one every two cycles, the rate of the shortest frame
+  task automatic drive_sent();
+    sent_valid = 1'b0;
+    sent_conn = '0;
+    sent_bytes = '0;
+    sent_rtx = 1'b0;
+    if (cycle - last_sent >= 2 && ($urandom % 5) < 2) begin
+      sent_t d;
+      d.id = pick_id();
+      d.bytes = (($urandom % 3) == 0) ? 0 : int'(1 + $urandom % 9000);
+      d.rtx = ($urandom % 6) == 0;
+      d.eligible = cycle + 1;
+      sent_valid = 1'b1;
+      sent_conn = conn_id_t'(d.id);
+      sent_bytes = 16'(d.bytes);
+      sent_rtx = d.rtx;
+      sent_q.push_back(d);
+      last_sent = cycle;
+      n_sent++;
+    end
+  endtask
+
+  // W: clears and reads take the transmit lane, and a waiting departure takes
+  // it otherwise. A record counts every departure taken before its read.
   task automatic drive_w();
     w_side_t w;
     w = w_queue.pop_front();
     w_squash = w.squash;
     ins_valid = w.ins_valid;
     ins = w.ins;
-    seg_valid = w.seg_valid;
-    seg = w.seg;
-    ack_valid = w.ack_valid;
-    ack = w.ack;
+    if (w.ins_valid) begin
+      tx_model[int'(w.ins.conn)] = '{default: 0};
+    end else if (w.read) begin
+      counts_t m;
+      m = tx_model[int'(cmds[w.cmd].conn)];
+      put(cmds[w.cmd].rec, 16, 8, m.tx_segs);
+      put(cmds[w.cmd].rec, 24, 8, m.tx_bytes);
+      put(cmds[w.cmd].rec, 32, 4, m.rtx);
+    end else if (sent_q.size() != 0 && sent_q[0].eligible <= cycle) begin
+      sent_t d;
+      d = sent_q.pop_front();
+      if (d.eligible < cycle) n_sent_waited++;
+      tx_model[d.id].tx_segs++;
+      tx_model[d.id].tx_bytes += d.bytes;
+      if (d.rtx) begin
+        tx_model[d.id].rtx++;
+        n_rtx++;
+      end
+    end
+    if (w.ins_valid || w.read) begin
+      foreach (sent_q[i]) begin
+        if (sent_q[i].eligible <= cycle) n_sent_waited++;
+      end
+    end
   endtask
 
   // Host memory: writes taken at random, answered in order a few cycles later
@@ -377,20 +413,21 @@ module tb_stats_conn;
     w_squash = 1'b0;
     ins_valid = 1'b0;
     ins = '0;
-    seg_valid = 1'b0;
-    seg = '0;
-    ack_valid = 1'b0;
-    ack = '0;
+    sent_valid = 1'b0;
+    sent_conn = '0;
+    sent_bytes = '0;
+    sent_rtx = 1'b0;
     wr_ready = 1'b0;
     wrr_valid = 1'b0;
     wrr = '0;
     cpl_ready = 1'b0;
     foreach (model[i]) model[i] = '{default: 0};
+    foreach (tx_model[i]) tx_model[i] = '{default: 0};
     for (int h = 0; h < N_HOT; h++) hot[h] = (h == 0) ? N_CONN - 1 : int'($urandom % N_CONN);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     while (!init_done) @(negedge clk);
-    for (int i = 0; i < W_DELAY; i++) w_queue.push_back('{default: '0});
+    for (int i = 0; i < W_DELAY; i++) w_queue.push_back('{cmd: -1, default: '0});
 
     events = 0;
     while (events < N_EVENTS || next_cpl_cmd < cmds.size()) begin
@@ -420,8 +457,10 @@ module tb_stats_conn;
         x_dupack = 1'b0;
         x_rto = 1'b0;
         admit = 1'b0;
-        w_queue.push_back('{default: '0});
+        w_queue.push_back('{cmd: -1, default: '0});
       end
+      if (events < N_EVENTS) drive_sent();
+      else sent_valid = 1'b0;
       drive_w();
 
       if (cycle > 20 * N_EVENTS) begin
@@ -431,8 +470,10 @@ module tb_stats_conn;
     end
     repeat (8) @(negedge clk);
 
-    $display("records: %0d OK, %0d DMA_ERROR, %0d UNKNOWN_CONN; retransmissions %0d, duplicate ACKs %0d, squashed %0d, clears %0d",
-             n_ok, n_dma_error, n_unknown, n_rtx, n_dup, n_squashed, n_clear);
+    $display("records: %0d OK, %0d DMA_ERROR, %0d UNKNOWN_CONN; departures %0d (%0d waited for W), retransmissions %0d, duplicate ACKs %0d, squashed %0d, clears %0d",
+             n_ok, n_dma_error, n_unknown, n_sent, n_sent_waited, n_rtx, n_dup, n_squashed, n_clear);
+    if (sent_q.size() != 0) fail($sformatf("%0d departures never taken", sent_q.size()));
+    if (n_sent_waited < 100) fail("too few departures waited behind W");
     if (rto_seen != rto_expected) fail($sformatf("%0d RTO pulses, expected %0d", rto_seen, rto_expected));
     if (n_ok < 100 || n_dma_error < 10 || n_unknown < 100) fail("too few records of some outcome");
     if (resp_q.size() != 0) fail("write responses left over");
