@@ -6,7 +6,7 @@
 // buffer posted, or with PEND_DEPTH frames already waiting, the frame is dropped
 // and its slot returned at once. Raw transmit frames are fetched by DMA into a
 // two-frame local buffer and streamed to tx_build one frame at a time, each
-// completed after its last beat has left.
+// completed after the MAC has taken its last beat.
 module bmj_exc
   import bmj_pkg::*;
 #(
@@ -42,6 +42,7 @@ module bmj_exc
     output logic [DATA_W-1:0] o_raw_data,
     output logic [DATA_W/8-1:0] o_raw_keep,
     output logic o_raw_last,
+    input logic i_tx_last_taken,
     output logic o_cpl_valid,
     input logic i_cpl_ready,
     output cpl_req_t o_cpl,
@@ -62,7 +63,7 @@ module bmj_exc
   localparam int TX_BEAT_W = $clog2(TX_SLOT_BEATS);
   localparam int RAW_MAX_BYTES = 1518;
   localparam int OUT_DEPTH = 4;
-  localparam int OUT_W = DATA_W + BYTES + 1;
+  localparam int OUT_W = DATA_W + BYTES + 1 + TX_BUF_W;
 
   // Raw receive buffers posted by the host
   logic post_valid;
@@ -222,6 +223,8 @@ module bmj_exc
   logic [1:0] rd_pipe_r;
   logic [1:0] rd_last_pipe_r;
   logic [BYTES-1:0] rd_keep_pipe_r[2];
+  logic [TX_BUF_W-1:0] rd_buf_pipe_r[2];
+  logic [TX_BUF_W-1:0] out_buf;
   logic [BYTES-1:0] rd_keep;
   logic [2:0] inflight;
   logic out_in_ready;
@@ -265,6 +268,8 @@ module bmj_exc
   always_ff @(posedge i_clk) begin
     rd_keep_pipe_r[0] <= rd_keep;
     rd_keep_pipe_r[1] <= rd_keep_pipe_r[0];
+    rd_buf_pipe_r[0]  <= send_ptr_r;
+    rd_buf_pipe_r[1]  <= rd_buf_pipe_r[0];
   end
 
   bmj_fifo #(
@@ -275,7 +280,7 @@ module bmj_exc
       .i_rst_n(i_rst_n),
       .i_valid(rd_pipe_r[1]),
       .o_ready(out_in_ready),
-      .i_data ({rd_last_pipe_r[1], rd_keep_pipe_r[1], txb_rd_data}),
+      .i_data ({rd_buf_pipe_r[1], rd_last_pipe_r[1], rd_keep_pipe_r[1], txb_rd_data}),
       .o_valid(out_valid),
       .i_ready(i_raw_ready),
       .o_data (out_data),
@@ -285,7 +290,32 @@ module bmj_exc
   assign o_raw_valid = out_valid;
   assign o_raw_data  = out_data[DATA_W-1:0];
   assign o_raw_keep  = out_data[DATA_W+:BYTES];
-  assign o_raw_last  = out_data[OUT_W-1];
+  assign o_raw_last  = out_data[DATA_W+BYTES];
+  assign out_buf     = out_data[OUT_W-1-:TX_BUF_W];
+
+  // The last beat we hand over waits in the transmit mux's output register
+  // until the MAC takes it, so the next tlast the MAC takes is that beat
+  logic leaving_r;
+  logic [TX_BUF_W-1:0] leaving_buf_r;
+  logic raw_last_taken;
+
+  assign raw_last_taken = o_raw_valid && i_raw_ready && o_raw_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      leaving_r <= 1'b0;
+    end else if (raw_last_taken) begin
+      leaving_r <= 1'b1;
+    end else if (i_tx_last_taken) begin
+      leaving_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (raw_last_taken) begin
+      leaving_buf_r <= out_buf;
+    end
+  end
 
   // Completions, alternating between receive and transmit when both wait
   logic cpl_valid_r;
@@ -449,9 +479,9 @@ module bmj_exc
         end
       end
 
-      // A frame is done once its last beat has been taken
-      if (o_raw_valid && i_raw_ready && o_raw_last) begin
-        txb_state_r[cpl_ptr_r] <= TXB_DONE;
+      // A frame is done once the MAC has its last beat
+      if (leaving_r && i_tx_last_taken) begin
+        txb_state_r[leaving_buf_r] <= TXB_DONE;
       end
       if (tx_retire) begin
         txb_state_r[cpl_ptr_r] <= TXB_FREE;
@@ -490,9 +520,15 @@ module bmj_exc
       i_rdd_valid |-> (txb_state_r[fill_ptr_r] == TXB_FETCH) && !txb_noread_r[fill_ptr_r]);
   a_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_pipe_r[1] |-> out_in_ready);
-  a_done_in_order :
+  a_handed_over_sent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_raw_valid && i_raw_ready && o_raw_last) |-> (txb_state_r[cpl_ptr_r] == TXB_SEND));
+      raw_last_taken |-> (txb_state_r[out_buf] == TXB_SEND));
+  a_one_leaving :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      raw_last_taken |-> (!leaving_r || i_tx_last_taken));
+  a_leaving_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      leaving_r |-> (txb_state_r[leaving_buf_r] == TXB_SEND));
   a_post_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(post_count) <= POST_DEPTH);
   a_send_count :

@@ -947,6 +947,7 @@ module bmj_top
       .o_raw_data      (raw_tx_data),
       .o_raw_keep      (raw_tx_keep),
       .o_raw_last      (raw_tx_last),
+      .i_tx_last_taken (o_tx_tvalid && i_tx_tready && o_tx_tlast),
       .o_cpl_valid     (exc_cpl_valid),
       .i_cpl_ready     (exc_cpl_ready),
       .o_cpl           (exc_cpl),

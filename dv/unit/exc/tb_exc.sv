@@ -28,6 +28,7 @@ module tb_exc;
   logic rd_ready;
   dma_rd_req_t rd_req;
   logic rdd_valid;
+  logic tx_last_taken;
   logic [DATA_W-1:0] rdd_data;
   logic [BYTES-1:0] rdd_keep;
   dma_rd_meta_t rdd_meta;
@@ -74,6 +75,7 @@ module tb_exc;
       .o_raw_data      (raw_data),
       .o_raw_keep      (raw_keep),
       .o_raw_last      (raw_last),
+      .i_tx_last_taken (tx_last_taken),
       .o_cpl_valid     (cpl_valid),
       .i_cpl_ready     (cpl_ready),
       .o_cpl           (cpl),
@@ -108,6 +110,13 @@ module tb_exc;
   int exp_drop_stat = 0;
   int n_class_stat[16];
   bit hold_writes = 0;
+  bit hold_cpl = 0;
+  bit hold_mac = 0;
+  // The transmit mux's output register holds the last beat of a raw frame
+  // until the MAC takes it
+  bit mac_holds_last = 0;
+  int frames_left = 0;
+  int tx_ok_cpls = 0;
   bit steady_raw = 0;
   bit raw_in_frame = 0;
   int exp_class_stat[16];
@@ -162,8 +171,12 @@ module tb_exc;
       // Ready inputs for this cycle, then the handshakes they make at its end
       wr_ready  = !hold_writes && ($urandom_range(0, 3) != 0);
       rd_ready  = ($urandom_range(0, 2) != 0);
-      raw_ready = steady_raw || ($urandom_range(0, 3) != 0);
-      cpl_ready = ($urandom_range(0, 2) != 0);
+      tx_last_taken = mac_holds_last && !hold_mac && (steady_raw || $urandom_range(0, 2) != 0);
+      if (tx_last_taken) frames_left++;
+      raw_ready = (!mac_holds_last || tx_last_taken) && (steady_raw || ($urandom_range(0, 3) != 0));
+      if (tx_last_taken) mac_holds_last = 0;
+      if (raw_valid && raw_ready && raw_last) mac_holds_last = 1;
+      cpl_ready = !hold_cpl && ($urandom_range(0, 2) != 0);
 
       // Write requests
       if (wr_valid && wr_ready) begin
@@ -278,6 +291,10 @@ module tb_exc;
         end
         if (cpl !== want) fail($sformatf("completion %p, expected %p", cpl, want));
         if (cpl.kind == CQ_RAW_SEND) tx_cpls_seen++;
+        if (cpl.kind == CQ_RAW_SEND && cpl.status == ST_OK) begin
+          tx_ok_cpls++;
+          if (tx_ok_cpls > frames_left) fail("RAW_SEND completed before its last beat left");
+        end
       end
     end
   end
@@ -365,6 +382,7 @@ module tb_exc;
     rdd_meta = '0;
     raw_ready = 1'b0;
     cpl_ready = 1'b0;
+    tx_last_taken = 1'b0;
     repeat (4) @(negedge clk);
     if (post_ready || send_ready) fail("ready asserted in reset");
     rst_n = 1'b1;
@@ -436,6 +454,23 @@ module tb_exc;
     end
     drain();
     steady_raw = 0;
+
+    // Completions held while both transmit buffers stream: each frame must
+    // still be marked done, the second behind the first
+    hold_cpl = 1;
+    for (int i = 0; i < 4; i++) begin
+      raw_send(64'h6C00_0000 + 64'(i * 2048), 200 + 100 * i, 64'hCC00 + 64'(i), ST_OK);
+    end
+    repeat (400) @(negedge clk);
+    hold_cpl = 0;
+    drain();
+
+    // The MAC holds the last beat: no completion before it is taken
+    hold_mac = 1;
+    raw_send(64'h6E00_0000, 300, 64'hCE00, ST_OK);
+    repeat (400) @(negedge clk);
+    hold_mac = 0;
+    drain();
 
     // Raw queue full: with the host writes held, a quarter of the frame slots wait
     // and the frames past them are dropped, leaving their buffers for later frames

@@ -118,6 +118,7 @@ module tb_exc_frames;
       .o_raw_data      (raw_data),
       .o_raw_keep      (raw_keep),
       .o_raw_last      (raw_last),
+      .i_tx_last_taken (1'b0),
       .o_cpl_valid     (cpl_valid),
       .i_cpl_ready     (cpl_ready),
       .o_cpl           (cpl),
