@@ -468,6 +468,11 @@ module tb_stats_conn;
         break;
       end
     end
+    @(negedge clk);
+    x_valid = 1'b0;
+    x_rto = 1'b0;
+    admit = 1'b0;
+    sent_valid = 1'b0;
     repeat (8) @(negedge clk);
 
     $display("records: %0d OK, %0d DMA_ERROR, %0d UNKNOWN_CONN; departures %0d (%0d waited for W), retransmissions %0d, duplicate ACKs %0d, squashed %0d, clears %0d",
