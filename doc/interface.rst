@@ -896,7 +896,10 @@ data and takes no ring entry, so it is accepted with ``N_RING`` sends queued.
 Sends of one connection complete in the order they were submitted. Posted buffers
 of a connection are laid end to end in sequence space in posting order, so
 the host finds its completed buffers from value 1 and the data in them from
-value 0 of ``RECV``. A buffer is reported as done exactly once. ``RECV``
+value 0 of ``RECV``. A ``POST_RECV`` buffer is inside the posted edge
+before its ``CMD`` completion is written, so a segment whose first beat
+arrives after the host has seen that completion finds the buffer. A buffer
+is reported as done exactly once. ``RECV``
 reports may be coalesced, so one entry can cover several segments and
 buffers. When a connection is aborted or reset, its outstanding sends and
 buffers complete with ``ABORTED`` before its ``STATE`` entry with value 0 = 2.
@@ -1311,11 +1314,10 @@ Explicit congestion notification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A connection uses ECN (RFC 3168) when flag [4] of its ``OFFLOAD`` command is
-set. The host sets it when the handshake it ran agreed on ECN. The block
-sends no ECN-setup SYN or SYN-ACK of its own, so connections opened by
-``CONNECT`` or by a listener never use ECN, whatever their flag [4]. On a
-connection without ECN every frame is Not-ECT, ECE and CWR are never sent,
-and received CE marks, ECE and CWR are ignored.
+set, which the host does when its own handshake agreed on ECN, or when the
+handshake of ``CONNECT`` or of a passive open agreed on it as described
+above. On a connection without ECN every frame is Not-ECT, ECE and CWR are
+never sent, and received CE marks, ECE and CWR are ignored.
 
 On an ECN connection the two ECN bits of the IP header (bits [1:0] of the
 IPv4 type of service or the IPv6 traffic class) replace those of the command's
