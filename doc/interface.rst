@@ -726,8 +726,10 @@ the order they leave dispatch.
 ``CONN_STATS`` writes one 64-byte record of the connection's own counters and
 state to host memory. The counters start at 0 when the context is allocated
 and wrap. The record is a snapshot taken when the command passes the context
-pipeline, so it counts every segment whose receive or transmit event came
-earlier. A handle with no live connection, or whose context ID is not below
+pipeline. It counts every segment received before that point and every
+segment of the connection that left before the command was dispatched. A
+segment that leaves while the command is on its way may fall on either side.
+A handle with no live connection, or whose context ID is not below
 ``N_CONN``, completes with ``UNKNOWN_CONN`` and writes nothing. The low six
 bits of the record address are ignored. The record is written as two 32-byte
 writes, and the ``CMD`` entry is written after both are answered. If either
@@ -1491,8 +1493,10 @@ that matches decides:
 The payload length comes from the IP length, so Ethernet padding is ignored.
 TCP options are read as follows. An option of a known kind with the wrong
 length is skipped. The first instance of each kind is used. A window scale
-above 14 is taken as 14. A kind byte in the last byte of the option space, or
-a length that runs past it, makes the options malformed (reason 10). A TCP
+above 14 is taken as 14. EOL ends the walk, and NOP is a whole option
+wherever it stands. Any other kind in the last byte of the option space, a
+length below 2 or a length that runs past the option space makes the options
+malformed (reason 10). Unknown kinds with a valid length are skipped. A TCP
 checksum failure is not an exception: the segment is dropped, counted in
 counter 4 and not acknowledged.
 
