@@ -1009,7 +1009,8 @@ and rules are specific to it.
      - A new data byte is sent only while its sequence number is below
        ``SND.UNA`` + min(cwnd, ``SND.WND``).
    * - initial cwnd
-     - 10 MSS (RFC 6928).
+     - 10 segment sizes, so 10 (MSS - 12) with timestamps (RFC 6928 with
+       SMSS as the segment size; its 14,600-byte cap is not applied).
    * - duplicate ACKs
      - Every out-of-order or unacceptable data segment is answered at once by
        a pure ACK.

@@ -672,7 +672,7 @@ class bmj_ref_model;
         c.right_last = c.rcv_nxt;
         c.snd_right = c.snd_una + le(e, 48, 4);
         c.ts_recent = le(e, 52, 4);
-        c.cwnd = 10 * c.mss;
+        c.cwnd = 10 * (c.ts ? c.mss - 12 : c.mss);
         for (int i = 0; i < 16; i++) begin
           c.local_ip[i] = c.ipv6 ? e2[16+i] : (i < 4 ? e2[16+i] : 0);
           c.peer_ip[i] = c.ipv6 ? e2[32+i] : (i < 4 ? e2[32+i] : 0);
@@ -1022,7 +1022,7 @@ class bmj_ref_model;
       int unsigned acked = ack - c.snd_una;
       c.snd_una = ack;
       if (int'(c.snd_nxt - ack) < 0) c.snd_nxt = ack;
-      c.cwnd += acked < 2 * c.mss ? acked : 2 * c.mss;
+      c.cwnd += acked < 2 * (c.ts ? c.mss - 12 : c.mss) ? acked : 2 * (c.ts ? c.mss - 12 : c.mss);
       c.dupacks = 0;
       c.rto_shift = 0;
       c.rto_due = c.snd_una == c.snd_max ? -1 : cyc + rto_cycles(0);
@@ -1040,7 +1040,7 @@ class bmj_ref_model;
       if (c.dupacks == 3) begin
         c.snd_nxt = c.snd_una;
         c.fin_sent = 0;
-        c.cwnd = c.cwnd / 2 > 2 * c.mss ? c.cwnd / 2 : 2 * c.mss;
+        c.cwnd = c.cwnd / 2 > 2 * (c.ts ? c.mss - 12 : c.mss) ? c.cwnd / 2 : 2 * (c.ts ? c.mss - 12 : c.mss);
       end
     end
     if (int'(ack - c.snd_una) >= 0) c.last_wnd = s.wnd;
@@ -1200,7 +1200,7 @@ class bmj_ref_model;
         if (c.snd_una != c.snd_max) begin
           c.snd_nxt = c.snd_una;
           c.fin_sent = 0;
-          c.cwnd = c.mss;
+          c.cwnd = c.ts ? c.mss - 12 : c.mss;
           c.rto_due = cyc + rto_cycles(c.rto_shift);
         end
       end

@@ -306,7 +306,7 @@ class bmj_conn;
     d_bytes = 0;
     d_dups_strict = 0;
     d_wnd_seen = 0;
-    d_cwnd = 10 * longint'(mss);
+    d_cwnd = 10 * longint'(ts ? mss - 12 : mss);
     cwnd_exact = 1;
     b_segs = 0;
     b_bytes = 0;

@@ -561,7 +561,8 @@ class bmj_peer;
         s.wnd == c.d_wnd_last)
       c.d_dups_strict++;
     if (a > c.d_ack_max && a <= c.b_nxt_max)
-      c.d_cwnd += (a - c.d_ack_max) < 2 * longint'(c.mss) ? (a - c.d_ack_max) : 2 * longint'(c.mss);
+      c.d_cwnd += (a - c.d_ack_max) < 2 * longint'(c.ts ? c.mss - 12 : c.mss) ? (a - c.d_ack_max) :
+          2 * longint'(c.ts ? c.mss - 12 : c.mss);
     if (a >= c.d_ack_max) begin
       c.d_wnd_last = s.wnd;
       c.d_wnd_seen = 1;

@@ -2293,6 +2293,12 @@ class test_counters extends bmj_test;
     install_all(list);
     void'(list.pop_back());
     void'(list.pop_back());
+
+    // the silent peer stops answering at the first data it sees, so data stays outstanding until retries run out
+    while (timeout_conn.b_bytes == 0) env.wait_cycles(1);
+    timeout_conn.p_hold = 1;
+    timeout_conn.aborting = 1;
+    timeout_conn.expect_close_status = ST_TIMEOUT;
     for (int i = 0; i < 4; i++) peer_ip4[i] = list[0].peer_ip[i];
     for (int i = 0; i < 4; i++) local_ip4[i] = env.local_ip4[i];
 
@@ -2318,12 +2324,6 @@ class test_counters extends bmj_test;
       end
       env.wait_cycles(rand_range(150, 400));
     end
-
-    // the silent peer: its data goes unacknowledged until retries run out
-    while (timeout_conn.tx_completed < 20000) env.wait_cycles(64);
-    timeout_conn.p_hold = 1;
-    timeout_conn.aborting = 1;
-    timeout_conn.expect_close_status = ST_TIMEOUT;
 
     // a RST at RCV.NXT from the peer
     begin
