@@ -61,6 +61,8 @@ rtl/tx/bmj_tx_build_out_patch.sv
 rtl/tx/bmj_tx_build_out.sv
 rtl/tx/bmj_tx_build.sv
 rtl/timer/bmj_timer_release.sv
+rtl/timer/bmj_timer_wheel_ram.sv
+rtl/timer/bmj_timer_wheel_scan.sv
 rtl/timer/bmj_timer_wheel.sv
 rtl/timer/bmj_timer.sv
 rtl/dma/bmj_dma_align.sv

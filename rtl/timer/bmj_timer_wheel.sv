@@ -3,9 +3,10 @@
 // Commands, cascade re-files and slot detaches pass one at a time through a
 // three-stage pipeline (issue, decide, write) that reads and writes separate
 // head, next-link, previous-link and record RAMs, with forwarding between
-// back-to-back operations. The walk drains a detached level-0 slot from its own
-// copies of the next-link and record RAMs at one record per cycle, so it keeps
-// its rate while commands are filed beside it.
+// back-to-back operations. The walk and the cascade, sequenced in
+// bmj_timer_wheel_scan, drain a detached slot from their own RAM copies at one
+// record per cycle, so the walk keeps its rate while commands are filed beside
+// it.
 module bmj_timer_wheel
   import bmj_pkg::*;
 #(
@@ -57,6 +58,7 @@ module bmj_timer_wheel
   localparam int SLOT_BITS = $clog2(TIMER_SLOTS);
   localparam int SWEEP_DEPTH = (N_REC > HEAD_DEPTH) ? N_REC : HEAD_DEPTH;
   localparam int SWEEP_W = $clog2(SWEEP_DEPTH);
+  localparam int LINK_W = REC_W + 1;
 
   typedef struct packed {
     logic valid;
@@ -131,7 +133,6 @@ module bmj_timer_wheel
   logic issue_valid;
   op_e issue_op;
   logic [REC_W-1:0] issue_rec;
-  logic issue_casc_list;
   logic [HEAD_ADDR_W-1:0] casc_next_addr;
 
   // Decide stage (A)
@@ -192,38 +193,29 @@ module bmj_timer_wheel
   tmr_cmd_t replay_cmd_r;
   logic replay_barrier_r;
 
-  // Walk
-  logic [TICK_W-1:0] walk_next_r;
-  logic walk_active_r;
-  logic walk_loaded_r;
-  logic [HEAD_ADDR_W-1:0] walk_addr_r;
-  link_t [1:0] walk_cur_r;
-  logic walk_turn_r;
-  logic walk_got_r;
-  logic walk_got_list_r;
-  logic [REC_W-1:0] walk_rec_r;
+  // Walk and cascade
+  logic [TICK_W-1:0] walk_next;
   logic walk_due;
   logic walk_blocked;
+  logic walk_active;
+  logic [HEAD_ADDR_W-1:0] walk_addr;
   logic walk_read;
-  logic walk_done;
-  logic [TICK_W-1:0] walk_ahead;
-  logic [TICK_W-1:0] release_gap;
-
-  // Cascade
-  logic casc1_pend_r;
-  logic casc2_pend_r;
-  logic casc_active_r;
-  logic casc_loaded_r;
-  logic [HEAD_ADDR_W-1:0] casc_addr_r;
-  link_t [1:0] casc_cur_r;
-  logic casc_turn_r;
-  logic casc_got_r;
-  logic casc_got_list_r;
-  logic [1:0] casc_can;
-  logic casc_done;
+  logic [REC_W-1:0] walk_read_rec;
+  logic walk_got;
+  logic [REC_W-1:0] walk_rec;
+  logic casc_pend;
+  logic casc_active;
+  logic [HEAD_ADDR_W-1:0] casc_addr;
+  logic casc_can;
+  logic [REC_W-1:0] casc_rec;
+  logic release_busy;
+  logic refile_busy;
+  logic walk_detached;
+  logic casc_detached;
 
   // RAM ports
   logic [REC_W-1:0] next_w_rd_addr;
+  logic mark_wr_data;
   link_t next_c_rd_data;
   link_t next_w_rd_data;
   link_t prev_rd_data;
@@ -263,39 +255,62 @@ module bmj_timer_wheel
   assign o_sweep_valid = sweeping_r && (int'(sweep_r) < N_REC);
   assign o_sweep_rec = REC_W'(sweep_r);
 
-  // Walk and cascade triggers
-  assign walk_ahead = walk_next_r - i_now_us;
-  assign release_gap = walk_next_r - i_release_tick;
-  assign walk_due = i_run && (walk_ahead[TICK_W-1] || (walk_ahead <= 1));
-  assign walk_blocked = !release_gap[TICK_W-1] && (release_gap > 1) ||
-      ((walk_next_r[SLOT_BITS-1:0] == '0) && (casc1_pend_r || casc2_pend_r || casc_active_r));
-  assign casc_next_addr = casc2_pend_r ? {3'b110, walk_next_r[31:22] + 10'd1} :
-      {2'b10, walk_next_r[21:11] + 11'd1};
+  // Walk and cascade
+  bmj_timer_wheel_scan #(
+      .N_REC      (N_REC),
+      .HEAD_ADDR_W(HEAD_ADDR_W)
+  ) u_scan (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_run           (i_run),
+      .i_now_us        (i_now_us),
+      .i_release_tick  (i_release_tick),
+      .i_issue_walk    (issue_walk),
+      .i_issue_casc    (issue_casc),
+      .i_issue_refile  (issue_refile),
+      .i_release_busy  (release_busy),
+      .i_refile_busy   (refile_busy),
+      .i_walk_detached (walk_detached),
+      .i_casc_detached (casc_detached),
+      .i_detached_list (b_head.list),
+      .o_next_rd_addr  (next_w_rd_addr),
+      .i_next_rd_data  (next_w_rd_data),
+      .o_walk_next     (walk_next),
+      .o_walk_due      (walk_due),
+      .o_walk_blocked  (walk_blocked),
+      .o_walk_active   (walk_active),
+      .o_walk_addr     (walk_addr),
+      .o_walk_read     (walk_read),
+      .o_walk_read_rec (walk_read_rec),
+      .o_walk_got      (walk_got),
+      .o_walk_rec      (walk_rec),
+      .o_casc_pend     (casc_pend),
+      .o_casc_active   (casc_active),
+      .o_casc_addr     (casc_addr),
+      .o_casc_next_addr(casc_next_addr),
+      .o_casc_can      (casc_can),
+      .o_casc_rec      (casc_rec)
+  );
+
+  assign release_busy = a_valid_r && a_act == ACT_RELEASE;
+  assign refile_busy = a_valid_r && a_op_r == OP_REFILE;
+  assign walk_detached = b_valid_r && b_op_r == OP_WALK_DETACH;
+  assign casc_detached = b_valid_r && b_op_r == OP_CASC_DETACH;
 
   // Issue order: replay, walk detach, cascade detach, command, cascade re-file.
   // A record already in the decide stage waits one cycle, so two operations of
   // one record are always two cycles apart and forward only from last cycle.
-  always_comb begin
-    for (int l = 0; l < 2; l++) begin
-      casc_can[l] = casc_loaded_r && casc_cur_r[l].valid && !(casc_got_r && casc_got_list_r == l[0]);
-    end
-    issue_casc_list = casc_can[casc_turn_r] ? casc_turn_r : !casc_turn_r;
-  end
-
-  assign walk_read = walk_loaded_r && walk_cur_r[walk_turn_r].valid &&
-      !(a_valid_r && a_act == ACT_RELEASE);
-
   assign issue_replay = replay_r;
-  assign issue_walk = !sweeping_r && !issue_replay && walk_due && !walk_blocked && !walk_active_r;
+  assign issue_walk = !sweeping_r && !issue_replay && walk_due && !walk_blocked && !walk_active;
   assign issue_casc = !sweeping_r && !issue_replay && !issue_walk && i_run &&
-      (casc1_pend_r || casc2_pend_r) && !casc_active_r;
+      casc_pend && !casc_active;
   assign issue_cmd = !sweeping_r && !issue_replay && !issue_walk && !issue_casc && i_run &&
       i_cmd_valid && !(a_valid_r && a_op_r != OP_WALK_DETACH && a_op_r != OP_CASC_DETACH &&
                        a_rec_r == i_cmd_rec);
   assign issue_refile = !sweeping_r && !issue_replay && !issue_walk && !issue_casc && !issue_cmd &&
-      !walk_read && (casc_can != '0) &&
+      !walk_read && casc_can &&
       !(a_valid_r && a_op_r != OP_WALK_DETACH && a_op_r != OP_CASC_DETACH &&
-        a_rec_r == casc_cur_r[issue_casc_list].rec);
+        a_rec_r == casc_rec);
   assign issue_valid = issue_replay || issue_walk || issue_casc || issue_cmd || issue_refile;
   assign o_cmd_pop = issue_cmd;
 
@@ -310,7 +325,7 @@ module bmj_timer_wheel
       issue_op = OP_CASC_DETACH;
     end else if (issue_refile) begin
       issue_op  = OP_REFILE;
-      issue_rec = casc_cur_r[issue_casc_list].rec;
+      issue_rec = casc_rec;
     end
   end
 
@@ -327,16 +342,16 @@ module bmj_timer_wheel
     a_mark = mark_rd_data;
     a_linked = a_info.linked && (upper_level(a_info.haddr) || (a_info.mark == a_mark));
     a_in_walk = a_linked && !upper_level(a_info.haddr) &&
-        ((walk_active_r && a_info.haddr == walk_addr_r) ||
+        ((walk_active && a_info.haddr == walk_addr) ||
          (a_walk_seen_r && a_info.haddr == a_walk_addr_r));
-    a_in_casc = a_linked && casc_active_r && (a_info.haddr == casc_addr_r);
+    a_in_casc = a_linked && casc_active && (a_info.haddr == casc_addr);
   end
 
   // Where a deadline is filed, relative to the walk position
   always_comb begin
     a_deadline = (a_op_r == OP_REFILE) ? a_info.deadline_us : a_cmd.deadline_us;
-    delta_us = a_deadline - walk_next_r;
-    delta_rev = a_deadline[31:11] - walk_next_r[31:11];
+    delta_us = a_deadline - walk_next;
+    delta_rev = a_deadline[31:11] - walk_next[31:11];
     place_release = delta_us[TICK_W-1];
     if (delta_rev <= 21'd1) begin
       place_addr = level0_addr(a_deadline);
@@ -419,7 +434,7 @@ module bmj_timer_wheel
   // The release stage reads its entry state a cycle ahead: the query for the
   // record being issued, and the record that may be added in the next cycle
   assign o_query_rec = issue_rec;
-  assign o_next_rel_rec = walk_read ? walk_cur_r[walk_turn_r].rec : a_rec_r;
+  assign o_next_rel_rec = walk_read ? walk_read_rec : a_rec_r;
   assign o_cmd_defer = a_valid_r && (a_act == ACT_DEFER);
   assign o_defer_rec = a_rec_r;
 
@@ -524,9 +539,9 @@ module bmj_timer_wheel
     a_rec_r <= issue_rec;
     a_replay_cmd_r <= replay_cmd_r;
     a_replay_barrier_r <= replay_barrier_r;
-    a_addr_r <= issue_walk ? level0_addr(walk_next_r) : casc_next_addr;
-    a_walk_seen_r <= walk_active_r;
-    a_walk_addr_r <= walk_addr_r;
+    a_addr_r <= issue_walk ? level0_addr(walk_next) : casc_next_addr;
+    a_walk_seen_r <= walk_active;
+    a_walk_addr_r <= walk_addr;
 
     b_op_r <= a_op_r;
     b_act_r <= a_act;
@@ -542,98 +557,6 @@ module bmj_timer_wheel
     replay_barrier_r <= a_barrier;
   end
 
-  // Walk: detach a level-0 slot through the pipeline, then drain both lists
-  assign walk_done = !walk_cur_r[0].valid && !walk_cur_r[1].valid &&
-      !(walk_got_r && next_w_rd_data.valid);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      walk_next_r <= '0;
-      walk_active_r <= 1'b0;
-      walk_loaded_r <= 1'b0;
-      walk_got_r <= 1'b0;
-      walk_turn_r <= 1'b0;
-      casc1_pend_r <= 1'b0;
-      casc2_pend_r <= 1'b0;
-    end else begin
-      walk_got_r <= walk_read;
-      if (walk_read) begin
-        walk_got_list_r <= walk_turn_r;
-        walk_rec_r <= walk_cur_r[walk_turn_r].rec;
-      end
-      walk_turn_r <= !walk_turn_r;
-
-      // A new revolution needs the next level-1 slot, and every 2048 the next level-2 slot
-      if (issue_walk) begin
-        walk_next_r   <= walk_next_r + 1'b1;
-        walk_active_r <= 1'b1;
-        walk_addr_r   <= level0_addr(walk_next_r);
-        if (walk_next_r[SLOT_BITS-1:0] == '0) begin
-          casc1_pend_r <= 1'b1;
-          if (walk_next_r[21:11] == '1) begin
-            casc2_pend_r <= 1'b1;
-          end
-        end
-      end
-
-      if (b_valid_r && b_op_r == OP_WALK_DETACH) begin
-        walk_cur_r <= b_head.list;
-        walk_loaded_r <= 1'b1;
-      end else begin
-        if (walk_got_r) begin
-          walk_cur_r[walk_got_list_r] <= next_w_rd_data;
-        end
-        if (walk_loaded_r && walk_done) begin
-          walk_loaded_r <= 1'b0;
-          walk_active_r <= 1'b0;
-        end
-      end
-
-      if (issue_casc) begin
-        if (casc2_pend_r) begin
-          casc2_pend_r <= 1'b0;
-        end else begin
-          casc1_pend_r <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Cascade: detach a level-1 or level-2 slot, then re-file each record through the pipeline
-  assign casc_done = !casc_cur_r[0].valid && !casc_cur_r[1].valid &&
-      !(casc_got_r && next_w_rd_data.valid) && !(a_valid_r && a_op_r == OP_REFILE);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      casc_active_r <= 1'b0;
-      casc_loaded_r <= 1'b0;
-      casc_got_r <= 1'b0;
-      casc_turn_r <= 1'b0;
-    end else begin
-      casc_got_r <= issue_refile;
-      if (issue_refile) begin
-        casc_got_list_r <= issue_casc_list;
-        casc_turn_r <= !issue_casc_list;
-      end
-      if (issue_casc) begin
-        casc_active_r <= 1'b1;
-        casc_addr_r   <= casc_next_addr;
-      end
-      if (b_valid_r && b_op_r == OP_CASC_DETACH) begin
-        casc_cur_r <= b_head.list;
-        casc_loaded_r <= 1'b1;
-      end else begin
-        if (casc_got_r) begin
-          casc_cur_r[casc_got_list_r] <= next_w_rd_data;
-        end
-        if (casc_loaded_r && casc_done) begin
-          casc_loaded_r <= 1'b0;
-          casc_active_r <= 1'b0;
-        end
-      end
-    end
-  end
-
   // Release port: the walk yields a cycle to the pipeline when it releases a record
   always_comb begin
     o_rel_valid = 1'b0;
@@ -642,9 +565,9 @@ module bmj_timer_wheel
     o_rel_bin   = b_info_r.frac_ns[9:4];
     o_rel_gen   = b_info_r.gen;
     o_rel_inc   = b_info_r.inc;
-    if (walk_got_r) begin
+    if (walk_got) begin
       o_rel_valid = 1'b1;
-      o_rel_rec   = walk_rec_r;
+      o_rel_rec   = walk_rec;
       o_rel_tick  = info_w_rd_data.deadline_us;
       o_rel_bin   = info_w_rd_data.frac_ns[9:4];
       o_rel_gen   = info_w_rd_data.gen;
@@ -684,107 +607,46 @@ module bmj_timer_wheel
     end
   end
 
-  assign next_w_rd_addr = walk_read ? walk_cur_r[walk_turn_r].rec : casc_cur_r[issue_casc_list].rec;
+  assign mark_wr_data = !info_w_rd_data.mark;
 
-  // Link RAMs; the walk and the cascade read their own copy of the next links
-  bmj_ram_1r1w #(
-      .WIDTH  ($bits(link_t)),
-      .DEPTH  (N_REC),
-      .OUT_REG(0)
-  ) u_next_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (b_next_wr.en),
-      .i_wr_addr(b_next_wr.addr),
-      .i_wr_data(b_next_wr.data),
-      .i_rd_en  (issue_valid),
-      .i_rd_addr(issue_rec),
-      .o_rd_data(next_c_rd_data)
-  );
-
-  bmj_ram_1r1w #(
-      .WIDTH  ($bits(link_t)),
-      .DEPTH  (N_REC),
-      .OUT_REG(0)
-  ) u_next_walk_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (b_next_wr.en),
-      .i_wr_addr(b_next_wr.addr),
-      .i_wr_data(b_next_wr.data),
-      .i_rd_en  (walk_read || issue_refile),
-      .i_rd_addr(next_w_rd_addr),
-      .o_rd_data(next_w_rd_data)
-  );
-
-  bmj_ram_1r1w #(
-      .WIDTH  ($bits(link_t)),
-      .DEPTH  (N_REC),
-      .OUT_REG(0)
-  ) u_prev_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (b_prev_wr.en),
-      .i_wr_addr(b_prev_wr.addr),
-      .i_wr_data(b_prev_wr.data),
-      .i_rd_en  (issue_valid),
-      .i_rd_addr(issue_rec),
-      .o_rd_data(prev_rd_data)
-  );
-
-  // Record RAMs, the walk again with its own copy
-  bmj_ram_1r1w #(
-      .WIDTH  ($bits(info_t)),
-      .DEPTH  (N_REC),
-      .OUT_REG(0)
-  ) u_info_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (info_wr_en),
-      .i_wr_addr(info_wr_addr),
-      .i_wr_data(info_wr_data),
-      .i_rd_en  (issue_valid),
-      .i_rd_addr(issue_rec),
-      .o_rd_data(info_c_rd_data)
-  );
-
-  bmj_ram_1r1w #(
-      .WIDTH  ($bits(info_t)),
-      .DEPTH  (N_REC),
-      .OUT_REG(0)
-  ) u_info_walk_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (info_wr_en),
-      .i_wr_addr(info_wr_addr),
-      .i_wr_data(info_wr_data),
-      .i_rd_en  (walk_read),
-      .i_rd_addr(walk_cur_r[walk_turn_r].rec),
-      .o_rd_data(info_w_rd_data)
-  );
-
-  // Walk marks, written by the walk alone
-  bmj_ram_1r1w #(
-      .WIDTH  (1),
-      .DEPTH  (N_REC),
-      .OUT_REG(0)
-  ) u_mark_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (walk_got_r),
-      .i_wr_addr(walk_rec_r),
-      .i_wr_data(!info_w_rd_data.mark),
-      .i_rd_en  (issue_valid),
-      .i_rd_addr(issue_rec),
-      .o_rd_data(mark_rd_data)
-  );
-
-  bmj_ram_1r1w #(
-      .WIDTH  ($bits(head_t)),
-      .DEPTH  (HEAD_DEPTH),
-      .OUT_REG(0)
-  ) u_head_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (head_wr_en),
-      .i_wr_addr(head_wr_addr),
-      .i_wr_data(head_wr_data),
-      .i_rd_en  (a_valid_r),
-      .i_rd_addr(a_head_addr),
-      .o_rd_data(head_rd_data)
+  bmj_timer_wheel_ram #(
+      .N_REC     (N_REC),
+      .HEAD_DEPTH(HEAD_DEPTH),
+      .LINK_W    (LINK_W),
+      .INFO_W    ($bits(info_t)),
+      .HEAD_W    ($bits(head_t))
+  ) u_ram (
+      .i_clk              (i_clk),
+      .i_next_wr_en       (b_next_wr.en),
+      .i_next_wr_addr     (b_next_wr.addr),
+      .i_next_wr_data     (b_next_wr.data),
+      .i_prev_wr_en       (b_prev_wr.en),
+      .i_prev_wr_addr     (b_prev_wr.addr),
+      .i_prev_wr_data     (b_prev_wr.data),
+      .i_info_wr_en       (info_wr_en),
+      .i_info_wr_addr     (info_wr_addr),
+      .i_info_wr_data     (info_wr_data),
+      .i_mark_wr_en       (walk_got),
+      .i_mark_wr_addr     (walk_rec),
+      .i_mark_wr_data     (mark_wr_data),
+      .i_head_wr_en       (head_wr_en),
+      .i_head_wr_addr     (head_wr_addr),
+      .i_head_wr_data     (head_wr_data),
+      .i_issue_rd_en      (issue_valid),
+      .i_issue_rd_addr    (issue_rec),
+      .o_next_rd_data     (next_c_rd_data),
+      .o_prev_rd_data     (prev_rd_data),
+      .o_info_rd_data     (info_c_rd_data),
+      .o_mark_rd_data     (mark_rd_data),
+      .i_head_rd_en       (a_valid_r),
+      .i_head_rd_addr     (a_head_addr),
+      .o_head_rd_data     (head_rd_data),
+      .i_scan_next_rd_en  (walk_read || issue_refile),
+      .i_scan_next_rd_addr(next_w_rd_addr),
+      .o_scan_next_rd_data(next_w_rd_data),
+      .i_walk_info_rd_en  (walk_read),
+      .i_walk_info_rd_addr(walk_read_rec),
+      .o_walk_info_rd_data(info_w_rd_data)
   );
 
   // Checks
@@ -799,7 +661,7 @@ module bmj_timer_wheel
       (a_op_r == OP_CMD || a_op_r == OP_REFILE) |-> (a_rec_r != issue_rec));
   a_refile_in_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      a_valid_r && a_op_r == OP_REFILE |-> a_info.linked && (a_info.haddr == casc_addr_r));
+      a_valid_r && a_op_r == OP_REFILE |-> a_info.linked && (a_info.haddr == casc_addr));
   a_refile_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       a_valid_r && a_op_r == OP_REFILE && a_act == ACT_RELEASE |-> !i_query_full);
@@ -808,13 +670,13 @@ module bmj_timer_wheel
       b_valid_r && (b_act_r == ACT_UNLINK || b_act_r == ACT_MOVE) && !b_was_first |-> b_prev_r.valid);
   a_one_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(walk_got_r && b_valid_r && b_act_r == ACT_RELEASE));
+      !(walk_got && b_valid_r && b_act_r == ACT_RELEASE));
   a_release_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rel_valid |-> ((o_rel_tick - i_release_tick) <= 1 || (o_rel_tick - i_release_tick) >= 32'h8000_0000));
   a_walk_cur_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      walk_got_r |-> (info_w_rd_data.haddr == walk_addr_r));
+      walk_got |-> (info_w_rd_data.haddr == walk_addr));
 `endif
 
 endmodule

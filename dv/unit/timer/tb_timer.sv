@@ -308,7 +308,7 @@ module tb_timer;
       end
     end
     if (missing != 0) begin
-      $display("now_us %0d walk_next %0d release_tick %0d", now_us, dut.u_wheel.walk_next_r,
+      $display("now_us %0d walk_next %0d release_tick %0d", now_us, dut.u_wheel.u_scan.walk_next_r,
                dut.u_release.rel_tick_r);
       fail($sformatf("%s: %0d armed records did not fire", phase, missing));
     end
@@ -533,12 +533,12 @@ module tb_timer;
   function automatic bit slot_holds(input logic [12:0] haddr, input int rec);
     for (int l = 0; l < 2; l++) begin
       logic [REC_W_TB:0] link;
-      link = dut.u_wheel.u_head_ram.g_array.mem_r[haddr][1+(REC_W_TB+1)*l+:REC_W_TB+1];
+      link = dut.u_wheel.u_ram.u_head_ram.g_array.mem_r[haddr][1+(REC_W_TB+1)*l+:REC_W_TB+1];
       for (int step = 0; step < N_REC && link[REC_W_TB]; step++) begin
         if (int'(link[REC_W_TB-1:0]) == rec) begin
           return 1'b1;
         end
-        link = dut.u_wheel.u_next_ram.g_array.mem_r[link[REC_W_TB-1:0]];
+        link = dut.u_wheel.u_ram.u_next_ram.g_array.mem_r[link[REC_W_TB-1:0]];
       end
     end
     return 1'b0;
