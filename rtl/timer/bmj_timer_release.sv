@@ -7,7 +7,8 @@
 // record has two release entries, because a record rearmed just after its walk
 // can be due again while its stale copy still waits here. An entry is in use
 // while its add parity differs from its pop parity, and each parity RAM has one
-// writer.
+// writer. The heads and tails of the bins sit in a RAM read a cycle ahead
+// (see the bin RAM section), and only their valid bits are flops.
 module bmj_timer_release
   import bmj_pkg::*;
 #(
@@ -50,14 +51,23 @@ module bmj_timer_release
   localparam int OUT_DEPTH = 4;
   localparam int REL_INFO_W = 1 + GEN_W + INC_W + TICK_W;
 
+  localparam int BIN_ADDR_W = $clog2(SETS * BINS);
+
   typedef struct packed {
     logic valid;
     logic [ENT_W-1:0] head;
     logic [ENT_W-1:0] tail;
   } sublist_t;
 
+  typedef struct packed {
+    logic [ENT_W-1:0] head;
+    logic [ENT_W-1:0] tail;
+  } ends_t;
+
+  typedef ends_t [SUBS-1:0] bin_ends_t;
+
   // List state
-  sublist_t bin_r[SETS][BINS][SUBS];
+  logic [SUBS-1:0] bin_valid_r[SETS][BINS];
   logic bin_alt_r[SETS][BINS];
   sublist_t late_r[SUBS];
   logic late_alt_r;
@@ -84,13 +94,47 @@ module bmj_timer_release
   logic [ENT_W-1:0] add_ent;
   logic add_sub;
   logic add_link;
-  logic [ENT_W-1:0] add_tail;
+  logic add_r;
+  logic add_late_r;
+  logic add_link_r;
+  logic add_sub_r;
+  logic [BIN_ADDR_W-1:0] add_addr_r;
+  logic [ENT_W-1:0] add_ent_r;
+  logic [ENT_W-1:0] late_tail_r;
+  logic link_wr_en;
+  logic [ENT_W-1:0] link_wr_addr;
+  logic next_fwd_r;
+  logic [ENT_W-1:0] next_fwd_data_r;
+  logic [ENT_W-1:0] next_ram_data;
+
+  // Bin RAM ports and the current bin
+  logic [BIN_ADDR_W-1:0] cur_addr;
+  logic [BIN_ADDR_W-1:0] cur_rd_addr;
+  logic [BIN_ADDR_W-1:0] add_addr;
+  bin_ends_t cur_rd_data;
+  bin_ends_t add_rd_data;
+  logic bin_wr_en;
+  logic [BIN_ADDR_W-1:0] bin_wr_addr;
+  bin_ends_t bin_wr_data;
+  bin_ends_t bin_wr_data_r;
+  logic cur_fwd_r;
+  logic add_fwd_r;
+  logic fresh_r;
+  bin_ends_t cur_ends_r;
+  bin_ends_t cur_ends;
+  bin_ends_t cur_ends_nxt;
+  bin_ends_t add_ends;
+  logic add_to_cur;
 
   // Release position
   logic [TICK_W-1:0] rel_tick_r;
   logic [5:0] rel_bin_r;
   logic [63:0] bin_end_r;
   logic [63:0] tick_end_r;
+  logic [TICK_W-1:0] rel_tick_nxt;
+  logic [5:0] rel_bin_nxt;
+  logic [63:0] bin_end_nxt;
+  logic [63:0] tick_end_nxt;
   logic [ENT_W:0] set_count_r[SETS];
   logic skip_tick;
   logic [63:0] time_r;
@@ -267,7 +311,7 @@ module bmj_timer_release
   always_comb begin
     for (int s = 0; s < SUBS; s++) begin
       late_can_pop[s] = late_r[s].valid && !(pend_valid_r && pend_late_r && (pend_sub_r == s[0]));
-      cur_can_pop[s] = passed && bin_r[cur_set][rel_bin_r][s].valid &&
+      cur_can_pop[s] = passed && bin_valid_r[cur_set][rel_bin_r][s] &&
           !(pend_valid_r && !pend_late_r && (pend_sub_r == s[0]));
     end
     pop_valid = 1'b0;
@@ -285,23 +329,22 @@ module bmj_timer_release
       end else if (cur_can_pop != '0) begin
         pop_valid = 1'b1;
         pop_sub = cur_can_pop[0] ? 1'b0 : 1'b1;
-        pop_rec = bin_r[cur_set][rel_bin_r][pop_sub].head;
-        pop_last = (bin_r[cur_set][rel_bin_r][pop_sub].head ==
-                    bin_r[cur_set][rel_bin_r][pop_sub].tail);
+        pop_rec = cur_ends[pop_sub].head;
+        pop_last = (cur_ends[pop_sub].head == cur_ends[pop_sub].tail);
       end
     end
   end
 
-  // Append position: the sublist whose turn it is, linked behind its tail
+  // Append position: the sublist whose turn it is, linked behind its tail. A
+  // bin's tail comes from the bin RAM a cycle later, so every link write waits
+  // a cycle.
   always_comb begin
     if (add_late) begin
       add_sub = late_alt_r;
-      add_tail = late_r[add_sub].tail;
       add_link = late_r[add_sub].valid && !(pop_valid && pop_late && (pop_sub == add_sub) && pop_last);
     end else begin
       add_sub = bin_alt_r[add_set][i_add_bin];
-      add_tail = bin_r[add_set][i_add_bin][add_sub].tail;
-      add_link = bin_r[add_set][i_add_bin][add_sub].valid &&
+      add_link = bin_valid_r[add_set][i_add_bin][add_sub] &&
           !(pop_valid && !pop_late && (add_set == cur_set) && (i_add_bin == rel_bin_r) &&
             (pop_sub == add_sub) && pop_last);
     end
@@ -311,7 +354,7 @@ module bmj_timer_release
   assign skip_tick = started_r && (set_count_r[cur_set] == '0) && !(pend_valid_r && !pend_late_r) &&
       (time_r >= tick_end_r);
 
-  assign cur_empty = !bin_r[cur_set][rel_bin_r][0].valid && !bin_r[cur_set][rel_bin_r][1].valid &&
+  assign cur_empty = !bin_valid_r[cur_set][rel_bin_r][0] && !bin_valid_r[cur_set][rel_bin_r][1] &&
       !(pend_valid_r && !pend_late_r);
 
   // Next pointers and record data
@@ -321,13 +364,21 @@ module bmj_timer_release
       .OUT_REG(0)
   ) u_next_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (i_add_valid && add_link),
-      .i_wr_addr(add_tail),
-      .i_wr_data(add_ent),
+      .i_wr_en  (link_wr_en),
+      .i_wr_addr(link_wr_addr),
+      .i_wr_data(add_ent_r),
       .i_rd_en  (pop_valid),
       .i_rd_addr(pop_rec),
-      .o_rd_data(next_rd_data)
+      .o_rd_data(next_ram_data)
   );
+
+  // A pop of the tail linked in this cycle reads the link being written
+  always_ff @(posedge i_clk) begin
+    next_fwd_r <= link_wr_en && pop_valid && (link_wr_addr == pop_rec);
+    next_fwd_data_r <= add_ent_r;
+  end
+
+  assign next_rd_data = next_fwd_r ? next_fwd_data_r : next_ram_data;
 
   bmj_ram_1r1w #(
       .WIDTH  (REL_INFO_W),
@@ -343,14 +394,124 @@ module bmj_timer_release
       .o_rd_data(info_rd_data)
   );
 
+  // Bin RAM. Each word holds the head and tail of both sublists of one bin,
+  // and two copies serve the two reads: the bin the release position will
+  // be at next cycle, and the bin of this cycle's append. An append writes
+  // its word a cycle later, merged into the word its read returns. The heads
+  // and tails of the current bin are kept in registers, because a pop moves a
+  // head, so the RAM's heads of the current bin go stale and are never read
+  // again before the bin is emptied and left.
+  assign cur_addr = {cur_set, rel_bin_r};
+  assign cur_rd_addr = {rel_tick_nxt[0], rel_bin_nxt};
+  assign add_addr = {add_set, i_add_bin};
+  assign add_to_cur = !add_late && (add_addr == cur_addr);
+
+  bmj_ram_1r1w #(
+      .WIDTH  ($bits(bin_ends_t)),
+      .DEPTH  (SETS * BINS),
+      .OUT_REG(0)
+  ) u_bin_cur_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (bin_wr_en),
+      .i_wr_addr(bin_wr_addr),
+      .i_wr_data(bin_wr_data),
+      .i_rd_en  (1'b1),
+      .i_rd_addr(cur_rd_addr),
+      .o_rd_data(cur_rd_data)
+  );
+
+  bmj_ram_1r1w #(
+      .WIDTH  ($bits(bin_ends_t)),
+      .DEPTH  (SETS * BINS),
+      .OUT_REG(0)
+  ) u_bin_add_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (bin_wr_en),
+      .i_wr_addr(bin_wr_addr),
+      .i_wr_data(bin_wr_data),
+      .i_rd_en  (i_add_valid),
+      .i_rd_addr(add_addr),
+      .o_rd_data(add_rd_data)
+  );
+
+  // Reads with the write of their own cycle forwarded
+  always_ff @(posedge i_clk) begin
+    cur_fwd_r <= bin_wr_en && (bin_wr_addr == cur_rd_addr);
+    add_fwd_r <= bin_wr_en && (bin_wr_addr == add_addr);
+    bin_wr_data_r <= bin_wr_data;
+  end
+
+  assign add_ends = add_fwd_r ? bin_wr_data_r : add_rd_data;
+
+  // Delayed append write and link write
+  always_comb begin
+    bin_wr_en = add_r && !add_late_r;
+    bin_wr_addr = add_addr_r;
+    bin_wr_data = add_ends;
+    bin_wr_data[add_sub_r].tail = add_ent_r;
+    if (!add_link_r) begin
+      bin_wr_data[add_sub_r].head = add_ent_r;
+    end
+  end
+
+  assign link_wr_en = add_r && add_link_r;
+  assign link_wr_addr = add_late_r ? late_tail_r : add_ends[add_sub_r].tail;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      add_r <= 1'b0;
+    end else begin
+      add_r <= i_add_valid;
+    end
+    add_late_r <= add_late;
+    add_link_r <= add_link;
+    add_sub_r <= add_sub;
+    add_addr_r <= add_addr;
+    add_ent_r <= add_ent;
+    late_tail_r <= late_r[add_sub].tail;
+  end
+
+  // Current bin: read ahead when the position moves, with the append of last
+  // cycle, whose write is still on its way, applied
+  always_comb begin
+    if (fresh_r) begin
+      cur_ends = cur_fwd_r ? bin_wr_data_r : cur_rd_data;
+      if (bin_wr_en && bin_wr_addr == cur_addr) begin
+        cur_ends = bin_wr_data;
+      end
+    end else begin
+      cur_ends = cur_ends_r;
+    end
+  end
+
+  always_comb begin
+    cur_ends_nxt = cur_ends;
+    if (pend_valid_r && !pend_late_r) begin
+      cur_ends_nxt[pend_sub_r].head = next_rd_data;
+    end
+    if (i_add_valid && add_to_cur) begin
+      cur_ends_nxt[add_sub].tail = add_ent;
+      if (!add_link) begin
+        cur_ends_nxt[add_sub].head = add_ent;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fresh_r <= 1'b1;
+    end else begin
+      fresh_r <= i_start || (cur_rd_addr != cur_addr);
+    end
+    cur_ends_r <= cur_ends_nxt;
+  end
+
   // List updates
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int set = 0; set < SETS; set++) begin
         for (int bin = 0; bin < BINS; bin++) begin
-          for (int s = 0; s < SUBS; s++) begin
-            bin_r[set][bin][s].valid <= 1'b0;
-          end
+          bin_valid_r[set][bin] <= '0;
           bin_alt_r[set][bin] <= 1'b0;
         end
       end
@@ -365,12 +526,8 @@ module bmj_timer_release
       pend_set_r   <= 1'b0;
     end else begin
       // Head follows the next pointer read in the previous cycle
-      if (pend_valid_r) begin
-        if (pend_late_r) begin
-          late_r[pend_sub_r].head <= next_rd_data;
-        end else begin
-          bin_r[pend_set_r][pend_bin_r][pend_sub_r].head <= next_rd_data;
-        end
+      if (pend_valid_r && pend_late_r) begin
+        late_r[pend_sub_r].head <= next_rd_data;
       end
 
       pend_valid_r <= 1'b0;
@@ -379,7 +536,7 @@ module bmj_timer_release
           if (pop_late) begin
             late_r[pop_sub].valid <= 1'b0;
           end else begin
-            bin_r[cur_set][rel_bin_r][pop_sub].valid <= 1'b0;
+            bin_valid_r[cur_set][rel_bin_r][pop_sub] <= 1'b0;
           end
         end else begin
           pend_valid_r <= 1'b1;
@@ -400,10 +557,8 @@ module bmj_timer_release
           end
         end else begin
           bin_alt_r[add_set][i_add_bin] <= !add_sub;
-          bin_r[add_set][i_add_bin][add_sub].tail <= add_ent;
           if (!add_link) begin
-            bin_r[add_set][i_add_bin][add_sub].valid <= 1'b1;
-            bin_r[add_set][i_add_bin][add_sub].head  <= add_ent;
+            bin_valid_r[add_set][i_add_bin][add_sub] <= 1'b1;
           end
         end
       end
@@ -411,6 +566,34 @@ module bmj_timer_release
   end
 
   // Release position: bins advance once passed and empty, ticks follow
+  always_comb begin
+    rel_tick_nxt = rel_tick_r;
+    rel_bin_nxt  = rel_bin_r;
+    bin_end_nxt  = bin_end_r;
+    tick_end_nxt = tick_end_r;
+    if (i_start) begin
+      rel_tick_nxt = '0;
+      rel_bin_nxt  = '0;
+      bin_end_nxt  = i_start_ns + 64'd16;
+      tick_end_nxt = i_start_ns + 64'd1000;
+    end else if (skip_tick) begin
+      rel_bin_nxt  = '0;
+      rel_tick_nxt = rel_tick_r + 1'b1;
+      bin_end_nxt  = tick_end_r + 64'd16;
+      tick_end_nxt = tick_end_r + 64'd1000;
+    end else if (passed && cur_empty && !(pop_valid && !pop_late)) begin
+      if (rel_bin_r == 6'(BINS - 2)) begin
+        rel_bin_nxt  = '0;
+        rel_tick_nxt = rel_tick_r + 1'b1;
+        bin_end_nxt  = bin_end_r + 64'd8;
+        tick_end_nxt = tick_end_r + 64'd1000;
+      end else begin
+        rel_bin_nxt = rel_bin_r + 1'b1;
+        bin_end_nxt = bin_end_r + 64'd16;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     time_r <= i_time_ns;
     if (!i_rst_n) begin
@@ -418,27 +601,12 @@ module bmj_timer_release
       rel_tick_r <= '0;
       rel_bin_r  <= '0;
       bin_end_r  <= '0;
-    end else if (i_start) begin
-      started_r  <= 1'b1;
-      rel_tick_r <= '0;
-      rel_bin_r  <= '0;
-      bin_end_r  <= i_start_ns + 64'd16;
-      tick_end_r <= i_start_ns + 64'd1000;
-    end else if (skip_tick) begin
-      rel_bin_r  <= '0;
-      rel_tick_r <= rel_tick_r + 1'b1;
-      bin_end_r  <= tick_end_r + 64'd16;
-      tick_end_r <= tick_end_r + 64'd1000;
-    end else if (passed && cur_empty && !(pop_valid && !pop_late)) begin
-      if (rel_bin_r == 6'(BINS - 2)) begin
-        rel_bin_r  <= '0;
-        rel_tick_r <= rel_tick_r + 1'b1;
-        bin_end_r  <= bin_end_r + 64'd8;
-        tick_end_r <= tick_end_r + 64'd1000;
-      end else begin
-        rel_bin_r <= rel_bin_r + 1'b1;
-        bin_end_r <= bin_end_r + 64'd16;
-      end
+    end else begin
+      started_r  <= started_r || i_start;
+      rel_tick_r <= rel_tick_nxt;
+      rel_bin_r  <= rel_bin_nxt;
+      bin_end_r  <= bin_end_nxt;
+      tick_end_r <= tick_end_nxt;
     end
   end
 
@@ -523,6 +691,9 @@ module bmj_timer_release
       i_add_valid |-> (tick_delta[TICK_W-1] || (tick_delta <= 1)));
   a_add_bin_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_add_valid |-> (i_add_bin < 6'(BINS - 1)));
+  a_pend_in_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (pend_valid_r && !pend_late_r) |-> (pend_set_r == cur_set && pend_bin_r == rel_bin_r));
   a_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid_r |-> out_fifo_ready);
   a_out_no_overflow :
