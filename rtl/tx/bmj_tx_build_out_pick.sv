@@ -51,7 +51,7 @@ module bmj_tx_build_out_pick
   logic raw_booked_r;
 
   assign o_raw_book_valid = i_raw_valid && !raw_booked_r;
-  assign o_raw_book_len = RAW_BOOK_BYTES;
+  assign o_raw_book_len   = RAW_BOOK_BYTES;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
