@@ -373,6 +373,8 @@ module tb_tx_build;
     seq_range_t [SACK_BLOCKS-1:0] sack;
     bytes_t payload;
     ack_fields_t own;
+    bit held;
+    ack_fields_t held_st;
   endclass
 
   function automatic bytes_t render(frame_recipe r, ack_fields_t st);
@@ -442,6 +444,11 @@ module tb_tx_build;
               if (expect_q[k] == cur) begin
                 hit = k;
                 if (expect_recipe[k] != null) used = expect_recipe[k].own;
+              end
+            end else if (expect_recipe[k].held) begin
+              if (render(expect_recipe[k], expect_recipe[k].held_st) == cur) begin
+                hit = k;
+                used = expect_recipe[k].held_st;
               end
             end else if (patched_match(expect_recipe[k], cur, first_cyc, tready_pct == 100, used)) begin
               hit = k;
@@ -1571,10 +1578,71 @@ module tb_tx_build;
     end
     $display("send answers: UNKNOWN_CONN, RING_FULL, WRONG_STATE and a close behind a full ring");
 
+    // An ACK state with hold set belongs to the ACK sent at a change of CE
+    // state. Until that ACK leaves, a segment of the connection is patched
+    // with the held state, not with a newer one. The segment carries the
+    // held version, so the held ACK is then dropped at the head of the lane.
+    begin
+      int c;
+      ack_req_t a;
+      ack_state_t m;
+      ack_fields_t held;
+      c = 62;
+      tmpl[c] = make_tmpl(0, 0, 1);
+      do_snoop_init(c, 32'h0004_0000);
+      do_send(c, 64'h0000_00D0_0000_0000, 400, 0, ST_OK);
+      dma_hold = 1;
+      do_seg(c, 32'h0004_0000, 40, fl_ack, 1, 0, 0, "segment patched with the held state");
+      step(30);
+      new_state(c, 1);
+      held = acks_now[c];
+      a = make_ack(c, 0, 0);
+      m = state_msg(c);
+      m.hold = 1'b1;
+      @(posedge clk);
+      ack_valid <= 1'b1;
+      ack <= a;
+      ackst_valid <= 1'b1;
+      ackst <= m;
+      @(posedge clk);
+      ack_valid <= 1'b0;
+      ackst_valid <= 1'b0;
+      change_state(c, 1);
+      expect_recipe[$].held = 1;
+      expect_recipe[$].held_st = held;
+      dma_hold = 0;
+      drain_frames(2000);
+      step(100);
+    end
+    $display("hold: a segment leaves with the held state");
+
     step(50);
     if (expect_q.size() != 0) fail("frames left unsent");
     if (raw_stat != raw_queued)
       fail($sformatf("%0d raw frame statistics for %0d raw frames", raw_stat, raw_queued));
+
+    // A reset abandons every connection, and the sweep after it clears the
+    // rings, so a send on a connection opened before the reset is refused
+    begin
+      int c;
+      c = 60;
+      tmpl[c] = make_tmpl(0, 0, 0);
+      do_snoop_init(c, 32'h0000_1000);
+      do_send(c, 64'h0000_00C0_0000_0000, 200, 0, ST_OK);
+      step(20);
+      rst_n = 1'b0;
+      step(4);
+      rst_n = 1'b1;
+      step(1);
+      while (!init_done) @(posedge clk);
+      step(2);
+      send_addr[c].delete();
+      send_len[c].delete();
+      send_start[c].delete();
+      do_send(c, 64'h0000_00C1_0000_0000, 100, 0, ST_UNKNOWN_CONN);
+      do_send(c, 64'h0, 0, 1, ST_UNKNOWN_CONN);
+    end
+    $display("reset: the rings are cleared");
     $display("TEST PASSED");
     $finish;
   end
