@@ -101,7 +101,8 @@ The context is split into four banks, each a ``bmj_ram_1r1w`` with
    * - receive state
      - TCP state, ``RCV.NXT``, ``TS.Recent``, out-of-order ranges, posted
        edge, ``SND.UNA``, ``SND.WND``, ``SND.WL1``/``WL2``, duplicate ACKs,
-       SACK scoreboard, recovery point and epoch, timer deadlines and
+       SACK scoreboard and its loss summary, recovery point and epoch, timer
+       deadlines and
        generations, delayed-ACK state, retries
      - receive compute
    * - congestion
@@ -109,7 +110,8 @@ The context is split into four banks, each a ``bmj_ram_1r1w`` with
      - receive compute
    * - transmit state
      - ``SND.NXT`` (never rewound), retransmission frontier and its epoch,
-       IPv4 ID, last ACK and window sent, FIN sent, pacing departure
+       rescue point and first-segment flag of a SACK recovery, IPv4 ID,
+       last ACK and window sent, FIN sent, pacing departure
      - transmit compute
 
 Five ports feed the pipeline: receive events, congestion results, timer
@@ -522,6 +524,50 @@ Retransmission is never a rewind of ``SND.NXT``. The receive compute starts a
 new recovery epoch on fast retransmit or RTO, and the transmit compute resets
 its retransmission frontier to ``SND.UNA`` when it sees the new epoch, then
 sends holes before new data.
+
+Loss recovery
+~~~~~~~~~~~~~
+
+The SACK scoreboard is four ranges in the receive-state bank, and the rules
+it follows are in the interface specification. Four ranges cover what a
+peer reports in one ACK, and a loss pattern with more holes than that
+degrades to the oldest ranges being forgotten, which only makes the block
+retransmit data the peer already holds. The cost is 260 bits of ranges and
+97 bits of summary per connection (2.9 Mbit in the large build), in the same
+bank words, so the scoreboard needs no RAM or port of its own.
+
+RFC 6675 needs, for a hole, the SACKed bytes above it (IsLost), and for pipe
+the lost and SACKed byte counts. A search over the ranges in the transmit
+event would put a sort and a sum behind each other in one stage, so we split
+the work. The receive event that rebuilds the scoreboard also computes its
+loss summary in ``bmj_rx_tcp_sack``: the SACKed total, the lost edge (every
+hole below it is lost, because IsLost only grows towards ``SND.UNA``) and the
+unSACKed bytes below that edge. In X1 it takes, for all eight candidate
+ranges (the ACK's blocks and the held ranges) at once, the length from the
+new ``SND.UNA``, the gap above it and every pairwise order of left edges. In
+X2 each candidate's SACKed bytes at and above it, and its unSACKed bytes
+below it, are masked sums with one carry chain each. The summary is written
+with the scoreboard, so the next event of the connection reads it from the
+bank like any other field and no forwarding of its own is needed.
+
+The transmit event reads the scoreboard and the summary. ``bmj_tx_compute_sack``
+places both frontier candidates (``SND.UNA`` and the stored frontier) among the
+ranges in parallel in X1 and picks after, finds the hole above the frontier
+and whether it ends at or below the lost edge, and the rescue range. Pipe
+is SND.NXT - SND.UNA - SACKed - lost + (frontier - SND.UNA) - SACKed below
+the frontier, and cwnd - pipe - SMSS is split so that X1 sums the terms known
+from the banks and X2 adds the SACKed bytes below the frontier and takes the
+sign. For example, with SMSS 1,000, 10,000 bytes in flight, ranges at 2,000
+to 3,000 and 5,000 to 8,000, DupThresh 3 and the frontier at ``SND.UNA``,
+the lost edge is 5,000 (3,000 bytes lie above the second hole, and the first
+hole has 4,000 above it), 4,000 bytes are SACKed and 4,000 are lost, so pipe
+is 2,000.
+
+The X1 and X2 work of both modules is a tree of operands ahead of one carry
+chain, except two places. The pipe terms in X1 take ``SND.NXT`` - ``SND.UNA``
+and the frontier offset as 32-bit differences ahead of the sum, and the
+choice of the lost edge in X2 follows its sums with a priority over eight
+candidates. Neither has been through synthesis yet.
 
 A close is a FIN mark at the end of queued data. The data class sends the FIN
 on the segment that reaches it, under the same send limit and pacing, so a

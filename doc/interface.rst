@@ -926,7 +926,9 @@ ACK rebuilds it from its own SACK blocks and the ranges held before:
 
 * A block is taken when its left edge is below its right edge, its right
   edge is above the new ``SND.UNA`` and at most ``SND.NXT``. Other blocks,
-  D-SACK blocks below ``SND.UNA`` among them, are ignored.
+  D-SACK blocks below ``SND.UNA`` among them, are ignored, and so is a block
+  that overlaps a later block of the same ACK (a D-SACK block inside a
+  SACKed range, RFC 2883).
 * The ACK's blocks come first, in the order sent, then the held ranges that
   no block overlaps or touches, in their order. Ranges past the fourth are
   forgotten, and so are ranges at or below the new ``SND.UNA``.
@@ -954,17 +956,21 @@ ACK rebuilds it from its own SACK blocks and the ranges held before:
        Duplicate ACKs and partial ACKs in a SACK recovery leave cwnd as it
        is, and the full ACK sets it to ssthresh.
 
-During a SACK recovery each transmit event sends at most one segment of up
-to SMSS, and only while cwnd - pipe is at least SMSS. It takes the first of
-these that exists (NextSeg, RFC 6675 section 4):
+A SACK recovery first sends the segment at ``SND.UNA`` (RFC 6675 section 5
+step 4.3) whatever pipe is. After that, each transmit event sends at most one
+segment of up to SMSS, and only while cwnd - pipe is at least SMSS. It takes
+the first of these that exists (NextSeg, RFC 6675 section 4):
 
 1. the first unSACKed range at or above the frontier that ends at a SACKed
    range and is lost, from its start up to that range;
-2. new data, within ``SND.UNA`` + ``SND.WND``;
+2. new data, within the send limit (``SND.UNA`` + min(cwnd, ``SND.WND``)),
+   which therefore holds in a recovery too;
 3. the first unSACKed range at or above the frontier that ends at a SACKed
    range, lost or not;
-4. once per recovery, the rescue retransmission: the bytes from the later of
-   ``SND.NXT`` - SMSS and the highest SACKed right edge up to ``SND.NXT``.
+4. the rescue retransmission, once ``SND.UNA`` has passed the end of the
+   first segment and at most once per recovery: the bytes from the latest of
+   ``SND.UNA``, ``SND.NXT`` - SMSS and the highest SACKed right edge up to
+   ``SND.NXT``.
 
 Rules 1 and 3 move the frontier to the end of the segment, and rule 4 leaves
 it. A FIN already sent is part of the unSACKed space and is sent again with

@@ -31,12 +31,14 @@ rtl/ctx/bmj_cc.sv
 rtl/ctx/bmj_rx_tcp_pkg.sv
 rtl/ctx/bmj_rx_tcp_seg.sv
 rtl/ctx/bmj_rx_tcp_ack.sv
+rtl/ctx/bmj_rx_tcp_sack.sv
 rtl/ctx/bmj_rx_tcp_wb.sv
 rtl/ctx/bmj_rx_tcp_msg.sv
 rtl/ctx/bmj_rx_tcp_event.sv
 rtl/ctx/bmj_rx_tcp.sv
 rtl/ctx/bmj_conn_queue.sv
 rtl/ctx/bmj_conn.sv
+rtl/tx/bmj_tx_compute_sack.sv
 rtl/tx/bmj_tx_compute.sv
 rtl/tx/bmj_tx_sched_pkg.sv
 rtl/tx/bmj_tx_sched_list.sv

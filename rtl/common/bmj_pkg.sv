@@ -236,6 +236,15 @@ package bmj_pkg;
     logic [23:0] pace_ps_per_byte;
   } tmpl_t;
 
+  // Loss summary of the SACK scoreboard, as the last receive event left it.
+  // Every hole below lost_edge is lost (RFC 6675 IsLost).
+  typedef struct packed {
+    logic lost_valid;
+    seq_t lost_edge;
+    logic [31:0] lost_bytes;
+    logic [31:0] sacked_bytes;
+  } sack_sum_t;
+
   // Receive-state bank: written only by the receive compute
   typedef struct packed {
     tcp_state_e state;
@@ -255,6 +264,7 @@ package bmj_pkg;
     logic [3:0] dupacks;
     logic [SACK_BLOCKS-1:0] sacked_valid;
     seq_range_t [SACK_BLOCKS-1:0] sacked;
+    sack_sum_t sack_sum;
     logic in_recovery;
     logic recover_valid;
     seq_t recover;
@@ -316,6 +326,8 @@ package bmj_pkg;
     seq_t snd_nxt;
     seq_t rtx_next;
     logic [EPOCH_W-1:0] rtx_epoch;
+    logic sack_entry;
+    seq_t rescue_rxt;
     logic [15:0] ip_id;
     seq_t last_ack_sent;
     logic [15:0] last_wnd_sent;

@@ -21,6 +21,7 @@ module bmj_cc
     input logic [31:0] i_acked,
     input logic i_dup_inflate,
     input logic i_recovery_enter,
+    input logic i_sack_recovery = 1'b0,
     input logic i_partial_ack,
     input logic i_full_ack,
     input logic i_timeout,
@@ -189,7 +190,7 @@ module bmj_cc
     end else begin
       if (i_recovery_enter) begin
         o_cong.ssthresh = loss_ssthresh;
-        o_cong.cwnd = loss_ssthresh + mss * 3;
+        o_cong.cwnd = i_sack_recovery ? loss_ssthresh : loss_ssthresh + mss * 3;
         o_cong.bytes_acked = '0;
       end else if (i_dup_inflate) begin
         o_cong.cwnd = i_cong.cwnd + mss;

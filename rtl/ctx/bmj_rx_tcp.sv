@@ -157,6 +157,8 @@ module bmj_rx_tcp
   logic recover_reached;
   logic [SACK_BLOCKS-1:0] sacked_valid_new;
   seq_range_t [SACK_BLOCKS-1:0] sacked_new;
+  logic [SACK_BLOCKS-1:0] block_kept;
+  logic [SACK_BLOCKS-1:0] held_kept;
 
   bmj_rx_tcp_ack u_ack (
       .i_clk            (i_clk),
@@ -176,7 +178,9 @@ module bmj_rx_tcp
       .o_fin_acked      (fin_acked),
       .o_recover_reached(recover_reached),
       .o_sacked_valid   (sacked_valid_new),
-      .o_sacked         (sacked_new)
+      .o_sacked         (sacked_new),
+      .o_block_kept     (block_kept),
+      .o_held_kept      (held_kept)
   );
 
   // RTT sample from the timestamp echo, in units of 1,024 us. The clock
@@ -226,6 +230,7 @@ module bmj_rx_tcp
   logic rst_now;
   logic edge_update;
   logic challenge;
+  logic sack_taken;
 
   // Challenge ACK limit (RFC 5961 section 7), one budget for the whole block.
   // The window is 1,024 us long, taken from bit 10 of the microsecond count.
@@ -327,7 +332,29 @@ module bmj_rx_tcp
       .o_edge_update(edge_update),
       .o_challenge(challenge),
       .o_stat_dupack(o_x_dupack),
-      .o_stat_rto(o_x_rto)
+      .o_stat_rto(o_x_rto),
+      .o_sack_taken(sack_taken)
+  );
+
+  // Loss summary of the scoreboard this event writes
+  sack_sum_t x2_sack_sum;
+
+  bmj_rx_tcp_sack u_sack (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_blocks       (seg.opts.sack),
+      .i_block_kept   (block_kept),
+      .i_held         (i_x_rxs.sacked),
+      .i_held_kept    (held_kept),
+      .i_snd_una      (i_x_rxs.snd_una),
+      .i_ack          (seg.ack),
+      .i_ack_new      (ack_new),
+      .i_smss         (eff_mss),
+      .i_dupthresh    (i_cfg.dupack_threshold),
+      .i_taken        (sack_taken),
+      .i_written_valid(rxs_nxt.sacked_valid),
+      .i_old_sum      (i_x_rxs.sack_sum),
+      .o_sum          (x2_sack_sum)
   );
 
   // Window, results and messages
@@ -409,6 +436,7 @@ module bmj_rx_tcp
       .i_rst_valid    (rst_valid_nxt),
       .i_rst          (rst_nxt),
       .i_w_squash     (i_w_squash),
+      .i_x2_sack_sum  (x2_sack_sum),
       .o_rx2tx        (o_rx2tx),
       .o_w_tmpl_we    (o_w_tmpl_we),
       .o_w_tmpl       (o_w_tmpl),

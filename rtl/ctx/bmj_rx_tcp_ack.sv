@@ -26,7 +26,9 @@ module bmj_rx_tcp_ack
     output logic o_fin_acked,
     output logic o_recover_reached,
     output logic [SACK_BLOCKS-1:0] o_sacked_valid,
-    output seq_range_t [SACK_BLOCKS-1:0] o_sacked
+    output seq_range_t [SACK_BLOCKS-1:0] o_sacked,
+    output logic [SACK_BLOCKS-1:0] o_block_kept,
+    output logic [SACK_BLOCKS-1:0] o_held_kept
 );
 
   seq_t snd_una;
@@ -60,10 +62,33 @@ module bmj_rx_tcp_ack
   logic [SACK_BLOCKS-1:0] block_ok;
   logic [SACK_BLOCKS-1:0] held_ok;
 
+  // A block inside a later one of the same ACK is a D-SACK (RFC 2883) and is
+  // dropped, so no byte is counted twice
+  logic [SACK_BLOCKS-1:0] block_present;
+  logic [SACK_BLOCKS-1:0] block_dsack;
+
   always_comb begin
     for (int k = 0; k < SACK_BLOCKS; k++) begin
-      block_ok[k] = i_sack_ok && k < int'(i_seg.opts.sack_count) &&
-          seq_lt(i_seg.opts.sack[k].left, i_seg.opts.sack[k].right) &&
+      block_present[k] = i_sack_ok && k < int'(i_seg.opts.sack_count) &&
+          seq_lt(i_seg.opts.sack[k].left, i_seg.opts.sack[k].right);
+    end
+    for (int k = 0; k < SACK_BLOCKS; k++) begin
+      block_dsack[k] = 1'b0;
+      for (int m = k + 1; m < SACK_BLOCKS; m++) begin
+        if (block_present[m] && seq_lt(
+                i_seg.opts.sack[k].left, i_seg.opts.sack[m].right
+            ) && seq_lt(
+                i_seg.opts.sack[m].left, i_seg.opts.sack[k].right
+            )) begin
+          block_dsack[k] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < SACK_BLOCKS; k++) begin
+      block_ok[k] = block_present[k] && !block_dsack[k] &&
           seq_lt(una_after, i_seg.opts.sack[k].right) && seq_le(i_seg.opts.sack[k].right, snd_nxt);
     end
     for (int j = 0; j < SACK_BLOCKS; j++) begin
@@ -80,11 +105,14 @@ module bmj_rx_tcp_ack
     end
   end
 
+  assign o_block_kept = block_ok;
+
   // Packed scoreboard: new blocks first, then the held ranges in their order
   always_comb begin
     int unsigned count;
     o_sacked_valid = '0;
     o_sacked = i_rxs.sacked;
+    o_held_kept = '0;
     count = 0;
     for (int k = 0; k < SACK_BLOCKS; k++) begin
       if (block_ok[k]) begin
@@ -95,6 +123,7 @@ module bmj_rx_tcp_ack
     end
     for (int j = 0; j < SACK_BLOCKS; j++) begin
       if (held_ok[j] && count < SACK_BLOCKS) begin
+        o_held_kept[j] = 1'b1;
         o_sacked_valid[count] = 1'b1;
         o_sacked[count] = i_rxs.sacked[j];
         count = count + 1;

@@ -83,7 +83,8 @@ module bmj_rx_tcp_event
     output logic o_edge_update,
     output logic o_challenge,
     output logic o_stat_dupack,
-    output logic o_stat_rto
+    output logic o_stat_rto,
+    output logic o_sack_taken
 );
 
   localparam logic [31:0] CQ_VALUE_PEER_FIN = 32'd1;
@@ -195,6 +196,7 @@ module bmj_rx_tcp_event
     o_edge_update = 1'b0;
     o_stat_dupack = 1'b0;
     o_stat_rto = 1'b0;
+    o_sack_taken = 1'b0;
 
     proceed = 1'b0;
     delack_wanted = 1'b0;
@@ -297,6 +299,7 @@ module bmj_rx_tcp_event
         end
         o_rxs.sacked_valid = i_sacked_valid;
         o_rxs.sacked = i_sacked;
+        o_sack_taken = 1'b1;
 
         // New data acknowledged
         if (i_ack_new) begin
@@ -311,10 +314,12 @@ module bmj_rx_tcp_event
             if (i_recover_reached) begin
               o_cc.full_ack = 1'b1;
               o_rxs.in_recovery = 1'b0;
+            end else if (i_x_tmpl.sack_ok) begin
+              // A SACK recovery keeps its frontier and cwnd, and pipe has shrunk
+              o_sched_op = SM_RTX;
             end else begin
-              // With a scoreboard the frontier carries on, so only NewReno starts over
               o_cc.partial_ack = 1'b1;
-              new_epoch = i_sacked_valid == '0;
+              new_epoch = 1'b1;
             end
           end
           if (i_x_rxs.recover_valid && i_recover_reached) begin
@@ -331,12 +336,16 @@ module bmj_rx_tcp_event
           o_stat_dupack = 1'b1;
           o_rxs.dupacks = (i_x_rxs.dupacks == '1) ? i_x_rxs.dupacks : i_x_rxs.dupacks + 1'b1;
           if (i_x_rxs.in_recovery) begin
-            o_cc.dup_inflate = 1'b1;
+            o_cc.dup_inflate = !i_x_tmpl.sack_ok;
             o_sched_valid = 1'b1;
+            if (i_x_tmpl.sack_ok) o_sched_op = SM_RTX;
           end else if (!i_x_rxs.recover_valid &&
-                       i_x_rxs.dupacks + 1'b1 == i_cfg.dupack_threshold) begin
-            // Fast retransmit (RFC 6582 section 3.2)
+                       (i_x_rxs.dupacks + 1'b1 == i_cfg.dupack_threshold ||
+                        (i_x_tmpl.sack_ok && i_x_rxs.sack_sum.lost_valid))) begin
+            // Fast retransmit (RFC 6582 section 3.2), or SND.UNA lost by the
+            // scoreboard of the previous ACK (RFC 6675 section 5)
             o_cc.recovery_enter = 1'b1;
+            o_cc.sack_recovery = i_x_tmpl.sack_ok;
             o_rxs.in_recovery = 1'b1;
             o_rxs.recover_valid = 1'b1;
             o_rxs.recover = i_snd_nxt;

@@ -10,6 +10,7 @@ package bmj_rx_tcp_pkg;
     logic ack_new;
     logic dup_inflate;
     logic recovery_enter;
+    logic sack_recovery;
     logic partial_ack;
     logic full_ack;
     logic timeout;

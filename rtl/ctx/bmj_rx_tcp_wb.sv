@@ -47,6 +47,7 @@ module bmj_rx_tcp_wb
     input logic i_rst_valid,
     input rst_req_t i_rst,
     input logic i_w_squash,
+    input sack_sum_t i_x2_sack_sum,
     output rx2tx_t o_rx2tx,
     output logic o_w_tmpl_we,
     output tmpl_t o_w_tmpl,
@@ -208,6 +209,7 @@ module bmj_rx_tcp_wb
       .i_acked         (x2_cc_r.acked),
       .i_dup_inflate   (x2_cc_r.dup_inflate),
       .i_recovery_enter(x2_cc_r.recovery_enter),
+      .i_sack_recovery (x2_cc_r.sack_recovery),
       .i_partial_ack   (x2_cc_r.partial_ack),
       .i_full_ack      (x2_cc_r.full_ack),
       .i_timeout       (x2_cc_r.timeout),
@@ -240,6 +242,7 @@ module bmj_rx_tcp_wb
     tmr_x2 = x2_tmr_r;
     rxs_x2 = x2_rxs_r;
     rxs_x2.ack_version = ack_version;
+    rxs_x2.sack_sum = i_x2_sack_sum;
     if (x2_tmr_r.op == TMR_ARM) begin
       tmr_x2.deadline_us = deadline;
       if (x2_tmr_valid_r && x2_tmr_r.which == TMR_PROTO) begin

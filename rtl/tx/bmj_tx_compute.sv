@@ -125,10 +125,40 @@ module bmj_tx_compute
   logic sack_mode;
   logic newreno_recovery;
 
+  logic sack_recovery;
+
   assign new_epoch = i_x_rxs.epoch != i_x_txs.rtx_epoch;
   assign frontier = (new_epoch || seq_lt(i_x_txs.rtx_next, snd_una)) ? snd_una : i_x_txs.rtx_next;
   assign sack_mode = i_x_tmpl.sack_ok && i_x_rxs.sacked_valid != '0;
-  assign newreno_recovery = i_x_rxs.in_recovery && !sack_mode;
+  assign sack_recovery = i_x_tmpl.sack_ok && i_x_rxs.in_recovery;
+  assign newreno_recovery = i_x_rxs.in_recovery && !i_x_tmpl.sack_ok;
+
+  // NextSeg and pipe of a SACK recovery
+  seq_t sack_start;
+  seq_t sack_end;
+  logic sack_entry;
+  logic sack_hole_valid;
+  logic sack_hole_lost;
+  logic sack_rescue_ok;
+  logic sack_room_ok;
+
+  bmj_tx_compute_sack u_sack (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_active    (sack_recovery),
+      .i_new_epoch (new_epoch),
+      .i_rxs       (i_x_rxs),
+      .i_txs       (i_x_txs),
+      .i_cwnd      (i_x_cong.cwnd),
+      .i_smss      (eff_mss),
+      .o_x1_start  (sack_start),
+      .o_x1_end    (sack_end),
+      .o_entry     (sack_entry),
+      .o_hole_valid(sack_hole_valid),
+      .o_hole_lost (sack_hole_lost),
+      .o_rescue_ok (sack_rescue_ok),
+      .o_room_ok   (sack_room_ok)
+  );
 
   // Scoreboard ranges against the frontier; every compare works on the bank
   // values so the hole bounds need no chained compares
@@ -211,6 +241,10 @@ module bmj_tx_compute
       end
     end
     rtx_end = newreno_recovery ? una_mss_end : bound_end;
+    if (sack_recovery) begin
+      rtx_start = sack_start;
+      rtx_end   = sack_end;
+    end
   end
 
   // New data from SND.NXT, with the FIN when it reaches the close mark
@@ -228,11 +262,13 @@ module bmj_tx_compute
     logic sending;
     logic new_epoch;
     logic newreno;
+    logic sack;
     logic recover_valid;
     logic fin_marked;
     ctrl_bits_t ctrl;
     logic [EPOCH_W-1:0] epoch;
     seq_t snd_una;
+    seq_t recover;
     seq_t send_limit;
     seq_t rtx_start;
     seq_t rtx_end;
@@ -280,6 +316,8 @@ module bmj_tx_compute
     x2_size_r.sending <= is_sending(i_x_rxs.state);
     x2_size_r.new_epoch <= new_epoch;
     x2_size_r.newreno <= newreno_recovery;
+    x2_size_r.sack <= sack_recovery;
+    x2_size_r.recover <= i_x_rxs.recover;
     x2_size_r.recover_valid <= i_x_rxs.recover_valid;
     x2_size_r.fin_marked <= txev.fin_marked;
     x2_size_r.ctrl <= txev.ctrl;
@@ -339,13 +377,19 @@ module bmj_tx_compute
   assign rtx_room = size.send_limit - size.rtx_start;
   assign rtx_fin_dist = x2_txs_in_r.fin_seq - size.rtx_start;
 
-  assign rtx_work = size.recover_valid && seq_lt(
-      size.rtx_start, size.rtx_end
-  ) && seq_le(
-      size.rtx_end, snd_nxt_x2
-  ) && (size.newreno || seq_lt(
-      size.rtx_start, size.send_limit
-  ));
+  // A SACK recovery sends its first segment, then a lost hole, new data, any
+  // hole and the rescue in that order, each only while cwnd - pipe allows
+  logic rtx_range_ok;
+  logic sack_rtx;
+  logic sack_rescue;
+
+  assign rtx_range_ok = seq_lt(size.rtx_start, size.rtx_end) && seq_le(size.rtx_end, snd_nxt_x2);
+  assign sack_rtx = size.sack && rtx_range_ok && (sack_entry || (sack_room_ok && sack_hole_valid &&
+      (sack_hole_lost || !new_work)));
+  assign sack_rescue = size.sack && rtx_range_ok && !sack_entry && !sack_hole_valid &&
+      sack_room_ok && sack_rescue_ok && !new_work;
+  assign rtx_work = size.sack ? (sack_rtx || sack_rescue) : size.recover_valid && rtx_range_ok &&
+      (size.newreno || seq_lt(size.rtx_start, size.send_limit));
 
   assign rtx_fin_in_range = x2_txs_in_r.fin_sent && seq_le(
       size.rtx_start, x2_txs_in_r.fin_seq
@@ -357,14 +401,14 @@ module bmj_tx_compute
     logic room_least;
     logic fin_least;
 
-    room_least = !size.newreno && (rtx_room < size.eff_mss) && (rtx_room < rtx_span);
+    room_least = !size.newreno && !size.sack && (rtx_room < size.eff_mss) && (rtx_room < rtx_span);
     if (room_least) begin
       rtx_cap = rtx_room;
     end else begin
       rtx_cap = (rtx_span < size.eff_mss) ? rtx_span : size.eff_mss;
     end
     fin_least = (rtx_fin_dist < size.eff_mss) && (rtx_fin_dist < rtx_span) &&
-        (size.newreno || (rtx_fin_dist < rtx_room));
+        (size.newreno || size.sack || (rtx_fin_dist < rtx_room));
     rtx_fin = rtx_fin_in_range && fin_least;
     rtx_len = rtx_fin ? rtx_fin_dist : rtx_cap;
   end
@@ -426,7 +470,9 @@ module bmj_tx_compute
       x2_txs_we = 1'b1;
       if (size.new_epoch) begin
         x2_txs.rtx_epoch = size.epoch;
-        x2_txs.rtx_next  = size.snd_una;
+        x2_txs.rtx_next = size.snd_una;
+        x2_txs.sack_entry = size.sack;
+        x2_txs.rescue_rxt = size.snd_una;
       end
 
       // Any data segment carries the ACK and window, and makes a probe needless
@@ -439,8 +485,16 @@ module bmj_tx_compute
         x2_seq = size.rtx_start;
         x2_len = rtx_len[15:0];
         x2_flags.fin = rtx_fin;
-        x2_txs.rtx_next = size.rtx_start + rtx_len + {31'd0, rtx_fin};
-      end else if (data_grant && size.sending && new_work) begin
+        if (sack_rescue) begin
+          x2_txs.rescue_rxt = size.recover;
+        end else begin
+          x2_txs.rtx_next = size.rtx_start + rtx_len + {31'd0, rtx_fin};
+        end
+        if (size.sack && sack_entry) begin
+          x2_txs.sack_entry = 1'b0;
+          x2_txs.rescue_rxt = size.rtx_start + rtx_len + {31'd0, rtx_fin};
+        end
+      end else if (data_grant && size.sending && new_work && (!size.sack || sack_room_ok)) begin
         x2_send = 1'b1;
         x2_len = new_len[15:0];
         x2_flags.fin = new_fin;

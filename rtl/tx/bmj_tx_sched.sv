@@ -359,6 +359,7 @@ module bmj_tx_sched
             end
           end
           SM_RTX: begin
+            s1_new.snd_limit = s1_msg_r.snd_limit;
             s1_new.epoch = s1_msg_r.epoch;
             s1_new.rtx_pending = 1'b1;
             s1_changed = 1'b1;

@@ -9,9 +9,11 @@ rtl/ctx/bmj_cc_side.sv
 rtl/ctx/bmj_rx_tcp_pkg.sv
 rtl/ctx/bmj_rx_tcp_seg.sv
 rtl/ctx/bmj_rx_tcp_ack.sv
+rtl/ctx/bmj_rx_tcp_sack.sv
 rtl/ctx/bmj_rx_tcp_wb.sv
 rtl/ctx/bmj_rx_tcp_msg.sv
 rtl/ctx/bmj_rx_tcp_event.sv
 rtl/ctx/bmj_rx_tcp.sv
+rtl/tx/bmj_tx_compute_sack.sv
 rtl/tx/bmj_tx_compute.sv
 dv/unit/rx_tcp/tb_rx_tcp.sv

@@ -797,22 +797,25 @@ module tb_rx_tcp;
     check_range(m_rxs[2].sacked[0], u + 6 * MSS, u + 7 * MSS, "range 0");
     check_range(m_rxs[2].sacked[1], u + 3 * MSS, u + 5 * MSS, "range 1");
     check_range(m_rxs[2].sacked[2], u + MSS, u + 2 * MSS, "range 2");
+    // RFC 6675: cwnd = ssthresh at entry, and pipe does the accounting
     ssthresh_exp = 10 * MSS / 2;
-    cwnd_exp = ssthresh_exp + 3 * MSS;
-    check_eq(m_cong[2].cwnd, cwnd_exp, "cwnd = ssthresh + 3 MSS");
+    cwnd_exp = ssthresh_exp;
+    check_eq(m_cong[2].cwnd, cwnd_exp, "cwnd = ssthresh");
 
     step = "first hole";
     run(ev_tx(2, q));
-    check(r.seg_v && r.seg.seq == u && r.seg.len == MSS, "segment 0 resent");
+    check(r.seg_v && r.seg.seq == u && r.seg.len == MSS, "segment 0 resent whatever pipe is");
     check_eq(m_txs[2].rtx_next, seq_t'(u + MSS), "frontier");
     check_eq(m_txs[2].snd_nxt, seq_t'(u + 10 * MSS), "snd_nxt kept");
+    check(!m_txs[2].sack_entry, "first segment done");
 
-    step = "second hole skips a SACKed range";
+    // Holes 0 and 2 are lost, 5 is not: pipe = 10 - 4 SACKed - 2 lost + 1
+    // below the frontier = 5 MSS, which fills cwnd
+    step = "pipe holds the second hole";
     run(ev_tx(2, q));
-    check(r.seg_v && r.seg.seq == u + 2 * MSS && r.seg.len == MSS, "segment 2 resent");
-    check_eq(m_txs[2].rtx_next, seq_t'(u + 3 * MSS), "frontier");
+    check(!r.seg_v && r.tx_sched.op == SM_INELIGIBLE, "cwnd - pipe below one SMSS");
 
-    step = "more duplicate ACKs open room for new data";
+    step = "more duplicate ACKs shrink pipe";
     for (int i = 0; i < 3; i++) begin
       tsv++;
       run(with_sack(
@@ -827,22 +830,27 @@ module tb_rx_tcp;
           u + MSS,
           u + 2 * MSS
           ));
-      cwnd_exp = cwnd_exp + MSS;
+      check(r.rx_sched_v && r.rx_sched.op == SM_RTX, "retransmission work reported");
     end
-    check_eq(m_cong[2].cwnd, cwnd_exp, "inflated by one MSS per duplicate ACK");
+    check_eq(m_cong[2].cwnd, cwnd_exp, "no inflation with SACK");
     check_range(m_rxs[2].sacked[0], u + 6 * MSS, u + 10 * MSS, "grown range replaces the old");
-    check(r.rx_sched_v && r.rx_sched.snd_limit == mod32(longint'(u) + cwnd_exp), "limit");
+    check(r.rx_sched.snd_limit == mod32(longint'(u) + cwnd_exp), "limit");
+    check(m_rxs[2].sack_sum.lost_valid && m_rxs[2].sack_sum.lost_edge == u + 6 * MSS,
+          "holes 0, 2 and 5 lost");
+    check_eq(m_rxs[2].sack_sum.lost_bytes, 3 * MSS, "lost bytes");
+    check_eq(m_rxs[2].sack_sum.sacked_bytes, 7 * MSS, "SACKed bytes");
 
-    step = "third hole before new data";
+    // Pipe = 10 - 7 - 3 + 1 = 1 MSS, then 2 after the first resend
+    step = "lost holes in order";
     run(ev_tx(2, q));
-    check(r.seg_v && r.seg.seq == u + 5 * MSS && r.seg.len == MSS, "segment 5 resent first");
-    check_eq(m_txs[2].snd_nxt, seq_t'(u + 10 * MSS), "no new data yet");
+    check(r.seg_v && r.seg.seq == u + 2 * MSS && r.seg.len == MSS, "segment 2 resent");
+    check_eq(m_txs[2].rtx_next, seq_t'(u + 3 * MSS), "frontier");
     run(ev_tx(2, q));
-    check(r.seg_v && r.seg.seq == u + 10 * MSS && r.seg.len == MSS, "then new data");
-    check_eq(m_txs[2].snd_nxt, seq_t'(u + 11 * MSS), "snd_nxt advanced");
-    check(r.tx_sched_v && r.tx_sched.op == SM_LIMIT, "reported");
+    check(r.seg_v && r.seg.seq == u + 5 * MSS && r.seg.len == MSS, "segment 5 resent");
+    check_eq(m_txs[2].snd_nxt, seq_t'(u + 10 * MSS), "no new data");
     run(ev_tx(2, q));
-    check(!r.seg_v && r.tx_sched.op == SM_INELIGIBLE, "nothing above the highest SACK");
+    check(!r.seg_v && r.tx_sched.op == SM_INELIGIBLE,
+          "new data held by the send limit, and no rescue before SND.UNA moves");
 
     step = "partial ACK keeps the epoch";
     tsv++;
@@ -860,12 +868,14 @@ module tb_rx_tcp;
     check_eq(m_rxs[2].epoch, 1, "no new epoch with a scoreboard");
     check(m_rxs[2].in_recovery, "still in recovery");
     check_eq(m_rxs[2].sacked_valid, 4'b0011, "range below snd_una gone");
-    cwnd_exp = cwnd_exp - 2 * MSS + MSS;
-    check_eq(m_cong[2].cwnd, cwnd_exp, "partial window deflation of RFC 6582");
+    check_eq(m_cong[2].cwnd, cwnd_exp, "cwnd kept through a SACK recovery (RFC 6675)");
+    check(r.rx_sched_v && r.rx_sched.op == SM_RTX, "pipe shrank, so retransmission work");
+    run(ev_tx(2, q));
+    check(!r.seg_v && r.tx_sched.op == SM_INELIGIBLE, "no hole left and the top is SACKed");
 
     step = "full ACK";
     tsv++;
-    run(ev_seg(2, 32'h100, u + 11 * MSS, F_ACK, 60000, 0, 1'b1, tsv, 0));
+    run(ev_seg(2, 32'h100, u + 10 * MSS, F_ACK, 60000, 0, 1'b1, tsv, 0));
     check(!m_rxs[2].in_recovery, "recovery over");
     check_eq(m_cong[2].cwnd, ssthresh_exp, "cwnd = ssthresh");
     check_eq(m_rxs[2].sacked_valid, 4'b0000, "scoreboard empty");
@@ -1245,7 +1255,13 @@ module tb_rx_tcp;
     step = "offload";
     rn   = 32'hFFFF_FF00;
     una  = 32'hFFFF_F000;
-    run(ev_offload(5, 3, una, rn, 8000, 32'd100, SWS, RWS, 1'b0));
+    // Without SACK, so the recovery below is NewReno
+    begin
+      pipe_ev_t offload;
+      offload = ev_offload(5, 3, una, rn, 8000, 32'd100, SWS, RWS, 1'b0);
+      offload.host.offload.sack_ok = 1'b0;
+      run(offload);
+    end
     check(r.tmpl_we && r.rxs_we && r.cong_we && r.txs_we, "every bank written");
     check_eq(m_tmpl[5].inc, 42, "incarnation bumped");
     check(m_tmpl[5].in_use, "in use");

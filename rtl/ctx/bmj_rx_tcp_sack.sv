@@ -1,0 +1,193 @@
+// Loss summary of the SACK scoreboard (RFC 6675 IsLost)
+//
+// We take the candidates of the new scoreboard (the ACK's blocks and the held
+// ranges, with the mask of those kept) and work out which holes are lost, the
+// highest lost edge, the unSACKed bytes below it and the SACKed total. X1
+// takes every length, gap and pairwise order at once, so X2 only sums masked
+// lengths. An event that does not take the new scoreboard keeps the old
+// summary, and an empty scoreboard has an empty summary.
+module bmj_rx_tcp_sack
+  import bmj_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input seq_range_t [SACK_BLOCKS-1:0] i_blocks,
+    input logic [SACK_BLOCKS-1:0] i_block_kept,
+    input seq_range_t [SACK_BLOCKS-1:0] i_held,
+    input logic [SACK_BLOCKS-1:0] i_held_kept,
+    input seq_t i_snd_una,
+    input seq_t i_ack,
+    input logic i_ack_new,
+    input logic [15:0] i_smss,
+    input logic [3:0] i_dupthresh,
+    input logic i_taken,
+    input logic [SACK_BLOCKS-1:0] i_written_valid,
+    input sack_sum_t i_old_sum,
+    output sack_sum_t o_sum
+);
+
+  localparam int CANDS = 2 * SACK_BLOCKS;
+  localparam int SUM_W = 32 + $clog2(CANDS) + 1;
+  localparam int COUNT_W = $clog2(CANDS + 1);
+
+  // ---------------------------------------------------------------------------
+  // X1: lengths from the new SND.UNA, gaps above it and the order of left edges
+
+  seq_range_t [CANDS-1:0] cand;
+  logic [CANDS-1:0] kept;
+  logic [CANDS-1:0] clipped;
+  logic [CANDS-1:0] gap_open;
+  logic [CANDS-1:0][31:0] len;
+  logic [CANDS-1:0][31:0] gap;
+  logic [CANDS-1:0][CANDS-1:0] above;
+  logic [3:0] thresh_segments;
+  logic [19:0] thresh_bytes;
+
+  assign cand = {i_held, i_blocks};
+  assign kept = {i_held_kept, i_block_kept};
+
+  always_comb begin
+    for (int c = 0; c < CANDS; c++) begin
+      logic below_ack;
+      logic below_una;
+      below_ack = seq_lt(cand[c].left, i_ack);
+      below_una = seq_lt(cand[c].left, i_snd_una);
+      clipped[c] = i_ack_new ? below_ack : below_una;
+      if (clipped[c]) begin
+        len[c] = i_ack_new ? cand[c].right - i_ack : cand[c].right - i_snd_una;
+        gap[c] = '0;
+      end else begin
+        len[c] = cand[c].right - cand[c].left;
+        gap[c] = i_ack_new ? cand[c].left - i_ack : cand[c].left - i_snd_una;
+      end
+      gap_open[c] = cand[c].left != (i_ack_new ? i_ack : i_snd_una) && !clipped[c];
+      for (int d = 0; d < CANDS; d++) begin
+        above[c][d] = d != c && seq_lt(cand[c].left, cand[d].left);
+      end
+    end
+  end
+
+  // More than (DupThresh - 1) SMSS above a hole makes it lost
+  assign thresh_segments = (i_dupthresh == '0) ? '0 : i_dupthresh - 1'b1;
+  assign thresh_bytes = thresh_segments * i_smss;
+
+  // X1 to X2 registers
+  logic [CANDS-1:0] x2_kept_r;
+  logic [CANDS-1:0] x2_gap_open_r;
+  logic [CANDS-1:0][31:0] x2_len_r;
+  logic [CANDS-1:0][31:0] x2_gap_r;
+  logic [CANDS-1:0][31:0] x2_left_r;
+  logic [CANDS-1:0][CANDS-1:0] x2_above_r;
+  logic [19:0] x2_thresh_bytes_r;
+  logic [3:0] x2_dupthresh_r;
+  logic x2_taken_r;
+  logic [SACK_BLOCKS-1:0] x2_written_valid_r;
+  sack_sum_t x2_old_sum_r;
+
+  always_ff @(posedge i_clk) begin
+    x2_kept_r <= kept;
+    x2_gap_open_r <= gap_open;
+    x2_len_r <= len;
+    x2_gap_r <= gap;
+    for (int c = 0; c < CANDS; c++) begin
+      x2_left_r[c] <= cand[c].left;
+    end
+    x2_above_r <= above;
+    x2_thresh_bytes_r <= thresh_bytes;
+    x2_dupthresh_r <= i_dupthresh;
+    x2_taken_r <= i_taken;
+    x2_written_valid_r <= i_written_valid;
+    x2_old_sum_r <= i_old_sum;
+  end
+
+  // ---------------------------------------------------------------------------
+  // X2: masked sums, one carry chain each after the operand tree
+
+  logic [CANDS-1:0][SUM_W-1:0] bytes_at_above;
+  logic [CANDS-1:0][COUNT_W-1:0] ranges_at_above;
+  logic [CANDS-1:0][SUM_W-1:0] unsacked_below;
+  logic [CANDS-1:0] lost;
+  logic [CANDS-1:0] highest_lost;
+  logic [SUM_W-1:0] sacked_total;
+
+  always_comb begin
+    sacked_total = '0;
+    for (int d = 0; d < CANDS; d++) begin
+      if (x2_kept_r[d]) sacked_total = sacked_total + SUM_W'(x2_len_r[d]);
+    end
+    for (int c = 0; c < CANDS; c++) begin
+      bytes_at_above[c] = '0;
+      ranges_at_above[c] = '0;
+      unsacked_below[c] = SUM_W'(x2_gap_r[c]);
+      for (int d = 0; d < CANDS; d++) begin
+        if (x2_kept_r[d] && (d == c || x2_above_r[c][d])) begin
+          bytes_at_above[c] = bytes_at_above[c] + SUM_W'(x2_len_r[d]);
+          ranges_at_above[c] = ranges_at_above[c] + 1'b1;
+        end
+        if (x2_kept_r[d] && x2_above_r[d][c]) begin
+          unsacked_below[c] = unsacked_below[c] - SUM_W'(x2_len_r[d]);
+        end
+      end
+      lost[c] = x2_kept_r[c] && x2_gap_open_r[c] &&
+          (bytes_at_above[c] > SUM_W'(x2_thresh_bytes_r) ||
+           ranges_at_above[c] >= COUNT_W'(x2_dupthresh_r));
+    end
+    for (int c = 0; c < CANDS; c++) begin
+      highest_lost[c] = lost[c];
+      for (int d = 0; d < CANDS; d++) begin
+        if (lost[d] && x2_above_r[c][d]) highest_lost[c] = 1'b0;
+      end
+    end
+  end
+
+  sack_sum_t new_sum;
+
+  always_comb begin
+    new_sum = '0;
+    new_sum.lost_valid = lost != '0;
+    new_sum.sacked_bytes = sacked_total[31:0];
+    for (int c = 0; c < CANDS; c++) begin
+      if (highest_lost[c]) begin
+        new_sum.lost_edge = new_sum.lost_edge | x2_left_r[c];
+        new_sum.lost_bytes = new_sum.lost_bytes | unsacked_below[c][31:0];
+      end
+    end
+  end
+
+  always_comb begin
+    if (x2_taken_r) begin
+      o_sum = new_sum;
+    end else if (x2_written_valid_r == '0) begin
+      o_sum = '0;
+    end else begin
+      o_sum = x2_old_sum_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+
+`ifndef SYNTHESIS
+  logic negative_lost_bytes;
+
+  always_comb begin
+    negative_lost_bytes = 1'b0;
+    for (int c = 0; c < CANDS; c++) begin
+      if (highest_lost[c] && unsacked_below[c][SUM_W-1]) negative_lost_bytes = 1'b1;
+    end
+  end
+
+  // Lost ranges are ordered, and the kept ranges are disjoint and in flight
+  a_lost_edge_found :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (x2_taken_r && new_sum.lost_valid) |-> highest_lost != '0);
+
+  a_lost_bytes_positive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) x2_taken_r |-> !negative_lost_bytes);
+
+  a_sacked_within_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      x2_taken_r |-> sacked_total[SUM_W-1:31] == '0);
+`endif
+
+endmodule

@@ -1,0 +1,238 @@
+// NextSeg and pipe for a SACK recovery (RFC 6675)
+//
+// X1 places the frontier among the scoreboard ranges, finds the hole at or
+// above it and the rescue range, and sums the pipe terms that do not depend
+// on the range positions. Every compare is made against both frontier
+// candidates (SND.UNA and the stored frontier) and the result picked after,
+// so no compare waits for another. X2 adds the SACKed bytes below the
+// frontier and gives the cwnd - pipe >= SMSS verdict.
+module bmj_tx_compute_sack
+  import bmj_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_active,
+    input logic i_new_epoch,
+    input rxs_t i_rxs,
+    input txs_t i_txs,
+    input logic [31:0] i_cwnd,
+    input logic [31:0] i_smss,
+    output seq_t o_x1_start,
+    output seq_t o_x1_end,
+    output logic o_entry,
+    output logic o_hole_valid,
+    output logic o_hole_lost,
+    output logic o_rescue_ok,
+    output logic o_room_ok
+);
+
+  localparam int PIPE_W = 36;
+
+  seq_t snd_una;
+  seq_t snd_nxt;
+  seq_t stored;
+  logic reset_frontier;
+  seq_t frontier;
+
+  assign snd_una = i_rxs.snd_una;
+  assign snd_nxt = i_txs.snd_nxt;
+  assign stored = i_txs.rtx_next;
+  assign reset_frontier = i_new_epoch || seq_lt(stored, snd_una);
+  assign frontier = reset_frontier ? snd_una : stored;
+
+  // ---------------------------------------------------------------------------
+  // X1: ranges against both frontier candidates
+
+  logic [SACK_BLOCKS-1:0] valid;
+  logic [SACK_BLOCKS-1:0] holds;
+  logic [SACK_BLOCKS-1:0] above;
+  logic [SACK_BLOCKS-1:0] nearest;
+  logic [SACK_BLOCKS-1:0] highest;
+  logic [SACK_BLOCKS-1:0] lost;
+  logic [SACK_BLOCKS-1:0] ends_late;
+  logic [SACK_BLOCKS-1:0] ends_below_nxt;
+  logic [SACK_BLOCKS-1:0][31:0] part;
+
+  assign valid = i_rxs.sacked_valid;
+
+  always_comb begin
+    for (int i = 0; i < SACK_BLOCKS; i++) begin
+      seq_range_t range;
+      logic holds_una;
+      logic holds_stored;
+      logic above_una;
+      logic above_stored;
+      logic [31:0] late_diff;
+      range = i_rxs.sacked[i];
+
+      holds_una = seq_le(range.left, snd_una) && seq_lt(snd_una, range.right);
+      holds_stored = seq_le(range.left, stored) && seq_lt(stored, range.right);
+      above_una = seq_lt(snd_una, range.left);
+      above_stored = seq_lt(stored, range.left);
+      holds[i] = valid[i] && (reset_frontier ? holds_una : holds_stored);
+      above[i] = valid[i] && (reset_frontier ? above_una : above_stored);
+      lost[i] = i_rxs.sack_sum.lost_valid && seq_le(range.left, i_rxs.sack_sum.lost_edge);
+
+      // The range ends past SND.NXT - SMSS, so the rescue starts at its end
+      late_diff = range.right + i_smss - snd_nxt;
+      ends_late[i] = !late_diff[31] && late_diff != '0;
+      ends_below_nxt[i] = seq_lt(range.right, snd_nxt);
+
+      // SACKed bytes below the stored frontier; none lie below SND.UNA
+      if (!valid[i] || reset_frontier || !seq_lt(range.left, stored)) begin
+        part[i] = '0;
+      end else if (seq_le(range.right, stored)) begin
+        part[i] = seq_lt(range.left, snd_una) ? range.right - snd_una : range.right - range.left;
+      end else begin
+        part[i] = seq_lt(range.left, snd_una) ? stored - snd_una : stored - range.left;
+      end
+    end
+
+    for (int i = 0; i < SACK_BLOCKS; i++) begin
+      nearest[i] = above[i];
+      highest[i] = valid[i];
+      for (int j = 0; j < SACK_BLOCKS; j++) begin
+        if (j != i && above[j] && seq_lt(i_rxs.sacked[j].left, i_rxs.sacked[i].left)) begin
+          nearest[i] = 1'b0;
+        end
+        if (j < i && valid[j] && seq_le(i_rxs.sacked[i].right, i_rxs.sacked[j].right)) begin
+          highest[i] = 1'b0;
+        end
+        if (j > i && valid[j] && seq_lt(i_rxs.sacked[i].right, i_rxs.sacked[j].right)) begin
+          highest[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Hole at or above the frontier, ending at the nearest range above it
+  seq_t hole_start;
+  seq_t hole_end;
+  logic hole_valid;
+  logic hole_lost;
+
+  always_comb begin
+    hole_start = frontier;
+    hole_end = snd_nxt;
+    hole_lost = 1'b0;
+    for (int i = 0; i < SACK_BLOCKS; i++) begin
+      if (holds[i]) hole_start = i_rxs.sacked[i].right;
+      if (nearest[i]) begin
+        hole_end  = i_rxs.sacked[i].left;
+        hole_lost = lost[i];
+      end
+    end
+  end
+
+  assign hole_valid = above != '0;
+
+  // Rescue range: from the latest of SND.UNA, SND.NXT - SMSS and the highest
+  // SACKed right edge up to SND.NXT
+  logic [31:0] flight_diff;
+  logic flight_small;
+  logic has_range;
+  logic highest_late;
+  logic highest_below_nxt;
+  seq_t highest_right;
+  seq_t rescue_start;
+  logic rescue_ok;
+
+  assign flight_diff = snd_una + i_smss - snd_nxt;
+  assign flight_small = !flight_diff[31] && flight_diff != '0;
+  assign has_range = valid != '0;
+
+  always_comb begin
+    highest_right = snd_una;
+    highest_late = 1'b0;
+    highest_below_nxt = 1'b0;
+    for (int i = 0; i < SACK_BLOCKS; i++) begin
+      if (highest[i]) begin
+        highest_right = i_rxs.sacked[i].right;
+        highest_late = ends_late[i];
+        highest_below_nxt = ends_below_nxt[i];
+      end
+    end
+  end
+
+  assign rescue_start = (has_range && (flight_small || highest_late)) ? highest_right :
+      (flight_small ? snd_una : snd_nxt - i_smss);
+  assign rescue_ok = seq_lt(i_txs.rescue_rxt, snd_una) && snd_una != snd_nxt &&
+      (!has_range || highest_below_nxt);
+
+  // The recovery's first segment goes whatever pipe is
+  logic entry;
+
+  assign entry = i_active && (i_new_epoch || i_txs.sack_entry);
+
+  // Pipe terms known without the range positions: cwnd - SMSS - FlightSize
+  // + SACKed + lost below the lost edge - (frontier - SND.UNA)
+  // Sequence differences wrap in 32 bits before they are widened
+  logic [31:0] flight;
+  logic [31:0] stored_above_una;
+  logic signed [PIPE_W-1:0] base_una;
+  logic signed [PIPE_W-1:0] base_stored;
+
+  assign flight = snd_nxt - snd_una;
+  assign stored_above_una = stored - snd_una;
+  assign base_una = PIPE_W'(i_cwnd) - PIPE_W'(i_smss) - PIPE_W'(flight) +
+      PIPE_W'(i_rxs.sack_sum.sacked_bytes) + PIPE_W'(i_rxs.sack_sum.lost_bytes);
+  assign base_stored = base_una - PIPE_W'(stored_above_una);
+
+  assign o_x1_start = hole_valid || entry ? hole_start : rescue_start;
+  assign o_x1_end = hole_valid || entry ? hole_end : snd_nxt;
+
+  // ---------------------------------------------------------------------------
+  // X1 to X2 registers
+
+  logic signed [PIPE_W-1:0] x2_base_r;
+  logic [SACK_BLOCKS-1:0][31:0] x2_part_r;
+  logic x2_entry_r;
+  logic x2_hole_valid_r;
+  logic x2_hole_lost_r;
+  logic x2_rescue_ok_r;
+
+  always_ff @(posedge i_clk) begin
+    x2_base_r <= reset_frontier ? base_una : base_stored;
+    x2_part_r <= part;
+    x2_entry_r <= entry;
+    x2_hole_valid_r <= hole_valid;
+    x2_hole_lost_r <= hole_lost;
+    x2_rescue_ok_r <= rescue_ok;
+  end
+
+  // ---------------------------------------------------------------------------
+  // X2: cwnd - pipe >= SMSS
+
+  logic signed [PIPE_W-1:0] room;
+
+  always_comb begin
+    room = x2_base_r;
+    for (int i = 0; i < SACK_BLOCKS; i++) begin
+      room = room + PIPE_W'(x2_part_r[i]);
+    end
+  end
+
+  assign o_room_ok = room >= 0;
+  assign o_entry = x2_entry_r;
+  assign o_hole_valid = x2_hole_valid_r;
+  assign o_hole_lost = x2_hole_lost_r;
+  assign o_rescue_ok = x2_rescue_ok_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+
+`ifndef SYNTHESIS
+  // The scoreboard is disjoint, so at most one range holds the frontier
+  // and one range is nearest above it
+  a_one_holder :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_active |-> $onehot0(holds));
+
+  a_one_nearest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_active |-> $onehot0(nearest));
+
+  a_hole_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_active && hole_valid) |-> seq_le(hole_end, snd_nxt));
+`endif
+
+endmodule
