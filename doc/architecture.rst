@@ -663,6 +663,22 @@ the receive compute arms, rearms or cancels them, and every arm bumps the
 record's generation. An expiry carries its generation and deadline, and the
 receive compute drops one that no longer matches.
 
+Keepalive uses the protocol timer while it has nothing else to do, and it
+costs no timer command per segment. Each acceptable segment only writes the
+microsecond count into ``last_rx_us`` in the receive state and clears the
+probe count. The timer is armed for the idle time when the connection goes
+idle (the offload, or the ACK that empties the flight and cancels the
+retransmission timer). At its expiry the receive compute works out
+``KEEPALIVE`` + ``last_rx_us`` - now in one three-operand add. A positive
+result means a segment came in meanwhile, and the timer is armed again for
+just that remainder, so the idle time still counts from the last segment.
+Otherwise a probe is requested through the control class like a zero-window
+probe, and the timer is armed for ``KEEPALIVE_INTVL``. The expiry that finds
+the probes used up closes the connection, and the transmit compute sends a
+RST from that timer event as it does for a host ``ABORT``. Retransmission
+and persist take the timer over whenever they need it, and the next idle ACK
+arms keepalive again.
+
 Timer wheel
 ~~~~~~~~~~~
 

@@ -870,7 +870,9 @@ and rules are specific to it.
      - At most the MSS minus 12 bytes when timestamps are on, else the MSS.
    * - send limit
      - A new data byte is sent only while its sequence number is below
-       ``SND.UNA`` + min(cwnd, ``SND.WND``).
+       ``SND.UNA`` + min(cwnd + L, ``SND.WND``). L is 0, except outside a
+       recovery after the first duplicate ACK (one SMSS) and after the
+       second or later (two SMSS), which is limited transmit (RFC 3042).
    * - initial cwnd
      - 10 MSS (RFC 6928).
    * - duplicate ACKs
@@ -984,15 +986,17 @@ acknowledges off cwnd and adds back SMSS when it acknowledged at least SMSS,
 and the full ACK sets cwnd to ssthresh. Outside a recovery, the first and the
 second duplicate ACK each let one segment of new data go past cwnd, up to
 cwnd + 2 SMSS of flight, when the peer's window and the queued data allow
-(RFC 3042). Limited transmit applies with SACK too.
+(RFC 3042, see the send limit above). Limited transmit applies with SACK too,
+and not between an RTO and the ACK of its recovery point.
 
 When the retransmission timer expires with data in flight (RFC 6298 section
 5), RTO doubles up to ``RTO_MAX``, the timer restarts with it, ssthresh
 follows the algorithm and cwnd becomes one SMSS. The scoreboard is cleared,
 any recovery ends, the recovery point becomes ``SND.NXT`` and the frontier
 goes back to ``SND.UNA``. Everything from ``SND.UNA`` to the recovery point is
-then sent again in order as cwnd opens in slow start, before new data, and
-ACKs below the recovery point start no fast recovery. ``RETRY[3:0]``
+then sent again in order as cwnd opens in slow start, before new data,
+except ranges that ACKs after the RTO report as SACKed again. ACKs below the
+recovery point start no fast recovery. ``RETRY[3:0]``
 expiries in a row without an ACK of new data close the connection without
 sending anything, and the host gets the ``STATE`` entry with status
 ``TIMEOUT``. RTT

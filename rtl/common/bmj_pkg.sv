@@ -233,6 +233,7 @@ package bmj_pkg;
     cc_algo_e cc_algo;
     qp_id_t qp;
     logic pace_en;
+    logic keepalive;
     logic [23:0] pace_ps_per_byte;
   } tmpl_t;
 
@@ -282,6 +283,8 @@ package bmj_pkg;
     logic close_requested;
     logic abort_requested;
     logic [3:0] persist_shift;
+    logic [3:0] keepalive_sent;
+    logic [TICK_W-1:0] last_rx_us;
   } rxs_t;
 
   // Congestion bank: written only by the receive compute (congestion part)
@@ -503,6 +506,7 @@ package bmj_pkg;
     logic delack_en;
     cc_algo_e cc_algo;
     logic pace_en;
+    logic keepalive;
     logic [23:0] pace_ps_per_byte;
     seq_t snd_nxt;
     seq_t rcv_nxt;
@@ -669,6 +673,7 @@ package bmj_pkg;
     logic [15:0] pace_lead_ns;
     logic [31:0] time_wait_us;
     logic [31:0] keepalive_us;
+    logic [31:0] keepalive_intvl_us;
     logic [3:0] rtx_retries;
     logic [3:0] syn_retries;
     logic [3:0] keepalive_probes;

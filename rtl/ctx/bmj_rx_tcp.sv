@@ -260,6 +260,7 @@ module bmj_rx_tcp
 
   bmj_rx_tcp_event u_event (
       .i_cfg(i_cfg),
+      .i_now_us(i_now_us),
       .i_x_ev(i_x_ev),
       .i_x_tmpl(i_x_tmpl),
       .i_x_rxs(i_x_rxs),

@@ -11,6 +11,7 @@ module bmj_rx_tcp_event
   import bmj_rx_tcp_pkg::*;
 (
     input cfg_t i_cfg,
+    input logic [TICK_W-1:0] i_now_us,
     input pipe_ev_t i_x_ev,
     input tmpl_t i_x_tmpl,
     input rxs_t i_x_rxs,
@@ -129,8 +130,24 @@ module bmj_rx_tcp_event
   assign dtimer_match = tmr.which == TMR_DELACK && i_x_rxs.dtimer_armed &&
       tmr.gen == i_x_rxs.dtimer_gen && tmr.deadline_us == i_x_rxs.dtimer_deadline;
 
+  // Keepalive: the idle time left since the last segment received, in one
+  // three-operand add
+  logic keepalive_on;
+  logic [TICK_W-1:0] keepalive_left;
+  logic keepalive_recent;
+
+  assign keepalive_on = i_x_tmpl.keepalive && i_cfg.keepalive_us != '0;
+  assign keepalive_left = i_cfg.keepalive_us + i_x_rxs.last_rx_us - i_now_us;
+  assign keepalive_recent = !keepalive_left[TICK_W-1] && keepalive_left != '0;
+
+  function automatic logic keepalive_state(input tcp_state_e state);
+    return state inside {TCP_ESTABLISHED, TCP_CLOSE_WAIT};
+  endfunction
+
   always_comb begin
     logic proceed;
+    logic arm_keepalive;
+    logic [TICK_W-1:0] keepalive_interval;
     logic delack_wanted;
     logic go_closed;
     logic go_time_wait;
@@ -205,6 +222,8 @@ module bmj_rx_tcp_event
     arm_rtx = 1'b0;
     rearm_rto = 1'b0;
     arm_persist = 1'b0;
+    arm_keepalive = 1'b0;
+    keepalive_interval = i_cfg.keepalive_us;
     cancel_proto = 1'b0;
     data_taken = 1'b0;
     fin_take = 1'b0;
@@ -240,6 +259,8 @@ module bmj_rx_tcp_event
       o_rxs.ptimer_kind = PT_NONE;
       o_rxs.ptimer_gen = i_x_rxs.ptimer_gen;
       o_rxs.dtimer_gen = i_x_rxs.dtimer_gen;
+      o_rxs.last_rx_us = i_now_us;
+      arm_keepalive = host.offload.keepalive && i_cfg.keepalive_us != '0;
 
       // Segment for no connection: stateless RST (RFC 9293 section 3.10.7.1)
     end else if (i_ev_rx && !i_live) begin
@@ -297,6 +318,8 @@ module bmj_rx_tcp_event
         if (i_ts_update) begin
           o_rxs.ts_recent = seg.opts.tsval;
         end
+        o_rxs.last_rx_us = i_now_us;
+        o_rxs.keepalive_sent = '0;
         o_rxs.sacked_valid = i_sacked_valid;
         o_rxs.sacked = i_sacked;
         o_sack_taken = 1'b1;
@@ -339,8 +362,12 @@ module bmj_rx_tcp_event
             o_cc.dup_inflate = !i_x_tmpl.sack_ok;
             o_sched_valid = 1'b1;
             if (i_x_tmpl.sack_ok) o_sched_op = SM_RTX;
-          end else if (!i_x_rxs.recover_valid &&
-                       (i_x_rxs.dupacks + 1'b1 == i_cfg.dupack_threshold ||
+          end else if (!i_x_rxs.recover_valid && i_x_rxs.dupacks < 4'd2) begin
+            // Limited transmit: the send limit grows by one SMSS
+            o_sched_valid = 1'b1;
+          end
+          if (!i_x_rxs.in_recovery && !i_x_rxs.recover_valid &&
+              (i_x_rxs.dupacks + 1'b1 == i_cfg.dupack_threshold ||
                         (i_x_tmpl.sack_ok && i_x_rxs.sack_sum.lost_valid))) begin
             // Fast retransmit (RFC 6582 section 3.2), or SND.UNA lost by the
             // scoreboard of the previous ACK (RFC 6675 section 5)
@@ -443,6 +470,15 @@ module bmj_rx_tcp_event
 
       o_place.rcv_nxt = o_rxs.rcv_nxt;
 
+      // An idle connection with no other protocol timer runs the keepalive
+      if (proceed && keepalive_on && keepalive_state(
+              o_rxs.state
+          ) && o_rxs.snd_una == i_snd_nxt && !arm_rtx && !arm_persist &&
+              (cancel_proto || !i_x_rxs.ptimer_armed)) begin
+        arm_keepalive = 1'b1;
+        cancel_proto  = 1'b0;
+      end
+
       // Transmit event: data into an empty flight starts the retransmission
       // timer, and queued data held by a zero window starts the persist timer
     end else if (i_ev_tx && i_live) begin
@@ -454,7 +490,7 @@ module bmj_rx_tcp_event
               i_snd_nxt, txev.queued_end
           )) begin
         if (i_x_rxs.snd_wnd == '0) begin
-          arm_persist = !i_x_rxs.ptimer_armed;
+          arm_persist = !i_x_rxs.ptimer_armed || i_x_rxs.ptimer_kind == PT_KEEPALIVE;
         end else if (txev.kind != GRANT_CTRL && i_x_cong.cwnd != '0) begin
           arm_rtx = 1'b1;
         end
@@ -497,6 +533,28 @@ module bmj_rx_tcp_event
               o_sched_ctrl.probe = 1'b1;
               o_rxs.persist_shift = (i_x_rxs.persist_shift == '1) ? i_x_rxs.persist_shift :
                   i_x_rxs.persist_shift + 1'b1;
+            end
+          end
+          PT_KEEPALIVE: begin
+            // A segment since the idle time began restarts it; otherwise
+            // probe, and close once the probes are used up
+            if (keepalive_on && keepalive_state(i_x_rxs.state) && snd_una == i_snd_nxt) begin
+              if (keepalive_recent && i_x_rxs.keepalive_sent == '0) begin
+                arm_keepalive = 1'b1;
+                keepalive_interval = keepalive_left;
+              end else if (i_x_rxs.keepalive_sent >= i_cfg.keepalive_probes) begin
+                go_closed = 1'b1;
+                o_cpl_valid = 1'b1;
+                o_cpl.status = ST_TIMEOUT;
+                o_rst_now = 1'b1;
+              end else begin
+                o_sched_valid = 1'b1;
+                o_sched_op = SM_CTRL;
+                o_sched_ctrl.probe = 1'b1;
+                o_rxs.keepalive_sent = i_x_rxs.keepalive_sent + 1'b1;
+                arm_keepalive = 1'b1;
+                keepalive_interval = i_cfg.keepalive_intvl_us;
+              end
             end
           end
           PT_TIME_WAIT: begin
@@ -611,6 +669,7 @@ module bmj_rx_tcp_event
       delack_wanted = 1'b0;
       arm_rtx = 1'b0;
       arm_persist = 1'b0;
+      arm_keepalive = 1'b0;
       cancel_proto = 1'b0;
     end
 
@@ -618,7 +677,7 @@ module bmj_rx_tcp_event
     o_tmr.cmd.op = TMR_ARM;
     o_tmr.cmd.which = TMR_PROTO;
     o_tmr.cmd.gen = i_x_rxs.ptimer_gen + 1'b1;
-    if (go_time_wait || rearm_rto || arm_rtx || arm_persist) begin
+    if (go_time_wait || rearm_rto || arm_rtx || arm_persist || arm_keepalive) begin
       o_tmr.valid = 1'b1;
       o_rxs.ptimer_armed = 1'b1;
       o_rxs.ptimer_gen = o_tmr.cmd.gen;
@@ -631,9 +690,12 @@ module bmj_rx_tcp_event
       end else if (arm_rtx) begin
         o_rxs.ptimer_kind = PT_RTX;
         o_tmr.interval_us = {8'd0, i_x_cong.rto_us};
-      end else begin
+      end else if (arm_persist) begin
         o_rxs.ptimer_kind = PT_PERSIST;
         o_tmr.interval_us = i_persist_interval;
+      end else begin
+        o_rxs.ptimer_kind = PT_KEEPALIVE;
+        o_tmr.interval_us = keepalive_interval;
       end
     end
 

@@ -59,6 +59,7 @@ package bmj_rx_tcp_pkg;
     tmpl.cc_algo = host.offload.cc_algo;
     tmpl.qp = host.qp;
     tmpl.pace_en = host.offload.pace_en;
+    tmpl.keepalive = host.offload.keepalive;
     tmpl.pace_ps_per_byte = host.offload.pace_ps_per_byte;
     return tmpl;
   endfunction

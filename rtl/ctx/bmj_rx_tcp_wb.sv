@@ -224,11 +224,18 @@ module bmj_rx_tcp_wb
       .o_changed       (cong_changed)
   );
 
-  // Send limit
+  // Send limit, with one SMSS past cwnd for each of the first two duplicate
+  // ACKs outside a recovery (limited transmit, RFC 3042)
   logic [31:0] send_window;
+  logic [31:0] limited_extra;
+  logic [31:0] cwnd_limited;
   seq_t send_limit;
 
-  assign send_window = (cong_nxt.cwnd < x2_rxs_r.snd_wnd) ? cong_nxt.cwnd : x2_rxs_r.snd_wnd;
+  assign limited_extra = (x2_rxs_r.in_recovery || x2_rxs_r.recover_valid) ? '0 :
+      (x2_rxs_r.dupacks == 4'd1) ? {16'd0, x2_mss_r} :
+      (x2_rxs_r.dupacks >= 4'd2) ? {15'd0, x2_mss_r, 1'b0} : '0;
+  assign cwnd_limited = cong_nxt.cwnd + limited_extra;
+  assign send_window = (cwnd_limited < x2_rxs_r.snd_wnd) ? cwnd_limited : x2_rxs_r.snd_wnd;
   assign send_limit  = x2_rxs_r.snd_una + send_window;
 
   // Timer deadlines

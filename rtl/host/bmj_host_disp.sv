@@ -120,8 +120,8 @@ module bmj_host_disp
 
   function automatic offload_t offload_from(input logic [SQE_W-1:0] e1, input logic [SQE_W-1:0] e2);
     offload_t o;
-    logic [6:0] flags;
-    flags = e1[8*16+:7];
+    logic [7:0] flags;
+    flags = e1[8*16+:8];
     o = '0;
     o.tuple.v6 = flags[0];
     o.tuple.local_ip = ip_field(e2, 16, flags[0]);
@@ -143,6 +143,7 @@ module bmj_host_disp
     o.delack_en = flags[5];
     o.cc_algo = cc_algo_e'(byte_at(e1, 18) [1:0]);
     o.pace_en = flags[6];
+    o.keepalive = flags[7];
     o.pace_ps_per_byte = le32(e1, 56) [23:0];
     o.snd_nxt = le32(e1, 40);
     o.rcv_nxt = le32(e1, 44);

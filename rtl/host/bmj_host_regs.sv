@@ -68,6 +68,7 @@ module bmj_host_regs
   localparam logic [LITE_ADDR_W-1:0] A_PACE_LEAD = 16'h003C;
   localparam logic [LITE_ADDR_W-1:0] A_TIME_WAIT = 16'h0040;
   localparam logic [LITE_ADDR_W-1:0] A_KEEPALIVE = 16'h0044;
+  localparam logic [LITE_ADDR_W-1:0] A_KEEPALIVE_INTVL = 16'h0050;
   localparam logic [LITE_ADDR_W-1:0] A_RETRY = 16'h0048;
   localparam logic [LITE_ADDR_W-1:0] A_RAW_QP = 16'h004C;
 
@@ -83,6 +84,7 @@ module bmj_host_regs
     logic [15:0] pace_lead;
     logic [31:0] time_wait;
     logic [31:0] keepalive;
+    logic [31:0] keepalive_intvl;
     logic [15:0] retry;
     qp_id_t raw_qp;
   } glob_t;
@@ -99,6 +101,7 @@ module bmj_host_regs
       pace_lead: 16'd1_200,
       time_wait: 32'd60_000_000,
       keepalive: '0,
+      keepalive_intvl: 32'd75_000_000,
       retry: 16'h396F,
       raw_qp: '0
   };
@@ -210,6 +213,8 @@ module bmj_host_regs
         glob_nxt.pace_lead = (glob_r.pace_lead & ~w_mask[15:0]) | (w_data_r[15:0] & w_mask[15:0]);
         A_TIME_WAIT: glob_nxt.time_wait = (glob_r.time_wait & ~w_mask) | (w_data_r & w_mask);
         A_KEEPALIVE: glob_nxt.keepalive = (glob_r.keepalive & ~w_mask) | (w_data_r & w_mask);
+        A_KEEPALIVE_INTVL:
+        glob_nxt.keepalive_intvl = (glob_r.keepalive_intvl & ~w_mask) | (w_data_r & w_mask);
         A_RETRY: glob_nxt.retry = (glob_r.retry & ~w_mask[15:0]) | (w_data_r[15:0] & w_mask[15:0]);
         A_RAW_QP:
         glob_nxt.raw_qp = (glob_r.raw_qp & ~w_mask[QP_W-1:0]) | (w_data_r[QP_W-1:0] & w_mask[QP_W-1:0]);
@@ -316,6 +321,7 @@ module bmj_host_regs
       A_PACE_LEAD: glob_rd = {16'd0, glob_r.pace_lead};
       A_TIME_WAIT: glob_rd = glob_r.time_wait;
       A_KEEPALIVE: glob_rd = glob_r.keepalive;
+      A_KEEPALIVE_INTVL: glob_rd = glob_r.keepalive_intvl;
       A_RETRY: glob_rd = {16'd0, glob_r.retry};
       A_RAW_QP: glob_rd = 32'(glob_r.raw_qp);
       default: ;
@@ -364,6 +370,7 @@ module bmj_host_regs
     o_cfg.pace_lead_ns = glob_r.pace_lead;
     o_cfg.time_wait_us = glob_r.time_wait;
     o_cfg.keepalive_us = glob_r.keepalive;
+    o_cfg.keepalive_intvl_us = glob_r.keepalive_intvl;
     o_cfg.rtx_retries = glob_r.retry[3:0];
     o_cfg.syn_retries = glob_r.retry[7:4];
     o_cfg.keepalive_probes = glob_r.retry[11:8];

@@ -110,12 +110,19 @@ module bmj_tx_compute
   assign snd_nxt = i_x_txs.snd_nxt;
   logic cwnd_smaller;
   logic [31:0] room_raw;
+  logic [31:0] limited_extra;
+
+  // Limited transmit (RFC 3042): the first two duplicate ACKs outside a
+  // recovery each let one SMSS go past cwnd
+  assign limited_extra = (i_x_rxs.in_recovery || i_x_rxs.recover_valid) ? '0 :
+      (i_x_rxs.dupacks == 4'd1) ? eff_mss : (i_x_rxs.dupacks >= 4'd2) ? eff_mss << 1 : '0;
 
   // Both windows are added before the compare picks one, and the room is
   // taken from SND.UNA - SND.NXT, so no add waits for a compare
-  assign cwnd_smaller = i_x_cong.cwnd < i_x_rxs.snd_wnd;
-  assign send_limit = cwnd_smaller ? snd_una + i_x_cong.cwnd : snd_una + i_x_rxs.snd_wnd;
-  assign room_raw = cwnd_smaller ? (snd_una - snd_nxt) + i_x_cong.cwnd :
+  assign cwnd_smaller = i_x_cong.cwnd + limited_extra < i_x_rxs.snd_wnd;
+  assign send_limit = cwnd_smaller ? snd_una + i_x_cong.cwnd + limited_extra :
+      snd_una + i_x_rxs.snd_wnd;
+  assign room_raw = cwnd_smaller ? (snd_una - snd_nxt) + i_x_cong.cwnd + limited_extra :
       (snd_una - snd_nxt) + i_x_rxs.snd_wnd;
   assign room = (!room_raw[31] && (room_raw != '0)) || (room_raw == 32'h8000_0000) ? room_raw : '0;
 
@@ -145,7 +152,7 @@ module bmj_tx_compute
   bmj_tx_compute_sack u_sack (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_active    (sack_recovery),
+      .i_active    (sack_recovery && ev_tx && live),
       .i_new_epoch (new_epoch),
       .i_rxs       (i_x_rxs),
       .i_txs       (i_x_txs),
@@ -306,7 +313,8 @@ module bmj_tx_compute
     end else begin
       x2_ev_rx_r <= ev_rx && live;
       x2_init_r <= alloc;
-      x2_abort_rst_r <= !alloc && ev_host && live && i_x_ev.host.op == OP_ABORT;
+      x2_abort_rst_r <= (!alloc && ev_host && live && i_x_ev.host.op == OP_ABORT) ||
+          (i_x_valid && live && i_x_ev.kind == EV_TIMER);
       x2_reply_r <= ev_tx && live;
     end
   end

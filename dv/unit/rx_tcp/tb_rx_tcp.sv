@@ -950,6 +950,75 @@ module tb_rx_tcp;
     check(!r.rx_sched_v && !r.seg_v, "old persist expiry discarded");
   endtask
 
+  // Keepalive: idle expiry, probe at SND.UNA - 1, an answer restarts the
+  // idle time, and unanswered probes close the connection with a RST
+  task automatic scenario_keepalive();
+    seq_t u;
+    logic [GEN_W-1:0] g;
+    logic [TICK_W-1:0] d;
+    logic [TICK_W-1:0] answered;
+    pipe_ev_t offload;
+    u = 32'hFFFF_FFFE;
+    cfg.keepalive_us = 32'd5000;
+    cfg.keepalive_intvl_us = 32'd1000;
+    cfg.keepalive_probes = 4'd2;
+    now_us = 32'd2_000_000;
+
+    step = "offload arms the keepalive";
+    offload = ev_offload(11, 1, u, 32'h9000, 3000, 32'd50, 0, 0, 1'b0);
+    offload.host.offload.keepalive = 1'b1;
+    run(offload);
+    check(r.tmr_v && r.tmr.op == TMR_ARM && r.tmr.which == TMR_PROTO, "armed");
+    check_eq(r.tmr.deadline_us, TICK_W'(now_us + 5000), "idle time");
+    check(m_rxs[11].ptimer_kind == PT_KEEPALIVE, "keepalive kind");
+    g = r.tmr.gen;
+    d = r.tmr.deadline_us;
+
+    step   = "idle expiry sends a probe";
+    now_us = d;
+    run(ev_timer(11, TMR_PROTO, g, d));
+    check(r.rx_sched_v && r.rx_sched.op == SM_CTRL && r.rx_sched.ctrl.probe, "probe requested");
+    check_eq(m_rxs[11].keepalive_sent, 1, "counted");
+    check(r.tmr_v && r.tmr.op == TMR_ARM, "rearmed");
+    check_eq(r.tmr.deadline_us, TICK_W'(now_us + 1000), "probe interval");
+    g = r.tmr.gen;
+    d = r.tmr.deadline_us;
+    run(ev_tx(11, u, 1'b0, GRANT_CTRL, '{probe: 1'b1, default: '0}));
+    check(r.seg_v && r.seg.len == 0 && r.seg.seq == u - 1, "probe at snd_una - 1");
+    check(!r.tmr_v, "the probe arms nothing");
+
+    step = "an answer restarts the idle time";
+    now_us = now_us + 300;
+    answered = now_us;
+    run(ev_seg(11, 32'h9000, u, F_ACK, 3000, 0, 1'b1, 70, 0));
+    check(!r.tmr_v && m_rxs[11].ptimer_armed, "timer left running");
+    check_eq(m_rxs[11].keepalive_sent, 0, "count cleared");
+    now_us = d;
+    run(ev_timer(11, TMR_PROTO, g, d));
+    check(!r.rx_sched_v, "no probe after an answer");
+    check(r.tmr_v && r.tmr.op == TMR_ARM, "rearmed");
+    check_eq(r.tmr.deadline_us, TICK_W'(answered + 5000), "idle time from the answer");
+    g = r.tmr.gen;
+    d = r.tmr.deadline_us;
+
+    step = "unanswered probes close the connection";
+    for (int p = 1; p <= 2; p++) begin
+      now_us = d;
+      run(ev_timer(11, TMR_PROTO, g, d));
+      check(r.rx_sched_v && r.rx_sched.ctrl.probe, "probe requested");
+      check_eq(m_rxs[11].keepalive_sent, p, "counted");
+      g = r.tmr.gen;
+      d = r.tmr.deadline_us;
+    end
+    now_us = d;
+    run(ev_timer(11, TMR_PROTO, g, d));
+    check(r.cpl_v && r.cpl.kind == CQ_STATE && r.cpl.status == ST_TIMEOUT, "TIMEOUT");
+    check(r.release_v, "released");
+    check(r.seg_v && r.seg.flags.rst && r.seg.seq == u, "RST sent");
+    check_eq(m_rxs[11].state, TCP_CLOSED, "closed");
+    cfg.keepalive_us = '0;
+  endtask
+
   // TIME_WAIT restarts on a retransmitted FIN, RCV.NXT wrapping to zero
   task automatic scenario_time_wait();
     seq_t u;
@@ -1241,6 +1310,7 @@ module tb_rx_tcp;
         "ooo": scenario_ooo();
         "sack": scenario_sack();
         "persist": scenario_persist();
+        "keepalive": scenario_keepalive();
         "time_wait": scenario_time_wait();
         "dctcp": scenario_dctcp();
         "cubic": scenario_cubic();
@@ -1475,7 +1545,12 @@ module tb_rx_tcp;
     for (int i = 1; i <= 3; i++) begin
       run(ev_seg(5, rn, una, F_ACK, 3000, 0, 1'b1, 5006, 0));
       check_eq(m_rxs[5].dupacks, i, "duplicate ACK counted");
-      if (i < 3) check(!r.rx_sched_v, "no message below the threshold");
+      // Limited transmit (RFC 3042) raises the limit by one SMSS per duplicate ACK
+      if (i < 3) begin
+        check(r.rx_sched_v && r.rx_sched.op == SM_LIMIT, "limit message below the threshold");
+        check_eq(r.rx_sched.snd_limit, mod32(longint'(una) + lmin(exp_cwnd + i * MSS, 3000 << SWS)),
+                 "limit past cwnd");
+      end
     end
     exp_ssthresh = lmax((8000 - MSS) / 2, 2 * MSS);
     check_eq(m_cong[5].ssthresh, exp_ssthresh, "ssthresh = max(flight/2, 2 MSS)");
