@@ -19,7 +19,7 @@
 #define BMJ_PACE_LEAD       0x003Cu
 #define BMJ_TIME_WAIT       0x0040u
 #define BMJ_KEEPALIVE       0x0044u
-#define BMJ_KEEPALIVE_INTVL 0x0050u
+#define BMJ_KEEPALIVE_INTVL 0x0058u
 #define BMJ_RETRY           0x0048u
 #define BMJ_RAW_QP          0x004Cu
 #define BMJ_SYN_RTO         0x0050u

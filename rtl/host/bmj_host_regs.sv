@@ -68,7 +68,7 @@ module bmj_host_regs
   localparam logic [LITE_ADDR_W-1:0] A_PACE_LEAD = 16'h003C;
   localparam logic [LITE_ADDR_W-1:0] A_TIME_WAIT = 16'h0040;
   localparam logic [LITE_ADDR_W-1:0] A_KEEPALIVE = 16'h0044;
-  localparam logic [LITE_ADDR_W-1:0] A_KEEPALIVE_INTVL = 16'h0050;
+  localparam logic [LITE_ADDR_W-1:0] A_KEEPALIVE_INTVL = 16'h0058;
   localparam logic [LITE_ADDR_W-1:0] A_RETRY = 16'h0048;
   localparam logic [LITE_ADDR_W-1:0] A_RAW_QP = 16'h004C;
 
