@@ -1007,7 +1007,9 @@ and rules are specific to it.
      - At most the MSS minus 12 bytes when timestamps are on, else the MSS.
    * - send limit
      - A new data byte is sent only while its sequence number is below
-       ``SND.UNA`` + min(cwnd, ``SND.WND``).
+       ``SND.UNA`` + min(cwnd + L, ``SND.WND``). L is 0, except outside a
+       recovery after the first duplicate ACK (one SMSS) and after the
+       second or later (two SMSS), which is limited transmit (RFC 3042).
    * - initial cwnd
      - 10 segment sizes, so 10 (MSS - 12) with timestamps (RFC 6928 with
        SMSS as the segment size; its 14,600-byte cap is not applied).
@@ -1051,7 +1053,9 @@ Loss recovery
 With SACK permitted, the block recovers per RFC 6675, and without it per RFC
 6582 with limited transmit (RFC 3042). Both kinds start a recovery on the
 DupThresh-th duplicate ACK, where DupThresh is ``RETRY[15:12]``, and set the
-recovery point to ``SND.NXT``. A duplicate ACK acknowledges nothing new,
+recovery point to ``SND.NXT``. With SACK, a duplicate ACK also starts one
+when the scoreboard left by the ACK before it makes ``SND.UNA`` lost (RFC
+6675 section 5), which is one ACK later than the RFC allows. A duplicate ACK acknowledges nothing new,
 carries no data, no FIN and no window change, and arrives while data is in
 flight. An ACK at or above the recovery point ends the recovery. SMSS below
 is the segment size of the connection (the MSS, less 12 bytes with
@@ -1064,7 +1068,9 @@ ACK rebuilds it from its own SACK blocks and the ranges held before:
 
 * A block is taken when its left edge is below its right edge, its right
   edge is above the new ``SND.UNA`` and at most ``SND.NXT``. Other blocks,
-  D-SACK blocks below ``SND.UNA`` among them, are ignored.
+  D-SACK blocks below ``SND.UNA`` among them, are ignored, and so is a block
+  that overlaps a later block of the same ACK (a D-SACK block inside a
+  SACKed range, RFC 2883).
 * The ACK's blocks come first, in the order sent, then the held ranges that
   no block overlaps or touches, in their order. Ranges past the fourth are
   forgotten, and so are ranges at or below the new ``SND.UNA``.
@@ -1092,17 +1098,21 @@ ACK rebuilds it from its own SACK blocks and the ranges held before:
        Duplicate ACKs and partial ACKs in a SACK recovery leave cwnd as it
        is, and the full ACK sets it to ssthresh.
 
-During a SACK recovery each transmit event sends at most one segment of up
-to SMSS, and only while cwnd - pipe is at least SMSS. It takes the first of
-these that exists (NextSeg, RFC 6675 section 4):
+A SACK recovery first sends the segment at ``SND.UNA`` (RFC 6675 section 5
+step 4.3) whatever pipe is. After that, each transmit event sends at most one
+segment of up to SMSS, and only while cwnd - pipe is at least SMSS. It takes
+the first of these that exists (NextSeg, RFC 6675 section 4):
 
 1. the first unSACKed range at or above the frontier that ends at a SACKed
    range and is lost, from its start up to that range;
-2. new data, within ``SND.UNA`` + ``SND.WND``;
+2. new data, within the send limit (``SND.UNA`` + min(cwnd, ``SND.WND``)),
+   which therefore holds in a recovery too;
 3. the first unSACKed range at or above the frontier that ends at a SACKed
    range, lost or not;
-4. once per recovery, the rescue retransmission: the bytes from the later of
-   ``SND.NXT`` - SMSS and the highest SACKed right edge up to ``SND.NXT``.
+4. the rescue retransmission, once ``SND.UNA`` has passed the end of the
+   first segment and at most once per recovery: the bytes from the latest of
+   ``SND.UNA``, ``SND.NXT`` - SMSS and the highest SACKed right edge up to
+   ``SND.NXT``.
 
 Rules 1 and 3 move the frontier to the end of the segment, and rule 4 leaves
 it. A FIN already sent is part of the unSACKed space and is sent again with
@@ -1116,15 +1126,17 @@ acknowledges off cwnd and adds back SMSS when it acknowledged at least SMSS,
 and the full ACK sets cwnd to ssthresh. Outside a recovery, the first and the
 second duplicate ACK each let one segment of new data go past cwnd, up to
 cwnd + 2 SMSS of flight, when the peer's window and the queued data allow
-(RFC 3042). Limited transmit applies with SACK too.
+(RFC 3042, see the send limit above). Limited transmit applies with SACK too,
+and not between an RTO and the ACK of its recovery point.
 
 When the retransmission timer expires with data in flight (RFC 6298 section
 5), RTO doubles up to ``RTO_MAX``, the timer restarts with it, ssthresh
 follows the algorithm and cwnd becomes one SMSS. The scoreboard is cleared,
 any recovery ends, the recovery point becomes ``SND.NXT`` and the frontier
 goes back to ``SND.UNA``. Everything from ``SND.UNA`` to the recovery point is
-then sent again in order as cwnd opens in slow start, before new data, and
-ACKs below the recovery point start no fast recovery. ``RETRY[3:0]``
+then sent again in order as cwnd opens in slow start, before new data,
+except ranges that ACKs after the RTO report as SACKed again. ACKs below the
+recovery point start no fast recovery. ``RETRY[3:0]``
 expiries in a row without an ACK of new data close the connection without
 sending anything, and the host gets the ``STATE`` entry with status
 ``TIMEOUT``. RTT

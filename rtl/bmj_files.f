@@ -33,6 +33,7 @@ rtl/ctx/bmj_cc.sv
 rtl/ctx/bmj_rx_tcp_pkg.sv
 rtl/ctx/bmj_rx_tcp_seg.sv
 rtl/ctx/bmj_rx_tcp_ack.sv
+rtl/ctx/bmj_rx_tcp_sack.sv
 rtl/ctx/bmj_rx_tcp_wb.sv
 rtl/ctx/bmj_rx_tcp_msg.sv
 rtl/ctx/bmj_rx_tcp_state.sv
@@ -46,6 +47,7 @@ rtl/ctx/bmj_conn_listen.sv
 rtl/ctx/bmj_conn_release.sv
 rtl/ctx/bmj_conn.sv
 rtl/tx/bmj_tx_compute_syn.sv
+rtl/tx/bmj_tx_compute_sack.sv
 rtl/tx/bmj_tx_compute.sv
 rtl/tx/bmj_tx_sched_pkg.sv
 rtl/tx/bmj_tx_sched_list.sv

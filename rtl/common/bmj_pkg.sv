@@ -234,8 +234,18 @@ package bmj_pkg;
     cc_algo_e cc_algo;
     qp_id_t qp;
     logic pace_en;
+    logic keepalive;
     logic [23:0] pace_ps_per_byte;
   } tmpl_t;
+
+  // Loss summary of the SACK scoreboard, as the last receive event left it.
+  // Every hole below lost_edge is lost (RFC 6675 IsLost).
+  typedef struct packed {
+    logic lost_valid;
+    seq_t lost_edge;
+    logic [31:0] lost_bytes;
+    logic [31:0] sacked_bytes;
+  } sack_sum_t;
 
   // Receive-state bank: written only by the receive compute
   typedef struct packed {
@@ -256,6 +266,7 @@ package bmj_pkg;
     logic [3:0] dupacks;
     logic [SACK_BLOCKS-1:0] sacked_valid;
     seq_range_t [SACK_BLOCKS-1:0] sacked;
+    sack_sum_t sack_sum;
     logic in_recovery;
     logic recover_valid;
     seq_t recover;
@@ -274,6 +285,8 @@ package bmj_pkg;
     logic abort_requested;
     logic [3:0] persist_shift;
     logic passive;
+    logic [3:0] keepalive_sent;
+    logic [TICK_W-1:0] last_rx_us;
   } rxs_t;
 
   // Congestion bank: written only by the receive compute (congestion part)
@@ -318,6 +331,8 @@ package bmj_pkg;
     seq_t snd_nxt;
     seq_t rtx_next;
     logic [EPOCH_W-1:0] rtx_epoch;
+    logic sack_entry;
+    seq_t rescue_rxt;
     logic [15:0] ip_id;
     seq_t last_ack_sent;
     logic [15:0] last_wnd_sent;
@@ -494,6 +509,7 @@ package bmj_pkg;
     logic delack_en;
     cc_algo_e cc_algo;
     logic pace_en;
+    logic keepalive;
     logic [23:0] pace_ps_per_byte;
     seq_t snd_nxt;
     seq_t rcv_nxt;
@@ -660,6 +676,7 @@ package bmj_pkg;
     logic [15:0] pace_lead_ns;
     logic [31:0] time_wait_us;
     logic [31:0] keepalive_us;
+    logic [31:0] keepalive_intvl_us;
     logic [3:0] rtx_retries;
     logic [3:0] syn_retries;
     logic [3:0] keepalive_probes;

@@ -11,6 +11,7 @@ module bmj_rx_tcp_event
   import bmj_rx_tcp_pkg::*;
 (
     input cfg_t i_cfg,
+    input logic [TICK_W-1:0] i_now_us,
     input pipe_ev_t i_x_ev,
     input tmpl_t i_x_tmpl,
     input rxs_t i_x_rxs,
@@ -84,7 +85,8 @@ module bmj_rx_tcp_event
     output logic o_edge_update,
     output logic o_challenge,
     output logic o_stat_dupack,
-    output logic o_stat_rto
+    output logic o_stat_rto,
+    output logic o_sack_taken
 );
 
   localparam logic [31:0] CQ_VALUE_PEER_FIN = 32'd1;
@@ -129,8 +131,24 @@ module bmj_rx_tcp_event
   assign dtimer_match = tmr.which == TMR_DELACK && i_x_rxs.dtimer_armed &&
       tmr.gen == i_x_rxs.dtimer_gen && tmr.deadline_us == i_x_rxs.dtimer_deadline;
 
+  // Keepalive: the idle time left since the last segment received, in one
+  // three-operand add
+  logic keepalive_on;
+  logic [TICK_W-1:0] keepalive_left;
+  logic keepalive_recent;
+
+  assign keepalive_on = i_x_tmpl.keepalive && i_cfg.keepalive_us != '0;
+  assign keepalive_left = i_cfg.keepalive_us + i_x_rxs.last_rx_us - i_now_us;
+  assign keepalive_recent = !keepalive_left[TICK_W-1] && keepalive_left != '0;
+
+  function automatic logic keepalive_state(input tcp_state_e state);
+    return state inside {TCP_ESTABLISHED, TCP_CLOSE_WAIT};
+  endfunction
+
   always_comb begin
     logic proceed;
+    logic arm_keepalive;
+    logic [TICK_W-1:0] keepalive_interval;
     logic delack_wanted;
     logic go_closed;
     logic go_time_wait;
@@ -197,6 +215,7 @@ module bmj_rx_tcp_event
     o_edge_update = 1'b0;
     o_stat_dupack = 1'b0;
     o_stat_rto = 1'b0;
+    o_sack_taken = 1'b0;
 
     proceed = 1'b0;
     delack_wanted = 1'b0;
@@ -206,6 +225,8 @@ module bmj_rx_tcp_event
     rearm_rto = 1'b0;
     arm_persist = 1'b0;
     arm_syn = 1'b0;
+    arm_keepalive = 1'b0;
+    keepalive_interval = i_cfg.keepalive_us;
     cancel_proto = 1'b0;
     data_taken = 1'b0;
     fin_take = 1'b0;
@@ -241,6 +262,8 @@ module bmj_rx_tcp_event
       o_rxs.ptimer_kind = PT_NONE;
       o_rxs.ptimer_gen = i_x_rxs.ptimer_gen;
       o_rxs.dtimer_gen = i_x_rxs.dtimer_gen;
+      o_rxs.last_rx_us = i_now_us;
+      arm_keepalive = host.offload.keepalive && i_cfg.keepalive_us != '0 && !i_hs.connect;
       if (i_hs.connect) begin
         o_tmpl = i_hs.tmpl;
         o_rxs  = i_hs.rxs;
@@ -324,8 +347,11 @@ module bmj_rx_tcp_event
         if (i_ts_update) begin
           o_rxs.ts_recent = seg.opts.tsval;
         end
+        o_rxs.last_rx_us = i_now_us;
+        o_rxs.keepalive_sent = '0;
         o_rxs.sacked_valid = i_sacked_valid;
         o_rxs.sacked = i_sacked;
+        o_sack_taken = 1'b1;
 
         // New data acknowledged
         if (i_ack_new) begin
@@ -340,10 +366,12 @@ module bmj_rx_tcp_event
             if (i_recover_reached) begin
               o_cc.full_ack = 1'b1;
               o_rxs.in_recovery = 1'b0;
+            end else if (i_x_tmpl.sack_ok) begin
+              // A SACK recovery keeps its frontier and cwnd, and pipe has shrunk
+              o_sched_op = SM_RTX;
             end else begin
-              // With a scoreboard the frontier carries on, so only NewReno starts over
               o_cc.partial_ack = 1'b1;
-              new_epoch = i_sacked_valid == '0;
+              new_epoch = 1'b1;
             end
           end
           if (i_x_rxs.recover_valid && i_recover_reached) begin
@@ -360,12 +388,20 @@ module bmj_rx_tcp_event
           o_stat_dupack = 1'b1;
           o_rxs.dupacks = (i_x_rxs.dupacks == '1) ? i_x_rxs.dupacks : i_x_rxs.dupacks + 1'b1;
           if (i_x_rxs.in_recovery) begin
-            o_cc.dup_inflate = 1'b1;
+            o_cc.dup_inflate = !i_x_tmpl.sack_ok;
             o_sched_valid = 1'b1;
-          end else if (!i_x_rxs.recover_valid &&
-                       i_x_rxs.dupacks + 1'b1 == i_cfg.dupack_threshold) begin
-            // Fast retransmit (RFC 6582 section 3.2)
+            if (i_x_tmpl.sack_ok) o_sched_op = SM_RTX;
+          end else if (!i_x_rxs.recover_valid && i_x_rxs.dupacks < 4'd2) begin
+            // Limited transmit: the send limit grows by one SMSS
+            o_sched_valid = 1'b1;
+          end
+          if (!i_x_rxs.in_recovery && !i_x_rxs.recover_valid &&
+              (i_x_rxs.dupacks + 1'b1 == i_cfg.dupack_threshold ||
+                        (i_x_tmpl.sack_ok && i_x_rxs.sack_sum.lost_valid))) begin
+            // Fast retransmit (RFC 6582 section 3.2), or SND.UNA lost by the
+            // scoreboard of the previous ACK (RFC 6675 section 5)
             o_cc.recovery_enter = 1'b1;
+            o_cc.sack_recovery = i_x_tmpl.sack_ok;
             o_rxs.in_recovery = 1'b1;
             o_rxs.recover_valid = 1'b1;
             o_rxs.recover = i_snd_nxt;
@@ -469,6 +505,15 @@ module bmj_rx_tcp_event
         o_cpl = i_hs.cpl;
       end
 
+      // An idle connection with no other protocol timer runs the keepalive
+      if (proceed && keepalive_on && keepalive_state(
+              o_rxs.state
+          ) && o_rxs.snd_una == i_snd_nxt && !arm_rtx && !arm_persist &&
+              (cancel_proto || !i_x_rxs.ptimer_armed)) begin
+        arm_keepalive = 1'b1;
+        cancel_proto  = 1'b0;
+      end
+
       // Transmit event: data into an empty flight starts the retransmission
       // timer, and queued data held by a zero window starts the persist timer
     end else if (i_ev_tx && i_live) begin
@@ -480,7 +525,7 @@ module bmj_rx_tcp_event
               i_snd_nxt, txev.queued_end
           )) begin
         if (i_x_rxs.snd_wnd == '0) begin
-          arm_persist = !i_x_rxs.ptimer_armed;
+          arm_persist = !i_x_rxs.ptimer_armed || i_x_rxs.ptimer_kind == PT_KEEPALIVE;
         end else if (txev.kind != GRANT_CTRL && i_x_cong.cwnd != '0) begin
           arm_rtx = 1'b1;
         end
@@ -523,6 +568,28 @@ module bmj_rx_tcp_event
               o_sched_ctrl.probe = 1'b1;
               o_rxs.persist_shift = (i_x_rxs.persist_shift == '1) ? i_x_rxs.persist_shift :
                   i_x_rxs.persist_shift + 1'b1;
+            end
+          end
+          PT_KEEPALIVE: begin
+            // A segment since the idle time began restarts it; otherwise
+            // probe, and close once the probes are used up
+            if (keepalive_on && keepalive_state(i_x_rxs.state) && snd_una == i_snd_nxt) begin
+              if (keepalive_recent && i_x_rxs.keepalive_sent == '0) begin
+                arm_keepalive = 1'b1;
+                keepalive_interval = keepalive_left;
+              end else if (i_x_rxs.keepalive_sent >= i_cfg.keepalive_probes) begin
+                go_closed = 1'b1;
+                o_cpl_valid = 1'b1;
+                o_cpl.status = ST_TIMEOUT;
+                o_rst_now = 1'b1;
+              end else begin
+                o_sched_valid = 1'b1;
+                o_sched_op = SM_CTRL;
+                o_sched_ctrl.probe = 1'b1;
+                o_rxs.keepalive_sent = i_x_rxs.keepalive_sent + 1'b1;
+                arm_keepalive = 1'b1;
+                keepalive_interval = i_cfg.keepalive_intvl_us;
+              end
             end
           end
           PT_TIME_WAIT: begin
@@ -641,6 +708,7 @@ module bmj_rx_tcp_event
       delack_wanted = 1'b0;
       arm_rtx = 1'b0;
       arm_persist = 1'b0;
+      arm_keepalive = 1'b0;
       cancel_proto = 1'b0;
     end
 
@@ -648,7 +716,7 @@ module bmj_rx_tcp_event
     o_tmr.cmd.op = TMR_ARM;
     o_tmr.cmd.which = TMR_PROTO;
     o_tmr.cmd.gen = i_x_rxs.ptimer_gen + 1'b1;
-    if (go_time_wait || rearm_rto || arm_rtx || arm_persist || arm_syn) begin
+    if (go_time_wait || rearm_rto || arm_rtx || arm_persist || arm_syn || arm_keepalive) begin
       o_tmr.valid = 1'b1;
       o_rxs.ptimer_armed = 1'b1;
       o_rxs.ptimer_gen = o_tmr.cmd.gen;
@@ -664,9 +732,12 @@ module bmj_rx_tcp_event
       end else if (arm_rtx) begin
         o_rxs.ptimer_kind = PT_RTX;
         o_tmr.interval_us = {8'd0, i_x_cong.rto_us};
-      end else begin
+      end else if (arm_persist) begin
         o_rxs.ptimer_kind = PT_PERSIST;
         o_tmr.interval_us = i_persist_interval;
+      end else begin
+        o_rxs.ptimer_kind = PT_KEEPALIVE;
+        o_tmr.interval_us = keepalive_interval;
       end
     end
 

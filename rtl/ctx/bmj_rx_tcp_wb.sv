@@ -48,6 +48,7 @@ module bmj_rx_tcp_wb
     input logic i_rst_valid,
     input rst_req_t i_rst,
     input logic i_w_squash,
+    input sack_sum_t i_x2_sack_sum,
     output rx2tx_t o_rx2tx,
     output logic o_w_tmpl_we,
     output tmpl_t o_w_tmpl,
@@ -211,6 +212,7 @@ module bmj_rx_tcp_wb
       .i_acked         (x2_cc_r.acked),
       .i_dup_inflate   (x2_cc_r.dup_inflate),
       .i_recovery_enter(x2_cc_r.recovery_enter),
+      .i_sack_recovery (x2_cc_r.sack_recovery),
       .i_partial_ack   (x2_cc_r.partial_ack),
       .i_full_ack      (x2_cc_r.full_ack),
       .i_timeout       (x2_cc_r.timeout),
@@ -225,11 +227,18 @@ module bmj_rx_tcp_wb
       .o_changed       (cong_changed)
   );
 
-  // Send limit
+  // Send limit, with one SMSS past cwnd for each of the first two duplicate
+  // ACKs outside a recovery (limited transmit, RFC 3042)
   logic [31:0] send_window;
+  logic [31:0] limited_extra;
+  logic [31:0] cwnd_limited;
   seq_t send_limit;
 
-  assign send_window = (cong_nxt.cwnd < x2_rxs_r.snd_wnd) ? cong_nxt.cwnd : x2_rxs_r.snd_wnd;
+  assign limited_extra = (x2_rxs_r.in_recovery || x2_rxs_r.recover_valid) ? '0 :
+      (x2_rxs_r.dupacks == 4'd1) ? {16'd0, x2_mss_r} :
+      (x2_rxs_r.dupacks >= 4'd2) ? {15'd0, x2_mss_r, 1'b0} : '0;
+  assign cwnd_limited = cong_nxt.cwnd + limited_extra;
+  assign send_window = (cwnd_limited < x2_rxs_r.snd_wnd) ? cwnd_limited : x2_rxs_r.snd_wnd;
   assign send_limit  = x2_rxs_r.snd_una + send_window;
 
   // Timer deadlines
@@ -243,6 +252,7 @@ module bmj_rx_tcp_wb
     tmr_x2 = x2_tmr_r;
     rxs_x2 = x2_rxs_r;
     rxs_x2.ack_version = ack_version;
+    rxs_x2.sack_sum = i_x2_sack_sum;
     if (x2_tmr_r.op == TMR_ARM) begin
       tmr_x2.deadline_us = deadline;
       if (x2_tmr_valid_r && x2_tmr_r.which == TMR_PROTO) begin
