@@ -98,10 +98,10 @@ not checked against inserts in flight allocates a second context.
      - medium
      - A FIFO in front of A with one entry per frame slot keeps them in
        order and cannot overflow.
-     - top-level ``min_segments``, which fails: its frames come 2 cycles
-       apart for 2,000 frames, above line rate, so some are dropped for want
-       of a frame slot and counted, and the peer counts the duplicate ACKs
-       for the gaps as unexplained (known issue)
+     - top-level ``min_segments``, which fails: with its frames at wire
+       spacing and short MAC bunches, one in-order segment a few frames after
+       a bunch is never acknowledged, and the ACKs of the later ones repeat
+       the ACK number before it (known issue)
    * - B1
      - Records not due shared level-0 slots with due ones and delayed them
        by 17 to 35 µs.

@@ -48,7 +48,14 @@ Top-level tests
      - one queue pair not reaped and another in error while others run at
        full rate
    * - ``min_segments``
-     - one connection's minimum segments on consecutive beats
+     - 2,000 minimum frames of one connection at 100GbE wire spacing (84
+       bytes of wire time each), where now and then the MAC holds a frame
+       for 4 to 9 cycles and hands over the ones behind it on consecutive
+       beats, never ahead of their wire slots. Every frame is taken, none is
+       counted as dropped, and each segment gets its own pure ACK in order,
+       40 cycles after its last beat at wire spacing and within the bunched
+       bound of ``ack_back_to_back`` otherwise. It prints a ``MIN SEGMENTS``
+       line with the latencies seen
    * - ``zero_window``
      - zero window with queued data, then reopening. ``RTO_MIN`` is 20 µs,
        so the persist timer runs on SRTT + 1,024 µs. The peer answers within

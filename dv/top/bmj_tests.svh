@@ -834,7 +834,8 @@ class test_completion_ring_full extends bmj_test;
   endtask
 endclass
 
-// Minimum frames of one connection back to back
+// One connection's minimum frames at 100GbE wire spacing, with short MAC bunches that stay within the line rate.
+// Every segment must be taken in order and acknowledged by its own pure ACK within the specified latency.
 class test_min_segments extends bmj_test;
   function new(bmj_env env, string name);
     super.new(env, name);
@@ -844,19 +845,91 @@ class test_min_segments extends bmj_test;
     bmj_conn c;
     bmj_conn list[$];
     int n = 2000;
+    int bytes = 0;
+    int lens[$];
+    longint due[$];
+    longint wire_start, t0, last_due, done_by, previous, v = -1;
+    int count, acks0, held = 0, exact = 0;
+    longint lat_min = -1, lat_max = -1;
     env.host.n_qp_used = 1;
+    env.mac_tx.ready_pct = 100;
+    env.max_cycles = 400000;
     env.bring_up();
     c = env.new_conn(0, 0, 0, 0);
-    c.post_min = 2048;
-    c.post_max = 2048;
-    c.p_seg_min = 1;
-    c.p_seg_max = 1;
-    traffic(c, 0, n);
+    c.auto_run = 0;
+    traffic(c, 0, 0);
     list.push_back(c);
     install(c);
-    while (c.posted_confirmed_end < n || c.blk_right < n) env.wait_cycles(16);
+    for (int i = 0; i < n; i++) begin
+      lens.push_back(rand_range(1, 6));
+      bytes += lens[i];
+    end
+    // One buffer for the whole run, so no window update makes the transmit side busy
+    void'(env.host.post(c, bytes, 0));
+    wait_posted(c);
+    idle_wait();
+
+    // Delivery schedule in units of 1/96 byte time (2,500 a cycle). A 60-byte frame holds the wire for 84 bytes.
+    // Now and then the MAC holds a frame for 4 to 9 cycles and then hands over the frames behind it on consecutive
+    // beats. No frame starts before its wire slot, so the long-run rate is the line rate.
+    t0 = cycle + 20;
+    wire_start = t0 * 2500;
+    last_due = -1;
+    for (int i = 0; i < n; i++) begin
+      longint arrived = (wire_start + 2499) / 2500;
+      longint d = arrived;
+      if (i > 0 && chance(25000)) d += rand_range(4, 9);
+      if (last_due >= 0 && d < last_due + 2) d = last_due + 2;
+      due.push_back(d);
+      last_due = d;
+      wire_start += longint'(60 + 24) * 96;
+    end
+    count = env.peer.latency_samples.size();
+    acks0 = c.b_pure_acks;
+    previous = c.b_pure_ack_cycles.size() > 0 ? c.b_pure_ack_cycles[$] : -1;
     env.mac_rx.back_to_back = 1;
-    env.peer.queue_depth = 64;
+    for (int i = 0; i < n; i++) begin
+      bmj_frame f = new();
+      f.seg = peer_segment(c, c.p_nxt, lens[i]);
+      f.conn = c;
+      f.data = f.seg.build();
+      if (f.data.size() != 60) tb_fail($sformatf("segment %0d is a %0d-byte frame, not a minimum frame", i, f.data.size()));
+      f.due = due[i];
+      env.link_in.insert(f);
+      advance_peer(c, c.p_nxt + lens[i]);
+    end
+
+    // Each ACK is due 40 cycles after its respaced last beat, so everything is over well before this
+    done_by = last_due + 2 + 4 * n + ACK_LATENCY_CYCLES + 200;
+    while (env.peer.latency_samples.size() - count < n || env.link_in.pending() > 0 || env.mac_rx.busy()) begin
+      env.wait_cycles(16);
+      if (cycle > done_by)
+        tb_fail($sformatf("%s: %0d of %0d minimum segments acknowledged by their own pure ACK %0d cycles after the last was offered",
+                          c.name, env.peer.latency_samples.size() - count, n, cycle - last_due));
+    end
+    idle_wait();
+    env.mac_rx.back_to_back = 0;
+    if (c.b_pure_acks - acks0 != n)
+      tb_fail($sformatf("%s: %0d minimum segments gave %0d pure ACKs", c.name, n, c.b_pure_acks - acks0));
+    for (int k = count; k < count + n; k++) begin
+      longint got = env.peer.latency_ack_cycle[k];
+      longint beat = env.peer.latency_seg_cycle[k];
+      v = (v >= 0 && v + ACK_BUNCHED_GAP > beat) ? v + ACK_BUNCHED_GAP : beat;
+      if (v != beat) held++;
+      else exact++;
+      if (got < beat + ACK_LATENCY_CYCLES || got > v + ACK_LATENCY_CYCLES || (previous >= 0 && got <= previous))
+        tb_fail($sformatf({"%s: ACK of segment %0d left %0d cycles after its last beat and %0d after the previous ACK, ",
+                           "expected %0d to %0d after the last beat and after the previous ACK"}, c.name, k - count,
+                          got - beat, previous < 0 ? -1 : got - previous, ACK_LATENCY_CYCLES,
+                          v + ACK_LATENCY_CYCLES - beat));
+      if (lat_min < 0 || got - beat < lat_min) lat_min = got - beat;
+      if (got - beat > lat_max) lat_max = got - beat;
+      previous = got;
+    end
+    if (held == 0) tb_fail("no segment arrived within 3 cycles of the one before, so no bunch was offered");
+    $display("MIN SEGMENTS %0d frames over %0d cycles, ACK latency %0d to %0d cycles, %0d at wire spacing, %0d bunched",
+             n, last_due - t0, lat_min, lat_max, exact, held);
+    c.rx_target = c.p_target;
     env.wait_done(list, "minimum segments");
     if (env.mac_rx.accepted_frames < n) tb_fail("fewer frames than segments");
     env.final_checks(1);
