@@ -238,7 +238,8 @@ Design-review cases
      - not tested, because SYN handling, ECN and the receiving side of DCTCP
        are not built (see Planned tests)
    * - O1, a close overtaking data that the congestion window holds back
-     - ``close_cwnd_limited``
+     - ``close_cwnd_limited``, and on an opened connection
+       ``close_after_connect``
    * - L3, a long frame of an aborted connection reaching the reused ID
      - ``abort_long_frame``
 
@@ -248,8 +249,11 @@ Connection state cases
 The states model (``model/conn_states.m``) fails in two ways when a rule of
 the passive open is left out, and it settled the other choices listed under
 Connection states in the interface specification. Each becomes a top-level
-test. None of them is written yet, because the active and passive open and
-the closing states other than the FIN after ``CLOSE`` are not built.
+test. All but ``passive_open_fast_ack`` are written, with the peer of
+Connection setup and teardown below, and ``close_before_established`` is
+part of ``close_after_connect``. The peer there answers a SYN-ACK as soon as
+it arrives, so every passive open is also a fast ACK, but no test yet
+checks that no RST leaves in that window.
 
 .. list-table::
    :header-rows: 1
@@ -285,6 +289,80 @@ the closing states other than the FIN after ``CLOSE`` are not built.
    * - ``close_before_established``
      - ``CLOSE`` in ``SYN_SENT`` and in ``SYN_RCVD``: the FIN leaves after
        the open and after the data
+
+Connection setup and teardown
+-----------------------------
+
+The peer runs the handshake itself for connections opened by ``CONNECT`` or
+by its own SYN on a listener (``dv/tb/bmj_tb_peer_open.svh``). Every SYN and
+SYN-ACK the block sends is checked: flags, the ACK of the peer's ISS, the
+same ISS and options on every copy, ECN setup flags and no ECN codepoint
+(RFC 3168 section 6.1.1), an MSS option within the 1,500-byte MTU and equal
+to the listener's, a window scale option with the command's shift (in a
+SYN-ACK only when the SYN had one), SACK-permitted and timestamps exactly
+when both sides asked, and a SYN-ACK's ``TSecr`` equal to the SYN's
+``TSval``. Once the peer's side is established, the connection is checked
+as an offloaded one with the negotiated options, and an ECN connection's
+data may carry ECT(0). ``STATE`` entries must follow the handshake, and a
+passive connection's entry is matched to the oldest handshake the peer
+completed on that queue pair. None of these tests has a stand-in run,
+because the stand-in has no listen table and no open.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it shows
+   * - ``open_active_ipv4``, ``open_active_ipv6``
+     - ``CONNECT`` with timestamps, SACK and window scaling asked. Over IPv4
+       the peer offers all of them and ECN, with data both ways and the host
+       closing first, so the block passes ``TIME_WAIT``, which must end
+       ``TIME_WAIT`` microseconds after the peer's FIN (less 1 µs, and within
+       1 µs plus 4,000 cycles for the report). Over IPv6 the peer offers
+       SACK alone with an MSS of 1,200, and closes first
+   * - ``open_passive_ipv4``, ``open_passive_ipv6``
+     - a SYN on an exact IPv4 listener with every option and ECN, the peer
+       closing first, and on a wildcard IPv6 listener without timestamps
+       whose peer offers no SACK, the host closing first
+   * - ``syn_retry``
+     - with ``RTO_MAX`` at 30 µs and three SYN retries in ``RETRY``: two SYNs
+       lost and the third answered, no SYN answered (four copies, then
+       ``TIMEOUT`` one ``RTO_MAX`` after the last), two SYN-ACKs lost and the
+       third answered, and no SYN-ACK answered (four copies, then the
+       context released with no report). Copies must be ``RTO_MAX`` apart
+       within 1 µs and 700 cycles of control-segment lead
+   * - ``handshake_rst``
+     - an acceptable RST for our SYN closes the attempt with ``RESET``, and a
+       RST at ``RCV.NXT`` in a passive ``SYN_RCVD`` releases the context with
+       no report, after which an ACK for the tuple draws a RST
+   * - ``syn_flood``
+     - 200 SYNs from distinct tuples on a listener with a backlog of 8 while
+       four offloaded connections send and receive: 8 SYN-ACKs, counter 15
+       at 192, and no drop or retransmission on the offloaded connections
+   * - ``close_after_connect``
+     - design review case O1 on an opened connection: 64 KB queued with the
+       ``CLOSE`` right after ``ESTABLISHED``. Then ``CLOSE`` in
+       ``SYN_SENT`` with the first SYN lost: the FIN leaves only after the
+       open
+   * - ``passive_open_syn_repeat``, ``syn_rcvd_repeat``, ``closing_rst``,
+       ``simultaneous_open``, ``simultaneous_close``
+     - the cases of the same names under Connection state cases
+   * - ``conn_recycle``
+     - small build. 3,000 connections opened and closed in sequence, 16 at a
+       time, half by ``CONNECT`` and half on listeners, closing from either
+       side, so context IDs and incarnations recycle. Counters 17 and 18 must
+       both reach 3,000, ACKs to 32 old tuples must draw RSTs, and then
+       ``N_CONN`` offloads must succeed and one more complete with
+       ``NO_CONTEXT``
+
+Every one of these tests also checks counters 15 and 17 to 20 against its
+own count. The interface specification does not yet say how a ``CONNECT``
+entry's fields set the SYN's options, what TTL and traffic class a passive
+connection uses, how the SYN retry interval relates to the initial RTO of
+1 s and ``RTO_MAX``, whether SYNs and SYN-ACKs count in counters 9 and 10,
+or how the host learns a passive connection's tuple. The tests take the
+reading stated above, and the peer takes the TTL and traffic class of a
+passive connection from its SYN-ACK.
 
 Listen unit tests
 -----------------

@@ -532,6 +532,8 @@ class bmj_host;
     if (kind == CQ_RECV || kind == CQ_STATE) begin
       if (cookie != 0) tb_fail($sformatf("QP %0d %s completion with cookie 0x%0h", q.index, kind == CQ_RECV ? "RECV" : "STATE", cookie));
       c = conn_of_handle(handle);
+      if (c == null && kind == CQ_STATE && v0 == STATE_ESTABLISHED && env.peer.opener != null)
+        c = env.peer.opener.accepted(q.index, handle);
       if (c == null) tb_fail($sformatf("QP %0d completion kind %0d for handle 0x%0h, which no connection holds", q.index, kind, handle));
       if (kind == CQ_RECV) recv_report(c, status, v0, v1);
       else state_report(c, status, v0);
@@ -553,7 +555,9 @@ class bmj_host;
       if (status != k.exp_status)
         tb_fail($sformatf("%s: command 0x%02x completed with status 0x%02x, expected 0x%02x, entry %s", c.name, k.opcode,
                           status, k.exp_status, entry_hex(e)));
-      if (k.opcode == OP_OFFLOAD) begin
+      if (k.opcode == OP_CONNECT && env.peer.opener != null) begin
+        env.peer.opener.connect_done(c, handle, status);
+      end else if (k.opcode == OP_OFFLOAD) begin
         if (handle & ~32'h00FF1FFF) tb_fail($sformatf("handle 0x%0h has reserved bits set", handle));
         if ((handle & 32'h1FFF) >= n_conn) tb_fail($sformatf("handle 0x%0h names context %0d of %0d", handle, handle & 32'h1FFF, n_conn));
         if (status == ST_OK && conn_of_handle(handle) != null)
@@ -638,6 +642,7 @@ class bmj_host;
   endfunction
 
   function void state_report(bmj_conn c, int status, int unsigned v0);
+    if (env.peer.opener != null) env.peer.opener.state_seen(c, status, v0);
     if (v0 == STATE_PEER_CLOSED) begin
       if (!c.p_fin_sent) tb_fail($sformatf("%s: peer-closed reported before the peer sent FIN", c.name));
       c.fin_reported = 1;
@@ -653,7 +658,7 @@ class bmj_host;
       c.closed = 1;
       c.live = 0;
       c.have_handle = 0;
-    end else begin
+    end else if (v0 != STATE_ESTABLISHED || env.peer.opener == null) begin
       tb_fail($sformatf("%s: STATE completion value %0d", c.name, v0));
     end
   endfunction

@@ -1,5 +1,7 @@
 // Reference TCP peer: holds the far end of every connection and checks the block's segments
 
+`include "bmj_tb_peer_open.svh"
+
 class bmj_peer;
   bmj_env env;
   bmj_conn conns[$];
@@ -17,6 +19,7 @@ class bmj_peer;
   int confirm_margin = 200;
   bit keep_frames;
   bit trace = $test$plusargs("trace_frames");
+  bmj_opener opener;
   longint dropped_bad_csum;
   longint latency_samples[$];
   longint latency_seg_cycle[$];
@@ -289,6 +292,7 @@ class bmj_peer;
     for (int i = 0; i < (c.ipv6 ? 16 : 4); i++)
       if (s.src_ip[i] != c.local_ip[i] || s.dst_ip[i] != c.peer_ip[i])
         tb_fail($sformatf("%s: wrong IP addresses", c.name));
+    if (opener != null && opener.observe(f, s, c)) return;
     // A RST for a segment that arrived after the abort is stateless and has no template
     if (s.flags & TCP_RST) begin
       bit templ = s.ttl == c.ttl && s.tos == c.tos && (!c.ipv6 || s.flow == c.flow);
@@ -476,6 +480,7 @@ class bmj_peer;
       dropped_bad_csum++;
       return;
     end
+    if (opener != null && opener.receive(f)) return;
     if (c == null || !c.live) return;
     if (s.flags & TCP_RST) return;
     a = seq_to_off(c.p_una, c.peer_isn, s.ack);
@@ -546,6 +551,7 @@ class bmj_peer;
     longint a, off, front_before;
     int len;
     if (f.mac_error || f.corrupt || c == null || s == null) return;
+    if (opener != null && opener.delivered(f)) return;
     a = seq_to_off(c.d_ack_max, c.blk_isn, s.ack);
     len = s.payload_len();
     off = seq_to_off(c.d_data.front, c.peer_isn, s.seq);

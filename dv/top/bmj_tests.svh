@@ -2830,10 +2830,16 @@ class test_csum_ipv4 extends bmj_test;
   endtask
 endclass
 
+`include "bmj_tests_conn.svh"
+
 class bmj_test_factory;
   static function bmj_test create(bmj_env env);
     string name;
     if (!$value$plusargs("test=%s", name)) tb_fail("no +test= given");
+    begin
+      bmj_test t = conn_test(env, name);
+      if (t != null) return t;
+    end
     case (name)
       "smoke_ipv4": begin
         test_smoke t = new(env, name, 0);
