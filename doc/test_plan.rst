@@ -305,8 +305,9 @@ when both sides asked, and a SYN-ACK's ``TSecr`` equal to the SYN's
 as an offloaded one with the negotiated options, and an ECN connection's
 data may carry ECT(0). ``STATE`` entries must follow the handshake, and a
 passive connection's entry is matched to the oldest handshake the peer
-completed on that queue pair. None of these tests has a stand-in run,
-because the stand-in has no listen table and no open.
+completed on that queue pair. The stand-in has no listen table and no open,
+so only the tests that start from ``OFFLOAD`` (``simultaneous_close``,
+``closing_rst`` and ``offload_recycle``) have stand-in runs.
 
 .. list-table::
    :header-rows: 1
@@ -353,7 +354,8 @@ because the stand-in has no listen table and no open.
        side, so context IDs and incarnations recycle. Counters 17 and 18 must
        both reach 3,000, ACKs to 32 old tuples must draw RSTs, and then
        ``N_CONN`` offloads must succeed and one more complete with
-       ``NO_CONTEXT``
+       ``NO_CONTEXT``. ``offload_recycle`` does the same with ``OFFLOAD``
+       alone
 
 Every one of these tests also checks counters 15 and 17 to 20 against its
 own count. The interface specification does not yet say how a ``CONNECT``

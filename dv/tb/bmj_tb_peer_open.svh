@@ -284,6 +284,11 @@ class bmj_opener;
     int tcp = c.ipv6 ? 54 : 34;
     int tcp_len;
     shortint unsigned sum;
+    // A SYN-ACK carries only the options the SYN had (RFC 2018 section 2, RFC 7323 sections 2.2 and 3.2)
+    bit reply = (flags & TCP_ACK) != 0;
+    bit sack_ok = o.peer_sack && (!reply || o.blk_sack);
+    bit ts = o.peer_ts && (!reply || o.blk_ts);
+    bit ws = o.peer_wscale >= 0 && (!reply || o.blk_wscale >= 0);
     s.ipv6 = c.ipv6;
     s.dst_mac = env.peer.local_mac;
     s.src_mac = c.peer_mac;
@@ -302,13 +307,13 @@ class bmj_opener;
     opts.push_back(4);
     opts.push_back(8'(o.peer_mss >> 8));
     opts.push_back(8'(o.peer_mss));
-    if (o.peer_sack) begin
+    if (sack_ok) begin
       opts.push_back(1);
       opts.push_back(1);
       opts.push_back(4);
       opts.push_back(2);
     end
-    if (o.peer_ts) begin
+    if (ts) begin
       if (o.peer_syn_tsval == 0) o.peer_syn_tsval = env.peer.tsclock();
       opts.push_back(1);
       opts.push_back(1);
@@ -317,7 +322,7 @@ class bmj_opener;
       for (int i = 3; i >= 0; i--) opts.push_back(o.peer_syn_tsval[8*i+:8]);
       for (int i = 3; i >= 0; i--) opts.push_back(tsecr[8*i+:8]);
     end
-    if (o.peer_wscale >= 0) begin
+    if (ws) begin
       opts.push_back(1);
       opts.push_back(3);
       opts.push_back(3);

@@ -101,6 +101,15 @@ class bmj_conn_test extends bmj_test;
     if (!c.b_fin_sent) tb_fail($sformatf("%s: closed from LAST_ACK without sending its FIN", c.name));
   endtask
 
+  // The state byte of a CONN_STATS record (RFC 9293 numbering, 7 CLOSE_WAIT to 10 TIME_WAIT)
+  task expect_state(bmj_conn c, int state, string when);
+    bmj_cmd k = env.host.conn_stats(c, 1);
+    int got;
+    wait_cmd(k, "CONN_STATS", 20000);
+    got = env.mem.read8(k.rec_addr + 48);
+    if (got != state) tb_fail($sformatf("%s: CONN_STATS shows state %0d %s, expected %0d", c.name, got, when, state));
+  endtask
+
   function void negotiated(bmj_conn c, bit ts, bit sack, bit ecn, int snd_ws, int rcv_ws, int mss);
     bmj_open o = op.rec(c);
     if (c.ts != ts || c.sack != sack || o.ecn != ecn || c.snd_wscale != snd_ws || c.rcv_wscale != rcv_ws || c.mss != mss)
@@ -289,7 +298,8 @@ class test_simultaneous_close extends bmj_conn_test;
     idle_wait();
 
     // hold the block's frames on the link so its FIN and the peer's cross
-    env.link_out.delay = 3000;
+    env.link_out.delay = 8000;
+    c.p_rto_cycles = 30000;
     c.expect_close_status = ST_OK;
     env.host.simple(c, OP_CLOSE);
     start = cycle;
@@ -298,13 +308,21 @@ class test_simultaneous_close extends bmj_conn_test;
       if (cycle - start > budget) tb_fail($sformatf("%s: no FIN %0d cycles after CLOSE", c.name, cycle - start));
     end
     c.p_want_fin = 1;
-    while (!c.p_fin_received || o.peer_fin_cycle < 0) begin
+    while (o.peer_fin_cycle < 0) begin
       env.wait_cycles(16);
-      if (cycle - start > budget) tb_fail($sformatf("%s: FINs did not cross within %0d cycles", c.name, budget));
+      if (cycle - start > budget) tb_fail($sformatf("%s: peer's FIN not delivered within %0d cycles", c.name, budget));
+    end
+    if (c.p_fin_received) tb_fail($sformatf("%s: the FINs did not cross", c.name));
+    expect_state(c, 8, "with both FINs sent and ours not acknowledged");
+    if (c.p_fin_received) tb_fail($sformatf("%s: CONN_STATS took until the block's FIN reached the peer", c.name));
+    while (!c.p_fin_received) begin
+      env.wait_cycles(16);
+      if (cycle - start > budget) tb_fail($sformatf("%s: block's FIN not at the peer within %0d cycles", c.name, budget));
     end
     env.link_out.delay = 0;
     idle_wait();
     if (c.d_ack_max < c.tx_submitted + 1) tb_fail($sformatf("%s: peer's ACK of the FIN not delivered", c.name));
+    expect_state(c, 10, "after the ACK of its FIN in CLOSING");
 
     // TIME_WAIT: the repeated FIN is answered with an ACK
     env.wait_cycles(tw / 4);
@@ -325,6 +343,7 @@ class test_simultaneous_close extends bmj_conn_test;
 
     // a RST in TIME_WAIT is ignored (RFC 1337)
     env.wait_cycles(tw / 4);
+    expect_state(c, 10, "after the repeated FIN");
     segs = c.b_segs;
     begin
       bmj_seg s = env.peer.make_seg(c);
@@ -867,7 +886,7 @@ class test_closing_rst extends bmj_conn_test;
     super.new(env, name);
   endfunction
 
-  task rst_on_repeat(bmj_conn c);
+  task rst_on_repeat(bmj_conn c, int state, string name);
     bmj_open o = op.rec(c);
     longint start = cycle;
     bmj_seg s;
@@ -881,6 +900,7 @@ class test_closing_rst extends bmj_conn_test;
       if (cycle - start > budget) tb_fail($sformatf("%s: FIN not sent again %0d cycles after its ACK was lost", c.name,
                                                     cycle - start));
     end
+    expect_state(c, state, {"with its FIN sent again in ", name});
     s = env.peer.make_seg(c);
     s.seq = off_to_seq(c.peer_isn, c.p_target + 1);
     s.flags = TCP_RST;
@@ -927,8 +947,9 @@ class test_closing_rst extends bmj_conn_test;
     env.link_in.drop_conn = a;
     env.link_in.drop_acks = 1;
     a.expect_close_status = ST_RESET;
+    expect_state(a, 7, "after the peer's FIN");
     env.host.simple(a, OP_CLOSE);
-    rst_on_repeat(a);
+    rst_on_repeat(a, 9, "LAST_ACK");
 
     // CLOSING: the FINs cross, then the ACK of ours is lost
     o = op.rec(b);
@@ -943,7 +964,7 @@ class test_closing_rst extends bmj_conn_test;
     env.link_in.drop_conn = b;
     env.link_in.drop_acks = 1;
     b.p_want_fin = 1;
-    rst_on_repeat(b);
+    rst_on_repeat(b, 8, "CLOSING");
     env.link_out.delay = 0;
     // FIN copies count as retransmissions in counter 11, and the peer counts data only
     env.peer.total_rtx_segs += a.b_fins - 1 + b.b_fins - 1;
