@@ -295,17 +295,19 @@ Connection setup and teardown
 
 The peer runs the handshake itself for connections opened by ``CONNECT`` or
 by its own SYN on a listener (``dv/tb/bmj_tb_peer_open.svh``). Every SYN and
-SYN-ACK the block sends is checked: flags, the ACK of the peer's ISS, the
-same ISS and options on every copy, ECN setup flags and no ECN codepoint
-(RFC 3168 section 6.1.1), an MSS option within the 1,500-byte MTU and equal
-to the listener's, a window scale option with the command's shift (in a
-SYN-ACK only when the SYN had one), SACK-permitted and timestamps exactly
-when both sides asked, and a SYN-ACK's ``TSecr`` equal to the SYN's
-``TSval``. Once the peer's side is established, the connection is checked
-as an offloaded one with the negotiated options, and an ECN connection's
-data may carry ECT(0). ``STATE`` entries must follow the handshake, and a
-passive connection's entry is matched to the oldest handshake the peer
-completed on that queue pair. The stand-in has no listen table and no open,
+SYN-ACK the block sends is checked: flags, window 0, the ACK of the peer's
+ISS, the command's ISS, the same ISS and options on every copy, ECN setup
+flags and no ECN codepoint (RFC 3168 section 6.1.1), the MSS option of the
+command or the listener, a window scale option with the command's shift (in
+a SYN-ACK only when the SYN had one), SACK-permitted and timestamps exactly
+when both sides asked, a SYN-ACK's ``TSecr`` equal to the SYN's ``TSval``,
+and the option layout of the SYN of ``CONNECT``. Once the peer's side is
+established, the connection is checked as an offloaded one with the
+negotiated options and send MSS, and an ECN connection's data may carry
+ECT(0). ``STATE`` entries must follow the handshake, value 1 of the
+established one must give the negotiated options, and a passive
+connection's entry is matched to the oldest handshake the peer completed on
+that queue pair. The stand-in has no listen table and no open,
 so only the tests that start from ``OFFLOAD`` (``simultaneous_close``,
 ``closing_rst`` and ``offload_recycle``) have stand-in runs.
 
@@ -326,12 +328,13 @@ so only the tests that start from ``OFFLOAD`` (``simultaneous_close``,
        closing first, and on a wildcard IPv6 listener without timestamps
        whose peer offers no SACK, the host closing first
    * - ``syn_retry``
-     - with ``RTO_MAX`` at 30 µs and three SYN retries in ``RETRY``: two SYNs
-       lost and the third answered, no SYN answered (four copies, then
-       ``TIMEOUT`` one ``RTO_MAX`` after the last), two SYN-ACKs lost and the
-       third answered, and no SYN-ACK answered (four copies, then the
-       context released with no report). Copies must be ``RTO_MAX`` apart
-       within 1 µs and 700 cycles of control-segment lead
+     - with ``SYN_RTO`` at 10 µs, ``RTO_MAX`` at 30 µs and three SYN
+       retries in ``RETRY``: two SYNs lost and the third answered, no SYN
+       answered (four copies 10, 20 and 30 µs apart, then ``TIMEOUT`` 30 µs
+       after the last), two SYN-ACKs lost and the third answered, and no
+       SYN-ACK answered (four copies, then the context released with no
+       report). Each gap must hold within 1 µs and 700 cycles of
+       control-segment lead
    * - ``handshake_rst``
      - an acceptable RST for our SYN closes the attempt with ``RESET``, and a
        RST at ``RCV.NXT`` in a passive ``SYN_RCVD`` releases the context with
@@ -358,13 +361,13 @@ so only the tests that start from ``OFFLOAD`` (``simultaneous_close``,
        alone
 
 Every one of these tests also checks counters 15 and 17 to 20 against its
-own count. The interface specification does not yet say how a ``CONNECT``
-entry's fields set the SYN's options, what TTL and traffic class a passive
-connection uses, how the SYN retry interval relates to the initial RTO of
-1 s and ``RTO_MAX``, whether SYNs and SYN-ACKs count in counters 9 and 10,
-or how the host learns a passive connection's tuple. The tests take the
-reading stated above, and the peer takes the TTL and traffic class of a
-passive connection from its SYN-ACK.
+own count. The interface specification does not say what TTL and traffic
+class a passive connection uses, whether SYNs and SYN-ACKs count in
+counters 9 and 10, or how the host learns a passive connection's tuple.
+The peer takes the TTL and traffic class from the SYN-ACK, counts neither,
+and matches passive connections to their reports in order. ECN setup in the
+SYN and SYN-ACK follows the ``CONNECT`` and ``LISTEN`` text, which the
+section on explicit congestion notification contradicts.
 
 Listen unit tests
 -----------------

@@ -535,6 +535,7 @@ class bmj_host;
       if (c == null && kind == CQ_STATE && v0 == STATE_ESTABLISHED && env.peer.opener != null)
         c = env.peer.opener.accepted(q.index, handle);
       if (c == null) tb_fail($sformatf("QP %0d completion kind %0d for handle 0x%0h, which no connection holds", q.index, kind, handle));
+      if (kind == CQ_STATE && env.peer.opener != null) env.peer.opener.state_seen(c, status, v0, v1);
       if (kind == CQ_RECV) recv_report(c, status, v0, v1);
       else state_report(c, status, v0);
       return;
@@ -642,7 +643,6 @@ class bmj_host;
   endfunction
 
   function void state_report(bmj_conn c, int status, int unsigned v0);
-    if (env.peer.opener != null) env.peer.opener.state_seen(c, status, v0);
     if (v0 == STATE_PEER_CLOSED) begin
       if (!c.p_fin_sent) tb_fail($sformatf("%s: peer-closed reported before the peer sent FIN", c.name));
       c.fin_reported = 1;

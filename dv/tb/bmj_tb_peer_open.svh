@@ -16,6 +16,8 @@ class bmj_open;
   bit want_ecn;
   int want_wscale;
   int unsigned listen_mss;
+  int unsigned cmd_mss;
+  int unsigned cmd_iss;
 
   // the peer's own offer
   bit peer_ts = 1;
@@ -63,6 +65,8 @@ class bmj_open;
   longint peer_fin_cycle = -1;
   longint peer_closed_cycle = -1;
   int established_reports;
+  int unsigned established_value;
+  bit established_value_seen;
 endclass
 
 // Options of a SYN or SYN-ACK as the block sent them
@@ -110,6 +114,7 @@ class bmj_opener;
     o.want_wscale = c.rcv_wscale;
     o.peer_iss = $urandom;
     o.peer_mss = c.ipv6 ? 1440 : 1460;
+    o.cmd_mss = c.ipv6 ? 1440 : 1460;
     by_index[c.index] = o;
     return o;
   endfunction
@@ -126,14 +131,15 @@ class bmj_opener;
     e1[16] = {1'b0, 1'b0, c.delack, ecn, c.sack, c.ts, 1'b0, c.ipv6};
     e1[17] = {4'(c.rcv_wscale), 4'(0)};
     e1[19] = c.ttl;
-    env.host.put_le(e1, 22, c.ipv6 ? 1440 : 1460, 2);
+    o.cmd_iss = c.blk_isn;
+    env.host.put_le(e1, 22, o.cmd_mss, 2);
     for (int i = 0; i < 6; i++) e1[24+i] = c.peer_mac[i];
     env.host.put_le(e1, 30, c.local_port, 2);
     env.host.put_le(e1, 32, c.peer_port, 2);
     e1[34] = c.tos;
     env.host.put_le(e1, 36, c.flow & 32'hFFFFF, 4);
-    // Sequence fields are ignored by CONNECT, so they carry noise
-    env.host.put_le(e1, 40, $urandom, 4);
+    // Bytes 44 to 55 are ignored by CONNECT, so they carry noise
+    env.host.put_le(e1, 40, o.cmd_iss, 4);
     env.host.put_le(e1, 44, $urandom, 4);
     env.host.put_le(e1, 48, $urandom, 4);
     env.host.put_le(e1, 52, $urandom, 4);
@@ -202,7 +208,17 @@ class bmj_opener;
   endfunction
 
   // Every STATE entry, before the host's own checks
-  function void state_seen(bmj_conn c, int status, int unsigned v0);
+  // Value 1 of the established report: [2] timestamps, [3] SACK, [4] ECN, [11:8] and [15:12] the send and
+  // receive scales, [31:16] the send MSS
+  function void check_established_value(bmj_open o);
+    bmj_conn c = o.conn;
+    int unsigned expected = {16'(c.mss), 4'(c.rcv_wscale), 4'(c.snd_wscale), 3'b000, o.ecn, c.sack, c.ts, 2'b00};
+    if (o.established_value != expected)
+      tb_fail($sformatf("%s: established report value 1 is 0x%08x, the negotiation gives 0x%08x", c.name,
+                        o.established_value, expected));
+  endfunction
+
+  function void state_seen(bmj_conn c, int status, int unsigned v0, int unsigned v1);
     bmj_open o = rec(c);
     if (o == null) begin
       if (v0 == STATE_ESTABLISHED) tb_fail($sformatf("%s: established reported for an offloaded connection", c.name));
@@ -219,6 +235,9 @@ class bmj_opener;
       if (!o.passive && !o.simultaneous && o.synack_delivered_cycle < 0)
         tb_fail($sformatf("%s: established reported before the peer's SYN-ACK arrived", c.name));
       o.established_cycle = cycle;
+      o.established_value = v1;
+      o.established_value_seen = 1;
+      if (o.converted) check_established_value(o);
       c.live = 1;
       c.p_probe_at = cycle + 4000;
       env.host.poke(c);
@@ -414,7 +433,10 @@ class bmj_opener;
       c.snd_wscale = 0;
       c.rcv_wscale = 0;
     end
-    c.mss = o.peer_mss;
+    begin
+      int unsigned own = o.passive ? o.listen_mss : o.cmd_mss;
+      c.mss = o.peer_mss < own ? o.peer_mss : own;
+    end
     if (o.blk_mss > 0 && c.p_seg_max > int'(o.blk_mss) - (c.ts ? 12 : 0)) c.p_seg_max = int'(o.blk_mss) - (c.ts ? 12 : 0);
     if (c.p_seg_min > c.p_seg_max) c.p_seg_min = c.p_seg_max;
     c.peer_wnd_init = o.peer_wnd;
@@ -434,6 +456,46 @@ class bmj_opener;
     c.p_ts_recent = peer_echo;
     o.ecn = o.blk_ecn && o.peer_ecn;
     o.converted = 1;
+    if (o.established_value_seen) check_established_value(o);
+  endfunction
+
+  // The SYN of CONNECT: MSS, then SACK permitted and timestamps padded with NOP at the front, then NOP and window
+  // scale. Timestamp values are not compared here.
+  function void syn_layout(bmj_open o, bmj_frame f);
+    bytes_t want;
+    int tcp = f.seg.ipv6 ? 54 : 34;
+    want.push_back(2);
+    want.push_back(4);
+    want.push_back(8'(o.cmd_mss >> 8));
+    want.push_back(8'(o.cmd_mss));
+    if (o.want_ts) begin
+      if (o.want_sack) begin
+        want.push_back(4);
+        want.push_back(2);
+      end else begin
+        want.push_back(1);
+        want.push_back(1);
+      end
+      want.push_back(8);
+      want.push_back(10);
+      for (int i = 0; i < 8; i++) want.push_back(f.data[tcp + 20 + want.size()]);
+    end else if (o.want_sack) begin
+      want.push_back(1);
+      want.push_back(1);
+      want.push_back(4);
+      want.push_back(2);
+    end
+    want.push_back(1);
+    want.push_back(3);
+    want.push_back(3);
+    want.push_back(8'(o.want_wscale));
+    if (f.seg.hdr_len - tcp - 20 != want.size())
+      tb_fail($sformatf("%s: SYN options take %0d bytes, the layout gives %0d", o.conn.name, f.seg.hdr_len - tcp - 20,
+                        want.size()));
+    foreach (want[i])
+      if (f.data[tcp+20+i] != want[i])
+        tb_fail($sformatf("%s: SYN option byte %0d is 0x%02x, the layout gives 0x%02x", o.conn.name, i, f.data[tcp+20+i],
+                          want[i]));
   endfunction
 
   // Checks a SYN or SYN-ACK of the block; every copy must be the same segment
@@ -477,11 +539,15 @@ class bmj_opener;
     end
 
     // options against the offers (RFC 9293 section 3.7.1, RFC 7323 sections 2.2 and 3.2, RFC 2018 section 2)
+    if (s.wnd != 0) tb_fail($sformatf("%s: SYN or SYN-ACK with window %0d, 0 expected before any buffer", c.name, s.wnd));
     if (opt.mss < 0) tb_fail($sformatf("%s: SYN without an MSS option", c.name));
-    if (opt.mss > (c.ipv6 ? 1440 : 1460) || opt.mss < 536)
-      tb_fail($sformatf("%s: SYN MSS option %0d is outside 536 to the 1,500-byte MTU", c.name, opt.mss));
-    if (o.passive && o.listen_mss > 0 && opt.mss != int'(o.listen_mss))
+    if (o.passive && opt.mss != int'(o.listen_mss))
       tb_fail($sformatf("%s: SYN-ACK MSS %0d, the listener's is %0d", c.name, opt.mss, o.listen_mss));
+    if (!o.passive && opt.mss != int'(o.cmd_mss))
+      tb_fail($sformatf("%s: SYN MSS %0d, the command's is %0d", c.name, opt.mss, o.cmd_mss));
+    if (!o.passive && s.seq != o.cmd_iss)
+      tb_fail($sformatf("%s: SYN with ISS %0d, the command's is %0d", c.name, s.seq, o.cmd_iss));
+    if (!o.passive && !synack) syn_layout(o, f);
     if (o.passive) begin
       if ((opt.wscale >= 0) != (o.peer_wscale >= 0))
         tb_fail($sformatf("%s: SYN-ACK window scale option %0s, the peer's SYN %0s one", c.name,

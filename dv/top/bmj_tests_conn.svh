@@ -2,6 +2,7 @@
 
 // Steps shared by the open and close tests; every wait has a budget sized to the specified behaviour
 class bmj_conn_test extends bmj_test;
+  localparam int unsigned REG_SYN_RTO = 'h0050;
   bmj_opener op;
   int tw_us = 20;
   int budget = 40000;
@@ -228,8 +229,8 @@ class test_open_passive extends bmj_conn_test;
       o.peer_wscale = 4;
     end
     open_passive(c);
-    if (ipv6) negotiated(c, 0, 0, 0, 11, 3, o.peer_mss);
-    else negotiated(c, 1, 1, 1, 4, 5, o.peer_mss);
+    if (ipv6) negotiated(c, 0, 0, 0, 11, 3, 1400);
+    else negotiated(c, 1, 1, 1, 4, 5, 1400);
     env.wait_done(list, "data");
     if (ipv6) close_host_first(c);
     else close_peer_first(c);
@@ -366,28 +367,34 @@ class test_simultaneous_close extends bmj_conn_test;
   endtask
 endclass
 
-// SYN and SYN-ACK losses: each copy RTO_MAX after the last while RTO_MAX is below the initial 1 s, the open
-// completes on the first copy answered, and the retry limit of RETRY[7:4] ends the attempt
+// SYN and SYN-ACK losses: copies SYN_RTO, then twice and four times that after the one before, limited to
+// RTO_MAX; the open completes on the first copy answered, and the expiry after the RETRY[7:4] retries ends it
 class test_syn_retry extends bmj_conn_test;
+  int syn_rto_us = 10;
   int rto_us = 30;
   int retries = 3;
+
+  function longint timeout_cycles(int k);
+    longint us = longint'(syn_rto_us) << k;
+    return (us < rto_us ? us : rto_us) * 480;
+  endfunction
 
   function new(bmj_env env, string name);
     super.new(env, name);
   endfunction
 
   function void check_gaps(bmj_open o, string what);
-    longint gap = longint'(rto_us) * 480;
     for (int i = 1; i < o.syn_cycles.size(); i++) begin
       longint g = o.syn_cycles[i] - o.syn_cycles[i-1];
+      longint gap = timeout_cycles(i - 1);
       if (g < gap - 480 - 700 || g > gap + 480 + 700)
-        tb_fail($sformatf("%s: %s copy %0d left %0d cycles after the one before, RTO_MAX is %0d cycles", o.conn.name, what,
-                          i, g, gap));
+        tb_fail($sformatf("%s: %s copy %0d left %0d cycles after the one before, expected %0d", o.conn.name, what, i, g,
+                          gap));
     end
   endfunction
 
   task wait_closed_by_timeout(bmj_open o, bit report, string what);
-    longint gap = longint'(rto_us) * 480;
+    longint gap = timeout_cycles(retries);
     longint start = cycle;
     while (o.syns < retries + 1 || report && o.closed_cycle < 0) begin
       env.wait_cycles(64);
@@ -403,7 +410,7 @@ class test_syn_retry extends bmj_conn_test;
       if (o.closed_status != ST_TIMEOUT) tb_fail($sformatf("%s: closed with status 0x%02x, expected TIMEOUT", o.conn.name,
                                                            o.closed_status));
       if (o.closed_cycle - o.syn_cycles[$] < gap - 480 - 700 || o.closed_cycle - o.syn_cycles[$] > gap + 480 + 4000)
-        tb_fail($sformatf("%s: TIMEOUT reported %0d cycles after the last copy, RTO_MAX is %0d cycles", o.conn.name,
+        tb_fail($sformatf("%s: TIMEOUT reported %0d cycles after the last copy, expected %0d", o.conn.name,
                           o.closed_cycle - o.syn_cycles[$], gap));
     end else if (o.closed_cycle >= 0 || o.established_cycle >= 0) begin
       tb_fail($sformatf("%s: a passive connection that never opened was reported", o.conn.name));
@@ -421,6 +428,7 @@ class test_syn_retry extends bmj_conn_test;
     env.max_cycles = 2000000;
     env.bring_up();
     env.lite.write(REG_RETRY, 32'h3900 | (retries << 4) | 15);
+    env.lite.write(REG_SYN_RTO, syn_rto_us);
     listen_ok(1, 0, 6100, 4, 1, 1, 0, 6, 1460, 1);
 
     // active: two SYNs lost, the third answered
@@ -614,6 +622,7 @@ class test_close_after_connect extends bmj_conn_test;
     env.rto_max_us = 30;
     env.time_wait_us = tw_us;
     env.bring_up();
+    env.lite.write(REG_SYN_RTO, 20);
 
     // the whole send is queued with the CLOSE while cwnd holds most of it back
     a = env.new_conn(0, 0, 1, 1);
