@@ -336,9 +336,11 @@ so only the tests that start from ``OFFLOAD`` (``simultaneous_close``,
        report). Each gap must hold within 1 µs and 700 cycles of
        control-segment lead
    * - ``handshake_rst``
-     - an acceptable RST for our SYN closes the attempt with ``RESET``, and a
+     - an acceptable RST for our SYN closes the attempt with ``RESET``, a
        RST at ``RCV.NXT`` in a passive ``SYN_RCVD`` releases the context with
-       no report, after which an ACK for the tuple draws a RST
+       no report, after which an ACK for the tuple draws a RST, and a
+       SYN-ACK with a wrong ACK draws a RST at that ACK and changes nothing,
+       so the right SYN-ACK after it opens the connection
    * - ``syn_flood``
      - 200 SYNs from distinct tuples on a listener with a backlog of 8 while
        four offloaded connections send and receive: 8 SYN-ACKs, counter 15

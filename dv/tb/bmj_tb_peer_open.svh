@@ -34,6 +34,8 @@ class bmj_open;
   bit answer_rst;
   bit simultaneous;
   bit hold_ack;
+  int bad_ack;
+  int rsts;
 
   // the block's SYN or SYN-ACK
   bit have_syn;
@@ -608,6 +610,11 @@ class bmj_opener;
     end
     if (!o.converted) begin
       if ((s.flags & TCP_RST) && c.aborting) return 1;
+      // the answer to a SYN-ACK with a wrong ACK: a RST at that ACK (RFC 9293 section 3.10.7.3)
+      if (o.bad_ack != 0 && s.flags == TCP_RST && s.seq == o.blk_iss + 1 + o.bad_ack && s.payload_len() == 0) begin
+        o.rsts++;
+        return 1;
+      end
       tb_fail($sformatf("%s: segment other than SYN before the handshake: %s", c.name, s.describe()));
     end
     if (o.ecn && s.payload_len() > 0 && s.tos == (c.tos | 8'h02)) f.seg.tos = c.tos;
@@ -648,6 +655,8 @@ class bmj_opener;
       o.syns_answered++;
       return 1;
     end
+    if (o.bad_ack != 0 && o.syns_answered == 0)
+      env.link_in.push(syn_frame(o, TCP_SYN | TCP_ACK, o.blk_iss + 1 + o.bad_ack, o.blk_ts ? o.blk_syn_tsval : 0));
     send_synack(o);
     if (!o.converted) convert(o);
     return 1;

@@ -488,11 +488,12 @@ class test_handshake_rst extends bmj_conn_test;
   endfunction
 
   virtual task body();
-    bmj_conn a, p;
+    bmj_conn a, p, w;
     bmj_open o;
     longint start;
     longint rsts;
     env.host.n_qp_used = 2;
+    env.time_wait_us = tw_us;
     env.bring_up();
     listen_ok(1, 0, 6200, 2, 1, 1, 0, 7, 1460, 0);
 
@@ -530,6 +531,17 @@ class test_handshake_rst extends bmj_conn_test;
     if (o.closed_cycle >= 0 || o.established_cycle >= 0)
       tb_fail($sformatf("%s: a passive connection reset in SYN_RCVD was reported to the host", p.name));
 
+    // SYN_SENT: a SYN-ACK with a wrong ACK draws a RST at that ACK and changes nothing, so the right one after it
+    // still opens the connection
+    w = env.new_conn(0, 1, 1, 1);
+    traffic(w, 2000, 2000);
+    o = op.track(w, 0);
+    o.bad_ack = 1000;
+    open_active(w, 0);
+    if (o.rsts != 1) tb_fail($sformatf("%s: %0d RSTs for one SYN-ACK with a wrong ACK", w.name, o.rsts));
+    env.wait_done('{w}, "data");
+    close_host_first(w);
+
     // the tuple is gone from the lookup: a bare ACK for it gets a RST from the listener's port
     p.aborting = 1;
     env.peer.remove(p);
@@ -559,7 +571,7 @@ class test_handshake_rst extends bmj_conn_test;
       if (cycle - start > 4000) tb_fail($sformatf("%s: an ACK for the released tuple got no RST", p.name));
     end
     env.final_checks(1);
-    counts(2, 2, 1, 0, 0);
+    counts(3, 3, 1, 0, 0);
     env.tshark_checks(0);
   endtask
 endclass
