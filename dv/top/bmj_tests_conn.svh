@@ -756,8 +756,14 @@ class test_conn_recycle extends bmj_conn_test;
           else c.p_want_fin = 1;
         end
       end
-      if (cycle - start > 4 * budget)
+      if (cycle - start > 4 * budget) begin
+        env.report_stall();
+        foreach (active[k])
+          tb_note($sformatf("%s: handle 0x%0h, closing %0d, peer FIN sent %0d and reported %0d, block FIN sent %0d, peer has the block's FIN %0d",
+                            active[k].name, active[k].handle, active[k].closing, active[k].p_fin_sent,
+                            active[k].fin_reported, active[k].b_fin_sent, active[k].p_fin_received));
         tb_fail($sformatf("%0d of %0d connections closed, none in the last %0d cycles", finished, n, 4 * budget));
+      end
     end
     tb_note($sformatf("%0d connections opened and closed", n));
     env.final_checks(1);
