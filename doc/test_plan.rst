@@ -307,9 +307,9 @@ negotiated options and send MSS, and an ECN connection's data may carry
 ECT(0). ``STATE`` entries must follow the handshake, value 1 of the
 established one must give the negotiated options, and a passive
 connection's entry is matched to the oldest handshake the peer completed on
-that queue pair. The stand-in has no listen table and no open,
-so only the tests that start from ``OFFLOAD`` (``simultaneous_close``,
-``closing_rst`` and ``offload_recycle``) have stand-in runs.
+that queue pair. The stand-in has no listen table, no open and no
+``CLOSING``, ``TIME_WAIT`` or RST handling in the closing states, so only
+``offload_recycle`` has a stand-in run.
 
 .. list-table::
    :header-rows: 1
