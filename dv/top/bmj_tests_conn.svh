@@ -1001,6 +1001,38 @@ class test_closing_rst extends bmj_conn_test;
   endtask
 endclass
 
+// An OFFLOAD pair whose entries straddle the end of a four-entry submission ring
+class test_sq_wrap_pair extends bmj_conn_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn a, b;
+    bmj_conn list[$];
+    env.host.n_qp_used = 1;
+    env.host.qps[0].sq_log = 2;
+    env.bring_up();
+    a = env.new_conn(0, 0, 1, 1);
+    a.auto_run = 0;
+    traffic(a, 0, 0);
+    install(a);
+    wait_posted(a);
+    void'(env.host.post(a, 1000, 0));
+    wait_posted(a);
+    if (env.host.qps[0].sq_tail != 3) tb_fail($sformatf("submission tail at %0d, 3 expected", env.host.qps[0].sq_tail));
+    b = env.new_conn(0, 1, 1, 1);
+    traffic(b, 3000, 3000);
+    install(b);
+    list.push_back(b);
+    env.wait_done(list, "data");
+    a.rx_target = 0;
+    a.p_target = 0;
+    env.final_checks(1);
+    env.tshark_checks(0);
+  endtask
+endclass
+
 function automatic bmj_test conn_test(bmj_env env, string name);
   case (name)
     "open_active_ipv4": begin
@@ -1057,6 +1089,10 @@ function automatic bmj_test conn_test(bmj_env env, string name);
     end
     "conn_recycle": begin
       test_conn_recycle t = new(env, name, 0);
+      return t;
+    end
+    "sq_wrap_pair": begin
+      test_sq_wrap_pair t = new(env, name);
       return t;
     end
     "offload_recycle": begin
