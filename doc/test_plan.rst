@@ -308,8 +308,9 @@ ECT(0). ``STATE`` entries must follow the handshake, value 1 of the
 established one must give the negotiated options, and a passive
 connection's entry is matched to the oldest handshake the peer completed on
 that queue pair. The stand-in has no listen table, no open and no
-``CLOSING``, ``TIME_WAIT`` or RST handling in the closing states, so only
-``offload_recycle`` has a stand-in run.
+``CLOSING``, ``TIME_WAIT`` or RST handling in the closing states, and it
+never completes an ``OFFLOAD`` whose two entries straddle the end of the
+submission ring, so none of these tests has a stand-in run.
 
 .. list-table::
    :header-rows: 1
@@ -350,6 +351,9 @@ that queue pair. The stand-in has no listen table, no open and no
        ``CLOSE`` right after ``ESTABLISHED``. Then ``CLOSE`` in
        ``SYN_SENT`` with the first SYN lost: the FIN leaves only after the
        open
+   * - ``sq_wrap_pair``
+     - an ``OFFLOAD`` pair across the end of a four-entry submission ring,
+       then data both ways on that connection
    * - ``passive_open_syn_repeat``, ``syn_rcvd_repeat``, ``closing_rst``,
        ``simultaneous_open``, ``simultaneous_close``
      - the cases of the same names under Connection state cases
