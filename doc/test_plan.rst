@@ -303,8 +303,8 @@ a SYN-ACK only when the SYN had one), SACK-permitted and timestamps exactly
 when both sides asked, a SYN-ACK's ``TSecr`` equal to the SYN's ``TSval``,
 and the option layout of the SYN of ``CONNECT``. Once the peer's side is
 established, the connection is checked as an offloaded one with the
-negotiated options and send MSS, and an ECN connection's data may carry
-ECT(0). ``STATE`` entries must follow the handshake, value 1 of the
+negotiated options and send MSS, and an ECN connection's new data must
+carry ECT(0) and every other frame Not-ECT. ``STATE`` entries must follow the handshake, value 1 of the
 established one must give the negotiated options, and a passive
 connection's entry is matched to the oldest handshake the peer completed on
 that queue pair. The stand-in has no listen table, no open and no
@@ -371,9 +371,7 @@ own count. The interface specification does not say what TTL and traffic
 class a passive connection uses, whether SYNs and SYN-ACKs count in
 counters 9 and 10, or how the host learns a passive connection's tuple.
 The peer takes the TTL and traffic class from the SYN-ACK, counts neither,
-and matches passive connections to their reports in order. ECN setup in the
-SYN and SYN-ACK follows the ``CONNECT`` and ``LISTEN`` text, which the
-section on explicit congestion notification contradicts.
+and matches passive connections to their reports in order.
 
 Listen unit tests
 -----------------

@@ -617,7 +617,12 @@ class bmj_opener;
       end
       tb_fail($sformatf("%s: segment other than SYN before the handshake: %s", c.name, s.describe()));
     end
-    if (o.ecn && s.payload_len() > 0 && s.tos == (c.tos | 8'h02)) f.seg.tos = c.tos;
+    // ECT(0) on new data and Not-ECT on everything else, which the template check below then covers
+    if (o.ecn && s.payload_len() > 0 && seq_to_off(c.b_nxt_max, c.blk_isn, s.seq) >= c.b_nxt_max) begin
+      if (s.tos != (c.tos | 8'h02))
+        tb_fail($sformatf("%s: new data on an ECN connection with ECN codepoint %0d, ECT(0) expected", c.name, s.tos[1:0]));
+      f.seg.tos = c.tos;
+    end
     return 0;
   endfunction
 
