@@ -298,7 +298,7 @@ by its own SYN on a listener (``dv/tb/bmj_tb_peer_open.svh``). Every SYN and
 SYN-ACK the block sends is checked: flags, window 0, the ACK of the peer's
 ISS, the command's ISS, the same ISS and options on every copy, ECN setup
 flags and no ECN codepoint (RFC 3168 section 6.1.1), the MSS option of the
-command or the listener, a window scale option with the command's shift (in
+command or the send MSS of the listener, a window scale option with the command's shift (in
 a SYN-ACK only when the SYN had one), SACK-permitted and timestamps exactly
 when both sides asked, a SYN-ACK's ``TSecr`` equal to the SYN's ``TSval``,
 and the option layout of the SYN of ``CONNECT``. Once the peer's side is

@@ -543,8 +543,9 @@ class bmj_opener;
     // options against the offers (RFC 9293 section 3.7.1, RFC 7323 sections 2.2 and 3.2, RFC 2018 section 2)
     if (s.wnd != 0) tb_fail($sformatf("%s: SYN or SYN-ACK with window %0d, 0 expected before any buffer", c.name, s.wnd));
     if (opt.mss < 0) tb_fail($sformatf("%s: SYN without an MSS option", c.name));
-    if (o.passive && opt.mss != int'(o.listen_mss))
-      tb_fail($sformatf("%s: SYN-ACK MSS %0d, the listener's is %0d", c.name, opt.mss, o.listen_mss));
+    if (o.passive && opt.mss != int'(o.listen_mss < o.peer_mss ? o.listen_mss : o.peer_mss))
+      tb_fail($sformatf("%s: SYN-ACK MSS %0d, the listener's is %0d and the SYN's %0d", c.name, opt.mss, o.listen_mss,
+                        o.peer_mss));
     if (!o.passive && opt.mss != int'(o.cmd_mss))
       tb_fail($sformatf("%s: SYN MSS %0d, the command's is %0d", c.name, opt.mss, o.cmd_mss));
     if (!o.passive && s.seq != o.cmd_iss)
