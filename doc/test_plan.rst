@@ -141,7 +141,14 @@ Top-level tests
      - one queue pair not reaped and another in error while others run at
        full rate
    * - ``min_segments``
-     - one connection's minimum segments on consecutive beats
+     - 2,000 minimum frames of one connection at 100GbE wire spacing (84
+       bytes of wire time each), where now and then the MAC holds a frame
+       for 4 to 9 cycles and hands over the ones behind it on consecutive
+       beats, never ahead of their wire slots. Every frame is taken, none is
+       counted as dropped, and each segment gets its own pure ACK in order,
+       40 cycles after its last beat at wire spacing and within the bunched
+       bound of ``ack_back_to_back`` otherwise. It prints a ``MIN SEGMENTS``
+       line with the latencies seen
    * - ``zero_window``
      - zero window with queued data, then reopening. ``RTO_MIN`` is 20 µs,
        so the persist timer runs on SRTT + 1,024 µs. The peer answers within
@@ -324,7 +331,8 @@ Design-review cases
      - not tested, because SYN handling, ECN and the receiving side of DCTCP
        are not built (see Planned tests)
    * - O1, a close overtaking data that the congestion window holds back
-     - ``close_cwnd_limited``
+     - ``close_cwnd_limited``, and on an opened connection
+       ``close_after_connect``
    * - L3, a long frame of an aborted connection reaching the reused ID
      - ``abort_long_frame``
 
@@ -334,8 +342,11 @@ Connection state cases
 The states model (``model/conn_states.m``) fails in two ways when a rule of
 the passive open is left out, and it settled the other choices listed under
 Connection states in the interface specification. Each becomes a top-level
-test. None of them is written yet, because the active and passive open and
-the closing states other than the FIN after ``CLOSE`` are not built.
+test. All but ``passive_open_fast_ack`` are written, with the peer of
+Connection setup and teardown below, and ``close_before_established`` is
+part of ``close_after_connect``. The peer there answers a SYN-ACK as soon as
+it arrives, so every passive open is also a fast ACK, but no test yet
+checks that no RST leaves in that window.
 
 .. list-table::
    :header-rows: 1
@@ -371,6 +382,89 @@ the closing states other than the FIN after ``CLOSE`` are not built.
    * - ``close_before_established``
      - ``CLOSE`` in ``SYN_SENT`` and in ``SYN_RCVD``: the FIN leaves after
        the open and after the data
+
+Connection setup and teardown
+-----------------------------
+
+The peer runs the handshake itself for connections opened by ``CONNECT`` or
+by its own SYN on a listener (``dv/tb/bmj_tb_peer_open.svh``). Every SYN and
+SYN-ACK the block sends is checked: flags, window 0, the ACK of the peer's
+ISS, the command's ISS, the same ISS and options on every copy, ECN setup
+flags and no ECN codepoint (RFC 3168 section 6.1.1), the MSS option of the
+command or the send MSS of the listener, a window scale option with the command's shift (in
+a SYN-ACK only when the SYN had one), SACK-permitted and timestamps exactly
+when both sides asked, a SYN-ACK's ``TSecr`` equal to the SYN's ``TSval``,
+and the option layout of the SYN of ``CONNECT``. Once the peer's side is
+established, the connection is checked as an offloaded one with the
+negotiated options and send MSS, and an ECN connection's new data must
+carry ECT(0) and every other frame Not-ECT. ``STATE`` entries must follow the handshake, value 1 of the
+established one must give the negotiated options, and a passive
+connection's entry is matched to the oldest handshake the peer completed on
+that queue pair. The stand-in has no listen table, no open and no
+``CLOSING``, ``TIME_WAIT`` or RST handling in the closing states, and it
+never completes an ``OFFLOAD`` whose two entries straddle the end of the
+submission ring, so none of these tests has a stand-in run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it shows
+   * - ``open_active_ipv4``, ``open_active_ipv6``
+     - ``CONNECT`` with timestamps, SACK and window scaling asked. Over IPv4
+       the peer offers all of them and ECN, with data both ways and the host
+       closing first, so the block passes ``TIME_WAIT``, which must end
+       ``TIME_WAIT`` microseconds after the peer's FIN (less 1 µs, and within
+       1 µs plus 4,000 cycles for the report). Over IPv6 the peer offers
+       SACK alone with an MSS of 1,200, and closes first
+   * - ``open_passive_ipv4``, ``open_passive_ipv6``
+     - a SYN on an exact IPv4 listener with every option and ECN, the peer
+       closing first, and on a wildcard IPv6 listener without timestamps
+       whose peer offers no SACK, the host closing first
+   * - ``syn_retry``
+     - with ``SYN_RTO`` at 10 µs, ``RTO_MAX`` at 30 µs and three SYN
+       retries in ``RETRY``: two SYNs lost and the third answered, no SYN
+       answered (four copies 10, 20 and 30 µs apart, then ``TIMEOUT`` 30 µs
+       after the last), two SYN-ACKs lost and the third answered, and no
+       SYN-ACK answered (four copies, then the context released with no
+       report). Each gap must hold within 1 µs and 700 cycles of
+       control-segment lead
+   * - ``handshake_rst``
+     - an acceptable RST for our SYN closes the attempt with ``RESET``, a
+       RST at ``RCV.NXT`` in a passive ``SYN_RCVD`` releases the context with
+       no report, after which an ACK for the tuple draws a RST, and a
+       SYN-ACK with a wrong ACK draws a RST at that ACK and changes nothing,
+       so the right SYN-ACK after it opens the connection
+   * - ``syn_flood``
+     - 200 SYNs from distinct tuples on a listener with a backlog of 8 while
+       four offloaded connections send and receive: 8 SYN-ACKs, counter 15
+       at 192, and no drop or retransmission on the offloaded connections
+   * - ``close_after_connect``
+     - design review case O1 on an opened connection: 64 KB queued with the
+       ``CLOSE`` right after ``ESTABLISHED``. Then ``CLOSE`` in
+       ``SYN_SENT`` with the first SYN lost: the FIN leaves only after the
+       open
+   * - ``sq_wrap_pair``
+     - an ``OFFLOAD`` pair across the end of a four-entry submission ring,
+       then data both ways on that connection
+   * - ``passive_open_syn_repeat``, ``syn_rcvd_repeat``, ``closing_rst``,
+       ``simultaneous_open``, ``simultaneous_close``
+     - the cases of the same names under Connection state cases
+   * - ``conn_recycle``
+     - small build. 3,000 connections opened and closed in sequence, 16 at a
+       time, half by ``CONNECT`` and half on listeners, closing from either
+       side, so context IDs and incarnations recycle. Counters 17 and 18 must
+       both reach 3,000, ACKs to 32 old tuples must draw RSTs, and then
+       ``N_CONN`` offloads must succeed and one more complete with
+       ``NO_CONTEXT``. ``offload_recycle`` does the same with ``OFFLOAD``
+       alone
+
+Every one of these tests also checks counters 15 and 17 to 20 against its
+own count. The interface specification does not say what TTL and traffic
+class a passive connection uses, whether SYNs and SYN-ACKs count in
+counters 9 and 10, or how the host learns a passive connection's tuple.
+The peer takes the TTL and traffic class from the SYN-ACK, counts neither,
+and matches passive connections to their reports in order.
 
 Listen unit tests
 -----------------
