@@ -308,9 +308,10 @@ module bmj_rx_tcp_event
       o_rxs_we = 1'b1;
       o_edge_update = 1'b1;
 
-      // RST (RFC 5961 section 3.2)
+      // RST (RFC 5961 section 3.2), ignored in TIME_WAIT (RFC 1337)
       if (seg.flags.rst) begin
-        if (seg.seq == i_x_rxs.rcv_nxt) begin
+        if (i_x_rxs.state == TCP_TIME_WAIT) begin
+        end else if (seg.seq == i_x_rxs.rcv_nxt) begin
           go_closed = 1'b1;
           o_cpl_valid = 1'b1;
           o_cpl.status = ST_RESET;
