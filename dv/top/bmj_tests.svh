@@ -2325,7 +2325,8 @@ class test_counters extends bmj_test;
     byte unsigned local_ip4[4];
     env.host.n_qp_used = 2;
     env.host.raw_qp = 1;
-    // RTO_MAX caps the timeout below the 1,024 us floor, so the silent peer's connection times out in 400 us
+    // RTO_MAX caps the timeout below the 1,024 us floor. Two retries give the silent peer's connection one
+    // counted RTO and then the closing expiry, 400 us in all
     env.rto_min_us = 20;
     env.rto_max_us = 200;
     env.max_cycles = 3000000;
@@ -2347,7 +2348,7 @@ class test_counters extends bmj_test;
     env.wait_cycles(64);
     env.enable();
     env.lite.write(REG_RAW_QP, 1);
-    env.lite.write(REG_RETRY, 32'h3961);
+    env.lite.write(REG_RETRY, 32'h3962);
     env.peer.strays_expected = 1;
 
     // offloaded traffic, one connection the peer resets and one whose peer goes silent
