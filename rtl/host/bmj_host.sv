@@ -52,6 +52,7 @@ module bmj_host
     input logic i_ev_ready,
     output host_event_t o_ev,
     output logic o_space_ok,
+    output logic [N_QP-1:0] o_qp_full,
     output logic o_send_valid,
     input logic i_send_ready,
     output send_req_t o_send,
@@ -259,8 +260,9 @@ module bmj_host
   assign o_stats_cpl_ready = src_ready[SRC_STATS];
 
   bmj_host_cpl #(
-      .N_QP (N_QP),
-      .N_SRC(N_SRC)
+      .N_QP     (N_QP),
+      .N_SRC    (N_SRC),
+      .SELF_HELD(N_SRC'(1) << SRC_PLACE)
   ) u_cpl (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -276,6 +278,7 @@ module bmj_host
       .o_src_ready   (src_ready),
       .i_src         (src_cpl),
       .o_space_ok    (o_space_ok),
+      .o_qp_full     (o_qp_full),
       .o_wr_valid    (wr_valid),
       .i_wr_ready    (i_wr_ready),
       .o_wr_req      (o_wr_req),

@@ -13,6 +13,7 @@ module bmj_host_cpl
     parameter int QP_LIMIT = 32,
     parameter int RX_FIFO_DEPTH = 16,
     parameter int OUT_DEPTH = 32,
+    parameter logic [N_SRC-1:0] SELF_HELD = '0,
     localparam int QPI_W = width_of(N_QP),
     localparam int IDX_W = width_of(CPL_DEPTH)
 ) (
@@ -32,6 +33,7 @@ module bmj_host_cpl
     output logic [N_SRC-1:0] o_src_ready,
     input cpl_req_t i_src[N_SRC],
     output logic o_space_ok,
+    output logic [N_QP-1:0] o_qp_full,
 
     output logic o_wr_valid,
     input logic i_wr_ready,
@@ -189,9 +191,15 @@ module bmj_host_cpl
       .o_count(free_count)
   );
 
+  // A SELF_HELD source holds back full queue pairs itself, from o_qp_full.
+  // What it had already taken when the flag rose is still accepted, so the
+  // list can pass QP_LIMIT - 3 by a few entries, and its output never waits
+  // on one queue pair.
+  assign o_qp_full = qp_full_r;
+
   always_comb begin
     for (int s = 0; s < N_SRC; s++) begin
-      src_req[s] = i_src_valid[s] && !qp_full_r[i_src[s].qp[QPI_W-1:0]];
+      src_req[s] = i_src_valid[s] && (SELF_HELD[s] || !qp_full_r[i_src[s].qp[QPI_W-1:0]]);
     end
   end
 

@@ -13,7 +13,8 @@ module bmj_rx_place
   import bmj_rx_place_pkg::*;
 #(
     parameter int N_CONN = 8192,
-    parameter int N_RING = 8
+    parameter int N_RING = 8,
+    parameter int N_QP = LARGE_N_QP
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -40,6 +41,7 @@ module bmj_rx_place
     output logic o_cpl_valid,
     input logic i_cpl_ready,
     output cpl_req_t o_cpl,
+    input logic [N_QP-1:0] i_qp_full,
     input logic i_barrier_valid,
     input barrier_req_t i_barrier,
     output logic o_barrier_ack
@@ -371,8 +373,20 @@ module bmj_rx_place
     endcase
   end
 
+  // Queue pairs whose completion store is full, a cycle late
+  logic [N_QP-1:0] qp_full_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      qp_full_r <= '0;
+    end else begin
+      qp_full_r <= i_qp_full;
+    end
+  end
+
   bmj_rx_place_word #(
       .N_RING(N_RING),
+      .N_QP  (N_QP),
       .RING_T(ring_t)
   ) u_word (
       .i_clk            (i_clk),
@@ -387,6 +401,7 @@ module bmj_rx_place
       .i_edge           (s2_edge_r),
       .i_bar_reporting  (bar_reporting),
       .i_bar_conn       (bar_conn),
+      .i_qp_full        (qp_full_r),
       .o_write          (s2_write),
       .o_word           (s2_new),
       .o_idq_push       (idq_push),

@@ -4,6 +4,7 @@ module bmj_rx_place_word
   import bmj_rx_place_pkg::*;
 #(
     parameter int N_RING = 8,
+    parameter int N_QP = LARGE_N_QP,
     parameter type RING_T = logic
 ) (
     input logic i_clk,
@@ -18,6 +19,7 @@ module bmj_rx_place_word
     input edge_t i_edge,
     input logic i_bar_reporting,
     input conn_id_t i_bar_conn,
+    input logic [N_QP-1:0] i_qp_full,
     output logic o_write,
     output RING_T o_word,
     output logic o_idq_push,
@@ -38,10 +40,12 @@ module bmj_rx_place_word
   logic match;
   logic listed;
   logic full;
+  logic qp_held;
 
   assign tail = i_word.head + IDX_W'(i_word.count);
   assign match = i_word.live && (i_word.inc == i_inc);
   assign listed = i_word.pend_ok || i_word.pend_abort;
+  assign qp_held = i_qp_full[i_word.qp[$clog2(N_QP)-1:0]];
   assign full = (int'(i_word.count) + int'(i_word.reserved) >= N_RING);
 
   always_comb begin
@@ -135,9 +139,13 @@ module bmj_rx_place_word
           o_bar_exec_wait = o_word.pend_ok || o_word.pend_abort;
         end
 
+        // A queue pair with a full store goes to the back of the list with its
+        // pending state kept, so it never blocks the output for the others
         RING_CPL: begin
-          o_write = 1'b1;
-          if (i_word.pend_ok) begin
+          o_write = !qp_held;
+          if (qp_held) begin
+            o_idq_push = 1'b1;
+          end else if (i_word.pend_ok) begin
             o_cpl_load = 1'b1;
             o_cpl.status = i_word.err ? ST_DMA_ERROR : ST_OK;
             o_cpl.value1 = i_word.done;
@@ -151,7 +159,7 @@ module bmj_rx_place_word
             o_word.pend_abort = 1'b0;
             o_word.abort_count = '0;
           end
-          o_bar_report_done = i_bar_reporting && (i_conn == i_bar_conn) &&
+          o_bar_report_done = !qp_held && i_bar_reporting && (i_conn == i_bar_conn) &&
               !o_word.pend_ok && !o_word.pend_abort;
         end
 
@@ -165,6 +173,9 @@ module bmj_rx_place_word
   a_fill_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_valid && (i_op == RING_POST) && !i_post.init && match) |-> (i_word.reserved != '0));
+  a_held_requeued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_valid && (i_op == RING_CPL) && qp_held) |-> (o_idq_push && !o_cpl_load && !o_write));
   a_ring_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_write |-> (int'(o_word.count) + int'(o_word.reserved) <= N_RING));

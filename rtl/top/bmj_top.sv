@@ -261,6 +261,7 @@ module bmj_top
   logic place_cpl_valid;
   logic place_cpl_ready;
   cpl_req_t place_cpl;
+  logic [N_QP-1:0] host_qp_full;
   logic conn_cpl_valid;
   logic conn_cpl_ready;
   cpl_req_t conn_cpl;
@@ -741,7 +742,8 @@ module bmj_top
 
   bmj_rx_place #(
       .N_CONN(N_CONN),
-      .N_RING(N_RING)
+      .N_RING(N_RING),
+      .N_QP  (N_QP)
   ) u_rx_place (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -768,6 +770,7 @@ module bmj_top
       .o_cpl_valid    (place_cpl_valid),
       .i_cpl_ready    (place_cpl_ready),
       .o_cpl          (place_cpl),
+      .i_qp_full      (host_qp_full),
       .i_barrier_valid(barrier_valid),
       .i_barrier      (barrier_req),
       .o_barrier_ack  (barrier_ack.rx_place)
@@ -877,6 +880,7 @@ module bmj_top
       .i_ev_ready      (host_ev_ready),
       .o_ev            (host_ev),
       .o_space_ok      (host_space_ok),
+      .o_qp_full       (host_qp_full),
       .o_send_valid    (send_valid),
       .i_send_ready    (send_ready),
       .o_send          (send_req),

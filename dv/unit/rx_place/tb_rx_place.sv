@@ -17,8 +17,10 @@ module tb_rx_place
   int unsigned n_segs;
   int unsigned max_cycles;
   int unsigned err_on;
+  int unsigned hold_on;
 
   initial begin
+    if (!$value$plusargs("hold=%d", hold_on)) hold_on = 0;
     if (!$value$plusargs("segs=%d", n_segs)) n_segs = 2000;
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 300000;
     if (!$value$plusargs("err=%d", err_on)) err_on = 0;
@@ -50,6 +52,7 @@ module tb_rx_place
   logic barrier_valid;
   barrier_req_t barrier;
   logic barrier_ack;
+  logic [LARGE_N_QP-1:0] qp_full;
 
   bmj_rx_place #(
       .N_CONN(N_CONN),
@@ -80,6 +83,7 @@ module tb_rx_place
       .o_cpl_valid    (cpl_valid),
       .i_cpl_ready    (cpl_ready),
       .o_cpl          (cpl),
+      .i_qp_full      (qp_full),
       .i_barrier_valid(barrier_valid),
       .i_barrier      (barrier),
       .o_barrier_ack  (barrier_ack)
@@ -98,6 +102,26 @@ module tb_rx_place
     x = (seq ^ (32'(c) << 24)) * 32'h9E37_79B1;
     return x[23:16];
   endfunction
+
+  // With +hold=1, odd connections use the next queue pair
+  function automatic qp_id_t qp_of(input int c);
+    return QP_W'((hold_on != 0) ? QP + c % 2 : QP);
+  endfunction
+
+  // Held queue pair: QP is reported full for a stretch of the run. After a
+  // grace for completions taken before the flag, none of QP may come out,
+  // and the other queue pair must keep completing.
+  localparam int HOLD_GRACE = 16;
+  int unsigned hold_since;
+  int unsigned held_cpls;
+  int unsigned other_cpls;
+
+  always @(posedge clk) begin
+    if (cpl_valid && cpl_ready && qp_full[QP] && (cycle - hold_since > HOLD_GRACE)) begin
+      if (cpl.qp == QP_W'(QP)) held_cpls++;
+      else other_cpls++;
+    end
+  end
 
   // Connection model
   typedef struct {
@@ -275,7 +299,7 @@ module tb_rx_place
           if (cpl.kind != CQ_RECV) fail("unexpected completion kind");
           if (c < 0) fail("completion for an unknown connection");
           if (cpl.inc != conn_inc[c]) fail("completion incarnation");
-          if (cpl.qp != QP_W'(QP)) fail("completion queue pair");
+          if (cpl.qp != qp_of(c)) fail("completion queue pair");
           if (cpl.status == ST_ABORTED) begin
             if (!bar_wait || (bar_conn != c)) fail("abort outside a barrier");
             // value 1 stays cumulative: every buffer ever filled is done once this is written
@@ -351,7 +375,7 @@ module tb_rx_place
     rxbuf.init <= init;
     rxbuf.conn <= conn_id_t'(conn_id[c]);
     rxbuf.inc <= conn_inc[c];
-    rxbuf.qp <= QP_W'(QP);
+    rxbuf.qp <= qp_of(c);
     rxbuf.addr <= addr;
     rxbuf.len <= len;
     rxbuf.seq_start <= start;
@@ -422,7 +446,7 @@ module tb_rx_place
     place.seq <= seq;
     place.len <= 16'(len);
     place.rcv_nxt <= rcv_nxt[c];
-    place.qp <= QP_W'(QP);
+    place.qp <= qp_of(c);
     place_valid <= 1'b1;
     if ($test$plusargs("trace"))
       $display(
@@ -448,6 +472,10 @@ module tb_rx_place
     place = '0;
     rxbuf = '0;
     barrier = '0;
+    qp_full = '0;
+    hold_since = 0;
+    held_cpls = 0;
+    other_cpls = 0;
     cycle = 0;
     host_ptr = 64'h0000_0007_FFFF_0000;
     for (int c = 0; c < NC; c++) begin
@@ -531,6 +559,22 @@ module tb_rx_place
           logic [31:0] seq;
           int unsigned len;
           int unsigned room;
+          if ((hold_on != 0) && (n == int'(n_segs) / 4)) begin
+            qp_full[QP] <= 1'b1;
+            hold_since = cycle;
+          end
+          if ((hold_on != 0) && (n == 3 * int'(n_segs) / 4)) begin
+            // Other queue pair drained while QP is still held
+            repeat (400) @(posedge clk);
+            for (int k = 1; k < NC; k += 2) begin
+              if (edge_reported[k] != rcv_nxt[k]) begin
+                fail($sformatf("connection %0d blocked behind the held queue pair", k));
+              end
+            end
+            if (held_cpls != 0) fail("completion of the held queue pair passed");
+            if (other_cpls == 0) fail("no completion of the other queue pair while held");
+            qp_full[QP] <= 1'b0;
+          end
           c = $urandom % NC;
           if ($urandom % 10 == 0) begin
             place_cmd(c, rcv_nxt[c], 0);
