@@ -777,6 +777,8 @@ class test_completion_ring_full extends bmj_test;
     env.host.qps[0].cq_log = 4;
     env.mac_rx.back_to_back = 1;
     env.peer.queue_depth = 4;
+    // Host memory takes every write beat, so only the full completion ring holds the block back
+    env.mem.ready_pct = 100;
     env.bring_up();
     stalled = env.host.qps[0];
     broken = env.host.qps[1];
