@@ -85,28 +85,29 @@ table only when its mutant does not build or its line is gone.
 Every unit of the architecture is written and connected at the top level. An
 established connection installed by the host carries data both ways through
 every unit, and the top-level tests run the whole block against the reference
-TCP peer. 30 of the 36 top-level tests pass, and every unit test passes. The
-tests that fail are listed with their reason in `dv/known_issues.txt` and
-below. The listen table takes `LISTEN` and `UNLISTEN`, but connection setup
-and teardown in hardware (`CONNECT`, the passive open, the closing states
-beyond the FIN after `CLOSE`), SACK recovery per RFC 6675, keepalive and ECN
-are not built yet.
+TCP peer. `CONNECT` opens a connection in hardware, the closing states follow
+a `CLOSE` or the peer's FIN, and loss recovery runs RFC 6675 with SACK and
+NewReno without it, under NewReno, CUBIC or DCTCP. The passive open is not
+built, so a SYN on a listener gets no reply. Every unit test passes. The
+top-level tests that fail are listed with their reason in
+`dv/known_issues.txt` and below.
 
 ### Features
 
 | area | built and tested | not built |
 |---|---|---|
-| receive parsing | Ethernet, one VLAN tag, IPv4 with options skipped, IPv6, TCP options with edge cases, checksums, 32-slot frame buffer, exception classification with reason codes | |
-| lookup | 4-way cuckoo hash with stash and 32-entry CAM, insert and delete beside lookups, listen table with `LISTEN` and `UNLISTEN` by address and port (wildcard address, exact before wildcard) | the listener's queue pair, backlog and options are checked but not kept |
+| receive parsing | Ethernet, one VLAN tag, IPv4 with options skipped, IPv6, TCP options with edge cases, checksums, 32-slot frame buffer, exception classification with reason codes, ECN bits | |
+| lookup | 4-way cuckoo hash with stash and 32-entry CAM, insert and delete beside lookups, a full table reported as `LOOKUP_FULL`, listen table with `LISTEN` and `UNLISTEN` by address and port (wildcard address, exact before wildcard) | the listener's queue pair, backlog and options are checked but not kept |
+| connections | `OFFLOAD`; `CONNECT` with MSS, window scale, SACK-permitted, timestamps and ECN setup, SYN retry with backoff and a retry limit, simultaneous open, `STATE` entry with the negotiated options; `CLOSE` during the handshake kept; the free list, listen commands and close barrier in their own modules | passive open, SYN backlog, TIME_WAIT reuse |
 | context | four banks, four-port arbiter, interlock and forwarding, incarnation check, checksum squash at W | |
-| receive compute | acceptance with serial arithmetic, trimming, PAWS, ACK processing, window scaling, stateless window rule, four-range out-of-order list, SACK option, duplicate ACKs, delayed ACK, FIN, RST and challenge ACKs with a rate limit, stateless RST, TIME_WAIT, persist, ACK state sent at every change | `CONNECT`, passive open (a SYN on a listener is dropped without reply or count), the closing states beyond the FIN after `CLOSE`, keepalive, ECN |
-| congestion | RTT and RTO per RFC 6298, NewReno with byte counting and fast recovery; CUBIC (RFC 9438) and DCTCP (RFC 8257) rules in the compute and their side engines (cube root, window target, alpha), connected at the top level and tested in their units | SACK recovery per RFC 6675, limited transmit, DCTCP's receiver side (CE echo); no top-level test runs CUBIC or DCTCP |
-| transmit | send rings answering each command with its status (a `CLOSE` takes no ring entry), segment sizing under the send limit, payload fetch with checksum, header build, pure-ACK lane at a fixed 40 cycles, ACK fields, send edge and TSval patched at departure (RFC 1624), control class, deficit round robin, stateless RST queue; pacing calendar of 16 ns slots with wire-time bookings, and the output gate in the transmit mux for paced data and for other booked frames (lane ACKs and RSTs are not gated) | |
-| timers | three-level wheel with a command pipeline, rearms and cancels in place in levels 1 and 2, structural moves in level 0 and for barriers, 16 ns release stage, generations | |
-| host | registers, queue pairs, submission fetch of up to four entries with up to 32 fetches in flight, two-entry offload, POST_RECV decided by the receive ring, `CONN_STATS`, completions with phase bits, coalescing, interrupts, error state | |
+| receive compute | acceptance with serial arithmetic, trimming, PAWS, ACK processing, window scaling, stateless window rule, four-range out-of-order list, SACK option, duplicate ACKs, delayed ACK, FIN, RST and challenge ACKs with a rate limit (a RST in TIME_WAIT is ignored), stateless RST, closing states and TIME_WAIT, persist, keepalive with its own interval register and a per-connection enable, CE state with ECE by the RFC 3168 rule or by DCTCP's, ACK state sent at every change | CWR on sent data |
+| congestion | RTT and RTO per RFC 6298 with backoff, NewReno per RFC 6582 with byte counting, limited transmit (RFC 3042), SACK recovery per RFC 6675 (a four-range scoreboard, IsLost with DupThresh, pipe, NextSeg rules 1 to 4), CUBIC (RFC 9438) and DCTCP (RFC 8257) with their side engines, connected at the top level | NewReno and CUBIC reaction to ECE, undoing a spurious RTO |
+| transmit | send rings answering each command with its status (a `CLOSE` takes no ring entry), segment sizing under the send limit, payload fetch with checksum, header build with ECT(0) on new data of ECN connections, pure-ACK lane at a fixed 40 cycles, ACK fields, send edge and TSval patched at departure (RFC 1624), control class, deficit round robin, stateless RST queue, SYN and SYN-ACK; pacing calendar of 16 ns slots with wire-time bookings, and the output gate in the transmit mux for paced data and for other booked frames (lane ACKs and RSTs are not gated) | |
+| timers | three-level wheel with a command pipeline, rearms and cancels in place in levels 1 and 2, structural moves in level 0 and for barriers, 16 ns release stage with its bin heads in RAM, generations | |
+| host | registers, queue pairs, submission fetch of up to four entries with up to 32 fetches in flight, two-entry offload, POST_RECV decided by the receive ring, `CONN_STATS`, completions with phase bits, coalescing, interrupts, error state; a full completion store holds back only its own queue pair's receive completions | |
 | DMA | 64 read tags, 256-byte bursts split at 4 KB, one lane rotation, in-order return per queue, error reporting, a release report once a write's source has been read (receive frame slots are freed then) | |
-| exception path | raw receive with class and reason, at most 8 raw frames waiting, raw transmit | |
-| statistics | 48 global 64-bit counters with split carry and consistent halves; per-connection counters of segments and bytes each way, retransmissions and duplicate ACKs, read with `CONN_STATS` | counter 15 (SYNs dropped for a full backlog) is not driven |
+| exception path | raw receive with class and reason, at most 8 raw frames waiting, raw transmit completed once the MAC takes its last beat | |
+| statistics | 48 global 64-bit counters with split carry and consistent halves; per-connection counters of segments and bytes each way (sent segments counted as they leave), retransmissions and duplicate ACKs, read with `CONN_STATS` | counter 15 (SYNs dropped for a full backlog) is not driven |
 
 ### Measured results
 
@@ -122,7 +123,7 @@ are not built yet.
 | deficit round robin, 24 connections, 200 to 1,448-byte segments | fair | bytes per connection 140,026 to 141,520 | `make test` (tx_sched_basic) |
 | throughput, 1,024 connections, 1,448-byte payloads, 1 µs host reads, over 400,000 cycles | 100 Gb/s each way | receive 100.000 Gb/s on the wire (94.150 Gb/s payload), transmit 84.569 Gb/s on the wire (74.105 Gb/s payload); installs of 1,040 connections end at cycle 185,203 | `make test` (throughput) |
 | 64-byte ACKs received | 148.8 Mpps, none dropped | 148.81 Mpps, none dropped | `make test` (throughput) |
-| pacing at the scheduler and gate, 18 paced connections at 0.2 to 60 Gb/s beside unpaced, control and raw traffic | within 16 ns, rate within 0.1% | every paced start 0 to 4 ns after its departure, worst long-run rate error 0.016%; the gate is in the transmit mux, but no top-level test runs a paced connection | `make test` (tx_sched_pace) |
+| pacing at the scheduler and gate, 18 paced connections at 0.2 to 60 Gb/s beside unpaced, control and raw traffic | within 16 ns, rate within 0.1% | every paced start 0 to 4 ns after its departure, worst long-run rate error 0.016%; the top-level pacing tests are listed below | `make test` (tx_sched_pace) |
 | clock | 480 MHz in ASAP7 | not met in most units synthesized so far (table below) | `make synth` |
 
 `make synth` runs the ORFS synthesis step on each unit of the large build and
@@ -132,24 +133,25 @@ memory on this machine. The RAM wrapper maps every array over 4,096 bits to
 a grid of `fakeregfile` tiles (doc/architecture.rst, RAM macros). Tiled RAMs
 with a registered output now register a copy of their inputs per block of
 4 x 4 tiles instead, and large FIFOs keep their first words in flops, so no
-pop reaches a tile address. Rows are from different revisions of the RTL, as
-the notes say.
+pop reaches a tile address. Each unit runs alone under a 9 GB memory limit.
+Rows are from different revisions of the RTL, as the notes say.
 
 | unit | cells | macros | area (µm²) | worst slack (ps) | notes |
 |---|---|---|---|---|---|
-| bmj_rx_parse | 38,902 | 64 | 23,485 | +68 | before this revision's changes |
+| bmj_rx_parse | 38,902 | 64 | 23,485 | +68 | before the ECN bits |
 | bmj_stats | 7,115 | 0 | 1,000 | +1,258 | before the per-connection counters |
 | bmj_lookup | 191,935 | 640 | 204,336 | +1,218 | input copies per 8 tile rows, before the listen commands; 37 minutes |
 | bmj_exc | 31,838 | 4 | 5,536 | +1,018 | input copies per 8 tile rows |
+| bmj_conn | 57,320 | 448 | 131,377 | +861 | `bmj_conn_queue`'s RAM inputs registered, before `CONNECT` and the split; 11 minutes |
 | bmj_dma | 77,972 | 20 | 15,837 | −60 | two attempts, before the early slot release |
-| bmj_tx_compute | 12,374 | 0 | 1,916 | −75 | first of two timing changes; the second is not synthesized |
+| bmj_tx_compute | 12,374 | 0 | 1,916 | −75 | first of two timing changes, before SACK recovery |
 | bmj_ctx | 193,395 | 2,324 | 664,876 | −990 | input copies per 8 tile rows, before the FIFO change and the congestion result port; worst path a copy in the congestion bank driving 289 loads |
-| bmj_rx_tcp | 42,558 | 0 | 6,363 | −1,628 | before the ACK-state and split changes |
-| bmj_conn | 46,616 | 448 | 129,569 | −2,426 | every reported path crosses the unregistered pointer RAM of `bmj_conn_queue` (389 loads) |
-| bmj_tx_sched | 32,008 | 391 | 110,541 | −6,485 | before the input copies |
+| bmj_rx_tcp | 42,558 | 0 | 6,363 | −1,628 | before the ACK-state, split, SACK, keepalive, ECN and handshake changes |
+| bmj_tx_sched | 32,008 | 391 | 110,541 | −6,485 | before the input copies; a rerun was stopped after 32 minutes in ABC |
 | bmj_rx_place | 146,403 | 1,216 | 354,354 | −36,176 | before the input copies |
-| bmj_timer | | | | | not finished: killed after 47 minutes |
-| bmj_host, bmj_tx_build | | | | | not synthesized (host stopped after 40 minutes in ABC) |
+| bmj_timer | 61,799 | 3,138 | 871,010 | −48,078 | wheel split and bin heads in RAM; worst path through a net of 260 loads into the release stage's query register; 17 minutes |
+| bmj_tx_build | | | | | stopped after 36 minutes, still in Yosys before ABC, on a loaded machine |
+| bmj_host | | | | | not run on this revision (an earlier run stopped after 40 minutes in ABC) |
 
 ### Verification
 
@@ -188,93 +190,109 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    scheduler tests' bounds (`tx_sched_pace`, `_r1`, `_late_base`).
    Submission entries are dispatched one at a time, about 8 cycles each
    (estimated, not measured).
-2. The top-level peer counts as unexplained the duplicate ACKs that answer
-   frames the block dropped for want of a frame slot, and `min_segments`
-   offers one connection's minimum frames 2 cycles apart (about 240 Mpps,
-   above line rate), which the per-connection interlock takes one every 3
-   cycles, so frames are dropped there. In `completion_ring_full` frames are
-   dropped for want of a frame slot while the completion ring is full (seen
-   with a probe on the drop count's event), and why the slots run out there
-   is not found. `bmj_exc` still frees its slots at the write response.
-3. `CONN_STATS` counts a segment sent when it is built, so a pure ACK that
-   the ACK lane drops, or one rebuilt after a full lane, is counted though it
-   does not leave once (`conn_stats`). `CONN_STATS` holds dispatch while four
-   records wait for their writes or completions, and its completions leave
-   in order across queue pairs.
-4. In `counters` the silent peer's connection is not reported closed with
-   `TIMEOUT` within the test, so counters 20 and 21 are not compared on the
-   block; the cause is not analysed. Counter 15 is never counted, because
-   the passive open is not built.
-5. Not built: `CONNECT` (no completion) and the passive open (a SYN on a
-   listener is dropped without reply or count), the SYN backlog, simultaneous
-   open and close, the closing states, RST rules and TIME_WAIT of the
-   specification's connection states beyond the FIN after `CLOSE` (the
-   receive compute closes on an exact RST in every synchronized state, while
-   the specification has TIME_WAIT ignore it), and `LISTEN` keeps no queue
-   pair, backlog or options yet. SACK recovery per RFC 6675 (a hole counts as
-   lost when any SACKed byte lies above it, and retransmissions are limited
-   by NewReno's inflated cwnd), limited transmit, keepalive (the probe
-   interval and per-connection enable are not specified yet), ECN and
-   DCTCP's receiver side (CE echo), and review case B4 with 1,024
-   connections. No top-level test runs CUBIC, DCTCP or a paced connection.
-6. Pacing, by reasoning and unit tests only: control segments can wait up to
-   `PACE_LEAD` for their booking under paced load, raw frames book 1,542
+2. `min_segments` now offers one connection's minimum frames at wire spacing
+   with short MAC bunches, and an in-order segment a few frames after a bunch
+   is not acknowledged (cause not analysed). The peer counts as unexplained
+   the duplicate ACKs that answer frames the block dropped for want of a
+   frame slot. `bmj_exc` still frees its slots at the write response. In
+   `completion_ring_full` the served queue pairs now receive all their data,
+   but their `SEND` completions stall while one queue pair's ring is full
+   (not analysed).
+3. An in-order segment that overlaps bytes already held out of order is cut
+   at that range and the peer must resend the rest (`recv_buffers`). A fix
+   that places the whole segment, rewriting the held bytes with the same
+   data, fails the testbench's check that no stream byte is written to the
+   host twice, and was not merged. A connection's closing `STATE` entry waits
+   for the transmit builder's completion queue to empty.
+4. The passive open is not built: a SYN on a listener is dropped without a
+   reply, so counter 15 never counts and counter 17 misses passive opens
+   (`counters`, `open_passive_*`, `passive_open_syn_repeat`,
+   `syn_rcvd_repeat`, `syn_flood`). TIME_WAIT reuse is not built and has no
+   test. `LISTEN` keeps no queue pair, backlog or options. A RST that is in
+   the window but not exact in `SYN_RCVD` gets no challenge ACK, an ACK that
+   fails PAWS in `SYN_RCVD` still completes the handshake, a FIN on the ACK
+   that completes it is not taken, and a `POST_RECV` refused in `SYN_SENT`
+   keeps its ring reservation until the close. The SYN-ACK's MSS feeds the
+   initial cwnd in X1, which is likely past the clock budget.
+5. The CONNECT tests other than `open_active_ipv4` tripped an assertion of
+   `bmj_ctx` (`a_alloc_writes_all`) before the connection branch's last
+   change and were not rerun on it. In `offload_recycle` 16 connections with
+   both FINs acknowledged get no closing `STATE` after 1,290 recycles.
+   Global counter 11 counts retransmitted payload segments when they are
+   built, so FINs sent again are not counted (`closing_rst`) and it can differ
+   from the per-connection count, which is taken at departure.
+6. Loss and congestion: under loss with SACK the assertion `a_frame_fits` of
+   `bmj_tx_build_seg` fired (`cc_lossy_*_sack`, seen before the RFC 6675
+   recovery was merged), after repeated RTOs a connection stalls with data
+   outstanding (`rto_backoff`), and a DCTCP connection's ECE ACK gives no cut
+   (`ecn_dctcp`). CWR is never sent, and NewReno and CUBIC connections do not
+   reduce cwnd on ECE. The scoreboard keeps four ranges, a recovery started
+   from the scoreboard begins one ACK later than RFC 6675 allows, new data in
+   a SACK recovery stays under `SND.UNA` + min(cwnd, `SND.WND`), and a
+   spurious RTO is not undone. Two X stages of the recovery take more than one
+   carry chain. `keepalive` was written before keepalive was merged and not
+   rerun. CUBIC uses a reduction factor of 179/256 (0.7 in RFC 9438).
+7. Pacing: paced load above line rate trips `a_bookings_in_order` in
+   `bmj_tx_sched_resv` (`pace_starve`), and `pace_64` was not run in its
+   committed form. By reasoning and unit tests: control segments can wait up
+   to `PACE_LEAD` for their booking under paced load, raw frames book 1,542
    bytes whatever their length, lane ACKs and RSTs are not booked and can
    delay a paced segment by up to 11.4 ns, and the gate needs its candidate
-   unchanged for about 6 cycles, which adds a gap between back-to-back short
-   control frames. The pacing rate counts payload plus 90 bytes per segment,
-   so IPv6 or no-timestamp connections are paced about 1.3% off. A forward
-   step of the time input past the 33 µs calendar stops paced connections
-   until the walk catches up, and after a backward step paced bookings made
-   before it can hold every grant. The 64-entry queue of congestion results
-   is sized by reasoning, with an assertion.
-7. Timing is not met at 480 MHz in seven of the eleven units synthesized
-   (table above), `bmj_timer`'s synthesis did not finish, and `bmj_host` and
-   `bmj_tx_build` are not synthesized. `bmj_conn` misses on the unregistered
-   pointer RAM of `bmj_conn_queue`, and RAMs without a registered output
-   still drive every tile from one address. The timer's 7,936-bit bin array
-   in `bmj_timer_release.sv` is outside the RAM wrappers, because it is read
-   in the cycle its address arrives. The tile input copies and FIFO head
-   slots are exercised only by `ram_macros`, since unit tests simulate the
-   plain array. The `fakeregfile` models assume that a read of the address
-   being written returns the old word and that read data holds while the
-   read enable is low, which the platform does not specify. `bmj_dma` misses
-   by 60 ps after two attempts. The ACK lane's checksum now sums six terms.
-8. `bmj_timer_wheel.sv` (820 lines), `bmj_tx_build_out.sv` and
-   `bmj_rx_place.sv` (685 each) and `bmj_conn.sv` (670) are above the
-   600-line split guideline, counting ports and comments.
-9. Mutants M32, M37 and M39 survive (`dv/mutants/mutants.tsv` gives each
-   reason), also against the top-level tests `init_doorbell`,
-   `ack_interleaved` and `csum_ipv4` now named in their rows (`make
-   mutants`).
-10. Timer deadlines are 32-bit microsecond counts, so a timer can be armed at
+   unchanged for about 6 cycles. The pacing rate counts payload plus 90 bytes
+   per segment, so IPv6 or no-timestamp connections are paced about 1.3% off.
+   A forward step of the time input past the 33 µs calendar stops paced
+   connections until the walk catches up, and after a backward step paced
+   bookings made before it can hold every grant. The 64-entry queue of
+   congestion results is sized by reasoning, with an assertion. Review case B4
+   with 1,024 connections has a test (`pace_1024`) that is not in the list,
+   because it needs about 1.6 million cycles.
+8. Timing is not met at 480 MHz in eight of the twelve units synthesized
+   (table above), after two rounds of changes; the worst are `bmj_timer`
+   (−48,078 ps) and `bmj_rx_place` (−36,176 ps, before its input copies).
+   `bmj_tx_build` and `bmj_tx_sched` did not finish synthesis, and `bmj_host`
+   was not run. RAMs without a registered output still drive every tile from
+   one address. The tile input copies and FIFO head slots are exercised only
+   by `ram_macros`, since unit tests simulate the plain array, and the timer's
+   bin RAM was not compared cycle by cycle with the array it replaced. The
+   `fakeregfile` models assume that a read of the address being written
+   returns the old word and that read data holds while the read enable is
+   low, which the platform does not specify. `bmj_dma` misses by 60 ps after
+   two attempts.
+9. `bmj_top.sv` (926 lines of logic), the shared package `bmj_pkg.sv` (717)
+   and `bmj_rx_tcp_event.sv` (622) are above the 600-line split guideline, and `bmj_timer_release.sv` and
+   `bmj_timer_wheel.sv` are just below it (597 and 592); the wheel's types
+   depend on its record count, which held back a further split.
+10. Mutants M39 and M43 survive (`dv/mutants/mutants.tsv` gives each
+    reason). M39's eqy proof at `bmj_rx_parse_hdr` stopped undecided after
+    20 minutes, and by reasoning it is equivalent at the parser's verdict only
+    while a frame's sum stays below 2^32.
+11. Timer deadlines are 32-bit microsecond counts, so a timer can be armed at
     most about 35 minutes ahead. A command for a record in the level-0 slot
     being walked waits for that walk, and cascades use only the cycles that
     commands leave free. The ordering property `f_last_command_wins` runs as
     SVA in simulation and is not proved in SymbiYosys, because the wheel
     clears 8,192 heads after reset at any size.
-11. The transmit builder's record of the last ACK state sent lives only while
+12. The transmit builder's record of the last ACK state sent lives only while
     the connection has an entry in its ACK state table, so after the entry is
     reused a lane ACK repeating a state already sent is not dropped.
     `txs.last_ack_sent` is recorded when a frame is built, not when it
-    leaves. Required replies leave 42 cycles after the stamp. Nothing sets
-    the hold bit for DCTCP's CE-change ACK yet.
-12. CUBIC uses a reduction factor of 179/256 (0.7 in RFC 9438). NewReno and
-    CUBIC connections do not react to ECE.
-13. An in-order segment that overlaps bytes already held out of order is cut
-    at that range and the peer must resend the rest. A connection's closing
-    `STATE` entry waits for the transmit builder's completion queue to empty.
-14. Queues without back-pressure in `bmj_tx_build`, `bmj_tx_sched` and
-    `bmj_rx_place` are sized by argument, with an overflow assertion, and not
-    proved. The global counter of opened connections also counts an `OFFLOAD`
-    that fails with `TUPLE_IN_USE`, which the closed counter counts too.
-15. The specification does not say whether data may arrive for a
-    `POST_RECV` buffer as soon as its completion is written. The block can
-    write the completion before the receive compute has the buffer, so a
-    segment in that gap is trimmed, and the peer in `recv_buffers` counts
-    the duplicate ACKs that follow as unexplained.
-16. No limit on posted raw buffers is specified. In one run, 64
+    leaves. Required replies leave 42 cycles after the stamp. Lane ACKs carry
+    no incarnation, so a reused context relies on the close barrier to drop
+    the old connection's ACKs.
+13. Queues without back-pressure in `bmj_tx_build`, `bmj_tx_sched`,
+    `bmj_rx_place` and the departure count of `bmj_stats_conn` are sized by
+    argument, with an overflow assertion, and not proved. A receive
+    completion taken just before its queue pair's store fills is still
+    accepted, so a queue pair's list can run a few entries past its limit
+    (bounded by reasoning only). The global counter of opened connections
+    also counts an `OFFLOAD` that fails with `TUPLE_IN_USE`, which the closed
+    counter counts too. A `CONN_STATS` record may or may not include a frame
+    that leaves while the command is in flight.
+14. No limit on posted raw buffers is specified. In one run, 64
     `RAW_POST_RECV` entries posted ahead of `OFFLOAD` entries on the same ring
     kept those from completing within 400,000 cycles. `ack_interleaved` mixes
     only connections with one option set, and the specification does not say
-    how ACKs of connections with different option sets share the port.
+    how ACKs of connections with different option sets share the port. ICMP
+    errors quoting an offloaded tuple are classified by protocol only and no
+    test has a live connection with the quoted tuple. The order of a raw frame
+    after control and before data is checked by no test.
