@@ -248,6 +248,7 @@ module bmj_rx_tcp_event
 
       // Timer generations carry over so an expiry of the old incarnation never matches
       o_rxs = '0;
+      retries_nxt = '0;
       o_rxs.state = TCP_ESTABLISHED;
       o_rxs.rcv_nxt = host.offload.rcv_nxt;
       o_rxs.ts_recent = host.offload.ts_recent;
