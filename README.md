@@ -207,9 +207,7 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
 4. The passive open is not built: a SYN on a listener is dropped without a
    reply, so counter 15 never counts and counter 17 misses passive opens
    (`counters`, `open_passive_*`, `passive_open_syn_repeat`,
-   `syn_rcvd_repeat`, `syn_flood`). In `counters` the silent peer's
-   connection also closes with `TIMEOUT` at the first expiry, without the
-   retransmission that `RETRY[3:0]` of 2 calls for (not analysed). TIME_WAIT reuse is not built and has no
+   `syn_rcvd_repeat`, `syn_flood`). TIME_WAIT reuse is not built and has no
    test. `LISTEN` keeps no queue pair, backlog or options. A RST that is in
    the window but not exact in `SYN_RCVD` gets no challenge ACK, an ACK that
    fails PAWS in `SYN_RCVD` still completes the handshake, a FIN on the ACK
