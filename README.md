@@ -161,8 +161,8 @@ Rows are from different revisions of the RTL, as the notes say.
 | `make elab` | Yosys with `read_slang`, whole design, both builds | no latch, loop, undriven or multiply driven net |
 | `make test` | 56 unit tests, 36 top-level tests and 23 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | unit and stand-in tests pass; 30 top-level tests pass and 6 are known issues |
 | `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | in CI: 25 active rows, 3 known survivors (M32, M37, M39, run against the top-level tests init_doorbell, ack_interleaved and csum_ipv4), 2 proved equivalent by eqy, none waived |
-| `make model` | rumur: context pipeline (385,952 states, 52 s), connection states from the open to TIME_WAIT against a lossy, reordering peer (1,260,571 states, 12 s), retransmission and close against that peer (711,081 states, 7 s) | no error found |
-| `make formal` | SymbiYosys: FIFO order, arbiter fairness and CAM proved unbounded, context pipeline to depth 30, timer release to depth 12 | timer release rerun and proved; the others not rerun after this revision's changes; not in CI |
+| `make model` | rumur: context pipeline (385,952 states, 52 s), connection states from the open to TIME_WAIT against a lossy, reordering peer (1,260,571 states, 12 s), retransmission and close against that peer (711,081 states, 7 s) | no error found; the models are unchanged and were not rerun on this revision |
+| `make formal` | SymbiYosys: FIFO order, arbiter fairness and CAM proved unbounded, context pipeline to depth 30, timer release to depth 12 | not rerun on this revision, in which the timer release stage moved its bin heads into RAM; not in CI |
 
 Coverage is not collected yet, and `make pnr` does not exist yet.
 
