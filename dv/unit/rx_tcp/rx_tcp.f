@@ -1,3 +1,6 @@
+// The test program compiles to one coroutine of about 180,000 lines, which gcc
+// takes over half an hour to build at -Os, so this testbench is compiled at -O0
+--MAKEFLAGS OPT_FAST=-O0
 rtl/common/bmj_pkg.sv
 rtl/ctx/bmj_cc_pkg.sv
 rtl/ctx/bmj_cc.sv
