@@ -508,6 +508,7 @@ module tb_host
     o.delack_en = a[16][5];
     o.cc_algo = cc_algo_e'(a[18][1:0]);
     o.pace_en = a[16][6];
+    o.keepalive = a[16][7];
     o.pace_ps_per_byte = 24'(le(a, 56, 3));
     o.snd_nxt = 32'(le(a, 40, 4));
     o.rcv_nxt = 32'(le(a, 44, 4));
