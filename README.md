@@ -85,12 +85,13 @@ table only when its mutant does not build or its line is gone.
 Every unit of the architecture is written and connected at the top level. An
 established connection installed by the host carries data both ways through
 every unit, and the top-level tests run the whole block against the reference
-TCP peer. `CONNECT` opens a connection in hardware, the closing states follow
-a `CLOSE` or the peer's FIN, and loss recovery runs RFC 6675 with SACK and
-NewReno without it, under NewReno, CUBIC or DCTCP. The passive open is not
-built, so a SYN on a listener gets no reply. Every unit test passes. The
-top-level tests that fail are listed with their reason in
-`dv/known_issues.txt` and below.
+TCP peer. `CONNECT` opens a connection in hardware (`open_active_ipv4` and
+`_ipv6`), the closing states follow a `CLOSE` or the peer's FIN
+(`simultaneous_close`), and NewReno, CUBIC and DCTCP connections recover from
+loss without SACK (`cc_lossy_*_nosack`). SACK recovery per RFC 6675 is built,
+but its lossy-link tests trip an assertion. The passive open is not built, so
+a SYN on a listener gets no reply. Every unit test passes. The top-level tests
+that fail are listed with their reason in `dv/known_issues.txt` and below.
 
 ### Features
 
@@ -98,7 +99,7 @@ top-level tests that fail are listed with their reason in
 |---|---|---|
 | receive parsing | Ethernet, one VLAN tag, IPv4 with options skipped, IPv6, TCP options with edge cases, checksums, 32-slot frame buffer, exception classification with reason codes, ECN bits | |
 | lookup | 4-way cuckoo hash with stash and 32-entry CAM, insert and delete beside lookups, a full table reported as `LOOKUP_FULL`, listen table with `LISTEN` and `UNLISTEN` by address and port (wildcard address, exact before wildcard) | the listener's queue pair, backlog and options are checked but not kept |
-| connections | `OFFLOAD`; `CONNECT` with MSS, window scale, SACK-permitted, timestamps and ECN setup, SYN retry with backoff and a retry limit, simultaneous open, `STATE` entry with the negotiated options; `CLOSE` during the handshake kept; the free list, listen commands and close barrier in their own modules | passive open, SYN backlog, TIME_WAIT reuse |
+| connections | `OFFLOAD`; `CONNECT` with MSS, window scale, SACK-permitted, timestamps and ECN setup, SYN retry with backoff and a retry limit, `STATE` entry with the negotiated options (SYN retry and simultaneous open are built, but their tests fail); `CLOSE` during the handshake kept; the free list, listen commands and close barrier in their own modules | passive open, SYN backlog, TIME_WAIT reuse |
 | context | four banks, four-port arbiter, interlock and forwarding, incarnation check, checksum squash at W | |
 | receive compute | acceptance with serial arithmetic, trimming, PAWS, ACK processing, window scaling, stateless window rule, four-range out-of-order list, SACK option, duplicate ACKs, delayed ACK, FIN, RST and challenge ACKs with a rate limit (a RST in TIME_WAIT is ignored), stateless RST, closing states and TIME_WAIT, persist, keepalive with its own interval register and a per-connection enable, CE state with ECE by the RFC 3168 rule or by DCTCP's, ACK state sent at every change | CWR on sent data |
 | congestion | RTT and RTO per RFC 6298 with backoff, NewReno per RFC 6582 with byte counting, limited transmit (RFC 3042), SACK recovery per RFC 6675 (a four-range scoreboard, IsLost with DupThresh, pipe, NextSeg rules 1 to 4), CUBIC (RFC 9438) and DCTCP (RFC 8257) with their side engines, connected at the top level | NewReno and CUBIC reaction to ECE, undoing a spurious RTO |
@@ -159,8 +160,8 @@ Rows are from different revisions of the RTL, as the notes say.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint.vlt` and in the files | clean |
 | `make elab` | Yosys with `read_slang`, whole design, both builds | no latch, loop, undriven or multiply driven net |
-| `make test` | 56 unit tests, 36 top-level tests and 23 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | unit and stand-in tests pass; 30 top-level tests pass and 6 are known issues |
-| `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | in CI: 25 active rows, 3 known survivors (M32, M37, M39, run against the top-level tests init_doorbell, ack_interleaved and csum_ipv4), 2 proved equivalent by eqy, none waived |
+| `make test` | 62 unit tests, 68 top-level tests and 24 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | unit and stand-in tests pass; 45 top-level tests pass and 23 are known issues |
+| `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | in CI: 26 active rows, 2 known survivors (M39, run against the top-level test csum_ipv4, and M43), 2 proved equivalent by eqy, none waived |
 | `make model` | rumur: context pipeline (385,952 states, 52 s), connection states from the open to TIME_WAIT against a lossy, reordering peer (1,260,571 states, 12 s), retransmission and close against that peer (711,081 states, 7 s) | no error found; the models are unchanged and were not rerun on this revision |
 | `make formal` | SymbiYosys: FIFO order, arbiter fairness and CAM proved unbounded, context pipeline to depth 30, timer release to depth 12 | not rerun on this revision, in which the timer release stage moved its bin heads into RAM; not in CI |
 
@@ -214,27 +215,26 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    that completes it is not taken, and a `POST_RECV` refused in `SYN_SENT`
    keeps its ring reservation until the close. The SYN-ACK's MSS feeds the
    initial cwnd in X1, which is likely past the clock budget.
-5. The CONNECT tests other than `open_active_ipv4` tripped an assertion of
-   `bmj_ctx` (`a_alloc_writes_all`) before the connection branch's last
-   change and were not rerun on it. In `offload_recycle` 16 connections with
-   both FINs acknowledged get no closing `STATE` after 1,290 recycles.
+5. `open_active_ipv4`, `open_active_ipv6` and `close_after_connect` pass.
+   In `simultaneous_open` a pure ACK leaves before the SYN exchange is over,
+   `syn_retry` and `handshake_rst` see no SYN-ACK, and connections stop
+   closing after 16 of 3,000 in `conn_recycle` (`CONNECT`) and after 71 in
+   `offload_recycle` (`OFFLOAD`); none of these is analysed.
    Global counter 11 counts retransmitted payload segments when they are
    built, so FINs sent again are not counted (`closing_rst`) and it can differ
    from the per-connection count, which is taken at departure.
 6. Loss and congestion: under loss with SACK the assertion `a_frame_fits` of
-   `bmj_tx_build_seg` fired (`cc_lossy_*_sack`, seen before the RFC 6675
-   recovery was merged), after repeated RTOs a connection stalls with data
+   `bmj_tx_build_seg` fires (`cc_lossy_*_sack`), after repeated RTOs a connection stalls with data
    outstanding (`rto_backoff`), and a DCTCP connection's ECE ACK gives no cut
    (`ecn_dctcp`). CWR is never sent, and NewReno and CUBIC connections do not
    reduce cwnd on ECE. The scoreboard keeps four ranges, a recovery started
    from the scoreboard begins one ACK later than RFC 6675 allows, new data in
    a SACK recovery stays under `SND.UNA` + min(cwnd, `SND.WND`), and a
    spurious RTO is not undone. Two X stages of the recovery take more than one
-   carry chain. `keepalive` was written before keepalive was merged and not
-   rerun. CUBIC uses a reduction factor of 179/256 (0.7 in RFC 9438).
+   carry chain. CUBIC uses a reduction factor of 179/256 (0.7 in RFC 9438).
 7. Pacing: paced load above line rate trips `a_bookings_in_order` in
-   `bmj_tx_sched_resv` (`pace_starve`), and `pace_64` was not run in its
-   committed form. By reasoning and unit tests: control segments can wait up
+   `bmj_tx_sched_resv` (`pace_starve`), and in `pace_64` one paced segment
+   leaves 18 ns later than the frames booked before it explain. By reasoning and unit tests: control segments can wait up
    to `PACE_LEAD` for their booking under paced load, raw frames book 1,542
    bytes whatever their length, lane ACKs and RSTs are not booked and can
    delay a paced segment by up to 11.4 ns, and the gate needs its candidate
