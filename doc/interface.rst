@@ -247,6 +247,34 @@ Global registers
      - RW
      - 75,000,000
      - keepalive probe interval in microseconds
+   * - 0x0060
+     - ``FREE_CONN``
+     - RO
+     - 0
+     - [15:0] context IDs on the free list
+   * - 0x0064
+     - ``LOOKUP_USED``
+     - RO
+     - 0
+     - [15:0] connection entries in the hash table, [23:16] entries in the
+       overflow CAM
+   * - 0x0068
+     - ``TIMER_USED``
+     - RO
+     - 0
+     - [15:0] timer records linked in the wheel or held in the release stage
+   * - 0x006C
+     - ``SCHED_USED``
+     - RO
+     - 0
+     - [15:0] connections on the scheduler's lists (control, data and
+       calendar)
+   * - 0x0070
+     - ``BUSY``
+     - RO
+     - 0
+     - [7:0] receive frame slots in use, [15:8] DMA read tags in flight,
+       [23:16] DMA write bursts awaiting their response
    * - 0x0080 + 8 i
      - ``STAT_LO[i]``
      - RO
@@ -258,6 +286,12 @@ Global registers
      - RO
      - 0
      - bits [63:32] captured by the last read of any ``STAT_LO``
+
+The status registers (0x0060 to 0x0070) are sampled counts and may lag the
+block by a few cycles. Once every connection is closed, every listener is
+removed and no frame or command has arrived for 10 µs, ``FREE_CONN`` reads the
+connection count of the build (8,192 or 1,024) and the other four read 0. A
+driver can use them to check that a quiesced block holds no state.
 
 Configuration registers (0x0010 to 0x0058) may be written at any time. A
 connection takes its RTO limits, delayed-ACK time, SYN timeout, keepalive

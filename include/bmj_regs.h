@@ -24,6 +24,11 @@
 #define BMJ_RAW_QP          0x004Cu
 #define BMJ_SYN_RTO         0x0050u
 #define BMJ_ISN_KEY         0x0054u
+#define BMJ_FREE_CONN       0x0060u
+#define BMJ_LOOKUP_USED     0x0064u
+#define BMJ_TIMER_USED      0x0068u
+#define BMJ_SCHED_USED      0x006Cu
+#define BMJ_BUSY            0x0070u
 #define BMJ_STAT_LO(i)      (0x0080u + 8u * (i))
 #define BMJ_STAT_HI(i)      (0x0084u + 8u * (i))
 
