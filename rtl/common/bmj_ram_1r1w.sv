@@ -2,18 +2,17 @@
 //
 // Simulation and arrays of up to 4,096 bits use the behavioural array below.
 // When BMJ_RAM_MACROS is defined (the ORFS flow) larger arrays are built from
-// a grid of ASAP7 fakeregfile tiles, which are the platform's only two-port
-// macros. Only the tile row being accessed is enabled, and the read row is
-// registered one-hot with the read so that an AND-OR picks the row last read.
-// With the output register, that register moves to the tile inputs instead:
-// reads and writes both reach the tiles one cycle late, from copies kept per
-// block of tiles, so the latency and the collision rule stay the same and no
-// address, enable or data net drives more than 16 tiles.
+// a grid of ASAP7 fakeregfile tiles, choosing the tile shape that fills at
+// least half of its bits with the fewest tiles. Narrow arrays keep a power of
+// two of entries in each tile word and write one of them through the tile's
+// bit mask. With the output register, that register moves to the tile inputs:
+// reads and writes reach the tiles one cycle late from copies kept per block
+// of tiles, so the latency and the collision rule stay the same.
 module bmj_ram_1r1w #(
-    parameter int WIDTH = 32,
-    parameter int DEPTH = 64,
-    parameter int OUT_REG = 1,
-    localparam int ADDR_W = (DEPTH <= 1) ? 1 : $clog2(DEPTH)
+    parameter  int WIDTH   = 32,
+    parameter  int DEPTH   = 64,
+    parameter  int OUT_REG = 1,
+    localparam int ADDR_W  = (DEPTH <= 1) ? 1 : $clog2(DEPTH)
 ) (
     input  logic              i_clk,
     input  logic              i_wr_en,
@@ -28,19 +27,87 @@ module bmj_ram_1r1w #(
   // the new word forward it themselves.
   logic [WIDTH-1:0] rd_data;
 
+  // Tile shapes as depth and width
+  localparam int SHAPES = 3;
+  localparam int SHAPE_DEPTH[SHAPES] = '{128, 64, 32};
+  localparam int SHAPE_WIDTH[SHAPES] = '{64, 64, 46};
+
+  // Entries per tile word, a power of two so that lanes are address bits
+  function automatic int lanes(input int tile_width);
+    int count = 1;
+    while (2 * count * WIDTH <= tile_width) begin
+      count *= 2;
+    end
+    return count;
+  endfunction
+
+  function automatic int tile_count(input int tile_depth, input int tile_width);
+    int pack = lanes(tile_width);
+    int words = (DEPTH + pack - 1) / pack;
+    int columns = (pack > 1) ? 1 : (WIDTH + tile_width - 1) / tile_width;
+    return ((words + tile_depth - 1) / tile_depth) * columns;
+  endfunction
+
+  // Fewest tiles among the shapes at least half full, then fewest tile bits
+  function automatic int pick_shape();
+    int best = SHAPES;
+    int best_tiles = 0;
+    int best_bits = 0;
+    int tiles;
+    int bits;
+    bit fewer;
+    for (int shape = 0; shape < SHAPES; shape++) begin
+      tiles = tile_count(SHAPE_DEPTH[shape], SHAPE_WIDTH[shape]);
+      bits = SHAPE_DEPTH[shape] * SHAPE_WIDTH[shape];
+      fewer = (best == SHAPES) || (tiles < best_tiles) || ((tiles == best_tiles) && (bits < best_bits));
+      if ((2 * WIDTH * DEPTH >= tiles * bits) && fewer) begin
+        best = shape;
+        best_tiles = tiles;
+        best_bits = bits;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int SHAPE = pick_shape();
+
 `ifdef BMJ_RAM_MACROS
-  localparam bit TILED = (WIDTH * DEPTH) > 4096;
+  localparam bit LARGE = (WIDTH * DEPTH) > 4096;
 `else
-  localparam bit TILED = 1'b0;
+  localparam bit LARGE = 1'b0;
+`endif
+  localparam bit TILED = LARGE && (SHAPE < SHAPES);
+
+`ifdef BMJ_RAM_LIST
+  // Array shapes for the synthesis report
+  if (TILED) begin : g_list_tiles
+    localparam int TILES = tile_count(SHAPE_DEPTH[SHAPE], SHAPE_WIDTH[SHAPE]);
+    localparam int PACK = lanes(SHAPE_WIDTH[SHAPE]);
+    $info(
+        "ram %m %0d x %0d bits, %0d tiles of %0d x %0d, %0d entries a word",
+        DEPTH,
+        WIDTH,
+        TILES,
+        SHAPE_DEPTH[SHAPE],
+        SHAPE_WIDTH[SHAPE],
+        PACK
+    );
+  end else if (LARGE) begin : g_list_flops
+    $info("ram %m %0d x %0d bits, 0 tiles of 0 x 0, flops", DEPTH, WIDTH);
+  end
 `endif
 
   if (TILED) begin : g_tiles
-    // Tile shape
-    localparam int TILE_DEPTH = (DEPTH > 64) ? 128 : (DEPTH > 32) ? 64 : 32;
-    localparam int TILE_WIDTH = (TILE_DEPTH == 32) ? 46 : 64;
+    // Tile shape and packing
+    localparam int TILE_DEPTH = SHAPE_DEPTH[SHAPE];
+    localparam int TILE_WIDTH = SHAPE_WIDTH[SHAPE];
     localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
-    localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-    localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int PACK = lanes(TILE_WIDTH);
+    localparam int PACK_SHIFT = $clog2(PACK);
+    localparam int LANE_W = (PACK > 1) ? PACK_SHIFT : 1;
+    localparam int WORDS = (DEPTH + PACK - 1) / PACK;
+    localparam int ROWS = (WORDS + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int COLUMNS = (PACK > 1) ? 1 : (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int ROW_W = (ROWS <= 1) ? 1 : $clog2(ROWS);
     localparam int PAD_WIDTH = COLUMNS * TILE_WIDTH;
 
@@ -53,6 +120,14 @@ module bmj_ram_1r1w #(
     localparam int DATA_GROUPS = (ROWS + DATA_ROWS - 1) / DATA_ROWS;
 
     logic [PAD_WIDTH-1:0] wr_data_pad;
+    logic [PAD_WIDTH-1:0] wr_mask_pad;
+    // The lanes are constant and unread when entries are not packed
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [LANE_W-1:0] wr_lane;
+    logic [LANE_W-1:0] rd_lane;
+    logic [LANE_W-1:0] read_lane;
+    logic [LANE_W-1:0] rd_lane_r;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [TILE_ADDR_W-1:0] wr_tile_addr;
     logic [TILE_ADDR_W-1:0] rd_tile_addr;
     logic [ROW_W-1:0] wr_row;
@@ -67,16 +142,36 @@ module bmj_ram_1r1w #(
     logic [TILE_ADDR_W-1:0] tile_wr_addr[ROW_BLOCKS][COLUMN_BLOCKS];
     logic [TILE_ADDR_W-1:0] tile_rd_addr[ROW_BLOCKS][COLUMN_BLOCKS];
     logic [PAD_WIDTH-1:0] tile_wr_data[DATA_GROUPS];
+    logic [PAD_WIDTH-1:0] tile_wr_mask[DATA_GROUPS];
     logic [PAD_WIDTH-1:0] row_data[ROWS];
     logic [PAD_WIDTH-1:0] rd_data_pad;
 
-    assign wr_data_pad  = PAD_WIDTH'(i_wr_data);
-    assign wr_tile_addr = TILE_ADDR_W'(i_wr_addr);
-    assign rd_tile_addr = TILE_ADDR_W'(i_rd_addr);
+    // Entry lanes
+    if (PACK > 1) begin : g_packed
+      assign wr_lane = LANE_W'(i_wr_addr);
+      assign rd_lane = LANE_W'(i_rd_addr);
+      assign wr_data_pad = PAD_WIDTH'({PACK{i_wr_data}});
+
+      for (genvar lane = 0; lane < PACK; lane++) begin : g_lane
+        assign wr_mask_pad[lane*WIDTH+:WIDTH] = {WIDTH{wr_lane == LANE_W'(lane)}};
+      end
+
+      if (PAD_WIDTH > PACK * WIDTH) begin : g_mask_pad
+        assign wr_mask_pad[PAD_WIDTH-1:PACK*WIDTH] = '0;
+      end
+    end else begin : g_unpacked
+      assign wr_lane = '0;
+      assign rd_lane = '0;
+      assign wr_data_pad = PAD_WIDTH'(i_wr_data);
+      assign wr_mask_pad = '1;
+    end
+
+    assign wr_tile_addr = TILE_ADDR_W'(i_wr_addr >> PACK_SHIFT);
+    assign rd_tile_addr = TILE_ADDR_W'(i_rd_addr >> PACK_SHIFT);
 
     if (ROWS > 1) begin : g_row_select
-      assign wr_row = ROW_W'(i_wr_addr >> TILE_ADDR_W);
-      assign rd_row = ROW_W'(i_rd_addr >> TILE_ADDR_W);
+      assign wr_row = ROW_W'(i_wr_addr >> (PACK_SHIFT + TILE_ADDR_W));
+      assign rd_row = ROW_W'(i_rd_addr >> (PACK_SHIFT + TILE_ADDR_W));
     end else begin : g_one_row
       assign wr_row = '0;
       assign rd_row = '0;
@@ -90,15 +185,18 @@ module bmj_ram_1r1w #(
     // Tile inputs, staged per block of tiles or taken as they come
     if (STAGED) begin : g_staged
       logic [ROWS-1:0] rd_rows_stage_r;
+      logic [LANE_W-1:0] rd_lane_stage_r;
       logic rd_stage_r;
 
       always_ff @(posedge i_clk) begin
         rd_rows_stage_r <= rd_rows;
+        rd_lane_stage_r <= rd_lane;
         rd_stage_r <= i_rd_en;
       end
 
       assign read_rows = rd_rows_stage_r;
-      assign tile_rd = rd_stage_r;
+      assign read_lane = rd_lane_stage_r;
+      assign tile_rd   = rd_stage_r;
 
       // The copies are equal by design, so they are kept from being merged
       for (genvar row = 0; row < ROWS; row++) begin : g_row
@@ -154,10 +252,26 @@ module bmj_ram_1r1w #(
         end
 
         assign tile_wr_data[group] = wr_data_r;
+
+        if (PACK > 1) begin : g_mask
+          logic [PAD_WIDTH-1:0] wr_mask_r;
+
+          (* keep *)
+          always_ff @(posedge i_clk) begin
+            if (wr_rows[LAST:FIRST] != '0) begin
+              wr_mask_r <= wr_mask_pad;
+            end
+          end
+
+          assign tile_wr_mask[group] = wr_mask_r;
+        end else begin : g_no_mask
+          assign tile_wr_mask[group] = wr_mask_pad;
+        end
       end
     end else begin : g_direct
       assign read_rows = rd_rows;
-      assign tile_rd = i_rd_en;
+      assign read_lane = rd_lane;
+      assign tile_rd   = i_rd_en;
 
       for (genvar row = 0; row < ROWS; row++) begin : g_row
         assign tile_wr_en[row] = {COLUMN_BLOCKS{wr_rows[row]}};
@@ -173,12 +287,14 @@ module bmj_ram_1r1w #(
 
       for (genvar group = 0; group < DATA_GROUPS; group++) begin : g_data_group
         assign tile_wr_data[group] = wr_data_pad;
+        assign tile_wr_mask[group] = wr_mask_pad;
       end
     end
 
     always_ff @(posedge i_clk) begin
       if (tile_rd) begin
         rd_rows_r <= read_rows;
+        rd_lane_r <= read_lane;
       end
     end
 
@@ -200,7 +316,7 @@ module bmj_ram_1r1w #(
               .wen_in   (tile_wr_en[row][BLOCK]),
               .waddr_in (tile_wr_addr[ROW_BLOCK][BLOCK]),
               .wdata_in (tile_wr_data[DATA_GROUP][LSB+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}})
+              .wmask_in (tile_wr_mask[DATA_GROUP][LSB+:TILE_WIDTH])
           );
         end else if (TILE_DEPTH == 64) begin : g_64x64
           fakeregfile_64x64 u_tile (
@@ -212,7 +328,7 @@ module bmj_ram_1r1w #(
               .wen_in   (tile_wr_en[row][BLOCK]),
               .waddr_in (tile_wr_addr[ROW_BLOCK][BLOCK]),
               .wdata_in (tile_wr_data[DATA_GROUP][LSB+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}})
+              .wmask_in (tile_wr_mask[DATA_GROUP][LSB+:TILE_WIDTH])
           );
         end else begin : g_32x46
           fakeregfile_32x46 u_tile (
@@ -224,13 +340,13 @@ module bmj_ram_1r1w #(
               .wen_in   (tile_wr_en[row][BLOCK]),
               .waddr_in (tile_wr_addr[ROW_BLOCK][BLOCK]),
               .wdata_in (tile_wr_data[DATA_GROUP][LSB+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}})
+              .wmask_in (tile_wr_mask[DATA_GROUP][LSB+:TILE_WIDTH])
           );
         end
       end
     end
 
-    // Row select
+    // Row and lane select
     always_comb begin
       rd_data_pad = '0;
       for (int row = 0; row < ROWS; row++) begin
@@ -238,7 +354,39 @@ module bmj_ram_1r1w #(
       end
     end
 
-    assign rd_data = WIDTH'(rd_data_pad);
+    if (PACK > 1) begin : g_lane_select
+      always_comb begin
+        rd_data = '0;
+        for (int lane = 0; lane < PACK; lane++) begin
+          if (rd_lane_r == LANE_W'(lane)) begin
+            rd_data = rd_data_pad[lane*WIDTH+:WIDTH];
+          end
+        end
+      end
+    end else begin : g_whole_word
+      assign rd_data = WIDTH'(rd_data_pad);
+    end
+
+    // Tiles must be at least half full
+    if (2 * WIDTH * DEPTH < ROWS * COLUMNS * TILE_DEPTH * TILE_WIDTH) begin : g_fill_check
+      $error("bmj_ram_1r1w: %0d x %0d fills less than half of its tiles", DEPTH, WIDTH);
+    end
+  end else if (LARGE) begin : g_flops
+    // No tile shape is half full, so the words are kept in flops. A packed
+    // array keeps the flow from inferring a memory, which it would refuse.
+    logic [DEPTH-1:0][WIDTH-1:0] mem_r;
+    logic [WIDTH-1:0] rd_data_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_wr_en) begin
+        mem_r[i_wr_addr] <= i_wr_data;
+      end
+      if (i_rd_en) begin
+        rd_data_r <= mem_r[i_rd_addr];
+      end
+    end
+
+    assign rd_data = rd_data_r;
   end else begin : g_array
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rd_data_r;

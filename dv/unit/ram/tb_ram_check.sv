@@ -100,10 +100,15 @@ module tb_ram_check #(
     wr_data <= random_word();
   end
 
-  // Collisions: a quarter of the cycles read the address being written
+  // Collisions: a quarter of the cycles read the address being written, and
+  // an eighth read its neighbour, which shares a tile word when entries are packed
   always @(negedge i_clk) begin
-    if ($urandom_range(3) == 0) begin
+    int pick;
+    pick = $urandom_range(7);
+    if (pick < 2) begin
       rd_addr <= wr_addr;
+    end else if ((pick == 2) && (int'(wr_addr ^ 1) < DEPTH)) begin
+      rd_addr <= wr_addr ^ 1;
     end
   end
 
