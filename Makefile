@@ -35,14 +35,21 @@ mutants:
 formal:
 	@BUILD_DIR=$(BUILD_DIR)/formal formal/run.sh $(FILTER)
 
-# Unit by unit, largest first, two at a time
-SYNTH_UNITS ?= bmj_tx_build bmj_ctx bmj_rx_place bmj_timer bmj_lookup bmj_conn \
-  bmj_tx_sched bmj_rx_tcp bmj_host bmj_dma bmj_exc bmj_rx_parse bmj_tx_compute bmj_stats
+# One unit at a time, smallest first. A unit that fails at full size is run
+# again with 1,024 connections.
+SYNTH_UNITS ?= bmj_stats bmj_rx_parse bmj_exc bmj_tx_compute bmj_dma bmj_rx_tcp \
+  bmj_tx_sched bmj_conn bmj_timer bmj_rx_place bmj_lookup bmj_host bmj_ctx bmj_tx_build
+SYNTH_REDUCED := bmj_tx_sched bmj_conn bmj_timer bmj_rx_place bmj_lookup bmj_host bmj_ctx bmj_tx_build
 
 .PHONY: synth
 synth:
 	@mkdir -p $(BUILD_DIR)/synth
-	@printf '%s\n' $(SYNTH_UNITS) | xargs -P 2 -I{} syn/synth.sh {} $(BUILD_DIR)/synth || true
+	@for unit in $(SYNTH_UNITS); do \
+	  syn/synth.sh $$unit $(BUILD_DIR)/synth || \
+	  if echo " $(SYNTH_REDUCED) " | grep -q " $$unit "; then \
+	    syn/synth.sh $$unit $(BUILD_DIR)/synth "N_CONN 1024" || true; \
+	  fi; \
+	done
 	@syn/report.py $(BUILD_DIR)/synth $(SYNTH_UNITS)
 
 clean:

@@ -2,7 +2,8 @@
 #
 # The unit is chosen by BMJ_UNIT (a module name such as bmj_ctx) and the
 # repository root by BMJ_ROOT, both set by syn/synth.sh. Unit parameters keep
-# their defaults, which are the large build.
+# their defaults, which are the large build. BMJ_PARAMS overrides some of
+# them (pairs such as "N_CONN 1024") for a unit too large to run at full size.
 export PLATFORM = asap7
 export DESIGN_NAME = $(BMJ_UNIT)
 export DESIGN_NICKNAME = $(BMJ_UNIT)
@@ -14,6 +15,7 @@ export SDC_FILE = $(BMJ_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export VERILOG_DEFINES = -D BMJ_RAM_MACROS
+export VERILOG_TOP_PARAMS = $(BMJ_PARAMS)
 
 # Two-port RAM tiles, see bmj_ram_1r1w
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
@@ -33,3 +35,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # The platform adder map is left out so that arithmetic goes through ABC
 export ADDER_MAP_FILE =
+
+# Floorplan and placement up to the resizer's repair, for buffered timing.
+# Synthesis buffers are removed at the floorplan instead of repairing timing
+# there, so the resizer after global placement is the only repair.
+export CORE_UTILIZATION = 40
+export REMOVE_ABC_BUFFERS = 1
+export GPL_TIMING_DRIVEN = 0
+export GPL_ROUTABILITY_DRIVEN = 0

@@ -1,47 +1,59 @@
 #!/usr/bin/env python3
-"""Collects per-unit synthesis and timing results into one report."""
+"""Collects per-unit synthesis, placement and timing results into one report."""
 import re
 import sys
 from pathlib import Path
 
 PERIOD_PS = 2083
 PATHS_PER_UNIT = 5
-FANOUT_LIMIT = 32
+TILE_BITS = {"fakeregfile_128x64": 128 * 64, "fakeregfile_64x64": 64 * 64, "fakeregfile_32x46": 32 * 46}
+PIN_LINE = re.compile(r"^\s+(\d+)\s+-?[\d.]+\s+-?[\d.]+ [\^v] (\S+) \((\S+)\)", re.M)
 
 
 def read_stat(path):
     text = path.read_text()
-    cells = None
-    match = re.search(r"^\s*(\d+)\s+\S+\s+cells\s*$", text, re.M)
-    if match:
-        cells = int(match.group(1))
+    cells = re.search(r"^\s*(\d+)\s+\S+\s+cells\s*$", text, re.M)
     area = re.search(r"Chip area for module '\\?\S+':\s+([\d.]+)", text)
     macros = {}
     for found in re.finditer(r"^\s*(\d+)\s+\S+\s+(fakeregfile_\w+)\s*$", text, re.M):
         macros[found.group(2)] = int(found.group(1))
     if cells is None or area is None:
-        raise ValueError(f"{path}: cell count or area not found")
-    return cells, float(area.group(1)), macros
+        raise ValueError(f"{path.name}: cell count or area not found")
+    return int(cells.group(1)), float(area.group(1)), macros
+
+
+def read_rams(path):
+    """Bits stored in arrays over 4,096 bits, and how many of them sit in flops."""
+    stored = 0
+    in_flops = 0
+    for found in re.finditer(r"^ram \S+ (\d+) x (\d+) bits, (\d+) tiles.*?(flops)?$", path.read_text(), re.M):
+        bits = int(found.group(1)) * int(found.group(2))
+        stored += bits
+        if found.group(4):
+            in_flops += bits
+    return stored, in_flops
 
 
 def read_timing(path):
+    """Worst slack, and each reported path with its cells, buffers and largest fanout."""
     text = path.read_text()
     worst = re.search(r"^worst slack max (\S+)", text, re.M)
-    tns = re.search(r"^tns max (\S+)", text, re.M)
-    if not worst or not tns:
-        raise ValueError(f"{path}: worst slack or tns not found")
+    if not worst:
+        raise ValueError(f"{path.name}: worst slack not found")
     paths = []
     for block in text.split("Startpoint: ")[1:]:
         start = block.split()[0]
         end = re.search(r"Endpoint: (\S+)", block).group(1)
         slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", block, re.M)
-        arrival = re.search(r"^\s*(-?[\d.]+)\s+data arrival time", block, re.M)
-        if not slack or not arrival:
-            raise ValueError(f"{path}: unparsed path from {start}")
-        fanouts = [int(found.group(1)) for found in re.finditer(r"^\s+(\d+)\s+-?[\d.]+\s+-?[\d.]+ [\^v] ", block, re.M)]
-        paths.append((float(slack.group(1)), float(arrival.group(1)), max(fanouts, default=0), start, end))
+        if not slack:
+            raise ValueError(f"{path.name}: unparsed path from {start}")
+        arrival = block.split("data arrival time")[0]
+        pins = [pin for pin in PIN_LINE.findall(arrival) if pin[2] != "in"]
+        buffers = sum(1 for _, _, cell in pins if re.match(r"(BUF|INV|HB)", cell))
+        fanout = max((int(count) for count, _, _ in pins), default=0)
+        paths.append((float(slack.group(1)), len(pins), buffers, fanout, start, end))
     paths.sort()
-    return float(worst.group(1)), float(tns.group(1)), paths
+    return float(worst.group(1)), paths
 
 
 def main():
@@ -51,48 +63,56 @@ def main():
     details = []
     failed = []
     for unit in units:
-        work = out / unit
-        stat = work / "reports/asap7" / unit / "base/synth_stat.txt"
-        timing = work / "timing.rpt"
-        status = (work / "status").read_text().strip() if (work / "status").exists() else "not run"
-        try:
-            if status != "done":
-                raise ValueError(status)
-            cells, area, macros = read_stat(stat)
-            worst, tns, paths = read_timing(timing)
-        except (ValueError, OSError) as error:
-            summary.append(f"| {unit} | failed: {error} | | | | |")
-            failed.append(unit)
-            continue
-        macro_text = ", ".join(f"{count} {name}" for name, count in sorted(macros.items())) or "none"
-        summary.append(f"| {unit} | {cells} | {sum(macros.values())} | {area:.0f} | {worst:.1f} | {tns:.1f} |")
-        details.append(f"\n## {unit}\n\nMacros: {macro_text}.\n")
-        details.append("| Slack (ps) | Arrival (ps) | Largest fanout | Startpoint | Endpoint |")
-        details.append("|---|---|---|---|---|")
-        for slack, arrival, fanout, start, end in paths[:PATHS_PER_UNIT]:
-            details.append(f"| {slack:.1f} | {arrival:.1f} | {fanout} | {start} | {end} |")
-        low = [entry for entry in paths if entry[2] <= FANOUT_LIMIT]
-        if low:
-            slack, arrival, fanout, start, end = low[0]
-            details.append(f"\nWorst of the {len(paths)} reported paths with no net over {FANOUT_LIMIT} loads: "
-                           f"{slack:.1f} ps, {start} to {end}.")
-        else:
-            details.append(f"\nEvery one of the {len(paths)} reported paths has a net over {FANOUT_LIMIT} loads.")
-        if worst < 0:
-            failed.append(unit)
+        runs = [out / unit]
+        if (out / f"{unit}.reduced").exists():
+            runs.append(out / f"{unit}.reduced")
+        for work in runs:
+            status = (work / "status").read_text().strip() if (work / "status").exists() else "not run"
+            params = (work / "params").read_text().strip() if (work / "params").exists() else ""
+            revision = (work / "revision").read_text().strip() if (work / "revision").exists() else "?"
+            size = f"reduced ({params})" if params else "full"
+            try:
+                if status != "done":
+                    raise ValueError(status)
+                cells, area, macros = read_stat(work / "reports/asap7" / unit / "base/synth_stat.txt")
+                stored, in_flops = read_rams(work / "rams.txt")
+                early, _ = read_timing(work / "timing.rpt")
+                late, paths = read_timing(work / "timing_placed.rpt")
+            except (ValueError, OSError) as error:
+                summary.append(f"| {unit} | {size} | {revision} | failed: {error} | | | | | | | | |")
+                failed.append(unit)
+                continue
+            macro_bits = sum(TILE_BITS[name] * count for name, count in macros.items())
+            fill = f"{stored - in_flops:,} / {macro_bits:,}" if macro_bits else f"{stored - in_flops:,} / 0"
+            if in_flops:
+                fill += f" (+{in_flops:,} in flops)"
+            _, depth, buffers, fanout, start, end = paths[0]
+            summary.append(f"| {unit} | {size} | {revision} | {cells:,} | {sum(macros.values()):,} | {fill} | "
+                           f"{area:,.0f} | {early:.1f} | {late:.1f} | {depth} ({buffers}) | {fanout} |")
+            macro_text = ", ".join(f"{count} {name}" for name, count in sorted(macros.items())) or "none"
+            details.append(f"\n## {unit}, {size}\n\nMacros: {macro_text}.\n")
+            details.append("| Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |")
+            details.append("|---|---|---|---|---|")
+            for slack, depth, buffers, fanout, start, end in paths[:PATHS_PER_UNIT]:
+                details.append(f"| {slack:.1f} | {depth} ({buffers}) | {fanout} | {start} | {end} |")
+            if late < 0:
+                failed.append(unit)
 
     lines = [
-        "# Synthesis results, large build, ASAP7",
+        "# Synthesis and placement results, large build, ASAP7",
         "",
-        f"Slow corner (SS RVT), {PERIOD_PS} ps clock, reset excluded, before placement.",
-        "Cells include the fakeregfile macros. Area is in square micrometres.",
-        "Nets are not buffered before placement, so paths through a net with",
-        "hundreds of loads (RAM address and data fanning out to a tile grid) are",
-        "dominated by that net. Each unit lists its worst paths with the largest",
-        f"fanout on each, and the worst path whose nets all stay at {FANOUT_LIMIT} loads or fewer.",
+        f"Slow corner (SS RVT), {PERIOD_PS} ps clock on data pins, reset excluded.",
+        "Early slack is taken on the synthesized netlist, with no buffering, and",
+        "buffered slack after floorplan, global placement and the resizer's repair,",
+        "with placement parasitics. Cells include the fakeregfile macros, area is",
+        "in square micrometres and counts the macros. Bits are those stored in",
+        "arrays over 4,096 bits against the bits of the tiles holding them. The",
+        "worst path's cells count every cell from the launching register or tile",
+        "to the endpoint, with buffers and inverters in parentheses.",
         "",
-        "| Unit | Cells | Macros | Area | Worst slack (ps) | TNS (ps) |",
-        "|---|---|---|---|---|---|",
+        "| Unit | Size | Revision | Cells | Macros | Bits / tile bits | Area | Early slack (ps) "
+        "| Buffered slack (ps) | Worst path cells | Worst path fanout |",
+        "|---|---|---|---|---|---|---|---|---|---|---|",
         *summary,
         *details,
         "",

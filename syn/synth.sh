@@ -1,30 +1,64 @@
 #!/usr/bin/env bash
-# Synthesizes one unit with the stock ORFS flow, then times it at the slow corner
-set -euo pipefail
+# Synthesizes, places and times one unit with the stock ORFS flow
+set -uo pipefail
 unit=$1
 out=$2
+params=${3:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point at the ORFS flow directory}"
-mkdir -p "$out/$unit"
-work=$(cd "$out/$unit" && pwd)
+limit_gb=${SYNTH_LIMIT_GB:-7}
+step_minutes=${SYNTH_STEP_MINUTES:-90}
 
-# A run that needs more than 8 GB fails here instead of starving the machine
-ulimit -v $((8 * 1024 * 1024))
+# A run past the limit fails in its own process instead of starving the machine
+ulimit -v $((limit_gb * 1024 * 1024))
+export MALLOC_ARENA_MAX=2
+export NUM_CORES=${NUM_CORES:-2}
 
-rm -f "$work/status"
-if ! make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" \
-    BMJ_ROOT="$root" BMJ_UNIT="$unit" WORK_HOME="$work" synth \
-    >"$work/synth.log" 2>&1; then
-  echo "synth failed" >"$work/status"
-  echo "FAIL $unit synthesis (see $work/synth.log)"
-  exit 1
+# A reduced run keeps its own directory beside the full-size one
+name=$unit
+if [[ -n $params ]]; then
+  name=$unit.reduced
 fi
-
-if ! BMJ_ROOT="$root" BMJ_UNIT="$unit" WORK_HOME="$work" \
-    sta -no_init -exit "$root/syn/sta.tcl" >"$work/sta.log" 2>&1; then
-  echo "sta failed" >"$work/status"
-  echo "FAIL $unit timing (see $work/sta.log)"
-  exit 1
+mkdir -p "$out/$name"
+work=$(cd "$out/$name" && pwd)
+rm -rf "$work/status" "$work/results" "$work/objects" "$work/logs" "$work/reports"
+printf '%s\n' "$params" >"$work/params"
+revision=$(git -C "$root" rev-parse --short HEAD)
+if [[ -n $(git -C "$root" status --porcelain -- rtl syn) ]]; then
+  revision="$revision with uncommitted changes"
 fi
+echo "$revision" >"$work/revision"
+flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" BMJ_ROOT="$root"
+  BMJ_UNIT="$unit" BMJ_PARAMS="$params" WORK_HOME="$work")
+
+# Runs one step and records why it stopped
+step() {
+  local label=$1 log=$2
+  shift 2
+  timeout "${step_minutes}m" "$@" >"$log" 2>&1
+  local code=$?
+  if ((code == 0)); then
+    return 0
+  fi
+  local reason="exit $code"
+  if ((code == 124)); then
+    reason="time-out after $step_minutes minutes"
+  elif grep -q -i -E "bad_alloc|out of memory|cannot allocate|memory exhausted" "$log"; then
+    reason="memory limit of $limit_gb GB"
+  fi
+  echo "$label failed, $reason" >"$work/status"
+  echo "FAIL $name $label, $reason (see $log)"
+  return 1
+}
+
+step "RAM list" "$work/ram_list.log" "$root/syn/ram_list.sh" "$unit" "$params" || exit 1
+grep '^ram ' "$work/ram_list.log" >"$work/rams.txt" || true
+step synthesis "$work/synth.log" "${flow[@]}" synth || exit 1
+step timing "$work/sta.log" env BMJ_ROOT="$root" BMJ_UNIT="$unit" WORK_HOME="$work" \
+  sta -no_init -exit "$root/syn/sta.tcl" || exit 1
+step placement "$work/place.log" "${flow[@]}" 3_4_place_resized || exit 1
+step "placed timing" "$work/sta_placed.log" env BMJ_ROOT="$root" BMJ_UNIT="$unit" WORK_HOME="$work" \
+  openroad -no_init -no_splash -exit "$root/syn/sta_placed.tcl" || exit 1
+
 echo done >"$work/status"
-echo "done $unit"
+echo "done $name"
