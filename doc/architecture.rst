@@ -951,36 +951,94 @@ is read and written in the same cycle at independent addresses: the context
 banks are read at A and written at W, the rings are filled and drained
 together, and the lookup ways are searched while an insert writes. The ASAP7
 platform has one-port ``fakeram`` macros without write mask and one family of
-two-port macros, ``fakeregfile``, of at most 128 words by 64 bits. We build
-every array of more than 4,096 bits from a grid of ``fakeregfile`` tiles, so
-the wrapper keeps its ports and its timing and no caller changes. Arrays of
-4,096 bits or fewer become flops. Simulation uses the behavioural array for
-every size.
+two-port macros, ``fakeregfile``, of at most 128 words by 64 bits with a
+per-bit write mask. We build every array of more than 4,096 bits from a grid
+of ``fakeregfile`` tiles, so the wrapper keeps its ports and its timing and
+no caller changes. Arrays of 4,096 bits or fewer become flops. Simulation
+uses the behavioural array for every size.
+
+Every array on tiles must fill at least half of the bits of the tiles it
+occupies. The wrapper tries the three tile shapes (128 x 64, 64 x 64 and
+32 x 46) and takes the one with the fewest tiles among those at least half
+full, and the smaller tile on a tie. A narrow array keeps several entries in
+each tile word, as many as fit and a power of two, so the low address bits
+pick the entry. A write replicates the entry across the word and sets the
+mask bits of its own entry only, so no read-modify-write is needed and the
+array takes a write in every cycle. For example, a 16,384 x 1 array keeps 64
+entries per word and fits in two 128 x 64 tiles instead of 128. A shallow,
+wide array that no shape fills by half (16 words in a 32-word tile) is kept
+in flops, written as a packed array so that the flow does not infer a
+memory.
+
+A write enables only the tile row that holds the address. A read enables
+only its own row and registers the row number and the entry within the
+word, and a mux after the tiles picks the row and then the entry that was
+read last. Without ``OUT_REG`` the mux follows the macro clock-to-output
+(218 ps in the slow library) in the caller's cycle. With ``OUT_REG`` set,
+the output register moves in front of the tiles. The read and write
+addresses and the row enables are registered once per block of 4 x 4 tiles,
+and the write data and mask once per 16 tile rows, and a copy loads only
+when its rows are accessed. Reads and writes both reach the tiles one cycle
+late, so the latency and the collision rule are those of the behavioural
+array, and no address or data net drives more than one block. The tiles are
+selected by ``BMJ_RAM_MACROS``, which only the ORFS configuration defines.
+
+The arrays of the large build over 4,096 bits are listed below, with the
+tiles of the earlier mapping by depth alone (before) and of the packed
+mapping (after) where they differ. The fill is the stored bits over the tile
+bits. The other 33 arrays keep their tiles, with fills from 0.55 (the timer
+wheel records, 16,384 x 71) to 1.00. The whole block goes from 11,331 tiles
+to 8,909, and 40,320 bits of ``bmj_tx_build`` move to flops.
+``syn/ram_list.sh`` prints the mapping of any unit.
 
 .. list-table::
    :header-rows: 1
 
-   * - Array depth
-     - Tile
-   * - more than 64 words
-     - ``fakeregfile_128x64``
-   * - 33 to 64 words
-     - ``fakeregfile_64x64``
-   * - 32 words or fewer
-     - ``fakeregfile_32x46``
-
-A write enables only the tile row that holds the address. A read enables
-only its own row and registers the row number, and a mux after the tiles
-picks the row that was read last. Without ``OUT_REG`` the mux follows the
-macro clock-to-output (218 ps in the slow library) in the caller's cycle.
-With ``OUT_REG`` set, the output register moves in front of the tiles. The
-read and write addresses, write data and row enables are registered once per
-group of eight tile rows, and a group's copy loads only when that group is
-accessed. Reads and writes both reach the tiles one cycle late, so the
-latency and the collision rule are those of the behavioural array, and no
-address or data net drives more than one group. The mux then follows the
-macro clock-to-output in the caller's cycle, as without ``OUT_REG``. The tiles are selected by ``BMJ_RAM_MACROS``, which
-only the ORFS configuration defines.
+   * - Arrays
+     - Depth x width
+     - Tiles before (fill)
+     - Tiles after (fill)
+   * - ``bmj_timer``, parity, query and walk-mark bits (11)
+     - 16,384 x 1
+     - 128 of 128 x 64 (0.02)
+     - 2 of 128 x 64, 64 per word (1.00)
+   * - ``bmj_timer``, queue, wheel next, next walk and prev links (4)
+     - 16,384 x 15
+     - 128 of 128 x 64 (0.23)
+     - 32 of 128 x 64, 4 per word (0.94)
+   * - ``bmj_timer``, release next links
+     - 32,768 x 15
+     - 256 of 128 x 64 (0.23)
+     - 64 of 128 x 64, 4 per word (0.94)
+   * - ``bmj_timer``, wheel heads
+     - 8,192 x 31
+     - 64 of 128 x 64 (0.48)
+     - 32 of 128 x 64, 2 per word (0.97)
+   * - ``bmj_tx_sched``, data and control lists (3), ``bmj_conn`` free
+       list, ``bmj_rx_place`` ID queue, ``bmj_tx_build`` walk list
+     - 8,192 x 13
+     - 64 of 128 x 64 (0.20)
+     - 16 of 128 x 64, 4 per word (0.81)
+   * - ``bmj_tx_sched``, calendar links
+     - 8,192 x 14
+     - 64 of 128 x 64 (0.22)
+     - 16 of 128 x 64, 4 per word (0.88)
+   * - ``bmj_tx_sched``, calendar heads (2)
+     - 2,048 x 13
+     - 16 of 128 x 64 (0.20)
+     - 4 of 128 x 64, 4 per word (0.81)
+   * - ``bmj_tx_build``, lane headers
+     - 8 x 1,024
+     - 23 of 32 x 46 (0.24)
+     - flops
+   * - ``bmj_tx_build``, segment headers
+     - 16 x 1,024
+     - 23 of 32 x 46 (0.48)
+     - flops
+   * - ``bmj_tx_build``, segment FIFO
+     - 16 x 984
+     - 22 of 32 x 46 (0.49)
+     - flops
 
 We rejected one-port macros with two banks. A read and a write that fall in
 the same bank need a stall or a write buffer, and the buffer cannot drain when
@@ -991,9 +1049,16 @@ The platform gives no simulation model and no collision behaviour for
 ``fakeregfile``, so our models in ``rtl/common/macros`` assume two things
 that the wrapper promises its callers: a read of the address being written
 in the same cycle returns the old word, and the read data holds while the
-read enable is low. A real register file must be checked for both before
-the wrapper is pointed at it. If it returns the new word or an unknown value
-on a collision, the wrapper needs its own bypass.
+read enable is low. The Liberty views say neither. They declare a RAM with
+separate read and write clocks, a read data arc from the rising edge of
+``rclk`` (218 ps, flat, at every corner) with no condition on ``ren_in``,
+setup and hold of 50 ps on every input, and ``wmask_in`` as a write bus on
+``wclk``. They have no attribute for a read and a write of one address, and
+the LEF views are abstracts with pins and obstructions only. A real register
+file must be checked for both before the wrapper is pointed at it. If it
+returns the new word or an unknown value on a collision, the wrapper needs
+its own bypass, and if its output changes while the read enable is low, the
+row and entry registers need a holding register after the mux.
 
 ``bmj_fifo`` reads its head combinationally. A FIFO of more than 4,096 bits
 (the receive event FIFO in front of the context, the segment FIFO and the
@@ -1004,23 +1069,21 @@ and a slot is free, and otherwise into the RAM. The RAM is read ahead into
 the slots whenever one is free, and four slots cover its two-cycle read, the
 cycle that stores the word and the pop that frees a slot. The pop therefore
 never reaches the tile address, and the outputs are the same in every cycle
-as those of the flop version. The ``ram_macros`` test runs both wrappers on the
-macro models against reference models, covering each tile size, partial rows
-and columns, both output options and read-write collisions.
-
-The grid is large in the large build. ``make synth`` builds ``bmj_ctx``
-from 2,176 ``fakeregfile_128x64`` tiles and 20 ``fakeregfile_32x46`` tiles
-(the receive event FIFO), and the frame buffer of ``bmj_rx_parse`` from 64.
-A bank of 8,192 words has 64 tile rows, so each of its eight address copies
-drives the tiles of eight rows. The RAMs without ``OUT_REG`` still drive every
-tile from one address, and those nets are not buffered before placement.
+as those of the flop version. The ``ram_macros`` test runs both wrappers on
+the macro models against reference models for 100,000 cycles, covering each
+tile size, every packed shape of the large build, the flop arrays, partial
+rows and columns and both output options. A quarter of its reads hit the
+address being written and an eighth hit its neighbour, which shares the
+tile word when entries are packed.
 
 The whole block is too large to synthesize at once on a shared build host,
-so ``make synth`` runs the stock ORFS synthesis on each unit in turn from the
-same configuration and constraints in ``syn/``, with unit ports given a fifth
-of the cycle on each side. Each run is limited to 8 GB. ``bmj_tx_build``,
-whose send ring alone is 1,856 tiles, has not been synthesized within that
-limit.
+so ``make synth`` runs each unit in turn from the same configuration and
+constraints in ``syn/``, with unit ports given a fifth of the cycle on each
+side. Each run is limited to 7 GB of memory. After the stock ORFS synthesis
+it runs the floorplan, global placement and the resizer's repair, and times
+the unit at the slow corner with placement parasitics, so fanout is buffered
+and what remains is logic depth. A unit that fails at full size is run again
+with 1,024 connections and the large build's 256-bit paths.
 
 ``bmj_ram_1rw`` has no user and no mapping. In the ORFS flow an instance of
 more than 4,096 bits stops elaboration with an error.
