@@ -1,0 +1,5 @@
++define+BMJ_RAM_MACROS
+rtl/common/macros/fakeregfile_128x64.sv
+rtl/common/macros/fakeregfile_64x64.sv
+rtl/common/macros/fakeregfile_32x46.sv
+-f dv/unit/rx_place/rx_place_large.f
