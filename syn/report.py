@@ -79,7 +79,8 @@ def main():
                 early, _ = read_timing(work / "timing.rpt")
                 late, paths = read_timing(work / "timing_placed.rpt")
             except (ValueError, OSError) as error:
-                summary.append(f"| {unit} | {size} | {revision} | failed: {error} | | | | | | | | |")
+                verdict = "not run" if status == "not run" else f"failed: {error}"
+                summary.append(f"| {unit} | {size} | {revision} | {verdict} | | | | | | | |")
                 failed.append(unit)
                 continue
             macro_bits = sum(TILE_BITS[name] * count for name, count in macros.items())
@@ -100,6 +101,8 @@ def main():
 
     lines = [
         "# Synthesis and placement results, large build, ASAP7",
+        "",
+        "Written by syn/report.py from the outputs of make synth.",
         "",
         f"Slow corner (SS RVT), {PERIOD_PS} ps clock on data pins, reset excluded.",
         "Early slack is taken on the synthesized netlist, with no buffering, and",
