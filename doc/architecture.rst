@@ -1074,7 +1074,11 @@ the macro models against reference models for 100,000 cycles, covering each
 tile size, every packed shape of the large build, the flop arrays, partial
 rows and columns and both output options. A quarter of its reads hit the
 address being written and an eighth hit its neighbour, which shares the
-tile word when entries are packed.
+tile word when entries are packed. The unit tests of ``bmj_conn``,
+``bmj_tx_sched`` and ``bmj_rx_place`` (large build) also run on the macro
+models (``conn_alloc_release_macros``, ``tx_sched_basic_macros`` and
+``rx_place_random_large_macros``). The timer's run does not build, because
+its testbench reads the wheel's links from the behavioural array.
 
 The whole block is too large to synthesize at once on a shared build host,
 so ``make synth`` runs each unit in turn from the same configuration and
