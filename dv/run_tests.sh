@@ -5,6 +5,13 @@
 # a top module and file list share one build. A test passes when its simulation
 # exits 0 and prints "TEST PASSED". Tests named in dv/known_issues.txt still run,
 # and their result is reported apart from the count.
+#
+# Builds and runs share one pool of JOBS make jobs, and the C++ compiles of a
+# build join that pool. Tests are taken longest first, by the seconds recorded
+# in the build folder's test_seconds.txt or else in dv/test_seconds.txt, so the
+# builds start in the order of the longest test that needs them. With
+# BUILD_ONLY=1 nothing runs, and with RUN_ONLY=1 the tests run on the builds
+# already there.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
@@ -15,29 +22,49 @@ mkdir -p "$build"
 
 known=$(grep -v '^#' dv/known_issues.txt 2>/dev/null | awk 'NF {print $1}')
 
+# Compiler cache, shared by every build under the same CCACHE_DIR
+if [ -z "${OBJCACHE+set}" ] && command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR="${CCACHE_DIR:-$(cd "$build" && pwd)/ccache}"
+  export CCACHE_NOHASHDIR=1
+fi
+
+elapsed() {
+  awk -v from="$1" -v to="$(date +%s.%N)" 'BEGIN {printf "%.1f\n", to - from}'
+}
+
 build_one() {
   local top=$1 flist=$2
-  local key
+  local key start
+  [ "${RUN_ONLY:-0}" = 1 ] && return
   key=$(echo "$top $flist" | tr '/ ' '__')
   local dir="$build/obj/$key"
   mkdir -p "$dir"
-  if verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-      -O2 --x-assign unique --x-initial unique \
+  rm -f "$dir/status"
+  start=$(date +%s.%N)
+
+  # No -j, so the C++ compile joins the calling make's job pool. Model code is
+  # compiled at -O1, which took about two thirds of the -Os compile time and ran
+  # within a tenth of its speed; a file list can set its own OPT_FAST after it.
+  if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      -O2 --x-assign unique --x-initial unique --MAKEFLAGS OPT_FAST=-O1 \
       --top-module "$top" -f "$flist" -Mdir "$dir" -o sim >"$dir/build.log" 2>&1; then
     echo ok >"$dir/status"
   else
     echo fail >"$dir/status"
   fi
+  elapsed "$start" >"$dir/seconds"
 }
 
 run_one() {
   local name=$1 top=$2 flist=$3
   shift 3
-  local key
+  local key start
   key=$(echo "$top $flist" | tr '/ ' '__')
   local obj="$build/obj/$key"
   local dir="$build/$name"
   mkdir -p "$dir"
+  rm -f "$dir/seconds"
   if [ "$(cat "$obj/status" 2>/dev/null)" != ok ]; then
     echo "FAIL $name (build, see $obj/build.log)"
     return
@@ -45,6 +72,7 @@ run_one() {
   local seed sim
   seed=$(echo "$name" | cksum | cut -d' ' -f1)
   sim="$(cd "$obj" && pwd)/sim"
+  start=$(date +%s.%N)
   if (cd "$dir" && timeout "${TEST_TIMEOUT:-900}" "$sim" +verilator+rand+reset+2 \
       +verilator+seed+$((seed % 100000 + 1)) "$@" >sim.log 2>&1) &&
       grep -q "TEST PASSED" "$dir/sim.log"; then
@@ -52,8 +80,9 @@ run_one() {
   else
     echo "FAIL $name (see $dir/sim.log)"
   fi
+  elapsed "$start" >"$dir/seconds"
 }
-export -f build_one run_one
+export -f elapsed build_one run_one
 export build
 
 lines=$(cat dv/*/*/tests.txt dv/*/tests.txt 2>/dev/null | grep -v '^#' | awk 'NF' |
@@ -64,9 +93,80 @@ if [ -z "$lines" ]; then
   exit 1
 fi
 
-echo "$lines" | awk '{print $2, $3}' | sort -u | xargs -P "$jobs" -L 1 bash -c 'build_one "$@"' _
-results=$(echo "$lines" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _)
+# Longest first; a test with no record goes last
+lines=$(awk -v recorded="$build/test_seconds.txt" -v listed=dv/test_seconds.txt '
+  function load(file,  entry, fields) {
+    while ((getline entry < file) > 0)
+      if (entry !~ /^#/ && split(entry, fields) == 2 && !(fields[1] in s)) s[fields[1]] = fields[2]
+  }
+  BEGIN {load(recorded); load(listed)}
+  {print (($1 in s) ? s[$1] : 0), $0}' <<<"$lines" | sort -s -k1,1gr | cut -d' ' -f2-)
+
+# One make target per build and per test, each test after its own build. A
+# group is one build with its tests in a make of their own, so its tests start
+# when that build is done rather than after every build.
+makefile="$(cd "$build" && pwd)/tests.$$.mk"
+awk -v makefile="$makefile" -v build_only="${BUILD_ONLY:-0}" '
+  {
+    key = $2 "_" $3
+    gsub("/", "_", key)
+    if (!(key in tests)) {
+      keys[++count] = key
+      make_build[key] = $2 " " $3
+    }
+    tests[key] = tests[key] " test-" $1
+    line = $0
+    gsub(/\$/, "$$", line)
+    rules = rules sprintf(".PHONY: test-%s\ntest-%s: build-%s\n\t@run_one %s\n", $1, $1, key, line)
+  }
+  END {
+    print "SHELL := /bin/bash"
+    printf "all:"
+    for (i = 1; i <= count; i++) printf(build_only == 1 ? " build-%s" : " group-%s", keys[i])
+    print ""
+    for (i = 1; i <= count; i++) {
+      key = keys[i]
+      printf ".PHONY: group-%s tests-%s build-%s\n", key, key, key
+      printf "group-%s:\n\t+@$(MAKE) -f %s tests-%s\n", key, makefile, key
+      printf "tests-%s:%s\n", key, tests[key]
+      printf "build-%s:\n\t+@build_one %s\n", key, make_build[key]
+    }
+    printf "%s", rules
+  }' <<<"$lines" >"$makefile"
+
+unset MAKEFLAGS MFLAGS
+results=$(make --no-print-directory -s -k -j "$jobs" -f "$makefile" all | grep -E '^(PASS|FAIL) ')
+rm -f "$makefile"
+if [ "${BUILD_ONLY:-0}" = 1 ]; then
+  failed=$(awk '{print $2, $3}' <<<"$lines" | sort -u | while read -r top flist; do
+    key=$(echo "$top $flist" | tr '/ ' '__')
+    [ "$(cat "$build/obj/$key/status" 2>/dev/null)" = ok ] || echo "FAIL build $key"
+  done)
+  [ -z "$failed" ] || { echo "$failed"; exit 1; }
+  exit 0
+fi
 echo "$results" | sort
+
+# A test that printed nothing still fails
+while read -r name _; do
+  grep -q "^[A-Z]* $name\( \|$\)" <<<"$results" || results+=$'\n'"FAIL $name (no result)"
+done <<<"$lines"
+results=$(grep . <<<"$results")
+
+# Seconds per test and per build, kept for the next run's order
+for name in $(awk '{print $1}' <<<"$lines"); do
+  [ -f "$build/$name/seconds" ] && printf '%s %.0f\n' "$name" "$(cat "$build/$name/seconds")"
+done | sort -k2,2nr -k1,1 >"$build/test_seconds.$$.new"
+cat "$build/test_seconds.$$.new" <(grep -v '^#' "$build/test_seconds.txt" 2>/dev/null) |
+  awk '!seen[$1]++' | sort -k2,2nr -k1,1 >"$build/test_seconds.$$.tmp"
+mv "$build/test_seconds.$$.tmp" "$build/test_seconds.txt"
+echo "longest tests (seconds):"
+head -20 "$build/test_seconds.$$.new" | awk '{printf "  %6d %s\n", $2, $1}'
+echo "longest builds (seconds):"
+for status in "$build"/obj/*/seconds; do
+  [ -f "$status" ] && printf '%.0f %s\n' "$(cat "$status")" "$(basename "$(dirname "$status")")"
+done | sort -k1,1nr | head -10 | awk '{printf "  %6d %s\n", $1, $2}'
+rm -f "$build/test_seconds.$$.new"
 
 pass=0
 fail=0
