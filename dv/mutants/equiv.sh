@@ -5,6 +5,7 @@ cd "$(dirname "$0")/../.."
 root=$(pwd)
 out="${MUTANT_DIR:-build/mutants}/equiv"
 table=dv/mutants/mutants.tsv
+jobs="${JOBS:-$(nproc)}"
 files=$(grep -v '^-' rtl/bmj_files.f)
 mkdir -p "$out"
 
@@ -37,12 +38,13 @@ prep -top $top
 use sat
 depth 5
 CONFIG
-  if (cd "$dir" && timeout 1200 eqy -f "$id.eqy" >eqy.log 2>&1) &&
+  start=$(date +%s)
+  if (cd "$dir" && timeout 1200 eqy -j "$jobs" -f "$id.eqy" >eqy.log 2>&1) &&
       grep -q "Successfully proved designs equivalent" "$dir/eqy.log"; then
-    echo "PASS $id equivalent ($top)"
+    echo "PASS $id equivalent ($top, $(($(date +%s) - start)) s)"
     proved=$((proved + 1))
   else
-    echo "FAIL $id (see $dir/eqy.log)"
+    echo "FAIL $id (see $dir/eqy.log, $(($(date +%s) - start)) s)"
     failed=$((failed + 1))
   fi
 done < <(grep -v '^#' "$table" | awk -F'\t' 'NR > 1 && NF')

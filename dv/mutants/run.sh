@@ -3,6 +3,10 @@
 #
 # Usage: run.sh [-a] [unit...]. Without -a only active rows run. With -a the
 # pending rows of the named units run too, to try a unit before it joins CI.
+#
+# The baseline builds first, so every mutant build finds the unchanged C++ in
+# the compiler cache and compiles only what its mutant changed. Baseline runs
+# and mutants then share JOBS slots, longest first by dv/test_seconds.txt.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -18,6 +22,13 @@ table=dv/mutants/mutants.tsv
 
 # The timer test alone takes several minutes on a loaded machine
 export TEST_TIMEOUT="${TEST_TIMEOUT:-3600}"
+
+if [ -z "${OBJCACHE+set}" ] && command -v ccache >/dev/null; then
+  mkdir -p "$out"
+  export OBJCACHE=ccache
+  export CCACHE_DIR="${CCACHE_DIR:-$(cd "$out" && pwd)/ccache}"
+  export CCACHE_NOHASHDIR=1
+fi
 
 rows() {
   grep -v '^#' "$table" | awk -F'\t' 'NR > 1 && NF'
@@ -72,11 +83,15 @@ field() {
   awk -F'\t' -v id="$1" -v col="$2" '!/^#/ && $1 == id {print $col}' "$table"
 }
 
-# Baseline of every named test
+# Baseline of every named test, built before any mutant
 tests=$(for id in "${selected[@]}"; do field "$id" 8; done | sort -u)
 pattern="^($(echo "$tests" | paste -sd '|')) "
-JOBS="$jobs" BUILD_DIR=build "$out/baseline/dv/run_tests.sh" "$pattern" >"$out/baseline/run.log" 2>&1
-baseline_ok=$(awk '$1 == "PASS" {print $2}' "$out/baseline/run.log")
+BUILD_ONLY=1 JOBS="$jobs" BUILD_DIR=build "$out/baseline/dv/run_tests.sh" "$pattern" >"$out/baseline/build.log" 2>&1
+
+baseline_one() {
+  local test=$1
+  RUN_ONLY=1 JOBS=1 BUILD_DIR=build "$out/baseline/dv/run_tests.sh" "^$test " >"$out/baseline/$test.log" 2>&1
+}
 
 mutate_one() {
   local id=$1 file line test dir log
@@ -101,15 +116,19 @@ mutate_one() {
       ;;
   esac
 
-  if ! grep -qx "$test" <<<"$baseline_ok"; then
-    echo "$id no-baseline $test fails without the mutant, see $out/baseline/run.log"
-    return
-  fi
-
-  # A kill needs the testbench's own verdict, so a time-out or crash is no kill
   JOBS=1 BUILD_DIR=build "$dir/dv/run_tests.sh" "^$test " >"$dir/run.log" 2>&1
+  echo "$id ran"
+}
+
+# A kill needs the testbench's own verdict, so a time-out or crash is no kill
+verdict_one() {
+  local id=$1 test dir log
+  test=$(field "$id" 8)
+  dir="$out/$id"
   log="$dir/build/$test/sim.log"
-  if grep -q "^PASS $test\$" "$dir/run.log"; then
+  if ! grep -q "^PASS $test\$" "$out/baseline/$test.log" 2>/dev/null; then
+    echo "$id no-baseline $test fails without the mutant, see $out/baseline/$test.log"
+  elif grep -q "^PASS $test\$" "$dir/run.log"; then
     echo "$id survived $test passes"
   elif grep -q "^FAIL $test (build" "$dir/run.log"; then
     echo "$id no-build see $dir/build/$test/build.log"
@@ -119,10 +138,41 @@ mutate_one() {
     echo "$id no-verdict $test stopped without a verdict (time-out or crash), see $log"
   fi
 }
-export -f mutate_one field
-export out table baseline_ok
 
-results=$(printf '%s\n' "${selected[@]}" | xargs -P "$jobs" -I{} bash -c 'mutate_one {}' | sort)
+# One job per baseline test and per mutant, each timed
+job_one() {
+  local job=$1 start
+  start=$(date +%s.%N)
+  case $job in
+    baseline:*) baseline_one "${job#baseline:}" ;;
+    *) mutate_one "$job" ;;
+  esac
+  awk -v from="$start" -v to="$(date +%s.%N)" 'BEGIN {printf "%.0f\n", to - from}' >"$out/seconds/$job"
+}
+export -f job_one baseline_one mutate_one field
+export out table
+
+# Longest first, by a row's seconds from an earlier run or else its test's
+rm -rf "$out/seconds"
+mkdir -p "$out/seconds"
+order=$({
+  for test in $tests; do echo "baseline:$test $test"; done
+  for id in "${selected[@]}"; do echo "$id $(field "$id" 8)"; done
+} | awk -v rows="$out/row_seconds.txt" -v listed=dv/test_seconds.txt '
+  function load(file, into,  entry, fields) {
+    while ((getline entry < file) > 0)
+      if (entry !~ /^#/ && split(entry, fields) == 2) into[fields[1]] = fields[2]
+  }
+  BEGIN {load(rows, row); load(listed, test)}
+  {print (($1 in row) ? row[$1] : (($2 in test) ? test[$2] : 0)), $1}' | sort -s -k1,1gr | cut -d' ' -f2)
+
+ran=$(xargs -P "$jobs" -I{} bash -c 'job_one {}' <<<"$order")
+results=$(while read -r id verdict detail; do
+  if [ "$verdict" = ran ]; then verdict_one "$id"; else echo "$id $verdict $detail"; fi
+done <<<"$ran")
+for job in $order; do
+  [ -f "$out/seconds/$job" ] && echo "$job $(cat "$out/seconds/$job")"
+done | sort -k2,2nr >"$out/row_seconds.txt"
 for id in "${selected[@]}"; do
   if ! grep -q "^$id " <<<"$results"; then
     results+=$'\n'"$id no-result the mutant run printed no verdict"
@@ -130,6 +180,9 @@ for id in "${selected[@]}"; do
 done
 results=$(grep . <<<"$results" | sort)
 echo "$results" >"$out/results.txt"
+
+echo "longest mutant rows and baseline runs (seconds):"
+head -20 "$out/row_seconds.txt" | awk '{printf "  %6d %s\n", $2, $1}'
 
 # Summary
 passed=0
