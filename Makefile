@@ -1,25 +1,47 @@
 # Bemidji-TOE build targets
 BUILDS := large small
 BUILD_DIR := build
+JOBS ?= $(shell nproc)
+SHELL := /bin/bash
+
+# Tests and mutants share one compiler cache
+export JOBS
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
 .PHONY: ci lint test elab model mutants clean
 
-ci: lint elab test mutants
+# Every stage prints its wall time. Lint and elab run beside the tests, whose
+# first minutes leave cores free, and their log follows the tests' log. Mutants
+# start only when both have passed.
+stage = start=$$(date +%s); $(2); status=$$?; echo "stage $(1): $$(($$(date +%s) - start)) s"; exit $$status
 
-lint:
-	@for b in $(BUILDS); do \
-	  echo "lint verilator $$b"; \
-	  verilator --lint-only -Wall rtl/lint.vlt --top-module bmj_top -f rtl/bmj_$$b.f || exit 1; \
-	  echo "lint slang $$b"; \
-	  slang -q --top bmj_top -f rtl/bmj_$$b.f || exit 1; \
-	done
+ci:
+	@mkdir -p $(BUILD_DIR)
+	@($(call stage,lint and elab,$(MAKE) --no-print-directory -k -j $(JOBS) -O lint elab >$(BUILD_DIR)/checks.log 2>&1)) & \
+	checks=$$!; \
+	($(call stage,test,$(MAKE) --no-print-directory test)); test_status=$$?; \
+	wait $$checks; checks_status=$$?; \
+	cat $(BUILD_DIR)/checks.log; \
+	[ $$checks_status -eq 0 ] && [ $$test_status -eq 0 ]
+	@$(call stage,mutants,$(MAKE) --no-print-directory mutants)
 
-elab:
+# Each build's Verilator lint, slang and Yosys elaboration are separate jobs
+lint: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+
+elab: $(foreach b,$(BUILDS),elab-$(b))
+
+lint-verilator-%:
+	@echo "lint verilator $*"
+	@verilator --lint-only -Wall rtl/lint.vlt --top-module bmj_top -f rtl/bmj_$*.f
+
+lint-slang-%:
+	@echo "lint slang $*"
+	@slang -q --top bmj_top -f rtl/bmj_$*.f
+
+elab-%:
+	@echo "elab yosys $*"
 	@mkdir -p $(BUILD_DIR)/elab
-	@for b in $(BUILDS); do \
-	  echo "elab yosys $$b"; \
-	  syn/elab.sh $$b $(BUILD_DIR)/elab || exit 1; \
-	done
+	@syn/elab.sh $* $(BUILD_DIR)/elab
 
 test:
 	@BUILD_DIR=$(BUILD_DIR)/test dv/run_tests.sh $(FILTER)
@@ -27,9 +49,13 @@ test:
 model:
 	@model/run.sh $(BUILD_DIR)/model
 
+# The eqy proofs run beside the mutant runs
 mutants:
-	@MUTANT_DIR=$(BUILD_DIR)/mutants dv/mutants/run.sh $(UNITS)
-	@MUTANT_DIR=$(BUILD_DIR)/mutants dv/mutants/equiv.sh
+	@mkdir -p $(BUILD_DIR)
+	@MUTANT_DIR=$(BUILD_DIR)/mutants dv/mutants/equiv.sh >$(BUILD_DIR)/equiv.log 2>&1 & equiv=$$!; \
+	MUTANT_DIR=$(BUILD_DIR)/mutants dv/mutants/run.sh $(UNITS); status=$$?; \
+	wait $$equiv; equiv_status=$$?; cat $(BUILD_DIR)/equiv.log; \
+	[ $$status -eq 0 ] && [ $$equiv_status -eq 0 ]
 
 .PHONY: formal
 formal:
