@@ -233,11 +233,9 @@ module bmj_tx_build
   logic [DATA_W-1:0] store_rd_data;
   logic free_valid;
   logic [SEG_SLOT_W-1:0] free_slot;
-  logic stat_rtx;
 
   bmj_tx_build_seg #(
       .DATA_W(DATA_W),
-      .N_CONN(N_CONN),
       .N_RING(N_RING)
   ) u_seg (
       .i_clk          (i_clk),
@@ -280,8 +278,7 @@ module bmj_tx_build
       .i_free_valid   (free_valid),
       .i_free_slot    (free_slot),
       .i_barrier_valid(i_barrier_valid),
-      .i_barrier      (i_barrier),
-      .o_stat_rtx     (stat_rtx)
+      .i_barrier      (i_barrier)
   );
 
   // Pure ACK lane
@@ -442,7 +439,7 @@ module bmj_tx_build
     o_stat_inc[STAT_IDX_W'(STAT_TX_FRAMES)] = stat_frame;
     o_stat_inc[STAT_IDX_W'(STAT_TX_DATA_SEGS)] = stat_data;
     o_stat_inc[STAT_IDX_W'(STAT_TX_PURE_ACKS)] = stat_ack;
-    o_stat_inc[STAT_IDX_W'(STAT_TX_RTX_SEGS)] = stat_rtx;
+    o_stat_inc[STAT_IDX_W'(STAT_TX_RTX_SEGS)] = o_sent_valid && o_sent_rtx;
     o_stat_inc[STAT_IDX_W'(STAT_TX_RAW)] = stat_raw;
     o_stat_inc[STAT_IDX_W'(STAT_RX_RST_SENT)] = stat_rst;
     o_stat_inc[STAT_IDX_W'(STAT_TX_DROP_RST)] = stat_rst_drop;

@@ -11,7 +11,6 @@ module bmj_tx_build_seg
   import bmj_tx_build_pkg::*;
 #(
     parameter int DATA_W = 256,
-    parameter int N_CONN = 8192,
     parameter int N_RING = 8,
     localparam int BEAT_BYTES = DATA_W / 8,
     localparam int SLOT_BEATS = SEG_SLOT_BYTES / BEAT_BYTES,
@@ -63,9 +62,7 @@ module bmj_tx_build_seg
     input logic [SEG_SLOT_W-1:0] i_free_slot,
 
     input logic i_barrier_valid,
-    input barrier_req_t i_barrier,
-
-    output logic o_stat_rtx
+    input barrier_req_t i_barrier
 );
 
   localparam int SEG_DEPTH = 16;
@@ -73,7 +70,6 @@ module bmj_tx_build_seg
   localparam int SEG_COUNT_W = $clog2(SEG_DEPTH + 1);
   localparam int PIECE_COUNT_W = $clog2(PIECE_DEPTH + 1);
   localparam int SLOT_COUNT_W = $clog2(N_SEG_SLOT + 1);
-  localparam int ID_W = width_of(N_CONN);
 
   // Command queue
   logic seg_in_ready;
@@ -346,61 +342,6 @@ module bmj_tx_build_seg
       .o_landed_sum   (landed_sum),
       .o_landed_err   (landed_err)
   );
-
-  // Retransmission count: a segment that starts below the highest end sent
-  logic hi_rd_valid_r;
-  conn_id_t hi_conn_r;
-  inc_t hi_inc_r;
-  seq_t hi_seq_r;
-  seq_t hi_end_r;
-  logic hi_last_valid_r;
-  conn_id_t hi_last_conn_r;
-  logic [INC_W+32-1:0] hi_last_r;
-  logic [INC_W+32-1:0] hi_rd_data;
-  logic [INC_W+32-1:0] hi_cur;
-  logic [INC_W+32-1:0] hi_wr_data;
-  logic hi_rtx;
-
-  bmj_ram_1r1w #(
-      .WIDTH  (INC_W + 32),
-      .DEPTH  (N_CONN),
-      .OUT_REG(0)
-  ) u_highest (
-      .i_clk    (i_clk),
-      .i_wr_en  (hi_rd_valid_r),
-      .i_wr_addr(ID_W'(hi_conn_r)),
-      .i_wr_data(hi_wr_data),
-      .i_rd_en  (seg_pop && seg_has_payload),
-      .i_rd_addr(ID_W'(seg_head.conn)),
-      .o_rd_data(hi_rd_data)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hi_rd_valid_r   <= 1'b0;
-      hi_last_valid_r <= 1'b0;
-    end else begin
-      hi_rd_valid_r   <= seg_pop && seg_has_payload;
-      hi_last_valid_r <= hi_rd_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    hi_conn_r <= seg_head.conn;
-    hi_inc_r <= seg_head.inc;
-    hi_seq_r <= seg_head.seq;
-    hi_end_r <= seg_head.seq + 32'(seg_head.len);
-    hi_last_conn_r <= hi_conn_r;
-    hi_last_r <= hi_wr_data;
-  end
-
-  assign hi_cur = (hi_last_valid_r && hi_last_conn_r == hi_conn_r) ? hi_last_r : hi_rd_data;
-  assign hi_rtx = (hi_cur[INC_W+31:32] == hi_inc_r) && seq_lt(hi_seq_r, hi_cur[31:0]);
-  assign hi_wr_data = ((hi_cur[INC_W+31:32] == hi_inc_r) && !seq_lt(
-      hi_cur[31:0], hi_end_r
-  )) ? hi_cur : {hi_inc_r, hi_end_r};
-
-  assign o_stat_rtx = hi_rd_valid_r && hi_rtx;
 
   // Slot bookkeeping
   always_ff @(posedge i_clk) begin
