@@ -378,6 +378,10 @@ module bmj_rx_tcp_event
           end
           if (i_x_rxs.recover_valid && i_recover_reached) begin
             o_rxs.recover_valid = 1'b0;
+          end else if (i_x_rxs.recover_valid && !i_x_rxs.in_recovery) begin
+            // After an RTO the data below the recovery point is resent as
+            // cwnd opens, and the scheduler sees no new data to send for it
+            o_sched_op = SM_RTX;
           end
           if (i_ack_all) begin
             cancel_proto = i_x_rxs.ptimer_armed && i_x_rxs.ptimer_kind == PT_RTX;
