@@ -1039,6 +1039,9 @@ and rules are specific to it.
        2.2), and are never given a newer ACK state.
    * - segment size
      - At most the MSS minus 12 bytes when timestamps are on, else the MSS.
+       A segment that carries n SACK blocks (the receive side's held ranges,
+       at most 3 with timestamps and 4 without) is shorter by 4 + 8 n bytes
+       more (RFC 6691 section 2).
    * - send limit
      - A new data byte is sent only while its sequence number is below
        ``SND.UNA`` + min(cwnd + L, ``SND.WND``). L is 0, except outside a

@@ -42,6 +42,7 @@ module bmj_tx_compute
 
   localparam int TS_TICK_SHIFT = 10;
   localparam logic [15:0] TS_OPTION_BYTES = 16'd12;
+  localparam int SACK_BLOCKS_WITH_TS = 3;
 
   function automatic logic is_sending(input tcp_state_e state);
     return state inside {TCP_ESTABLISHED, TCP_CLOSE_WAIT, TCP_FIN_WAIT_1, TCP_CLOSING,
@@ -100,6 +101,25 @@ module bmj_tx_compute
       (i_x_ev.host.op == OP_OFFLOAD || i_x_ev.host.op == OP_CONNECT);
   assign live = i_x_valid && !i_x_stale && i_x_tmpl.in_use;
   assign eff_mss = {16'd0, i_x_tmpl.ts_ok ? i_x_tmpl.mss - TS_OPTION_BYTES : i_x_tmpl.mss};
+
+  // A segment carries the SACK blocks of the receive side, as the receive
+  // compute lays them out, and its payload gives up their room (RFC 6691
+  // section 2) so that the frame still fits its slot
+  logic [ 2:0] sack_blocks;
+  logic [31:0] seg_mss;
+
+  always_comb begin
+    int unsigned limit;
+    limit = i_x_tmpl.ts_ok ? SACK_BLOCKS_WITH_TS : SACK_BLOCKS;
+    sack_blocks = '0;
+    for (int i = 0; i < SACK_BLOCKS; i++) begin
+      if (i_x_tmpl.sack_ok && i_x_rxs.ooo_valid[i] && i < int'(limit)) begin
+        sack_blocks = 3'(i + 1);
+      end
+    end
+  end
+
+  assign seg_mss = (sack_blocks == '0) ? eff_mss : eff_mss - 32'd4 - {26'd0, sack_blocks, 3'd0};
 
   // Send limit
   seq_t snd_una;
@@ -297,6 +317,7 @@ module bmj_tx_compute
     seq_t rtx_end;
     seq_t data_end;
     logic [31:0] eff_mss;
+    logic [31:0] seg_mss;
     logic [31:0] room;
     logic [31:0] avail;
     seq_t offload_snd_nxt;
@@ -356,6 +377,7 @@ module bmj_tx_compute
     x2_size_r.rtx_end <= rtx_end;
     x2_size_r.data_end <= data_end;
     x2_size_r.eff_mss <= eff_mss;
+    x2_size_r.seg_mss <= seg_mss;
     x2_size_r.room <= room;
     x2_size_r.avail <= avail;
     x2_size_r.offload_snd_nxt <= alloc_snd_nxt;
@@ -430,23 +452,23 @@ module bmj_tx_compute
     logic room_least;
     logic fin_least;
 
-    room_least = !size.newreno && !size.sack && (rtx_room < size.eff_mss) && (rtx_room < rtx_span);
+    room_least = !size.newreno && !size.sack && (rtx_room < size.seg_mss) && (rtx_room < rtx_span);
     if (room_least) begin
       rtx_cap = rtx_room;
     end else begin
-      rtx_cap = (rtx_span < size.eff_mss) ? rtx_span : size.eff_mss;
+      rtx_cap = (rtx_span < size.seg_mss) ? rtx_span : size.seg_mss;
     end
-    fin_least = (rtx_fin_dist < size.eff_mss) && (rtx_fin_dist < rtx_span) &&
+    fin_least = (rtx_fin_dist < size.seg_mss) && (rtx_fin_dist < rtx_span) &&
         (size.newreno || size.sack || (rtx_fin_dist < rtx_room));
     rtx_fin = rtx_fin_in_range && fin_least;
     rtx_len = rtx_fin ? rtx_fin_dist : rtx_cap;
   end
 
   always_comb begin
-    if ((size.room < size.eff_mss) && (size.room < size.avail)) begin
+    if ((size.room < size.seg_mss) && (size.room < size.avail)) begin
       new_len = size.room;
     end else begin
-      new_len = (size.avail < size.eff_mss) ? size.avail : size.eff_mss;
+      new_len = (size.avail < size.seg_mss) ? size.avail : size.seg_mss;
     end
   end
 
@@ -689,6 +711,12 @@ module bmj_tx_compute
   a_segment_fits_mss :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       x2_send |-> {16'd0, x2_len} <= size.eff_mss);
+
+  // The SACK blocks the segment takes leave room for its payload
+  a_sack_room_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (x2_send && i_rx2tx.sack_count != '0) |->
+      {16'd0, x2_len} + 32'd4 + {26'd0, i_rx2tx.sack_count, 3'd0} <= size.eff_mss);
 
   a_one_kind_of_segment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
