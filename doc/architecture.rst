@@ -162,9 +162,8 @@ only. Whatever needs a multiply chain or a divide sits beside the pipeline in
        restoring divider
      - 45
    * - ``bmj_cc_dctcp``
-     - alpha and the cut cwnd × (1 - alpha / 2)
-     - a 17-stage restoring divider for the marked fraction, two 16x16
-       multiplies for the cut
+     - alpha
+     - a 17-stage restoring divider for the marked fraction
      - 19
 
 We ask for a computation by raising a request flag in the congestion bank
@@ -180,6 +179,15 @@ the older values, which is why the rules in the interface specification say
 that results take effect from the next event. DCTCP counts marked bytes from
 the ECE flag of each ACK of new data, which the receive compute hands to
 ``bmj_cc`` with the rest of its congestion request.
+
+The DCTCP cut cannot wait for a side engine, because the transmit event that
+follows the ECE ACK must already see the smaller cwnd. ``bmj_cc_dctcp_cut``
+forms cwnd × (1 - alpha / 2) in X1 of every receive event from the top 8 bits
+of alpha, as a sum of 8 right shifts of cwnd, and ``bmj_cc`` applies it in X2
+of the ACK. For example, with cwnd at 20,000 bytes and alpha at 0.75 (bits
+1100 0000), the cut is 20,000 / 4 + 20,000 / 8 = 7,500 bytes and cwnd becomes
+12,500. Dropping the low bits of alpha keeps the cut below the exact one by
+less than cwnd / 512.
 
 The results wait in a FIFO of 64 entries in ``bmj_top`` and enter
 ``bmj_ctx`` on their own port (``EV_CC`` events carrying a ``cc_result_t``).
@@ -377,6 +385,18 @@ the same ACK. That ACK goes out with ``hold`` set, so no frame of the
 connection that leaves before it carries a later ECE. The bit changes the
 ACK state like any other field, so it bumps the version and reaches
 ``bmj_tx_build`` with the state.
+
+As a sender, ``bmj_cc`` cuts cwnd on ECE. NewReno and CUBIC take their loss
+rule, and DCTCP its alpha cut. NewReno and CUBIC keep the flight left at their
+last reduction in the fields of the DCTCP observation window, which they do
+not otherwise use, and a loss starts that window too. CWR has to leave on the
+first new data after a cut, but the congestion bank belongs to the receive
+compute and the transmit state to the transmit compute. We therefore count
+cuts in the congestion bank (``ece_cuts``) and the cuts already echoed in the
+transmit state (``cwr_cuts``). The transmit compute sets CWR on new data while
+the two differ and copies the count when it does. The counts are 2 bits wide,
+which is enough because DCTCP can cut at most twice before new data leaves
+and NewReno and CUBIC only once.
 
 On the transmit side the ECN field of the IP header is set where the header
 request is formed. A segment command with ``new_data`` and a payload on an

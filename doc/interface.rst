@@ -1358,6 +1358,8 @@ byte from rounding 17/32 MSS.
      - 1 MSS plus 1/1,024 of target - cwnd
    * - DCTCP alpha
      - 1/256
+   * - DCTCP cut cwnd × (1 - alpha / 2), before the 2 MSS floor
+     - never below, and above by less than cwnd / 512 plus 8 bytes
    * - cwnd and ssthresh at every event of a trajectory
      - 2 MSS plus 1/64 of the model's value
 
@@ -1410,7 +1412,9 @@ section 3.10.7.4, PAWS included) in a synchronized state and carries data.
        loss would (ssthresh by the connection's rule, cwnd set to ssthresh),
        at most once per window of data: the next reduction needs an ECE ACK
        that acknowledges data sent after the previous one (RFC 3168 section
-       6.1.2). No segment is retransmitted for it.
+       6.1.2). The start of a fast recovery and an RTO count as reductions
+       here, so ECE on ACKs below their recovery point is not acted on. No
+       segment is retransmitted for it.
    * - reaction to ECE, DCTCP
      - As under Congestion control, with alpha.
    * - CWR sent

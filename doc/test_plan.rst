@@ -105,6 +105,16 @@ Top-level tests
        end, within 2 MSS plus 1/64 (one SMSS more below). CWR must be on
        the first new data after a cut and nowhere else, ECT(0) on every new
        data segment and Not-ECT on every other frame
+   * - ``ecn_newreno``, ``ecn_cubic``
+     - one NewReno or CUBIC connection with ECN as sender, with 40 ACKs of
+       one SMSS from a quiet link and ECE on six of them. After each, the
+       flight it leaves open must match a model of slow start, congestion
+       avoidance and the loss rule of the algorithm (FlightSize / 2, or 0.7
+       FlightSize for CUBIC) at an ECE ACK past the ``SND.NXT`` of the
+       previous cut, within 2 MSS plus 1/64 (one SMSS more below). The ECE
+       ACKs inside a cut's window must not cut again, no byte may be sent
+       twice, and CWR must be on the first new data after each cut and
+       nowhere else
    * - ``pace_64``
      - 64 paced connections with random rates summing to 50 Gb/s, raw frames
        every 1,500 to 3,000 cycles, and a transmit MAC that takes frames at
@@ -525,7 +535,8 @@ specification.
        and ssthresh at every event against the model
    * - ``cc_engines``
      - 20,000 random requests to the side engines, one per cycle, each result
-       against the real formula on its own operands
+       against the real formula on its own operands, and 20,000 random DCTCP
+       cuts of ``bmj_cc_dctcp_cut`` against cwnd × (1 - alpha / 2)
    * - ``cc_dctcp``
      - CE on one byte in four, then one in two, with alpha checked at every
        window end, every cut checked, and alpha settling within 0.03 of the
@@ -542,11 +553,11 @@ congestion write at W as ``bmj_top`` does and hands each result back as an
    * - test
      - what it shows
    * - ``rx_tcp_dctcp``
-     - ECE of ACKs of new data counted, the cut asked at the first marked
-       ACK and not again in its window, a window closed only once
-       ``SND.UNA`` passes its end, alpha and the cut within the specified
-       differences, a result of a stale incarnation writing nothing, and a
-       result writing only the congestion bank
+     - ECE of ACKs of new data counted, the cut made at the first marked
+       ACK and not again in its window, CWR on the next new data only, a
+       window closed only once ``SND.UNA`` passes its end, alpha and the cut
+       within the specified differences, a result of a stale incarnation
+       writing nothing, and a result writing only the congestion bank
    * - ``rx_tcp_cubic``
      - K asked at fast retransmit and returned within the specified
        difference, then a timeout before the result is back, after which

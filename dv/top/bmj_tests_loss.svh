@@ -1034,6 +1034,116 @@ class test_ecn_dctcp extends bmj_test;
   endtask
 endclass
 
+// NewReno or CUBIC with ECN: an ACK with ECE cuts cwnd as a loss would, at most once per window of data and
+// without a retransmission, and the first new data after each cut carries CWR
+class test_ecn_loss extends test_ecn_dctcp;
+  int algo;
+  longint cut_end = -1;
+
+  function new(bmj_env env, string name, int algo);
+    super.new(env, name);
+    this.algo = algo;
+  endfunction
+
+  // One ACK of one SMSS from the peer, with or without ECE, then the model's step and the block's flight
+  task loss_step(bmj_conn c, bit ece, int step);
+    bmj_seg s = peer_segment(c, c.p_nxt, 0);
+    longint nxt_before = c.b_nxt_max;
+    longint flight_before = c.b_nxt_max - una;
+    longint right = 2000000;
+    longint flight, tol;
+    int first = c.b_frames.size();
+    bit cut = 0;
+    una += smss;
+    s.ack = off_to_seq(c.blk_isn, una);
+    s.wnd = 16'((right - una) >> c.snd_wscale);
+    if (ece) s.flags |= TCP_ECE;
+    env.peer.send_seg(c, s);
+    quiet_wait(1500);
+
+    // the model: a cut as for a loss, once the ACK passes the SND.NXT of the previous cut
+    if (ece && una > cut_end) begin
+      ssthresh = (algo == CC_CUBIC) ? flight_before * 7 / 10 : flight_before / 2;
+      if (ssthresh < 2 * smss) ssthresh = 2 * smss;
+      cwnd = ssthresh;
+      acked_ca = 0;
+      cut_end = nxt_before;
+      cut = 1;
+      cuts++;
+    end else if (cwnd < ssthresh) begin
+      cwnd += smss;
+    end else begin
+      // CUBIC grows by its Reno-friendly rate this early in its epoch
+      acked_ca += smss;
+      if (acked_ca >= cwnd) begin
+        acked_ca -= cwnd;
+        cwnd += (algo == CC_CUBIC) ? smss * 17 / 32 : smss;
+      end
+    end
+
+    flight = c.b_nxt_max - una;
+    tol = 2 * smss + cwnd / 64;
+    tb_note($sformatf("%s: step %0d, ACK %0d%s: flight %0d, model cwnd %0d", c.name, step, una,
+                      ece ? " with ECE" : "", flight, cwnd));
+    if (c.b_nxt_max > nxt_before && flight > cwnd + tol)
+      tb_fail($sformatf("%s: step %0d: flight %0d after the ACK, the model's cwnd is %0d (allowed %0d more)", c.name, step,
+                        flight, cwnd, tol));
+    if (flight < cwnd - tol - smss)
+      tb_fail($sformatf("%s: step %0d: flight %0d after the ACK with data queued, the model's cwnd is %0d", c.name, step,
+                        flight, cwnd));
+
+    // CWR goes with the first new data after a cut, and only then
+    for (int k = first; k < c.b_frames.size(); k++) begin
+      bmj_frame f = c.b_frames[k];
+      longint off = seq_to_off(una, c.blk_isn, f.seg.seq);
+      if (f.seg.payload_len() == 0 || off < nxt_before) continue;
+      if (((f.seg.flags & TCP_CWR) != 0) != (off == cwr_due))
+        tb_fail($sformatf("%s: step %0d: new data at %0d with CWR %0d, CWR due on the first new data after a cut (%0d)",
+                          c.name, step, off, (f.seg.flags & TCP_CWR) != 0, cwr_due));
+      if (off == cwr_due) cwr_due = -1;
+    end
+    if (cut && cwr_due < 0) cwr_due = c.b_nxt_max;
+  endtask
+
+  virtual task body();
+    bmj_conn c;
+    bmj_conn list[$];
+    env.host.n_qp_used = 1;
+    env.max_cycles = 900000;
+    env.peer.keep_frames = 1;
+    env.peer.expect_no_rtx = 1;
+    env.bring_up();
+    c = env.new_conn(0, 0, 0, 0);
+    c.ecn = 1;
+    c.cc_algo = algo;
+    c.snd_wscale = 7;
+    c.peer_wnd_init = ((c.p_rcv_wnd >> 7) > 65535 ? 65535 : (c.p_rcv_wnd >> 7)) << 7;
+    c.restart();
+    c.auto_run = 0;
+    traffic(c, 0, 0);
+    c.p_hold = 1;
+    list.push_back(c);
+    install(c);
+
+    void'(env.host.send(c, 300000, 0));
+    c.tx_target = 300000;
+    quiet_wait(1500);
+    cwnd = 10 * smss;
+    una = 0;
+    if (c.b_nxt_max != cwnd) tb_fail($sformatf("%s: %0d bytes sent in the initial window of 10 SMSS", c.name, c.b_nxt_max));
+    // ECE on 7, 14 and 25 falls in the window of the cut before it
+    for (int step = 1; step <= 40; step++)
+      loss_step(c, step inside {6, 7, 14, 24, 25, 38}, step);
+    if (cuts < 3) tb_fail($sformatf("%s: only %0d cuts in the model; the steps no longer cross the windows", c.name, cuts));
+
+    // the peer takes over and the rest of the data flows
+    c.p_hold = 0;
+    c.p_ack_pending = 1;
+    env.wait_done(list, "data");
+    env.final_checks(1);
+  endtask
+endclass
+
 function automatic bmj_test bmj_loss_test(bmj_env env, string name);
   case (name)
     "cc_lossy_newreno_sack": begin
@@ -1102,6 +1212,14 @@ function automatic bmj_test bmj_loss_test(bmj_env env, string name);
     end
     "ecn_dctcp": begin
       test_ecn_dctcp t = new(env, name);
+      return t;
+    end
+    "ecn_newreno": begin
+      test_ecn_loss t = new(env, name, CC_NEWRENO);
+      return t;
+    end
+    "ecn_cubic": begin
+      test_ecn_loss t = new(env, name, CC_CUBIC);
       return t;
     end
     default: return null;

@@ -17,6 +17,7 @@ package bmj_pkg;
   localparam int HOST_ADDR_W = 64;
   localparam int AXI_ID_W = 6;
   localparam int ACK_VER_W = 8;
+  localparam int ECE_CUT_W = 2;
 
   // Build defaults (large); rtl/bmj_small.f overrides them at bmj_top
   localparam int LARGE_DATA_W = 256;
@@ -303,7 +304,6 @@ package bmj_pkg;
     logic cubic_req_k;
     logic cubic_req_target;
     logic dctcp_req_alpha;
-    logic dctcp_req_reduce;
     // CUBIC
     logic [3:0] cubic_gen;
     logic cubic_fast_conv;
@@ -324,6 +324,8 @@ package bmj_pkg;
     logic [31:0] dctcp_total_bytes;
     seq_t dctcp_window_end;
     logic dctcp_reduced;
+    // Reductions for ECE, which CWR echoes through txs.cwr_cuts
+    logic [ECE_CUT_W-1:0] ece_cuts;
   } cong_t;
 
   // Transmit-state bank: written only by the transmit compute
@@ -338,6 +340,7 @@ package bmj_pkg;
     logic [15:0] last_wnd_sent;
     logic fin_sent;
     seq_t fin_seq;
+    logic [ECE_CUT_W-1:0] cwr_cuts;
     logic [39:0] pace_ideal_ns;
     logic [15:0] pace_frac;
   } txs_t;
@@ -408,8 +411,6 @@ package bmj_pkg;
     logic [31:0] cnt;
     logic alpha_valid;
     logic [15:0] alpha;
-    logic reduce_valid;
-    logic [31:0] ssthresh;
   } cc_result_t;
 
   typedef struct packed {

@@ -3,9 +3,10 @@
 // The receive compute classifies the event in X1 and hands the registered
 // decision here in X2. We run the RFC 6298 estimator with shifts only, and
 // NewReno with byte counting, CUBIC or DCTCP on the congestion bank. Anything
-// that needs a multiply chain or a divide (CUBIC K and targets, DCTCP alpha and
-// its cut) is raised as a request flag in the bank write, computed by
-// bmj_cc_side, and applied here when its result comes back with a later event.
+// that needs a multiply chain or a divide (CUBIC K and targets, DCTCP alpha) is
+// raised as a request flag in the bank write, computed by bmj_cc_side, and
+// applied here when its result comes back with a later event. The DCTCP cut
+// comes formed from X1, so it holds from the next event on.
 module bmj_cc
   import bmj_pkg::*;
   import bmj_cc_pkg::*;
@@ -31,6 +32,7 @@ module bmj_cc
     // Defaults keep instances that predate CUBIC and DCTCP on NewReno behaviour
     input logic [TICK_W-1:0] i_now_us = '0,
     input logic i_ece = 1'b0,
+    input logic [31:0] i_dctcp_window = '0,
     input logic i_result_valid = 1'b0,
     input cc_result_t i_result = '0,
     output cong_t o_cong,
@@ -149,20 +151,30 @@ module bmj_cc
   assign credit_left  = {2'b0, i_cong.bytes_acked} + {2'b0, i_acked} - {2'b0, i_cong.cubic_cnt};
   assign cubic_grow   = !credit_left[33];
 
-  // DCTCP observation window
+  // ECE window. DCTCP keeps its observation window in these fields, and
+  // NewReno and CUBIC the flight left at their last reduction, which an RTO or
+  // a fast recovery also starts, so ECE cuts at most once per window of data.
   logic [31:0] ce_base;
   logic [31:0] total_base;
   logic window_close;
   logic [31:0] next_window;
   logic reduced_base;
+  logic ack_counted;
   logic dctcp_ack;
+  logic dctcp_cut;
+  logic ece_cut;
+  logic [31:0] dctcp_ssthresh;
 
-  assign dctcp_ack = i_algo == CC_DCTCP && (i_ack_new || i_partial_ack || i_full_ack);
+  assign ack_counted = i_ack_new || i_partial_ack || i_full_ack;
+  assign dctcp_ack = i_algo == CC_DCTCP && ack_counted;
   assign ce_base = i_cong.dctcp_req_alpha ? 32'd0 : i_cong.dctcp_ce_bytes;
   assign total_base = i_cong.dctcp_req_alpha ? 32'd0 : i_cong.dctcp_total_bytes;
   assign window_close = i_acked > i_cong.dctcp_window_end;
   assign next_window = (i_flight > i_acked) ? i_flight - i_acked : 32'd0;
   assign reduced_base = window_close ? 1'b0 : i_cong.dctcp_reduced;
+  assign dctcp_cut = dctcp_ack && i_ece && !reduced_base;
+  assign ece_cut = i_algo != CC_DCTCP && i_ack_new && i_ece && !reduced_base;
+  assign dctcp_ssthresh = (i_dctcp_window > (mss << 1)) ? i_dctcp_window : (mss << 1);
 
   // Bank update
   always_comb begin
@@ -171,7 +183,6 @@ module bmj_cc
     o_cong.cubic_req_k = 1'b0;
     o_cong.cubic_req_target = 1'b0;
     o_cong.dctcp_req_alpha = 1'b0;
-    o_cong.dctcp_req_reduce = 1'b0;
     o_cong.dctcp_ce_bytes = ce_base;
     o_cong.dctcp_total_bytes = total_base;
 
@@ -264,10 +275,28 @@ module bmj_cc
         end else begin
           o_cong.dctcp_window_end = i_cong.dctcp_window_end - i_acked;
         end
-        if (i_ece && !reduced_base) begin
-          o_cong.dctcp_req_reduce = 1'b1;
+        if (dctcp_cut) begin
+          o_cong.ssthresh = dctcp_ssthresh;
+          o_cong.cwnd = dctcp_ssthresh;
+          o_cong.bytes_acked = '0;
           o_cong.dctcp_reduced = 1'b1;
+          o_cong.ece_cuts = i_cong.ece_cuts + 1'b1;
         end
+      end
+
+      // NewReno and CUBIC react to ECE as to a loss, without a retransmission
+      // (RFC 3168 section 6.1.2)
+      if (i_algo != CC_DCTCP && ack_counted) begin
+        o_cong.dctcp_reduced = reduced_base;
+        o_cong.dctcp_window_end = window_close ? '0 : i_cong.dctcp_window_end - i_acked;
+      end
+      if (ece_cut) begin
+        o_cong.ssthresh = loss_ssthresh;
+        o_cong.cwnd = loss_ssthresh;
+        o_cong.bytes_acked = '0;
+        o_cong.dctcp_reduced = 1'b1;
+        o_cong.dctcp_window_end = next_window;
+        o_cong.ece_cuts = i_cong.ece_cuts + 1'b1;
       end
 
       // Side results
@@ -286,17 +315,17 @@ module bmj_cc
         if (i_result.alpha_valid) begin
           o_cong.dctcp_alpha = i_result.alpha;
         end
-        if (i_result.reduce_valid) begin
-          o_cong.ssthresh = i_result.ssthresh;
-          if (i_cong.cwnd > i_result.ssthresh) begin
-            o_cong.cwnd = i_result.ssthresh;
-          end
-        end
       end
     end
 
+    // A loss starts the ECE window of NewReno and CUBIC too
+    if (!i_init && i_algo != CC_DCTCP && (i_timeout || i_recovery_enter)) begin
+      o_cong.dctcp_reduced = 1'b1;
+      o_cong.dctcp_window_end = i_flight;
+    end
+
     // A CUBIC congestion event restarts the epoch and asks for K
-    if (!i_init && i_algo == CC_CUBIC && (i_timeout || i_recovery_enter)) begin
+    if (!i_init && i_algo == CC_CUBIC && (i_timeout || i_recovery_enter || ece_cut)) begin
       o_cong.cubic_gen = i_cong.cubic_gen + 1'b1;
       o_cong.cubic_fast_conv = i_cong.cwnd < i_cong.cubic_wmax;
       o_cong.cubic_wmax = i_cong.cwnd;

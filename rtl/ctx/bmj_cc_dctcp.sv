@@ -1,9 +1,8 @@
-// DCTCP alpha and window reduction beside the compute pipeline
+// DCTCP alpha beside the compute pipeline
 //
 // Once per observation window we take the marked fraction F = CE bytes / bytes
 // from a restoring divider (17 quotient bits, one subtract per stage) and
-// return alpha' = alpha - alpha/16 + F/16 in Q16, saturated below 1. At the
-// first ECE of a window we return cwnd * (1 - alpha/2), at least 2 MSS.
+// return alpha' = alpha - alpha/16 + F/16 in Q16, saturated below 1.
 module bmj_cc_dctcp (
     input logic i_clk,
     input logic i_rst_n,
@@ -11,16 +10,12 @@ module bmj_cc_dctcp (
     input logic [15:0] i_alpha,
     input logic [31:0] i_ce_bytes,
     input logic [31:0] i_total_bytes,
-    input logic [31:0] i_cwnd,
-    input logic [15:0] i_mss,
     output logic o_valid,
-    output logic [15:0] o_alpha,
-    output logic [31:0] o_ssthresh
+    output logic [15:0] o_alpha
 );
 
   localparam int LATENCY = 19;
   localparam int QUOTIENT_W = 17;
-  localparam int REDUCE_STAGES = 3;
 
   logic [LATENCY-1:0] valid_r;
 
@@ -84,48 +79,6 @@ module bmj_cc_dctcp (
   always_ff @(posedge i_clk) begin
     o_alpha <= alpha_sum[16] ? 16'hFFFF : alpha_sum[15:0];
   end
-
-  // Reduction: cwnd - cwnd * alpha / 2^17, at least 2 MSS
-  logic [31:0] r1_high_r;
-  logic [31:0] r1_low_r;
-  logic [31:0] r1_cwnd_r;
-  logic [16:0] r1_floor_r;
-  logic [31:0] r2_cut_r;
-  logic [31:0] r2_cwnd_r;
-  logic [16:0] r2_floor_r;
-  logic [31:0] r3_window_r;
-  logic [16:0] r3_floor_r;
-  logic [47:0] cut_sum;
-  logic [31:0] reduce_r[LATENCY-REDUCE_STAGES];
-
-  always_ff @(posedge i_clk) begin
-    r1_high_r  <= i_cwnd[31:16] * i_alpha;
-    r1_low_r   <= i_cwnd[15:0] * i_alpha;
-    r1_cwnd_r  <= i_cwnd;
-    r1_floor_r <= {i_mss, 1'b0};
-  end
-
-  assign cut_sum = {r1_high_r, 16'd0} + {16'd0, r1_low_r};
-
-  always_ff @(posedge i_clk) begin
-    r2_cut_r   <= {1'b0, cut_sum[47:17]};
-    r2_cwnd_r  <= r1_cwnd_r;
-    r2_floor_r <= r1_floor_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    r3_window_r <= r2_cwnd_r - r2_cut_r;
-    r3_floor_r  <= r2_floor_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    reduce_r[0] <= (r3_window_r < {15'd0, r3_floor_r}) ? {15'd0, r3_floor_r} : r3_window_r;
-    for (int i = 1; i < LATENCY - REDUCE_STAGES; i++) begin
-      reduce_r[i] <= reduce_r[i-1];
-    end
-  end
-
-  assign o_ssthresh = reduce_r[LATENCY-REDUCE_STAGES-1];
 
 `ifndef SYNTHESIS
   a_fraction_at_most_one :

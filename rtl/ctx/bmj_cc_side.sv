@@ -32,17 +32,15 @@ module bmj_cc_side
   logic want_k;
   logic want_target;
   logic want_alpha;
-  logic want_reduce;
 
   assign want_k = i_valid && i_cong.cubic_req_k;
   assign want_target = i_valid && i_cong.cubic_req_target;
   assign want_alpha = i_valid && i_cong.dctcp_req_alpha;
-  assign want_reduce = i_valid && i_cong.dctcp_req_reduce;
-  assign request = want_k || want_target || want_alpha || want_reduce;
+  assign request = want_k || want_target || want_alpha;
 
   // Request tags
   logic valid_r[SIDE_LATENCY];
-  logic [3:0] kinds_r[SIDE_LATENCY];
+  logic [2:0] kinds_r[SIDE_LATENCY];
   logic [CONN_W-1:0] conn_r[SIDE_LATENCY];
   logic [INC_W-1:0] inc_r[SIDE_LATENCY];
   logic [3:0] gen_r[SIDE_LATENCY];
@@ -61,7 +59,7 @@ module bmj_cc_side
   end
 
   always_ff @(posedge i_clk) begin
-    kinds_r[0] <= {want_k, want_target, want_alpha, want_reduce};
+    kinds_r[0] <= {want_k, want_target, want_alpha};
     conn_r[0]  <= i_conn;
     inc_r[0]   <= i_inc;
     gen_r[0]   <= i_cong.cubic_gen;
@@ -82,7 +80,6 @@ module bmj_cc_side
   logic [31:0] target_cnt;
   logic dctcp_valid;
   logic [15:0] dctcp_alpha;
-  logic [31:0] dctcp_ssthresh;
 
   bmj_cc_cubic_k u_k (
       .i_clk      (i_clk),
@@ -115,22 +112,18 @@ module bmj_cc_side
   bmj_cc_dctcp u_dctcp (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_valid      (want_alpha || want_reduce),
+      .i_valid      (want_alpha),
       .i_alpha      (i_cong.dctcp_alpha),
       .i_ce_bytes   (i_cong.dctcp_ce_bytes),
       .i_total_bytes(i_cong.dctcp_total_bytes),
-      .i_cwnd       (i_cong.cwnd),
-      .i_mss        (i_cong.cc_mss),
       .o_valid      (dctcp_valid),
-      .o_alpha      (dctcp_alpha),
-      .o_ssthresh   (dctcp_ssthresh)
+      .o_alpha      (dctcp_alpha)
   );
 
   // Align the shorter engines
   logic [31:0] k_wmax_r[K_PAD];
   logic [15:0] k_value_r[K_PAD];
   logic [15:0] alpha_r[DCTCP_PAD];
-  logic [31:0] ssthresh_r[DCTCP_PAD];
 
   always_ff @(posedge i_clk) begin
     k_wmax_r[0]  <= k_wmax;
@@ -140,15 +133,13 @@ module bmj_cc_side
       k_value_r[i] <= k_value_r[i-1];
     end
     alpha_r[0] <= dctcp_alpha;
-    ssthresh_r[0] <= dctcp_ssthresh;
     for (int i = 1; i < DCTCP_PAD; i++) begin
       alpha_r[i] <= alpha_r[i-1];
-      ssthresh_r[i] <= ssthresh_r[i-1];
     end
   end
 
   // Result
-  logic [3:0] kinds;
+  logic [2:0] kinds;
 
   assign kinds   = kinds_r[SIDE_LATENCY-1];
   assign o_valid = valid_r[SIDE_LATENCY-1];
@@ -158,16 +149,14 @@ module bmj_cc_side
   always_comb begin
     o_result = '0;
     o_result.gen = gen_r[SIDE_LATENCY-1];
-    o_result.k_valid = kinds[3];
+    o_result.k_valid = kinds[2];
     o_result.wmax = k_wmax_r[K_PAD-1];
     o_result.k = k_value_r[K_PAD-1];
-    o_result.target_valid = kinds[2];
+    o_result.target_valid = kinds[1];
     o_result.wnow = target_wnow;
     o_result.cnt = target_cnt;
-    o_result.alpha_valid = kinds[1];
+    o_result.alpha_valid = kinds[0];
     o_result.alpha = alpha_r[DCTCP_PAD-1];
-    o_result.reduce_valid = kinds[0];
-    o_result.ssthresh = ssthresh_r[DCTCP_PAD-1];
   end
 
 `ifndef SYNTHESIS
@@ -181,7 +170,7 @@ module bmj_cc_side
 
   a_dctcp_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      dctcp_valid |-> ##DCTCP_PAD (o_valid && (o_result.alpha_valid || o_result.reduce_valid)));
+      dctcp_valid |-> ##DCTCP_PAD (o_valid && o_result.alpha_valid));
 `endif
 
 endmodule

@@ -174,7 +174,7 @@ module bmj_rx_tcp_event
     o_cc.acked = i_acked;
     o_cc.flight = i_snd_nxt - snd_una;
     o_cc.rtt_us = i_rtt_us;
-    o_cc.ece = seg.flags.ece;
+    o_cc.ece = seg.flags.ece && i_x_tmpl.ecn_ok;
     o_cc.result_valid = i_live && i_x_ev.kind == EV_CC;
     o_cc.result = i_x_ev.cc;
 

@@ -118,6 +118,15 @@ module bmj_rx_tcp_wb
   logic x2_old_ece_r;
   logic x2_ack_hold_r;
   logic [ACK_VER_W-1:0] x2_old_version_r;
+  logic [31:0] dctcp_window;
+  logic [31:0] x2_dctcp_window_r;
+
+  // DCTCP cut of this event's cwnd, formed in X1 for X2
+  bmj_cc_dctcp_cut u_dctcp_cut (
+      .i_cwnd  (i_cong.cwnd),
+      .i_alpha (i_cong.dctcp_alpha),
+      .o_window(dctcp_window)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -181,6 +190,7 @@ module bmj_rx_tcp_wb
     x2_old_ece_r <= i_old_rxs.ece_pending;
     x2_ack_hold_r <= i_ack_hold;
     x2_old_version_r <= i_old_rxs.ack_version;
+    x2_dctcp_window_r <= dctcp_window;
   end
 
   // ACK state version. The right edge stands for the window field, which is
@@ -221,6 +231,7 @@ module bmj_rx_tcp_wb
       .i_rtt_us        (x2_cc_r.rtt_us),
       .i_now_us        (i_now_us),
       .i_ece           (x2_cc_r.ece),
+      .i_dctcp_window  (x2_dctcp_window_r),
       .i_result_valid  (x2_cc_r.result_valid),
       .i_result        (x2_cc_r.result),
       .o_cong          (cong_nxt),

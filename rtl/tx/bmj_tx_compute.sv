@@ -297,6 +297,11 @@ module bmj_tx_compute
 
   assign alloc_snd_nxt = i_x_ev.host.offload.snd_nxt + {31'd0, i_x_ev.host.op == OP_CONNECT};
 
+  // CWR is owed for every reduction for ECE not yet echoed (RFC 3168 section 6.1.2)
+  logic cwr_due;
+
+  assign cwr_due = i_x_tmpl.ecn_ok && i_x_cong.ece_cuts != i_x_txs.cwr_cuts;
+
   // ---------------------------------------------------------------------------
   // X1 to X2 registers
 
@@ -342,6 +347,8 @@ module bmj_tx_compute
   logic x2_paced_r;
   logic [39:0] x2_depart_r;
   logic [31:0] x2_tsval_r;
+  logic x2_cwr_due_r;
+  logic [ECE_CUT_W-1:0] x2_ece_cuts_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -399,6 +406,8 @@ module bmj_tx_compute
     x2_paced_r <= txev.kind == GRANT_PACED;
     x2_depart_r <= txev.depart_ns;
     x2_tsval_r <= ts_clock;
+    x2_cwr_due_r <= cwr_due;
+    x2_ece_cuts_r <= i_x_cong.ece_cuts;
     o_tsval <= ts_clock;
   end
 
@@ -551,6 +560,10 @@ module bmj_tx_compute
         x2_flags.fin = new_fin;
         x2_flags.psh = new_len == size.avail && new_len != '0;
         x2_txs.snd_nxt = snd_nxt_x2 + new_len + {31'd0, new_fin};
+        if (x2_cwr_due_r && new_len != '0) begin
+          x2_flags.cwr = 1'b1;
+          x2_txs.cwr_cuts = x2_ece_cuts_r;
+        end
         if (new_fin) begin
           x2_txs.fin_sent = 1'b1;
           x2_txs.fin_seq  = size.data_end;

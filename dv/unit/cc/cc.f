@@ -4,6 +4,7 @@ rtl/ctx/bmj_cc_cbrt_table.sv
 rtl/ctx/bmj_cc_cubic_k.sv
 rtl/ctx/bmj_cc_cubic_target.sv
 rtl/ctx/bmj_cc_dctcp.sv
+rtl/ctx/bmj_cc_dctcp_cut.sv
 rtl/ctx/bmj_cc_side.sv
 rtl/ctx/bmj_cc.sv
 dv/unit/cc/tb_cc.sv

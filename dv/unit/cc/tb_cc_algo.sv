@@ -41,6 +41,25 @@ module tb_cc_algo;
   logic result_valid;
   cc_result_t result;
   logic changed;
+  logic [31:0] dctcp_window;
+
+  // The DCTCP cut is formed in X1 from the bank value the event reads
+  bmj_cc_dctcp_cut u_cut (
+      .i_cwnd  (cong_in.cwnd),
+      .i_alpha (cong_in.dctcp_alpha),
+      .o_window(dctcp_window)
+  );
+
+  // A second cut unit for random operands
+  logic [31:0] check_cwnd;
+  logic [15:0] check_alpha;
+  logic [31:0] check_window;
+
+  bmj_cc_dctcp_cut u_cut_check (
+      .i_cwnd  (check_cwnd),
+      .i_alpha (check_alpha),
+      .o_window(check_window)
+  );
 
   bmj_cc u_cc (
       .i_cfg           (cfg),
@@ -60,6 +79,7 @@ module tb_cc_algo;
       .i_rtt_us        (rtt_us),
       .i_now_us        (now_us),
       .i_ece           (ece),
+      .i_dctcp_window  (dctcp_window),
       .i_result_valid  (result_valid),
       .i_result        (result),
       .o_cong          (cong_out),
@@ -107,9 +127,7 @@ module tb_cc_algo;
   real m_total;
   real m_window_end;
   bit m_reduced;
-  bit m_cut_pending;
-  real m_cut_cwnd;
-  real m_cut_alpha;
+  real m_ack_cwnd;
   bit m_fast_conv;
   real m_event_cwnd;
 
@@ -124,6 +142,8 @@ module tb_cc_algo;
   int count_fast_conv;
   int count_cuts;
   int count_windows;
+  real fraction_sum;
+  int fraction_count;
   int count_k;
   int count_target;
   int count_acks;
@@ -225,8 +245,7 @@ module tb_cc_algo;
     cong_in = cong_out;
     clear_inputs();
 
-    if (written.cubic_req_k || written.cubic_req_target || written.dctcp_req_alpha ||
-        written.dctcp_req_reduce) begin
+    if (written.cubic_req_k || written.cubic_req_target || written.dctcp_req_alpha) begin
       @(posedge clk);
       side_valid <= 1'b1;
       side_cong  <= written;
@@ -240,14 +259,13 @@ module tb_cc_algo;
       result = side_result;
       if ($test$plusargs("trace"))
         $display(
-            "result gen %0d k %0d/%0d wmax %0d t %0d a %0d r %0d gen_in %0d",
+            "result gen %0d k %0d/%0d wmax %0d t %0d a %0d gen_in %0d",
             side_result.gen,
             side_result.k_valid,
             side_result.k,
             side_result.wmax,
             side_result.target_valid,
             side_result.alpha_valid,
-            side_result.reduce_valid,
             cong_in.cubic_gen
         );
       #1;
@@ -304,16 +322,6 @@ module tb_cc_algo;
           fail("alpha");
         end
       end
-      if (result.reduce_valid != m_cut_pending) fail("DCTCP cut requested or missing");
-      if (result.reduce_valid) begin
-        m_ssthresh = rmax(m_cut_cwnd * (1.0 - m_cut_alpha / 2.0), 2.0 * real'(smss));
-        m_cwnd = rmin(m_cwnd, m_ssthresh);
-        m_cut_pending = 1'b0;
-        if (!window_close(longint'(result.ssthresh), m_ssthresh)) begin
-          $display("cut to %0d, model %0.1f", result.ssthresh, m_ssthresh);
-          fail("DCTCP cut");
-        end
-      end
       @(negedge clk);
       compare_windows();
       cong_in = cong_out;
@@ -328,8 +336,7 @@ module tb_cc_algo;
     mss_real = real'(request.cc_mss);
     if (answer.gen != request.cubic_gen) fail("engine generation");
     if (answer.k_valid != request.cubic_req_k || answer.target_valid != request.cubic_req_target ||
-        answer.alpha_valid != request.dctcp_req_alpha ||
-        answer.reduce_valid != request.dctcp_req_reduce)
+        answer.alpha_valid != request.dctcp_req_alpha)
       fail("engine result kinds");
     if (answer.k_valid) begin
       real wmax_real;
@@ -383,13 +390,6 @@ module tb_cc_algo;
       alpha_real = real'(request.dctcp_alpha) / 65536.0 * 15.0 / 16.0 + fraction / 16.0;
       if (rabs(real'(answer.alpha) / 65536.0 - alpha_real) > 1.0 / 256.0) fail("engine alpha");
     end
-    if (answer.reduce_valid) begin
-      real cut_real;
-      cut_real = rmax(real'(request.cwnd) * (1.0 - real'(request.dctcp_alpha) / 65536.0 / 2.0),
-                      2.0 * mss_real);
-      if (rabs(real'(answer.ssthresh) - cut_real) > 2.0 * mss_real + cut_real / 64.0)
-        fail("engine cut");
-    end
   endtask
 
   // Connection start
@@ -411,7 +411,6 @@ module tb_cc_algo;
     m_total = 0.0;
     m_window_end = 0.0;
     m_reduced = 1'b0;
-    m_cut_pending = 1'b0;
     apply(1'b0);
     step = "rtt";
     rtt_valid = 1'b1;
@@ -452,11 +451,11 @@ module tb_cc_algo;
     apply(algo == CC_CUBIC);
   endtask
 
-  // A DCTCP cut takes effect in the model when its result event comes back
+  // A DCTCP cut replaces the growth of its own ACK and holds from the next event
   task automatic cut();
-    m_cut_pending = 1'b1;
-    m_cut_cwnd = m_cwnd;
-    m_cut_alpha = m_alpha;
+    m_ssthresh = rmax(m_ack_cwnd * (1.0 - m_alpha / 2.0), 2.0 * real'(smss));
+    m_cwnd = m_ssthresh;
+    m_credit = 0.0;
     m_reduced = 1'b1;
     count_cuts++;
   endtask
@@ -480,6 +479,8 @@ module tb_cc_algo;
       m_ce = 0.0;
       m_total = 0.0;
       count_windows++;
+      fraction_sum = fraction_sum + fraction;
+      fraction_count++;
     end else begin
       m_window_end = m_window_end - real'(bytes);
       if (marked && !m_reduced) cut();
@@ -496,6 +497,7 @@ module tb_cc_algo;
     now_us = TICK_W'(time_us);
     ece = marked;
     tick = time_us / 1024;
+    m_ack_cwnd = m_cwnd;
 
     if (m_cwnd < m_ssthresh) begin
       m_cwnd = m_cwnd + rmin(real'(bytes), 2.0 * real'(smss));
@@ -661,13 +663,27 @@ module tb_cc_algo;
           count_k, count_target, count_concave, count_convex, count_cubic_growth, count_friendly,
           count_fast_conv);
     end else if (test == "dctcp") begin
-      // CE on one byte in four, then on one in two
+      // CE on one byte in four, then on one in two. Alpha settles at the mean
+      // marked fraction of the windows, which lies above the byte fraction
+      // because a window after a cut is shorter (about 0.28 for one in four).
       start(CC_DCTCP, 1448, 100);
       while (cong_in.cwnd < 100 * 1448) round(100, 0);
-      run_for(100, 40_000, 4);
-      if (rabs(m_alpha - 0.25) > 0.03) fail("model alpha did not settle near 1/4");
-      if (rabs(real'(cong_in.dctcp_alpha) / 65536.0 - 0.25) > 0.03) fail("alpha not near 1/4");
-      run_for(100, 40_000, 2);
+      run_for(100, 20_000, 4);
+      fraction_sum = 0.0;
+      fraction_count = 0;
+      run_for(100, 20_000, 4);
+      $display("one in four: window mean %0.4f, model alpha %0.4f", fraction_sum / fraction_count,
+               m_alpha);
+      if (fraction_sum / fraction_count < 0.25 || fraction_sum / fraction_count > 0.32)
+        fail("mean marked fraction of the windows off one in four");
+      if (rabs(m_alpha - fraction_sum / fraction_count) > 0.03)
+        fail("model alpha did not settle near the marked fraction");
+      if (rabs(real'(cong_in.dctcp_alpha) / 65536.0 - fraction_sum / fraction_count) > 0.03)
+        fail("alpha not near the marked fraction");
+      run_for(100, 20_000, 2);
+      fraction_sum = 0.0;
+      fraction_count = 0;
+      run_for(100, 20_000, 2);
       if (rabs(real'(cong_in.dctcp_alpha) / 65536.0 - 0.5) > 0.03) begin
         $display("alpha %0.4f, model %0.4f, cwnd %0d", real'(cong_in.dctcp_alpha) / 65536.0,
                  m_alpha, cong_in.cwnd);
@@ -685,11 +701,10 @@ module tb_cc_algo;
             int kind;
             request = '0;
             request.cc_mss = 16'($urandom_range(536, 9000));
-            kind = $urandom_range(0, 4);
+            kind = $urandom_range(0, 2);
             request.cubic_req_k = kind == 0;
             request.cubic_req_target = kind == 1;
-            request.dctcp_req_alpha = kind == 2 || kind == 4;
-            request.dctcp_req_reduce = kind == 3 || kind == 4;
+            request.dctcp_req_alpha = kind == 2;
             request.cubic_gen = 4'($urandom_range(0, 15));
             request.cubic_fast_conv = $urandom_range(0, 1) == 1;
             request.cwnd = 32'($urandom_range(2 * int'(request.cc_mss), 1_000_000_000));
@@ -732,6 +747,23 @@ module tb_cc_algo;
         end
       join
       $display("engine results %0d, K %0d, targets %0d", ENGINE_REQUESTS, count_k, count_target);
+
+      // DCTCP cut: never below cwnd × (1 - alpha / 2), and above it by less than
+      // cwnd / 512 plus 8 bytes
+      step = "dctcp cut";
+      for (int i = 0; i < ENGINE_REQUESTS; i++) begin
+        real exact;
+        check_cwnd = (i < 4) ? 32'hFFFF_FFFF >> (31 * (i % 2)) : 32'($urandom);
+        check_alpha = (i < 2) ? 16'hFFFF : (i < 4) ? 16'h0000 : 16'($urandom);
+        #1;
+        exact = real'(check_cwnd) * (1.0 - real'(check_alpha) / 65536.0 / 2.0);
+        if (real'(check_window) < exact - 1.0e-6 ||
+            real'(check_window) >= exact + real'(check_cwnd) / 512.0 + 8.0) begin
+          $display("cwnd %0d alpha %0d: window %0d, exact %0.1f", check_cwnd, check_alpha,
+                   check_window, exact);
+          fail("DCTCP cut");
+        end
+      end
     end else begin
       fail("unknown test");
     end

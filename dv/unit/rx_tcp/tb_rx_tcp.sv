@@ -1352,8 +1352,8 @@ module tb_rx_tcp;
     return (got - exp <= tol) && (exp - got <= tol);
   endfunction
 
-  // DCTCP (RFC 8257) through the side engine: the ECE of ACKs of new data,
-  // the cut at the first marked ACK of a window, and alpha at its end
+  // DCTCP (RFC 8257): the ECE of ACKs of new data, the cut at the first marked
+  // ACK of a window with CWR on the next new data, and alpha at the window's end
   task automatic scenario_dctcp();
     seq_t u;
     seq_t q;
@@ -1376,6 +1376,7 @@ module tb_rx_tcp;
       pipe_ev_t ev;
       ev = ev_offload(11, 1, u, 32'h300, 65535, 32'd50, 0, 0, 1'b0);
       ev.host.offload.cc_algo = CC_DCTCP;
+      ev.host.offload.ecn_ok = 1'b1;
       run(ev);
     end
     check_eq(m_cong[11].dctcp_alpha, 16'hFFFF, "alpha starts at one");
@@ -1385,43 +1386,44 @@ module tb_rx_tcp;
     step = "first marked ACK";
     tsv++;
     run(ev_seg(11, 32'h300, u + 2 * MSS, F_ACK_ECE, 65535, 0, 1'b1, tsv, 0));
-    check(r.cong_we && m_cong[11].dctcp_req_reduce && m_cong[11].dctcp_req_alpha,
-          "the first ACK ends the empty first window and asks for alpha and the cut");
+    check(r.cong_we && m_cong[11].dctcp_req_alpha,
+          "the first ACK ends the empty first window and asks for alpha");
     check_eq(m_cong[11].dctcp_ce_bytes, 2 * MSS, "marked bytes counted from ECE");
     check_eq(m_cong[11].dctcp_total_bytes, 2 * MSS, "every acknowledged byte counted");
     check_eq(m_cong[11].dctcp_window_end, 8 * MSS, "next window is the rest of the flight");
+    alpha = 65535.0 / 65536.0;
+    cwnd_w = 10 * MSS;
+    cut_exp = real'(cwnd_w) * (1.0 - alpha / 2.0);
+    tol = real'(cwnd_w) / 512.0 + 8.0;
+    check(real'(m_cong[11].cwnd) >= cut_exp && real'(m_cong[11].cwnd) < cut_exp + tol,
+          $sformatf("cwnd %0d cut at once from 10 MSS, expected %f", m_cong[11].cwnd, cut_exp));
+    check_eq(m_cong[11].ssthresh, m_cong[11].cwnd, "ssthresh set to the cut cwnd");
+    check_eq(m_cong[11].ece_cuts, 1, "one reduction for ECE");
     cwnd_w = m_cong[11].cwnd;
-    check_eq(cwnd_w, 12 * MSS, "slow start by two MSS");
     wait_side(side);
     check(side.conn == 11 && side.inc == m_tmpl[11].inc, "result tagged with the connection");
-    check(side.result.alpha_valid && side.result.reduce_valid, "alpha and cut returned");
-    alpha = 65535.0 / 65536.0;
+    check(side.result.alpha_valid, "alpha returned");
     alpha_exp = alpha * 15.0 / 16.0 + 1.0 / 16.0;
     check(near(real'(side.result.alpha) / 65536.0, alpha_exp, 1.0 / 256.0),
           $sformatf("alpha %0d, expected %f", side.result.alpha, alpha_exp * 65536.0));
-    cut_exp = real'(cwnd_w) * (1.0 - alpha / 2.0);
-    if (cut_exp < 2.0 * MSS) cut_exp = 2.0 * MSS;
-    tol = 2.0 * MSS + cut_exp / 64.0;
-    check(near(real'(side.result.ssthresh), cut_exp, tol),
-          $sformatf("ssthresh %0d, expected %f", side.result.ssthresh, cut_exp));
 
     step = "result of a stale incarnation";
     run(ev_cc(side), 1'b1);
     check(!r.cong_we && !r.rxs_we && !r.tmpl_we && !r.txs_we, "nothing written");
 
-    step = "cut applied";
+    step = "alpha applied";
     run(ev_cc(side));
     check(r.cong_we && !r.rxs_we && !r.seg_v && !r.ack_v, "only the congestion bank written");
-    check_eq(m_cong[11].ssthresh, side.result.ssthresh, "ssthresh from the result");
-    check_eq(m_cong[11].cwnd, lmin(cwnd_w, side.result.ssthresh), "cwnd lowered to it");
+    check_eq(m_cong[11].cwnd, cwnd_w, "cwnd kept");
     check_eq(m_cong[11].dctcp_alpha, side.result.alpha, "alpha from the result");
-    check(!m_cong[11].dctcp_req_alpha && !m_cong[11].dctcp_req_reduce, "requests cleared");
+    check(!m_cong[11].dctcp_req_alpha, "request cleared");
     alpha = real'(m_cong[11].dctcp_alpha) / 65536.0;
 
     step = "second mark in the window";
     tsv++;
     run(ev_seg(11, 32'h300, u + 3 * MSS, F_ACK_ECE, 65535, 0, 1'b1, tsv, 0));
-    check(!m_cong[11].dctcp_req_reduce && !m_cong[11].dctcp_req_alpha, "no second cut");
+    check(!m_cong[11].dctcp_req_alpha && m_cong[11].ece_cuts == 1, "no second cut");
+    check_eq(m_cong[11].cwnd, cwnd_w, "cwnd kept in congestion avoidance");
     ce = MSS;
     total = MSS;
     repeat (60) @(posedge clk);
@@ -1435,10 +1437,13 @@ module tb_rx_tcp;
     check(!m_cong[11].dctcp_req_alpha, "an ACK up to the window's end does not close it");
     run(ev_tx(11, q));
     check(r.seg_v && r.seg.seq == u + 10 * MSS, "one more segment");
+    check(r.seg.flags.cwr && m_txs[11].cwr_cuts == 1, "CWR on the first new data after the cut");
+    run(ev_tx(11, q));
+    check(r.seg_v && r.seg.seq == u + 11 * MSS && !r.seg.flags.cwr, "CWR only once");
     tsv++;
     run(ev_seg(11, 32'h300, u + 11 * MSS, F_ACK, 65535, 0, 1'b1, tsv, 0));
     total += MSS;
-    check(m_cong[11].dctcp_req_alpha && !m_cong[11].dctcp_req_reduce, "alpha asked, no cut");
+    check(m_cong[11].dctcp_req_alpha && m_cong[11].ece_cuts == 1, "alpha asked, no cut");
     check_eq(m_cong[11].dctcp_ce_bytes, ce, "marked bytes of the window");
     check_eq(m_cong[11].dctcp_total_bytes, total, "bytes of the window");
     wait_side(side);
