@@ -228,10 +228,11 @@ paper, section 3.2.2).
 The receive compute checks acceptance with 32-bit serial arithmetic, PAWS,
 and RST and SYN in the window, then processes the ACK and the out-of-order
 list. Bytes below ``RCV.NXT`` and past the posted receive space are trimmed.
-Bytes already held out of order are in the host buffer, so they are never
-placed again. An in-order segment that overlaps a held range is placed up to
-the start of that range and ``RCV.NXT`` moves to its end, and anything the
-segment carries past the range is dropped for the peer to send again. An
+An in-order segment is placed whole, and ``RCV.NXT`` moves to its end or to
+the end of a held range that reaches past it. Held bytes that the segment
+overlaps are written to the host buffer a second time with the same data.
+That is safe because they lie above the in-order edge, and the ``RECV``
+completion that covers them waits for this segment's writes. An
 out-of-order segment places only its bytes outside the one held range it
 overlaps. It is not taken when those bytes would form two pieces or when it
 overlaps two ranges. For example, with 6000 to 7000 held, a segment from 6500

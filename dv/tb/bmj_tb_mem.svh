@@ -79,7 +79,12 @@ class bmj_mem;
   bit arid_busy[64];
   int wr_id_count[64];
 
+  // RECV edge written to a completion ring, per connection index and generation
+  longint covered[int];
+  int covered_gen[int];
+
   // statistics
+  longint rewrites;
   longint send_reads;
   longint send_read_at = -1;
   longint rd_bursts;
@@ -192,12 +197,37 @@ class bmj_mem;
     end
   endfunction
 
-  // Every byte the block writes must land in a completion ring or a posted buffer
+  function longint covered_edge(bmj_conn c);
+    if (!covered.exists(c.index) || covered_gen[c.index] != c.generation) return 0;
+    return covered[c.index];
+  endfunction
+
+  // A RECV entry covers its connection's stream once its last byte has landed
+  function void recv_entry_written(longint unsigned last);
+    longint unsigned e = last - 31;
+    bmj_conn c;
+    int unsigned handle, edge_seq;
+    longint front;
+    if (read8(e) != CQ_RECV) return;
+    handle = {read8(e + 7), read8(e + 6), read8(e + 5), read8(e + 4)};
+    edge_seq = {read8(e + 19), read8(e + 18), read8(e + 17), read8(e + 16)};
+    c = host.conn_of_handle(handle);
+    if (c == null) return;
+    front = seq_to_off(covered_edge(c), c.peer_isn, edge_seq);
+    if (front > covered_edge(c)) begin
+      covered[c.index] = front;
+      covered_gen[c.index] = c.generation;
+    end
+  endfunction
+
+  // Every byte the block writes must land in a completion ring or a posted buffer. A stream byte may be written
+  // again, with its own value, but never once a RECV entry covers it.
   function void check_write(longint unsigned a, byte unsigned v);
     bmj_region r = find(a);
     if (r == null) tb_fail($sformatf("DMA write of 0x%02x to 0x%0h, which the host does not own", v, a));
     if (r.kind == REGION_CQ) begin
       host.cq_byte_written(r.qp, a - r.lo, v);
+      if ((a - r.lo) % 32 == 31) recv_entry_written(a);
     end else if (r.kind == REGION_RECV) begin
       longint off = r.post.off_lo + longint'(a - r.lo);
       byte unsigned expected = stream_byte(r.conn.rx_salt, off);
@@ -208,8 +238,10 @@ class bmj_mem;
       if (v != expected)
         tb_fail($sformatf("%s: receive buffer byte at stream offset %0d is 0x%02x, expected 0x%02x", r.conn.name,
                           off, v, expected));
-      if (wcount[a-base] != 0)
-        tb_fail($sformatf("%s: stream offset %0d written to the host twice", r.conn.name, off));
+      if (off < covered_edge(r.conn))
+        tb_fail($sformatf("%s: stream offset %0d written after a RECV entry covered it (edge %0d)", r.conn.name, off,
+                          covered_edge(r.conn)));
+      if (wcount[a-base] != 0) rewrites++;
       wcount[a-base] = 1;
     end else if (r.kind == REGION_RAW || r.kind == REGION_RECORD) begin
       if (wcount[a-base] != 0) tb_fail($sformatf("%s byte at 0x%0h written twice", r.kind == REGION_RAW ? "raw buffer" : "record", a));

@@ -500,6 +500,8 @@ class test_recv_buffers extends bmj_test;
     end
     install_all(list);
     env.wait_done(list, "data");
+    $display("RECV BUFFERS %0d stream bytes written again", env.mem.rewrites);
+    if (env.mem.rewrites == 0) tb_fail("no in-order segment overlapped a range held out of order");
     env.final_checks(0);
     env.tshark_checks(0);
   endtask

@@ -105,12 +105,11 @@ module bmj_rx_tcp_seg
     end
   end
 
-  // Held bytes are already in the host buffer and are never placed again. An
-  // in-order segment stops at the lowest held range it overlaps and RCV.NXT
-  // moves to that range's end, dropping any bytes past it for the peer to
-  // resend. An out-of-order segment places only its bytes outside the one held
-  // range it overlaps, and is not taken when that would leave two pieces or
-  // it overlaps two ranges.
+  // An in-order segment is placed whole, so held bytes it overlaps are written
+  // again with the same data before any completion covers them. An
+  // out-of-order segment places only its bytes outside the one held range it
+  // overlaps, and is not taken when that would leave two pieces or it
+  // overlaps two ranges.
   logic [OOO_RANGES-1:0] overlaps;
   logic [OOO_RANGES-1:0] covers;
   logic [OOO_RANGES-1:0] starts_in;
@@ -167,10 +166,6 @@ module bmj_rx_tcp_seg
         jump_to = i_rxs.ooo[i].right;
       end
     end
-    if (held_overlap) begin
-      jump = 1'b1;
-      jump_to = lowest_range.right;
-    end
   end
 
   // Out-of-order data: merge with every range it touches
@@ -204,9 +199,7 @@ module bmj_rx_tcp_seg
     o_ooo = i_rxs.ooo;
     count = 0;
     keep = i_rxs.ooo_valid;
-    if (o_in_order && held_overlap) begin
-      keep = i_rxs.ooo_valid & ~lowest;
-    end else if (o_in_order) begin
+    if (o_in_order) begin
       keep = i_rxs.ooo_valid & ~reaches;
     end else if (o_ooo_take) begin
       keep = i_rxs.ooo_valid & ~touches;
@@ -230,7 +223,7 @@ module bmj_rx_tcp_seg
     o_frame_off = i_seg.payload_off;
     o_rcv_nxt   = i_rxs.rcv_nxt;
     if (o_in_order) begin
-      o_place_len = 16'((held_overlap ? lowest_range.left : place_end) - i_rxs.rcv_nxt);
+      o_place_len = 16'(place_end - i_rxs.rcv_nxt);
       o_frame_off = i_seg.payload_off + trim_front[10:0];
       o_rcv_nxt   = jump ? jump_to : place_end;
     end else if (o_ooo_take && new_tail) begin
@@ -261,7 +254,7 @@ module bmj_rx_tcp_seg
 
   a_placed_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_in_order || o_ooo_take) && single_overlap && (o_place_len != '0) |->
+      o_ooo_take && single_overlap && (o_place_len != '0) |->
       (seq_le(o_place_seq + {16'd0, o_place_len}, lowest_range.left) ||
       seq_le(lowest_range.right, o_place_seq)));
 

@@ -686,18 +686,18 @@ module tb_rx_tcp;
     step = "second hole filled past 2^32";
     tsv++;
     run(ev_seg(3, base + 3500, 32'h1000_0000, F_ACK, 65535, 3000, 1'b1, tsv, 0));
-    check(r.place.seq == base + 3500 && r.place.len == 2500, "placed up to the held range");
+    check(r.place.seq == base + 3500 && r.place.len == 3000, "placed whole over the held range");
     check_eq(r.place.rcv_nxt, seq_t'(base + 10000), "rcv_nxt jumps");
     check_eq(r.place.rcv_nxt, 32'h0000_1710, "and wraps");
     check_eq(r.ack.sack_count, 1, "one block left");
     check_range(r.ack.sack[0], base + 12000, base + 13000, "block 0");
 
-    // Bytes past the held range would need a second piece, so they are dropped
+    // Held bytes are written again with the same data, and the bytes past the range are kept
     step = "in-order segment covers a range";
     tsv++;
     run(ev_seg(3, base + 10000, 32'h1000_0000, F_ACK, 65535, 3500, 1'b1, tsv, 0));
-    check(r.place.seq == base + 10000 && r.place.len == 2000, "placed up to the held range");
-    check_eq(r.place.rcv_nxt, seq_t'(base + 13000), "rcv_nxt at the end of the held range");
+    check(r.place.seq == base + 10000 && r.place.len == 3500, "placed whole");
+    check_eq(r.place.rcv_nxt, seq_t'(base + 13500), "rcv_nxt at the end of the segment");
     check_eq(m_rxs[3].ooo_valid, 4'b0000, "list empty");
     check(r.ack_v && !r.ack.dupack && r.ack.sack_count == 0, "no SACK option");
 

@@ -30,8 +30,10 @@ as a separate thread and wait on the clock.
 Payload bytes are a hash of a per-stream salt and the byte offset, so no
 stream is stored. The peer checks every byte the block sends against the
 host's send buffers, and the memory model checks every byte the block writes
-into a receive buffer against the peer's stream, that it was delivered before
-it was placed, and that it is written once. Writes anywhere else than a
+into a receive buffer against the peer's stream, and that it was delivered
+before it was placed. A byte may be written again with its own value (an
+in-order segment rewrites bytes held out of order), but never after a `RECV`
+entry that covers it has been written. Writes anywhere else than a
 completion ring or a posted buffer fail at once.
 
 Each segment from the block is checked against the peer's view of what the
