@@ -860,6 +860,11 @@ and the fetch starts again from the rewound head.
 Completions are derived from state: a connection with something to report
 keeps it pending and is written when its ring has room, so a full completion
 ring never stops the receive path.
+The send rings and the receive rings hold back a queue pair whose list in the
+completion store is full themselves, and the store takes whatever they offer.
+A send that is done stays at the head of its ring, and its connection waits
+in a held queue that passes over it for as long as its queue pair is full, so
+``SEND`` completions of other queue pairs keep flowing.
 
 ``bmj_dma`` serves three read queues (submission fetch, transmit payload, raw
 transmit) and three write queues (receive payload, raw receive,

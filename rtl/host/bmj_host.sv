@@ -262,7 +262,7 @@ module bmj_host
   bmj_host_cpl #(
       .N_QP     (N_QP),
       .N_SRC    (N_SRC),
-      .SELF_HELD(N_SRC'(1) << SRC_PLACE)
+      .SELF_HELD((N_SRC'(1) << SRC_PLACE) | (N_SRC'(1) << SRC_TX))
   ) u_cpl (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),

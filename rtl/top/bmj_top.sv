@@ -669,7 +669,8 @@ module bmj_top
   bmj_tx_build #(
       .DATA_W(DATA_W),
       .N_CONN(N_CONN),
-      .N_RING(N_RING)
+      .N_RING(N_RING),
+      .N_QP  (N_QP)
   ) u_tx_build (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -712,6 +713,7 @@ module bmj_top
       .o_cpl_valid      (tx_cpl_valid),
       .i_cpl_ready      (tx_cpl_ready),
       .o_cpl            (tx_cpl),
+      .i_qp_full        (host_qp_full),
       .o_rd_valid       (dma_rd_valid[RDQ_TX]),
       .i_rd_ready       (dma_rd_ready[RDQ_TX]),
       .o_rd_req         (dma_rd_req[RDQ_TX]),

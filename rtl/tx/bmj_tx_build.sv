@@ -12,7 +12,8 @@ module bmj_tx_build
 #(
     parameter int DATA_W = 256,
     parameter int N_CONN = 8192,
-    parameter int N_RING = 8
+    parameter int N_RING = 8,
+    parameter int N_QP = LARGE_N_QP
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -57,6 +58,8 @@ module bmj_tx_build
     output logic o_cpl_valid,
     input logic i_cpl_ready,
     output cpl_req_t o_cpl,
+    // Queue pairs whose completion store is full; benches without a host leave it clear
+    input logic [N_QP-1:0] i_qp_full = '0,
     output logic o_rd_valid,
     input logic i_rd_ready,
     output dma_rd_req_t o_rd_req,
@@ -109,11 +112,13 @@ module bmj_tx_build
 
   bmj_tx_build_ring #(
       .N_CONN(N_CONN),
-      .N_RING(N_RING)
+      .N_RING(N_RING),
+      .N_QP  (N_QP)
   ) u_ring (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .o_init_done       (o_init_done),
+      .i_qp_full         (i_qp_full),
       .i_snoop_valid     (i_snoop_valid),
       .i_snoop           (i_snoop),
       .i_send_valid      (i_send_valid),

@@ -14,11 +14,13 @@ module bmj_tx_build_ring
   import bmj_tx_build_pkg::*;
 #(
     parameter int N_CONN = 8192,
-    parameter int N_RING = 8
+    parameter int N_RING = 8,
+    parameter int N_QP = LARGE_N_QP
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
     output logic o_init_done,
+    input  logic [N_QP-1:0] i_qp_full,
 
     input logic i_snoop_valid,
     input sched_msg_t i_snoop,
@@ -66,6 +68,7 @@ module bmj_tx_build_ring
   localparam int IDX_W = $clog2(N_RING);
   localparam int OUT_DEPTH = 4;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int QPI_W = width_of(N_QP);
 
   typedef struct packed {
     logic valid;
@@ -136,8 +139,22 @@ module bmj_tx_build_ring
   assign txev_room = int'(txev_count) + txev_pending < OUT_DEPTH;
   assign cpl_room = int'(cpl_count) + cpl_pending < OUT_DEPTH;
 
+  // Queue pairs whose completion store is full, a cycle late
+  logic [N_QP-1:0] qp_full_r;
+  logic held_push;
+  logic [QPI_W-1:0] held_qp;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      qp_full_r <= '0;
+    end else begin
+      qp_full_r <= i_qp_full;
+    end
+  end
+
   bmj_tx_build_ring_intake #(
-      .N_CONN(N_CONN)
+      .N_CONN(N_CONN),
+      .N_QP  (N_QP)
   ) u_intake (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -163,6 +180,10 @@ module bmj_tx_build_ring
       .i_cpl_room      (cpl_room),
       .i_walk_push     (walk_push),
       .i_walk_conn     (walk_conn),
+      .i_qp_full       (qp_full_r),
+      .i_held_push     (held_push),
+      .i_held_conn     (walk_conn),
+      .i_held_qp       (held_qp),
       .i_barrier_finish(barrier_finish),
       .o_op            (s0_op),
       .o_conn          (s0_conn),
@@ -255,6 +276,8 @@ module bmj_tx_build_ring
   logic s1_acked;
   logic s1_push_walk;
   logic s1_walk_cleared;
+  logic s1_held;
+  logic s1_park;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -423,11 +446,15 @@ module bmj_tx_build_ring
     end
   end
 
-  assign s1_do_complete = s1_completes_r && s1_complete;
+  // A head whose queue pair has a full completion store is parked in the held
+  // queue, and its send stays in the ring until the store has room
+  assign s1_held = qp_full_r[head_entry.qp[QPI_W-1:0]];
+  assign s1_do_complete = s1_completes_r && s1_complete && !s1_held;
 
-  // Each connection waits in the walk list at most once
+  // Each connection waits in the walk list or the held queue at most once
   assign s1_walk_cleared = !s1_req_r.walk && s1_state.walk_pending;
-  assign s1_push_walk = !s1_walk_cleared && (s1_do_complete ? (s1_after.count != '0) :
+  assign s1_park = !s1_walk_cleared && s1_completes_r && s1_complete && s1_held;
+  assign s1_push_walk = !s1_walk_cleared && !s1_park && (s1_do_complete ? (s1_after.count != '0) :
       (s1_complete && (s1_op_r == RING_OP_DONE || s1_op_r == RING_OP_RETIRE)));
 
   // A barrier for an incarnation the ring does not hold is done at once
@@ -445,13 +472,15 @@ module bmj_tx_build_ring
     if (s1_req_r.walk) begin
       s1_after.walk_pending = 1'b0;
     end
-    if (s1_push_walk) begin
+    if (s1_push_walk || s1_park) begin
       s1_after.walk_pending = 1'b1;
     end
   end
 
   logic s2_barrier_done_r;
   logic s2_push_walk_r;
+  logic s2_park_r;
+  logic [QPI_W-1:0] s2_park_qp_r;
 
   always_ff @(posedge i_clk) begin
     s2_conn_r <= s1_conn_r;
@@ -464,6 +493,8 @@ module bmj_tx_build_ring
     s2_new_complete_r <= s1_do_complete;
     s2_completes_r <= s1_completes_r;
     s2_push_walk_r <= s1_push_walk;
+    s2_park_r <= s1_park;
+    s2_park_qp_r <= head_entry.qp[QPI_W-1:0];
     s2_cpl_r <= s1_cpl;
     s2_barrier_done_r <= s1_barrier_done && barrier_active && (s1_conn_r == ID_W'(barrier_conn));
   end
@@ -471,6 +502,8 @@ module bmj_tx_build_ring
   assign s2_complete = s2_valid_r && s2_new_complete_r;
   assign walk_push = s2_valid_r && s2_push_walk_r;
   assign walk_conn = s2_conn_r;
+  assign held_push = s2_valid_r && s2_park_r;
+  assign held_qp = s2_park_qp_r;
   assign barrier_finish = s2_valid_r && s2_barrier_done_r;
 
   always_ff @(posedge i_clk) begin
@@ -530,6 +563,8 @@ module bmj_tx_build_ring
 
   // Checks
 `ifndef SYNTHESIS
+  a_one_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(walk_push && held_push));
   a_no_fetch_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (s1_valid_r && s1_op_r == RING_OP_DONE) |-> (s1_state.fetch[done_idx] != '0));

@@ -2,15 +2,19 @@
 //
 // Snoops, fetch ends and retires arrive without back-pressure and wait in
 // their own queues, and connections whose head send may complete wait in the
-// walk list. Every cycle we pick one request for the ring pipeline, queues
-// ahead of handshakes, and a barrier or walk goes only with completion room and
-// a grant only with TX event room.
+// walk list. A connection whose head send belongs to a queue pair with a full
+// completion store waits in the held queue instead, which passes over it until
+// the store has room. Every cycle we pick one request for the ring pipeline,
+// queues ahead of handshakes, and a barrier or walk goes only with completion
+// room and a grant only with TX event room.
 module bmj_tx_build_ring_intake
   import bmj_pkg::*;
   import bmj_tx_build_pkg::*;
 #(
     parameter  int N_CONN = 8192,
-    localparam int ID_W   = width_of(N_CONN)
+    parameter  int N_QP   = LARGE_N_QP,
+    localparam int ID_W   = width_of(N_CONN),
+    localparam int QPI_W  = width_of(N_QP)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -38,6 +42,10 @@ module bmj_tx_build_ring_intake
     input logic i_cpl_room,
     input logic i_walk_push,
     input logic [ID_W-1:0] i_walk_conn,
+    input logic [N_QP-1:0] i_qp_full,
+    input logic i_held_push,
+    input logic [ID_W-1:0] i_held_conn,
+    input logic [QPI_W-1:0] i_held_qp,
     input logic i_barrier_finish,
 
     output ring_op_e o_op,
@@ -140,6 +148,52 @@ module bmj_tx_build_ring_intake
       .o_empty     (walk_empty)
   );
 
+  // Connections held for a full completion store. The head goes to the back
+  // while its queue pair is full, so one full queue pair never holds another.
+  typedef struct packed {
+    logic [ID_W-1:0]  conn;
+    logic [QPI_W-1:0] qp;
+  } held_t;
+
+  logic held_valid;
+  logic held_ready;
+  logic held_pop;
+  logic held_rotate;
+  logic held_head_full;
+  held_t held_in;
+  held_t held_head;
+  logic [$bits(held_t)-1:0] held_bits;
+
+  assign held_head = held_t'(held_bits);
+  assign held_head_full = i_qp_full[held_head.qp];
+  assign held_rotate = held_valid && held_head_full && held_ready && !i_held_push;
+
+  always_comb begin
+    held_in = held_head;
+    if (i_held_push) begin
+      held_in.conn = i_held_conn;
+      held_in.qp   = i_held_qp;
+    end
+  end
+
+  // The queue has a place for every connection, so its count stays open
+  /* verilator lint_off PINCONNECTEMPTY */
+  bmj_fifo #(
+      .WIDTH($bits(held_t)),
+      .DEPTH(N_CONN)
+  ) u_held_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_held_push || held_rotate),
+      .o_ready(held_ready),
+      .i_data (held_in),
+      .o_valid(held_valid),
+      .i_ready(held_pop || held_rotate),
+      .o_data (held_bits),
+      .o_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // Barrier capture
   logic barrier_seen_r;
   logic barrier_pending_r;
@@ -188,6 +242,7 @@ module bmj_tx_build_ring_intake
     done_pop = 1'b0;
     retire_pop = 1'b0;
     walk_pop = 1'b0;
+    held_pop = 1'b0;
     o_send_ready = 1'b0;
     o_grant_ready = 1'b0;
     o_map_ready = 1'b0;
@@ -214,6 +269,11 @@ module bmj_tx_build_ring_intake
       o_conn = walk_head;
       walk = 1'b1;
       walk_pop = 1'b1;
+    end else if (held_valid && !held_head_full && i_cpl_room) begin
+      o_op = RING_OP_RETIRE;
+      o_conn = held_head.conn;
+      walk = 1'b1;
+      held_pop = 1'b1;
     end else if (retire_valid) begin
       o_op = RING_OP_RETIRE;
       o_conn = ID_W'(retire_head.conn);
@@ -263,6 +323,8 @@ module bmj_tx_build_ring_intake
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> done_ready);
   a_retire_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_valid |-> retire_ready);
+  a_held_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_held_push |-> held_ready);
   a_walk_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_valid |-> !walk_empty);
   a_queues_bound :
