@@ -203,42 +203,60 @@ module bmj_rx_place
   logic cpl_busy;
   ring_op_e s0_op;
   conn_id_t s0_conn;
-  logic s0_hold;
   logic s0_issue;
+  logic edge_hold;
+  logic bar_hold;
+  logic post_hold;
+  logic offer_hold;
+  logic place_hold;
 
   assign cpl_busy = cpl_held || (s1_valid_r && (s1_op_r == RING_CPL)) ||
       (s2_valid_r && (s2_op_r == RING_CPL));
+
+  // An operation that writes the word waits one cycle behind a write of the
+  // same connection still in S1, whose result is not ready to forward yet, and
+  // the next ready operation goes in its place. A placement only reads the
+  // buffers, which edges, completions and offers never change where it can
+  // hit, so it waits only behind a fill or a barrier. It never passes a fill
+  // waiting in the post queue.
+  function automatic logic behind_write(input conn_id_t conn);
+    return s1_valid_r && (s1_op_r != RING_PLACE) && (s1_conn_r == conn);
+  endfunction
+
+  assign edge_hold = behind_write(edge_head.conn);
+  assign bar_hold = behind_write(bar_conn);
+  assign post_hold = behind_write(post_head.conn);
+  assign offer_hold = behind_write(i_offer.conn);
+  assign place_hold = post_valid || (s1_valid_r && (s1_conn_r == place_head.conn) &&
+      ((s1_op_r == RING_POST) || (s1_op_r == RING_BARRIER)));
 
   always_comb begin
     s0_op   = RING_IDLE;
     s0_conn = '0;
     if (init_active_r) begin
       s0_op = RING_IDLE;
-    end else if (edge_valid) begin
+    end else if (edge_valid && !edge_hold) begin
       s0_op   = RING_EDGE;
       s0_conn = edge_head.conn;
-    end else if (bar_op_valid) begin
+    end else if (bar_op_valid && !bar_hold) begin
       s0_op   = RING_BARRIER;
       s0_conn = bar_conn;
-    end else if (idq_valid && !cpl_busy) begin
+    end else if (idq_valid && !cpl_busy && !behind_write(idq_head)) begin
       s0_op   = RING_CPL;
       s0_conn = idq_head;
-    end else if (post_valid) begin
+    end else if (post_valid && !post_hold) begin
       s0_op   = RING_POST;
       s0_conn = post_head.conn;
-    end else if (i_offer_valid) begin
+    end else if (i_offer_valid && !offer_hold) begin
       s0_op   = RING_OFFER;
       s0_conn = i_offer.conn;
-    end else if (place_valid && (split_credit_r != '0)) begin
+    end else if (place_valid && (split_credit_r != '0) && !place_hold) begin
       s0_op   = RING_PLACE;
       s0_conn = place_head.conn;
     end
   end
 
-  // Hold one cycle behind a write of the same connection still in S1, whose
-  // result is not ready to forward yet
-  assign s0_hold   = s1_valid_r && (s1_op_r != RING_PLACE) && (s1_conn_r == s0_conn);
-  assign s0_issue  = (s0_op != RING_IDLE) && !s0_hold;
+  assign s0_issue  = (s0_op != RING_IDLE);
   assign edge_pop  = s0_issue && (s0_op == RING_EDGE);
   assign idq_pop   = s0_issue && (s0_op == RING_CPL);
   assign post_pop  = s0_issue && (s0_op == RING_POST);
