@@ -236,10 +236,11 @@ paper, section 3.2.2).
 The receive compute checks acceptance with 32-bit serial arithmetic, PAWS,
 and RST and SYN in the window, then processes the ACK and the out-of-order
 list. Bytes below ``RCV.NXT`` and past the posted receive space are trimmed.
-Bytes already held out of order are in the host buffer, so they are never
-placed again. An in-order segment that overlaps a held range is placed up to
-the start of that range and ``RCV.NXT`` moves to its end, and anything the
-segment carries past the range is dropped for the peer to send again. An
+An in-order segment is placed whole, and ``RCV.NXT`` moves to its end or to
+the end of a held range that reaches past it. Held bytes that the segment
+overlaps are written to the host buffer a second time with the same data.
+That is safe because they lie above the in-order edge, and the ``RECV``
+completion that covers them waits for this segment's writes. An
 out-of-order segment places only its bytes outside the one held range it
 overlaps. It is not taken when those bytes would form two pieces or when it
 overlaps two ranges. For example, with 6000 to 7000 held, a segment from 6500
@@ -879,6 +880,11 @@ and the fetch starts again from the rewound head.
 Completions are derived from state: a connection with something to report
 keeps it pending and is written when its ring has room, so a full completion
 ring never stops the receive path.
+The send rings and the receive rings hold back a queue pair whose list in the
+completion store is full themselves, and the store takes whatever they offer.
+A send that is done stays at the head of its ring, and its connection waits
+in a held queue that passes over it for as long as its queue pair is full, so
+``SEND`` completions of other queue pairs keep flowing.
 
 ``bmj_dma`` serves three read queues (submission fetch, transmit payload, raw
 transmit) and three write queues (receive payload, raw receive,
