@@ -678,6 +678,11 @@ endclass
 // the free list full (N_CONN offloads succeed, one more gets NO_CONTEXT).
 class test_conn_recycle extends bmj_conn_test;
   localparam int NO_CONTEXT = 'h04;
+  localparam int unsigned REG_FREE_CONN = 'h0060;
+  localparam int unsigned REG_LOOKUP_USED = 'h0064;
+  localparam int unsigned REG_TIMER_USED = 'h0068;
+  localparam int unsigned REG_SCHED_USED = 'h006C;
+  localparam int unsigned REG_BUSY = 'h0070;
   bit offload;
 
   function new(bmj_env env, string name, bit offload);
@@ -768,6 +773,14 @@ class test_conn_recycle extends bmj_conn_test;
     tb_note($sformatf("%0d connections opened and closed", n));
     env.final_checks(1);
     counts(n, n, 0, 0, 0);
+
+    // a quiet block holds nothing: status registers after 10 us idle
+    env.wait_cycles(10 * 480);
+    env.reg_check(REG_FREE_CONN, env.n_conn, "FREE_CONN");
+    env.reg_check(REG_LOOKUP_USED, 0, "LOOKUP_USED");
+    env.reg_check(REG_TIMER_USED, 0, "TIMER_USED");
+    env.reg_check(REG_SCHED_USED, 0, "SCHED_USED");
+    env.reg_check(REG_BUSY, 0, "BUSY");
 
     // lookup empty: old tuples draw RSTs
     env.peer.strays_expected = 1;

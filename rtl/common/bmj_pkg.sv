@@ -664,6 +664,18 @@ package bmj_pkg;
     logic rx_place;
   } barrier_t;
 
+  // Occupancy counts of the units, read as status registers
+  typedef struct packed {
+    logic [15:0] free_conn;
+    logic [15:0] lookup_hash;
+    logic [7:0]  lookup_cam;
+    logic [15:0] timer_used;
+    logic [15:0] sched_used;
+    logic [7:0]  rx_slots;
+    logic [7:0]  rd_tags;
+    logic [7:0]  wr_bursts;
+  } status_t;
+
   // Block configuration from registers, held stable while traffic runs
   typedef struct packed {
     logic enable;

@@ -41,7 +41,8 @@ module bmj_conn
     input barrier_t i_barrier_ack,
     output logic o_cpl_valid,
     input logic i_cpl_ready,
-    output cpl_req_t o_cpl
+    output cpl_req_t o_cpl,
+    output logic [$clog2(N_CONN + 1)-1:0] o_free_count
 );
 
   localparam int ID_W = width_of(N_CONN);
@@ -94,6 +95,7 @@ module bmj_conn
   );
 
   assign o_init_done = init_done;
+  assign o_free_count = free_count;
 
   // Pending inserts: qp and cookie of the allocating command per connection
   logic [N_PEND-1:0] pend_valid_r;

@@ -59,6 +59,8 @@ module bmj_conn_free
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> (int'(o_count) < N_CONN));
   a_no_return_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_r |-> !i_return);
+  a_free_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> (o_count != '0));
   a_no_pop_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_r |-> !i_pop);
 `endif

@@ -7,7 +7,9 @@ module bmj_dma
     parameter int N_WBURST = 128,
     parameter int N_RDQ = 3,
     parameter int N_WRQ = 3,
-    parameter int FB_ADDR_W = 11
+    parameter int FB_ADDR_W = 11,
+    localparam int TAG_USED_W = $clog2(N_RTAG + 1),
+    localparam int BURSTS_USED_W = $clog2(N_WBURST + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -56,7 +58,9 @@ module bmj_dma
     input logic [1:0] i_m_rresp,
     input logic i_m_rlast,
     input logic i_m_rvalid,
-    output logic o_m_rready
+    output logic o_m_rready,
+    output logic [TAG_USED_W-1:0] o_tags_used,
+    output logic [BURSTS_USED_W-1:0] o_bursts_used
 );
 
   bmj_dma_rd #(
@@ -85,7 +89,8 @@ module bmj_dma
       .i_m_rresp  (i_m_rresp),
       .i_m_rlast  (i_m_rlast),
       .i_m_rvalid (i_m_rvalid),
-      .o_m_rready (o_m_rready)
+      .o_m_rready (o_m_rready),
+      .o_tags_used(o_tags_used)
   );
 
   bmj_dma_wr #(
@@ -121,7 +126,8 @@ module bmj_dma
       .i_m_bid     (i_m_bid),
       .i_m_bresp   (i_m_bresp),
       .i_m_bvalid  (i_m_bvalid),
-      .o_m_bready  (o_m_bready)
+      .o_m_bready  (o_m_bready),
+      .o_bursts_used(o_bursts_used)
   );
 
   // Checks

@@ -11,7 +11,8 @@ module bmj_dma_rd
     parameter  int DATA_W = 256,
     parameter  int N_RTAG = 64,
     parameter  int N_RDQ  = 3,
-    localparam int KEEP_W = DATA_W / 8
+    localparam int KEEP_W = DATA_W / 8,
+    localparam int TAG_USED_W = $clog2(N_RTAG + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -38,7 +39,10 @@ module bmj_dma_rd
     input  logic [         1:0] i_m_rresp,
     input  logic                i_m_rlast,
     input  logic                i_m_rvalid,
-    output logic                o_m_rready
+    output logic                o_m_rready,
+
+    // Tags issued and not yet back on the free list
+    output logic [TAG_USED_W-1:0] o_tags_used
 );
 
   // FIFO counts and ready flags stay open where the depth covers the worst case
@@ -349,6 +353,19 @@ module bmj_dma_rd
     clear_tag_r <= release_tag;
   end
 
+  // Tags in flight
+  logic [TAG_USED_W-1:0] tags_used_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tags_used_r <= '0;
+    end else begin
+      tags_used_r <= tags_used_r + TAG_USED_W'(tag_pop) - TAG_USED_W'(clear_valid_r);
+    end
+  end
+
+  assign o_tags_used = tags_used_r;
+
   // Delivery step per queue
   logic [N_RDQ-1:0][BEATS_W-1:0] reads_done_r;
   logic [N_RDQ-1:0][BEATS_W-1:0] emits_done_r;
@@ -611,6 +628,13 @@ module bmj_dma_rd
       tags_ready_r |-> (int'(tag_free_count) + $countones(
       tag_busy_r
   ) + int'(clear_valid_r) == N_RTAG));
+  a_tags_used_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(tags_used_r) == $countones(tag_busy_r) + int'(clear_valid_r));
+  a_tags_used_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(tag_pop && !clear_valid_r && int'(tags_used_r) == N_RTAG) &&
+      !(clear_valid_r && !tag_pop && tags_used_r == '0));
   a_rdd_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rdd_valid));
 `endif

@@ -14,7 +14,8 @@ module bmj_dma_wr
     parameter int N_WBURST = 128,
     parameter int N_WRQ = 3,
     parameter int FB_ADDR_W = 11,
-    localparam int KEEP_W = DATA_W / 8
+    localparam int KEEP_W = DATA_W / 8,
+    localparam int OUTSTANDING_W = $clog2(N_WBURST + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -49,7 +50,10 @@ module bmj_dma_wr
     input  logic [AXI_ID_W-1:0] i_m_bid,
     input  logic [         1:0] i_m_bresp,
     input  logic                i_m_bvalid,
-    output logic                o_m_bready
+    output logic                o_m_bready,
+
+    // Bursts issued and not yet answered
+    output logic [OUTSTANDING_W-1:0] o_bursts_used
 );
 
   // FIFO counts and ready flags stay open where the depth covers the worst case
@@ -70,7 +74,6 @@ module bmj_dma_wr
   localparam int RESP_DEPTH = N_WBURST;
   localparam int WBUF_DEPTH = 8;
   localparam int WBUF_COUNT_W = $clog2(WBUF_DEPTH + 1);
-  localparam int OUTSTANDING_W = $clog2(N_WBURST + 1);
   localparam logic [1:0] BURST_INCR = 2'b01;
 
   typedef struct packed {
@@ -257,6 +260,8 @@ module bmj_dma_wr
       o_m_awlen  <= 8'(aw_len - 1'b1);
     end
   end
+
+  assign o_bursts_used = outstanding_r;
 
   assign o_m_awsize  = 3'(LANE_W);
   assign o_m_awburst = BURST_INCR;

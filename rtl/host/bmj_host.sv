@@ -87,7 +87,8 @@ module bmj_host
     output logic o_stats_cpl_ready,
     input cpl_req_t i_stats_cpl,
     output logic [STAT_INDEX_W-1:0] o_stat_rd_idx,
-    input logic [63:0] i_stat_rd_value
+    input logic [63:0] i_stat_rd_value,
+    input status_t i_status
 );
 
 
@@ -172,7 +173,8 @@ module bmj_host
       .o_qp_rd        (qp_rd),
       .i_qp_rd_data   (fetch_rd_data | cpl_rd_data | irq_rd_data),
       .o_stat_rd_idx  (o_stat_rd_idx),
-      .i_stat_rd_value(i_stat_rd_value)
+      .i_stat_rd_value(i_stat_rd_value),
+      .i_status       (i_status)
   );
 
   bmj_host_fetch #(

@@ -42,7 +42,9 @@ module bmj_host_regs
     input logic [31:0] i_qp_rd_data,
 
     output logic [STAT_INDEX_W-1:0] o_stat_rd_idx,
-    input logic [63:0] i_stat_rd_value
+    input logic [63:0] i_stat_rd_value,
+
+    input status_t i_status
 );
 
   localparam logic [31:0] ID_VALUE = 32'h424D_4A31;
@@ -73,6 +75,11 @@ module bmj_host_regs
   localparam logic [LITE_ADDR_W-1:0] A_RAW_QP = 16'h004C;
   localparam logic [LITE_ADDR_W-1:0] A_SYN_RTO = 16'h0050;
   localparam logic [LITE_ADDR_W-1:0] A_ISN_KEY = 16'h0054;
+  localparam logic [LITE_ADDR_W-1:0] A_FREE_CONN = 16'h0060;
+  localparam logic [LITE_ADDR_W-1:0] A_LOOKUP_USED = 16'h0064;
+  localparam logic [LITE_ADDR_W-1:0] A_TIMER_USED = 16'h0068;
+  localparam logic [LITE_ADDR_W-1:0] A_SCHED_USED = 16'h006C;
+  localparam logic [LITE_ADDR_W-1:0] A_BUSY = 16'h0070;
 
   typedef struct packed {
     logic enable;
@@ -115,6 +122,7 @@ module bmj_host_regs
   glob_t glob_r;
   glob_t glob_nxt;
   logic init_done_r;
+  status_t status_r;
 
   logic aw_have_r;
   logic [LITE_ADDR_W-1:0] aw_addr_r;
@@ -242,6 +250,15 @@ module bmj_host_regs
     end
   end
 
+  // Status counts, registered again here because they come from every unit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      status_r <= '0;
+    end else begin
+      status_r <= i_status;
+    end
+  end
+
   // Queue-pair register writes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -334,6 +351,11 @@ module bmj_host_regs
       A_RETRY: glob_rd = {16'd0, glob_r.retry};
       A_RAW_QP: glob_rd = 32'(glob_r.raw_qp);
       A_SYN_RTO: glob_rd = {8'd0, glob_r.syn_rto};
+      A_FREE_CONN: glob_rd = {16'd0, status_r.free_conn};
+      A_LOOKUP_USED: glob_rd = {8'd0, status_r.lookup_cam, status_r.lookup_hash};
+      A_TIMER_USED: glob_rd = {16'd0, status_r.timer_used};
+      A_SCHED_USED: glob_rd = {16'd0, status_r.sched_used};
+      A_BUSY: glob_rd = {8'd0, status_r.wr_bursts, status_r.rd_tags, status_r.rx_slots};
       default: ;
     endcase
   end

@@ -9,8 +9,10 @@
 module bmj_lookup
   import bmj_pkg::*;
 #(
-    parameter int N_CONN   = 8192,
-    parameter int N_LISTEN = 64
+    parameter  int N_CONN       = 8192,
+    parameter  int N_LISTEN     = 64,
+    localparam int HASH_COUNT_W = $clog2(CUCKOO_WAYS * (1 << width_of(N_CONN / 2)) + 1),
+    localparam int CAM_COUNT_W  = $clog2(CAM_DEPTH + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -23,7 +25,9 @@ module bmj_lookup
     output logic o_cmd_ready,
     input lookup_cmd_t i_cmd,
     output logic o_resp_valid,
-    output lookup_resp_t o_resp
+    output lookup_resp_t o_resp,
+    output logic [HASH_COUNT_W-1:0] o_hash_count,
+    output logic [CAM_COUNT_W-1:0] o_cam_count
 );
 
   localparam int WAY_DEPTH = 1 << width_of(N_CONN / 2);
@@ -422,7 +426,9 @@ module bmj_lookup
       .o_listen_add    (listen_cmd_add),
       .i_listen_done   (listen_done),
       .i_listen_status (listen_status),
-      .i_listen_index  (listen_index)
+      .i_listen_index  (listen_index),
+      .o_hash_count    (o_hash_count),
+      .o_cam_count     (o_cam_count)
   );
 
   // Checks

@@ -11,7 +11,9 @@ module bmj_lookup_engine
     parameter int INDEX_W = 12,
     parameter int KICK_LIMIT = 16,
     parameter logic [CUCKOO_WAYS-1:0][31:0] WAY_SEEDS = '0,
-    localparam int CAM_INDEX_W = width_of(CAM_DEPTH)
+    localparam int CAM_INDEX_W = width_of(CAM_DEPTH),
+    localparam int HASH_COUNT_W = $clog2(CUCKOO_WAYS * (1 << INDEX_W) + 1),
+    localparam int CAM_COUNT_W = $clog2(CAM_DEPTH + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -60,7 +62,11 @@ module bmj_lookup_engine
     output logic                          o_listen_add,
     input  logic                          i_listen_done,
     input  listen_status_e                i_listen_status,
-    input  logic           [LISTEN_W-1:0] i_listen_index
+    input  logic           [LISTEN_W-1:0] i_listen_index,
+
+    // Entries in use
+    output logic [HASH_COUNT_W-1:0] o_hash_count,
+    output logic [ CAM_COUNT_W-1:0] o_cam_count
 );
 
   localparam int WAY_W = width_of(CUCKOO_WAYS);
@@ -325,6 +331,25 @@ module bmj_lookup_engine
 
   assign o_resp_valid = resp_valid_r;
   assign o_resp = resp_r;
+
+  // Entries in use. A kick only swaps the key in a slot, and a key that
+  // goes to the CAM leaves the stash, not a way.
+  logic [HASH_COUNT_W-1:0] hash_count_r;
+  logic [CAM_COUNT_W-1:0] cam_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hash_count_r <= '0;
+      cam_count_r  <= '0;
+    end else begin
+      hash_count_r <= hash_count_r + HASH_COUNT_W'(place) - HASH_COUNT_W'(way_delete);
+      cam_count_r  <= cam_count_r + CAM_COUNT_W'(to_cam) - CAM_COUNT_W'(cam_delete);
+    end
+  end
+
+  assign o_hash_count = hash_count_r;
+  assign o_cam_count  = cam_count_r;
+
   assign o_key = key_r;
   assign o_stash_valid = stash_valid_r;
   assign o_key_conn = key_conn_r;
@@ -379,6 +404,13 @@ module bmj_lookup_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cam_wr_en |-> stash_valid_r);
   a_one_way_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_wr_en));
+  a_hash_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(place && int'(hash_count_r) == CUCKOO_WAYS * (1 << INDEX_W)) &&
+      !(way_delete && hash_count_r == '0));
+  a_cam_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(to_cam && int'(cam_count_r) == CAM_DEPTH) && !(cam_delete && cam_count_r == '0));
   a_no_duplicate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == ST_DECIDE) |-> $onehot0(
       {match_r, i_cam_hit}

@@ -11,7 +11,8 @@ module bmj_rx_parse
   import bmj_rx_parse_pkg::*;
 #(
     parameter int DATA_W = 256,
-    localparam int FB_ADDR_W = SLOT_W + $clog2(RX_SLOT_BYTES / (DATA_W / 8))
+    localparam int FB_ADDR_W = SLOT_W + $clog2(RX_SLOT_BYTES / (DATA_W / 8)),
+    localparam int SLOT_COUNT_W = $clog2(N_RX_SLOT + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -38,7 +39,8 @@ module bmj_rx_parse
     input logic i_fb_rd_en,
     input logic [FB_ADDR_W-1:0] i_fb_rd_addr,
     output logic [DATA_W-1:0] o_fb_rd_data,
-    output logic [N_STATS-1:0] o_stat_inc
+    output logic [N_STATS-1:0] o_stat_inc,
+    output logic [SLOT_COUNT_W-1:0] o_slots_used
 );
 
   localparam int BYTES = DATA_W / 8;
@@ -128,6 +130,22 @@ module bmj_rx_parse
       end
     end
   end
+
+  // Slots in use
+  logic [SLOT_COUNT_W-1:0] slots_used_r;
+  logic [1:0] slots_freed;
+
+  assign slots_freed = 2'(i_place_free_valid) + 2'(i_exc_free_valid) + 2'(self_free_valid_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slots_used_r <= '0;
+    end else begin
+      slots_used_r <= slots_used_r + SLOT_COUNT_W'(beat && first && held) - SLOT_COUNT_W'(slots_freed);
+    end
+  end
+
+  assign o_slots_used = slots_used_r;
 
   // Header capture
   logic [HDR_BEATS-1:0][DATA_W-1:0] hdr_r;
@@ -466,6 +484,13 @@ module bmj_rx_parse
   a_exc_free_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_exc_free_valid |-> (owner_r[i_exc_free_slot] == OWN_EXC));
+  a_slots_used_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (int'(slots_used_r) + int'(beat && first && held) >= int'(slots_freed)) &&
+      (int'(slots_used_r) + int'(beat && first && held) - int'(slots_freed) <= N_RX_SLOT));
+  a_slots_used_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(slots_used_r) == N_RX_SLOT - $countones(free_r));
   a_free_not_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((free_set & free_r) == '0) && ((free_set & free_clr) == '0));

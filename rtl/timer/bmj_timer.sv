@@ -8,7 +8,8 @@
 module bmj_timer
   import bmj_pkg::*;
 #(
-    parameter int N_CONN = 8192
+    parameter  int N_CONN = 8192,
+    localparam int USED_W = $clog2(6 * N_CONN + 5)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -23,7 +24,8 @@ module bmj_timer
     output tmr_event_t o_exp,
     input logic i_barrier_valid,
     input barrier_req_t i_barrier,
-    output logic o_barrier_ack
+    output logic o_barrier_ack,
+    output logic [USED_W-1:0] o_used
 );
 
   localparam int N_REC = 2 * N_CONN;
@@ -128,6 +130,8 @@ module bmj_timer
   logic [REC_W-1:0] query_rec;
   logic [REC_W-1:0] next_rel_rec;
   logic query_full;
+  logic link_add;
+  logic [1:0] link_drop;
 
   // Tick counting starts from the first time sample after the sweep
   always_ff @(posedge i_clk) begin
@@ -384,6 +388,8 @@ module bmj_timer
       .o_next_rel_rec  (next_rel_rec),
       .o_query_rec     (query_rec),
       .i_query_full    (query_full),
+      .o_link_add      (link_add),
+      .o_link_drop     (link_drop),
       .o_sweep_valid   (sweep_valid),
       .o_sweep_rec     (sweep_rec),
       .o_init_done     (wheel_ready)
@@ -413,6 +419,25 @@ module bmj_timer
       .i_exp_ready  (i_exp_ready),
       .o_exp        (o_exp)
   );
+
+  // Records linked in the wheel or waiting in the release stage, which holds
+  // them until the expiry is taken
+  logic [USED_W-1:0] used_r;
+  logic used_add;
+  logic used_take;
+
+  assign used_add  = rel_valid;
+  assign used_take = o_exp_valid && i_exp_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r <= '0;
+    end else begin
+      used_r <= used_r + USED_W'(link_add) + USED_W'(used_add) - USED_W'(link_drop) - USED_W'(used_take);
+    end
+  end
+
+  assign o_used = used_r;
 
   // Last command wins
   // One record at a time is watched, from its first command until a filing
@@ -471,6 +496,12 @@ module bmj_timer
       !(i_cmd.deadline_us - now_us_r >= 32'h8000_0000 && now_us_r - i_cmd.deadline_us >= 32'h8000_0000));
   a_barrier_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_barrier_valid |-> !barrier_busy_r);
+  a_used_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(used_r) + int'(link_add) + int'(used_add) >= int'(link_drop) + int'(used_take));
+  a_used_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(used_r) + int'(link_add) + int'(used_add) <= 6 * N_CONN + 4);
   a_defer_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_defer |-> defer_ready);
 `endif

@@ -47,6 +47,10 @@ module bmj_timer_wheel
     output logic [REC_W-1:0] o_query_rec,
     input logic i_query_full,
 
+    // Records joining and leaving the wheel
+    output logic o_link_add,
+    output logic [1:0] o_link_drop,
+
     // Sweep
     output logic o_sweep_valid,
     output logic [REC_W-1:0] o_sweep_rec,
@@ -511,6 +515,12 @@ module bmj_timer_wheel
       ((b_act_r == ACT_REWRITE) && b_info_r.linked && !b_info_r.cancelled);
   assign o_filed_gen = b_info_r.gen;
   assign o_filed_deadline = b_info_r.deadline_us;
+
+  // A re-filed record was linked in the slot being cascaded, and the walk
+  // hands its records to the release stage
+  assign o_link_add = b_valid_r && (b_act_r == ACT_INSERT);
+  assign o_link_drop = 2'(walk_got) + 2'(b_valid_r && ((b_act_r == ACT_UNLINK) || (b_act_r == ACT_MOVE) ||
+      ((b_op_r == OP_REFILE) && ((b_act_r == ACT_RELEASE) || (b_act_r == ACT_REWRITE)))));
 
   // Pipeline registers
   always_ff @(posedge i_clk) begin

@@ -293,6 +293,36 @@ module bmj_top
   barrier_req_t barrier_req;
   barrier_t barrier_ack;
 
+  // Occupancy counts for the status registers
+  localparam int FREE_COUNT_W = $clog2(N_CONN + 1);
+  localparam int HASH_COUNT_W = $clog2(CUCKOO_WAYS * (1 << width_of(N_CONN / 2)) + 1);
+  localparam int CAM_COUNT_W = $clog2(CAM_DEPTH + 1);
+  localparam int TIMER_USED_W = $clog2(6 * N_CONN + 5);
+  localparam int SCHED_USED_W = $clog2(3 * N_CONN + 1);
+  localparam int SLOT_COUNT_W = $clog2(N_RX_SLOT + 1);
+  localparam int TAG_USED_W = $clog2(N_RTAG + 1);
+  localparam int BURSTS_USED_W = $clog2(N_WBURST + 1);
+  logic [FREE_COUNT_W-1:0] free_count;
+  logic [HASH_COUNT_W-1:0] hash_count;
+  logic [CAM_COUNT_W-1:0] cam_count;
+  logic [TIMER_USED_W-1:0] timer_used;
+  logic [SCHED_USED_W-1:0] sched_used;
+  logic [SLOT_COUNT_W-1:0] slots_used;
+  logic [TAG_USED_W-1:0] tags_used;
+  logic [BURSTS_USED_W-1:0] bursts_used;
+  status_t status;
+
+  always_comb begin
+    status.free_conn = 16'(free_count);
+    status.lookup_hash = 16'(hash_count);
+    status.lookup_cam = 8'(cam_count);
+    status.timer_used = 16'(timer_used);
+    status.sched_used = 16'(sched_used);
+    status.rx_slots = 8'(slots_used);
+    status.rd_tags = 8'(tags_used);
+    status.wr_bursts = 8'(bursts_used);
+  end
+
   // DMA clients
   logic [N_RDQ-1:0] dma_rd_valid;
   logic [N_RDQ-1:0] dma_rd_ready;
@@ -384,7 +414,8 @@ module bmj_top
       .i_fb_rd_en       (fb_rd_en),
       .i_fb_rd_addr     (fb_rd_addr),
       .o_fb_rd_data     (fb_rd_data),
-      .o_stat_inc       (parse_stat_inc)
+      .o_stat_inc       (parse_stat_inc),
+      .o_slots_used     (slots_used)
   );
 
   bmj_lookup #(
@@ -402,7 +433,9 @@ module bmj_top
       .o_cmd_ready  (lookup_cmd_ready),
       .i_cmd        (lookup_cmd),
       .o_resp_valid (lookup_resp_valid),
-      .o_resp       (lookup_resp)
+      .o_resp       (lookup_resp),
+      .o_hash_count (hash_count),
+      .o_cam_count  (cam_count)
   );
 
   bmj_ctx #(
@@ -602,7 +635,8 @@ module bmj_top
       .i_barrier_ack    (barrier_ack),
       .o_cpl_valid      (conn_cpl_valid),
       .i_cpl_ready      (conn_cpl_ready),
-      .o_cpl            (conn_cpl)
+      .o_cpl            (conn_cpl),
+      .o_free_count     (free_count)
   );
 
   bmj_timer #(
@@ -621,7 +655,8 @@ module bmj_top
       .o_exp          (tmr_ev),
       .i_barrier_valid(barrier_valid),
       .i_barrier      (barrier_req),
-      .o_barrier_ack  (barrier_ack.timer)
+      .o_barrier_ack  (barrier_ack.timer),
+      .o_used         (timer_used)
   );
 
   // Next paced booking and raw frame bookings, between the scheduler and the
@@ -663,7 +698,8 @@ module bmj_top
       .o_raw_book_depart_ns(raw_book_depart_ns),
       .i_barrier_valid(barrier_valid),
       .i_barrier      (barrier_req),
-      .o_barrier_ack  (barrier_ack.tx_sched)
+      .o_barrier_ack  (barrier_ack.tx_sched),
+      .o_used         (sched_used)
   );
 
   bmj_tx_build #(
@@ -831,7 +867,9 @@ module bmj_top
       .i_m_rresp    (i_m_rresp),
       .i_m_rlast    (i_m_rlast),
       .i_m_rvalid   (i_m_rvalid),
-      .o_m_rready   (m_rready_unit)
+      .o_m_rready   (m_rready_unit),
+      .o_tags_used  (tags_used),
+      .o_bursts_used(bursts_used)
   );
 
   bmj_host #(
@@ -915,7 +953,8 @@ module bmj_top
       .o_stats_cpl_ready(stats_cpl_ready),
       .i_stats_cpl     (stats_cpl),
       .o_stat_rd_idx   (stat_rd_idx),
-      .i_stat_rd_value (stat_rd_value)
+      .i_stat_rd_value (stat_rd_value),
+      .i_status        (status)
   );
 
   bmj_exc #(

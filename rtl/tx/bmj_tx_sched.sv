@@ -11,9 +11,10 @@ module bmj_tx_sched
   import bmj_pkg::*;
   import bmj_tx_sched_pkg::*;
 #(
-    parameter int N_CONN = 8192,
-    parameter int QUANTUM_BYTES = 1514,
-    parameter int CAL_SLOTS = 2048
+    parameter  int N_CONN = 8192,
+    parameter  int QUANTUM_BYTES = 1514,
+    parameter  int CAL_SLOTS = 2048,
+    localparam int USED_W = $clog2(3 * N_CONN + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -38,7 +39,8 @@ module bmj_tx_sched
     output logic [39:0] o_raw_book_depart_ns,
     input logic i_barrier_valid,
     input barrier_req_t i_barrier,
-    output logic o_barrier_ack
+    output logic o_barrier_ack,
+    output logic [USED_W-1:0] o_used
 );
 
   localparam int ID_W = width_of(N_CONN);
@@ -608,6 +610,24 @@ module bmj_tx_sched
       .o_next_ns    (o_next_resv_ns)
   );
 
+  // List entries, control, data and calendar together
+  logic [USED_W-1:0] used_r;
+  logic [1:0] used_in;
+  logic [1:0] used_out;
+
+  assign used_in  = 2'(ctrl_push) + 2'(data_push) + 2'(cal_insert);
+  assign used_out = 2'(ctrl_pop) + 2'(data_pop) + 2'(cal_pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r <= '0;
+    end else begin
+      used_r <= used_r + USED_W'(used_in) - USED_W'(used_out);
+    end
+  end
+
+  assign o_used = used_r;
+
   // Only the fetch lead is read from the configuration
   logic unused_inputs;
   assign unused_inputs = ^{i_cfg, i_time_ns[63:PACE_NS_W]};
@@ -628,6 +648,10 @@ module bmj_tx_sched
   a_idle_no_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (s2_valid_r && s2_entry_r.pace_idle) |-> (s2_step_r == '0));
+  a_used_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (int'(used_r) + int'(used_in) >= int'(used_out)) &&
+      (int'(used_r) + int'(used_in) - int'(used_out) <= 3 * N_CONN));
   a_cal_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cal_insert |-> !s2_entry_r.in_cal);
 `endif

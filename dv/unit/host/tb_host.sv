@@ -205,7 +205,8 @@ module tb_host
       .o_stats_cpl_ready(),
       .i_stats_cpl      ('0),
       .o_stat_rd_idx    (stat_rd_idx),
-      .i_stat_rd_value  (stat_rd_value)
+      .i_stat_rd_value  (stat_rd_value),
+      .i_status         ('0)
   );
 
   int errors = 0;

@@ -88,7 +88,8 @@ module tb_stats;
       .o_qp_rd        (qp_rd),
       .i_qp_rd_data   ('0),
       .o_stat_rd_idx  (rd_idx),
-      .i_stat_rd_value(rd_value)
+      .i_stat_rd_value(rd_value),
+      .i_status       ('0)
   );
 
   initial clk = 1'b0;
