@@ -54,6 +54,29 @@ module bmj_rx_place_bar
   logic [15:0] pieces_target_r;
   logic [7:0] place_target_r;
   logic [7:0] post_target_r;
+  logic place_drained_r;
+  logic post_drained_r;
+  logic place_drained;
+  logic post_drained;
+
+  // Placements and posts drain at different times, and later work of other
+  // connections keeps both counts moving, so each match is remembered. Each
+  // count steps by one, so it cannot pass its target unseen.
+  assign place_drained = place_drained_r || (place_out_cnt_r == place_target_r);
+  assign post_drained = post_drained_r || (post_out_cnt_r == post_target_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      place_drained_r <= 1'b0;
+      post_drained_r  <= 1'b0;
+    end else if (state_r == BAR_DRAIN) begin
+      place_drained_r <= place_drained;
+      post_drained_r  <= post_drained;
+    end else begin
+      place_drained_r <= 1'b0;
+      post_drained_r  <= 1'b0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -87,7 +110,7 @@ module bmj_rx_place_bar
           end
         end
         BAR_DRAIN: begin
-          if ((place_out_cnt_r == place_target_r) && (post_out_cnt_r == post_target_r)) begin
+          if (place_drained && post_drained) begin
             state_r <= BAR_WRITES;
           end
         end
