@@ -503,6 +503,7 @@ class bmj_env;
     bmj_conn found[int];
     bmj_conn present[int];
     bit skip = 0;
+    int port0 = 0;
     if (from_block) present = pcap_conns_tx;
     else present = pcap_conns_rx;
     n = present.num();
@@ -539,11 +540,23 @@ class bmj_env;
           skip = 1;
           continue;
         end
-        foreach (present[i]) if (present[i].local_port == port || present[i].peer_port == port) c = present[i];
-        if (c == null) tb_fail($sformatf("tshark stream with port %0d in %s matches no connection", port, file));
+        port0 = port;
+        skip = 0;
+      end else if (line.len() >= 7 && line.substr(0, 6) == "Node 1:" && !skip) begin
+        // Passive connections share their listener's port, so both ends name the connection
+        int m = line.len() - 1;
+        int port;
+        while (m > 0 && line[m] != ":") m--;
+        port = line.substr(m + 1, line.len() - 1).atoi();
+        foreach (present[i])
+          if (present[i].local_port == port0 && present[i].peer_port == port ||
+              present[i].local_port == port && present[i].peer_port == port0)
+            c = present[i];
+        if (c == null) tb_fail($sformatf("tshark stream with ports %0d and %0d in %s matches no connection", port0, port,
+                                         file));
         if (found.exists(c.index)) tb_fail($sformatf("tshark shows %s twice in %s", c.name, file));
         found[c.index] = c;
-        node0_block = (c.local_port == port);
+        node0_block = (c.local_port == port0);
         pos = 0;
         seen[c.index] = 0;
         checked++;
