@@ -709,7 +709,12 @@ passive connections. The backlog is the number of its connections that may be
 in ``SYN_RCVD`` at once. A passive connection is reported on the accepting
 queue pair by a ``STATE`` entry with value 0 = 3 and its new handle when it
 becomes established, and nothing is reported of one that never does. A SYN
-that would exceed the backlog is dropped and counted in counter 15.
+that would exceed the backlog is dropped and counted in counter 15, and one
+that finds no free context ID, or eight passive and host allocations waiting
+for their inserts, is dropped without a count. A passive connection takes the
+delayed-ACK flag and congestion algorithm of its ``LISTEN``, sends with TTL (or
+hop limit) 64, traffic class 0 and flow label 0, and is neither paced nor
+kept alive.
 The SYN-ACK of a passive open has the initial sequence number ISS = 4 × T +
 H, where T is the time input in microseconds and H a hash of the 4-tuple and
 ``ISN_KEY`` (RFC 6528), so tests take the ISS from the SYN-ACK. It answers
@@ -1229,7 +1234,8 @@ departs from its text. The rumur model of connection states
        with a RST.
    * - SYN arriving while its connection's insert is in flight
      - Belongs to that connection and is answered like a repeated SYN in
-       ``SYN_RCVD``. It never allocates a second context.
+       ``SYN_RCVD``. It never allocates a second context. Any number of
+       such SYNs are answered by one SYN-ACK after the first.
    * - repeated SYN in ``SYN_RCVD`` (same sequence number, no ACK)
      - The SYN-ACK is sent again. A bare ACK, as in RFC 9293, would be
        dropped by a peer in ``SYN_SENT``.

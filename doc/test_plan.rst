@@ -366,6 +366,10 @@ checks that no RST leaves in that window.
    * - ``syn_rcvd_repeat``
      - the SYN-ACK lost and the SYN repeated: the same SYN-ACK again, then
        the open completes
+   * - ``passive_fin_on_ack``
+     - the peer's FIN on the ACK that completes a passive open: the
+       ``STATE`` entry with value 0 = 3, then the one with value 0 = 1, and
+       ``CLOSE_WAIT`` until the host's data and ``CLOSE``
    * - ``simultaneous_open``
      - ``CONNECT`` while the peer's SYN for the same tuple crosses ours: a
        SYN-ACK with our ISS, then ``ESTABLISHED`` on the peer's SYN-ACK with

@@ -34,6 +34,7 @@ class bmj_open;
   bit answer_rst;
   bit simultaneous;
   bit hold_ack;
+  bit fin_on_ack;
   int bad_ack;
   int rsts;
 
@@ -413,6 +414,20 @@ class bmj_opener;
     env.link_in.push(f);
   endfunction
 
+  // The ACK of a passive open with the peer's FIN on it, when the peer has nothing to send
+  function void send_fin_ack(bmj_open o);
+    bmj_conn c = o.conn;
+    bmj_seg s = env.peer.make_seg(c);
+    s.seq = off_to_seq(c.peer_isn, c.p_nxt);
+    s.flags |= TCP_FIN;
+    env.peer.send_seg(c, s);
+    c.p_want_fin = 1;
+    c.p_fin_sent = 1;
+    c.p_nxt = c.p_target + 1;
+    if (c.p_nxt > c.p_max) c.p_max = c.p_nxt;
+    if (c.p_rto_due < 0) c.p_rto_due = cycle + c.p_rto_cycles;
+  endfunction
+
   // From the block's SYN or SYN-ACK on, the peer keeps the connection as an offloaded one. The host's own
   // flags survive the restart, because a CLOSE or ABORT can come before the handshake ends.
   function void convert(bmj_open o);
@@ -609,13 +624,14 @@ class bmj_opener;
       check_syn(o, f, s);
       return 1;
     end
+    // the answer to a SYN-ACK with a wrong ACK: a RST at that ACK (RFC 9293 section 3.10.7.3). The peer sends the
+    // right SYN-ACK behind the wrong one and converts at once, so the RST arrives after the conversion.
+    if (o.bad_ack != 0 && s.flags == TCP_RST && s.seq == o.blk_iss + 1 + o.bad_ack && s.payload_len() == 0) begin
+      o.rsts++;
+      return 1;
+    end
     if (!o.converted) begin
       if ((s.flags & TCP_RST) && c.aborting) return 1;
-      // the answer to a SYN-ACK with a wrong ACK: a RST at that ACK (RFC 9293 section 3.10.7.3)
-      if (o.bad_ack != 0 && s.flags == TCP_RST && s.seq == o.blk_iss + 1 + o.bad_ack && s.payload_len() == 0) begin
-        o.rsts++;
-        return 1;
-      end
       tb_fail($sformatf("%s: segment other than SYN before the handshake: %s", c.name, s.describe()));
     end
     // ECT(0) on new data and Not-ECT on everything else, which the template check below then covers
@@ -646,7 +662,8 @@ class bmj_opener;
         // RFC 9293 section 3.5, figure 8: our SYN-ACK crosses theirs
         return 1;
       end
-      if (!o.hold_ack) env.peer.send_ack(c);
+      if (o.fin_on_ack) send_fin_ack(o);
+      else if (!o.hold_ack) env.peer.send_ack(c);
       return 1;
     end
     // SYN from the block

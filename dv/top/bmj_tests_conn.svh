@@ -1001,6 +1001,45 @@ class test_closing_rst extends bmj_conn_test;
   endtask
 endclass
 
+// The peer's FIN rides on the ACK that completes a passive open: ESTABLISHED is reported, then the FIN, and the
+// connection closes from LAST_ACK after the host's data and CLOSE
+class test_passive_fin_on_ack extends bmj_conn_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn c;
+    bmj_conn list[$];
+    bmj_open o;
+    longint start;
+    env.host.n_qp_used = 1;
+    env.time_wait_us = tw_us;
+    env.bring_up();
+    listen_ok(0, 0, 6500, 4, 1, 1, 0, 7, 1460, 1);
+    c = env.new_conn(0, 0, 1, 1);
+    set_local_port(c, 6500);
+    traffic(c, 10000, 0);
+    list.push_back(c);
+    o = op.expect_passive(c, 0, 1, 1, 0, 7, 1460);
+    o.fin_on_ack = 1;
+    open_passive(c);
+    start = cycle;
+    while (o.peer_closed_cycle < 0) begin
+      env.wait_cycles(16);
+      if (cycle - start > budget) tb_fail($sformatf("%s: FIN on the handshake's last ACK not reported", c.name));
+    end
+    if (o.peer_closed_cycle < o.established_cycle)
+      tb_fail($sformatf("%s: the peer's FIN was reported before ESTABLISHED", c.name));
+    expect_state(c, 7, "after a FIN on the ACK that completed the handshake");
+    env.wait_done(list, "data");
+    close_peer_first(c);
+    env.final_checks(1);
+    counts(1, 1, 0, 0, 0);
+    env.tshark_checks(0);
+  endtask
+endclass
+
 // An OFFLOAD pair whose entries straddle the end of a four-entry submission ring
 class test_sq_wrap_pair extends bmj_conn_test;
   function new(bmj_env env, string name);
@@ -1093,6 +1132,10 @@ function automatic bmj_test conn_test(bmj_env env, string name);
     end
     "sq_wrap_pair": begin
       test_sq_wrap_pair t = new(env, name);
+      return t;
+    end
+    "passive_fin_on_ack": begin
+      test_passive_fin_on_ack t = new(env, name);
       return t;
     end
     "offload_recycle": begin

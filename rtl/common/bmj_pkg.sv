@@ -285,6 +285,10 @@ package bmj_pkg;
     logic abort_requested;
     logic [3:0] persist_shift;
     logic passive;
+    logic [LISTEN_W-1:0] listen_idx;
+    logic synack_owed;
+    logic syn_again;
+    logic fin_report_owed;
     logic [3:0] keepalive_sent;
     logic [TICK_W-1:0] last_rx_us;
   } rxs_t;
@@ -525,6 +529,9 @@ package bmj_pkg;
     inc_t inc;
     logic alloc;
     logic silent;
+    logic passive;
+    logic syn_again;
+    logic [LISTEN_W-1:0] listen_idx;
     logic [63:0] cookie;
     host_addr_t addr;
     logic [31:0] len;
@@ -788,6 +795,28 @@ package bmj_pkg;
     seq_t ack;
     logic ack_flag;
   } rst_req_t;
+
+  // From the receive compute's W to bmj_conn: a SYN that hit a listener
+  // (syn set), or a passive connection that left SYN_RCVD
+  typedef struct packed {
+    logic syn;
+    logic [LISTEN_W-1:0] listen_idx;
+    tuple_t tuple;
+    mac_addr_t remote_mac;
+    logic vlan_present;
+    logic [15:0] vlan_tci;
+    seq_t seq;
+    logic [15:0] wnd;
+    logic ece;
+    logic cwr;
+    logic mss_present;
+    logic [15:0] mss;
+    logic ws_present;
+    logic [3:0] ws;
+    logic sack_ok;
+    logic ts_present;
+    logic [31:0] tsval;
+  } listen_msg_t;
 
   // Raw queue requests from the host
   typedef struct packed {

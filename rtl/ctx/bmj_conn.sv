@@ -3,10 +3,12 @@
 // An allocating host event takes the next ID from bmj_conn_free and a pending
 // entry that keeps its queue pair and cookie until the lookup answers its
 // insert. A failed insert is followed by a silent abort and a CONNECT's by its
-// SYN request, both from one queue that goes ahead of host events. Releases
-// go through the close barrier in bmj_conn_release, and LISTEN and UNLISTEN
-// through bmj_conn_listen. Lookup commands are issued here: inserts first,
-// then the release's delete, then a listen command.
+// SYN request, both from one queue that goes ahead of host events. A SYN on a
+// listener takes an ID and a pending entry here as well, and its allocating
+// event follows that queue. Releases go through the close barrier in
+// bmj_conn_release, and LISTEN and UNLISTEN through bmj_conn_listen. Lookup
+// commands are issued here: inserts first, then the release's delete, then a
+// listen command.
 module bmj_conn
   import bmj_pkg::*;
   import bmj_conn_pkg::*;
@@ -15,6 +17,8 @@ module bmj_conn
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic [31:0] i_isn_key = '0,
+    input logic [TICK_W-1:0] i_now_us = '0,
     output logic o_init_done,
     input logic i_host_valid,
     output logic o_host_ready,
@@ -24,6 +28,9 @@ module bmj_conn
     output host_event_t o_ev,
     input logic i_ins_valid,
     input lookup_cmd_t i_ins_cmd,
+    input logic i_listen_valid = 1'b0,
+    input listen_msg_t i_listen_msg = '0,
+    output logic o_backlog_drop,
     input logic i_release_valid,
     input release_t i_release,
     input logic i_rx_cpl_valid,
@@ -57,6 +64,14 @@ module bmj_conn
   localparam logic [15:0] CONNECT_MSS_MIN = 16'd536;
   localparam logic [15:0] CONNECT_MSS_MAX = 16'd9000;
   localparam logic [3:0] WSCALE_MAX = 4'd14;
+  localparam logic [15:0] MSS_DEFAULT_V4 = 16'd536;
+  localparam logic [15:0] MSS_DEFAULT_V6 = 16'd1220;
+  localparam logic [7:0] PASSIVE_TTL = 8'd64;
+  // A SYN looked up just before its tuple's insert landed can reach us this
+  // long after the insert's answer: 32 receive events queued at three cycles
+  // each, the pipeline and our two stages. We keep a passive entry that long.
+  localparam int GUARD_CYCLES = 128;
+  localparam int GUARD_W = $clog2(GUARD_CYCLES + 1);
 
   typedef logic [ID_W-1:0] id_t;
 
@@ -64,6 +79,7 @@ module bmj_conn
   // SYN request of a CONNECT when it succeeded
   typedef struct packed {
     logic start;
+    logic syn_again;
     logic [PEND_W-1:0] pend;
     conn_id_t conn;
     inc_t inc;
@@ -100,6 +116,13 @@ module bmj_conn
   logic [N_PEND-1:0] pend_failed_r;
   logic [N_PEND-1:0] pend_connect_r;
   logic [N_PEND-1:0] pend_start_r;
+  logic [N_PEND-1:0] pend_passive_r;
+  logic [N_PEND-1:0] pend_pushed_r;
+  logic [N_PEND-1:0] pend_repeat_r;
+  logic [GUARD_W-1:0] pend_guard_r[N_PEND];
+  offload_t pend_offload_r[N_PEND];
+  logic [LISTEN_W-1:0] pend_listen_r[N_PEND];
+  inc_t pend_inc_r[N_PEND];
   conn_id_t pend_conn_r[N_PEND];
   qp_id_t pend_qp_r[N_PEND];
   logic [63:0] pend_cookie_r[N_PEND];
@@ -108,17 +131,24 @@ module bmj_conn
   logic [N_PEND-1:0] resp_match;
   logic [N_PEND-1:0] rel_match;
   logic [PEND_W-1:0] resp_idx;
+  logic [N_PEND-1:0] pend_inserting;
   logic [N_PEND-1:0] pend_waiting;
   logic [INS_COUNT_W-1:0] waiting_count;
+  logic [INS_COUNT_W-1:0] inserting_count;
 
+  // Only host allocations reserve a completion slot, because a passive
+  // insert is answered without one
   assign pend_free = ~pend_valid_r;
   assign pend_new = pend_free & (~pend_free + 1'b1);
-  assign pend_waiting = pend_valid_r & ~pend_failed_r & ~pend_start_r;
+  assign pend_inserting = pend_valid_r & ~pend_failed_r & ~pend_start_r;
+  assign pend_waiting = pend_inserting & ~pend_passive_r;
 
   always_comb begin
-    waiting_count = '0;
+    waiting_count   = '0;
+    inserting_count = '0;
     for (int i = 0; i < N_PEND; i++) begin
-      waiting_count = waiting_count + INS_COUNT_W'(pend_waiting[i]);
+      waiting_count   = waiting_count + INS_COUNT_W'(pend_waiting[i]);
+      inserting_count = inserting_count + INS_COUNT_W'(pend_inserting[i]);
     end
   end
 
@@ -135,7 +165,7 @@ module bmj_conn
   always_comb begin
     resp_idx = '0;
     for (int i = 0; i < N_PEND; i++) begin
-      resp_match[i] = pend_waiting[i] && (pend_conn_r[i] == i_lookup_resp.conn);
+      resp_match[i] = pend_inserting[i] && (pend_conn_r[i] == i_lookup_resp.conn);
       if (resp_match[i]) begin
         resp_idx = PEND_W'(i);
       end
@@ -155,6 +185,12 @@ module bmj_conn
 
   assign reserved = (INS_COUNT_W + 1)'(waiting_count) + (INS_COUNT_W + 1)'(listen_busy);
 
+  listener_t listener;
+  logic listener_full;
+  logic syn_alloc;
+  logic syn_leave;
+  logic [LISTEN_W-1:0] syn_listen_idx;
+
   bmj_conn_listen u_listen (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -163,13 +199,135 @@ module bmj_conn
       .i_issue      (listen_issue),
       .i_resp_valid (listen_resp),
       .i_resp_status(i_lookup_resp.listen_status),
+      .i_resp_index (i_lookup_resp.listen_idx),
       .i_push       (listen_push),
       .o_busy       (listen_busy),
       .o_want_issue (listen_want_issue),
       .o_done       (listen_done),
       .o_event      (listen_ev),
-      .o_status     (listen_status)
+      .o_status     (listen_status),
+      .i_read_index (syn_listen_idx),
+      .o_read       (listener),
+      .o_read_full  (listener_full),
+      .i_open       (syn_alloc),
+      .i_open_index (syn_listen_idx),
+      .i_leave      (syn_leave),
+      .i_leave_index(i_listen_msg.listen_idx)
   );
+
+  // SYNs on listeners, in two stages. S1 compares the tuple with every
+  // passive entry and hashes it. S2 takes the SYN as a repeat of an entry
+  // still in its insert window, drops it when the backlog is full (counter
+  // 15), or allocates. An allocation in S2 is forwarded to a SYN of the same
+  // tuple in S1. A SYN that finds no free ID or pending entry is dropped.
+  logic syn1_valid_r;
+  listen_msg_t syn1_r;
+  logic syn2_valid_r;
+  listen_msg_t syn2_r;
+  logic [N_PEND-1:0] syn1_match;
+  logic syn1_same;
+  logic [N_PEND-1:0] syn_match;
+  logic [15:0] syn_hash_lo;
+  logic [15:0] syn_hash_hi;
+  logic [31:0] syn2_hash_r;
+  logic syn_repeat;
+  offload_t syn_offload;
+  logic [PEND_W-1:0] pend_new_idx;
+  logic passive_ready;
+  // The passive queue holds at most one index per pending entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [INS_COUNT_W-1:0] passive_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign syn_leave = i_listen_valid && !i_listen_msg.syn;
+  assign syn_listen_idx = syn2_r.listen_idx;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      syn1_valid_r <= 1'b0;
+      syn2_valid_r <= 1'b0;
+    end else begin
+      syn1_valid_r <= i_listen_valid && i_listen_msg.syn;
+      syn2_valid_r <= syn1_valid_r;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < N_PEND; i++) begin
+      syn1_match[i] = pend_valid_r[i] && pend_passive_r[i] && !pend_failed_r[i] &&
+          (pend_offload_r[i].tuple == syn1_r.tuple);
+    end
+  end
+
+  assign syn1_same = syn_alloc && (syn2_r.tuple == syn1_r.tuple);
+
+  bmj_hash #(
+      .OUT_W(16),
+      .SEED (32'h5A82_7999)
+  ) u_hash_lo (
+      .i_key (syn1_r.tuple),
+      .o_hash(syn_hash_lo)
+  );
+
+  bmj_hash #(
+      .OUT_W(16),
+      .SEED (32'h6ED9_EBA1)
+  ) u_hash_hi (
+      .i_key (syn1_r.tuple),
+      .o_hash(syn_hash_hi)
+  );
+
+  always_ff @(posedge i_clk) begin
+    syn1_r <= i_listen_msg;
+    syn2_r <= syn1_r;
+    syn_match <= syn1_match | (syn1_same ? pend_new : '0);
+    syn2_hash_r <= {syn_hash_hi, syn_hash_lo} ^ i_isn_key;
+  end
+
+  always_comb begin
+    pend_new_idx = '0;
+    for (int i = N_PEND - 1; i >= 0; i--) begin
+      if (pend_free[i]) begin
+        pend_new_idx = PEND_W'(i);
+      end
+    end
+  end
+
+  assign syn_repeat = syn2_valid_r &&
+      ((syn_match & pend_valid_r & pend_passive_r & ~pend_failed_r) != '0);
+  assign syn_alloc = syn2_valid_r && !syn_repeat && listener.valid && !listener_full &&
+      init_done && free_valid && (pend_free != '0);
+  assign o_backlog_drop = syn2_valid_r && !syn_repeat && listener.valid && listener_full;
+
+  // Options of the SYN against the listener's, as a CONNECT's SYN-ACK would decide them
+  logic [15:0] syn_peer_mss;
+
+  assign syn_peer_mss = syn2_r.mss_present ? syn2_r.mss :
+      (syn2_r.tuple.v6 ? MSS_DEFAULT_V6 : MSS_DEFAULT_V4);
+
+  always_comb begin
+    syn_offload = '0;
+    syn_offload.tuple = syn2_r.tuple;
+    syn_offload.remote_mac = syn2_r.remote_mac;
+    syn_offload.vlan_present = syn2_r.vlan_present;
+    syn_offload.vlan_tci = syn2_r.vlan_tci;
+    syn_offload.ttl = PASSIVE_TTL;
+    syn_offload.mss = (syn_peer_mss < listener.mss) ? syn_peer_mss : listener.mss;
+    if (syn2_r.ws_present) begin
+      syn_offload.snd_wscale = (syn2_r.ws > WSCALE_MAX) ? WSCALE_MAX : syn2_r.ws;
+      syn_offload.rcv_wscale = (listener.rcv_wscale > WSCALE_MAX) ? WSCALE_MAX :
+          listener.rcv_wscale;
+    end
+    syn_offload.ts_ok = listener.ts_ok && syn2_r.ts_present;
+    syn_offload.sack_ok = listener.sack_ok && syn2_r.sack_ok;
+    syn_offload.ecn_ok = listener.ecn_ok && syn2_r.ece && syn2_r.cwr;
+    syn_offload.delack_en = listener.delack_en;
+    syn_offload.cc_algo = listener.cc_algo;
+    syn_offload.snd_nxt = syn2_hash_r;
+    syn_offload.rcv_nxt = syn2_r.seq + 1'b1;
+    syn_offload.snd_wnd = {16'd0, syn2_r.wnd};
+    syn_offload.ts_recent = syn_offload.ts_ok ? syn2_r.tsval : '0;
+  end
 
   // Completions from the host path and from insert results
   logic cpl_push;
@@ -218,7 +376,10 @@ module bmj_conn
     end
   end
 
-  assign cpl_push = ins_resp || refuse || report_push || listen_push;
+  logic resp_passive;
+
+  assign resp_passive = (resp_match & pend_passive_r) != '0;
+  assign cpl_push = (ins_resp && !resp_passive) || refuse || report_push || listen_push;
 
   bmj_fifo #(
       .WIDTH($bits(cpl_req_t)),
@@ -247,12 +408,46 @@ module bmj_conn
   logic [ABORT_COUNT_W-1:0] abort_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign abort_push = ins_resp && (!i_lookup_resp.ok || pend_connect_r[resp_idx]);
-  assign abort_push_data.start = i_lookup_resp.ok;
-  assign abort_push_data.pend = resp_idx;
-  assign abort_push_data.conn = i_lookup_resp.conn;
-  assign abort_push_data.inc = i_lookup_resp.inc;
-  assign abort_push_data.qp = pend_qp_r[resp_idx];
+  logic resp_push;
+  logic [N_PEND-1:0] guard_done;
+  logic [N_PEND-1:0] guard_pick;
+  logic [PEND_W-1:0] guard_idx;
+  logic guard_push;
+
+  // A passive entry whose insert is done asks for its SYN-ACK once its guard has run out
+  assign guard_done = pend_valid_r & pend_passive_r & pend_start_r & ~pend_pushed_r;
+
+  always_comb begin
+    guard_pick = '0;
+    guard_idx  = '0;
+    for (int i = N_PEND - 1; i >= 0; i--) begin
+      if (guard_done[i] && pend_guard_r[i] == '0) begin
+        guard_pick = N_PEND'(1) << i;
+        guard_idx  = PEND_W'(i);
+      end
+    end
+  end
+
+  assign resp_push = ins_resp && (!i_lookup_resp.ok || (pend_connect_r[resp_idx] && !resp_passive));
+  assign guard_push = !resp_push && guard_pick != '0;
+  assign abort_push = resp_push || guard_push;
+
+  always_comb begin
+    abort_push_data.start = i_lookup_resp.ok;
+    abort_push_data.syn_again = 1'b0;
+    abort_push_data.pend = resp_idx;
+    abort_push_data.conn = i_lookup_resp.conn;
+    abort_push_data.inc = i_lookup_resp.inc;
+    abort_push_data.qp = pend_qp_r[resp_idx];
+    if (!resp_push) begin
+      abort_push_data.start = 1'b1;
+      abort_push_data.syn_again = pend_repeat_r[guard_idx];
+      abort_push_data.pend = guard_idx;
+      abort_push_data.conn = pend_conn_r[guard_idx];
+      abort_push_data.inc = pend_inc_r[guard_idx];
+      abort_push_data.qp = pend_qp_r[guard_idx];
+    end
+  end
 
   bmj_fifo #(
       .WIDTH($bits(abort_t)),
@@ -280,6 +475,10 @@ module bmj_conn
   logic host_listen;
   logic host_connect;
   host_event_t abort_ev;
+  host_event_t passive_ev;
+  logic passive_valid;
+  logic passive_pop;
+  logic [PEND_W-1:0] passive_head;
 
   assign ev_load = !ev_valid_r || i_ev_ready;
   assign host_alloc = i_host_event.alloc;
@@ -288,6 +487,7 @@ module bmj_conn
   assign bad_param = host_alloc && host_connect && (i_host_event.offload.rcv_wscale > WSCALE_MAX ||
       i_host_event.offload.mss < CONNECT_MSS_MIN || i_host_event.offload.mss > CONNECT_MSS_MAX);
   assign abort_pop = ev_load && abort_valid;
+  assign passive_pop = ev_load && !abort_valid && passive_valid;
 
   // Every allocation and listen command keeps room for its completion beside
   // one per insert still waiting and one for a listen command in progress
@@ -296,11 +496,13 @@ module bmj_conn
 
   always_comb begin
     host_take = 1'b0;
-    if (init_done && i_host_valid && ev_load && !abort_valid) begin
+    if (init_done && i_host_valid && ev_load && !abort_valid && !passive_valid) begin
       if (host_listen) begin
         host_take = !listen_busy && cpl_room;
       end else if (!host_alloc) begin
         host_take = 1'b1;
+      end else if (syn_alloc) begin
+        host_take = 1'b0;
       end else if (bad_param) begin
         host_take = cpl_room && !ins_resp;
       end else if (free_valid) begin
@@ -312,7 +514,7 @@ module bmj_conn
   end
 
   assign o_host_ready = host_take;
-  assign free_pop = host_take && host_alloc && free_valid && !bad_param;
+  assign free_pop = (host_take && host_alloc && free_valid && !bad_param) || syn_alloc;
   assign refuse = host_take && host_alloc && (!free_valid || bad_param);
 
   always_comb begin
@@ -322,13 +524,42 @@ module bmj_conn
     abort_ev.conn = abort_head.conn;
     abort_ev.inc = abort_head.inc;
     abort_ev.silent = !abort_head.start;
+    abort_ev.syn_again = abort_head.syn_again;
   end
+
+  // Allocating event of a passive open; ISS = 4 T + H (RFC 6528), H kept in snd_nxt
+  always_comb begin
+    passive_ev = '0;
+    passive_ev.op = OP_CONNECT;
+    passive_ev.alloc = 1'b1;
+    passive_ev.passive = 1'b1;
+    passive_ev.qp = pend_qp_r[passive_head];
+    passive_ev.conn = pend_conn_r[passive_head];
+    passive_ev.listen_idx = pend_listen_r[passive_head];
+    passive_ev.offload = pend_offload_r[passive_head];
+    passive_ev.offload.snd_nxt = {i_now_us[29:0], 2'b00} + pend_offload_r[passive_head].snd_nxt;
+  end
+
+  bmj_fifo #(
+      .WIDTH(PEND_W),
+      .DEPTH(N_PEND)
+  ) u_passive (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(syn_alloc),
+      .o_ready(passive_ready),
+      .i_data (pend_new_idx),
+      .o_valid(passive_valid),
+      .i_ready(passive_pop),
+      .o_data (passive_head),
+      .o_count(passive_count)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ev_valid_r <= 1'b0;
     end else if (ev_load) begin
-      ev_valid_r <= abort_valid || (host_take && !refuse && !host_listen);
+      ev_valid_r <= abort_valid || passive_valid || (host_take && !refuse && !host_listen);
     end
   end
 
@@ -336,6 +567,8 @@ module bmj_conn
     if (ev_load) begin
       if (abort_valid) begin
         ev_r <= abort_ev;
+      end else if (passive_valid) begin
+        ev_r <= passive_ev;
       end else begin
         ev_r <= i_host_event;
         if (host_alloc) begin
@@ -477,27 +710,50 @@ module bmj_conn
 
   // Pending entries: taken at allocation, closed by the insert result or the
   // release. A CONNECT keeps its entry until its SYN request has left, which
-  // bounds the follow-up queue by the pending entries.
+  // bounds the follow-up queue by the pending entries. A passive entry also
+  // waits out its guard after the insert, so that a SYN looked up before the
+  // insert landed still finds it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_valid_r  <= '0;
-      pend_failed_r <= '0;
-      pend_start_r  <= '0;
+      pend_valid_r   <= '0;
+      pend_failed_r  <= '0;
+      pend_start_r   <= '0;
+      pend_passive_r <= '0;
+      pend_pushed_r  <= '0;
+      pend_repeat_r  <= '0;
+      for (int i = 0; i < N_PEND; i++) begin
+        pend_guard_r[i] <= '0;
+      end
     end else begin
       for (int i = 0; i < N_PEND; i++) begin
         if (free_pop && pend_new[i]) begin
-          pend_valid_r[i]  <= 1'b1;
-          pend_failed_r[i] <= 1'b0;
-          pend_start_r[i]  <= 1'b0;
+          pend_valid_r[i]   <= 1'b1;
+          pend_failed_r[i]  <= 1'b0;
+          pend_start_r[i]   <= 1'b0;
+          pend_passive_r[i] <= syn_alloc;
+          pend_pushed_r[i]  <= 1'b0;
+          pend_repeat_r[i]  <= 1'b0;
         end else if (ins_resp && resp_match[i]) begin
-          pend_valid_r[i]  <= !i_lookup_resp.ok || pend_connect_r[i];
+          pend_valid_r[i]  <= !i_lookup_resp.ok || pend_connect_r[i] || pend_passive_r[i];
           pend_failed_r[i] <= !i_lookup_resp.ok;
           pend_start_r[i]  <= i_lookup_resp.ok;
+          pend_pushed_r[i] <= !pend_passive_r[i];
+          pend_guard_r[i]  <= GUARD_W'(GUARD_CYCLES);
         end else if (abort_pop && abort_head.start && int'(abort_head.pend) == i) begin
           pend_valid_r[i] <= 1'b0;
           pend_start_r[i] <= 1'b0;
         end else if (o_barrier_valid && rel_match[i]) begin
           pend_valid_r[i] <= 1'b0;
+        end else begin
+          if (guard_push && guard_pick[i]) begin
+            pend_pushed_r[i] <= 1'b1;
+          end
+          if (pend_guard_r[i] != '0) begin
+            pend_guard_r[i] <= pend_guard_r[i] - 1'b1;
+          end
+        end
+        if (syn_repeat && syn_match[i] && !(free_pop && pend_new[i])) begin
+          pend_repeat_r[i] <= 1'b1;
         end
       end
     end
@@ -507,9 +763,14 @@ module bmj_conn
     for (int i = 0; i < N_PEND; i++) begin
       if (free_pop && pend_new[i]) begin
         pend_conn_r[i] <= conn_id_t'(free_head);
-        pend_connect_r[i] <= host_connect;
-        pend_qp_r[i] <= i_host_event.qp;
+        pend_connect_r[i] <= host_connect && !syn_alloc;
+        pend_qp_r[i] <= syn_alloc ? listener.qp : i_host_event.qp;
         pend_cookie_r[i] <= i_host_event.cookie;
+        pend_offload_r[i] <= syn_offload;
+        pend_listen_r[i] <= syn_listen_idx;
+      end
+      if (ins_resp && resp_match[i]) begin
+        pend_inc_r[i] <= i_lookup_resp.inc;
       end
     end
   end
@@ -533,7 +794,12 @@ module bmj_conn
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_lookup_valid && !i_lookup_ready) |=> o_lookup_valid);
   a_ins_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ins_q_count <= waiting_count);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ins_q_count <= inserting_count);
+  a_passive_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) syn_alloc |-> passive_ready);
+  a_syn_one_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      syn_alloc |-> !(host_take && host_alloc));
   a_closing_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_release_valid && i_rx_cpl_valid) |->

@@ -49,6 +49,8 @@ module bmj_rx_tcp
     output rst_req_t o_rst,
     output logic o_ackst_valid,
     output ack_state_t o_ackst,
+    output logic o_listen_valid,
+    output listen_msg_t o_listen_msg,
     output logic o_x_dupack,
     output logic o_x_rto
 );
@@ -87,20 +89,25 @@ module bmj_rx_tcp
   // Connection setup
   hs_plan_t hs_plan;
   rxs_t event_rxs;
+  logic seq_in_wnd;
+  logic paws_fail;
 
   bmj_rx_tcp_state u_state (
-      .i_cfg      (i_cfg),
-      .i_x_ev     (i_x_ev),
-      .i_x_tmpl   (i_x_tmpl),
-      .i_x_rxs    (i_x_rxs),
-      .i_ev_rx    (ev_rx),
-      .i_ev_host  (ev_host),
-      .i_ev_timer (ev_timer),
-      .i_alloc    (alloc),
-      .i_live     (live),
-      .i_new_inc  (new_inc),
-      .i_snd_nxt  (snd_nxt),
-      .o_plan     (hs_plan)
+      .i_cfg       (i_cfg),
+      .i_x_ev      (i_x_ev),
+      .i_x_tmpl    (i_x_tmpl),
+      .i_x_rxs     (i_x_rxs),
+      .i_ev_rx     (ev_rx),
+      .i_ev_host   (ev_host),
+      .i_ev_timer  (ev_timer),
+      .i_ev_tx     (ev_tx),
+      .i_alloc     (alloc),
+      .i_live      (live),
+      .i_new_inc   (new_inc),
+      .i_snd_nxt   (snd_nxt),
+      .i_seq_in_wnd(seq_in_wnd),
+      .i_paws_fail (paws_fail),
+      .o_plan      (hs_plan)
   );
 
   assign event_rxs = hs_plan.establish ? hs_plan.rxs : i_x_rxs;
@@ -125,10 +132,8 @@ module bmj_rx_tcp
   // Sequence space and the out-of-order list
   seq_t seg_len;
   seq_t data_end;
-  logic seq_in_wnd;
   logic acceptable;
   logic zero_wnd_ack_ok;
-  logic paws_fail;
   logic ts_update;
   logic in_order;
   logic ooo_take;
@@ -536,6 +541,59 @@ module bmj_rx_tcp
       .o_ackst_valid  (o_ackst_valid),
       .o_ackst        (o_ackst)
   );
+
+  // Listener messages: a SYN on a listener, or a passive connection leaving
+  // SYN_RCVD. They leave at W like every other message, and a failed checksum
+  // drops them.
+  logic listen_syn;
+  logic listen_leave;
+  listen_msg_t listen_nxt;
+  logic x2_listen_valid_r;
+  logic w_listen_valid_r;
+  listen_msg_t x2_listen_r;
+
+  assign listen_syn = ev_rx && !live && i_x_ev.rx.listen_hit && seg.flags.syn && !seg.flags.ack &&
+      !seg.flags.rst;
+  assign listen_leave = live && !alloc && i_x_rxs.passive && i_x_rxs.state == TCP_SYN_RCVD &&
+      rxs_we_nxt && rxs_nxt.state != TCP_SYN_RCVD;
+
+  always_comb begin
+    listen_nxt = '0;
+    listen_nxt.syn = listen_syn;
+    listen_nxt.listen_idx = listen_syn ? i_x_ev.rx.listen_idx : i_x_rxs.listen_idx;
+    listen_nxt.tuple = seg.tuple;
+    listen_nxt.remote_mac = seg.remote_mac;
+    listen_nxt.vlan_present = seg.vlan_present;
+    listen_nxt.vlan_tci = seg.vlan_tci;
+    listen_nxt.seq = seg.seq;
+    listen_nxt.wnd = seg.wnd;
+    listen_nxt.ece = seg.flags.ece;
+    listen_nxt.cwr = seg.flags.cwr;
+    listen_nxt.mss_present = seg.opts.mss_present;
+    listen_nxt.mss = seg.opts.mss;
+    listen_nxt.ws_present = seg.opts.ws_present;
+    listen_nxt.ws = seg.opts.ws;
+    listen_nxt.sack_ok = seg.opts.sack_ok;
+    listen_nxt.ts_present = seg.opts.ts_present;
+    listen_nxt.tsval = seg.opts.tsval;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      x2_listen_valid_r <= 1'b0;
+      w_listen_valid_r  <= 1'b0;
+    end else begin
+      x2_listen_valid_r <= listen_syn || listen_leave;
+      w_listen_valid_r  <= x2_listen_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    x2_listen_r  <= listen_nxt;
+    o_listen_msg <= x2_listen_r;
+  end
+
+  assign o_listen_valid = w_listen_valid_r && !i_w_squash;
 
 `ifndef SYNTHESIS
   // Every receive event yields exactly one placement command two cycles later

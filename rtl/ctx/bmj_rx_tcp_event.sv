@@ -156,6 +156,7 @@ module bmj_rx_tcp_event
     logic rearm_rto;
     logic arm_persist;
     logic arm_syn;
+    logic arm_fin_report;
     logic cancel_proto;
     logic data_taken;
     logic fin_take;
@@ -225,6 +226,7 @@ module bmj_rx_tcp_event
     rearm_rto = 1'b0;
     arm_persist = 1'b0;
     arm_syn = 1'b0;
+    arm_fin_report = 1'b0;
     arm_keepalive = 1'b0;
     keepalive_interval = i_cfg.keepalive_us;
     cancel_proto = 1'b0;
@@ -284,6 +286,9 @@ module bmj_rx_tcp_event
       o_rst_valid = i_hs.rst_valid;
       o_rst = i_hs.rst;
       o_ack_now = i_hs.ack_now;
+      o_dupack = i_hs.dupack;
+      o_required = i_hs.required;
+      o_challenge = i_hs.challenge;
       o_sched_valid = i_hs.syn || i_hs.limit;
       o_sched_op = i_hs.syn ? SM_CTRL : SM_LIMIT;
       o_sched_ctrl.syn = i_hs.syn;
@@ -453,7 +458,8 @@ module bmj_rx_tcp_event
         // Data, in order or held out of order inside the posted space
         if (is_receiving(i_x_rxs.state)) begin
           data_taken = i_in_order;
-          fin_take = seg.flags.fin && !i_x_rxs.fin_rcvd && i_fin_fits && !i_hs.establish;
+          fin_take = seg.flags.fin && !i_x_rxs.fin_rcvd && i_fin_fits &&
+              !(i_hs.establish && (arm_rtx || arm_persist));
           o_place.seq = i_place_seq;
           o_place.len = i_place_len;
           o_place.frame_off = i_frame_off;
@@ -501,10 +507,15 @@ module bmj_rx_tcp_event
 
       o_place.rcv_nxt = o_rxs.rcv_nxt;
 
-      // Handshake completed by this ACK
+      // Handshake completed by this ACK. An event writes one completion, so
+      // the report of a FIN on the same ACK waits for a delayed-ACK expiry.
       if (i_hs.establish) begin
         o_cpl_valid = 1'b1;
         o_cpl = i_hs.cpl;
+        if (fin_take) begin
+          o_rxs.fin_report_owed = 1'b1;
+          arm_fin_report = 1'b1;
+        end
       end
 
       // An idle connection with no other protocol timer runs the keepalive
@@ -605,6 +616,11 @@ module bmj_rx_tcp_event
         o_rxs_we = 1'b1;
         o_rxs.dtimer_armed = 1'b0;
         o_rxs.ack_owed = OWED_NONE;
+        if (i_x_rxs.fin_report_owed) begin
+          o_rxs.fin_report_owed = 1'b0;
+          o_cpl_valid = 1'b1;
+          o_cpl.value0 = CQ_VALUE_PEER_FIN;
+        end
         if (i_x_rxs.ack_owed != OWED_NONE && is_synchronized(i_x_rxs.state)) begin
           o_sched_valid = 1'b1;
           o_sched_op = SM_CTRL;
@@ -757,6 +773,14 @@ module bmj_rx_tcp_event
           o_rxs.dtimer_gen = o_tmr.cmd.gen;
         end
       end
+    end else if (arm_fin_report && !o_tmr.valid) begin
+      // The SYN timer is left armed. Its expiry finds nothing outstanding, or a
+      // newer arm whose generation drops it.
+      o_tmr.valid = 1'b1;
+      o_tmr.cmd.which = TMR_DELACK;
+      o_tmr.cmd.gen = i_x_rxs.dtimer_gen + 1'b1;
+      o_tmr.interval_us = '0;
+      o_rxs.dtimer_gen = o_tmr.cmd.gen;
     end else if (cancel_proto && !o_tmr.valid) begin
       o_rxs.ptimer_armed = 1'b0;
       o_rxs.ptimer_kind = PT_NONE;
@@ -768,7 +792,8 @@ module bmj_rx_tcp_event
 
     if (o_ack_now || o_dupack) begin
       o_rxs.ack_owed = OWED_NONE;
-      o_rxs.dtimer_armed = i_x_rxs.dtimer_armed && delack_wanted;
+      o_rxs.dtimer_armed = (i_x_rxs.dtimer_armed && delack_wanted) ||
+          (arm_fin_report && o_tmr.cmd.which == TMR_DELACK);
     end
 
     o_tmr.cmd.inc = o_msg_inc;

@@ -1,13 +1,12 @@
 // Connection setup in the receive compute (X1)
 //
 // We decide the events of a connection that is not yet synchronized: the
-// allocation of a CONNECT, its SYN request once the insert is done, SYN retry
-// expiries, and segments in SYN_SENT and SYN_RCVD (RFC 9293 section
-// 3.10.7.3). The options are negotiated from the peer's SYN or SYN-ACK into
-// the template. A CLOSE taken during the handshake makes it end in
-// FIN_WAIT_1, and the FIN leaves behind the queued data. An ACK that completes a SYN_RCVD handshake is not taken here:
-// we only mark it, and the event decision goes on as in ESTABLISHED, so data
-// on that ACK is handled as on any later segment.
+// allocation of a CONNECT or of a SYN on a listener, the SYN or SYN-ACK
+// request once the insert is done, SYN retry expiries, and segments in
+// SYN_SENT and SYN_RCVD (RFC 9293 section 3.10.7.3). A CLOSE taken during the
+// handshake makes it end in FIN_WAIT_1. An ACK that completes a SYN_RCVD
+// handshake is only marked here, and the event goes on as in ESTABLISHED, so
+// data on that ACK is handled as on any later segment.
 module bmj_rx_tcp_state
   import bmj_pkg::*;
   import bmj_rx_tcp_pkg::*;
@@ -19,10 +18,13 @@ module bmj_rx_tcp_state
     input logic i_ev_rx,
     input logic i_ev_host,
     input logic i_ev_timer,
+    input logic i_ev_tx,
     input logic i_alloc,
     input logic i_live,
     input inc_t i_new_inc,
     input seq_t i_snd_nxt,
+    input logic i_seq_in_wnd,
+    input logic i_paws_fail,
     output hs_plan_t o_plan
 );
 
@@ -35,10 +37,12 @@ module bmj_rx_tcp_state
   rx_seg_t seg;
   host_event_t host;
   tmr_event_t tmr;
+  tx_event_t txev;
 
   assign seg  = i_x_ev.rx.seg;
   assign host = i_x_ev.host;
   assign tmr  = i_x_ev.tmr;
+  assign txev = i_x_ev.tx;
 
   // SYN retry timeout: SYN_RTO doubled per retry, limited to RTO_MAX
   logic [3:0] retries_next;
@@ -125,10 +129,11 @@ module bmj_rx_tcp_state
 
     // CONNECT allocation: SYN_SENT with the ISS consumed by the SYN. The
     // template holds the requested options until the SYN-ACK decides them.
+    // A passive open comes with the options bmj_conn negotiated from the SYN
+    // and starts in SYN_RCVD, its ISS taken by the SYN-ACK.
     if (i_alloc && host.op == OP_CONNECT) begin
       o_plan.connect = 1'b1;
       o_plan.tmpl = tmpl_from_offload(host, i_new_inc);
-      o_plan.tmpl.snd_wscale = '0;
       o_plan.rxs = '0;
       o_plan.rxs.state = TCP_SYN_SENT;
       o_plan.rxs.ack_version = i_x_rxs.ack_version;
@@ -138,16 +143,54 @@ module bmj_rx_tcp_state
       o_plan.rxs.ptimer_kind = PT_NONE;
       o_plan.rxs.ptimer_gen = i_x_rxs.ptimer_gen;
       o_plan.rxs.dtimer_gen = i_x_rxs.dtimer_gen;
+      if (host.passive) begin
+        o_plan.rxs.state = TCP_SYN_RCVD;
+        o_plan.rxs.passive = 1'b1;
+        o_plan.rxs.listen_idx = host.listen_idx;
+        o_plan.rxs.rcv_nxt = host.offload.rcv_nxt;
+        o_plan.rxs.rcv_edge = host.offload.rcv_nxt;
+        o_plan.rxs.posted_edge = host.offload.rcv_nxt;
+        o_plan.rxs.ts_recent = host.offload.ts_recent;
+        o_plan.rxs.snd_wnd = host.offload.snd_wnd;
+        o_plan.rxs.snd_wl1 = host.offload.rcv_nxt - 1'b1;
+      end else begin
+        o_plan.tmpl.snd_wscale = '0;
+      end
 
-      // Insert done: the first SYN
+      // Insert done: the first SYN, or the first SYN-ACK of a passive open
     end else if (i_ev_host && i_live && host.op == OP_CONNECT && !host.alloc) begin
       o_plan.take = 1'b1;
-      if (i_x_rxs.state == TCP_SYN_SENT) begin
+      if (i_x_rxs.state == TCP_SYN_SENT || (i_x_rxs.state == TCP_SYN_RCVD && i_x_rxs.passive)) begin
         o_plan.syn = 1'b1;
         o_plan.arm = 1'b1;
         o_plan.interval_us = {8'd0, i_cfg.syn_rto_us};
         o_plan.rxs.retries = '0;
+        o_plan.rxs.syn_again = host.syn_again;
       end
+
+      // A SYN-ACK is being built that another must follow, or one owed after
+      // the handshake ended. The transmit compute leaves the request of the
+      // first standing, so the marks are cleared here.
+    end else if (i_ev_tx && i_live && txev.ctrl.syn &&
+                 (i_x_rxs.synack_owed || i_x_rxs.syn_again)) begin
+      o_plan.take = 1'b1;
+      o_plan.rxs.synack_owed = 1'b0;
+      o_plan.rxs.syn_again = 1'b0;
+
+      // A POST_RECV before the receive sequence space is known is refused.
+      // Its buffer already holds a ring reservation, which we drop by opening
+      // the ring again, because the ring holds no buffer yet.
+    end else if (i_ev_host && i_live && host.op == OP_POST_RECV && sync_state) begin
+      o_plan.take = 1'b1;
+      o_plan.ring_init = 1'b1;
+      o_plan.cpl_valid = 1'b1;
+      o_plan.cpl.kind = CQ_CMD;
+      o_plan.cpl.status = ST_WRONG_STATE;
+      o_plan.cpl.value1 = 32'(host.op);
+      o_plan.cpl.qp = host.qp;
+      o_plan.cpl.cookie = host.cookie;
+      o_plan.cpl.conn = host.conn;
+      o_plan.cpl.inc = host.inc;
 
       // SYN or SYN-ACK retry
     end else if (i_ev_timer && i_live && ptimer_syn) begin
@@ -209,6 +252,7 @@ module bmj_rx_tcp_state
           o_plan.rxs.snd_wl1 = seg.seq;
           o_plan.rxs.snd_wl2 = i_x_rxs.snd_una;
           o_plan.rxs.retries = '0;
+          o_plan.rxs.synack_owed = 1'b1;
           o_plan.syn = 1'b1;
         end
       end
@@ -221,6 +265,11 @@ module bmj_rx_tcp_state
           o_plan.close = 1'b1;
           o_plan.cpl_valid = !i_x_rxs.passive;
           o_plan.cpl.status = ST_RESET;
+        end else if (i_seq_in_wnd) begin
+          // Challenge ACK (RFC 5961 section 3.2)
+          o_plan.dupack = 1'b1;
+          o_plan.required = 1'b1;
+          o_plan.challenge = 1'b1;
         end
       end else if (seg.flags.syn && !seg.flags.ack) begin
         o_plan.syn = syn_repeat;
@@ -239,12 +288,17 @@ module bmj_rx_tcp_state
         o_plan.cpl_valid = 1'b1;
         o_plan.cpl.value0 = STATE_ESTABLISHED;
         o_plan.cpl.value1 = options_value(i_x_tmpl);
+      end else if (ack_ok && !seg.flags.syn && seg.seq == i_x_rxs.rcv_nxt && i_paws_fail) begin
+        // An old timestamp does not complete the handshake (RFC 7323 section 5.3)
+        o_plan.dupack   = 1'b1;
+        o_plan.required = 1'b1;
       end else if (ack_ok && !seg.flags.syn && seg.seq == i_x_rxs.rcv_nxt) begin
         // The protocol timer is relabelled so that the ACK's own handling cancels it
         o_plan.take = 1'b0;
         o_plan.establish = 1'b1;
         o_plan.rxs.state = open_state;
         o_plan.rxs.retries = '0;
+        o_plan.rxs.syn_again = 1'b0;
         o_plan.rxs.ptimer_kind = i_x_rxs.ptimer_armed ? PT_RTX : PT_NONE;
         o_plan.cpl_valid = 1'b1;
         o_plan.cpl.value0 = STATE_ESTABLISHED;

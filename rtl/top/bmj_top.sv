@@ -273,6 +273,10 @@ module bmj_top
   logic [N_STATS-1:0] exc_stat_inc;
   logic [N_STATS-1:0] stat_inc;
   logic [N_STATS-1:0] conn_stat_inc;
+  logic listen_msg_valid;
+  listen_msg_t listen_msg;
+  logic backlog_drop;
+  logic [N_STATS-1:0] backlog_stat_inc;
   logic tx_sent_valid;
   conn_id_t tx_sent_conn;
   logic [15:0] tx_sent_bytes;
@@ -321,7 +325,9 @@ module bmj_top
 
   assign queues_ok = place_space_ok && timer_space_ok && sched_space_ok && host_space_ok;
 
-  assign stat_inc = parse_stat_inc | build_stat_inc | exc_stat_inc | conn_stat_inc;
+  assign backlog_stat_inc = N_STATS'(backlog_drop) << STAT_RX_DROP_BACKLOG;
+  assign stat_inc = parse_stat_inc | build_stat_inc | exc_stat_inc | conn_stat_inc |
+      backlog_stat_inc;
 
   // CONN_STATS enters the pipeline only with a record place waiting for it
   assign conn_host_valid = host_ev_valid && ((host_ev.op != OP_CONN_STATS) || stats_room);
@@ -487,6 +493,8 @@ module bmj_top
       .o_rst          (rst_req),
       .o_ackst_valid  (ackst_valid),
       .o_ackst        (ackst),
+      .o_listen_valid (listen_msg_valid),
+      .o_listen_msg   (listen_msg),
       .o_x_dupack     (x_dupack),
       .o_x_rto        (x_rto)
   );
@@ -576,6 +584,8 @@ module bmj_top
   ) u_conn (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_isn_key        (cfg.isn_key),
+      .i_now_us         (now_us),
       .o_init_done      (conn_init_done),
       .i_host_valid     (conn_host_valid),
       .o_host_ready     (host_ev_ready),
@@ -585,6 +595,9 @@ module bmj_top
       .o_ev             (conn_ev),
       .i_ins_valid      (ins_valid),
       .i_ins_cmd        (ins_cmd),
+      .i_listen_valid   (listen_msg_valid),
+      .i_listen_msg     (listen_msg),
+      .o_backlog_drop   (backlog_drop),
       .i_release_valid  (release_valid),
       .i_release        (release_req),
       .i_rx_cpl_valid   (rx_cpl_valid),

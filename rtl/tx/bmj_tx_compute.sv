@@ -265,14 +265,21 @@ module bmj_tx_compute
   // SYN and SYN-ACK; a CONNECT's SYN takes the ISS, so SND.NXT starts one above it
   logic syn_now;
   tcp_flags_t syn_flags;
+  seq_t syn_seq;
+  logic syn_keep;
   seq_t alloc_snd_nxt;
 
   bmj_tx_compute_syn u_syn (
       .i_request(txev.ctrl.syn),
       .i_state  (i_x_rxs.state),
+      .i_owed   (i_x_rxs.synack_owed),
+      .i_again  (i_x_rxs.syn_again),
       .i_ecn_ok (i_x_tmpl.ecn_ok),
+      .i_snd_una(snd_una),
       .o_syn    (syn_now),
-      .o_flags  (syn_flags)
+      .o_flags  (syn_flags),
+      .o_seq    (syn_seq),
+      .o_keep   (syn_keep)
   );
 
   assign alloc_snd_nxt = i_x_ev.host.offload.snd_nxt + {31'd0, i_x_ev.host.op == OP_CONNECT};
@@ -311,6 +318,8 @@ module bmj_tx_compute
   logic x2_reply_r;
   logic x2_syn_r;
   tcp_flags_t x2_syn_flags_r;
+  seq_t x2_syn_seq_r;
+  logic x2_syn_keep_r;
   conn_id_t x2_conn_r;
   inc_t x2_inc_r;
   tmpl_t x2_tmpl_r;
@@ -360,6 +369,8 @@ module bmj_tx_compute
     x2_size_r.avail <= avail;
     x2_size_r.offload_snd_nxt <= alloc_snd_nxt;
     x2_syn_flags_r <= syn_flags;
+    x2_syn_seq_r <= syn_seq;
+    x2_syn_keep_r <= syn_keep;
     x2_size_r.offload_rcv_nxt <= i_x_ev.host.offload.rcv_nxt;
     x2_txs_in_r <= i_x_txs;
 
@@ -538,14 +549,14 @@ module bmj_tx_compute
         if (ctrl_any || !data_grant) begin
           x2_send_ctrl = 1'b1;
           x2_built.dupacks = (size.ctrl.dupacks != '0) ? 3'd1 : 3'd0;
-          x2_built.syn = size.ctrl.syn;
+          x2_built.syn = size.ctrl.syn && !x2_syn_keep_r;
           if (size.ctrl.rst) begin
             x2_flags.rst = 1'b1;
             x2_built.rst = 1'b1;
             x2_built.probe = 1'b0;
           end else if (x2_syn_r) begin
             x2_flags = x2_syn_flags_r;
-            x2_seq = size.snd_una;
+            x2_seq = x2_syn_seq_r;
             x2_built.probe = 1'b0;
           end else if (size.ctrl.probe) begin
             // Zero-window probe below SND.UNA, so SND.NXT is never moved
