@@ -1,37 +1,3 @@
-A SYN on a listener passes the pipeline as an event without a connection,
-and its W sends the segment's tuple, sequence number, window and options to
-``bmj_conn`` with the listener's index. ``bmj_conn`` keeps each listener's
-accepting queue pair, backlog and options at the index that the listen table
-gave it, and counts the listener's connections in ``SYN_RCVD``. It takes one
-SYN per cycle in two stages. The first compares the tuple with every pending
-passive entry and hashes it for the ISS, and the second decides. A SYN whose
-tuple is pending is a repeat of that connection. Otherwise a full backlog
-drops it (counter 15), and a free ID and pending entry make it an allocation.
-The allocating event is a host-port event built from the pending entry, with
-the options already negotiated, and it runs both computes, bumps the
-incarnation and issues the insert from W like a ``CONNECT``. The receive
-compute tells ``bmj_conn`` from W when a passive connection leaves
-``SYN_RCVD`` for any reason, and the count drops.
-
-The plan for the passive open keeps the rules that the connection model
-found necessary. The SYN-ACK is requested only when the lookup insert is
-done, as the SYN of an active open is, because a SYN-ACK sent from the
-allocating event's W can be answered by the peer before the insert lands,
-and that ACK would hit the listener and draw a RST. A retransmitted SYN can
-arrive inside the insert window and would otherwise allocate a second
-context. So the pending entry outlives the insert by 128 cycles, which
-covers a SYN that was looked up just before the insert landed and then
-waited behind 32 receive events and the pipeline. The SYN-ACK request leaves
-at the end of that wait and carries a mark when repeats came meanwhile. The
-transmit compute then builds the first SYN-ACK without clearing the request
-in ``bmj_tx_sched``, so a second control grant builds the copy. Two requests
-in a row would merge there into one.
-
-A simultaneous open has the same race the other way round. The peer's
-SYN-ACK can make the connection ``ESTABLISHED`` before our own SYN-ACK is
-built, so the receive state keeps a bit that the SYN-ACK is still owed, and
-``bmj_tx_compute_syn`` builds it from ``SND.UNA`` - 1 in that case.
-
 Bemidji-TOE microarchitecture
 =============================
 
@@ -694,17 +660,45 @@ again at ``RCV.NXT`` and sends the limit to ``bmj_tx_sched``. The ACK that
 answers it is built in the same event, and takes its timestamp option from
 the template as that event writes it. An ACK that completes a ``SYN_RCVD``
 handshake is only marked by ``bmj_rx_tcp_state``, and the event goes on as in
-``ESTABLISHED``, so data on it is taken at once.
+``ESTABLISHED``, so data on it is taken at once. A FIN on it is taken too.
+One event writes one completion, so the FIN's report waits for a
+delayed-ACK expiry armed for the current microsecond. A ``POST_RECV``
+refused in ``SYN_SENT`` or ``SYN_RCVD`` opens the receive ring again, which
+drops the reservation its buffer took, because the ring holds no buffer yet.
 
-A SYN on a listener is an allocating receive event. The plan for the passive
-open keeps the rules that the connection model found necessary. The SYN-ACK
-is requested only when the lookup insert is done, as the SYN of an active
-open is, because a SYN-ACK sent from the allocating event's W can be answered
-by the peer before the insert lands, and that ACK would hit the listener and
-draw a RST. A SYN that hits the listener is checked by ``bmj_conn`` against
-the inserts in flight, and one whose tuple is being inserted goes to that
-connection as a repeated SYN, because a retransmitted SYN can arrive inside
-the insert window and would otherwise allocate a second context.
+A SYN on a listener passes the pipeline as an event without a connection,
+and its W sends the segment's tuple, sequence number, window and options to
+``bmj_conn`` with the listener's index. ``bmj_conn`` keeps each listener's
+accepting queue pair, backlog and options at the index that the listen table
+gave it, and counts the listener's connections in ``SYN_RCVD``. It takes one
+SYN per cycle in two stages (``bmj_conn_syn``). The first compares the
+tuple with every pending passive entry and hashes it for the ISS, and the
+second decides. A SYN whose tuple is pending is a repeat of that connection. Otherwise a full backlog
+drops it (counter 15), and a free ID and pending entry make it an allocation.
+The allocating event is a host-port event built from the pending entry, with
+the options already negotiated, and it runs both computes, bumps the
+incarnation and issues the insert from W like a ``CONNECT``. The receive
+compute tells ``bmj_conn`` from W when a passive connection leaves
+``SYN_RCVD`` for any reason, and the count drops.
+
+The plan for the passive open keeps the rules that the connection model
+found necessary. The SYN-ACK is requested only when the lookup insert is
+done, as the SYN of an active open is, because a SYN-ACK sent from the
+allocating event's W can be answered by the peer before the insert lands,
+and that ACK would hit the listener and draw a RST. A retransmitted SYN can
+arrive inside the insert window and would otherwise allocate a second
+context. So the pending entry outlives the insert by 128 cycles, which
+covers a SYN that was looked up just before the insert landed and then
+waited behind 32 receive events and the pipeline. The SYN-ACK request leaves
+at the end of that wait and carries a mark when repeats came meanwhile. The
+transmit compute then builds the first SYN-ACK without clearing the request
+in ``bmj_tx_sched``, so a second control grant builds the copy. Two requests
+in a row would merge there into one.
+
+A simultaneous open has the same race the other way round. The peer's
+SYN-ACK can make the connection ``ESTABLISHED`` before our own SYN-ACK is
+built, so the receive state keeps a bit that the SYN-ACK is still owed, and
+``bmj_tx_compute_syn`` builds it from ``SND.UNA`` - 1 in that case.
 
 Two rumur models (``make model``) cover the connection states. The
 retransmission model (``model/conn_retx.m``) starts from an established

@@ -366,10 +366,15 @@ checks that no RST leaves in that window.
    * - ``syn_rcvd_repeat``
      - the SYN-ACK lost and the SYN repeated: the same SYN-ACK again, then
        the open completes
+   * - ``syn_rcvd_paws``
+     - in a passive ``SYN_RCVD``, an ACK of the SYN-ACK with a TSval older
+       than the SYN's: an ACK answers it, the handshake stays open, and the
+       next good ACK completes it
    * - ``passive_fin_on_ack``
      - the peer's FIN on the ACK that completes a passive open: the
-       ``STATE`` entry with value 0 = 3, then the one with value 0 = 1, and
-       ``CLOSE_WAIT`` until the host's data and ``CLOSE``
+       ``STATE`` entry with value 0 = 3, then within 2 µs (and 4,000 cycles
+       for the report) the one with value 0 = 1, and ``CLOSE_WAIT`` until
+       the host's data and ``CLOSE``
    * - ``simultaneous_open``
      - ``CONNECT`` while the peer's SYN for the same tuple crosses ours: a
        SYN-ACK with our ISS, then ``ESTABLISHED`` on the peer's SYN-ACK with

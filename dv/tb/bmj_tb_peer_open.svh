@@ -37,6 +37,7 @@ class bmj_open;
   bit fin_on_ack;
   int bad_ack;
   int rsts;
+  int acks_before_open;
 
   // the block's SYN or SYN-ACK
   bit have_syn;
@@ -628,6 +629,14 @@ class bmj_opener;
     // right SYN-ACK behind the wrong one and converts at once, so the RST arrives after the conversion.
     if (o.bad_ack != 0 && s.flags == TCP_RST && s.seq == o.blk_iss + 1 + o.bad_ack && s.payload_len() == 0) begin
       o.rsts++;
+      return 1;
+    end
+    // an ACK answering a segment in a passive SYN_RCVD, before the host has the connection
+    if (o.passive && o.converted && !c.live && s.flags == TCP_ACK && s.payload_len() == 0) begin
+      if (s.seq != o.blk_iss + 1 || s.ack != o.peer_iss + 1)
+        tb_fail($sformatf("%s: ACK in SYN_RCVD with sequence %0d and ACK %0d, expected %0d and %0d", c.name, s.seq,
+                          s.ack, o.blk_iss + 1, o.peer_iss + 1));
+      o.acks_before_open++;
       return 1;
     end
     if (!o.converted) begin

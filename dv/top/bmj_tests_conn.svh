@@ -1031,9 +1031,67 @@ class test_passive_fin_on_ack extends bmj_conn_test;
     end
     if (o.peer_closed_cycle < o.established_cycle)
       tb_fail($sformatf("%s: the peer's FIN was reported before ESTABLISHED", c.name));
+    // the FIN's report within 2 us of the established one, with 4,000 cycles for writing and reaping it
+    if (o.peer_closed_cycle - o.established_cycle > 2 * 480 + 4000)
+      tb_fail($sformatf("%s: the peer's FIN reported %0d cycles after ESTABLISHED", c.name,
+                        o.peer_closed_cycle - o.established_cycle));
     expect_state(c, 7, "after a FIN on the ACK that completed the handshake");
     env.wait_done(list, "data");
     close_peer_first(c);
+    env.final_checks(1);
+    counts(1, 1, 0, 0, 0);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// In a passive SYN_RCVD, an ACK of the SYN-ACK whose TSval is older than the SYN's fails PAWS (RFC 7323 section 5.3):
+// it is answered by an ACK and does not complete the handshake, and the next good ACK does
+class test_syn_rcvd_paws extends bmj_conn_test;
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual task body();
+    bmj_conn c;
+    bmj_conn list[$];
+    bmj_open o;
+    bmj_seg s;
+    longint start;
+    env.host.n_qp_used = 1;
+    env.time_wait_us = tw_us;
+    env.bring_up();
+    listen_ok(0, 0, 6600, 4, 1, 1, 0, 7, 1460, 1);
+    c = env.new_conn(0, 0, 1, 1);
+    set_local_port(c, 6600);
+    traffic(c, 10000, 10000);
+    list.push_back(c);
+    o = op.expect_passive(c, 0, 1, 1, 0, 7, 1460);
+    o.hold_ack = 1;
+    op.send_syn(o);
+    start = cycle;
+    while (!o.converted) begin
+      env.wait_cycles(16);
+      if (cycle - start > budget) tb_fail($sformatf("%s: no SYN-ACK %0d cycles after the SYN", c.name, cycle - start));
+    end
+    if (!c.ts) tb_fail($sformatf("%s: timestamps not negotiated", c.name));
+    s = env.peer.make_seg(c);
+    s.seq = off_to_seq(c.peer_isn, c.p_nxt);
+    s.tsval = o.peer_syn_tsval - 100;
+    env.peer.send_seg(c, s);
+    env.wait_cycles(3000);
+    if (o.established_cycle >= 0) tb_fail($sformatf("%s: an ACK failing PAWS completed the handshake", c.name));
+    if (o.acks_before_open != 1)
+      tb_fail($sformatf("%s: %0d ACKs for one ACK failing PAWS in SYN_RCVD", c.name, o.acks_before_open));
+    o.hold_ack = 0;
+    env.peer.send_ack(c);
+    start = cycle;
+    while (o.established_cycle < 0) begin
+      env.wait_cycles(16);
+      if (cycle - start > budget) tb_fail($sformatf("%s: not established %0d cycles after a good ACK", c.name,
+                                                    cycle - start));
+    end
+    env.wait_done(list, "data");
+    close_host_first(c);
     env.final_checks(1);
     counts(1, 1, 0, 0, 0);
     env.tshark_checks(0);
@@ -1132,6 +1190,10 @@ function automatic bmj_test conn_test(bmj_env env, string name);
     end
     "sq_wrap_pair": begin
       test_sq_wrap_pair t = new(env, name);
+      return t;
+    end
+    "syn_rcvd_paws": begin
+      test_syn_rcvd_paws t = new(env, name);
       return t;
     end
     "passive_fin_on_ack": begin

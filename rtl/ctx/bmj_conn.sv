@@ -64,9 +64,6 @@ module bmj_conn
   localparam logic [15:0] CONNECT_MSS_MIN = 16'd536;
   localparam logic [15:0] CONNECT_MSS_MAX = 16'd9000;
   localparam logic [3:0] WSCALE_MAX = 4'd14;
-  localparam logic [15:0] MSS_DEFAULT_V4 = 16'd536;
-  localparam logic [15:0] MSS_DEFAULT_V6 = 16'd1220;
-  localparam logic [7:0] PASSIVE_TTL = 8'd64;
   // A SYN looked up just before its tuple's insert landed can reach us this
   // long after the insert's answer: 32 receive events queued at three cycles
   // each, the pipeline and our two stages. We keep a passive entry that long.
@@ -215,21 +212,10 @@ module bmj_conn
       .i_leave_index(i_listen_msg.listen_idx)
   );
 
-  // SYNs on listeners, in two stages. S1 compares the tuple with every
-  // passive entry and hashes it. S2 takes the SYN as a repeat of an entry
-  // still in its insert window, drops it when the backlog is full (counter
-  // 15), or allocates. An allocation in S2 is forwarded to a SYN of the same
-  // tuple in S1. A SYN that finds no free ID or pending entry is dropped.
-  logic syn1_valid_r;
-  listen_msg_t syn1_r;
-  logic syn2_valid_r;
-  listen_msg_t syn2_r;
-  logic [N_PEND-1:0] syn1_match;
-  logic syn1_same;
+  // SYNs on listeners
+  logic [N_PEND-1:0] syn_candidate;
+  tuple_t [N_PEND-1:0] pend_tuple;
   logic [N_PEND-1:0] syn_match;
-  logic [15:0] syn_hash_lo;
-  logic [15:0] syn_hash_hi;
-  logic [31:0] syn2_hash_r;
   logic syn_repeat;
   offload_t syn_offload;
   logic [PEND_W-1:0] pend_new_idx;
@@ -240,94 +226,39 @@ module bmj_conn
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign syn_leave = i_listen_valid && !i_listen_msg.syn;
-  assign syn_listen_idx = syn2_r.listen_idx;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      syn1_valid_r <= 1'b0;
-      syn2_valid_r <= 1'b0;
-    end else begin
-      syn1_valid_r <= i_listen_valid && i_listen_msg.syn;
-      syn2_valid_r <= syn1_valid_r;
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < N_PEND; i++) begin
-      syn1_match[i] = pend_valid_r[i] && pend_passive_r[i] && !pend_failed_r[i] &&
-          (pend_offload_r[i].tuple == syn1_r.tuple);
-    end
-  end
-
-  assign syn1_same = syn_alloc && (syn2_r.tuple == syn1_r.tuple);
-
-  bmj_hash #(
-      .OUT_W(16),
-      .SEED (32'h5A82_7999)
-  ) u_hash_lo (
-      .i_key (syn1_r.tuple),
-      .o_hash(syn_hash_lo)
-  );
-
-  bmj_hash #(
-      .OUT_W(16),
-      .SEED (32'h6ED9_EBA1)
-  ) u_hash_hi (
-      .i_key (syn1_r.tuple),
-      .o_hash(syn_hash_hi)
-  );
-
-  always_ff @(posedge i_clk) begin
-    syn1_r <= i_listen_msg;
-    syn2_r <= syn1_r;
-    syn_match <= syn1_match | (syn1_same ? pend_new : '0);
-    syn2_hash_r <= {syn_hash_hi, syn_hash_lo} ^ i_isn_key;
-  end
+  assign syn_candidate = pend_valid_r & pend_passive_r & ~pend_failed_r;
 
   always_comb begin
     pend_new_idx = '0;
     for (int i = N_PEND - 1; i >= 0; i--) begin
+      pend_tuple[i] = pend_offload_r[i].tuple;
       if (pend_free[i]) begin
         pend_new_idx = PEND_W'(i);
       end
     end
   end
 
-  assign syn_repeat = syn2_valid_r &&
-      ((syn_match & pend_valid_r & pend_passive_r & ~pend_failed_r) != '0);
-  assign syn_alloc = syn2_valid_r && !syn_repeat && listener.valid && !listener_full &&
-      init_done && free_valid && (pend_free != '0);
-  assign o_backlog_drop = syn2_valid_r && !syn_repeat && listener.valid && listener_full;
-
-  // Options of the SYN against the listener's, as a CONNECT's SYN-ACK would decide them
-  logic [15:0] syn_peer_mss;
-
-  assign syn_peer_mss = syn2_r.mss_present ? syn2_r.mss :
-      (syn2_r.tuple.v6 ? MSS_DEFAULT_V6 : MSS_DEFAULT_V4);
-
-  always_comb begin
-    syn_offload = '0;
-    syn_offload.tuple = syn2_r.tuple;
-    syn_offload.remote_mac = syn2_r.remote_mac;
-    syn_offload.vlan_present = syn2_r.vlan_present;
-    syn_offload.vlan_tci = syn2_r.vlan_tci;
-    syn_offload.ttl = PASSIVE_TTL;
-    syn_offload.mss = (syn_peer_mss < listener.mss) ? syn_peer_mss : listener.mss;
-    if (syn2_r.ws_present) begin
-      syn_offload.snd_wscale = (syn2_r.ws > WSCALE_MAX) ? WSCALE_MAX : syn2_r.ws;
-      syn_offload.rcv_wscale = (listener.rcv_wscale > WSCALE_MAX) ? WSCALE_MAX :
-          listener.rcv_wscale;
-    end
-    syn_offload.ts_ok = listener.ts_ok && syn2_r.ts_present;
-    syn_offload.sack_ok = listener.sack_ok && syn2_r.sack_ok;
-    syn_offload.ecn_ok = listener.ecn_ok && syn2_r.ece && syn2_r.cwr;
-    syn_offload.delack_en = listener.delack_en;
-    syn_offload.cc_algo = listener.cc_algo;
-    syn_offload.snd_nxt = syn2_hash_r;
-    syn_offload.rcv_nxt = syn2_r.seq + 1'b1;
-    syn_offload.snd_wnd = {16'd0, syn2_r.wnd};
-    syn_offload.ts_recent = syn_offload.ts_ok ? syn2_r.tsval : '0;
-  end
+  bmj_conn_syn #(
+      .N_PEND(N_PEND)
+  ) u_syn (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_isn_key      (i_isn_key),
+      .i_listen_valid (i_listen_valid),
+      .i_listen_msg   (i_listen_msg),
+      .i_candidate    (syn_candidate),
+      .i_pend_tuple   (pend_tuple),
+      .i_pend_new     (pend_new),
+      .i_can_alloc    (init_done && free_valid && (pend_free != '0)),
+      .o_listen_idx   (syn_listen_idx),
+      .i_listener     (listener),
+      .i_listener_full(listener_full),
+      .o_alloc        (syn_alloc),
+      .o_repeat       (syn_repeat),
+      .o_match        (syn_match),
+      .o_backlog_drop (o_backlog_drop),
+      .o_offload      (syn_offload)
+  );
 
   // Completions from the host path and from insert results
   logic cpl_push;

@@ -7,5 +7,6 @@ rtl/ctx/bmj_conn_pkg.sv
 rtl/ctx/bmj_conn_free.sv
 rtl/ctx/bmj_conn_listen.sv
 rtl/ctx/bmj_conn_release.sv
+rtl/ctx/bmj_conn_syn.sv
 rtl/ctx/bmj_conn.sv
 dv/unit/conn/tb_conn.sv

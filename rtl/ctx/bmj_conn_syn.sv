@@ -1,0 +1,137 @@
+// SYNs on listeners, in two stages, one SYN per cycle
+//
+// S1 compares the SYN's tuple with every passive pending entry and hashes it
+// for the ISS. S2 takes the SYN as a repeat of an entry still in its insert
+// window, drops it when the listener's backlog is full, or asks for an
+// allocation with the options negotiated against the listener's. An
+// allocation in S2 is forwarded to a SYN of the same tuple in S1.
+module bmj_conn_syn
+  import bmj_pkg::*;
+  import bmj_conn_pkg::*;
+#(
+    parameter int N_PEND = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic [31:0] i_isn_key,
+    input logic i_listen_valid,
+    input listen_msg_t i_listen_msg,
+    input logic [N_PEND-1:0] i_candidate,
+    input tuple_t [N_PEND-1:0] i_pend_tuple,
+    input logic [N_PEND-1:0] i_pend_new,
+    input logic i_can_alloc,
+    output logic [LISTEN_W-1:0] o_listen_idx,
+    input listener_t i_listener,
+    input logic i_listener_full,
+    output logic o_alloc,
+    output logic o_repeat,
+    output logic [N_PEND-1:0] o_match,
+    output logic o_backlog_drop,
+    output offload_t o_offload
+);
+
+  localparam logic [15:0] MSS_DEFAULT_V4 = 16'd536;
+  localparam logic [15:0] MSS_DEFAULT_V6 = 16'd1220;
+  localparam logic [3:0] WSCALE_MAX = 4'd14;
+  localparam logic [7:0] PASSIVE_TTL = 8'd64;
+
+  logic syn1_valid_r;
+  listen_msg_t syn1_r;
+  logic syn2_valid_r;
+  listen_msg_t syn2_r;
+  logic [N_PEND-1:0] syn1_match;
+  logic syn1_same;
+  logic [15:0] hash_lo;
+  logic [15:0] hash_hi;
+  logic [31:0] syn2_hash_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      syn1_valid_r <= 1'b0;
+      syn2_valid_r <= 1'b0;
+    end else begin
+      syn1_valid_r <= i_listen_valid && i_listen_msg.syn;
+      syn2_valid_r <= syn1_valid_r;
+    end
+  end
+
+  // S1: tuple compare and hash
+  always_comb begin
+    for (int i = 0; i < N_PEND; i++) begin
+      syn1_match[i] = i_candidate[i] && (i_pend_tuple[i] == syn1_r.tuple);
+    end
+  end
+
+  assign syn1_same = o_alloc && (syn2_r.tuple == syn1_r.tuple);
+
+  bmj_hash #(
+      .OUT_W(16),
+      .SEED (32'h5A82_7999)
+  ) u_hash_lo (
+      .i_key (syn1_r.tuple),
+      .o_hash(hash_lo)
+  );
+
+  bmj_hash #(
+      .OUT_W(16),
+      .SEED (32'h6ED9_EBA1)
+  ) u_hash_hi (
+      .i_key (syn1_r.tuple),
+      .o_hash(hash_hi)
+  );
+
+  always_ff @(posedge i_clk) begin
+    syn1_r <= i_listen_msg;
+    syn2_r <= syn1_r;
+    o_match <= syn1_match | (syn1_same ? i_pend_new : '0);
+    syn2_hash_r <= {hash_hi, hash_lo} ^ i_isn_key;
+  end
+
+  // S2: decision
+  assign o_listen_idx = syn2_r.listen_idx;
+  assign o_repeat = syn2_valid_r && ((o_match & i_candidate) != '0);
+  assign o_alloc = syn2_valid_r && !o_repeat && i_listener.valid && !i_listener_full && i_can_alloc;
+  assign o_backlog_drop = syn2_valid_r && !o_repeat && i_listener.valid && i_listener_full;
+
+  // Options of the SYN against the listener's, as a SYN-ACK decides them for CONNECT
+  logic [15:0] peer_mss;
+
+  assign peer_mss = syn2_r.mss_present ? syn2_r.mss :
+      (syn2_r.tuple.v6 ? MSS_DEFAULT_V6 : MSS_DEFAULT_V4);
+
+  always_comb begin
+    o_offload = '0;
+    o_offload.tuple = syn2_r.tuple;
+    o_offload.remote_mac = syn2_r.remote_mac;
+    o_offload.vlan_present = syn2_r.vlan_present;
+    o_offload.vlan_tci = syn2_r.vlan_tci;
+    o_offload.ttl = PASSIVE_TTL;
+    o_offload.mss = (peer_mss < i_listener.mss) ? peer_mss : i_listener.mss;
+    if (syn2_r.ws_present) begin
+      o_offload.snd_wscale = (syn2_r.ws > WSCALE_MAX) ? WSCALE_MAX : syn2_r.ws;
+      o_offload.rcv_wscale = (i_listener.rcv_wscale > WSCALE_MAX) ? WSCALE_MAX :
+          i_listener.rcv_wscale;
+    end
+    o_offload.ts_ok = i_listener.ts_ok && syn2_r.ts_present;
+    o_offload.sack_ok = i_listener.sack_ok && syn2_r.sack_ok;
+    o_offload.ecn_ok = i_listener.ecn_ok && syn2_r.ece && syn2_r.cwr;
+    o_offload.delack_en = i_listener.delack_en;
+    o_offload.cc_algo = i_listener.cc_algo;
+    // The hash part of the ISS; the time part is added when the event leaves
+    o_offload.snd_nxt = syn2_hash_r;
+    o_offload.rcv_nxt = syn2_r.seq + 1'b1;
+    o_offload.snd_wnd = {16'd0, syn2_r.wnd};
+    o_offload.ts_recent = o_offload.ts_ok ? syn2_r.tsval : '0;
+  end
+
+  // Checks
+`ifndef SYNTHESIS
+  a_one_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_alloc, o_repeat, o_backlog_drop}
+  ));
+  a_match_one_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_match & i_candidate));
+`endif
+
+endmodule
