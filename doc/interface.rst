@@ -709,7 +709,12 @@ passive connections. The backlog is the number of its connections that may be
 in ``SYN_RCVD`` at once. A passive connection is reported on the accepting
 queue pair by a ``STATE`` entry with value 0 = 3 and its new handle when it
 becomes established, and nothing is reported of one that never does. A SYN
-that would exceed the backlog is dropped and counted in counter 15.
+that would exceed the backlog is dropped and counted in counter 15, and one
+that finds no free context ID, or eight passive and host allocations waiting
+for their inserts, is dropped without a count. A passive connection takes the
+delayed-ACK flag and congestion algorithm of its ``LISTEN``, sends with TTL (or
+hop limit) 64, traffic class 0 and flow label 0, and is neither paced nor
+kept alive.
 The SYN-ACK of a passive open has the initial sequence number ISS = 4 × T +
 H, where T is the time input in microseconds and H a hash of the 4-tuple and
 ``ISN_KEY`` (RFC 6528), so tests take the ISS from the SYN-ACK. It answers
@@ -722,7 +727,9 @@ in use follow the table for ``CONNECT`` with the SYN in place of the
 SYN-ACK. The SYN-ACK is sent again on ``SYN_RTO`` with the backoff and retry
 count of the SYN, and a passive connection whose retries run out is released
 without a report. The ACK that acknowledges ISS + 1 makes the connection
-``ESTABLISHED``, and data on that ACK is taken as on any later segment.
+``ESTABLISHED``, and data on that ACK is taken as on any later segment. A
+FIN on it is taken too, and its ``STATE`` entry with value 0 = 1 follows the
+one with value 0 = 3 within 2 µs.
 ``UNLISTEN`` removes the listener with exactly that
 family, address and port (a wildcard is removed only by a wildcard), and the
 connections it has accepted stay. Both commands complete with ``CMD`` on
@@ -1232,7 +1239,8 @@ departs from its text. The rumur model of connection states
        with a RST.
    * - SYN arriving while its connection's insert is in flight
      - Belongs to that connection and is answered like a repeated SYN in
-       ``SYN_RCVD``. It never allocates a second context.
+       ``SYN_RCVD``. It never allocates a second context. Any number of
+       such SYNs are answered by one SYN-ACK after the first.
    * - repeated SYN in ``SYN_RCVD`` (same sequence number, no ACK)
      - The SYN-ACK is sent again. A bare ACK, as in RFC 9293, would be
        dropped by a peer in ``SYN_SENT``.
