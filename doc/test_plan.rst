@@ -283,6 +283,17 @@ Top-level tests
        value before the block starts afresh
 
 Every top-level test runs the peer's checks on each frame the block sends.
+New data must lie below ``SND.UNA`` + min(cwnd, scaled rwnd), with cwnd
+from the testbench's congestion model as described for the ``cc_lossy_*``
+tests. A ``RECV`` entry must not land in the completion ring before every
+stream byte below its edge is in the host's buffers. A checker bound to
+``bmj_timer`` matches every expiry with the arm it answers, and fails on a
+second expiry, one after a cancel or a close barrier, one before its
+deadline, one more than 2 µs late, and at the end on an arm more than 3 µs
+past its deadline that never fired. A test that closes every connection and
+removes every listener then waits 10 µs with nothing moving and reads the
+status registers, and ``FREE_CONN`` must read the build's connection count
+and the others 0.
 A FIN must carry the sequence number after the host's last byte and may only
 leave once every earlier byte has been sent. The register manager fails on a
 write response or read data that answers no outstanding access.

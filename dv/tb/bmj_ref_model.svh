@@ -24,6 +24,8 @@ class bmj_ref_conn;
   int unsigned snd_max;
   int unsigned snd_right;
   longint cwnd;
+  longint ssthresh = longint'(1) << 40;
+  longint acked_ca;
   int dupacks;
   int unsigned rcv_nxt;
   int unsigned placed;
@@ -481,6 +483,9 @@ class bmj_ref_model;
       'h44: return keepalive;
       'h48: return retry;
       'h4C: return raw_qp;
+      // The stand-in keeps no lookup tables, timer wheel or scheduler lists, so only its contexts show
+      'h60: return n_conn - conns.num();
+      'h64: return by_key.num();
       default: return 0;
     endcase
   endfunction
@@ -1022,7 +1027,16 @@ class bmj_ref_model;
       int unsigned acked = ack - c.snd_una;
       c.snd_una = ack;
       if (int'(c.snd_nxt - ack) < 0) c.snd_nxt = ack;
-      c.cwnd += acked < 2 * (c.ts ? c.mss - 12 : c.mss) ? acked : 2 * (c.ts ? c.mss - 12 : c.mss);
+      // Slow start below ssthresh, then one SMSS per cwnd of bytes acknowledged (RFC 5681)
+      if (c.cwnd < c.ssthresh) begin
+        c.cwnd += acked < 2 * (c.ts ? c.mss - 12 : c.mss) ? acked : 2 * (c.ts ? c.mss - 12 : c.mss);
+      end else begin
+        c.acked_ca += acked;
+        if (c.acked_ca >= c.cwnd) begin
+          c.acked_ca -= c.cwnd;
+          c.cwnd += c.ts ? c.mss - 12 : c.mss;
+        end
+      end
       c.dupacks = 0;
       c.rto_shift = 0;
       c.rto_due = c.snd_una == c.snd_max ? -1 : cyc + rto_cycles(0);
@@ -1041,6 +1055,8 @@ class bmj_ref_model;
         c.snd_nxt = c.snd_una;
         c.fin_sent = 0;
         c.cwnd = c.cwnd / 2 > 2 * (c.ts ? c.mss - 12 : c.mss) ? c.cwnd / 2 : 2 * (c.ts ? c.mss - 12 : c.mss);
+        c.ssthresh = c.cwnd;
+        c.acked_ca = 0;
       end
     end
     if (int'(ack - c.snd_una) >= 0) c.last_wnd = s.wnd;
@@ -1200,6 +1216,8 @@ class bmj_ref_model;
         if (c.snd_una != c.snd_max) begin
           c.snd_nxt = c.snd_una;
           c.fin_sent = 0;
+          c.ssthresh = c.cwnd / 2 > 2 * (c.ts ? c.mss - 12 : c.mss) ? c.cwnd / 2 : 2 * (c.ts ? c.mss - 12 : c.mss);
+          c.acked_ca = 0;
           c.cwnd = c.ts ? c.mss - 12 : c.mss;
           c.rto_due = cyc + rto_cycles(c.rto_shift);
         end

@@ -199,6 +199,7 @@ class bmj_env;
     if (rst_next && !rst_n) reset_released = cycle;
     rst_n = rst_next;
     if (in_reset) begin
+      host.listeners = 0;
       mem.reset_bus();
       lite.tick(rst_next, 1);
       // A frame may start in the first cycle after reset, like a register access
@@ -591,6 +592,59 @@ class bmj_env;
     end
     tb_note($sformatf("tshark: %0d streams in %s, %0d of them compared with the host's bytes and equal", checked, file, found.num()));
   endfunction
+
+  // Why the status registers cannot be checked now, or "" when every connection and listener is gone
+  function string held_state();
+    int open_conns = 0;
+    string first;
+    if (!rst_n || !init_done) return "the block is in reset or before INIT_DONE";
+    foreach (conns[i]) begin
+      bmj_conn c = conns[i];
+      if (c.have_handle || c.live || ((c.closing || c.aborting) && !c.closed)) begin
+        if (open_conns == 0) first = c.name;
+        open_conns++;
+      end
+    end
+    if (open_conns > 0) return $sformatf("%0d connections are not closed (first %s)", open_conns, first);
+    foreach (host.cmds[k])
+      if (host.cmds[k].opcode inside {OP_OFFLOAD, OP_CONNECT})
+        return "an OFFLOAD or CONNECT has not completed";
+    if (host.listeners > 0) return $sformatf("%0d listeners remain", host.listeners);
+    return "";
+  endfunction
+
+  // Free contexts, lookup, timer and scheduler occupancy once the block is quiet and holds no connection
+  task check_status_regs();
+    int unsigned v;
+    string held = held_state();
+    string errors[$];
+    if (held != "") begin
+      tb_note({"status registers not checked: ", held});
+      return;
+    end
+    wait_quiet(QUIESCE_CYCLES + 200);
+    lite.read(REG_FREE_CONN, v);
+    tb_note($sformatf("FREE_CONN %0d of %0d", v[15:0], n_conn));
+    if (v[15:0] != n_conn) errors.push_back($sformatf("FREE_CONN reads %0d, the build has %0d connections", v[15:0], n_conn));
+    lite.read(REG_LOOKUP_USED, v);
+    if (v != 0) errors.push_back($sformatf("LOOKUP_USED reads 0x%08x", v));
+    lite.read(REG_TIMER_USED, v);
+    if (v != 0) errors.push_back($sformatf("TIMER_USED reads 0x%08x", v));
+    lite.read(REG_SCHED_USED, v);
+    if (v != 0) errors.push_back($sformatf("SCHED_USED reads 0x%08x", v));
+    lite.read(REG_BUSY, v);
+    if (v != 0) errors.push_back($sformatf("BUSY reads 0x%08x", v));
+    foreach (errors[i]) tb_note(errors[i]);
+    if (errors.size() > 0)
+      tb_fail($sformatf("quiesced block with every connection closed still holds state: %s", errors[0]));
+  endtask
+
+  // Every test ends here: timer records, then the status registers
+  task end_checks();
+    if (timer_watch != null) timer_watch.final_check();
+    else tb_note("timer records not checked: no bmj_timer in this build");
+    check_status_regs();
+  endtask
 
   function void pass();
     bmj_pcap_close_all();

@@ -101,6 +101,7 @@ class bmj_host;
   longint raw_tx_on_raw_qp;
   longint opened;
   longint closed_reports;
+  int listeners;
 
   function void poke(bmj_conn c);
     if (c.queued) return;
@@ -438,6 +439,8 @@ class bmj_host;
       if (kind != CQ_CMD) tb_fail($sformatf("command 0x%02x completed with kind %0d", k.opcode, kind));
       if (k.qp != q.index) tb_fail($sformatf("command 0x%02x of QP %0d completed on QP %0d", k.opcode, k.qp, q.index));
       if (e[2] != k.opcode) tb_fail($sformatf("CMD completion opcode 0x%02x for a 0x%02x command", e[2], k.opcode));
+      if (status == ST_OK && k.opcode == OP_LISTEN) listeners++;
+      if (status == ST_OK && k.opcode == OP_UNLISTEN) listeners--;
     end
     k.done = 1;
     k.status = status;
@@ -489,6 +492,39 @@ class bmj_host;
     q.cq_written++;
     if (q.since_irq == 0) q.since_irq_at = cycle;
     q.since_irq++;
+    recv_landed(q, offset - 31, v);
+  endfunction
+
+  // A RECV entry decides delivery: when it lands, every byte below its edge must already be in the host's
+  // buffers, written once, so the completion cannot overtake its data
+  function void recv_landed(bmj_qp q, longint unsigned slot_off, byte unsigned last);
+    bytes_t e;
+    bmj_conn c;
+    longint front, off;
+    int unsigned v0;
+    for (int i = 0; i < 31; i++) e.push_back(mem.read8(q.cq_base + slot_off + i));
+    e.push_back(last);
+    if (e[0] != CQ_RECV || e[1] != ST_OK) return;
+    c = conn_of_handle(le32(e, 4));
+    if (c == null) return;
+    v0 = le32(e, 16);
+    front = seq_to_off(c.rx_landed, c.peer_isn, v0);
+    off = c.rx_landed;
+    foreach (c.posts_all[i]) begin
+      bmj_post_rec p = c.posts_all[i];
+      if (off >= front) break;
+      if (p.off_hi <= off) continue;
+      if (p.off_lo > off) break;
+      for (; off < front && off < p.off_hi; off++) begin
+        longint unsigned a = p.addr + longint'(off - p.off_lo);
+        if (mem.wcount[a-mem.base] != 1)
+          tb_fail($sformatf("%s: RECV entry with edge %0d written while stream offset %0d is not in the host buffer",
+                            c.name, front, off));
+      end
+    end
+    if (off < front)
+      tb_fail($sformatf("%s: RECV entry with edge %0d written, beyond the posted buffers at %0d", c.name, front, off));
+    if (front > c.rx_landed) c.rx_landed = front;
   endfunction
 
   function void reap(bmj_qp q);

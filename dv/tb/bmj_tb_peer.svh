@@ -302,14 +302,17 @@ class bmj_peer;
       if (!(templ || stateless))
         tb_fail($sformatf("%s: RST with TTL %0d and traffic class 0x%02x, neither the template's nor a stateless RST's",
                           c.name, s.ttl, s.tos));
-      if (!(c.aborting || allow_rst)) tb_fail($sformatf("%s: unexpected RST: %s", c.name, s.describe()));
+      // Once the block has reported the close, a late segment of the peer draws a stateless RST
+      if (!(c.aborting || c.closed || allow_rst)) tb_fail($sformatf("%s: unexpected RST: %s", c.name, s.describe()));
       return;
     end
     if (s.ttl != c.ttl) tb_fail($sformatf("%s: TTL %0d, expected %0d", c.name, s.ttl, c.ttl));
     if (s.tos != c.tos && !(c.ecn && s.tos[7:2] == c.tos[7:2]))
       tb_fail($sformatf("%s: traffic class 0x%02x, expected 0x%02x", c.name, s.tos, c.tos));
     if (c.ipv6 && s.flow != c.flow) tb_fail($sformatf("%s: flow label 0x%0h, expected 0x%0h", c.name, s.flow, c.flow));
-    if (!c.live && !c.aborting && !c.closing) tb_fail($sformatf("%s: segment on a connection not installed: %s", c.name, s.describe()));
+    // An opened connection is installed once its handshake is over, which the host may learn after the ACK leaves
+    if (!c.live && !c.aborting && !c.closing && !(opener != null && opener.rec(c) != null && opener.rec(c).converted))
+      tb_fail($sformatf("%s: segment on a connection not installed: %s", c.name, s.describe()));
     if (s.flags & (TCP_SYN | 8'h20)) tb_fail($sformatf("%s: SYN or URG set: %s", c.name, s.describe()));
     if (!(s.flags & TCP_ACK)) tb_fail($sformatf("%s: ACK flag clear: %s", c.name, s.describe()));
     if ((s.flags & 8'hC0) && !c.ecn) tb_fail($sformatf("%s: ECN flags with ECN off", c.name));

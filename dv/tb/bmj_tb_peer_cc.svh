@@ -15,6 +15,7 @@ class bmj_cc_state;
   int generation;
   int algo;
   longint mss;
+  longint smss;
   longint una;
   longint cwnd;
   longint ssthresh = longint'(1) << 40;
@@ -51,7 +52,7 @@ class bmj_cc_check;
   bmj_cc_state states[int];
   int lag = 3000;
   int fails;
-  bit enabled;
+  bit enabled = 1;
 
   function bmj_cc_state state_of(bmj_conn c);
     bmj_cc_state st;
@@ -61,7 +62,8 @@ class bmj_cc_check;
     st.generation = c.generation;
     st.algo = c.cc_algo;
     st.mss = c.mss;
-    st.cwnd = 10 * st.mss;
+    st.smss = c.seg_limit();
+    st.cwnd = 10 * st.smss;
     st.edge_cycle.push_back(-1);
     st.edge_top.push_back(st.cwnd);
     states[c.index] = st;
@@ -71,7 +73,7 @@ class bmj_cc_check;
   function void note_edge(bmj_cc_state st);
     longint e = st.una + st.cwnd;
     // Limited transmit (RFC 3042) lets the first two duplicate ACKs each send one segment past cwnd
-    if (!st.in_recovery) e += (st.dups < 2 ? st.dups : 2) * st.mss;
+    if (!st.in_recovery) e += (st.dups < 2 ? st.dups : 2) * st.smss;
     if (st.in_recovery && st.conn.sack) e = longint'(1) << 60;
     if (st.cwnd > st.cwnd_max) st.cwnd_max = st.cwnd;
     if (e == st.edge_top[st.edge_top.size()-1]) return;
@@ -138,7 +140,7 @@ class bmj_cc_check;
         end
       end else if (st.cwnd < st.ssthresh || st.after_rto) begin
         // Slow start with L = 2 (RFC 3465), and after an RTO, whose ssthresh the model does not know
-        st.cwnd += acked < 2 * st.mss ? acked : 2 * st.mss;
+        st.cwnd += acked < 2 * st.smss ? acked : 2 * st.smss;
       end else if (st.algo == CC_CUBIC) begin
         // Toward a target of at most 1.5 cwnd CUBIC grows by at most half the bytes acknowledged, and W_est
         // by far less, so 17/32 of the bytes bounds both whatever the cubic curve says
@@ -153,7 +155,7 @@ class bmj_cc_check;
     end else if (a == st.una && s.payload_len() == 0 && !(s.flags & (TCP_SYN | TCP_FIN | TCP_RST)) &&
                  c.b_nxt_max > a && st.wnd_seen && s.wnd == st.wnd_last && fresh_ts) begin
       st.dups++;
-      if (st.in_recovery) st.cwnd += st.mss;
+      if (st.in_recovery) st.cwnd += st.smss;
       else if (st.dups == 3 && a >= st.recover_high && !(st.after_rto && a < st.rto_recover)) begin
         longint top = edge_bound(st, cycle);
         longint flight;
@@ -162,7 +164,7 @@ class bmj_cc_check;
         flight = top - a;
         st.ssthresh = flight * beta_256(st.algo) / 256;
         if (st.ssthresh < 2 * st.mss) st.ssthresh = 2 * st.mss;
-        st.cwnd = st.ssthresh + 3 * st.mss;
+        st.cwnd = st.ssthresh + 3 * st.smss;
         st.in_recovery = 1;
         st.exit_growth = 0;
         st.acked_ca = 0;

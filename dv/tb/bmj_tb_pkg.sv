@@ -1,6 +1,7 @@
 // Testbench classes for the Bemidji-TOE top level
 package bmj_tb_pkg;
   `include "bmj_tb_util.svh"
+  `include "bmj_tb_timer_watch.svh"
   `include "bmj_tb_seg.svh"
   `include "bmj_tb_conn.svh"
   `include "bmj_tb_mem.svh"

@@ -114,6 +114,11 @@ localparam int unsigned REG_KEEPALIVE = 'h0044;
 localparam int unsigned REG_RETRY = 'h0048;
 localparam int unsigned REG_RAW_QP = 'h004C;
 localparam int unsigned REG_KEEPALIVE_INTVL = 'h0058;
+localparam int unsigned REG_FREE_CONN = 'h0060;
+localparam int unsigned REG_LOOKUP_USED = 'h0064;
+localparam int unsigned REG_TIMER_USED = 'h0068;
+localparam int unsigned REG_SCHED_USED = 'h006C;
+localparam int unsigned REG_BUSY = 'h0070;
 localparam int unsigned REG_STAT_LO = 'h0080;
 localparam int unsigned ID_VALUE = 32'h424D4A31;
 
@@ -179,3 +184,4 @@ localparam int ACK_LATENCY_LIMIT = 48;
 localparam int ACK_BUNCHED_GAP = 3;
 localparam int INIT_SWEEP_LIMIT = 20000;
 localparam int MAX_RX_FRAME = 1522;
+localparam int QUIESCE_CYCLES = 4800;

@@ -48,6 +48,7 @@ class bmj_test;
     env.test_name = name;
     tb_note($sformatf("test %s, DATA_W %0d, %0d connections, %0d queue pairs", name, env.data_w, env.n_conn, env.n_qp));
     body();
+    env.end_checks();
     env.pass();
   endtask
 

@@ -19,6 +19,7 @@ and are picked with `+test=NAME`.
 | `bmj_link` | drop, duplicate, reorder, corrupt, delay and MAC-error rates for each direction |
 | `bmj_peer` | the TCP peer: sends the peer's stream, acknowledges, retransmits, and checks every segment the block sends |
 | `bmj_ref_model` | behavioural stand-in for the block, built only by `tb_ref.f` to check the testbench itself |
+| `bmj_tb_timer_check`, `bmj_timer_watch` | bound to `bmj_timer` by `tb_large.f` and `tb_small.f`: every timer arm against its expiry, cancel or close barrier |
 
 Every model works from the cycle tick in `bmj_env.tick()`. It samples the
 block's outputs before the clock edge and drives inputs with nonblocking
@@ -36,11 +37,24 @@ completion ring or a posted buffer fail at once.
 
 Each segment from the block is checked against the peer's view of what the
 block has been told through the link. The checks cover addresses, TTL and
-traffic class, flags and options, checksums, segment size, the send limit
-(window edge and a congestion window bound of 10 MSS plus the bytes acknowledged
-plus a few MSS for duplicate ACKs), ACKs that never go back or cover bytes that
-were not delivered intact, and the advertised window against the host's posted
-space. Zero-length segments must be pure ACKs or window probes at `SND.UNA` - 1.
+traffic class, flags and options, checksums, segment size, the send limit,
+ACKs that never go back or cover bytes that were not delivered intact, and the
+advertised window against the host's posted space.
+
+The send limit is `SND.UNA` <= `SND.NXT` <= `SND.UNA` + min(cwnd, scaled
+rwnd), checked on every new data byte in every test. The window part uses the
+highest right edge the peer's ACKs gave the block. The cwnd part comes from the
+congestion model in `bmj_tb_peer_cc.svh`, which runs on the ACKs that reached
+the block and keeps the largest cwnd the specification allows for the
+connection's algorithm: 10 segment sizes at the start, slow start with L = 2
+SMSS, NewReno growth (17/32 of the bytes acknowledged for CUBIC), limited
+transmit, fast recovery with ssthresh from the largest flight the block can
+have had, and slow start after an RTO. Where the block's timing decides, the
+model takes the larger window, and 2 MSS plus 1/64 of the bound is allowed for
+fixed point. New data in a SACK recovery is sent by pipe, which the model does
+not keep, so it is checked against the window edge only. A pure ACK must carry
+a sequence number at or above the ACK number the block has received, which
+covers `SND.UNA` <= `SND.NXT`. Zero-length segments must be pure ACKs or window probes at `SND.UNA` - 1.
 A FIN must carry the sequence number after the host's last byte and may only
 leave once every earlier byte has been sent. With `expect_no_rtx` set, any
 retransmitted byte or repeated FIN fails at once. A RST sent after the
@@ -68,6 +82,11 @@ a reply to an old retransmission can acknowledge data that arrived after it.
 Three unexplained duplicates in a row fail the test as a spurious fast
 retransmit.
 
+Every byte reaches the host once and in order, and a `RECV` entry decides.
+When the last byte of a `RECV` entry is written into the completion ring, every
+stream byte below its edge must already be in the host's buffers, written
+exactly once, so an entry that overtakes its payload writes fails at once.
+
 The host checks each completion against its command: status, cookie, handle,
 ring order, phase bit, and that a `SEND` completes only after the peer's ACK for
 its last byte reached the block. `RECV` edges must not go back, must be backed
@@ -78,6 +97,23 @@ both capture files and reassembles every stream against the host's bytes. In
 the block's capture only segments with payload or FIN are followed, because a
 pure ACK may carry a `SND.NXT` ahead of the data on the wire and tshark would
 start the stream there.
+
+Every test ends with two more checks. The timer checker, bound to each
+`bmj_timer` instance, follows arms, cancels and close barriers at the timer's
+command port and matches every expiry with the arm it answers by context,
+record, incarnation, generation and deadline. An expiry that no outstanding
+arm explains (a second expiry, or one after a cancel or after the barrier)
+fails at once, as does one before its deadline by the timer's own microsecond
+count or more than 2 µs late while at most 256 fire in a microsecond. An arm
+replaced or cancelled within 3 µs of its deadline may still fire once, because
+it can already sit in the release stage. At the end, an arm more than 3 µs past
+its deadline that never fired fails the test. The timer's `o_space_ok` is not
+checked, because its meaning is not given at the ports. Then, in a test where
+every connection has closed and no listener is left, the environment waits
+until nothing has moved for 10 µs and reads `FREE_CONN`, `LOOKUP_USED`,
+`TIMER_USED`, `SCHED_USED` and `BUSY`. `FREE_CONN` must read the build's
+connection count and the others 0. A test that leaves a connection or listener
+open prints why the registers were not checked.
 
 The register manager fails on a write response or read data that answers no
 outstanding access. It skips this check in the cycles when the block enters
