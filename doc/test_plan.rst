@@ -281,6 +281,19 @@ Top-level tests
        as dropped before ``INIT_DONE``, no response to the dropped write may
        appear, and every global register and counter must read its reset
        value before the block starts afresh
+   * - ``soak_1``, ``soak_2``, ``soak_3``
+     - constrained-random soak on three seeds of about 300,000 cycles: 240
+       connections, at most 32 at a time, opened by ``OFFLOAD`` or
+       ``CONNECT`` (and by a SYN on a listener with ``+soak_passive=1``),
+       each with its own family, options, algorithm, stream sizes up to
+       40,000 bytes each way, send and buffer sizes and alignments, and end
+       (host ``CLOSE``, the peer's FIN, host ``ABORT`` or the peer's RST at
+       ``RCV.NXT``), with ``CONN_STATS`` reads and aborts in mid-stream. The
+       link drops, duplicates, reorders, corrupts and delays both ways at
+       drawn rates, host memory has a drawn latency with reordering across
+       IDs, and the transmit MAC back-pressures. Every check of the
+       testbench runs, and every connection must close. ``make soak`` runs
+       more seeds for longer, outside ``make test``
 
 Every top-level test runs the peer's checks on each frame the block sends.
 New data must lie below ``SND.UNA`` + min(cwnd, scaled rwnd), with cwnd

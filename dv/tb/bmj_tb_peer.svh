@@ -302,8 +302,10 @@ class bmj_peer;
       if (!(templ || stateless))
         tb_fail($sformatf("%s: RST with TTL %0d and traffic class 0x%02x, neither the template's nor a stateless RST's",
                           c.name, s.ttl, s.tos));
-      // Once the block has reported the close, a late segment of the peer draws a stateless RST
-      if (!(c.aborting || c.closed || allow_rst)) tb_fail($sformatf("%s: unexpected RST: %s", c.name, s.describe()));
+      // Once the peer holds the block's FIN, the block may release the connection before the host reaps its
+      // closing entry, and a late segment of the peer then draws a stateless RST at that segment's ACK
+      if (!(c.aborting || c.closed || allow_rst || (stateless && c.b_fin_sent && c.p_fin_received)))
+        tb_fail($sformatf("%s: unexpected RST: %s", c.name, s.describe()));
       return;
     end
     if (s.ttl != c.ttl) tb_fail($sformatf("%s: TTL %0d, expected %0d", c.name, s.ttl, c.ttl));

@@ -11,6 +11,7 @@ package bmj_tb_pkg;
   `include "bmj_tb_peer.svh"
   `include "bmj_tb_host.svh"
   `include "bmj_tb_env.svh"
+  `include "bmj_tb_rand.svh"
   `include "bmj_tests.svh"
 `ifdef BMJ_REF_MODEL
   `include "bmj_ref_model.svh"

@@ -2836,6 +2836,7 @@ endclass
 
 `include "bmj_tests_loss.svh"
 `include "bmj_tests_conn.svh"
+`include "bmj_tests_soak.svh"
 
 class bmj_test_factory;
   static function bmj_test create(bmj_env env);
@@ -2983,6 +2984,10 @@ class bmj_test_factory;
       end
       "csum_ipv4": begin
         test_csum_ipv4 t = new(env, name);
+        return t;
+      end
+      "soak": begin
+        test_soak t = new(env, name);
         return t;
       end
       default: tb_fail($sformatf("unknown test %s", name));

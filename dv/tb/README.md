@@ -20,6 +20,7 @@ and are picked with `+test=NAME`.
 | `bmj_peer` | the TCP peer: sends the peer's stream, acknowledges, retransmits, and checks every segment the block sends |
 | `bmj_ref_model` | behavioural stand-in for the block, built only by `tb_ref.f` to check the testbench itself |
 | `bmj_tb_timer_check`, `bmj_timer_watch` | bound to `bmj_timer` by `tb_large.f` and `tb_small.f`: every timer arm against its expiry, cancel or close barrier |
+| `bmj_rand_conn`, `bmj_rand_xfer`, `bmj_rand_link`, `bmj_rand_host`, `bmj_rand_step` | constrained-random draws of a connection's set-up and close, its stream, send and buffer sizes, the link and host profiles, and the soak's next host step |
 
 Every model works from the cycle tick in `bmj_env.tick()`. It samples the
 block's outputs before the clock edge and drives inputs with nonblocking
@@ -130,6 +131,15 @@ Each test writes `sim.log`, `rxN.pcap` (frames the block accepted) and
 `+max_cycles=N` (watchdog), `+mem_mb=N` (host memory), `+trace_frames` (one
 line per frame the block sends, with its ACK number, window and right edge),
 and for the throughput test `+conns=N`, `+window=N` and `+ack_cycles=N`.
+
+The soak test (`+test=soak`, entries `soak_1` to `soak_3`) takes
+`+soak_conns=N` (240), `+soak_width=N` (connections open at once, 32),
+`+soak_cycles=N` (cycles in which new connections start, 250,000) and
+`+soak_passive=1`, which adds passive opens on two listeners and is off by
+default because the passive open is not built. Each run draws its link and
+host profile and every connection with `randomize()`, so the seed decides the
+whole run. `make soak` runs it on more seeds with longer runs, outside
+`make test`.
 
 The `tb_ref_*` entries build the same tests against `bmj_ref_model` instead
 of the RTL. They check the testbench, not the block.
