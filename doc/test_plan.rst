@@ -283,10 +283,10 @@ Top-level tests
        value before the block starts afresh
    * - ``soak_1``, ``soak_2``, ``soak_3``
      - constrained-random soak on three seeds of about 300,000 cycles: 240
-       connections, at most 32 at a time, opened by ``OFFLOAD`` or
+       connections, at most 64 at a time, opened by ``OFFLOAD`` or
        ``CONNECT`` (and by a SYN on a listener with ``+soak_passive=1``),
        each with its own family, options, algorithm, stream sizes up to
-       40,000 bytes each way, send and buffer sizes and alignments, and end
+       24,000 bytes each way, send and buffer sizes and alignments, and end
        (host ``CLOSE``, the peer's FIN, host ``ABORT`` or the peer's RST at
        ``RCV.NXT``), with ``CONN_STATS`` reads and aborts in mid-stream. The
        link drops, duplicates, reorders, corrupts and delays both ways at

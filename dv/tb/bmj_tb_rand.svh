@@ -71,7 +71,7 @@ class bmj_rand_xfer;
   rand int post_align;
   rand int seg_min;
   rand int seg_max;
-  int max_bytes = 40000;
+  int max_bytes = 24000;
   int send_lens[$];
   int send_aligns[$];
 

@@ -20,7 +20,7 @@ class test_soak extends bmj_conn_test;
   localparam int SYN_REPEAT_CYCLES = 24000;
 
   int n_conns = 240;
-  int width = 32;
+  int width = 64;
   longint open_cycles = 250000;
   longint stall_cycles = 120000;
   bit passive;

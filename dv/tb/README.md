@@ -133,7 +133,7 @@ line per frame the block sends, with its ACK number, window and right edge),
 and for the throughput test `+conns=N`, `+window=N` and `+ack_cycles=N`.
 
 The soak test (`+test=soak`, entries `soak_1` to `soak_3`) takes
-`+soak_conns=N` (240), `+soak_width=N` (connections open at once, 32),
+`+soak_conns=N` (240), `+soak_width=N` (connections open at once, 64),
 `+soak_cycles=N` (cycles in which new connections start, 250,000) and
 `+soak_passive=1`, which adds passive opens on two listeners and is off by
 default because the passive open is not built. Each run draws its link and
