@@ -67,7 +67,11 @@ def main():
         if (out / f"{unit}.reduced").exists():
             runs.append(out / f"{unit}.reduced")
         for work in runs:
-            status = (work / "status").read_text().strip() if (work / "status").exists() else "not run"
+            status = "not run"
+            if (work / "status").exists():
+                status = (work / "status").read_text().strip()
+            elif (work / "revision").exists():
+                status = "not finished"
             params = (work / "params").read_text().strip() if (work / "params").exists() else ""
             revision = (work / "revision").read_text().strip() if (work / "revision").exists() else "?"
             size = f"reduced ({params})" if params else "full"
@@ -79,7 +83,7 @@ def main():
                 early, _ = read_timing(work / "timing.rpt")
                 late, paths = read_timing(work / "timing_placed.rpt")
             except (ValueError, OSError) as error:
-                verdict = "not run" if status == "not run" else f"failed: {error}"
+                verdict = status if status in ("not run", "not finished") else f"failed: {error}"
                 summary.append(f"| {unit} | {size} | {revision} | {verdict} | | | | | | | |")
                 failed.append(unit)
                 continue
