@@ -15,8 +15,8 @@ to the endpoint, with buffers and inverters in parentheses.
 |---|---|---|---|---|---|---|---|---|---|---|
 | bmj_stats | full | 1e10849 | 20,202 | 0 | 0 / 0 | 2,896 | 840.5 | 676.0 | 16 (9) | 62 |
 | bmj_rx_parse | full | 1e10849 | 39,679 | 64 | 524,288 / 524,288 | 23,592 | 629.5 | 213.3 | 25 (3) | 38 |
-| bmj_exc | full | 1e10849 | not finished | | | | | | | |
-| bmj_tx_compute | full | ? | not run | | | | | | | |
+| bmj_exc | full | 1e10849 | 32,224 | 4 | 32,768 / 32,768 | 5,571 | 1020.6 | 638.4 | 18 (15) | 35 |
+| bmj_tx_compute | full | 1e10849 | not finished | | | | | | | |
 | bmj_dma | full | ? | not run | | | | | | | |
 | bmj_rx_tcp | full | ? | not run | | | | | | | |
 | bmj_timer | full | ? | not run | | | | | | | |
@@ -51,3 +51,15 @@ Macros: 64 fakeregfile_128x64.
 | 213.8 | 25 (3) | 38 | u_hdr.o_tcp_hdr[103]$_DFF_P_ | u_opts.carry_c4[35]$_DFF_P_ |
 | 216.4 | 25 (3) | 38 | u_hdr.o_tcp_hdr[103]$_DFF_P_ | u_opts.carry_c4[38]$_DFF_P_ |
 | 216.6 | 25 (3) | 38 | u_hdr.o_tcp_hdr[103]$_DFF_P_ | u_opts.carry_c4[25]$_DFF_P_ |
+
+## bmj_exc, full
+
+Macros: 4 fakeregfile_128x64.
+
+| Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
+|---|---|---|---|---|
+| 638.4 | 18 (15) | 35 | _50215_ | o_raw_data[115] |
+| 639.4 | 18 (15) | 35 | _50215_ | o_raw_data[116] |
+| 641.4 | 18 (15) | 35 | _50215_ | o_raw_data[114] |
+| 642.5 | 18 (15) | 35 | _50215_ | o_raw_data[121] |
+| 642.9 | 18 (15) | 35 | _50215_ | o_raw_data[125] |
