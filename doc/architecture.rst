@@ -890,6 +890,19 @@ shared vector indexed by ``stat_e``. The byte counters take the beats at the
 network ports, and the connection counters are decoded from the allocation,
 release and ``STATE`` completion messages of the receive compute.
 
+The status registers read running counts kept where the state lives. Each is
+an up/down counter that adds and subtracts the events of its cycle: IDs in
+``bmj_conn_free``, hash and CAM entries in the lookup engine, timer records
+in ``bmj_timer`` (linked by the wheel, or appended to the release stage and
+not yet taken as expiries), list entries in ``bmj_tx_sched``, frame slots in
+``bmj_rx_parse``, and read tags and write bursts in ``bmj_dma``. A kick in the
+lookup only moves a key, so it counts nothing. The register block registers
+the counts once more, which is why a read can lag by a few cycles. An
+assertion beside each counter checks that it never goes below zero or above
+the size of what it counts, and the frame slot and read tag counts are also
+compared with their free bitmaps in simulation. A count above zero on a quiet
+block means a leak.
+
 The per-connection counters sit in ``bmj_stats_conn``, which watches W of
 the receive compute and the frames leaving the transmit mux. Each direction
 has its own lane, a ``bmj_ram_1r1w`` of ``N_CONN`` words with two 64-bit

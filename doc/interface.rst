@@ -268,7 +268,7 @@ Global registers
      - RO
      - 0
      - [15:0] connections on the scheduler's lists (control, data and
-       calendar)
+       calendar), counted once for each list that holds them
    * - 0x0070
      - ``BUSY``
      - RO
