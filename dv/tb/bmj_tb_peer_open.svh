@@ -631,10 +631,11 @@ class bmj_opener;
       o.rsts++;
       return 1;
     end
-    // an ACK answering a segment in a passive SYN_RCVD, before the host has the connection
-    if (o.passive && o.converted && !c.live && s.flags == TCP_ACK && s.payload_len() == 0) begin
+    // a pure ACK before the host has the connection: the one answering the SYN-ACK, which can leave before the
+    // ESTABLISHED report reaches the host, or one answering a segment in a passive SYN_RCVD
+    if (o.converted && !c.live && !c.closing && !c.aborting && s.flags == TCP_ACK && s.payload_len() == 0) begin
       if (s.seq != o.blk_iss + 1 || s.ack != o.peer_iss + 1)
-        tb_fail($sformatf("%s: ACK in SYN_RCVD with sequence %0d and ACK %0d, expected %0d and %0d", c.name, s.seq,
+        tb_fail($sformatf("%s: ACK before the open with sequence %0d and ACK %0d, expected %0d and %0d", c.name, s.seq,
                           s.ack, o.blk_iss + 1, o.peer_iss + 1));
       o.acks_before_open++;
       return 1;
