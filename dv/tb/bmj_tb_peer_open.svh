@@ -638,6 +638,7 @@ class bmj_opener;
         tb_fail($sformatf("%s: ACK before the open with sequence %0d and ACK %0d, expected %0d and %0d", c.name, s.seq,
                           s.ack, o.blk_iss + 1, o.peer_iss + 1));
       o.acks_before_open++;
+      env.peer.total_pure_acks++;
       return 1;
     end
     if (!o.converted) begin
