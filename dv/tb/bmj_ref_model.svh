@@ -914,7 +914,7 @@ class bmj_ref_model;
     stats[8]++;
     if (kind != TX_DATA && kind != TX_PROBE) stats[10]++;
     if (payload.size() > 0) stats[9]++;
-    if (int'(seq - c.snd_max) < 0 && payload.size() > 0) begin
+    if (int'(seq - c.snd_max) < 0 && (payload.size() > 0 || fin)) begin
       stats[11]++;
       c.rtx_segs++;
     end

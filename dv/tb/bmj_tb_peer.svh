@@ -387,6 +387,12 @@ class bmj_peer;
       if (off > sent_before)
         tb_fail($sformatf("%s: FIN at offset %0d left before the bytes from %0d were ever sent", c.name, off + len, sent_before));
       if (c.b_fin_sent && expect_no_rtx) tb_fail($sformatf("%s: FIN sent again on a clean link", c.name));
+      // a dataless FIN sent again counts as a retransmitted segment, as one with data already has above
+      if (c.b_fin_sent && len == 0) begin
+        c.b_rtx_segs++;
+        total_rtx_segs++;
+        rtx_seen = 1;
+      end
       if (!c.b_fin_sent) c.b_fin_cycle = f.first_cycle;
       c.b_fins++;
       c.b_fin_sent = 1;

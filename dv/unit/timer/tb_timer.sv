@@ -530,6 +530,16 @@ module tb_timer;
   endtask
 
   // Barrier cancel of a keepalive parked in level 2, then the ID reused with a 1 s arm
+`ifdef BMJ_RAM_MACROS
+  // The wheel's lists sit in packed tiles on this build, so the slot lookups run on the plain-array build only
+  localparam bit SLOT_VIEW = 1'b0;
+
+  function automatic bit slot_holds(input logic [12:0] haddr, input int rec);
+    return 1'b0;
+  endfunction
+`else
+  localparam bit SLOT_VIEW = 1'b1;
+
   function automatic bit slot_holds(input logic [12:0] haddr, input int rec);
     for (int l = 0; l < 2; l++) begin
       logic [REC_W_TB:0] link;
@@ -543,6 +553,7 @@ module tb_timer;
     end
     return 1'b0;
   endfunction
+`endif
 
   task automatic phase_barrier_parked();
     localparam int CONN = 7000;
@@ -554,7 +565,10 @@ module tb_timer;
     haddr = {3'b110, deadline[31:22]};
     arm(2 * CONN, deadline, 0);
     wait_us(5);
-    if (!slot_holds(haddr, 2 * CONN)) begin
+    if (!SLOT_VIEW) begin
+      $display("level-2 slot lookups skipped, the wheel's lists are in tiles on this build");
+    end
+    if (SLOT_VIEW && !slot_holds(haddr, 2 * CONN)) begin
       fail("keepalive record not filed in its level-2 slot");
     end
     previous_worst = max_barrier_cycles;
@@ -562,7 +576,7 @@ module tb_timer;
     barrier_close(CONN, 8'd1);
     $display("barrier of a record parked in level 2: acknowledged after %0d cycles",
              max_barrier_cycles);
-    if (slot_holds(haddr, 2 * CONN)) begin
+    if (SLOT_VIEW && slot_holds(haddr, 2 * CONN)) begin
       fail("barrier left the keepalive record in its level-2 slot");
     end
     if (previous_worst > max_barrier_cycles) begin
@@ -575,7 +589,7 @@ module tb_timer;
     deadline = now_us + 1_000_000;
     arm(2 * CONN, deadline, 250);
     repeat (8) @(posedge clk);
-    if (slot_holds(haddr, 2 * CONN)) begin
+    if (SLOT_VIEW && slot_holds(haddr, 2 * CONN)) begin
       fail("reused ID's record found in the old level-2 slot");
     end
     check_late = 1'b0;

@@ -62,15 +62,21 @@ make test      # every unit and top-level test on fixed seeds
 make mutants   # one-line mutants against their unit tests, and eqy for the equivalent ones
 make model     # rumur models (outside CI)
 make formal    # SymbiYosys proofs (outside CI)
-make synth     # ORFS synthesis and slow-corner timing, unit by unit (outside CI)
+make synth     # ORFS synthesis, placement and slow-corner timing, unit by unit (outside CI)
+make soak      # constrained-random soak on more seeds and longer runs (outside CI)
 ```
+
+`make ci` runs lint and elab beside the tests and prints each stage's wall
+time, the longest twenty tests and mutant rows, and the longest builds. `JOBS`
+sets the parallelism (all cores by default), and every build shares a
+compiler cache in `build/ccache` when ccache is installed.
 
 ## Mutants
 
 We check that the unit tests see real faults by planting one-line bugs
 (mutants) in a copy of the RTL. These are deliberate test bugs, and the RTL
 under `rtl/` is never changed. `dv/mutants/draw.py` drew the lines with
-`shuf` in three draws, half from control lines and half from datapath lines,
+`shuf` in five draws, half from control lines and half from datapath lines,
 and picked each fault from the fixed operator list in the table's header.
 `make mutants` applies each active row to its own copy, runs the named unit
 test, and counts a row as killed when the testbench reports a failure, its
@@ -86,29 +92,32 @@ Every unit of the architecture is written and connected at the top level. An
 established connection installed by the host carries data both ways through
 every unit, and the top-level tests run the whole block against the reference
 TCP peer. `CONNECT` opens a connection in hardware (`open_active_ipv4` and
-`_ipv6`), the closing states follow a `CLOSE` or the peer's FIN
-(`simultaneous_close`), and NewReno, CUBIC and DCTCP connections recover from
-loss without SACK (`cc_lossy_*_nosack`). SACK recovery per RFC 6675 is built,
-but its lossy-link tests trip an assertion. The passive open is not built, so
-a SYN on a listener gets no reply. Every unit test passes. The top-level tests
-that fail are listed with their reason in `dv/known_issues.txt` and below.
+`_ipv6`), a SYN on a listener opens a passive connection with the listener's
+queue pair, backlog and options (`open_passive_ipv4` and `_ipv6`,
+`syn_flood`), and the closing states follow a `CLOSE` or the peer's FIN
+(`simultaneous_close`). Thousands of connections open and close in sequence
+and every context ID returns to the free list (`offload_recycle`,
+`conn_recycle`). NewReno, CUBIC and DCTCP connections recover from loss with
+and without SACK (`cc_lossy_*`) and reduce their window on ECE (`ecn_*`).
+SOAK_STATUS The tests that fail are listed with their reason in
+`dv/known_issues.txt` and below.
 
 ### Features
 
 | area | built and tested | not built |
 |---|---|---|
 | receive parsing | Ethernet, one VLAN tag, IPv4 with options skipped, IPv6, TCP options with edge cases, checksums, 32-slot frame buffer, exception classification with reason codes, ECN bits | |
-| lookup | 4-way cuckoo hash with stash and 32-entry CAM, insert and delete beside lookups, a full table reported as `LOOKUP_FULL`, listen table with `LISTEN` and `UNLISTEN` by address and port (wildcard address, exact before wildcard) | the listener's queue pair, backlog and options are checked but not kept |
-| connections | `OFFLOAD`; `CONNECT` with MSS, window scale, SACK-permitted, timestamps and ECN setup, SYN retry with backoff and a retry limit, `STATE` entry with the negotiated options (SYN retry and simultaneous open are built, but their tests fail); `CLOSE` during the handshake kept; the free list, listen commands and close barrier in their own modules | passive open, SYN backlog, TIME_WAIT reuse |
+| lookup | 4-way cuckoo hash with stash and 32-entry CAM, insert and delete beside lookups, a full table reported as `LOOKUP_FULL`, listen table with `LISTEN` and `UNLISTEN` by address and port (wildcard address, exact before wildcard) keeping the listener's queue pair, backlog and options | |
+| connections | `OFFLOAD`; `CONNECT` with MSS, window scale, SACK-permitted, timestamps and ECN setup, SYN retry with backoff and a retry limit, `STATE` entry with the negotiated options; simultaneous open; passive open with the listener's queue pair, backlog (counter 15) and options, ISS from `ISN_KEY`, SYN-ACK retry, SYNs repeated during the insert kept on one context; PAWS, challenge ACK and a FIN on the last handshake ACK in `SYN_RCVD`; `CLOSE` during the handshake kept; the free list, listen commands, listener SYN stages and close barrier in their own modules | TIME_WAIT reuse |
 | context | four banks, four-port arbiter, interlock and forwarding, incarnation check, checksum squash at W | |
-| receive compute | acceptance with serial arithmetic, trimming, PAWS, ACK processing, window scaling, stateless window rule, four-range out-of-order list, SACK option, duplicate ACKs, delayed ACK, FIN, RST and challenge ACKs with a rate limit (a RST in TIME_WAIT is ignored), stateless RST, closing states and TIME_WAIT, persist, keepalive with its own interval register and a per-connection enable, CE state with ECE by the RFC 3168 rule or by DCTCP's, ACK state sent at every change | CWR on sent data |
-| congestion | RTT and RTO per RFC 6298 with backoff, NewReno per RFC 6582 with byte counting, limited transmit (RFC 3042), SACK recovery per RFC 6675 (a four-range scoreboard, IsLost with DupThresh, pipe, NextSeg rules 1 to 4), CUBIC (RFC 9438) and DCTCP (RFC 8257) with their side engines, connected at the top level | NewReno and CUBIC reaction to ECE, undoing a spurious RTO |
-| transmit | send rings answering each command with its status (a `CLOSE` takes no ring entry), segment sizing under the send limit, payload fetch with checksum, header build with ECT(0) on new data of ECN connections, pure-ACK lane at a fixed 40 cycles, ACK fields, send edge and TSval patched at departure (RFC 1624), control class, deficit round robin, stateless RST queue, SYN and SYN-ACK; pacing calendar of 16 ns slots with wire-time bookings, and the output gate in the transmit mux for paced data and for other booked frames (lane ACKs and RSTs are not gated) | |
+| receive compute | acceptance with serial arithmetic, trimming, PAWS, ACK processing, window scaling, stateless window rule, four-range out-of-order list, SACK option, duplicate ACKs, delayed ACK, FIN, RST and challenge ACKs with a rate limit (a RST in TIME_WAIT is ignored), stateless RST, closing states and TIME_WAIT, persist, keepalive with its own interval register and a per-connection enable, CE state with ECE by the RFC 3168 rule or by DCTCP's, ACK state sent at every change, an in-order segment placed whole over ranges held out of order | |
+| congestion | RTT and RTO per RFC 6298 with backoff, NewReno per RFC 6582 with byte counting, limited transmit (RFC 3042), SACK recovery per RFC 6675 (a four-range scoreboard, IsLost with DupThresh, pipe, NextSeg rules 1 to 4), CUBIC (RFC 9438) and DCTCP (RFC 8257) with their side engines, connected at the top level; the reaction to ECE of NewReno, CUBIC and DCTCP (RFC 3168 section 6.1.2, RFC 8257) at most once per window of data | undoing a spurious RTO |
+| transmit | send rings answering each command with its status (a `CLOSE` takes no ring entry), segment sizing under the send limit, less the SACK option a segment carries (RFC 6691), payload fetch with checksum, header build with ECT(0) on new data of ECN connections and CWR on the first new data after a cut for ECE, pure-ACK lane at a fixed 40 cycles, ACK fields, send edge and TSval patched at departure (RFC 1624), control class, deficit round robin, stateless RST queue, SYN and SYN-ACK; pacing calendar of 16 ns slots with wire-time bookings, and the output gate in the transmit mux for paced data and for other booked frames (lane ACKs and RSTs are not gated) | |
 | timers | three-level wheel with a command pipeline, rearms and cancels in place in levels 1 and 2, structural moves in level 0 and for barriers, 16 ns release stage with its bin heads in RAM, generations | |
-| host | registers, queue pairs, submission fetch of up to four entries with up to 32 fetches in flight, two-entry offload, POST_RECV decided by the receive ring, `CONN_STATS`, completions with phase bits, coalescing, interrupts, error state; a full completion store holds back only its own queue pair's receive completions | |
+| host | registers, queue pairs, submission fetch of up to four entries with up to 32 fetches in flight, two-entry offload, POST_RECV decided by the receive ring, `CONN_STATS`, completions with phase bits, coalescing, interrupts, error state; a full completion store holds back only its own queue pair's receive and send completions; status registers `FREE_CONN`, `LOOKUP_USED`, `TIMER_USED`, `SCHED_USED` and `BUSY` from running counts kept in the units | |
 | DMA | 64 read tags, 256-byte bursts split at 4 KB, one lane rotation, in-order return per queue, error reporting, a release report once a write's source has been read (receive frame slots are freed then) | |
 | exception path | raw receive with class and reason, at most 8 raw frames waiting, raw transmit completed once the MAC takes its last beat | |
-| statistics | 48 global 64-bit counters with split carry and consistent halves; per-connection counters of segments and bytes each way (sent segments counted as they leave), retransmissions and duplicate ACKs, read with `CONN_STATS` | counter 15 (SYNs dropped for a full backlog) is not driven |
+| statistics | 48 global 64-bit counters with split carry and consistent halves; per-connection counters of segments and bytes each way (sent segments counted as they leave), retransmissions and duplicate ACKs, read with `CONN_STATS` | |
 
 ### Measured results
 
@@ -125,24 +134,35 @@ that fail are listed with their reason in `dv/known_issues.txt` and below.
 | throughput, 1,024 connections, 1,448-byte payloads, 1 µs host reads, over 400,000 cycles | 100 Gb/s each way | receive 100.000 Gb/s on the wire (94.150 Gb/s payload), transmit 84.569 Gb/s on the wire (74.105 Gb/s payload); installs of 1,040 connections end at cycle 185,203 | `make test` (throughput) |
 | 64-byte ACKs received | 148.8 Mpps, none dropped | 148.81 Mpps, none dropped | `make test` (throughput) |
 | pacing at the scheduler and gate, 18 paced connections at 0.2 to 60 Gb/s beside unpaced, control and raw traffic | within 16 ns, rate within 0.1% | every paced start 0 to 4 ns after its departure, worst long-run rate error 0.016%; the top-level pacing tests are listed below | `make test` (tx_sched_pace) |
+| status registers after 3,000 offloaded connections open and close, then 10 µs idle | `FREE_CONN` reads the connection count and the others read 0 | `FREE_CONN` 1,024, the others 0 | `make test` (offload_recycle) |
 | clock | 480 MHz in ASAP7 | not met in most units synthesized so far (table below) | `make synth` |
 
-`make synth` runs the ORFS synthesis step on each unit of the large build and
-times it at the slow corner (SS, 2,083 ps) before placement, so nets are not
-buffered yet. The whole block was not synthesized in one run, for time and
-memory on this machine. The RAM wrapper maps every array over 4,096 bits to
-a grid of `fakeregfile` tiles (doc/architecture.rst, RAM macros). Tiled RAMs
-with a registered output now register a copy of their inputs per block of
-4 x 4 tiles instead, and large FIFOs keep their first words in flops, so no
-pop reaches a tile address. Each unit runs alone under a 9 GB memory limit.
-Rows are from different revisions of the RTL, as the notes say.
+`make synth` runs each unit of the large build alone under a 7 GB memory
+limit: the stock ORFS synthesis, then the floorplan, global placement and the
+resizer's repair, and slow-corner timing (SS, 2,083 ps, data pins) before
+placement and after the repair with placement parasitics. A unit that fails at
+full size is run again with 1,024 connections. `syn/results.md` holds the last
+run's figures, written by `syn/report.py`. The RAM wrapper fills at least half
+of every `fakeregfile` tile it uses, packing narrow entries into tile words
+through the write mask (doc/architecture.rst, RAM macros), which takes the
+block from 11,331 tiles to 8,909 by the wrapper's own count.
+
+Three units have been through the placed flow, on the revision before their
+status counts were added (`syn/results.md`):
+
+| unit | cells | macros | bits / tile bits | area (µm²) | slack before placement (ps) | slack after repair (ps) | worst path cells (buffers) | largest fanout |
+|---|---|---|---|---|---|---|---|---|
+| bmj_stats | 20,202 | 0 | 0 / 0 | 2,896 | +840.5 | +676.0 | 16 (9) | 62 |
+| bmj_rx_parse | 39,679 | 64 | 524,288 / 524,288 | 23,592 | +629.5 | +213.3 | 25 (3) | 38 |
+| bmj_exc | 32,224 | 4 | 32,768 / 32,768 | 5,571 | +1,020.6 | +638.4 | 18 (15) | 35 |
+
+The other units have not been through the placed flow. Their earlier
+synthesis-only rows follow, each from the revision its note gives, before the
+RAM packing and before this revision's changes.
 
 | unit | cells | macros | area (µm²) | worst slack (ps) | notes |
 |---|---|---|---|---|---|
-| bmj_rx_parse | 38,902 | 64 | 23,485 | +68 | before the ECN bits |
-| bmj_stats | 7,115 | 0 | 1,000 | +1,258 | before the per-connection counters |
 | bmj_lookup | 191,935 | 640 | 204,336 | +1,218 | input copies per 8 tile rows, before the listen commands; 37 minutes |
-| bmj_exc | 31,838 | 4 | 5,536 | +1,018 | input copies per 8 tile rows |
 | bmj_conn | 57,320 | 448 | 131,377 | +861 | `bmj_conn_queue`'s RAM inputs registered, before `CONNECT` and the split; 11 minutes |
 | bmj_dma | 77,972 | 20 | 15,837 | −60 | two attempts, before the early slot release |
 | bmj_tx_compute | 12,374 | 0 | 1,916 | −75 | first of two timing changes, before SACK recovery |
@@ -186,52 +206,47 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    100 Gb/s target, while receive reaches 100.000 Gb/s and 148.81 Mpps of
    pure ACKs with none dropped. Unpaced and control bookings carry 24 ns of
    slack, which caps unpaced 1,448-byte segments at about 84% of the wire.
-   Booking unpaced frames with no slack gave 93.356 Gb/s in one run of the
-   same test, and was taken back because raw frames then missed the
-   scheduler tests' bounds (`tx_sched_pace`, `_r1`, `_late_base`).
-   Submission entries are dispatched one at a time, about 8 cycles each
-   (estimated, not measured).
-2. `min_segments` now offers one connection's minimum frames at wire spacing
-   with short MAC bunches, and an in-order segment a few frames after a bunch
-   is not acknowledged (cause not analysed). The peer counts as unexplained
-   the duplicate ACKs that answer frames the block dropped for want of a
-   frame slot. `bmj_exc` still frees its slots at the write response. In
-   `completion_ring_full` the served queue pairs now receive all their data,
-   but their `SEND` completions stall while one queue pair's ring is full
-   (not analysed).
-3. An in-order segment that overlaps bytes already held out of order is cut
-   at that range and the peer must resend the rest (`recv_buffers`). A fix
-   that places the whole segment, rewriting the held bytes with the same
-   data, fails the testbench's check that no stream byte is written to the
-   host twice, and was not merged. A connection's closing `STATE` entry waits
-   for the transmit builder's completion queue to empty.
-4. The passive open is not built: a SYN on a listener is dropped without a
-   reply, so counter 15 never counts and counter 17 misses passive opens
-   (`counters`, `open_passive_*`, `passive_open_syn_repeat`,
-   `syn_rcvd_repeat`, `syn_flood`). TIME_WAIT reuse is not built and has no
-   test. `LISTEN` keeps no queue pair, backlog or options. A RST that is in
-   the window but not exact in `SYN_RCVD` gets no challenge ACK, an ACK that
-   fails PAWS in `SYN_RCVD` still completes the handshake, a FIN on the ACK
-   that completes it is not taken, and a `POST_RECV` refused in `SYN_SENT`
-   keeps its ring reservation until the close. The SYN-ACK's MSS feeds the
-   initial cwnd in X1, which is likely past the clock budget.
-5. `open_active_ipv4`, `open_active_ipv6` and `close_after_connect` pass.
-   In `simultaneous_open` a pure ACK leaves before the SYN exchange is over,
-   `syn_retry` and `handshake_rst` see no SYN-ACK, and connections stop
-   closing after 16 of 3,000 in `conn_recycle` (`CONNECT`) and after 71 in
-   `offload_recycle` (`OFFLOAD`); none of these is analysed.
-   Global counter 11 counts retransmitted payload segments when they are
-   built, so FINs sent again are not counted (`closing_rst`) and it can differ
-   from the per-connection count, which is taken at departure.
-6. Loss and congestion: under loss with SACK the assertion `a_frame_fits` of
-   `bmj_tx_build_seg` fires (`cc_lossy_*_sack`), after repeated RTOs a connection stalls with data
-   outstanding (`rto_backoff`), and a DCTCP connection's ECE ACK gives no cut
-   (`ecn_dctcp`). CWR is never sent, and NewReno and CUBIC connections do not
-   reduce cwnd on ECE. The scoreboard keeps four ranges, a recovery started
+   Exact bookings with separate paced and unpaced leads and an output gate
+   per candidate were built and reached 94.19 Gb/s in the same test, but
+   they slowed a 60 Gb/s paced connection by 0.56% in `tx_sched_pace` and
+   stalled every connection of the 1,024-connection pacing case after its
+   first segment, so they were not taken.
+2. A full completion ring holds back only its own queue pair's `RECV` and
+   `SEND` completions (`completion_ring_full`). `CMD` completions from
+   dispatch, `STATE` entries, raw completions and `CONN_STATS` completions
+   still wait in their own source while their queue pair's store is full, so
+   they can hold up that source's completions for other queue pairs. The
+   completion writer takes about 7 cycles an entry. `bmj_exc` frees an
+   exception frame's slot at the write response.
+3. An out-of-order segment that overlaps two held ranges, or whose new bytes
+   would form two pieces, is not taken, and the peer must send it again. An
+   in-order segment is placed whole, so bytes held out of order can be
+   written to the host a second time with the same data before their `RECV`
+   entry, which the specification allows and the memory model checks. A
+   connection's closing `STATE` entry waits for the transmit builder's
+   completion queue to empty.
+4. TIME_WAIT reuse is not built and has no test, so a SYN for a tuple in
+   `TIME_WAIT` gets an ACK. The passive ISS is a pair of CRC-32C values of the
+   tuple combined with `ISN_KEY`, which is linear, not the pseudorandom
+   function of RFC 6528. A SYN-ACK leaves out window scale when the SYN
+   offered scale 0 and the listener's is 0. Repeated SYNs inside the insert
+   window get one more SYN-ACK, however many there are, and the passive
+   SYN-ACK waits 128 cycles after the insert, a guard sized by reasoning. A
+   SYN that finds no free context or all eight pending entries taken is
+   dropped without a count. After `UNLISTEN` and a reused listener index, old
+   connections leave the new listener's backlog count. The SYN-ACK's MSS
+   feeds the initial cwnd in X1, which is likely past the clock budget.
+5. CONN_STATUS
+6. Loss and congestion: the scoreboard keeps four ranges, a recovery started
    from the scoreboard begins one ACK later than RFC 6675 allows, new data in
    a SACK recovery stays under `SND.UNA` + min(cwnd, `SND.WND`), and a
-   spurious RTO is not undone. Two X stages of the recovery take more than one
-   carry chain. CUBIC uses a reduction factor of 179/256 (0.7 in RFC 9438).
+   spurious RTO is not undone. Two X stages of the recovery take more than
+   one carry chain, and the DCTCP cut adds a tree of eight adds to X1 of the
+   receive compute; neither has been through synthesis. CUBIC uses a
+   reduction factor of 179/256 (0.7 in RFC 9438), and the DCTCP cut uses the
+   top 8 bits of alpha, so the window it leaves is at most cwnd / 512 plus 8
+   bytes larger than the exact cut. Data segments carry the SACK blocks of
+   their build time, which can be older than the newest pure ACK's.
 7. Pacing: paced load above line rate trips `a_bookings_in_order` in
    `bmj_tx_sched_resv` (`pace_starve`), and in `pace_64` one paced segment
    leaves 18 ns later than the frames booked before it explain. By reasoning and unit tests: control segments can wait up
@@ -246,26 +261,33 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    congestion results is sized by reasoning, with an assertion. Review case B4
    with 1,024 connections has a test (`pace_1024`) that is not in the list,
    because it needs about 1.6 million cycles.
-8. Timing is not met at 480 MHz in eight of the twelve units synthesized
-   (table above), after two rounds of changes; the worst are `bmj_timer`
-   (−48,078 ps) and `bmj_rx_place` (−36,176 ps, before its input copies).
-   `bmj_tx_build` and `bmj_tx_sched` did not finish synthesis, and `bmj_host`
-   was not run. RAMs without a registered output still drive every tile from
-   one address. The tile input copies and FIFO head slots are exercised only
-   by `ram_macros`, since unit tests simulate the plain array, and the timer's
-   bin RAM was not compared cycle by cycle with the array it replaced. The
-   `fakeregfile` models assume that a read of the address being written
-   returns the old word and that read data holds while the read enable is
-   low, which the platform does not specify. `bmj_dma` misses by 60 ps after
-   two attempts.
-9. `bmj_top.sv` (926 lines of logic), the shared package `bmj_pkg.sv` (717)
-   and `bmj_rx_tcp_event.sv` (622) are above the 600-line split guideline, and `bmj_timer_release.sv` and
-   `bmj_timer_wheel.sv` are just below it (597 and 592); the wheel's types
+8. Timing: of the three units through the placed flow, all meet 2,083 ps,
+   and `bmj_rx_parse`'s worst path (25 cells, from the TCP header register
+   into the option parser's carry chain) is deeper than one 32-bit add. The
+   other eleven units have only their earlier synthesis-only figures, eight
+   of which miss 480 MHz; the worst are `bmj_timer` (−48,078 ps) and
+   `bmj_rx_place` (−36,176 ps). `bmj_tx_build` and `bmj_tx_sched` did not
+   finish synthesis, and `bmj_host` was not run. `bmj_dma` misses by 60 ps
+   after two attempts. The tile mapping is exercised by `ram_macros` and by
+   runs of the connection, scheduler and large receive placement unit tests
+   on the macro models. `timer_unit_macros` does not build, because its
+   testbench reads the wheel's behavioural array. The `fakeregfile` Liberty
+   views give the read data an unconditional arc from the read clock and no
+   collision rule, so the models' assumptions (old word on a collision, data
+   held while the read enable is low) are not confirmed by the platform.
+   Three shallow `bmj_tx_build` arrays (40,320 bits) are in flops, because
+   no tile shape is half full at 16 words or fewer.
+9. `bmj_top.sv` (981 lines of logic), the shared package `bmj_pkg.sv` (767),
+   `bmj_rx_tcp_event.sv` (708), `bmj_conn.sv` (643) and `bmj_tx_compute.sv`
+   (613) are above the 600-line split guideline, and `bmj_timer_release.sv`
+   and `bmj_timer_wheel.sv` are just below it (597 each); the wheel's types
    depend on its record count, which held back a further split.
-10. Mutants M39 and M43 survive (`dv/mutants/mutants.tsv` gives each
-    reason). M39's eqy proof at `bmj_rx_parse_hdr` stopped undecided after
-    20 minutes, and by reasoning it is equivalent at the parser's verdict only
-    while a frame's sum stays below 2^32.
+10. Mutant M39 survives (`dv/mutants/mutants.tsv` gives the reason). Its eqy
+    proof at `bmj_rx_parse_hdr` stopped undecided after 20 minutes, and by
+    reasoning it is equivalent at the parser's verdict only while a frame's
+    sum stays below 2^32. The eqy proofs of M26 and M30 take 11 to 13
+    minutes each under load against a 20-minute limit, so a slow machine can
+    fail `make mutants` on a time-out.
 11. Timer deadlines are 32-bit microsecond counts, so a timer can be armed at
     most about 35 minutes ahead. A command for a record in the level-0 slot
     being walked waits for that walk, and cascades use only the cycles that
@@ -281,10 +303,10 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
     the old connection's ACKs.
 13. Queues without back-pressure in `bmj_tx_build`, `bmj_tx_sched`,
     `bmj_rx_place` and the departure count of `bmj_stats_conn` are sized by
-    argument, with an overflow assertion, and not proved. A receive
-    completion taken just before its queue pair's store fills is still
-    accepted, so a queue pair's list can run a few entries past its limit
-    (bounded by reasoning only). The global counter of opened connections
+    argument, with an overflow assertion, and not proved. Receive and send
+    completions already on their way when a queue pair's store fills are
+    still accepted, so a queue pair's list can run a few entries past its
+    limit (bounded by reasoning only). The global counter of opened connections
     also counts an `OFFLOAD` that fails with `TUPLE_IN_USE`, which the closed
     counter counts too. A `CONN_STATS` record may or may not include a frame
     that leaves while the command is in flight.
@@ -296,3 +318,12 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
     errors quoting an offloaded tuple are classified by protocol only and no
     test has a live connection with the quoted tuple. The order of a raw frame
     after control and before data is checked by no test.
+15. Checks of the requirements' invariants: the peer checks every new byte
+    against `SND.UNA` + min(cwnd, scaled rwnd) of its own congestion model,
+    except new data during a SACK recovery, which is checked against the
+    window only. A checker bound to `bmj_timer` matches every arm with one
+    expiry or cancel, judging early against the timer's own microsecond
+    count, not the time input. No assertion yet checks at the context banks'
+    write ports that each field has one writer. Tests that leave
+    connections open skip the end-of-test status register check and say so
+    in their log.
