@@ -1006,8 +1006,6 @@ class test_closing_rst extends bmj_conn_test;
     b.p_want_fin = 1;
     rst_on_repeat(b, 8, "CLOSING");
     env.link_out.delay = 0;
-    // FIN copies count as retransmissions in counter 11, and the peer counts data only
-    env.peer.total_rtx_segs += a.b_fins - 1 + b.b_fins - 1;
     env.final_checks(0);
     counts(2, 2, 2, 0, 0);
     env.tshark_checks(0);

@@ -99,7 +99,9 @@ queue pair, backlog and options (`open_passive_ipv4` and `_ipv6`,
 and every context ID returns to the free list (`offload_recycle`,
 `conn_recycle`). NewReno, CUBIC and DCTCP connections recover from loss with
 and without SACK (`cc_lossy_*`) and reduce their window on ECE (`ecn_*`).
-SOAK_STATUS The tests that fail are listed with their reason in
+A constrained-random soak test opens a few hundred connections by `OFFLOAD`
+and `CONNECT` with random sends, posted buffers, closes and aborts over a link
+with every impairment (`soak_1` to `soak_3`). The tests that fail are listed with their reason in
 `dv/known_issues.txt` and below.
 
 ### Features
@@ -131,7 +133,7 @@ SOAK_STATUS The tests that fail are listed with their reason in
 | DMA reads of 1,448 bytes at 1 µs latency, large build | about 100 Gb/s needed | 115.3 Gb/s | `make test` (dma_perf_large) |
 | DMA reads of 1,448 bytes at 1 µs latency, small build | 25 Gb/s needed | 27.4 Gb/s | `make test` (dma_perf_small) |
 | deficit round robin, 24 connections, 200 to 1,448-byte segments | fair | bytes per connection 140,026 to 141,520 | `make test` (tx_sched_basic) |
-| throughput, 1,024 connections, 1,448-byte payloads, 1 µs host reads, over 400,000 cycles | 100 Gb/s each way | receive 100.000 Gb/s on the wire (94.150 Gb/s payload), transmit 84.569 Gb/s on the wire (74.105 Gb/s payload); installs of 1,040 connections end at cycle 185,203 | `make test` (throughput) |
+| throughput, 1,024 connections, 1,448-byte payloads, 1 µs host reads, over 400,000 cycles | 100 Gb/s each way | receive 100.000 Gb/s on the wire (94.150 Gb/s payload), transmit 84.574 Gb/s on the wire (74.119 Gb/s payload) | `make test` (throughput) |
 | 64-byte ACKs received | 148.8 Mpps, none dropped | 148.81 Mpps, none dropped | `make test` (throughput) |
 | pacing at the scheduler and gate, 18 paced connections at 0.2 to 60 Gb/s beside unpaced, control and raw traffic | within 16 ns, rate within 0.1% | every paced start 0 to 4 ns after its departure, worst long-run rate error 0.016%; the top-level pacing tests are listed below | `make test` (tx_sched_pace) |
 | status registers after 3,000 offloaded connections open and close, then 10 µs idle | `FREE_CONN` reads the connection count and the others read 0 | `FREE_CONN` 1,024, the others 0 | `make test` (offload_recycle) |
@@ -202,7 +204,7 @@ The testbench was checked against a behavioural stand-in for the block
 Failing tests are listed with their reason in `dv/known_issues.txt`, and
 `make test` reports them apart from its count.
 
-1. Transmit reaches 84.569 Gb/s on the wire in `throughput` against the
+1. Transmit reaches 84.574 Gb/s on the wire in `throughput` against the
    100 Gb/s target, while receive reaches 100.000 Gb/s and 148.81 Mpps of
    pure ACKs with none dropped. Unpaced and control bookings carry 24 ns of
    slack, which caps unpaced 1,448-byte segments at about 84% of the wire.
@@ -236,7 +238,12 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    dropped without a count. After `UNLISTEN` and a reused listener index, old
    connections leave the new listener's backlog count. The SYN-ACK's MSS
    feeds the initial cwnd in X1, which is likely past the clock budget.
-5. CONN_STATUS
+5. A `POST_RECV` offered in `SYN_SENT` whose event lands after the SYN-ACK has
+   reopened the ring fills a cleared reservation; this race is not tested.
+   The FIN taken on the ACK that completes a passive handshake leaves the
+   relabelled SYN timer armed, and its expiry is harmless by reasoning only.
+   The rumur model of connection states was not extended to the passive
+   open's SYN stages and was not rerun.
 6. Loss and congestion: the scoreboard keeps four ranges, a recovery started
    from the scoreboard begins one ACK later than RFC 6675 allows, new data in
    a SACK recovery stays under `SND.UNA` + min(cwnd, `SND.WND`), and a
