@@ -158,16 +158,15 @@ status counts were added (`syn/results.md`):
 | bmj_rx_parse | 39,679 | 64 | 524,288 / 524,288 | 23,592 | +629.5 | +213.3 | 25 (3) | 38 |
 | bmj_exc | 32,224 | 4 | 32,768 / 32,768 | 5,571 | +1,020.6 | +638.4 | 18 (15) | 35 |
 
-The other units have not been through the placed flow. Their earlier
-synthesis-only rows follow, each from the revision its note gives, before the
-RAM packing and before this revision's changes.
+The other units have not been through the placed flow. Their
+synthesis-only rows follow, each from the revision its note gives.
 
 | unit | cells | macros | area (µm²) | worst slack (ps) | notes |
 |---|---|---|---|---|---|
 | bmj_lookup | 191,935 | 640 | 204,336 | +1,218 | input copies per 8 tile rows, before the listen commands; 37 minutes |
 | bmj_conn | 57,320 | 448 | 131,377 | +861 | `bmj_conn_queue`'s RAM inputs registered, before `CONNECT` and the split; 11 minutes |
 | bmj_dma | 77,972 | 20 | 15,837 | −60 | two attempts, before the early slot release |
-| bmj_tx_compute | 12,374 | 0 | 1,916 | −75 | first of two timing changes, before SACK recovery |
+| bmj_tx_compute | 23,323 | 0 | 3,214 | −240 | this revision, before placement; pin placement failed (7,707 IO pins on a 367 µm perimeter); worst path from the template input through about 30 cells into the segment size register |
 | bmj_ctx | 193,395 | 2,324 | 664,876 | −990 | input copies per 8 tile rows, before the FIFO change and the congestion result port; worst path a copy in the congestion bank driving 289 loads |
 | bmj_rx_tcp | 42,558 | 0 | 6,363 | −1,628 | before the ACK-state, split, SACK, keepalive, ECN and handshake changes |
 | bmj_tx_sched | 32,008 | 391 | 110,541 | −6,485 | before the input copies; a rerun was stopped after 32 minutes in ABC |
@@ -182,10 +181,12 @@ RAM packing and before this revision's changes.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint.vlt` and in the files | clean |
 | `make elab` | Yosys with `read_slang`, whole design, both builds | no latch, loop, undriven or multiply driven net |
-| `make test` | 62 unit tests, 68 top-level tests and 24 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | unit and stand-in tests pass; 45 top-level tests pass and 23 are known issues |
-| `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | in CI: 26 active rows, 2 known survivors (M39, run against the top-level test csum_ipv4, and M43), 2 proved equivalent by eqy, none waived |
+| `make test` | 66 unit tests, 75 top-level tests (three of them constrained-random soak runs) and 24 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | 161 pass; 4 fail and are listed known issues (`throughput`, `pace_64`, `pace_starve`, `timer_unit_macros`) |
+| `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | 27 killed, 1 known survivor (M39, run against the top-level test csum_ipv4), 2 proved equivalent by eqy, none waived |
+| `.ci/run` | installs the tools, ccache among them, and runs `make ci` on a clean clone, printing each stage's and the whole run's wall time | passed in 21 min 22 s on 8 cores (lint and elab 254 s beside the tests, test 1,014 s, mutants 260 s), with a synthesis run at low priority beside it; not run with 2 cores |
+| `make soak` | the soak test on eight more seeds at 1,000,000 cycles and 800 connections | not run in CI and not run on this revision |
 | `make model` | rumur: context pipeline (385,952 states, 52 s), connection states from the open to TIME_WAIT against a lossy, reordering peer (1,260,571 states, 12 s), retransmission and close against that peer (711,081 states, 7 s) | no error found; the models are unchanged and were not rerun on this revision |
-| `make formal` | SymbiYosys: FIFO order, arbiter fairness and CAM proved unbounded, context pipeline to depth 30, timer release to depth 12 | not rerun on this revision, in which the timer release stage moved its bin heads into RAM; not in CI |
+| `make formal` | SymbiYosys: FIFO order, arbiter fairness and CAM proved unbounded, context pipeline to depth 30, timer release to depth 12 | not rerun on this revision; not in CI |
 
 Coverage is not collected yet, and `make pnr` does not exist yet.
 
@@ -195,8 +196,16 @@ latency, reordering and error injection, a host driver, and a TCP peer
 written from RFC 9293, RFC 5681, RFC 6298 and RFC 7323 behind a link that
 drops, duplicates, reorders, corrupts and delays. The peer checks on every
 frame that the ACK number never moves back and that the right edge follows
-the specified window rule. tshark checks checksums and reassembled streams.
-The testbench was checked against a behavioural stand-in for the block
+the specified window rule, and that new data stays below `SND.UNA` +
+min(cwnd, scaled rwnd) of a congestion model run in every test. A checker
+bound to `bmj_timer` matches every timer arm with its one expiry or cancel,
+a `RECV` entry may not land before its payload, and a stream byte may be
+written to the host again only with its own value and only before a `RECV`
+entry covers it. Tests that close every connection read the status registers
+once the block is quiet. Scenario classes draw connection options, the
+congestion algorithm, the host command mix, buffer sizes and alignments and
+the link's impairments with `randomize()`. tshark checks checksums and
+reassembled streams. The testbench was checked against a behavioural stand-in for the block
 (`dv/tb/bmj_ref_top.sv`, tests `tb_ref_*`).
 
 ### Known issues
@@ -271,9 +280,12 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
 8. Timing: of the three units through the placed flow, all meet 2,083 ps,
    and `bmj_rx_parse`'s worst path (25 cells, from the TCP header register
    into the option parser's carry chain) is deeper than one 32-bit add. The
-   other eleven units have only their earlier synthesis-only figures, eight
+   other eleven units have only synthesis figures before placement, eight
    of which miss 480 MHz; the worst are `bmj_timer` (−48,078 ps) and
-   `bmj_rx_place` (−36,176 ps). `bmj_tx_build` and `bmj_tx_sched` did not
+   `bmj_rx_place` (−36,176 ps), and `bmj_tx_compute` misses by 240 ps on
+   this revision through a path of about 30 cells into its segment sizing.
+   Units with thousands of IO pins (`bmj_tx_compute`) do not fit their pins
+   on the flow's default die, so their placement fails. `bmj_tx_build` and `bmj_tx_sched` did not
    finish synthesis, and `bmj_host` was not run. `bmj_dma` misses by 60 ps
    after two attempts. The tile mapping is exercised by `ram_macros` and by
    runs of the connection, scheduler and large receive placement unit tests
