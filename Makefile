@@ -69,11 +69,12 @@ SOAK_CONNS ?= 800
 .PHONY: soak
 soak:
 	@BUILD_DIR=$(BUILD_DIR)/soak dv/run_tests.sh '^soak_1 '
-	@for s in $(SOAK_SEEDS); do d=$(BUILD_DIR)/soak/seed_$$s; mkdir -p $$d; \
+	@failed=0; for s in $(SOAK_SEEDS); do d=$(BUILD_DIR)/soak/seed_$$s; mkdir -p $$d; \
 	  (cd $$d && ../obj/bmj_tb_top_dv_top_tb_large.f/sim +verilator+seed+$$s +test=soak \
 	  +soak_cycles=$(SOAK_CYCLES) +soak_conns=$(SOAK_CONNS) >sim.log 2>&1); \
-	  if grep -q "TEST PASSED" $$d/sim.log; then echo "PASS soak seed $$s"; else echo "FAIL soak seed $$s (see $$d/sim.log)"; fi; \
-	done
+	  if grep -q "TEST PASSED" $$d/sim.log; then echo "PASS soak seed $$s"; \
+	  else echo "FAIL soak seed $$s (see $$d/sim.log)"; failed=$$((failed + 1)); fi; \
+	done; [ $$failed -eq 0 ]
 
 # One unit at a time, smallest first. A unit that fails at full size is run
 # again with 1,024 connections.

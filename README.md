@@ -101,8 +101,8 @@ and every context ID returns to the free list (`offload_recycle`,
 and without SACK (`cc_lossy_*`) and reduce their window on ECE (`ecn_*`).
 A constrained-random soak test opens a few hundred connections by `OFFLOAD`
 and `CONNECT` with random sends, posted buffers, closes and aborts over a link
-with every impairment (`soak_1` to `soak_3`). The tests that fail are listed with their reason in
-`dv/known_issues.txt` and below.
+with every impairment (`soak_1` to `soak_3`). The tests that fail are listed
+with their reason in `dv/known_issues.txt` and below.
 
 ### Features
 
