@@ -149,14 +149,16 @@ of every `fakeregfile` tile it uses, packing narrow entries into tile words
 through the write mask (doc/architecture.rst, RAM macros), which takes the
 block from 11,331 tiles to 8,909 by the wrapper's own count.
 
-Three units have been through the placed flow, on the revision before their
-status counts were added (`syn/results.md`):
+Four units have been through the placed flow (`syn/results.md`):
+`bmj_stats`, `bmj_rx_parse` and `bmj_exc` on the revision before their status
+counts were added, and `bmj_dma` on this revision's RTL.
 
 | unit | cells | macros | bits / tile bits | area (µm²) | slack before placement (ps) | slack after repair (ps) | worst path cells (buffers) | largest fanout |
 |---|---|---|---|---|---|---|---|---|
 | bmj_stats | 20,202 | 0 | 0 / 0 | 2,896 | +840.5 | +676.0 | 16 (9) | 62 |
 | bmj_rx_parse | 39,679 | 64 | 524,288 / 524,288 | 23,592 | +629.5 | +213.3 | 25 (3) | 38 |
 | bmj_exc | 32,224 | 4 | 32,768 / 32,768 | 5,571 | +1,020.6 | +638.4 | 18 (15) | 35 |
+| bmj_dma | 93,510 | 20 | 131,584 / 163,840 | 17,933 | +29.9 | −515.3 | 45 (28) | 37 |
 
 The other units have not been through the placed flow. Their
 synthesis-only rows follow, each from the revision its note gives.
@@ -165,7 +167,6 @@ synthesis-only rows follow, each from the revision its note gives.
 |---|---|---|---|---|---|
 | bmj_lookup | 191,935 | 640 | 204,336 | +1,218 | input copies per 8 tile rows, before the listen commands; 37 minutes |
 | bmj_conn | 57,320 | 448 | 131,377 | +861 | `bmj_conn_queue`'s RAM inputs registered, before `CONNECT` and the split; 11 minutes |
-| bmj_dma | 77,972 | 20 | 15,837 | −60 | two attempts, before the early slot release |
 | bmj_tx_compute | 23,323 | 0 | 3,214 | −240 | this revision, before placement; pin placement failed (7,707 IO pins on a 367 µm perimeter); worst path from the template input through about 30 cells into the segment size register |
 | bmj_ctx | 193,395 | 2,324 | 664,876 | −990 | input copies per 8 tile rows, before the FIFO change and the congestion result port; worst path a copy in the congestion bank driving 289 loads |
 | bmj_rx_tcp | 42,558 | 0 | 6,363 | −1,628 | before the ACK-state, split, SACK, keepalive, ECN and handshake changes |
@@ -277,25 +278,30 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    congestion results is sized by reasoning, with an assertion. Review case B4
    with 1,024 connections has a test (`pace_1024`) that is not in the list,
    because it needs about 1.6 million cycles.
-8. Timing: of the three units through the placed flow, all meet 2,083 ps,
-   and `bmj_rx_parse`'s worst path (25 cells, from the TCP header register
-   into the option parser's carry chain) is deeper than one 32-bit add. The
-   other eleven units have only synthesis figures before placement, eight
-   of which miss 480 MHz; the worst are `bmj_timer` (−48,078 ps) and
-   `bmj_rx_place` (−36,176 ps), and `bmj_tx_compute` misses by 240 ps on
-   this revision through a path of about 30 cells into its segment sizing.
-   Units with thousands of IO pins (`bmj_tx_compute`) do not fit their pins
-   on the flow's default die, so their placement fails. `bmj_tx_build` and `bmj_tx_sched` did not
-   finish synthesis, and `bmj_host` was not run. `bmj_dma` misses by 60 ps
-   after two attempts. The tile mapping is exercised by `ram_macros` and by
-   runs of the connection, scheduler and large receive placement unit tests
-   on the macro models. `timer_unit_macros` does not build, because its
-   testbench reads the wheel's behavioural array. The `fakeregfile` Liberty
-   views give the read data an unconditional arc from the read clock and no
-   collision rule, so the models' assumptions (old word on a collision, data
-   held while the read enable is low) are not confirmed by the platform.
-   Three shallow `bmj_tx_build` arrays (40,320 bits) are in flops, because
-   no tile shape is half full at 16 words or fewer.
+8. Timing: of the four units through the placed flow, `bmj_stats`,
+   `bmj_rx_parse` and `bmj_exc` meet 2,083 ps, and `bmj_rx_parse`'s worst
+   path (25 cells, from the TCP header register into the option parser's
+   carry chain) is deeper than one 32-bit add. `bmj_dma` meets it before
+   placement (+29.9 ps) and misses by 515 ps after the repair, on a path of
+   45 cells of which 28 are buffers, so its placement rather than its logic
+   needs work; global placement runs without timing-driven mode. The other
+   ten units have only synthesis figures before placement, and six of them
+   miss 480 MHz. The worst are `bmj_timer` (−48,078 ps) and `bmj_rx_place`
+   (−36,176 ps), and `bmj_tx_compute` misses by 240 ps on this revision
+   through a path of about 30 cells into its segment sizing. A unit with
+   thousands of IO pins (`bmj_tx_compute`) does not fit its pins on the
+   flow's default die, so its placement fails. `bmj_tx_build` and
+   `bmj_tx_sched` did not finish synthesis, and `bmj_host` was not run. The
+   tile mapping is exercised by `ram_macros` and by runs of the timer,
+   connection, scheduler and large receive placement unit tests on the macro
+   models. The timer's run (`timer_unit_macros`) fails an assertion of its
+   release stage, with the packed wrapper and with the one before it, and
+   the cause is not found. The `fakeregfile` Liberty views give the read data
+   an unconditional arc from the read clock and no collision rule, so the
+   models' assumptions (old word on a collision, data held while the read
+   enable is low) are not confirmed by the platform. Three shallow
+   `bmj_tx_build` arrays (40,320 bits) are in flops, because no tile shape
+   is half full at 16 words or fewer.
 9. `bmj_top.sv` (981 lines of logic), the shared package `bmj_pkg.sv` (767),
    `bmj_rx_tcp_event.sv` (708), `bmj_conn.sv` (643) and `bmj_tx_compute.sv`
    (613) are above the 600-line split guideline, and `bmj_timer_release.sv`
