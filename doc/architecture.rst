@@ -1144,8 +1144,10 @@ address being written and an eighth hit its neighbour, which shares the
 tile word when entries are packed. The unit tests of ``bmj_conn``,
 ``bmj_tx_sched`` and ``bmj_rx_place`` (large build) also run on the macro
 models (``conn_alloc_release_macros``, ``tx_sched_basic_macros`` and
-``rx_place_random_large_macros``). The timer's run does not build, because
-its testbench reads the wheel's links from the behavioural array.
+``rx_place_random_large_macros``), and so does the timer's
+(``timer_unit_macros``), which skips its look into the wheel's slot lists
+there. The timer's run fails an assertion of its release stage with the
+packed wrapper and with the one before it, which is not yet explained.
 
 The whole block is too large to synthesize at once on a shared build host,
 so ``make synth`` runs each unit in turn from the same configuration and
