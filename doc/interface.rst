@@ -364,7 +364,11 @@ captured half. Counters that are reserved read 0.
      - retransmission timeouts (expiries of the retransmission timer with
        data outstanding and retries left; the expiry that closes the
        connection with ``TIMEOUT`` counts in 20 only)
-   * - 22 to 32
+   * - 22
+     - spurious retransmission timeouts undone (see Loss recovery)
+   * - 23
+     - ``TIME_WAIT`` connections reopened by a new SYN (RFC 6191)
+   * - 24 to 32
      - reserved
    * - 32 + r, r = 1 to 11
      - exception frames of reason code r (see Frames that the block does not
@@ -1185,7 +1189,26 @@ expiries in a row without an ACK of new data close the connection without
 sending anything, and the host gets the ``STATE`` entry with status
 ``TIMEOUT``. RTT
 samples come only from timestamp echoes, so a retransmission never gives a
-wrong sample. A retransmission after a spurious RTO is not undone.
+wrong sample.
+
+With timestamps in use, a spurious RTO is detected as in the Eifel detection
+algorithm (RFC 3522) and undone as in the Eifel response (RFC 4015). At the
+first expiry after the last ACK of new data, the block records the ``TSval``
+clock at the expiry and pipe_prev = max(``SND.NXT`` - ``SND.UNA``,
+ssthresh), where ssthresh is the value before the expiry. Later expiries
+before that ACK keep the record. The first acceptable ACK after the expiry
+that acknowledges new data decides. When its ``TSecr`` is not 0, is below the
+recorded clock value in serial comparison and the ACK has no ECE, it
+acknowledges a transmission sent before the timeout, so the RTO was spurious
+and counter 22 counts it. Then the RTO's recovery ends with the recovery
+point and the frontier at ``SND.NXT``, so nothing more of the old flight is
+sent again, ssthresh becomes pipe_prev, cwnd becomes ``SND.NXT`` - ``SND.UNA``
+after the ACK plus the smaller of the bytes it acknowledges and 10 × SMSS, and
+the backoff is cleared so that RTO is computed from SRTT and RTTVAR with this
+ACK's sample. A CUBIC connection keeps the W_max and K that the expiry set.
+In every other case, and without timestamps, the RTO stands. Because
+``TSval`` counts units of 1,024 µs, an RTO that expires in the same unit as
+the original transmission is never taken as spurious.
 
 Keepalive and persist
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1274,6 +1297,21 @@ departs from its text. The rumur model of connection states
    * - ``TIME_WAIT``
      - Lasts ``TIME_WAIT`` microseconds from the last FIN received, and the
        context is then released with a ``STATE`` entry of status ``OK``.
+   * - SYN without ACK in ``TIME_WAIT``
+     - The SYN is new, as RFC 6191 section 2 puts it, when the connection
+       uses timestamps, the SYN has a timestamp option, the listener enables
+       timestamps and the SYN's ``TSval`` is above ``TS.Recent``, or equal to
+       it with the SYN's sequence number above ``RCV.NXT``. In every other
+       case (no timestamps on the connection, or none for the new one) the
+       SYN is new when its sequence number is above ``RCV.NXT``. Both
+       comparisons are serial. A new SYN that a listener takes ends the
+       ``TIME_WAIT`` connection at once with its ``STATE`` entry of status
+       ``OK``, counts in counter 23, and is then handled as a passive open
+       with a new context and handle, the backlog included. A new SYN with
+       no listener is answered with an ACK, and one that the backlog refuses
+       is dropped and counted in counter 15. A SYN that is not new is dropped
+       without an answer. In these three cases ``TIME_WAIT`` goes on and its
+       timer is not restarted.
 
 Congestion control
 ~~~~~~~~~~~~~~~~~~

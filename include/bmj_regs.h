@@ -81,7 +81,9 @@ enum bmj_stat {
   BMJ_STAT_CONN_CLOSED = 18,
   BMJ_STAT_CONN_RESET = 19,
   BMJ_STAT_CONN_TIMEOUT = 20,
-  BMJ_STAT_RTO = 21
+  BMJ_STAT_RTO = 21,
+  BMJ_STAT_RTO_SPURIOUS = 22,
+  BMJ_STAT_TIME_WAIT_REUSE = 23
 };
 
 /* Exception reason codes, value 1 of RAW_RECV */

@@ -878,6 +878,8 @@ package bmj_pkg;
     STAT_CONN_RESET = 6'd19,
     STAT_CONN_TIMEOUT = 6'd20,
     STAT_RTO = 6'd21,
+    STAT_RTO_SPURIOUS = 6'd22,
+    STAT_TIME_WAIT_REUSE = 6'd23,
     STAT_EXC_ARP = 6'd33,
     STAT_EXC_ICMP = 6'd34,
     STAT_EXC_NON_TCP = 6'd35,
