@@ -83,7 +83,8 @@ enum bmj_stat {
   BMJ_STAT_CONN_TIMEOUT = 20,
   BMJ_STAT_RTO = 21,
   BMJ_STAT_RTO_SPURIOUS = 22,
-  BMJ_STAT_TIME_WAIT_REUSE = 23
+  BMJ_STAT_TIME_WAIT_REUSE = 23,
+  BMJ_STAT_RX_DROP_NO_CONTEXT = 24
 };
 
 /* Exception reason codes, value 1 of RAW_RECV */

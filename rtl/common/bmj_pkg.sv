@@ -532,6 +532,7 @@ package bmj_pkg;
     logic silent;
     logic passive;
     logic syn_again;
+    logic reopen;
     logic [LISTEN_W-1:0] listen_idx;
     logic [63:0] cookie;
     host_addr_t addr;
@@ -810,9 +811,21 @@ package bmj_pkg;
   } rst_req_t;
 
   // From the receive compute's W to bmj_conn: a SYN that hit a listener
-  // (syn set), or a passive connection that left SYN_RCVD
+  // (syn set), the end of a TIME_WAIT connection that such a SYN asked for
+  // (reopen_done set), or a passive connection that left SYN_RCVD. A SYN with
+  // hit set found a closed connection or, with reopen, one in TIME_WAIT named
+  // by conn and inc. new_ts and new_seq say whether the SYN is new (RFC 6191)
+  // for a listener with and without timestamps.
   typedef struct packed {
     logic syn;
+    logic hit;
+    logic reopen;
+    logic new_ts;
+    logic new_seq;
+    logic reopen_done;
+    logic reopen_ended;
+    conn_id_t conn;
+    inc_t inc;
     logic [LISTEN_W-1:0] listen_idx;
     tuple_t tuple;
     mac_addr_t remote_mac;
@@ -880,6 +893,7 @@ package bmj_pkg;
     STAT_RTO = 6'd21,
     STAT_RTO_SPURIOUS = 6'd22,
     STAT_TIME_WAIT_REUSE = 6'd23,
+    STAT_RX_DROP_NO_CONTEXT = 6'd24,
     STAT_EXC_ARP = 6'd33,
     STAT_EXC_ICMP = 6'd34,
     STAT_EXC_NON_TCP = 6'd35,

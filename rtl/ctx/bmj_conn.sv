@@ -5,7 +5,11 @@
 // insert. A failed insert is followed by a silent abort and a CONNECT's by its
 // SYN request, both from one queue that goes ahead of host events. A SYN on a
 // listener takes an ID and a pending entry here as well, and its allocating
-// event follows that queue. Releases go through the close barrier in
+// event follows that queue. A SYN that found its tuple's old connection
+// closed or in TIME_WAIT holds its allocating event until that connection's
+// release has passed the barrier, so the old delete goes ahead of the new
+// insert, and one in TIME_WAIT first sends that connection a reopen event,
+// which ends TIME_WAIT. Releases go through the close barrier in
 // bmj_conn_release, and LISTEN and UNLISTEN through bmj_conn_listen. Lookup
 // commands are issued here: inserts first, then the release's delete, then a
 // listen command.
@@ -30,7 +34,7 @@ module bmj_conn
     input lookup_cmd_t i_ins_cmd,
     input logic i_listen_valid = 1'b0,
     input listen_msg_t i_listen_msg = '0,
-    output logic o_backlog_drop,
+    output logic [N_STATS-1:0] o_stat_inc,
     input logic i_release_valid,
     input release_t i_release,
     input logic i_rx_cpl_valid,
@@ -70,6 +74,9 @@ module bmj_conn
   // each, the pipeline and our two stages. We keep a passive entry that long.
   localparam int GUARD_CYCLES = 128;
   localparam int GUARD_W = $clog2(GUARD_CYCLES + 1);
+  // Release tickets count pushes and frees of the release queue, one bit
+  // wider than its depth so that a serial compare holds
+  localparam int TICKET_W = ID_COUNT_W + 1;
 
   typedef logic [ID_W-1:0] id_t;
 
@@ -118,6 +125,12 @@ module bmj_conn
   logic [N_PEND-1:0] pend_passive_r;
   logic [N_PEND-1:0] pend_pushed_r;
   logic [N_PEND-1:0] pend_repeat_r;
+  logic [N_PEND-1:0] pend_hold_r;
+  logic [N_PEND-1:0] pend_reopen_r;
+  logic [N_PEND-1:0] pend_ticket_valid_r;
+  logic [TICKET_W-1:0] pend_ticket_r[N_PEND];
+  conn_id_t pend_old_conn_r[N_PEND];
+  inc_t pend_old_inc_r[N_PEND];
   logic [GUARD_W-1:0] pend_guard_r[N_PEND];
   offload_t pend_offload_r[N_PEND];
   logic [LISTEN_W-1:0] pend_listen_r[N_PEND];
@@ -220,6 +233,12 @@ module bmj_conn
   logic [N_PEND-1:0] syn_match;
   logic syn_repeat;
   offload_t syn_offload;
+  logic syn_backlog_drop;
+  logic syn_context_drop;
+  logic syn_hit;
+  logic syn_reopen;
+  conn_id_t syn_old_conn;
+  inc_t syn_old_inc;
   logic [PEND_W-1:0] pend_new_idx;
   logic passive_ready;
   // The passive queue holds at most one index per pending entry
@@ -227,7 +246,7 @@ module bmj_conn
   logic [INS_COUNT_W-1:0] passive_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign syn_leave = i_listen_valid && !i_listen_msg.syn;
+  assign syn_leave = i_listen_valid && !i_listen_msg.syn && !i_listen_msg.reopen_done;
   assign syn_candidate = pend_valid_r & pend_passive_r & ~pend_failed_r;
 
   always_comb begin
@@ -258,9 +277,55 @@ module bmj_conn
       .o_alloc        (syn_alloc),
       .o_repeat       (syn_repeat),
       .o_match        (syn_match),
-      .o_backlog_drop (o_backlog_drop),
+      .o_backlog_drop (syn_backlog_drop),
+      .o_context_drop (syn_context_drop),
+      .o_hit          (syn_hit),
+      .o_reopen       (syn_reopen),
+      .o_old_conn     (syn_old_conn),
+      .o_old_inc      (syn_old_inc),
       .o_offload      (syn_offload)
   );
+
+  // Release tickets. A held passive entry takes the count of releases pushed
+  // so far, its old connection's among them, and goes on once as many have
+  // been freed.
+  logic [TICKET_W-1:0] rel_pushed_r;
+  logic [TICKET_W-1:0] rel_freed_r;
+  logic [TICKET_W-1:0] ticket_now;
+  logic reopen_done;
+  logic [N_PEND-1:0] reopen_match;
+  logic [N_PEND-1:0] ticket_reached;
+
+  assign ticket_now = rel_pushed_r + TICKET_W'(i_release_valid);
+  assign reopen_done = i_listen_valid && i_listen_msg.reopen_done;
+
+  always_comb begin
+    logic [TICKET_W-1:0] ahead;
+    for (int i = 0; i < N_PEND; i++) begin
+      reopen_match[i] = pend_valid_r[i] && pend_reopen_r[i] &&
+          pend_old_conn_r[i] == i_listen_msg.conn && pend_old_inc_r[i] == i_listen_msg.inc;
+      ahead = rel_freed_r - pend_ticket_r[i];
+      ticket_reached[i] = !ahead[TICKET_W-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_pushed_r <= '0;
+      rel_freed_r  <= '0;
+    end else begin
+      rel_pushed_r <= ticket_now;
+      rel_freed_r  <= rel_freed_r + TICKET_W'(rel_free);
+    end
+  end
+
+  // Counters of the SYN stages
+  always_comb begin
+    o_stat_inc = '0;
+    o_stat_inc[STAT_RX_DROP_BACKLOG] = syn_backlog_drop;
+    o_stat_inc[STAT_RX_DROP_NO_CONTEXT] = syn_context_drop;
+    o_stat_inc[STAT_TIME_WAIT_REUSE] = reopen_done && i_listen_msg.reopen_ended;
+  end
 
   // Completions from the host path and from insert results
   logic cpl_push;
@@ -409,9 +474,20 @@ module bmj_conn
   logic host_connect;
   host_event_t abort_ev;
   host_event_t passive_ev;
+  host_event_t reopen_ev;
   logic passive_valid;
+  logic passive_go;
   logic passive_pop;
   logic [PEND_W-1:0] passive_head;
+  logic reopen_push;
+  logic reopen_valid;
+  logic reopen_pop;
+  logic reopen_ready;
+  logic [PEND_W-1:0] reopen_head;
+  // The reopen queue holds at most one index per pending entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [INS_COUNT_W-1:0] reopen_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign ev_load = !ev_valid_r || i_ev_ready;
   assign host_alloc = i_host_event.alloc;
@@ -419,8 +495,10 @@ module bmj_conn
   assign host_connect = i_host_event.op == OP_CONNECT;
   assign bad_param = host_alloc && host_connect && (i_host_event.offload.rcv_wscale > WSCALE_MAX ||
       i_host_event.offload.mss < CONNECT_MSS_MIN || i_host_event.offload.mss > CONNECT_MSS_MAX);
+  assign passive_go = passive_valid && !pend_hold_r[passive_head];
   assign abort_pop = ev_load && abort_valid;
-  assign passive_pop = ev_load && !abort_valid && passive_valid;
+  assign reopen_pop = ev_load && !abort_valid && reopen_valid;
+  assign passive_pop = ev_load && !abort_valid && !reopen_valid && passive_go;
 
   // Every allocation and listen command keeps room for its completion beside
   // one per insert still waiting and one for a listen command in progress
@@ -429,7 +507,7 @@ module bmj_conn
 
   always_comb begin
     host_take = 1'b0;
-    if (init_done && i_host_valid && ev_load && !abort_valid && !passive_valid) begin
+    if (init_done && i_host_valid && ev_load && !abort_valid && !reopen_valid && !passive_go) begin
       if (host_listen) begin
         host_take = !listen_busy && cpl_room;
       end else if (!host_alloc) begin
@@ -459,6 +537,34 @@ module bmj_conn
     abort_ev.silent = !abort_head.start;
     abort_ev.syn_again = abort_head.syn_again;
   end
+
+  // Reopen event: ends the TIME_WAIT connection that a new SYN found, as a
+  // silent abort that writes the connection's STATE entry
+  always_comb begin
+    reopen_ev = '0;
+    reopen_ev.op = OP_ABORT;
+    reopen_ev.silent = 1'b1;
+    reopen_ev.reopen = 1'b1;
+    reopen_ev.conn = pend_old_conn_r[reopen_head];
+    reopen_ev.inc = pend_old_inc_r[reopen_head];
+  end
+
+  assign reopen_push = syn_alloc && syn_reopen;
+
+  bmj_fifo #(
+      .WIDTH(PEND_W),
+      .DEPTH(N_PEND)
+  ) u_reopen (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(reopen_push),
+      .o_ready(reopen_ready),
+      .i_data (pend_new_idx),
+      .o_valid(reopen_valid),
+      .i_ready(reopen_pop),
+      .o_data (reopen_head),
+      .o_count(reopen_count)
+  );
 
   // Allocating event of a passive open; ISS = 4 T + H (RFC 6528), H kept in snd_nxt
   always_comb begin
@@ -492,7 +598,8 @@ module bmj_conn
     if (!i_rst_n) begin
       ev_valid_r <= 1'b0;
     end else if (ev_load) begin
-      ev_valid_r <= abort_valid || passive_valid || (host_take && !refuse && !host_listen);
+      ev_valid_r <= abort_valid || reopen_valid || passive_go ||
+          (host_take && !refuse && !host_listen);
     end
   end
 
@@ -500,7 +607,9 @@ module bmj_conn
     if (ev_load) begin
       if (abort_valid) begin
         ev_r <= abort_ev;
-      end else if (passive_valid) begin
+      end else if (reopen_valid) begin
+        ev_r <= reopen_ev;
+      end else if (passive_go) begin
         ev_r <= passive_ev;
       end else begin
         ev_r <= i_host_event;
@@ -654,6 +763,9 @@ module bmj_conn
       pend_passive_r <= '0;
       pend_pushed_r  <= '0;
       pend_repeat_r  <= '0;
+      pend_hold_r    <= '0;
+      pend_reopen_r  <= '0;
+      pend_ticket_valid_r <= '0;
       for (int i = 0; i < N_PEND; i++) begin
         pend_guard_r[i] <= '0;
       end
@@ -688,6 +800,19 @@ module bmj_conn
         if (syn_repeat && syn_match[i] && !(free_pop && pend_new[i])) begin
           pend_repeat_r[i] <= 1'b1;
         end
+
+        // Hold of a passive entry behind its old connection's release
+        if (free_pop && pend_new[i]) begin
+          pend_hold_r[i] <= syn_alloc && syn_hit;
+          pend_reopen_r[i] <= syn_alloc && syn_reopen;
+          pend_ticket_valid_r[i] <= syn_alloc && syn_hit && !syn_reopen;
+        end else if (reopen_done && reopen_match[i]) begin
+          pend_reopen_r[i] <= 1'b0;
+          pend_ticket_valid_r[i] <= 1'b1;
+        end else if (pend_ticket_valid_r[i] && ticket_reached[i]) begin
+          pend_hold_r[i] <= 1'b0;
+          pend_ticket_valid_r[i] <= 1'b0;
+        end
       end
     end
   end
@@ -701,6 +826,12 @@ module bmj_conn
         pend_cookie_r[i] <= i_host_event.cookie;
         pend_offload_r[i] <= syn_offload;
         pend_listen_r[i] <= syn_listen_idx;
+        pend_old_conn_r[i] <= syn_old_conn;
+        pend_old_inc_r[i] <= syn_old_inc;
+        pend_ticket_r[i] <= ticket_now;
+      end
+      if (reopen_done && reopen_match[i]) begin
+        pend_ticket_r[i] <= ticket_now;
       end
       if (ins_resp && resp_match[i]) begin
         pend_inc_r[i] <= i_lookup_resp.inc;
@@ -730,6 +861,18 @@ module bmj_conn
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ins_q_count <= inserting_count);
   a_passive_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) syn_alloc |-> passive_ready);
+  a_reopen_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reopen_push |-> reopen_ready);
+  a_reopen_done_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reopen_done |-> $onehot(reopen_match));
+  a_hold_passive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (pend_hold_r & ~(pend_valid_r & pend_passive_r)) == '0);
+  a_held_not_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pend_hold_r & pend_start_r) == '0);
+  a_tickets_ordered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(TICKET_W'(rel_pushed_r - rel_freed_r)) <= N_CONN);
   a_syn_one_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       syn_alloc |-> !(host_take && host_alloc));

@@ -2,9 +2,11 @@
 //
 // S1 compares the SYN's tuple with every passive pending entry and hashes it
 // for the ISS. S2 takes the SYN as a repeat of an entry still in its insert
-// window, drops it when the listener's backlog is full, or asks for an
-// allocation with the options negotiated against the listener's. An
-// allocation in S2 is forwarded to a SYN of the same tuple in S1.
+// window, drops it when it is not new or the listener's backlog is full or
+// no context is free, or asks for an allocation with the options negotiated
+// against the listener's. An allocation in S2 is forwarded to a SYN of the
+// same tuple in S1. A SYN from a TIME_WAIT connection is new by the rule the
+// listener's timestamp setting picks.
 module bmj_conn_syn
   import bmj_pkg::*;
   import bmj_conn_pkg::*;
@@ -27,6 +29,11 @@ module bmj_conn_syn
     output logic o_repeat,
     output logic [N_PEND-1:0] o_match,
     output logic o_backlog_drop,
+    output logic o_context_drop,
+    output logic o_hit,
+    output logic o_reopen,
+    output conn_id_t o_old_conn,
+    output inc_t o_old_inc,
     output offload_t o_offload
 );
 
@@ -88,10 +95,20 @@ module bmj_conn_syn
   end
 
   // S2: decision
+  logic syn2_new;
+  logic syn2_take;
+
+  assign syn2_new = i_listener.ts_ok ? syn2_r.new_ts : syn2_r.new_seq;
+  assign syn2_take = syn2_valid_r && !o_repeat && syn2_new && i_listener.valid;
   assign o_listen_idx = syn2_r.listen_idx;
   assign o_repeat = syn2_valid_r && ((o_match & i_candidate) != '0);
-  assign o_alloc = syn2_valid_r && !o_repeat && i_listener.valid && !i_listener_full && i_can_alloc;
-  assign o_backlog_drop = syn2_valid_r && !o_repeat && i_listener.valid && i_listener_full;
+  assign o_alloc = syn2_take && !i_listener_full && i_can_alloc;
+  assign o_backlog_drop = syn2_take && i_listener_full;
+  assign o_context_drop = syn2_take && !i_listener_full && !i_can_alloc;
+  assign o_hit = syn2_r.hit;
+  assign o_reopen = syn2_r.reopen;
+  assign o_old_conn = syn2_r.conn;
+  assign o_old_inc = syn2_r.inc;
 
   // Options of the SYN against the listener's, as a SYN-ACK decides them for CONNECT
   logic [15:0] peer_mss;
@@ -128,8 +145,11 @@ module bmj_conn_syn
 `ifndef SYNTHESIS
   a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {o_alloc, o_repeat, o_backlog_drop}
+      {o_alloc, o_repeat, o_backlog_drop, o_context_drop}
   ));
+  a_new_unless_reopen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (syn2_valid_r && !syn2_r.reopen) |-> (syn2_r.new_ts && syn2_r.new_seq));
   a_match_one_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_match & i_candidate));
 `endif

@@ -542,24 +542,45 @@ module bmj_rx_tcp
       .o_ackst        (o_ackst)
   );
 
-  // Listener messages: a SYN on a listener, or a passive connection leaving
-  // SYN_RCVD. They leave at W like every other message, and a failed checksum
-  // drops them.
+  // Listener messages: a SYN on a listener, the end of a TIME_WAIT connection
+  // that bmj_conn asked for, or a passive connection leaving SYN_RCVD. They
+  // leave at W like every other message, and a failed checksum drops them.
   logic listen_syn;
   logic listen_leave;
+  logic tw_syn;
+  logic tw_done;
+  logic tw_seq_new;
+  logic tw_ts_new;
   listen_msg_t listen_nxt;
   logic x2_listen_valid_r;
   logic w_listen_valid_r;
   listen_msg_t x2_listen_r;
 
-  assign listen_syn = ev_rx && !live && i_x_ev.rx.listen_hit && seg.flags.syn && !seg.flags.ack &&
-      !seg.flags.rst;
+  assign tw_syn = live && i_x_rxs.state == TCP_TIME_WAIT;
+  assign listen_syn = ev_rx && (!live || tw_syn) && i_x_ev.rx.listen_hit && seg.flags.syn &&
+      !seg.flags.ack && !seg.flags.rst;
   assign listen_leave = live && !alloc && i_x_rxs.passive && i_x_rxs.state == TCP_SYN_RCVD &&
       rxs_we_nxt && rxs_nxt.state != TCP_SYN_RCVD;
+  assign tw_done = ev_host && host.op == OP_ABORT && host.reopen;
+
+  // A new SYN by RFC 6191 section 2, with the timestamp rule only when both
+  // connections use timestamps
+  assign tw_seq_new = seq_lt(i_x_rxs.rcv_nxt, seg.seq);
+  assign tw_ts_new = (i_x_tmpl.ts_ok && seg.opts.ts_present) ?
+      (seq_lt(i_x_rxs.ts_recent, seg.opts.tsval) ||
+       (seg.opts.tsval == i_x_rxs.ts_recent && tw_seq_new)) : tw_seq_new;
 
   always_comb begin
     listen_nxt = '0;
     listen_nxt.syn = listen_syn;
+    listen_nxt.hit = i_x_ev.rx.hit;
+    listen_nxt.reopen = tw_syn;
+    listen_nxt.new_ts = !tw_syn || tw_ts_new;
+    listen_nxt.new_seq = !tw_syn || tw_seq_new;
+    listen_nxt.reopen_done = tw_done;
+    listen_nxt.reopen_ended = tw_done && tw_syn;
+    listen_nxt.conn = i_x_ev.conn;
+    listen_nxt.inc = i_x_ev.inc;
     listen_nxt.listen_idx = listen_syn ? i_x_ev.rx.listen_idx : i_x_rxs.listen_idx;
     listen_nxt.tuple = seg.tuple;
     listen_nxt.remote_mac = seg.remote_mac;
@@ -583,7 +604,7 @@ module bmj_rx_tcp
       x2_listen_valid_r <= 1'b0;
       w_listen_valid_r  <= 1'b0;
     end else begin
-      x2_listen_valid_r <= listen_syn || listen_leave;
+      x2_listen_valid_r <= listen_syn || listen_leave || tw_done;
       w_listen_valid_r  <= x2_listen_valid_r;
     end
   end

@@ -326,6 +326,11 @@ module bmj_rx_tcp_event
           o_required  = 1'b1;
           o_challenge = 1'b1;
         end
+      end else if (i_x_rxs.state == TCP_TIME_WAIT && seg.flags.syn && !seg.flags.ack) begin
+        // SYN in TIME_WAIT (RFC 6191): a listener's goes to bmj_conn, and
+        // without one only a new SYN is acknowledged
+        o_dupack   = !i_x_ev.rx.listen_hit && seq_lt(i_x_rxs.rcv_nxt, seg.seq);
+        o_required = o_dupack;
       end else if (i_x_rxs.state == TCP_TIME_WAIT && seg.flags.fin && !seg.flags.syn &&
                    !i_paws_fail && i_data_end == i_x_rxs.fin_seq) begin
         // Retransmitted FIN: acknowledge it and restart the 2 MSL wait (RFC 9293 section 3.10.7.4)
@@ -684,7 +689,19 @@ module bmj_rx_tcp_event
         end
         OP_ABORT: begin
           o_cpl_valid = !host.silent;
-          if (!i_live) begin
+          if (host.reopen) begin
+            // A listener took a new SYN of this tuple, and TIME_WAIT ends as at its expiry
+            if (i_live && i_x_rxs.state == TCP_TIME_WAIT) begin
+              o_rxs_we = 1'b1;
+              go_closed = 1'b1;
+              o_cpl_valid = 1'b1;
+              o_cpl.kind = CQ_STATE;
+              o_cpl.value0 = CQ_VALUE_CLOSED;
+              o_cpl.value1 = '0;
+              o_cpl.qp = i_x_tmpl.qp;
+              o_cpl.cookie = '0;
+            end
+          end else if (!i_live) begin
             o_cpl.status = ST_UNKNOWN_CONN;
           end else begin
             o_rxs_we = 1'b1;

@@ -279,7 +279,9 @@ module bmj_lookup
         | (s5_stash_hit_r ? s5_stash_conn_r : '0);
     event_inc_nxt = event_inc_nxt | (s5_cam_hit_r ? s5_cam_inc_r : '0)
         | (s5_stash_hit_r ? s5_stash_inc_r : '0);
-    event_listen_hit_nxt = s5_live_r && s5_listen_hit_r && !event_hit_nxt;
+    // The listener is reported beside a connection hit too, for a SYN that
+    // may reopen a connection in TIME_WAIT
+    event_listen_hit_nxt = s5_live_r && s5_listen_hit_r;
     if (!s5_live_r) begin
       event_hit_nxt  = 1'b0;
       event_conn_nxt = '0;

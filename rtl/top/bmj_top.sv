@@ -275,8 +275,7 @@ module bmj_top
   logic [N_STATS-1:0] conn_stat_inc;
   logic listen_msg_valid;
   listen_msg_t listen_msg;
-  logic backlog_drop;
-  logic [N_STATS-1:0] backlog_stat_inc;
+  logic [N_STATS-1:0] setup_stat_inc;
   logic tx_sent_valid;
   conn_id_t tx_sent_conn;
   logic [15:0] tx_sent_bytes;
@@ -355,9 +354,8 @@ module bmj_top
 
   assign queues_ok = place_space_ok && timer_space_ok && sched_space_ok && host_space_ok;
 
-  assign backlog_stat_inc = N_STATS'(backlog_drop) << STAT_RX_DROP_BACKLOG;
   assign stat_inc = parse_stat_inc | build_stat_inc | exc_stat_inc | conn_stat_inc |
-      backlog_stat_inc;
+      setup_stat_inc;
 
   // CONN_STATS enters the pipeline only with a record place waiting for it
   assign conn_host_valid = host_ev_valid && ((host_ev.op != OP_CONN_STATS) || stats_room);
@@ -630,7 +628,7 @@ module bmj_top
       .i_ins_cmd        (ins_cmd),
       .i_listen_valid   (listen_msg_valid),
       .i_listen_msg     (listen_msg),
-      .o_backlog_drop   (backlog_drop),
+      .o_stat_inc       (setup_stat_inc),
       .i_release_valid  (release_valid),
       .i_release        (release_req),
       .i_rx_cpl_valid   (rx_cpl_valid),

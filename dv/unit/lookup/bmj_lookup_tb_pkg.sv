@@ -264,9 +264,9 @@ package bmj_lookup_tb_pkg;
       if (ref_map.exists(key)) begin
         r.hit   = 1'b1;
         r.owner = ref_map[key];
-        return r;
       end
-      // An exact listener first, then a wildcard one, lowest index within each
+      // An exact listener first, then a wildcard one, lowest index within
+      // each, reported beside a connection hit as well
       t = key;
       for (int pass = 0; pass < 2; pass++) begin
         for (int i = 0; i < N_LISTEN; i++) begin
@@ -408,8 +408,8 @@ package bmj_lookup_tb_pkg;
         probes[i].alt.hit = 1'b1;
         probes[i].alt.owner.conn = inflight_cmd.conn;
         probes[i].alt.owner.inc = inflight_cmd.inc;
-        probes[i].alt.listen_hit = 1'b0;
-        probes[i].alt.listen_idx = 0;
+        probes[i].alt.listen_hit = probes[i].want.listen_hit;
+        probes[i].alt.listen_idx = probes[i].want.listen_idx;
       end
       if (!vif.s2_valid) error("lookup missing in stage 2");
       for (int w = 0; w < CUCKOO_WAYS; w++) begin
