@@ -71,6 +71,8 @@ module tb_rx_tcp;
   sched_msg_t tx_sched;
   logic ackst_valid;
   ack_state_t ackst;
+  logic listen_valid;
+  listen_msg_t listen_msg;
 
   bmj_rx_tcp u_rx_tcp (
       .i_clk          (clk),
@@ -111,7 +113,9 @@ module tb_rx_tcp;
       .o_rst_valid    (rst_valid),
       .o_rst          (rst_req),
       .o_ackst_valid  (ackst_valid),
-      .o_ackst        (ackst)
+      .o_ackst        (ackst),
+      .o_listen_valid (listen_valid),
+      .o_listen_msg   (listen_msg)
   );
 
   bmj_tx_compute u_tx_compute (
@@ -204,6 +208,8 @@ module tb_rx_tcp;
     sched_msg_t tx_sched;
     bit ackst_v;
     ack_state_t ackst;
+    bit listen_v;
+    listen_msg_t listen;
     bit tmpl_we;
     bit rxs_we;
     bit cong_we;
@@ -275,6 +281,8 @@ module tb_rx_tcp;
     r.tx_sched = tx_sched;
     r.ackst_v = ackst_valid;
     r.ackst = ackst;
+    r.listen_v = listen_valid;
+    r.listen = listen_msg;
     r.tmpl_we = w_tmpl_we;
     r.rxs_we = w_rxs_we;
     r.cong_we = w_cong_we;
@@ -1066,6 +1074,113 @@ module tb_rx_tcp;
     check(r.release_v && m_rxs[10].state == TCP_CLOSED, "closed at the restarted deadline");
   endtask
 
+  // SYN without ACK in TIME_WAIT (RFC 6191 section 2, and the TIME_WAIT
+  // rows of the connection states in the interface specification). The
+  // expected verdicts are worked out here from RCV.NXT and TS.Recent.
+  function automatic pipe_ev_t ev_tw_syn(input int conn, input seq_t seq, input bit ts,
+                                         input seq_t tsval, input bit listener);
+    pipe_ev_t ev;
+    ev = ev_seg(conn, seq, 32'h0, F_SYN, 64000, 0, ts, tsval, 0);
+    ev.rx.listen_hit = listener;
+    ev.rx.listen_idx = listener ? LISTEN_W'(5) : '0;
+    return ev;
+  endfunction
+
+  task automatic check_tw_syn(input seq_t seq, input bit ts, input seq_t tsval);
+    rxs_t old_rxs;
+    bit seq_new;
+    bit ts_new;
+    old_rxs = m_rxs[12];
+    seq_new = seq != old_rxs.rcv_nxt && mod32(longint'(seq) - longint'(old_rxs.rcv_nxt)) < 64'h8000_0000;
+    ts_new = seq_new;
+    if (ts) begin
+      ts_new = (tsval != old_rxs.ts_recent &&
+                mod32(longint'(tsval) - longint'(old_rxs.ts_recent)) < 64'h8000_0000) ||
+               (tsval == old_rxs.ts_recent && seq_new);
+    end
+
+    run(ev_tw_syn(12, seq, ts, tsval, 1'b1));
+    check(r.listen_v && r.listen.syn && r.listen.hit && r.listen.reopen, "handed to the listener");
+    check_eq(r.listen.new_seq, seq_new, "new by sequence number");
+    check_eq(r.listen.new_ts, ts_new, "new by timestamp");
+    check_eq(r.listen.conn, 12, "old connection");
+    check_eq(r.listen.inc, m_tmpl[12].inc, "old incarnation");
+    check_eq(r.listen.listen_idx, 5, "listener index");
+    check_eq(r.listen.seq, seq, "SYN sequence number");
+    check(!r.ack_v && !r.seg_v && !r.rst_v && !r.tmr_v && !r.release_v && !r.cpl_v,
+          "no answer, timer or release for a listener's SYN");
+    check(m_rxs[12] == old_rxs, "TIME_WAIT left as it was");
+
+    run(ev_tw_syn(12, seq, ts, tsval, 1'b0));
+    check(!r.listen_v && !r.seg_v && !r.rst_v && !r.tmr_v && !r.release_v, "no listener");
+    check_eq(r.ack_v, seq_new, "only a new SYN is acknowledged without a listener");
+    if (r.ack_v) check_eq(r.ack.ack, old_rxs.rcv_nxt, "ACK of RCV.NXT");
+    check(m_rxs[12].state == TCP_TIME_WAIT && m_rxs[12].ptimer_gen == old_rxs.ptimer_gen,
+          "TIME_WAIT goes on with its timer");
+  endtask
+
+  task automatic scenario_time_wait_syn();
+    seq_t u;
+    seq_t n;
+    pipe_ev_t ev;
+    u = 32'h9000;
+    n = 32'hFFFF_FFF0;
+    run(ev_offload(12, 2, u, n, 5000, 32'hFFFF_FF00, 0, 0, 1'b0));
+    run(ev_host(12, OP_POST_RECV, 1000));
+    run(ev_host(12, OP_CLOSE));
+    run(ev_tx(12, u + 1, 1'b1));
+    run(ev_seg(12, n, u + 1, F_ACK, 5000, 0, 1'b1, 32'hFFFF_FF10, 0));
+    run(ev_seg(12, n, u + 1, F_FIN_ACK, 5000, 0, 1'b1, 32'hFFFF_FFFE, 0));
+    check_eq(m_rxs[12].state, TCP_TIME_WAIT, "TIME_WAIT");
+    check_eq(m_rxs[12].rcv_nxt, 32'hFFFF_FFF1, "RCV.NXT");
+    check_eq(m_rxs[12].ts_recent, 32'hFFFF_FFFE, "TS.Recent");
+
+    // Sequence numbers and TSvals on both sides of RCV.NXT and TS.Recent,
+    // across the 2^32 wrap
+    step = "SYN in TIME_WAIT";
+    check_tw_syn(32'h0000_1000, 1'b1, 32'h0000_0003);
+    check_tw_syn(32'hFFFF_FF00, 1'b1, 32'h0000_0003);
+    check_tw_syn(32'h0000_1000, 1'b1, 32'hFFFF_FF00);
+    check_tw_syn(32'h0000_1000, 1'b1, 32'hFFFF_FFFE);
+    check_tw_syn(32'hFFFF_FFF1, 1'b1, 32'hFFFF_FFFE);
+    check_tw_syn(32'hFFFF_FFF2, 1'b0, 32'h0);
+    check_tw_syn(32'hFFFF_FFF1, 1'b0, 32'h0);
+    check_tw_syn(32'h7FFF_FFF2, 1'b0, 32'h0);
+    check_tw_syn(32'h7FFF_FFF0, 1'b1, 32'h7FFF_FFFD);
+
+    step = "SYN with RST in TIME_WAIT";
+    ev = ev_tw_syn(12, 32'h0000_1000, 1'b1, 32'h3, 1'b1);
+    ev.rx.seg.flags.rst = 1'b1;
+    run(ev);
+    check(!r.listen_v && !r.ack_v && !r.release_v, "ignored as a RST");
+
+    step = "reopen event";
+    ev = ev_host(12, OP_ABORT, 0, 1'b1);
+    ev.host.reopen = 1'b1;
+    run(ev);
+    check(r.release_v && r.release_msg.conn == 12, "released");
+    check(r.cpl_v && r.cpl.kind == CQ_STATE && r.cpl.status == ST_OK && r.cpl.value0 == 2 &&
+          r.cpl.qp == 2, "STATE entry of status OK");
+    check(!r.seg_v && !r.rst_v, "no RST");
+    check(r.listen_v && r.listen.reopen_done && r.listen.reopen_ended && !r.listen.syn &&
+          r.listen.conn == 12, "end reported to the listener side");
+    check(r.tmr_v == 1'b0 && !m_rxs[12].ptimer_armed, "TIME_WAIT timer dropped");
+    check_eq(m_rxs[12].state, TCP_CLOSED, "CLOSED");
+
+    step = "reopen event for a closed connection";
+    ev = ev_host(12, OP_ABORT, 0, 1'b1);
+    ev.host.reopen = 1'b1;
+    run(ev);
+    check(!r.release_v && !r.cpl_v, "nothing to release");
+    check(r.listen_v && r.listen.reopen_done && !r.listen.reopen_ended, "done, nothing ended");
+
+    step = "SYN on a closed connection before its delete";
+    run(ev_tw_syn(12, 32'h0000_1000, 1'b1, 32'h3, 1'b1));
+    check(r.listen_v && r.listen.syn && r.listen.hit && !r.listen.reopen && r.listen.new_ts &&
+          r.listen.new_seq, "passive open on the listener");
+    check(!r.rst_v && !r.ack_v, "no RST");
+  endtask
+
   // Active open: CONNECT allocation, SYN, retries, SYN-ACK processing, the
   // error paths of SYN_SENT and a simultaneous open. The expected fields come
   // from RFC 9293 section 3.10.7.3, RFC 7323, RFC 2018, RFC 3168 section 6.1.1
@@ -1577,6 +1692,7 @@ module tb_rx_tcp;
         "persist": scenario_persist();
         "keepalive": scenario_keepalive();
         "time_wait": scenario_time_wait();
+        "time_wait_syn": scenario_time_wait_syn();
         "dctcp": scenario_dctcp();
         "cubic": scenario_cubic();
         "fin_edge": scenario_fin_edge();
