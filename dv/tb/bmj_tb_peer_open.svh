@@ -173,6 +173,46 @@ class bmj_opener;
     return k;
   endfunction
 
+  function bmj_cmd unlisten(int qp, bit ipv6, int port, bit any_address, int exp_status = ST_OK);
+    bmj_cmd k = env.host.new_cmd(null, OP_UNLISTEN, qp);
+    bytes_t e = env.host.entry(OP_UNLISTEN, 0, k.cookie);
+    e[16] = {7'(0), ipv6};
+    env.host.put_le(e, 18, port, 2);
+    if (!any_address)
+      for (int i = 0; i < 16; i++) e[32+i] = ipv6 ? env.local_ip6[i] : (i < 4 ? env.local_ip4[i] : 8'h00);
+    k.exp_status = exp_status;
+    env.host.submit(qp, e);
+    return k;
+  endfunction
+
+  // A client that opens again from the same port (RFC 6191): the new connection takes the old one's tuple, and
+  // from here on the peer files every frame of that tuple under the new one
+  function void take_tuple(bmj_conn old, bmj_conn c);
+    env.peer.remove(old);
+    env.peer.remove(c);
+    c.peer_mac = old.peer_mac;
+    c.peer_ip = old.peer_ip;
+    c.local_ip = old.local_ip;
+    c.local_port = old.local_port;
+    c.peer_port = old.peer_port;
+    env.peer.add(c);
+  endfunction
+
+  // A SYN on an old connection's tuple with a chosen sequence number and TSval, for a connection the peer does
+  // not open (one the block must drop or answer from TIME_WAIT)
+  function void send_syn_on(bmj_conn old, int unsigned seq, bit ts, int unsigned tsval);
+    bmj_open o = new();
+    bmj_frame f;
+    o.conn = old;
+    o.peer_iss = seq;
+    o.peer_ts = ts;
+    o.peer_syn_tsval = tsval;
+    o.peer_ecn = 0;
+    f = syn_frame(o, TCP_SYN, 0, 0);
+    env.link_in.push(f);
+    syns_sent++;
+  endfunction
+
   // A passive connection the peer opens on a listener with these settings
   function bmj_open expect_passive(bmj_conn c, int accept_qp, bit ts, bit sack, bit ecn, int wscale, int mss);
     bmj_open o = track(c, 1);

@@ -93,6 +93,8 @@ localparam int STAT_CONN_CLOSED = 18;
 localparam int STAT_CONN_RESET = 19;
 localparam int STAT_CONN_TIMEOUT = 20;
 localparam int STAT_RTO = 21;
+localparam int STAT_RTO_UNDONE = 22;
+localparam int STAT_TW_REOPENED = 23;
 localparam int STAT_EXC_BASE = 32;
 localparam int N_STATS = 48;
 

@@ -2839,6 +2839,7 @@ endclass
 `include "bmj_tests_loss.svh"
 `include "bmj_tests_conn.svh"
 `include "bmj_tests_soak.svh"
+`include "bmj_tests_reuse.svh"
 
 class bmj_test_factory;
   static function bmj_test create(bmj_env env);
@@ -2849,6 +2850,10 @@ class bmj_test_factory;
     if (loss != null) return loss;
     begin
       bmj_test t = conn_test(env, name);
+      if (t != null) return t;
+    end
+    begin
+      bmj_test t = reuse_test(env, name);
       if (t != null) return t;
     end
     case (name)
