@@ -200,6 +200,7 @@ class bmj_conn;
   longint d_last_data = -1;
   longint excuse_lo[$];
   longint excuse_hi[$];
+  longint d_ack_steps[$];
 
   // the connection's own counts, as CONN_STATS reports them
   longint d_segs;
@@ -304,6 +305,7 @@ class bmj_conn;
     d_last_data = -1;
     excuse_lo.delete();
     excuse_hi.delete();
+    d_ack_steps.delete();
     d_segs = 0;
     d_bytes = 0;
     d_dups_strict = 0;

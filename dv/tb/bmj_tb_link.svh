@@ -1,6 +1,7 @@
 // Link between the peer and the MAC model, with its own rate for every impairment
 
 class bmj_link;
+  localparam longint HELD = longint'(1) << 62;
   string name;
   int drop_ppm;
   int dup_ppm;
@@ -13,6 +14,7 @@ class bmj_link;
   bmj_frame q[$];
   bmj_conn drop_conn;
   int drop_acks;
+  bit hold;
 
   longint dropped;
   longint duplicated;
@@ -49,7 +51,7 @@ class bmj_link;
   endfunction
 
   function void push(bmj_frame f);
-    longint base = cycle + delay + (jitter > 0 ? rand_range(0, jitter) : 0);
+    longint base = hold ? HELD : cycle + delay + (jitter > 0 ? rand_range(0, jitter) : 0);
     // Tests lose chosen pure ACKs here to force a repeat of the last ACK sent
     if (drop_acks > 0 && f.conn == drop_conn && f.seg != null && f.seg.payload_len() == 0 && !f.probe &&
         !(f.seg.flags & (TCP_FIN | TCP_RST))) begin
@@ -87,6 +89,19 @@ class bmj_link;
       insert(d);
       duplicated++;
     end
+  endfunction
+
+  // Frames pushed while hold is set wait, in order, until released one at a time
+  function bmj_frame release_one();
+    foreach (q[i])
+      if (q[i].due == HELD) begin
+        bmj_frame f = q[i];
+        q.delete(i);
+        f.due = cycle;
+        insert(f);
+        return f;
+      end
+    return null;
   endfunction
 
   function bmj_frame pop_ready();

@@ -584,7 +584,10 @@ class bmj_peer;
       c.d_wnd_seen = 1;
     end
     if (a == c.d_ack_max && len == 0 && c.b_nxt_max > a) c.d_dupacks++;
-    if (a > c.d_ack_max && a <= c.b_nxt_max) c.d_ack_max = a;
+    if (a > c.d_ack_max && a <= c.b_nxt_max) begin
+      if (keep_frames) c.d_ack_steps.push_back(a - c.d_ack_max);
+      c.d_ack_max = a;
+    end
     if (a + (longint'(s.wnd) << c.snd_wscale) > c.d_right_max) begin
       c.d_right_max = a + (longint'(s.wnd) << c.snd_wscale);
     end

@@ -27,6 +27,9 @@ class bmj_cc_state;
   longint exit_growth;
   bit after_rto;
   longint rto_recover;
+  bit eifel_armed;
+  int unsigned eifel_tsval;
+  longint eifel_pipe_prev;
   shortint unsigned wnd_last;
   bit wnd_seen;
   int unsigned tsval_max;
@@ -42,6 +45,7 @@ class bmj_cc_state;
   // loss and recovery counts
   int recoveries;
   int rtos;
+  int undos;
   int unbounded;
   int checked;
   longint worst_margin = longint'(1) << 40;
@@ -152,6 +156,22 @@ class bmj_cc_check;
           st.cwnd += st.mss;
         end
       end
+      // Eifel response (RFC 4015): the first ACK of new data after the RTO undoes it when it echoes a TSval
+      // from before the expiry. The model only knows that the expiry's clock is at most the retransmission's
+      // TSval, so it takes the undo whenever it can have happened, which only ever widens the bound.
+      if (st.eifel_armed) begin
+        st.eifel_armed = 0;
+        if (c.ts && s.has_ts && s.tsecr != 0 && int'(s.tsecr - st.eifel_tsval) < 0 && !(s.flags & TCP_ECE)) begin
+          longint nxt = edge_bound(st, cycle);
+          longint undo;
+          if (nxt < st.sent_max) nxt = st.sent_max;
+          if (nxt > c.d_right_max && c.d_right_max >= st.sent_max) nxt = c.d_right_max;
+          undo = nxt - a + (acked < 10 * st.smss ? acked : 10 * st.smss);
+          if (st.eifel_pipe_prev > st.ssthresh) st.ssthresh = st.eifel_pipe_prev;
+          if (undo > st.cwnd) st.cwnd = undo;
+          st.undos++;
+        end
+      end
     end else if (a == st.una && s.payload_len() == 0 && !(s.flags & (TCP_SYN | TCP_FIN | TCP_RST)) &&
                  c.b_nxt_max > a && st.wnd_seen && s.wnd == st.wnd_last && fresh_ts) begin
       st.dups++;
@@ -228,6 +248,12 @@ class bmj_cc_check;
         if (st.rto_recover > c.d_right_max) st.rto_recover = c.d_right_max;
         if (st.rto_recover < st.sent_max) st.rto_recover = st.sent_max;
         st.rtos++;
+        // The expiry records the TSval clock, which is at most this retransmission's, and pipe_prev
+        if (!st.eifel_armed) begin
+          st.eifel_armed = 1;
+          st.eifel_tsval = s.tsval;
+          st.eifel_pipe_prev = st.rto_recover - st.una > st.ssthresh ? st.rto_recover - st.una : st.ssthresh;
+        end
       end
       return;
     end
@@ -251,8 +277,9 @@ class bmj_cc_check;
   function void report();
     foreach (states[i]) begin
       bmj_cc_state st = states[i];
-      tb_note($sformatf("%s: congestion bound checked on %0d segments, %0d in SACK recovery unchecked, %0d fast recoveries, %0d RTOs, closest margin %0d bytes, highest model cwnd %0d",
-                        st.conn.name, st.checked, st.unbounded, st.recoveries, st.rtos, st.worst_margin, st.cwnd_max));
+      tb_note($sformatf("%s: congestion bound checked on %0d segments, %0d in SACK recovery unchecked, %0d fast recoveries, %0d RTOs, %0d of them possibly undone, closest margin %0d bytes, highest model cwnd %0d",
+                        st.conn.name, st.checked, st.unbounded, st.recoveries, st.rtos, st.undos, st.worst_margin,
+                        st.cwnd_max));
     end
   endfunction
 endclass

@@ -234,6 +234,190 @@ class test_tw_reuse_no_listener extends bmj_reuse_test;
   endtask
 endclass
 
+// A flight of eight segments whose ACKs come only after the RTO has sent SND.UNA again. Mode 0: the ACKs are
+// held on the link and then released one at a time, so the first ACK of new data echoes an original TSval and
+// the RTO is undone. Mode 1: the original flight is lost, so the first ACK echoes the retransmission and the RTO
+// stands. Mode 2: held ACKs as in mode 0 without timestamps, so the RTO stands.
+class test_rto_spurious extends bmj_conn_test;
+  localparam int FLIGHT = 8;
+  localparam int GAP = 2000;
+  int mode;
+
+  function new(bmj_env env, string name, int mode);
+    super.new(env, name);
+    this.mode = mode;
+  endfunction
+
+  // The congestion window field of a CONN_STATS record
+  task read_cwnd(bmj_conn c, output longint cwnd, output longint rtx);
+    bmj_cmd k = env.host.conn_stats(c, 1);
+    wait_cmd(k, "CONN_STATS", 20000);
+    cwnd = {env.mem.read8(k.rec_addr + 47), env.mem.read8(k.rec_addr + 46), env.mem.read8(k.rec_addr + 45),
+            env.mem.read8(k.rec_addr + 44)};
+    rtx = {env.mem.read8(k.rec_addr + 35), env.mem.read8(k.rec_addr + 34), env.mem.read8(k.rec_addr + 33),
+           env.mem.read8(k.rec_addr + 32)};
+  endtask
+
+  task expect_counts(longint rtos, longint undone);
+    string errors[$];
+    env.compare_stat(STAT_RTO, rtos, "retransmission timeouts", errors);
+    env.compare_stat(STAT_RTO_UNDONE, undone, "spurious RTOs undone", errors);
+    foreach (errors[i]) tb_note(errors[i]);
+    if (errors.size() > 0) tb_fail($sformatf("%0d RTO counters differ", errors.size()));
+  endtask
+
+  virtual task body();
+    bmj_conn c;
+    bmj_conn list[$];
+    bit ts = mode != 2;
+    longint smss, una0, flight_end, start, rtx_at, cwnd, rtx_rec, undo_cwnd, rto_bound, una;
+    longint rtx_before_ack = -1;
+    int unsigned orig_tsval_max, rtx_tsval;
+    int frames0, steps0;
+    bit decided;
+    env.host.n_qp_used = 1;
+    env.rto_min_us = 20;
+    env.rto_max_us = 3000;
+    env.max_cycles = 4000000;
+    env.time_wait_us = tw_us;
+    env.peer.keep_frames = 1;
+    // the peer acknowledges every segment, even with its ACKs held on the link
+    env.peer.queue_depth = 256;
+    env.bring_up();
+    c = env.new_conn(0, 0, ts, 1);
+    c.send_max = 8000;
+    c.post_max = 8000;
+    traffic(c, 30000, 10000);
+    list.push_back(c);
+    install(c);
+    void'(follow(c));
+    env.wait_done(list, "warm-up data");
+    idle_wait();
+    smss = c.seg_limit();
+    una0 = c.d_ack_max;
+    flight_end = una0 + FLIGHT * smss;
+    if (env.peer.total_rtx_segs != 0) tb_fail("retransmissions during the warm-up on a clean link");
+
+    // the flight, with its ACKs held or its segments lost
+    frames0 = c.b_frames.size();
+    if (mode == 1) env.link_out.drop_ppm = 1000000;
+    else env.link_in.hold = 1;
+    c.send_min = FLIGHT * int'(smss);
+    c.send_max = FLIGHT * int'(smss);
+    c.tx_target = flight_end;
+    env.host.poke(c);
+    start = cycle;
+    while (c.b_nxt_max < flight_end || mode != 1 && c.p_rcv.front < flight_end) begin
+      env.wait_cycles(1);
+      if (cycle - start > 40000) tb_fail($sformatf("%s: flight of %0d segments not sent in 40,000 cycles", c.name, FLIGHT));
+    end
+    env.link_out.drop_ppm = 0;
+    orig_tsval_max = 0;
+    for (int k = frames0; k < c.b_frames.size(); k++)
+      if (c.b_frames[k].seg.payload_len() > 0) orig_tsval_max = c.b_frames[k].seg.tsval;
+    tb_note($sformatf("%s: flight %0d..%0d sent, last original TSval %0d", c.name, una0, flight_end, orig_tsval_max));
+
+    // the RTO sends SND.UNA again
+    start = cycle;
+    while (env.peer.total_rtx_segs == 0) begin
+      env.wait_cycles(16);
+      if (cycle - start > 3000 * 480 + 40000) tb_fail($sformatf("%s: no RTO %0d cycles after the flight", c.name, cycle - start));
+    end
+    begin
+      bmj_frame f = c.b_frames[c.b_frames.size()-1];
+      longint off = seq_to_off(una0, c.blk_isn, f.seg.seq);
+      if (off != una0 || f.seg.payload_len() == 0 || f.seg.payload_len() > smss)
+        tb_fail($sformatf("%s: first retransmission of %0d bytes at %0d, SND.UNA is %0d", c.name, f.seg.payload_len(), off, una0));
+      rtx_tsval = f.seg.tsval;
+      rtx_at = f.first_cycle;
+    end
+    tb_note($sformatf("%s: RTO %0d cycles after the flight, retransmission TSval %0d", c.name, rtx_at - start, rtx_tsval));
+    if (ts && int'(rtx_tsval - orig_tsval_max) <= 0)
+      tb_fail($sformatf("%s: retransmission TSval %0d in the unit of the original flight (%0d)", c.name, rtx_tsval,
+                        orig_tsval_max));
+    steps0 = c.d_ack_steps.size();
+    env.wait_cycles(GAP);
+    if (env.peer.total_rtx_segs != 1)
+      tb_fail($sformatf("%s: %0d retransmissions before any ACK, cwnd after an RTO is one SMSS", c.name,
+                        env.peer.total_rtx_segs));
+
+    // the held ACKs reach the block one at a time; the specification's undo and the RTO bound follow them
+    una = una0;
+    decided = 0;
+    undo_cwnd = 0;
+    if (mode != 1) begin
+      bmj_frame f;
+      env.link_in.hold = 0;
+      while ((f = env.link_in.release_one()) != null) begin
+        longint a = seq_to_off(una, c.blk_isn, f.seg.ack);
+        if (a > una) begin
+          longint acked = a - una;
+          if (!decided) begin
+            decided = 1;
+            rtx_before_ack = env.peer.total_rtx_segs;
+            if (ts && int'(f.seg.tsecr - rtx_tsval) >= 0)
+              tb_fail($sformatf("%s: the first held ACK of new data echoes %0d, not an original TSval", c.name, f.seg.tsecr));
+            undo_cwnd = flight_end - a + (acked < 10 * smss ? acked : 10 * smss);
+            tb_note($sformatf("%s: first ACK of new data acknowledges %0d bytes and echoes TSval %0d", c.name, acked,
+                              f.seg.tsecr));
+          end else begin
+            undo_cwnd += acked < 2 * smss ? acked : 2 * smss;
+          end
+          una = a;
+        end
+        env.wait_cycles(GAP);
+      end
+    end else begin
+      start = cycle;
+      while (c.p_rcv.front < flight_end) begin
+        env.wait_cycles(16);
+        if (cycle - start > 200000)
+          tb_fail($sformatf("%s: lost flight not sent again within 200,000 cycles of the RTO (peer has %0d of %0d)",
+                            c.name, c.p_rcv.front - una0, flight_end - una0));
+      end
+      rtx_before_ack = 1;
+    end
+    idle_wait();
+
+    // after the RTO, cwnd is one SMSS and grows by at most 2 SMSS for each ACK of new data
+    rto_bound = smss;
+    for (int k = steps0; k < c.d_ack_steps.size(); k++)
+      rto_bound += c.d_ack_steps[k] < 2 * smss ? c.d_ack_steps[k] : 2 * smss;
+    read_cwnd(c, cwnd, rtx_rec);
+    tb_note($sformatf("%s: cwnd %0d after the ACKs (undo gives %0d, a standing RTO at most %0d), %0d retransmissions", c.name,
+                      cwnd, undo_cwnd, rto_bound, env.peer.total_rtx_segs));
+    if (c.d_ack_max != flight_end) tb_fail($sformatf("%s: flight acknowledged up to %0d of %0d", c.name, c.d_ack_max, flight_end));
+    if (mode == 0) begin
+      if (env.peer.total_rtx_segs != 1)
+        tb_fail($sformatf("%s: %0d segments sent again after the spurious RTO was undone, only SND.UNA expected", c.name,
+                          env.peer.total_rtx_segs - 1));
+      if (cwnd != undo_cwnd) tb_fail($sformatf("%s: cwnd %0d after the undo, expected %0d", c.name, cwnd, undo_cwnd));
+      if (rtx_rec != 1) tb_fail($sformatf("%s: CONN_STATS counts %0d retransmissions, expected 1", c.name, rtx_rec));
+      expect_counts(1, 1);
+    end else begin
+      if (env.peer.total_rtx_segs <= rtx_before_ack)
+        tb_fail($sformatf("%s: nothing more of the old flight sent again after the first ACK, the RTO must stand", c.name));
+      if (cwnd > rto_bound) tb_fail($sformatf("%s: cwnd %0d after a standing RTO, at most %0d", c.name, cwnd, rto_bound));
+      expect_counts(1, 0);
+    end
+
+    // the connection carries on both ways and closes
+    c.send_min = 1;
+    c.send_max = 8000;
+    traffic(c, flight_end + 20000, c.rx_target + 10000);
+    env.host.poke(c);
+    env.wait_done(list, "data after the RTO");
+    close_host_first(c);
+    env.final_checks(0);
+    if (mode == 0 && env.peer.total_rtx_segs != 1)
+      tb_fail($sformatf("%0d retransmissions in the test, only the spurious RTO's expected", env.peer.total_rtx_segs));
+    expect_counts(1, mode == 0 ? 1 : 0);
+    counts(1, 1, 0, 0, 0);
+    env.peer.cc.report();
+    env.tshark_checks(0);
+  endtask
+endclass
+
 function automatic bmj_test reuse_test(bmj_env env, string name);
   case (name)
     "tw_reuse_ts": begin
@@ -254,6 +438,18 @@ function automatic bmj_test reuse_test(bmj_env env, string name);
     end
     "tw_reuse_no_listener": begin
       test_tw_reuse_no_listener t = new(env, name);
+      return t;
+    end
+    "rto_spurious": begin
+      test_rto_spurious t = new(env, name, 0);
+      return t;
+    end
+    "rto_spurious_not": begin
+      test_rto_spurious t = new(env, name, 1);
+      return t;
+    end
+    "rto_spurious_nots": begin
+      test_rto_spurious t = new(env, name, 2);
       return t;
     end
     default: return null;
