@@ -716,6 +716,34 @@ transmit compute then builds the first SYN-ACK without clearing the request
 in ``bmj_tx_sched``, so a second control grant builds the copy. Two requests
 in a row would merge there into one.
 
+A SYN without ACK for a tuple in ``TIME_WAIT`` finds the old connection in
+the lookup, which reports the listener beside the connection hit. The
+receive compute does not know the listener's settings or its backlog, so it
+writes nothing and hands the SYN to ``bmj_conn_syn`` with two verdicts, new
+by the timestamp rule and new by the sequence rule, and S2 picks one by the
+listener's timestamp setting. A SYN that is not new, or that the backlog or
+the free list refuses, is dropped there and ``TIME_WAIT`` is left alone. An
+allocation takes a new ID and pending entry as usual, and also queues a
+reopen event for the old connection ahead of the passive events. That event
+is a silent abort with a mark. In ``TIME_WAIT`` it releases the connection
+with its ``STATE`` entry of status ``OK``, as the expiry does, and in any
+other state it does nothing, because the connection has already been
+released. Either way its W reports back to ``bmj_conn``.
+
+The new insert must not reach the lookup ahead of the old tuple's delete,
+which waits in the release queue behind any number of other releases. We
+order the two with release tickets. ``bmj_conn`` counts the releases pushed
+and the releases freed, and the pending entry holds its allocating event until
+the freed count reaches the pushed count as it stood when the reopen event
+came back. Releases are freed in order, so the old connection's release is
+done by then, whether the reopen event pushed it or an earlier expiry or
+abort did. A SYN that found its tuple's connection already closed but not yet
+deleted takes its ticket at once in S2 and holds the same way. A held entry
+stops the passive events behind it, and host events go past it. A repeat of
+the SYN in the meantime, whether it reaches the old connection or the
+listener, matches the pending entry and is answered by one more SYN-ACK, as
+inside the insert window.
+
 A simultaneous open has the same race the other way round. The peer's
 SYN-ACK can make the connection ``ESTABLISHED`` before our own SYN-ACK is
 built, so the receive state keeps a bit that the SYN-ACK is still owed, and

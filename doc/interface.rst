@@ -368,7 +368,10 @@ captured half. Counters that are reserved read 0.
      - spurious retransmission timeouts undone (see Loss recovery)
    * - 23
      - ``TIME_WAIT`` connections reopened by a new SYN (RFC 6191)
-   * - 24 to 32
+   * - 24
+     - SYN segments dropped because no context ID or no pending allocation
+       entry was free
+   * - 25 to 32
      - reserved
    * - 32 + r, r = 1 to 11
      - exception frames of reason code r (see Frames that the block does not
@@ -715,10 +718,10 @@ queue pair by a ``STATE`` entry with value 0 = 3 and its new handle when it
 becomes established, and nothing is reported of one that never does. A SYN
 that would exceed the backlog is dropped and counted in counter 15, and one
 that finds no free context ID, or eight passive and host allocations waiting
-for their inserts, is dropped without a count. A passive connection takes the
-delayed-ACK flag and congestion algorithm of its ``LISTEN``, sends with TTL (or
-hop limit) 64, traffic class 0 and flow label 0, and is neither paced nor
-kept alive.
+for their inserts, is dropped and counted in counter 24. A passive connection
+takes the delayed-ACK flag and congestion algorithm of its ``LISTEN``, sends
+with TTL (or hop limit) 64, traffic class 0 and flow label 0, and is neither
+paced nor kept alive.
 The SYN-ACK of a passive open has the initial sequence number ISS = 4 × T +
 H, where T is the time input in microseconds and H a hash of the 4-tuple and
 ``ISN_KEY`` (RFC 6528), so tests take the ISS from the SYN-ACK. It answers

@@ -134,6 +134,7 @@ module bmj_conn
   logic [GUARD_W-1:0] pend_guard_r[N_PEND];
   offload_t pend_offload_r[N_PEND];
   logic [LISTEN_W-1:0] pend_listen_r[N_PEND];
+  logic [LISTEN_GEN_W-1:0] pend_listen_gen_r[N_PEND];
   inc_t pend_inc_r[N_PEND];
   conn_id_t pend_conn_r[N_PEND];
   qp_id_t pend_qp_r[N_PEND];
@@ -224,7 +225,8 @@ module bmj_conn
       .i_open       (syn_alloc),
       .i_open_index (syn_listen_idx),
       .i_leave      (syn_leave),
-      .i_leave_index(i_listen_msg.listen_idx)
+      .i_leave_index(i_listen_msg.listen_idx),
+      .i_leave_gen  (i_listen_msg.listen_gen)
   );
 
   // SYNs on listeners
@@ -575,6 +577,7 @@ module bmj_conn
     passive_ev.qp = pend_qp_r[passive_head];
     passive_ev.conn = pend_conn_r[passive_head];
     passive_ev.listen_idx = pend_listen_r[passive_head];
+    passive_ev.listen_gen = pend_listen_gen_r[passive_head];
     passive_ev.offload = pend_offload_r[passive_head];
     passive_ev.offload.snd_nxt = {i_now_us[29:0], 2'b00} + pend_offload_r[passive_head].snd_nxt;
   end
@@ -826,6 +829,7 @@ module bmj_conn
         pend_cookie_r[i] <= i_host_event.cookie;
         pend_offload_r[i] <= syn_offload;
         pend_listen_r[i] <= syn_listen_idx;
+        pend_listen_gen_r[i] <= listener.gen;
         pend_old_conn_r[i] <= syn_old_conn;
         pend_old_inc_r[i] <= syn_old_inc;
         pend_ticket_r[i] <= ticket_now;

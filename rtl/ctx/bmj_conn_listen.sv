@@ -3,8 +3,9 @@
 //
 // We also keep each listener's accepting queue pair, backlog and options at
 // the index the listen table answered with, and count its connections in
-// SYN_RCVD. A connection that outlives an UNLISTEN still leaves the count of
-// its old index, which saturates at 0.
+// SYN_RCVD. Each LISTEN bumps the generation of its index, and a connection
+// leaves the count only with the generation it was opened with, so one that
+// outlives an UNLISTEN leaves no count of a later listener at that index.
 module bmj_conn_listen
   import bmj_pkg::*;
   import bmj_conn_pkg::*;
@@ -29,7 +30,8 @@ module bmj_conn_listen
     input logic i_open,
     input logic [LISTEN_W-1:0] i_open_index,
     input logic i_leave,
-    input logic [LISTEN_W-1:0] i_leave_index
+    input logic [LISTEN_W-1:0] i_leave_index,
+    input logic [LISTEN_GEN_W-1:0] i_leave_gen
 );
 
   localparam int N_ENTRY = 1 << LISTEN_W;
@@ -93,6 +95,7 @@ module bmj_conn_listen
   // Listener settings
   listener_t table_r[N_ENTRY];
   logic [N_ENTRY-1:0] valid_r;
+  logic [LISTEN_GEN_W-1:0] gen_r[N_ENTRY];
   logic [7:0] count_r[N_ENTRY];
   logic added;
   logic removed;
@@ -118,9 +121,13 @@ module bmj_conn_listen
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
+      for (int i = 0; i < N_ENTRY; i++) begin
+        gen_r[i] <= '0;
+      end
     end else begin
       if (added) begin
         valid_r[i_resp_index] <= 1'b1;
+        gen_r[i_resp_index] <= gen_r[i_resp_index] + 1'b1;
       end
       if (removed) begin
         valid_r[i_resp_index] <= 1'b0;
@@ -141,7 +148,8 @@ module bmj_conn_listen
         count_r[i] <= '0;
       end else begin
         count_r[i] <= count_r[i] + 8'(i_open && int'(i_open_index) == i) -
-            8'(i_leave && int'(i_leave_index) == i && count_r[i] != '0);
+            8'(i_leave && int'(i_leave_index) == i && i_leave_gen == gen_r[i] &&
+               count_r[i] != '0);
       end
     end
   end
@@ -149,6 +157,7 @@ module bmj_conn_listen
   always_comb begin
     o_read = table_r[i_read_index];
     o_read.valid = valid_r[i_read_index];
+    o_read.gen = gen_r[i_read_index];
     o_read_full = count_r[i_read_index] >= table_r[i_read_index].backlog;
   end
 

@@ -12,6 +12,7 @@ package bmj_conn_pkg;
   // Settings of a listener, kept at the index the listen table gave it
   typedef struct packed {
     logic valid;
+    logic [LISTEN_GEN_W-1:0] gen;
     qp_id_t qp;
     logic [7:0] backlog;
     logic ts_ok;

@@ -582,6 +582,7 @@ module bmj_rx_tcp
     listen_nxt.conn = i_x_ev.conn;
     listen_nxt.inc = i_x_ev.inc;
     listen_nxt.listen_idx = listen_syn ? i_x_ev.rx.listen_idx : i_x_rxs.listen_idx;
+    listen_nxt.listen_gen = i_x_rxs.listen_gen;
     listen_nxt.tuple = seg.tuple;
     listen_nxt.remote_mac = seg.remote_mac;
     listen_nxt.vlan_present = seg.vlan_present;

@@ -147,6 +147,7 @@ module bmj_rx_tcp_state
         o_plan.rxs.state = TCP_SYN_RCVD;
         o_plan.rxs.passive = 1'b1;
         o_plan.rxs.listen_idx = host.listen_idx;
+        o_plan.rxs.listen_gen = host.listen_gen;
         o_plan.rxs.rcv_nxt = host.offload.rcv_nxt;
         o_plan.rxs.rcv_edge = host.offload.rcv_nxt;
         o_plan.rxs.posted_edge = host.offload.rcv_nxt;
