@@ -95,7 +95,8 @@ TCP peer. `CONNECT` opens a connection in hardware (`open_active_ipv4` and
 `_ipv6`), a SYN on a listener opens a passive connection with the listener's
 queue pair, backlog and options (`open_passive_ipv4` and `_ipv6`,
 `syn_flood`), and the closing states follow a `CLOSE` or the peer's FIN
-(`simultaneous_close`). Thousands of connections open and close in sequence
+(`simultaneous_close`). A new SYN for a tuple in `TIME_WAIT` ends that
+connection and opens a new one on the listener (`tw_reuse_*`). Thousands of connections open and close in sequence
 and every context ID returns to the free list (`offload_recycle`,
 `conn_recycle`). NewReno, CUBIC and DCTCP connections recover from loss with
 and without SACK (`cc_lossy_*`) and reduce their window on ECE (`ecn_*`).
@@ -110,7 +111,7 @@ with their reason in `dv/known_issues.txt` and below.
 |---|---|---|
 | receive parsing | Ethernet, one VLAN tag, IPv4 with options skipped, IPv6, TCP options with edge cases, checksums, 32-slot frame buffer, exception classification with reason codes, ECN bits | |
 | lookup | 4-way cuckoo hash with stash and 32-entry CAM, insert and delete beside lookups, a full table reported as `LOOKUP_FULL`, listen table with `LISTEN` and `UNLISTEN` by address and port (wildcard address, exact before wildcard) keeping the listener's queue pair, backlog and options | |
-| connections | `OFFLOAD`; `CONNECT` with MSS, window scale, SACK-permitted, timestamps and ECN setup, SYN retry with backoff and a retry limit, `STATE` entry with the negotiated options; simultaneous open; passive open with the listener's queue pair, backlog (counter 15) and options, ISS from `ISN_KEY`, SYN-ACK retry, SYNs repeated during the insert kept on one context; PAWS, challenge ACK and a FIN on the last handshake ACK in `SYN_RCVD`; `CLOSE` during the handshake kept; the free list, listen commands, listener SYN stages and close barrier in their own modules | TIME_WAIT reuse |
+| connections | `OFFLOAD`; `CONNECT` with MSS, window scale, SACK-permitted, timestamps and ECN setup, SYN retry with backoff and a retry limit, `STATE` entry with the negotiated options; simultaneous open; passive open with the listener's queue pair, backlog (counter 15) and options, ISS from `ISN_KEY`, SYN-ACK retry, SYNs repeated during the insert kept on one context, SYNs with no free context or pending entry counted (counter 24), backlog counts kept apart for a listener added again at the same index; PAWS, challenge ACK and a FIN on the last handshake ACK in `SYN_RCVD`; `CLOSE` during the handshake kept; a new SYN (RFC 6191) reopens a `TIME_WAIT` connection through its release and a passive open held until the old tuple is deleted (counter 23); the free list, listen commands, listener SYN stages and close barrier in their own modules | |
 | context | four banks, four-port arbiter, interlock and forwarding, incarnation check, checksum squash at W | |
 | receive compute | acceptance with serial arithmetic, trimming, PAWS, ACK processing, window scaling, stateless window rule, four-range out-of-order list, SACK option, duplicate ACKs, delayed ACK, FIN, RST and challenge ACKs with a rate limit (a RST in TIME_WAIT is ignored), stateless RST, closing states and TIME_WAIT, persist, keepalive with its own interval register and a per-connection enable, CE state with ECE by the RFC 3168 rule or by DCTCP's, ACK state sent at every change, an in-order segment placed whole over ranges held out of order | |
 | congestion | RTT and RTO per RFC 6298 with backoff, NewReno per RFC 6582 with byte counting, limited transmit (RFC 3042), SACK recovery per RFC 6675 (a four-range scoreboard, IsLost with DupThresh, pipe, NextSeg rules 1 to 4), CUBIC (RFC 9438) and DCTCP (RFC 8257) with their side engines, connected at the top level; the reaction to ECE of NewReno, CUBIC and DCTCP (RFC 3168 section 6.1.2, RFC 8257) at most once per window of data | undoing a spurious RTO |
@@ -237,17 +238,21 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    entry, which the specification allows and the memory model checks. A
    connection's closing `STATE` entry waits for the transmit builder's
    completion queue to empty.
-4. TIME_WAIT reuse is not built and has no test, so a SYN for a tuple in
-   `TIME_WAIT` gets an ACK. The passive ISS is a pair of CRC-32C values of the
-   tuple combined with `ISN_KEY`, which is linear, not the pseudorandom
-   function of RFC 6528. A SYN-ACK leaves out window scale when the SYN
-   offered scale 0 and the listener's is 0. Repeated SYNs inside the insert
-   window get one more SYN-ACK, however many there are, and the passive
-   SYN-ACK waits 128 cycles after the insert, a guard sized by reasoning. A
-   SYN that finds no free context or all eight pending entries taken is
-   dropped without a count. After `UNLISTEN` and a reused listener index, old
-   connections leave the new listener's backlog count. The SYN-ACK's MSS
-   feeds the initial cwnd in X1, which is likely past the clock budget.
+4. The passive ISS is a pair of CRC-32C values of the tuple combined with
+   `ISN_KEY`, which is linear, not the pseudorandom function of RFC 6528. A
+   SYN-ACK leaves out window scale when the SYN offered scale 0 and the
+   listener's is 0. Repeated SYNs inside the insert window get one more
+   SYN-ACK, however many there are, and the passive SYN-ACK waits 128 cycles
+   after the insert, a guard sized by reasoning. A SYN that reopens a
+   `TIME_WAIT` connection, or finds its tuple's connection closed but not yet
+   deleted, holds the passive opens behind it until every release queued
+   before its old connection's has passed the barrier. With many connections
+   closing at once that wait grows with the release queue, and it is bounded
+   only by reasoning, well below the peer's 1 s SYN timeout. The top-level
+   reopen tests send one SYN each, so the wait behind other releases, a
+   repeat of the SYN during it and the listener generations are checked by
+   the `conn_syn` unit test only. The SYN-ACK's MSS feeds the initial cwnd in
+   X1, which is likely past the clock budget.
 5. A `POST_RECV` offered in `SYN_SENT` whose event lands after the SYN-ACK has
    reopened the ring fills a cleared reservation; this race is not tested.
    The FIN taken on the ACK that completes a passive handshake leaves the
