@@ -99,6 +99,8 @@ class bmj_host;
   longint raw_tx_done;
   longint raw_tx_frames;
   longint raw_tx_on_raw_qp;
+  bmj_cmd raw_tx_left[$];
+  bmj_cmd raw_tx_completed[$];
   longint opened;
   longint closed_reports;
   int listeners;
@@ -358,6 +360,7 @@ class bmj_host;
         k.raw.left_cycle = f.last_cycle;
         raw_tx_cmds.delete(i);
         raw_tx_frames++;
+        raw_tx_left.push_back(k);
         return 1;
       end
     end
@@ -435,6 +438,7 @@ class bmj_host;
       if (int'(v0) != k.raw.len) tb_fail($sformatf("RAW_SEND completion value %0d for a %0d-byte frame", v0, k.raw.len));
       if (status == ST_OK && !k.raw.left) tb_fail($sformatf("RAW_SEND of %0d bytes completed before its frame left", k.raw.len));
       raw_tx_done++;
+      raw_tx_completed.push_back(k);
     end else begin
       if (kind != CQ_CMD) tb_fail($sformatf("command 0x%02x completed with kind %0d", k.opcode, kind));
       if (k.qp != q.index) tb_fail($sformatf("command 0x%02x of QP %0d completed on QP %0d", k.opcode, k.qp, q.index));

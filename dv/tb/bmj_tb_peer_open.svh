@@ -134,6 +134,7 @@ class bmj_opener;
     o.want_ecn = ecn;
     e1[16] = {1'b0, 1'b0, c.delack, ecn, c.sack, c.ts, 1'b0, c.ipv6};
     e1[17] = {4'(c.rcv_wscale), 4'(0)};
+    e1[18] = 8'(c.cc_algo);
     e1[19] = c.ttl;
     o.cmd_iss = c.blk_isn;
     env.host.put_le(e1, 22, o.cmd_mss, 2);

@@ -418,6 +418,296 @@ class test_rto_spurious extends bmj_conn_test;
   endtask
 endclass
 
+// ICMP fragmentation-needed and ICMPv6 packet-too-big quoting a live connection's own segment: delivered on the
+// raw receive queue with reason 2, and the connection goes on as before with its full segment size
+class test_icmp_live_tuple extends bmj_test;
+  localparam int ICMP_MTU4 = 1000;
+  localparam int ICMP_MTU6 = 1280;
+  byte unsigned router4[4] = '{10, 9, 9, 1};
+  byte unsigned router6[16] = '{8'hFD, 8'h00, 8'h00, 8'h09, 8'h00, 8'h00, 8'h00, 8'h00,
+                                8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h01};
+
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // The newest data segment the block sent on c, as the frame the router quotes
+  function bmj_frame last_data(bmj_conn c);
+    for (int k = c.b_frames.size() - 1; k >= 0; k--) if (c.b_frames[k].seg.payload_len() > 0) return c.b_frames[k];
+    tb_fail($sformatf("%s: no data segment to quote", c.name));
+    return null;
+  endfunction
+
+  // Type 3 code 4 with the next-hop MTU, quoting the IP header and 8 bytes of the TCP header (RFC 792, RFC 1191)
+  function bytes_t frag_needed(bmj_conn c, bmj_frame quoted);
+    bytes_t d;
+    int total;
+    shortint unsigned sum;
+    foreach (env.local_mac[i]) d.push_back(env.local_mac[i]);
+    foreach (c.peer_mac[i]) d.push_back(c.peer_mac[i]);
+    d.push_back(8'h08);
+    d.push_back(8'h00);
+    total = 20 + 8 + 28;
+    d.push_back(8'h45);
+    d.push_back(8'hC0);
+    d.push_back(8'(total >> 8));
+    d.push_back(8'(total));
+    d.push_back(8'($urandom));
+    d.push_back(8'($urandom));
+    d.push_back(8'h00);
+    d.push_back(8'h00);
+    d.push_back(8'd255);
+    d.push_back(8'd1);
+    d.push_back(8'h00);
+    d.push_back(8'h00);
+    foreach (router4[i]) d.push_back(router4[i]);
+    foreach (env.local_ip4[i]) d.push_back(env.local_ip4[i]);
+    {d[24], d[25]} = csum_fold(csum_add(0, d, 14, 34));
+    d.push_back(8'd3);
+    d.push_back(8'd4);
+    d.push_back(8'h00);
+    d.push_back(8'h00);
+    d.push_back(8'h00);
+    d.push_back(8'h00);
+    d.push_back(8'(ICMP_MTU4 >> 8));
+    d.push_back(8'(ICMP_MTU4));
+    for (int i = 14; i < 14 + 28; i++) d.push_back(quoted.data[i]);
+    {d[36], d[37]} = csum_fold(csum_add(0, d, 34, d.size()));
+    while (d.size() < 60) d.push_back(8'h00);
+    return d;
+  endfunction
+
+  // Type 2 code 0 with the MTU, quoting as much of the segment as fits in 1,280 bytes (RFC 4443 section 3.2)
+  function bytes_t packet_too_big(bmj_conn c, bmj_frame quoted);
+    bytes_t d;
+    int quote = quoted.data.size() - 14;
+    int plen;
+    int unsigned sum = 0;
+    if (quote > ICMP_MTU6 - 48) quote = ICMP_MTU6 - 48;
+    plen = 8 + quote;
+    foreach (env.local_mac[i]) d.push_back(env.local_mac[i]);
+    foreach (c.peer_mac[i]) d.push_back(c.peer_mac[i]);
+    d.push_back(8'h86);
+    d.push_back(8'hDD);
+    d.push_back(8'h60);
+    d.push_back(8'h00);
+    d.push_back(8'h00);
+    d.push_back(8'h00);
+    d.push_back(8'(plen >> 8));
+    d.push_back(8'(plen));
+    d.push_back(8'd58);
+    d.push_back(8'd255);
+    foreach (router6[i]) d.push_back(router6[i]);
+    foreach (env.local_ip6[i]) d.push_back(env.local_ip6[i]);
+    d.push_back(8'd2);
+    d.push_back(8'd0);
+    d.push_back(8'h00);
+    d.push_back(8'h00);
+    d.push_back(8'(ICMP_MTU6 >> 24));
+    d.push_back(8'(ICMP_MTU6 >> 16));
+    d.push_back(8'(ICMP_MTU6 >> 8));
+    d.push_back(8'(ICMP_MTU6));
+    for (int i = 14; i < 14 + quote; i++) d.push_back(quoted.data[i]);
+    // pseudo header: addresses, upper-layer length and next header 58
+    sum = csum_add(0, d, 22, 54);
+    sum += plen;
+    sum += 58;
+    sum = csum_add(sum, d, 54, d.size());
+    {d[56], d[57]} = csum_fold(sum);
+    return d;
+  endfunction
+
+  // Largest payload of the data segments c sent from frame index from on
+  function int largest_segment(bmj_conn c, int from);
+    int best = 0;
+    for (int k = from; k < c.b_frames.size(); k++)
+      if (c.b_frames[k].seg.payload_len() > best) best = c.b_frames[k].seg.payload_len();
+    return best;
+  endfunction
+
+  virtual task body();
+    bmj_conn c4, c6;
+    bmj_conn list[$];
+    int from4, from6;
+    longint start;
+    env.host.n_qp_used = 2;
+    env.host.raw_qp = 0;
+    env.peer.keep_frames = 1;
+    env.peer.expect_no_rtx = 1;
+    env.bring_up();
+    env.lite.write(REG_RAW_QP, 0);
+    c4 = env.new_conn(0, 0, 1, 1);
+    c6 = env.new_conn(1, 1, 1, 1);
+    c4.send_min = 4000;
+    c6.send_min = 4000;
+    traffic(c4, 400000, 200000);
+    traffic(c6, 400000, 200000);
+    list.push_back(c4);
+    list.push_back(c6);
+    install_all(list);
+    for (int i = 0; i < 4; i++) void'(env.host.raw_post(0, 1536));
+    while (c4.p_rcv.front < 60000 || c6.p_rcv.front < 60000) env.wait_cycles(64);
+
+    // each ICMP error quotes the newest data segment of its connection
+    begin
+      bytes_t f4 = frag_needed(c4, last_data(c4));
+      bytes_t f6 = packet_too_big(c6, last_data(c6));
+      from4 = c4.b_frames.size();
+      from6 = c6.b_frames.size();
+      void'(inject(f4, 2));
+      env.wait_cycles(rand_range(50, 400));
+      void'(inject(f6, 2));
+    end
+    start = cycle;
+    while (env.host.raw_rx_done < 2) begin
+      env.wait_cycles(64);
+      if (cycle - start > 40000) tb_fail($sformatf("%0d of 2 ICMP errors delivered on the raw receive queue", env.host.raw_rx_done));
+    end
+
+    // the connections go on unchanged: every byte both ways, no RST, full-size segments
+    env.wait_done(list, "data after the ICMP errors");
+    if (largest_segment(c4, from4) != int'(c4.seg_limit()))
+      tb_fail($sformatf("%s: largest segment after fragmentation-needed is %0d bytes, the segment size is %0d", c4.name,
+                        largest_segment(c4, from4), c4.seg_limit()));
+    if (largest_segment(c6, from6) != int'(c6.seg_limit()))
+      tb_fail($sformatf("%s: largest segment after packet-too-big is %0d bytes, the segment size is %0d", c6.name,
+                        largest_segment(c6, from6), c6.seg_limit()));
+    if (!c4.live || !c6.live || c4.closed || c6.closed) tb_fail("a connection closed after an ICMP error");
+    close_all(list);
+    env.final_checks(1);
+    env.check_stat(STAT_RX_EXC, 2, "raw receive completions");
+    env.check_stat(STAT_RX_EXC_DROP, 0, "exception frames dropped");
+    env.check_stat(STAT_EXC_BASE + 2, 2, "reason 2");
+    env.check_stat(STAT_RX_RST_SENT, 0, "stateless RSTs sent");
+    env.check_stat(STAT_CONN_RESET, 0, "connections reset");
+    env.check_stat(STAT_CONN_CLOSED, 2, "connections closed");
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// Raw frames from one submission ring among full-rate offloaded traffic both ways: they leave in submission order
+// and byte for byte as written (a UDP checksum that is deliberately wrong included), and their completions come
+// on RAW_QP in the same order, each after its frame's last beat
+class test_raw_order extends bmj_test;
+  localparam int RAW_RING = 1;
+  localparam int BURST = 6;
+  bmj_cmd submitted[$];
+  bit raw_run = 1;
+
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // IPv4 UDP from the block's address to the peer, numbered in its payload, with its checksum off by a constant
+  function bytes_t raw_udp(bmj_conn c, int len, int id);
+    bytes_t d;
+    int unsigned sum;
+    shortint unsigned udp_len = 16'(len - 34);
+    shortint unsigned good;
+    foreach (c.peer_mac[i]) d.push_back(c.peer_mac[i]);
+    foreach (env.local_mac[i]) d.push_back(env.local_mac[i]);
+    d.push_back(8'h08);
+    d.push_back(8'h00);
+    d.push_back(8'h45);
+    d.push_back(8'h00);
+    d.push_back(8'((len - 14) >> 8));
+    d.push_back(8'(len - 14));
+    d.push_back(8'(id >> 8));
+    d.push_back(8'(id));
+    d.push_back(8'h40);
+    d.push_back(8'h00);
+    d.push_back(8'd64);
+    d.push_back(8'd17);
+    d.push_back(8'h00);
+    d.push_back(8'h00);
+    for (int i = 0; i < 4; i++) d.push_back(env.local_ip4[i]);
+    for (int i = 0; i < 4; i++) d.push_back(c.peer_ip[i]);
+    {d[24], d[25]} = csum_fold(csum_add(0, d, 14, 34));
+    d.push_back(8'h13);
+    d.push_back(8'h89);
+    d.push_back(8'h13);
+    d.push_back(8'h89);
+    d.push_back(udp_len[15:8]);
+    d.push_back(udp_len[7:0]);
+    d.push_back(8'h00);
+    d.push_back(8'h00);
+    d.push_back(8'(id >> 8));
+    d.push_back(8'(id));
+    while (d.size() < len) d.push_back(8'($urandom));
+    sum = csum_add(0, d, 26, 34) + 17 + udp_len;
+    sum = csum_add(sum, d, 34, d.size());
+    good = csum_fold(sum);
+    {d[40], d[41]} = good ^ 16'h5A5A;
+    return d;
+  endfunction
+
+  function int place(bmj_cmd order[$], bmj_cmd k);
+    foreach (order[i]) if (order[i] == k) return i;
+    return -1;
+  endfunction
+
+  task raw_bursts(bmj_conn list[$]);
+    int id = 0;
+    while (raw_run) begin
+      int n = rand_range(1, BURST);
+      for (int i = 0; i < n; i++) begin
+        bmj_conn c = list[$urandom % list.size()];
+        submitted.push_back(env.host.raw_send(RAW_RING, raw_udp(c, rand_range(60, 1518), id)));
+        id++;
+      end
+      env.wait_cycles(rand_range(200, 3000));
+    end
+  endtask
+
+  virtual task body();
+    bmj_conn list[$];
+    longint start;
+    env.host.n_qp_used = 2;
+    env.host.raw_qp = 0;
+    env.peer.expect_no_rtx = 1;
+    env.bring_up();
+    env.lite.write(REG_RAW_QP, 0);
+    for (int i = 0; i < 4; i++) begin
+      bmj_conn c = env.new_conn(i % 2, i == 3, 1, i % 2 == 0);
+      traffic(c, 500000, 500000);
+      list.push_back(c);
+    end
+    install_all(list);
+    fork
+      raw_bursts(list);
+    join_none
+    env.wait_done(list, "data with raw frames");
+    raw_run = 0;
+    start = cycle;
+    while (env.host.raw_tx_cmds.size() > 0 || env.host.raw_tx_done < submitted.size()) begin
+      env.wait_cycles(64);
+      if (cycle - start > 100000)
+        tb_fail($sformatf("%0d of %0d RAW_SENDs completed", env.host.raw_tx_done, submitted.size()));
+    end
+    env.wait_quiet(400);
+    tb_note($sformatf("%0d raw frames from QP %0d among %0d offloaded frames sent", submitted.size(), RAW_RING,
+                      env.tx_frames - submitted.size()));
+    if (submitted.size() < 50) tb_fail($sformatf("only %0d raw frames sent; lengthen the test", submitted.size()));
+    if (env.host.raw_tx_left.size() != submitted.size())
+      tb_fail($sformatf("%0d of %0d raw frames left as written", env.host.raw_tx_left.size(), submitted.size()));
+    foreach (submitted[i]) begin
+      if (env.host.raw_tx_left[i] != submitted[i])
+        tb_fail($sformatf("raw frame %0d of the ring left in place %0d of the wire order", i,
+                          place(env.host.raw_tx_left, submitted[i])));
+      if (env.host.raw_tx_completed[i] != submitted[i])
+        tb_fail($sformatf("RAW_SEND %0d of the ring completed in place %0d", i,
+                          place(env.host.raw_tx_completed, submitted[i])));
+    end
+    if (env.host.raw_tx_on_raw_qp != submitted.size())
+      tb_fail($sformatf("%0d of %0d RAW_SEND completions of QP %0d on RAW_QP", env.host.raw_tx_on_raw_qp, submitted.size(),
+                        RAW_RING));
+    env.check_stat(STAT_TX_RAW, submitted.size(), "raw frames transmitted");
+    close_all(list);
+    env.final_checks(1);
+    env.tshark_checks(0);
+  endtask
+endclass
+
 function automatic bmj_test reuse_test(bmj_env env, string name);
   case (name)
     "tw_reuse_ts": begin
@@ -450,6 +740,14 @@ function automatic bmj_test reuse_test(bmj_env env, string name);
     end
     "rto_spurious_nots": begin
       test_rto_spurious t = new(env, name, 2);
+      return t;
+    end
+    "icmp_live_tuple": begin
+      test_icmp_live_tuple t = new(env, name);
+      return t;
+    end
+    "raw_order": begin
+      test_raw_order t = new(env, name);
       return t;
     end
     default: return null;

@@ -59,8 +59,7 @@ class test_soak extends bmj_conn_test;
         env.host.offload(c);
       end
       OPEN_CONNECT: begin
-        // The CONNECT entry of the handshake peer carries no algorithm, so the block runs NewReno
-        c.cc_algo = CC_NEWRENO;
+        c.cc_algo = s.setup.cc_algo;
         s.open = op.track(c, 0);
         void'(op.connect(c, s.setup.ecn));
       end

@@ -137,8 +137,9 @@ and for the throughput test `+conns=N`, `+window=N` and `+ack_cycles=N`.
 The soak test (`+test=soak`, entries `soak_1` to `soak_3`) takes
 `+soak_conns=N` (240), `+soak_width=N` (connections open at once, 64),
 `+soak_cycles=N` (cycles in which new connections start, 250,000) and
-`+soak_passive=1`, which adds passive opens on two listeners and is off by
-default because the passive open is not built. Each run draws its link and
+`+soak_passive=1`, which adds passive opens on two listeners. The `soak_1` to
+`soak_3` entries set it. CONNECT and OFFLOAD draw their congestion algorithm
+alike, and passive connections take NewReno from their listeners. Each run draws its link and
 host profile and every connection with `randomize()`, so the seed decides the
 whole run. `make soak` runs it on more seeds with longer runs, outside
 `make test`.
