@@ -291,11 +291,32 @@ Top-level tests
        as dropped before ``INIT_DONE``, no response to the dropped write may
        appear, and every global register and counter must read its reset
        value before the block starts afresh
+   * - ``rto_spurious``
+     - a flight of eight segments with timestamps whose ACKs the link holds
+       past the RTO and then releases one at a time: the first ACK of new
+       data echoes an original ``TSval``, so counters 21 and 22 read 1,
+       only ``SND.UNA`` is sent again (on the wire and in counter 11), and
+       ``CONN_STATS`` gives the undo's cwnd plus slow start on the later ACKs
+   * - ``rto_spurious_not``, ``rto_spurious_nots``
+     - the same flight lost on the link, so the first ACK echoes the
+       retransmission, and the held ACKs without timestamps: the RTO stands
+       (counter 22 at 0), the old flight is sent again and cwnd stays within
+       one SMSS plus slow start
+   * - ``icmp_live_tuple``
+     - an ICMPv4 fragmentation-needed and an ICMPv6 packet-too-big quoting the
+       newest segment of a live connection reach the raw receive queue with
+       reason 2, and both connections go on with full-size segments, no RST
+       and every byte delivered
+   * - ``raw_order``
+     - raw IPv4 UDP frames with a wrong checksum, in bursts from one
+       submission ring among four connections at full rate both ways: they
+       leave byte for byte in submission order, and their ``RAW_SEND``
+       completions come on ``RAW_QP`` in the same order
    * - ``soak_1``, ``soak_2``, ``soak_3``
      - constrained-random soak on three seeds of about 300,000 cycles: 240
        connections, at most 64 at a time, opened by ``OFFLOAD`` or
-       ``CONNECT`` (and by a SYN on a listener with ``+soak_passive=1``),
-       each with its own family, options, algorithm, stream sizes up to
+       ``CONNECT`` and by a SYN on a listener (``+soak_passive=1``), each
+       with its own family, options, algorithm, stream sizes up to
        24,000 bytes each way, send and buffer sizes and alignments, and end
        (host ``CLOSE``, the peer's FIN, host ``ABORT`` or the peer's RST at
        ``RCV.NXT``), with ``CONN_STATS`` reads and aborts in mid-stream. The
@@ -493,6 +514,19 @@ submission ring, so none of these tests has a stand-in run.
    * - ``passive_open_syn_repeat``, ``syn_rcvd_repeat``, ``closing_rst``,
        ``simultaneous_open``, ``simultaneous_close``
      - the cases of the same names under Connection state cases
+   * - ``tw_reuse_ts``, ``tw_reuse_seq``, ``tw_reuse_ipv6``
+     - a passive connection in ``TIME_WAIT`` and a new SYN on its tuple, new
+       by a ``TSval`` above ``TS.Recent`` with a sequence number below
+       ``RCV.NXT``, or without timestamps by a sequence number above it: the
+       old connection's closing entry with ``OK``, counter 23 at 1, one
+       SYN-ACK, a new handle on the listener's queue pair, data both ways and
+       a close
+   * - ``tw_reuse_old``
+     - SYNs with ``TSval`` equal to ``TS.Recent`` at ``RCV.NXT``, and with
+       both below: no answer, and ``TIME_WAIT`` ends at its time
+   * - ``tw_reuse_no_listener``
+     - a new SYN after ``UNLISTEN``: one ACK from ``TIME_WAIT``, which then
+       ends at its time
    * - ``conn_recycle``
      - small build. 3,000 connections opened and closed in sequence, 16 at a
        time, half by ``CONNECT`` and half on listeners, closing from either

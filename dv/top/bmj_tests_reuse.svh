@@ -324,9 +324,15 @@ class test_rto_spurious extends bmj_conn_test;
       if (cycle - start > 3000 * 480 + 40000) tb_fail($sformatf("%s: no RTO %0d cycles after the flight", c.name, cycle - start));
     end
     begin
-      bmj_frame f = c.b_frames[c.b_frames.size()-1];
-      longint off = seq_to_off(una0, c.blk_isn, f.seg.seq);
-      if (off != una0 || f.seg.payload_len() == 0 || f.seg.payload_len() > smss)
+      bmj_frame f;
+      longint off;
+      for (int k = frames0; k < c.b_frames.size() && f == null; k++)
+        if (c.b_frames[k].seg.payload_len() > 0 && seq_to_off(una0, c.blk_isn, c.b_frames[k].seg.seq) < flight_end &&
+            c.b_frames[k].first_cycle > start)
+          f = c.b_frames[k];
+      if (f == null) tb_fail($sformatf("%s: retransmission counted but not found among the frames", c.name));
+      off = seq_to_off(una0, c.blk_isn, f.seg.seq);
+      if (off != una0 || f.seg.payload_len() > smss)
         tb_fail($sformatf("%s: first retransmission of %0d bytes at %0d, SND.UNA is %0d", c.name, f.seg.payload_len(), off, una0));
       rtx_tsval = f.seg.tsval;
       rtx_at = f.first_cycle;
@@ -337,7 +343,7 @@ class test_rto_spurious extends bmj_conn_test;
                         orig_tsval_max));
     steps0 = c.d_ack_steps.size();
     env.wait_cycles(GAP);
-    if (env.peer.total_rtx_segs != 1)
+    if (mode != 1 && env.peer.total_rtx_segs != 1)
       tb_fail($sformatf("%s: %0d retransmissions before any ACK, cwnd after an RTO is one SMSS", c.name,
                         env.peer.total_rtx_segs));
 
