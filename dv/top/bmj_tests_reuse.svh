@@ -100,8 +100,11 @@ class bmj_reuse_test extends bmj_conn_test;
   // Nothing leaves the block for the given cycles
   task expect_silence(longint cycles, string what);
     longint frames = env.tx_frames;
+    int seen = old.b_frames.size();
     env.wait_cycles(cycles);
-    if (env.tx_frames != frames) tb_fail($sformatf("%0d frames sent in answer to %s", env.tx_frames - frames, what));
+    if (env.tx_frames != frames)
+      tb_fail($sformatf("%0d frames sent in answer to %s, the first %s", env.tx_frames - frames, what,
+                        old.b_frames.size() > seen ? old.b_frames[seen].seg.describe() : "not on the old tuple"));
   endtask
 endclass
 

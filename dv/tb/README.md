@@ -16,7 +16,7 @@ and are picked with `+test=NAME`.
 | `bmj_lite` | AXI4-Lite manager for registers and doorbells |
 | `bmj_host` | queue pairs, submission entries, completion reaping with phase bits, interrupts, send and receive buffers |
 | `bmj_mac_rx`, `bmj_mac_tx` | receive stream at 100GbE (25GbE for the small build) wire timing, transmit stream with back-pressure or line-rate pacing |
-| `bmj_link` | drop, duplicate, reorder, corrupt, delay and MAC-error rates for each direction |
+| `bmj_link` | drop, duplicate, reorder, corrupt, delay and MAC-error rates for each direction, and frames held until a test releases them one at a time |
 | `bmj_peer` | the TCP peer: sends the peer's stream, acknowledges, retransmits, and checks every segment the block sends |
 | `bmj_ref_model` | behavioural stand-in for the block, built only by `tb_ref.f` to check the testbench itself |
 | `bmj_tb_timer_check`, `bmj_timer_watch` | bound to `bmj_timer` by `tb_large.f` and `tb_small.f`: every timer arm against its expiry, cancel or close barrier |
@@ -52,9 +52,11 @@ the block and keeps the largest cwnd the specification allows for the
 connection's algorithm: 10 segment sizes at the start, slow start with L = 2
 SMSS, NewReno growth (17/32 of the bytes acknowledged for CUBIC), limited
 transmit, fast recovery with ssthresh from the largest flight the block can
-have had, and slow start after an RTO. Where the block's timing decides, the
-model takes the larger window, and 2 MSS plus 1/64 of the bound is allowed for
-fixed point. New data in a SACK recovery is sent by pipe, which the model does
+have had, slow start after an RTO, and the Eifel undo of an RTO whose first
+ACK of new data echoes a `TSval` below the retransmission's, which raises
+ssthresh to pipe_prev and cwnd to the flight plus up to 10 SMSS. Where the
+block's timing decides, the model takes the larger window, and 2 MSS plus 1/64
+of the bound is allowed for fixed point. New data in a SACK recovery is sent by pipe, which the model does
 not keep, so it is checked against the window edge only. A pure ACK must carry
 a sequence number at or above the ACK number the block has received, which
 covers `SND.UNA` <= `SND.NXT`. Zero-length segments must be pure ACKs or window probes at `SND.UNA` - 1.
