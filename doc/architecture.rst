@@ -691,7 +691,10 @@ A SYN on a listener passes the pipeline as an event without a connection,
 and its W sends the segment's tuple, sequence number, window and options to
 ``bmj_conn`` with the listener's index. ``bmj_conn`` keeps each listener's
 accepting queue pair, backlog and options at the index that the listen table
-gave it, and counts the listener's connections in ``SYN_RCVD``. It takes one
+gave it, and counts the listener's connections in ``SYN_RCVD``. Each
+``LISTEN`` bumps a generation at its index, which a passive connection keeps
+in its receive state, so a connection that outlives its listener leaves no
+count of a later listener at that index. It takes one
 SYN per cycle in two stages (``bmj_conn_syn``). The first compares the
 tuple with every pending passive entry and hashes it for the ISS, and the
 second decides. A SYN whose tuple is pending is a repeat of that connection. Otherwise a full backlog
