@@ -590,7 +590,8 @@ class test_icmp_live_tuple extends bmj_test;
     env.check_stat(STAT_RX_RST_SENT, 0, "stateless RSTs sent");
     env.check_stat(STAT_CONN_RESET, 0, "connections reset");
     env.check_stat(STAT_CONN_CLOSED, 2, "connections closed");
-    env.tshark_checks(0);
+    // tshark also checks the TCP checksum of the segment quoted in the packet-too-big, which is cut short there
+    env.tshark_checks(1);
   endtask
 endclass
 
