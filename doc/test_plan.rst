@@ -575,6 +575,25 @@ The listen table and the listen commands are checked in the unit tests of
    * - ``host_large``, ``host_small``
      - the dispatcher's decode of ``LISTEN`` and ``UNLISTEN`` entries into
        the key, options and backlog
+   * - ``conn_syn``
+     - directed, against a lookup stand-in that fails any insert of a tuple
+       it still holds: a SYN from a ``TIME_WAIT`` connection queued behind
+       four releases whose barriers take 30 cycles each sends the reopen
+       event at once, and its passive open waits until every earlier
+       release and the old tuple's delete are done. A repeat meanwhile
+       allocates nothing and marks the SYN-ACK request. A SYN new only by
+       sequence number is dropped by a listener with timestamps, a full
+       backlog counts in 15, connections of an earlier listener at the same
+       index leave the new one's backlog alone, and the ninth of nine SYNs
+       on every other cycle counts in 24
+   * - ``rx_tcp_time_wait_syn``
+     - directed, in the receive compute: SYNs in ``TIME_WAIT`` with and
+       without timestamps, on both sides of ``RCV.NXT`` and ``TS.Recent``
+       across the wrap, each with a listener (handed on with both verdicts,
+       nothing written or sent) and without one (an ACK only when the
+       sequence number is above ``RCV.NXT``), then the reopen event (release
+       with a ``STATE`` entry of ``OK``, no RST) and a SYN on the closed
+       connection (handed to the listener, no RST)
 
 Congestion control unit tests
 -----------------------------
