@@ -307,8 +307,8 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    enable is low) are not confirmed by the platform. Three shallow
    `bmj_tx_build` arrays (40,320 bits) are in flops, because no tile shape
    is half full at 16 words or fewer.
-9. `bmj_top.sv` (981 lines of logic), the shared package `bmj_pkg.sv` (767),
-   `bmj_rx_tcp_event.sv` (708), `bmj_conn.sv` (643) and `bmj_tx_compute.sv`
+9. `bmj_top.sv` (979 lines of logic), the shared package `bmj_pkg.sv` (783),
+   `bmj_conn.sv` (767), `bmj_rx_tcp_event.sv` (722) and `bmj_tx_compute.sv`
    (613) are above the 600-line split guideline, and `bmj_timer_release.sv`
    and `bmj_timer_wheel.sv` are just below it (597 each); the wheel's types
    depend on its record count, which held back a further split.
