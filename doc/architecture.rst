@@ -409,28 +409,54 @@ grant output.
 Pacing
 ~~~~~~
 
-Every grant books wire time on the port, in grant order, from a single end
-pointer. A paced grant departs at the later of its ideal departure and that
-end, and any other grant at the later of now plus ``PACE_LEAD`` and that end,
-because its segment takes about that long to build. The mux books each raw
-frame from the host when it reaches the head of the raw queue, from now
-(``i_raw_book_valid``, ``i_raw_book_len``, ``o_raw_book_ready``), after
-control grants and ahead of data grants. The raw queue does not give a
-frame's length before its last beat, so every raw frame books 1,518 bytes,
-the longest it can be. A segment waits in the segment store and a raw frame
-at the head of the raw queue, and the output gate (``bmj_tx_gate``) lets a
-paced frame start at its departure and any other frame only if it ends 8 ns
-before the next paced booking. Because grants are booked, paced load cannot crowd
-out control, raw or unpaced data (review case R1). They get their share
-through the control class, the raw booking and deficit round robin like any
-other connection.
+Every grant, raw frame and frame booked again takes the port for exactly its
+wire time (frame, FCS, preamble and gap) from a single end pointer, so the
+bookings follow one another in start order. Control and unpaced grants book
+at the later of now plus ``PACE_LEAD`` and that end. A paced connection is
+released by the calendar when its ideal departure is the paced lead
+(``PACE_LEAD`` plus 192 ns) away, goes to a list of its own that takes turns
+with the data round, and its grant waits in ``bmj_tx_sched_resv`` until the
+next control or unpaced frame would no longer fit before its ideal departure
+with 16 ns to spare. It then books at the later of its ideal departure and
+the end. The 192 ns exceed a longest frame, a calendar slot and the 32 ns pop
+margin, so an unpaced booking never lands on a paced departure whose
+connection the calendar has not released yet (review case Q4). A paced grant
+that is late anyway books like the others, within the lead, and takes turns
+with raw frames, so paced load above line rate cannot starve them (R1).
 
-Under paced load at or above line rate the wire has no free time outside the
-bookings, so an unpaced frame that misses its own booking (its payload came
-late) can only use later gaps. A gap is sized for the frame it was booked
-for, so a larger frame waiting in front can hold back the ones behind it
-until the paced load drops. The tests have not shown this since unpaced
-bookings start a lead ahead.
+The mux asks for a booking for the raw frame at the head of the raw queue
+(``i_raw_book_valid``, ``i_raw_book_len``, ``o_raw_book_ready``,
+``o_raw_book_depart_ns``), with the length from its submission entry, and
+for a frame that gave its booking up. Such a booking starts no sooner than
+now plus 32 ns, so the mux sees it before it starts. Pure ACKs and RSTs of the
+ACK lane are not booked, but each pushes the end by its wire time when it
+starts, so later bookings leave it room.
+
+The bookings not yet started wait in a ring of 32 in ``bmj_tx_sched_resv``,
+in start order, and leave it when the mux reports their frame started
+(``i_started_valid``, ``i_started_ns``) or 5 ns after their start. The mux sees
+the two earliest (``o_next_resv_*``, ``o_after_resv_*``) and the earliest
+protected one (``o_prot_resv_*``), where protected means paced, control, raw
+or booked again. The output gate (``bmj_tx_gate``) has one instance per
+candidate (control head, data head, booked raw frame and lane head):
+
+* A booked frame starts at its booked start.
+* A control segment or raw frame may start early if it ends before the
+  earliest booking not yet started other than its own.
+* An unpaced data segment may start whenever it ends before the earliest
+  protected booking. The data queue is in grant order, so a segment late
+  for its booking simply takes the time booked for the unpaced segments
+  queued behind it, and it is never booked again.
+* A paced segment never starts early. One that is not ready 5 ns after its
+  start gives its booking up and is booked again. One that was ready keeps
+  its booking even if the mux is still busy at its start.
+* A lane frame starts while the wire, as the mux tracks it from the frames it
+  picked, runs at most 8 ns past the earliest protected booking once the
+  frame has ended. Any gap on the wire clears that lag.
+
+Because grants are booked, paced load cannot crowd out control, raw or
+unpaced data (review case R1). They get their share through the control
+class, the raw booking and the turns at the pops and bookings.
 
 A paced connection's ideal departure is nanoseconds with 16 fractional bits.
 When a grant comes back charged, the ideal time advances by the payload plus
@@ -441,9 +467,8 @@ singly linked list of connection IDs, kept in two copies of a slot-head RAM
 (one for inserts, one for the walk), a link RAM indexed by connection, and a
 valid bit per slot in flops. An insert reads the slot head and links the
 connection in front of it, one per cycle. The walk follows the time plus
-``PACE_LEAD`` and hands every connection of a slot to the table pipeline as a
-calendar release, after which the connection joins the data round like an
-unpaced one.
+the paced lead and hands every connection of a slot to the table pipeline as
+a calendar release, after which the connection joins the paced list.
 
 The work is bounded per slot. The walk spends two cycles on the slot head and
 one cycle per connection it releases, and one slot passes every 7.7 cycles,
@@ -456,12 +481,16 @@ stops while the FIFO is nearly full, so the FIFO cannot overflow. A departure pa
 comes round one revolution later, and is filed again. So a 0.2 Gb/s
 connection costs one extra operation every 33 µs.
 
-Two things keep the bookings near real time. The pipeline pops a connection
-only while the wire is booked no more than ``PACE_LEAD`` ahead and no grant is
-waiting for its booking, so bookings run at most one frame past the lead. A
-connection that had nothing it could send has its ideal time raised to at
-least now plus the lead when it becomes eligible again, so it never bursts
-(review case R5).
+Two things keep the bookings near real time. The pipeline pops a control
+or data connection only while the wire is booked no more than ``PACE_LEAD``
+plus 32 ns ahead and no such grant is waiting for its booking, so bookings
+run at most one frame past that. A connection that had nothing it could send
+has its ideal time raised to at least now plus the paced lead when it becomes
+eligible again, so it never bursts (review case R5). At every grant the ideal
+time is also raised to at least now plus the paced lead minus 512 ns, so a
+connection that fell behind catches up by about four frames at most (Q3). A
+connection whose ideal time is already due when it becomes eligible skips the
+calendar, whose nearest slot lies four slots ahead of the walk.
 
 Pacing times are 40-bit nanoseconds and wrap about every 18 minutes, and the
 time base after reset can be anywhere in that range. We therefore compare two
@@ -476,11 +505,6 @@ ahead. Because an idle connection's ideal time is never more than one step
 (about 26 ms at the slowest rate) past the lead, one that reads 2\ :sup:`26`
 ns ahead or more is raised like one in the past.
 
-Unpaced and control bookings are 24 ns longer than the frame. Without that
-slack, a frame booked exactly between two paced bookings could never pass the
-gate, whose 8 ns guard and few cycles of latency make it need a little more
-than the frame's own wire time.
-
 For a new colleague, here is an example. A connection paced at 10 Gb/s has
 an interval of 800 ps per byte, which converts to 52,428 (0.79999 ns per byte
 in Q16). A full segment of 1,448 bytes counts 1,538 wire bytes, so its ideal
@@ -488,21 +512,14 @@ time advances by 1,230.4 ns. If another frame is booked until 30 ns after the
 ideal time, the segment departs 30 ns late, but the next ideal time is still
 1,230.4 ns after the last one.
 
-The gate takes the candidate's length and works out its wire time in four
-stages, so its verdict holds only for a candidate presented unchanged for
-five cycles. The mux presents the next candidates while the current frame
-streams, which hides that latency.
-
-The mux in ``bmj_tx_build_out`` has two gates. One holds the data head when
-it is paced and opens at its departure. The other takes the first of a
-control segment, a booked raw frame and an unpaced data head, and opens when
-that frame ends in time. A paced head whose departure has come goes first,
-so a control segment that does not fit before the paced booking never holds
-it back. A verdict belongs to the candidate of the cycle before, so the mux
-also checks that its candidate has not changed. Both gates look 8 ns ahead,
-because a segment's first beat leaves four cycles (8.3 ns) after its pick.
-Pure ACKs and RSTs of the ACK lane are neither booked nor gated, to keep
-their latency fixed. Segments marked for dropping are picked at once.
+Each gate works its verdict out in three stages from the candidate's length
+and booked start, and names the candidate it was worked out for, so the mux
+presents the next candidate as soon as it picks a frame and back-to-back
+frames leave without an idle cycle. The lane gate looks at the lane head
+from when it is built, so its verdict is ready when the ACK falls due. A
+segment's first beat leaves five cycles after its pick, a lane frame's three
+and a raw frame's two, and each gate looks that far ahead. Segments marked for
+dropping are picked at once and report their booking as started.
 
 .. list-table:: ``bmj_tx_gate`` ports
    :header-rows: 1
@@ -513,23 +530,33 @@ their latency fixed. Segments marked for dropping are picked at once.
    * - ``i_time_ns``
      - 64
      - the block's time input
-   * - ``i_next_resv_valid``, ``i_next_resv_ns``
-     - 1, 40
-     - the earliest paced booking not yet over, from ``bmj_tx_sched``
-       (``o_next_resv_valid``, ``o_next_resv_ns``)
-   * - ``i_cand_valid``
-     - 1
-     - a candidate frame is presented
+   * - ``i_next_valid``, ``i_next_ns``, ``i_after_valid``, ``i_after_ns``
+     - 1, 40, 1, 40
+     - the two earliest bookings not yet started, or the earliest protected
+       one alone for the data and lane gates
+   * - ``i_wire_free``
+     - 56
+     - when the wire frees, in nanoseconds with 16 fractional bits, as the mux
+       tracks it
+   * - ``i_cand_valid``, ``i_cand_tag``
+     - 1, 8
+     - a candidate is presented, and its slot
    * - ``i_cand_len``
      - 16
      - its length in bytes without FCS
-   * - ``i_cand_paced``, ``i_cand_depart_ns``
-     - 1, 40
-     - whether it is paced, and its computed departure (the grant's
-       ``depart_ns``)
-   * - ``o_start_ok``
-     - 1
-     - the candidate may start in this cycle
+   * - ``i_cand_lane``, ``i_cand_paced``
+     - 1, 1
+     - it is a lane frame, or a paced segment
+   * - ``i_cand_start_ns``
+     - 40
+     - its booked start
+   * - ``o_wire_q16``
+     - 32
+     - its wire time in nanoseconds with 16 fractional bits
+   * - ``o_at_start``, ``o_early_ok``, ``o_lane_ok``, ``o_given_up``
+     - 1 each
+     - its booked start has come, it may start early, a lane frame may
+       start, its booking is 5 ns past
 
 ``bmj_tx_build`` owns the send rings, which map sequence numbers to host
 addresses. Data stays in host memory until acknowledged, and a retransmission

@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
 show. A second reading of the plan against the requirements added cases
 R1 to R6, and a review of the changes to the ACKs, the receive window and
-the timer command pipeline added K1, K2 and P1 to P5. Each row gives the
+the timer command pipeline added K1, K2 and P1 to P5, and a review of exact
+wire bookings added T1 and Q1 to Q4. Each row gives the
 failing case, its severity, the fix (in the design unless marked planned),
 and the test or run that covers it. A test named here that does not exist
 yet, or fails, says so.
@@ -143,7 +144,8 @@ not checked against inserts in flight allocates a second context.
      - high
      - Control, raw and unpaced frames take bookings too, control first. The
        transmit mux does not request raw bookings yet.
-     - unit ``tx_sched_pace_r1`` (120 Gb/s of paced load with raw frames)
+     - unit ``tx_sched_pace_r1`` (120 Gb/s of paced load with raw frames);
+       top-level ``pace_r1``
    * - R2
      - A TX event that found an empty ring reported the connection
        ineligible after a new send had arrived, and the send hung.
@@ -253,3 +255,56 @@ not checked against inserts in flight allocates a second context.
        2: acknowledged after 12 cycles, record gone from its slot, then a 1 s
        arm of the reused ID fires on time); the 32-bit tick holds deadlines up
        to about 35 minutes ahead, so 30 minutes stands in for hours
+   * - T1
+     - Transmit reached 84.6 Gb/s on the wire with 1,024 connections,
+       because every unpaced and control booking carried 24 ns of slack for
+       the output gate, which started a frame only if it ended 8 ns before
+       the next paced booking.
+     - target
+     - Every frame books its exact wire time. A booked frame starts at its
+       booked start, and the gate works its verdict out in three stages from
+       the queued frame, so back-to-back frames leave without an idle cycle.
+     - top-level ``throughput``
+   * - Q1
+     - With exact bookings, an unpaced segment waited for its payload fetch
+       at the head of the data queue while a control segment booked after it
+       was already built. The control segment started early in the unpaced
+       booking, the unpaced segment then started at its own booked start
+       behind it, and the paced booking after them started late by the
+       control segment's wire time.
+     - high
+     - An early frame starts only if it ends before the earliest booking not
+       yet started other than its own. A frame not ready 5 ns after its
+       booked start gives the booking up and is booked again.
+     - top-level ``pace_q1``
+   * - Q2
+     - Lane ACKs are not booked. Receiving at line rate with delayed ACK off
+       puts an ACK between most frames, and behind a run of back-to-back
+       unpaced bookings their wire time added up, so the paced segment after
+       the run started tens of nanoseconds late.
+     - high
+     - The gate tracks how far the wire runs behind the bookings and starts a
+       lane frame only while, once it has ended, the wire runs at most 8 ns
+       past the earliest paced, control or raw booking. A lane frame that
+       starts pushes the booked end by its wire time, so later bookings leave
+       a gap that clears the lag.
+     - top-level ``pace_q2``
+   * - Q3
+     - A paced connection that shared the link with an over-subscribed
+       neighbour fell far behind its ideal departure. Alone again, it sent at
+       line rate until it caught up, far above its own rate.
+     - high
+     - Bounded credit. At every grant the ideal departure is raised to at
+       least now plus the paced lead minus 512 ns.
+     - top-level ``pace_q3`` (also 1 ms idle)
+   * - Q4
+     - Paced and unpaced bookings used one lead. An unpaced grant booked at
+       now plus the lead could take the wire at a paced connection's ideal
+       departure just before the calendar released it, so the paced segment
+       started up to a frame late.
+     - high
+     - The paced lead exceeds the unpaced lead by 192 ns, more than a
+       longest frame plus 16 ns and the pop margin. Released paced
+       connections have a list of their own, and their grants wait until the
+       next unpaced frame would no longer fit before their ideal departure.
+     - top-level ``pace_q4``

@@ -1428,24 +1428,36 @@ TCP with timestamps, FCS, preamble and gap), whatever the connection's real
 header length. The interval is converted to nanoseconds per byte with 16
 fractional bits as interval × 67,109 / 1,024, rounded down.
 
-Every frame the scheduler grants books wire time at 0.08 ns per byte. A paced
-segment books its full frame (1,538 bytes). An unpaced data segment books its
-sendable bytes plus 90, up to 1,538, and a control segment books 142 bytes.
-A raw frame books 1,542 bytes (the longest raw frame, 1,518 bytes, plus 24)
-when it reaches the head of the raw queue, whatever its length. Unpaced, control and raw bookings are 24 ns longer than that. They
-start at the end of the last booking, but no sooner than the current time
-plus ``PACE_LEAD`` for control and unpaced data, and no sooner than the
-current time for raw frames. Control segments are booked first, raw frames
-next, and data segments by deficit round robin among paced and unpaced
-connections, so paced connections whose rates add up to the line rate or more
-never starve the others. The scheduler stops granting while the wire is
-booked more than ``PACE_LEAD`` ahead.
+Every frame the scheduler grants, and every raw frame, books wire time at
+0.08 ns per byte for the frame, its FCS, preamble and inter-frame gap (24
+bytes beyond the frame), with no slack. A data segment books its sendable
+bytes plus 90, up to 1,538, paced or not, and a control segment books 142
+bytes. A raw frame books its length from its submission entry plus 24 when it
+reaches the head of the raw queue. Bookings follow one another in start
+order. Control and unpaced data start no sooner than the current time plus
+``PACE_LEAD``, and raw frames and frames booked again no sooner than the
+current time plus 32 ns. The scheduler stops granting control and unpaced
+data while the wire is booked more than ``PACE_LEAD`` plus 32 ns ahead.
 
-A paced connection waits in the calendar until its ideal departure is
-``PACE_LEAD`` away, and is then granted with its computed departure in
-``depart_ns``. A connection that becomes eligible after having nothing it
-could send has its ideal departure raised to at least the current time plus
-``PACE_LEAD``, so it never bursts to catch up.
+A paced connection waits in the calendar until its ideal departure is the
+paced lead away, which is ``PACE_LEAD`` plus 192 ns, and its grant then waits
+until the next control or unpaced frame would no longer end 16 ns before its
+ideal departure. It starts at the later of its ideal departure and the end of
+the wire time already booked, which is its computed departure (``depart_ns``).
+The paced lead exceeds ``PACE_LEAD`` by more than a longest frame (123 ns), a
+calendar slot (16 ns) and the 32 ns above, so a control or unpaced booking
+never takes the wire at a paced departure. A paced grant that cannot start at
+its ideal departure anyway is booked like an unpaced one and takes turns with
+raw frames, and released paced connections take turns with the data round,
+so paced connections whose rates add up to the line rate or more never starve
+the others. Control segments go first.
+
+At every grant, a paced connection's ideal departure is raised to at least
+the current time plus the paced lead minus 512 ns, so a connection that fell
+behind catches up by at most 512 ns of frames. A connection that becomes
+eligible after having nothing it could send has its ideal departure raised to
+at least the current time plus the paced lead, so it never bursts to catch
+up.
 
 The calendar holds paced connections in 16 ns slots. Its walk spends two
 cycles on each slot and one more on each connection it releases, and an
@@ -1453,17 +1465,36 @@ insert takes one cycle, so no operation searches a RAM. A slot passes every
 7.7 cycles, so the walk keeps time with up to five releases per slot and
 catches up after a denser one.
 
-The output gate lets a paced segment start once the time reaches its computed
-departure. Any other frame starts only if its wire time plus 8 ns ends before
-the next paced booking. With the link unsaturated, a paced segment must start
-within 16 ns of its computed departure, and its long-run rate must stay within
-0.1% of the rate set by the pacing interval.
+The output gate keeps the bookings not yet started in start order. Paced,
+control and raw bookings and bookings made again are protected. The transmit
+mux starts a frame by these rules:
+
+* A booked frame starts at its booked start.
+* A control segment or raw frame may start early only if it ends before the
+  earliest booking not yet started other than its own.
+* An unpaced data segment may start whenever it ends before the earliest
+  protected booking not yet started. Segments leave the data queue in grant
+  order, so one that is late for its booking takes the time booked for the
+  unpaced segments behind it.
+* A paced segment never starts before its computed departure. One that is
+  not ready 5 ns after it gives the booking up and is booked again once it is
+  ready, from the current time. One that was ready in time keeps its booking,
+  even if the wire is still busy at its start.
 
 Pure ACKs and RSTs that the block sends on its own (the fixed-latency ACKs
-of received segments, duplicate ACKs and stateless RSTs) are neither booked
-nor gated, so their latency stays as specified. One that starts just before
-a paced segment's departure delays that segment by up to its own wire time
-(11.4 ns for a 118-byte ACK).
+of received segments, duplicate ACKs and stateless RSTs) are not booked. The
+gate tracks how far the wire runs behind the bookings, which any gap on the
+wire clears, and starts such a frame only while, once the frame has ended,
+the wire runs at most 8 ns past the earliest protected booking not yet
+started. When one starts, the booked end is pushed by its wire time, so later
+bookings leave it room. With no protected booking waiting it leaves at once,
+so its latency stays as specified.
+
+With the link unsaturated, a paced segment must start within 16 ns of its
+computed departure, and its long-run rate must stay within 0.1% of the rate
+set by the pacing interval. The 16 ns are made of the give-up wait (5 ns),
+the lane allowance (8 ns) and the rounding of a start to the clock (one
+cycle, 2.1 ns).
 
 Frames that the block does not terminate
 ----------------------------------------

@@ -114,8 +114,9 @@ Top-level tests
        only by the booked wire time of other frames that started since: a
        paced frame from 160 ns before the ideal departure, another frame
        from ``PACE_LEAD`` earlier, because it can leave ahead of its
-       booking, plus one cycle for each such frame, because the MAC model
-       starts each frame on a whole cycle. Each connection's rate must be
+       booking. Starts are the MAC model's wire times, which carry the
+       fraction of a cycle from one frame to the next as a MAC with a
+       deficit idle count does. Each connection's rate must be
        within 0.1% of its pacing
        interval, measured between the first and the last of its segments
        that left within 16 ns plus a cycle of the ideal departure, which
@@ -129,6 +130,29 @@ Top-level tests
      - a 10 Gb/s paced connection idle for 200 µs, then 200 segments queued:
        no segment may start earlier than the paced wire time of the one
        before it, less 16 ns and one cycle
+   * - ``pace_1024``
+     - as ``pace_64`` with 1,024 connections summing to 90 Gb/s over 1.2 ms,
+       so each sends the eight segments the rate check needs
+   * - ``pace_q1``
+     - review case Q1: 16 paced connections summing to 40 Gb/s, four unpaced
+       bulk connections, raw frames and host reads of up to 600 cycles, so
+       payload fetches complete out of order. Checked as ``pace_64``, except
+       that only other paced frames may explain a late start
+   * - ``pace_q2``
+     - review case Q2: as ``pace_q1`` with the usual read latency and no raw
+       frames, while the peer sends 1.7 MB to every paced connection with
+       delayed ACK off, so a lane ACK follows nearly every received segment
+   * - ``pace_q3``
+     - review case Q3: a 10 Gb/s connection idle for 1 ms, and a 20 Gb/s
+       connection beside a 100 Gb/s one and then alone. No run of segments may
+       leave more than 512 ns plus 16 ns ahead of its rate
+   * - ``pace_q4``
+     - review case Q4: as ``pace_q2`` with paced connections summing to
+       20 Gb/s and no peer data
+   * - ``pace_r1``
+     - review case R1: eight paced connections at 12.5 Gb/s (100 Gb/s), two
+       unpaced connections with data both ways and raw frames, checked as
+       ``pace_starve``
    * - ``reset_mid_traffic``, ``reset_mid_traffic_seed2``
      - reset in mid-traffic, a register access in the first cycle after it,
        then a new offload

@@ -13,6 +13,7 @@ class bmj_frame;
   longint due;
   longint first_cycle;
   longint last_cycle;
+  real wire_start_ns = -1.0;
 endclass
 
 // Wire time counts in units of 1/96 of a byte time, so 100 Gb/s is 2,500 units a cycle
@@ -39,9 +40,12 @@ class bmj_wire;
     return now() + units_per_cycle > free_at;
   endfunction
 
-  function void occupy(int frame_len, longint at_cycle = -1);
+  // A frame that follows the one before without a whole idle cycle starts
+  // exactly where that one ended, as a MAC that keeps a deficit idle count
+  // does, so a chain of frames loses no time to whole-cycle starts
+  function longint occupy(int frame_len, longint at_cycle = -1);
     longint t = at_cycle < 0 ? now() : at_cycle * units_per_cycle;
-    longint start = free_at > t ? free_at : t;
+    longint start = free_at > t - units_per_cycle ? free_at : t;
     if (measuring && window_start < 0) window_start = start;
     free_at = start + longint'(frame_len + 24) * 96;
     bytes_total += frame_len + 24;
@@ -50,6 +54,11 @@ class bmj_wire;
       window_bytes += frame_len + 24;
       window_frames++;
     end
+    return start;
+  endfunction
+
+  function real units_ns(longint units);
+    return real'(units) * (25.0 / 12.0) / real'(units_per_cycle);
   endfunction
 
   function void start_window();
@@ -60,11 +69,10 @@ class bmj_wire;
   endfunction
 
   // Wire bits over wire_clock time from the first measured frame's start to the last one's end
+  // Worked out from whole numbers, so frames back to back give exactly the line rate
   function real window_gbps();
-    real ns;
     if (window_start < 0 || free_at <= window_start) return 0.0;
-    ns = real'(free_at - window_start) * (25.0 / 12.0) / real'(units_per_cycle);
-    return real'(window_bytes) * 8.0 / ns;
+    return real'(window_bytes * 8 * 12 * units_per_cycle) / real'((free_at - window_start) * 25);
   endfunction
 endclass
 
@@ -121,7 +129,7 @@ class bmj_mac_rx;
         cur = f;
         beat = 0;
         cur.first_cycle = cycle + 1;
-        wire_clock.occupy(f.data.size());
+        void'(wire_clock.occupy(f.data.size()));
       end
     end
     if (cur != null) begin
@@ -203,7 +211,7 @@ class bmj_mac_tx;
         acc.delete();
         in_frame = 0;
         frames++;
-        if (paced) wire_clock.occupy(f.data.size(), first_cycle);
+        if (paced) f.wire_start_ns = wire_clock.units_ns(wire_clock.occupy(f.data.size(), first_cycle));
         env.tx_frame(f);
       end
     end

@@ -42,6 +42,7 @@ module bmj_exc
     output logic [DATA_W-1:0] o_raw_data,
     output logic [DATA_W/8-1:0] o_raw_keep,
     output logic o_raw_last,
+    output logic [15:0] o_raw_len,
     input logic i_tx_last_taken,
     output logic o_cpl_valid,
     input logic i_cpl_ready,
@@ -292,6 +293,7 @@ module bmj_exc
   assign o_raw_keep  = out_data[DATA_W+:BYTES];
   assign o_raw_last  = out_data[DATA_W+BYTES];
   assign out_buf     = out_data[OUT_W-1-:TX_BUF_W];
+  assign o_raw_len   = txb_len_r[out_buf];
 
   // The last beat we hand over waits in the transmit mux's output register
   // until the MAC takes it, so the next tlast the MAC takes is that beat

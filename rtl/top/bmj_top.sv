@@ -624,18 +624,23 @@ module bmj_top
       .o_barrier_ack  (barrier_ack.timer)
   );
 
-  // Next paced booking and raw frame bookings, between the scheduler and the
-  // transmit mux. A raw frame's departure is not needed, because the gate
-  // lets it go whenever it ends before the next paced booking.
+  // Bookings between the scheduler and the transmit mux: the two earliest not
+  // yet started, starts, lane frames, and raw frames and frames booked again
   logic next_resv_valid;
   logic [39:0] next_resv_ns;
+  logic after_resv_valid;
+  logic [39:0] after_resv_ns;
+  logic prot_resv_valid;
+  logic [39:0] prot_resv_ns;
+  logic resv_started_valid;
+  logic [39:0] resv_started_ns;
+  logic lane_wire_valid;
+  logic [15:0] lane_wire_len;
   logic raw_book_valid;
   logic [15:0] raw_book_len;
   logic raw_book_ready;
   logic [39:0] raw_book_depart_ns;
-  logic unused_raw_book_depart;
-
-  assign unused_raw_book_depart = ^raw_book_depart_ns;
+  logic [15:0] raw_tx_len;
 
   bmj_tx_sched #(
       .N_CONN(N_CONN)
@@ -657,6 +662,14 @@ module bmj_top
       .o_grant        (grant),
       .o_next_resv_valid(next_resv_valid),
       .o_next_resv_ns (next_resv_ns),
+      .o_after_resv_valid(after_resv_valid),
+      .o_after_resv_ns(after_resv_ns),
+      .o_prot_resv_valid(prot_resv_valid),
+      .o_prot_resv_ns (prot_resv_ns),
+      .i_started_valid(resv_started_valid),
+      .i_started_ns   (resv_started_ns),
+      .i_lane_wire_valid(lane_wire_valid),
+      .i_lane_wire_len(lane_wire_len),
       .i_raw_book_valid(raw_book_valid),
       .i_raw_book_len (raw_book_len),
       .o_raw_book_ready(raw_book_ready),
@@ -679,9 +692,18 @@ module bmj_top
       .i_time_ns        (i_time_ns),
       .i_next_resv_valid(next_resv_valid),
       .i_next_resv_ns   (next_resv_ns),
+      .i_after_resv_valid(after_resv_valid),
+      .i_after_resv_ns  (after_resv_ns),
+      .i_prot_resv_valid(prot_resv_valid),
+      .i_prot_resv_ns   (prot_resv_ns),
+      .o_started_valid  (resv_started_valid),
+      .o_started_ns     (resv_started_ns),
+      .o_lane_wire_valid(lane_wire_valid),
+      .o_lane_wire_len  (lane_wire_len),
       .o_raw_book_valid (raw_book_valid),
       .o_raw_book_len   (raw_book_len),
       .i_raw_book_ready (raw_book_ready),
+      .i_raw_book_depart_ns(raw_book_depart_ns),
       .i_tsval          (tsval_now),
       .i_send_valid     (send_valid),
       .o_send_ready     (send_ready),
@@ -724,6 +746,7 @@ module bmj_top
       .i_raw_data       (raw_tx_data),
       .i_raw_keep       (raw_tx_keep),
       .i_raw_last       (raw_tx_last),
+      .i_raw_len        (raw_tx_len),
       .o_tx_tdata       (o_tx_tdata),
       .o_tx_tkeep       (o_tx_tkeep),
       .o_tx_tlast       (o_tx_tlast),
@@ -951,6 +974,7 @@ module bmj_top
       .o_raw_data      (raw_tx_data),
       .o_raw_keep      (raw_tx_keep),
       .o_raw_last      (raw_tx_last),
+      .o_raw_len       (raw_tx_len),
       .i_tx_last_taken (o_tx_tvalid && i_tx_tready && o_tx_tlast),
       .o_cpl_valid     (exc_cpl_valid),
       .i_cpl_ready     (exc_cpl_ready),

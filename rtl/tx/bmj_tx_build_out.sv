@@ -63,11 +63,21 @@ module bmj_tx_build_out
     input logic [63:0] i_time_ns,
     input logic i_next_resv_valid,
     input logic [39:0] i_next_resv_ns,
+    input logic i_after_resv_valid,
+    input logic [39:0] i_after_resv_ns,
+    input logic i_prot_resv_valid,
+    input logic [39:0] i_prot_resv_ns,
+    output logic o_started_valid,
+    output logic [39:0] o_started_ns,
+    output logic o_lane_wire_valid,
+    output logic [15:0] o_lane_wire_len,
     output logic o_raw_book_valid,
     output logic [15:0] o_raw_book_len,
     input logic i_raw_book_ready,
+    input logic [39:0] i_raw_book_depart_ns,
 
     input logic i_raw_valid,
+    input logic [15:0] i_raw_len,
     output logic o_raw_ready,
     input logic [DATA_W-1:0] i_raw_data,
     input logic [DATA_W/8-1:0] i_raw_keep,
@@ -138,12 +148,21 @@ module bmj_tx_build_out
   assign idle = state_r == ST_IDLE;
   assign raw_end = state_r == ST_RAW && advance && i_raw_valid && i_raw_last;
 
-  bmj_tx_build_out_pick u_pick (
+  logic early_lane;
+  logic lane_ok;
+
+  bmj_tx_build_out_pick #(
+      .LANE_W(LANE_W)
+  ) u_pick (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_idle           (idle),
       .i_raw_end        (raw_end),
       .i_lane_due       (i_lane_due),
+      .i_lane_drop      (i_lane_drop),
+      .i_lane_len       (i_lane_len),
+      .i_lane_idx       (i_lane_idx),
+      .i_early_lane     (early_lane),
       .i_ctrl_ready     (i_ctrl_ready),
       .i_data_ready     (i_data_ready),
       .i_ctrl_slot      (i_ctrl_slot),
@@ -153,10 +172,21 @@ module bmj_tx_build_out
       .i_time_ns        (i_time_ns),
       .i_next_resv_valid(i_next_resv_valid),
       .i_next_resv_ns   (i_next_resv_ns),
+      .i_after_resv_valid(i_after_resv_valid),
+      .i_after_resv_ns  (i_after_resv_ns),
+      .i_prot_resv_valid(i_prot_resv_valid),
+      .i_prot_resv_ns   (i_prot_resv_ns),
+      .o_started_valid  (o_started_valid),
+      .o_started_ns     (o_started_ns),
+      .o_lane_wire_valid(o_lane_wire_valid),
+      .o_lane_wire_len  (o_lane_wire_len),
       .o_raw_book_valid (o_raw_book_valid),
       .o_raw_book_len   (o_raw_book_len),
       .i_raw_book_ready (i_raw_book_ready),
+      .i_raw_book_depart_ns(i_raw_book_depart_ns),
       .i_raw_valid      (i_raw_valid),
+      .i_raw_len        (i_raw_len),
+      .o_lane_ok        (lane_ok),
       .o_pick_lane      (pick_lane),
       .o_pick_ctrl      (pick_ctrl),
       .o_pick_raw       (pick_raw),
@@ -165,14 +195,13 @@ module bmj_tx_build_out
 
   // Lane frame picked while streaming. On the second-to-last beat its header
   // waits at the lane RAM output and is loaded with the last beat.
-  logic early_lane;
   logic early_wait_r;
   slot_info_t next_info_r;
   logic [10:0] next_len_r;
   logic next_rst_r;
 
   assign early_lane = state_r == ST_STREAM && advance && !early_wait_r && i_lane_due &&
-      !i_lane_drop && !i_lane_info.patchable &&
+      !i_lane_drop && !i_lane_info.patchable && lane_ok &&
       (beat_r == last_beat_r || beat_r + 1'b1 == last_beat_r);
 
   assign drop_lane = pick_lane && i_lane_drop;

@@ -1,15 +1,17 @@
 // Frame choice of the transmit mux
 //
-// At each frame boundary we pick, in order, a due lane frame (pure ACK or
-// RST), a paced data segment whose departure has come, then a control
-// segment, a raw frame or an unpaced data segment that the output gate lets
-// through. Segments that are dropped are picked ahead of all of them and need
-// no gate. A raw frame books its bytes once it is at the head of the raw
-// queue and is picked only after that.
+// At each frame boundary we pick, in order, a lane frame (pure ACK or RST)
+// that the lag allowance lets through, a dropped segment, the booked frame
+// whose start has come, and then a control segment, raw frame or unpaced data
+// segment that fits early. Each candidate has its own gate. A frame that missed
+// its booking, and a raw frame at the head of the raw queue, asks the
+// scheduler for a booking, and the mux tracks when the wire frees.
 module bmj_tx_build_out_pick
   import bmj_pkg::*;
   import bmj_tx_build_pkg::*;
-(
+#(
+    parameter int LANE_W = 3
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -17,6 +19,10 @@ module bmj_tx_build_out_pick
     input logic i_raw_end,
 
     input logic i_lane_due,
+    input logic i_lane_drop,
+    input logic [HDR_LEN_W-1:0] i_lane_len,
+    input logic [LANE_W-1:0] i_lane_idx,
+    input logic i_early_lane,
 
     input logic i_ctrl_ready,
     input logic i_data_ready,
@@ -28,11 +34,22 @@ module bmj_tx_build_out_pick
     input logic [63:0] i_time_ns,
     input logic i_next_resv_valid,
     input logic [39:0] i_next_resv_ns,
+    input logic i_after_resv_valid,
+    input logic [39:0] i_after_resv_ns,
+    input logic i_prot_resv_valid,
+    input logic [39:0] i_prot_resv_ns,
+    output logic o_started_valid,
+    output logic [39:0] o_started_ns,
+    output logic o_lane_wire_valid,
+    output logic [15:0] o_lane_wire_len,
     output logic o_raw_book_valid,
     output logic [15:0] o_raw_book_len,
     input logic i_raw_book_ready,
+    input logic [39:0] i_raw_book_depart_ns,
     input logic i_raw_valid,
+    input logic [15:0] i_raw_len,
 
+    output logic o_lane_ok,
     output logic o_pick_lane,
     output logic o_pick_ctrl,
     output logic o_pick_raw,
@@ -40,124 +57,369 @@ module bmj_tx_build_out_pick
 );
 
   localparam int NS_W = 40;
-  // The raw queue does not tell the frame length ahead, so raw frames book
-  // and pass the gate as the longest frame the raw queue takes
-  localparam logic [15:0] RAW_BOOK_BYTES = 16'd1518;
-  // A segment's first beat leaves four cycles (8.3 ns) after its pick, so
-  // both gates look that far ahead
-  localparam logic [NS_W-1:0] PICK_TO_WIRE_NS = NS_W'(8);
+  localparam int T_W = NS_W + 16;
+  localparam int TAG_W = SEG_SLOT_W + 1;
 
-  // Raw frame booking, made once the frame is at the head of the raw queue
+  // Time from the gate's verdict to the first beat on the wire, by frame kind.
+  // A segment's first beat leaves five cycles after its pick, a lane frame's
+  // three and a raw frame's two, and the verdict is three cycles old.
+  localparam int SEG_LOOK_NS = 17;
+  localparam int LANE_LOOK_NS = 12;
+  localparam int RAW_LOOK_NS = 10;
+  localparam int SEG_PICK_NS = 10;
+  localparam int LANE_PICK_NS = 6;
+  localparam int RAW_PICK_NS = 4;
+
+  // Bookings of the scheduler's view
+  localparam int GIVEUP_NS = 5;
+  localparam int LANE_ALLOW_NS = 8;
+
+  logic [NS_W-1:0] now;
+
+  assign now = i_time_ns[NS_W-1:0];
+
+  // Own bookings. A segment starts with its grant's, and one it gave up is
+  // replaced by the booking made again. A raw frame has none until it books.
   logic raw_booked_r;
+  logic [NS_W-1:0] raw_start_r;
+  logic ctrl_rebooked_r;
+  logic [NS_W-1:0] ctrl_rebook_r;
+  logic data_rebooked_r;
+  logic [NS_W-1:0] data_rebook_r;
+  logic [NS_W-1:0] ctrl_start;
+  logic [NS_W-1:0] data_start;
 
-  assign o_raw_book_valid = i_raw_valid && !raw_booked_r;
-  assign o_raw_book_len   = RAW_BOOK_BYTES;
+  assign ctrl_start = ctrl_rebooked_r ? ctrl_rebook_r : i_info_ctrl.depart_ns;
+  assign data_start = data_rebooked_r ? data_rebook_r : i_info_data.depart_ns;
+
+  // Wire free time, worked out by the mux from the frames it picked
+  logic [T_W-1:0] wire_free_r;
+
+  // Candidates and their gates
+  logic ctrl_cand;
+  logic data_cand;
+  logic raw_cand;
+  logic [31:0] ctrl_wire;
+  logic [31:0] data_wire;
+  logic [31:0] raw_wire;
+  logic [31:0] lane_wire;
+  logic ctrl_at;
+  logic data_at;
+  logic raw_at;
+  logic ctrl_early;
+  logic data_early;
+  logic raw_early;
+  logic ctrl_given_up;
+  logic data_given_up;
+  logic raw_given_up;
+  logic lane_ok;
+  logic [5:0] unused_gate;
+
+  assign ctrl_cand = i_ctrl_ready && !i_info_ctrl.drop;
+  assign data_cand = i_data_ready && !i_info_data.drop;
+  assign raw_cand = i_raw_valid && raw_booked_r;
+
+  bmj_tx_gate #(
+      .LOOK_NS      (SEG_LOOK_NS),
+      .GIVEUP_NS    (GIVEUP_NS),
+      .LANE_ALLOW_NS(LANE_ALLOW_NS),
+      .TAG_W        (TAG_W)
+  ) u_ctrl_gate (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_time_ns      (i_time_ns),
+      .i_next_valid   (i_next_resv_valid),
+      .i_next_ns      (i_next_resv_ns),
+      .i_after_valid  (i_after_resv_valid),
+      .i_after_ns     (i_after_resv_ns),
+      .i_wire_free    (wire_free_r),
+      .i_cand_valid   (ctrl_cand),
+      .i_cand_tag     (TAG_W'(i_ctrl_slot)),
+      .i_cand_len     (16'(i_info_ctrl.frame_len)),
+      .i_cand_lane    (1'b0),
+      .i_cand_paced   (1'b0),
+      .i_cand_start_ns(ctrl_start),
+      .o_wire_q16     (ctrl_wire),
+      .o_at_start     (ctrl_at),
+      .o_early_ok     (ctrl_early),
+      .o_lane_ok      (unused_gate[0]),
+      .o_given_up     (ctrl_given_up)
+  );
+
+  bmj_tx_gate #(
+      .LOOK_NS      (SEG_LOOK_NS),
+      .GIVEUP_NS    (GIVEUP_NS),
+      .LANE_ALLOW_NS(LANE_ALLOW_NS),
+      .TAG_W        (TAG_W)
+  ) u_data_gate (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_time_ns      (i_time_ns),
+      .i_next_valid   (i_prot_resv_valid),
+      .i_next_ns      (i_prot_resv_ns),
+      .i_after_valid  (1'b0),
+      .i_after_ns     (i_after_resv_ns),
+      .i_wire_free    (wire_free_r),
+      .i_cand_valid   (data_cand),
+      .i_cand_tag     (TAG_W'(i_data_slot)),
+      .i_cand_len     (16'(i_info_data.frame_len)),
+      .i_cand_lane    (1'b0),
+      .i_cand_paced   (i_info_data.paced),
+      .i_cand_start_ns(data_start),
+      .o_wire_q16     (data_wire),
+      .o_at_start     (data_at),
+      .o_early_ok     (data_early),
+      .o_lane_ok      (unused_gate[1]),
+      .o_given_up     (data_given_up)
+  );
+
+  bmj_tx_gate #(
+      .LOOK_NS      (RAW_LOOK_NS),
+      .GIVEUP_NS    (GIVEUP_NS),
+      .LANE_ALLOW_NS(LANE_ALLOW_NS),
+      .TAG_W        (TAG_W)
+  ) u_raw_gate (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_time_ns      (i_time_ns),
+      .i_next_valid   (i_next_resv_valid),
+      .i_next_ns      (i_next_resv_ns),
+      .i_after_valid  (i_after_resv_valid),
+      .i_after_ns     (i_after_resv_ns),
+      .i_wire_free    (wire_free_r),
+      .i_cand_valid   (raw_cand),
+      .i_cand_tag     ('0),
+      .i_cand_len     (i_raw_len),
+      .i_cand_lane    (1'b0),
+      .i_cand_paced   (1'b0),
+      .i_cand_start_ns(raw_start_r),
+      .o_wire_q16     (raw_wire),
+      .o_at_start     (raw_at),
+      .o_early_ok     (raw_early),
+      .o_lane_ok      (unused_gate[2]),
+      .o_given_up     (raw_given_up)
+  );
+
+  // The lane head is gated from when it is built, so its verdict is ready
+  // when it falls due. Lane frames and unpaced data segments answer only to
+  // protected bookings (paced, control, raw and booked again), because an
+  // unpaced segment late for its booking takes the time booked for the
+  // unpaced segments queued behind it.
+  bmj_tx_gate #(
+      .LOOK_NS      (LANE_LOOK_NS),
+      .GIVEUP_NS    (GIVEUP_NS),
+      .LANE_ALLOW_NS(LANE_ALLOW_NS),
+      .TAG_W        (TAG_W)
+  ) u_lane_gate (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_time_ns      (i_time_ns),
+      .i_next_valid   (i_prot_resv_valid),
+      .i_next_ns      (i_prot_resv_ns),
+      .i_after_valid  (1'b0),
+      .i_after_ns     (i_after_resv_ns),
+      .i_wire_free    (wire_free_r),
+      .i_cand_valid   (1'b1),
+      .i_cand_tag     (TAG_W'(i_lane_idx)),
+      .i_cand_len     (16'(i_lane_len)),
+      .i_cand_lane    (1'b1),
+      .i_cand_paced   (1'b0),
+      .i_cand_start_ns('0),
+      .o_wire_q16     (lane_wire),
+      .o_at_start     (unused_gate[3]),
+      .o_early_ok     (unused_gate[4]),
+      .o_lane_ok      (lane_ok),
+      .o_given_up     (unused_gate[5])
+  );
+
+  logic unused_verdicts;
+  assign unused_verdicts = ^unused_gate;
+
+  // With no protected booking waiting a lane frame goes at once, so a new lane
+  // head need not wait for its verdict and the ACK latency stays fixed
+  logic lane_go;
+
+  assign lane_go = lane_ok || !i_prot_resv_valid;
+  assign o_lane_ok = lane_go;
+
+  // A frame ready before its booking was given up keeps it, even if the mux
+  // is still busy at its start. One that was not ready gives it up.
+  logic ctrl_keep_r;
+  logic data_keep_r;
+  logic raw_keep_r;
+  logic ctrl_rebook_take;
+  logic raw_book_take;
+  logic data_rebook_take;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      raw_booked_r <= 1'b0;
-    end else if (i_raw_end) begin
-      raw_booked_r <= 1'b0;
-    end else if (o_raw_book_valid && i_raw_book_ready) begin
-      raw_booked_r <= 1'b1;
-    end
-  end
-
-  // Gate candidates. The paced data head waits for its departure. The other
-  // candidate is the first of a control segment, a booked raw frame and an
-  // unpaced data head, and must end before the next paced booking. A verdict
-  // stands for the candidate of the cycle before, so a pick also needs the
-  // candidate unchanged since then.
-  logic paced_cand;
-  logic other_ctrl;
-  logic other_raw;
-  logic other_data;
-  logic other_cand;
-  logic [15:0] other_len;
-  logic [NS_W-1:0] paced_depart;
-  logic [NS_W-1:0] other_limit;
-  logic paced_ok;
-  logic other_ok;
-  logic [SEG_SLOT_W:0] paced_key;
-  logic [SEG_SLOT_W:0] paced_key_r;
-  logic [SEG_SLOT_W+2:0] other_key;
-  logic [SEG_SLOT_W+2:0] other_key_r;
-  logic paced_go;
-  logic other_go;
-
-  assign paced_cand = i_data_ready && !i_info_data.drop && i_info_data.paced;
-  assign other_ctrl = i_ctrl_ready && !i_info_ctrl.drop;
-  assign other_raw = !other_ctrl && i_raw_valid && raw_booked_r;
-  assign other_data = !other_ctrl && !other_raw && i_data_ready && !i_info_data.drop &&
-      !i_info_data.paced;
-  assign other_cand = other_ctrl || other_raw || other_data;
-  assign other_len = other_ctrl ? 16'(i_info_ctrl.frame_len) :
-      (other_raw ? RAW_BOOK_BYTES : 16'(i_info_data.frame_len));
-  assign paced_depart = i_info_data.depart_ns - PICK_TO_WIRE_NS;
-  assign other_limit = i_next_resv_ns - PICK_TO_WIRE_NS;
-
-  assign paced_key = {paced_cand, i_data_slot};
-  assign other_key = {other_ctrl, other_raw, other_data, other_ctrl ? i_ctrl_slot : i_data_slot};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      paced_key_r <= '0;
-      other_key_r <= '0;
+      ctrl_keep_r <= 1'b0;
+      data_keep_r <= 1'b0;
+      raw_keep_r  <= 1'b0;
     end else begin
-      paced_key_r <= paced_key;
-      other_key_r <= other_key;
+      if (o_pick_ctrl || ctrl_rebook_take) begin
+        ctrl_keep_r <= 1'b0;
+      end else if ((ctrl_at || ctrl_early) && !ctrl_given_up) begin
+        ctrl_keep_r <= 1'b1;
+      end
+      if (o_pick_data || data_rebook_take) begin
+        data_keep_r <= 1'b0;
+      end else if ((data_at || data_early) && !data_given_up) begin
+        data_keep_r <= 1'b1;
+      end
+      if (o_pick_raw || raw_book_take) begin
+        raw_keep_r <= 1'b0;
+      end else if ((raw_at || raw_early) && !raw_given_up) begin
+        raw_keep_r <= 1'b1;
+      end
     end
   end
 
-  bmj_tx_gate u_paced_gate (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_time_ns        (i_time_ns),
-      .i_next_resv_valid(1'b0),
-      .i_next_resv_ns   ('0),
-      .i_cand_valid     (paced_cand),
-      .i_cand_len       (16'(i_info_data.frame_len)),
-      .i_cand_paced     (1'b1),
-      .i_cand_depart_ns (paced_depart),
-      .o_start_ok       (paced_ok)
-  );
+  // Of the booked frames whose start has come, the one booked first goes
+  logic ctrl_go;
+  logic data_go;
+  logic raw_go;
+  logic [NS_W-1:0] ctrl_minus_data;
+  logic [NS_W-1:0] ctrl_minus_raw;
+  logic [NS_W-1:0] raw_minus_data;
+  logic ctrl_first;
+  logic raw_first;
 
-  bmj_tx_gate u_other_gate (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_time_ns        (i_time_ns),
-      .i_next_resv_valid(i_next_resv_valid),
-      .i_next_resv_ns   (other_limit),
-      .i_cand_valid     (other_cand),
-      .i_cand_len       (other_len),
-      .i_cand_paced     (1'b0),
-      .i_cand_depart_ns ('0),
-      .o_start_ok       (other_ok)
-  );
+  assign ctrl_go = ctrl_at && (ctrl_keep_r || !ctrl_given_up);
+  assign data_go = data_at && (data_keep_r || !data_given_up);
+  assign raw_go = raw_at && (raw_keep_r || !raw_given_up);
+  assign ctrl_minus_data = ctrl_start - data_start;
+  assign ctrl_minus_raw = ctrl_start - raw_start_r;
+  assign raw_minus_data = raw_start_r - data_start;
+  assign ctrl_first = ctrl_go && (!data_go || ctrl_minus_data[NS_W-1]) &&
+      (!raw_go || ctrl_minus_raw[NS_W-1]);
+  assign raw_first = raw_go && !ctrl_first && (!data_go || raw_minus_data[NS_W-1]);
 
-  assign paced_go = paced_cand && paced_ok && paced_key == paced_key_r;
-  assign other_go = other_cand && other_ok && other_key == other_key_r;
-
-  // Frame choice at the boundary
+  // Frame choice at the boundary. Early frames go in the order control, raw,
+  // data, and one waits while an earlier kind is presented, even before that
+  // one's verdict is ready.
   always_comb begin
     o_pick_lane = 1'b0;
     o_pick_ctrl = 1'b0;
     o_pick_raw  = 1'b0;
     o_pick_data = 1'b0;
     if (i_idle) begin
-      if (i_lane_due) begin
+      if (i_lane_due && (i_lane_drop || lane_go)) begin
         o_pick_lane = 1'b1;
       end else if (i_ctrl_ready && i_info_ctrl.drop) begin
         o_pick_ctrl = 1'b1;
       end else if (i_data_ready && i_info_data.drop) begin
         o_pick_data = 1'b1;
-      end else if (paced_go) begin
+      end else if (ctrl_first) begin
+        o_pick_ctrl = 1'b1;
+      end else if (raw_first) begin
+        o_pick_raw = 1'b1;
+      end else if (data_go) begin
         o_pick_data = 1'b1;
-      end else if (other_go) begin
-        o_pick_ctrl = other_ctrl;
-        o_pick_raw  = other_raw;
-        o_pick_data = other_data;
+      end else if (ctrl_early) begin
+        o_pick_ctrl = 1'b1;
+      end else if (raw_early && !ctrl_cand) begin
+        o_pick_raw = 1'b1;
+      end else if (data_early && !ctrl_cand && !raw_cand) begin
+        o_pick_data = 1'b1;
       end
+    end
+  end
+
+  // Booking requests: a raw frame new at the head of its queue, or a frame
+  // that gave its booking up. A frame picked in this cycle asks nothing, and
+  // an unpaced data segment never asks again.
+  logic ask_ctrl;
+  logic ask_raw;
+  logic ask_data;
+
+  assign ask_ctrl = ctrl_given_up && !ctrl_keep_r && !o_pick_ctrl;
+  assign ask_raw = i_raw_valid && (!raw_booked_r || (raw_given_up && !raw_keep_r)) && !o_pick_raw;
+  assign ask_data = data_given_up && !data_keep_r && !o_pick_data && i_info_data.paced;
+  assign ctrl_rebook_take = i_raw_book_ready && ask_ctrl;
+  assign raw_book_take = i_raw_book_ready && !ask_ctrl && ask_raw;
+  assign data_rebook_take = i_raw_book_ready && !ask_ctrl && !ask_raw && ask_data;
+  assign o_raw_book_valid = ask_ctrl || ask_raw || ask_data;
+  assign o_raw_book_len = ask_ctrl ? 16'(i_info_ctrl.frame_len) :
+      (ask_raw ? i_raw_len : 16'(i_info_data.frame_len));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      raw_booked_r <= 1'b0;
+      ctrl_rebooked_r <= 1'b0;
+      data_rebooked_r <= 1'b0;
+    end else begin
+      if (i_raw_end) begin
+        raw_booked_r <= 1'b0;
+      end else if (raw_book_take) begin
+        raw_booked_r <= 1'b1;
+      end
+      if (o_pick_ctrl) begin
+        ctrl_rebooked_r <= 1'b0;
+      end else if (ctrl_rebook_take) begin
+        ctrl_rebooked_r <= 1'b1;
+      end
+      if (o_pick_data) begin
+        data_rebooked_r <= 1'b0;
+      end else if (data_rebook_take) begin
+        data_rebooked_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ctrl_rebook_take) begin
+      ctrl_rebook_r <= i_raw_book_depart_ns;
+    end
+    if (raw_book_take) begin
+      raw_start_r <= i_raw_book_depart_ns;
+    end
+    if (data_rebook_take) begin
+      data_rebook_r <= i_raw_book_depart_ns;
+    end
+  end
+
+  // Every booked frame picked, dropped or not, frees its booking. Lane frames
+  // push the scheduler's booked end by their wire time.
+  always_comb begin
+    o_started_valid = o_pick_ctrl || o_pick_raw || o_pick_data;
+    o_started_ns = o_pick_ctrl ? ctrl_start : (o_pick_raw ? raw_start_r : data_start);
+  end
+
+  assign o_lane_wire_valid = (o_pick_lane && !i_lane_drop) || i_early_lane;
+  assign o_lane_wire_len = 16'(i_lane_len);
+
+  // Wire free time
+  logic [T_W-1:0] pick_begin;
+  logic [T_W-1:0] pick_look;
+  logic [T_W-1:0] look_past_free;
+  logic [31:0] pick_wire;
+  logic pick_any;
+
+  assign pick_any = (o_pick_lane && !i_lane_drop) || i_early_lane ||
+      (o_pick_ctrl && !i_info_ctrl.drop) || o_pick_raw || (o_pick_data && !i_info_data.drop);
+
+  always_comb begin
+    if (o_pick_lane || i_early_lane) begin
+      pick_look = {now + NS_W'(LANE_PICK_NS), 16'(0)};
+      pick_wire = lane_wire;
+    end else if (o_pick_raw) begin
+      pick_look = {now + NS_W'(RAW_PICK_NS), 16'(0)};
+      pick_wire = raw_wire;
+    end else begin
+      pick_look = {now + NS_W'(SEG_PICK_NS), 16'(0)};
+      pick_wire = o_pick_ctrl ? ctrl_wire : data_wire;
+    end
+  end
+
+  assign look_past_free = pick_look - wire_free_r;
+  assign pick_begin = look_past_free[T_W-1] ? wire_free_r : pick_look;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wire_free_r <= {now, 16'(0)};
+    end else if (pick_any) begin
+      wire_free_r <= pick_begin + T_W'(pick_wire);
     end
   end
 
@@ -172,6 +434,9 @@ module bmj_tx_build_out_pick
   a_pick_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_pick_lane || o_pick_ctrl || o_pick_raw || o_pick_data) |-> i_idle);
+  a_paced_never_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_pick_data && i_info_data.paced && !i_info_data.drop) |-> data_go);
 `endif
 
 endmodule

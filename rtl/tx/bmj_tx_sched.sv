@@ -32,6 +32,14 @@ module bmj_tx_sched
     output grant_t o_grant,
     output logic o_next_resv_valid,
     output logic [39:0] o_next_resv_ns,
+    output logic o_after_resv_valid,
+    output logic [39:0] o_after_resv_ns,
+    output logic o_prot_resv_valid,
+    output logic [39:0] o_prot_resv_ns,
+    input logic i_started_valid,
+    input logic [39:0] i_started_ns,
+    input logic i_lane_wire_valid,
+    input logic [15:0] i_lane_wire_len,
     input logic i_raw_book_valid,
     input logic [15:0] i_raw_book_len,
     output logic o_raw_book_ready,
@@ -53,13 +61,18 @@ module bmj_tx_sched
   localparam int IDLE_AHEAD_MAX_NS = 1 << 26;
   localparam int ENTRY_W = $bits(entry_t);
 
-  // Time
+  // Time, and the leads of unpaced and paced bookings
   pace_ns_t now_r;
   pace_ns_t now_lead_r;
+  pace_ns_t now_paced_r;
+  pace_ns_t credit_floor_r;
 
   always_ff @(posedge i_clk) begin
     now_r <= i_time_ns[PACE_NS_W-1:0];
     now_lead_r <= i_time_ns[PACE_NS_W-1:0] + PACE_NS_W'(i_cfg.pace_lead_ns);
+    now_paced_r <= i_time_ns[PACE_NS_W-1:0] + PACE_NS_W'(i_cfg.pace_lead_ns) +
+        PACE_NS_W'(PACE_PACED_EXTRA_NS);
+    credit_floor_r <= now_paced_r - PACE_NS_W'(PACE_CREDIT_NS);
   end
 
   // Front end
@@ -72,6 +85,11 @@ module bmj_tx_sched
   logic cal_head_valid;
   logic [ID_W-1:0] cal_head_id;
   logic resv_open;
+  logic [$clog2(PACE_GRANT_DEPTH+1)-1:0] paced_grant_count;
+  logic paced_head_valid;
+  logic [ID_W-1:0] paced_head_id;
+  logic paced_pop;
+  logic paced_push;
   logic [GRANT_COUNT_W-1:0] grant_count;
   logic [1:0] pops_in_flight;
   logic ctrl_pop;
@@ -86,8 +104,9 @@ module bmj_tx_sched
   logic s2_valid_r;
   op_e s2_op_r;
 
-  assign pops_in_flight = 2'(int'(s1_valid_r && (s1_op_r == OP_POP_CTRL || s1_op_r == OP_POP_DATA)) +
-      int'(s2_valid_r && (s2_op_r == OP_POP_CTRL || s2_op_r == OP_POP_DATA)));
+  assign pops_in_flight = 2'(int'(s1_valid_r && (s1_op_r == OP_POP_CTRL || s1_op_r == OP_POP_DATA ||
+                                                s1_op_r == OP_POP_PACED)) +
+      int'(s2_valid_r && (s2_op_r == OP_POP_CTRL || s2_op_r == OP_POP_DATA || s2_op_r == OP_POP_PACED)));
 
   bmj_tx_sched_front #(
       .N_CONN     (N_CONN),
@@ -110,13 +129,17 @@ module bmj_tx_sched
       .i_ctrl_head_id   (ctrl_head_id),
       .i_data_head_valid(data_head_valid),
       .i_data_head_id   (data_head_id),
+      .i_paced_head_valid(paced_head_valid),
+      .i_paced_head_id  (paced_head_id),
       .i_cal_head_valid (cal_head_valid),
       .i_cal_head_id    (cal_head_id),
       .i_resv_open      (resv_open && pops_in_flight == '0),
+      .i_paced_grant_count(paced_grant_count),
       .i_grant_count    (grant_count),
       .i_pops_in_flight (pops_in_flight),
       .o_ctrl_pop       (ctrl_pop),
       .o_data_pop       (data_pop),
+      .o_paced_pop      (paced_pop),
       .o_cal_pop        (cal_pop),
       .o_op             (s0_op),
       .o_src            (s0_src),
@@ -137,7 +160,8 @@ module bmj_tx_sched
   logic s2_flight_end_r;
   logic s2_flight_round_r;
 
-  // A pop still in S1 or S2 may yet become a grant of the running round
+  // A pop still in S1 or S2 may yet become a grant of the running round. Paced
+  // grants belong to no round.
   assign data_pop_pending = (s1_valid_r && s1_op_r == OP_POP_DATA) ||
       (s2_valid_r && s2_op_r == OP_POP_DATA);
 
@@ -148,16 +172,20 @@ module bmj_tx_sched
       .i_rst_n           (i_rst_n),
       .i_push_id         (s2_conn_r),
       .i_ctrl_push       (ctrl_push),
+      .i_paced_push      (paced_push),
       .i_data_push       (data_push),
       .i_data_push_next  (data_push_next),
       .i_ctrl_pop        (ctrl_pop),
+      .i_paced_pop       (paced_pop),
       .i_data_pop        (data_pop),
       .i_data_pop_pending(data_pop_pending),
-      .i_grant_data      (s2_grant_data),
+      .i_grant_data      (s2_grant_data && !s2_paced),
       .i_flight_end      (s2_flight_end_r),
       .i_flight_round    (s2_flight_round_r),
       .o_ctrl_head_valid (ctrl_head_valid),
       .o_ctrl_head_id    (ctrl_head_id),
+      .o_paced_head_valid(paced_head_valid),
+      .o_paced_head_id   (paced_head_id),
       .o_data_head_valid (data_head_valid),
       .o_data_head_id    (data_head_id),
       .o_round           (round_r)
@@ -173,7 +201,7 @@ module bmj_tx_sched
   ) u_cal (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_walk_ns     (now_lead_r),
+      .i_walk_ns     (now_paced_r),
       .i_insert_valid(cal_insert),
       .i_insert_id   (s2_conn_r),
       .i_insert_ns   (cal_ideal[PACE_T_W-1:PACE_FRAC_W]),
@@ -237,6 +265,7 @@ module bmj_tx_sched
   logic [PACE_RATE_W+PACE_BYTES_W-1:0] s1_step;
   logic [PACE_RATE_W+PACE_PS_SHIFT-1:0] s1_rate_scaled;
   pace_ns_t s1_pace_ahead;
+  pace_ns_t s1_pace_credit;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -291,9 +320,10 @@ module bmj_tx_sched
   end
 
   assign s1_step = (s1_charge != '0 && s1_cur.pace_en) ? s1_wire_bytes * s1_cur.pace_rate : '0;
-  // How far the ideal departure lies past now plus the lead. An idle
+  // How far the ideal departure lies past now plus the paced lead. An idle
   // connection has no grant out, so no step is added before S2 uses this.
-  assign s1_pace_ahead = s1_cur.pace_ideal[PACE_T_W-1:PACE_FRAC_W] - now_lead_r;
+  assign s1_pace_ahead = s1_cur.pace_ideal[PACE_T_W-1:PACE_FRAC_W] - now_paced_r;
+  assign s1_pace_credit = s1_cur.pace_ideal[PACE_T_W-1:PACE_FRAC_W] - credit_floor_r;
   assign s1_rate_scaled = s1_msg_r.pace_ps_per_byte * (PACE_RATE_W + PACE_PS_SHIFT)'(PACE_PS_TO_Q16);
 
   always_comb begin
@@ -322,7 +352,7 @@ module bmj_tx_sched
         s1_new.epoch = s1_msg_r.epoch;
         s1_new.pace_en = s1_msg_r.pace_en;
         s1_new.pace_rate = s1_rate_scaled[PACE_PS_SHIFT+:PACE_RATE_W];
-        s1_new.pace_ideal = {now_lead_r, PACE_FRAC_W'(0)};
+        s1_new.pace_ideal = {now_paced_r, PACE_FRAC_W'(0)};
         s1_new.pace_idle = 1'b1;
         s1_new.in_ctrl_list = s1_cur.in_ctrl_list;
         s1_new.in_data_list = s1_cur.in_data_list;
@@ -416,6 +446,9 @@ module bmj_tx_sched
   pace_t s2_ideal_adv;
   logic s2_raise_r;
   logic s2_cal_early_r;
+  logic s2_below_credit_r;
+  pace_ns_t s2_credit_floor_r;
+  pace_t s2_grant_ideal;
   grant_req_t grant_req;
 
   always_ff @(posedge i_clk) begin
@@ -436,13 +469,15 @@ module bmj_tx_sched
     s2_step_r <= s1_step;
     s2_raise_r <= s1_pace_ahead[PACE_NS_W-1] || (s1_pace_ahead >= pace_ns_t'(IDLE_AHEAD_MAX_NS));
     s2_cal_early_r <= !s1_pace_ahead[PACE_NS_W-1] && (s1_pace_ahead > pace_ns_t'(CAL_EARLY_NS));
+    s2_below_credit_r <= s1_pace_credit[PACE_NS_W-1];
+    s2_credit_floor_r <= credit_floor_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_flight_end_r <= 1'b0;
     end else begin
-      s2_flight_end_r <= s1_valid_r && s1_flight_end;
+      s2_flight_end_r <= s1_valid_r && s1_flight_end && !s1_cur.pace_en;
     end
   end
 
@@ -456,16 +491,31 @@ module bmj_tx_sched
   assign s2_ctrl_pend = s2_entry_r.valid && (s2_entry_r.ctrl != '0);
   assign s2_grant_ctrl = s2_valid_r && (s2_op_r == OP_POP_CTRL) && s2_ctrl_pend &&
       !s2_entry_r.in_flight;
-  assign s2_grant_data = s2_valid_r && (s2_op_r == OP_POP_DATA) && s2_data_elig &&
-      !s2_entry_r.in_flight && s2_credit;
+  // Released paced connections are granted at once, and deficits are for unpaced data only
+  assign s2_grant_data = s2_valid_r && s2_data_elig && !s2_entry_r.in_flight &&
+      ((s2_op_r == OP_POP_DATA && s2_credit) || s2_op_r == OP_POP_PACED);
 
   // A paced connection joins the data lists only once the calendar released it
   assign s2_paced = s2_entry_r.valid && s2_entry_r.pace_en;
   // The ideal departure advances from itself, and after an idle spell it is
   // raised to at least now plus the lead so the connection cannot burst
   assign s2_ideal_adv = s2_entry_r.pace_ideal + pace_t'(s2_step_r);
-  assign cal_ideal = (s2_entry_r.pace_idle && s2_raise_r) ? {now_lead_r, PACE_FRAC_W'(0)} :
+  assign cal_ideal = (s2_entry_r.pace_idle && s2_raise_r) ? {now_paced_r, PACE_FRAC_W'(0)} :
       s2_ideal_adv;
+
+  // A connection already due skips the calendar, whose nearest slot lies
+  // four slots ahead of the walk
+  pace_ns_t s2_cal_ahead;
+  logic s2_due_now;
+
+  assign s2_cal_ahead = cal_ideal[PACE_T_W-1:PACE_FRAC_W] - now_paced_r;
+  assign s2_due_now = s2_cal_ahead[PACE_NS_W-1] || (s2_cal_ahead == '0);
+
+  // Bounded credit. A paced grant's ideal departure is raised to at least
+  // now plus the paced lead minus PACE_CREDIT_NS, so a connection that fell
+  // behind can catch up by only a few frames.
+  assign s2_grant_ideal = s2_below_credit_r ? {s2_credit_floor_r, PACE_FRAC_W'(0)} :
+      s2_entry_r.pace_ideal;
 
   // Deficits are two's complement, and credit means above zero
   assign s2_credit = !s2_entry_r.deficit[DEFICIT_W-1] && (s2_entry_r.deficit != '0);
@@ -490,7 +540,7 @@ module bmj_tx_sched
     if (s2_op_r == OP_POP_CTRL) begin
       s2_write.in_ctrl_list = 1'b0;
     end
-    if (s2_op_r == OP_POP_DATA) begin
+    if (s2_op_r == OP_POP_DATA || s2_op_r == OP_POP_PACED) begin
       s2_write.in_data_list = 1'b0;
       if (s2_grant_data || !s2_data_elig) begin
         s2_write.pace_due = 1'b0;
@@ -499,8 +549,14 @@ module bmj_tx_sched
         s2_write.deficit = '0;
       end
     end
+    if (s2_paced) begin
+      s2_write.deficit = '0;
+    end
     if (s2_grant_data) begin
       s2_write.pace_idle = 1'b0;
+      if (s2_paced) begin
+        s2_write.pace_ideal = s2_grant_ideal;
+      end
     end
     if (s2_grant_ctrl || s2_grant_data) begin
       s2_write.in_flight = 1'b1;
@@ -516,10 +572,14 @@ module bmj_tx_sched
       if (!s2_data_elig) begin
         s2_write.pace_idle = 1'b1;
       end else if (!s2_write.pace_due && !s2_write.in_cal && !s2_write.in_data_list) begin
-        cal_insert = 1'b1;
-        s2_write.in_cal = 1'b1;
         s2_write.pace_idle = 1'b0;
         s2_write.pace_ideal = cal_ideal;
+        if (s2_due_now) begin
+          s2_write.pace_due = 1'b1;
+        end else begin
+          cal_insert = 1'b1;
+          s2_write.in_cal = 1'b1;
+        end
       end
     end
 
@@ -527,7 +587,7 @@ module bmj_tx_sched
     if (s2_valid_r && s2_data_elig && (!s2_paced || s2_write.pace_due) &&
         !s2_write.in_data_list && !s2_write.in_flight) begin
       s2_write.in_data_list = 1'b1;
-      if (s2_deficit[DEFICIT_W-1] || s2_deficit == '0) begin
+      if (!s2_paced && (s2_deficit[DEFICIT_W-1] || s2_deficit == '0)) begin
         s2_write.deficit = s2_deficit_refill;
         data_push_next   = 1'b1;
       end
@@ -537,8 +597,10 @@ module bmj_tx_sched
   // A popped connection has left its list, so putting it back is a push
   assign ctrl_push = s2_valid_r && s2_write.in_ctrl_list &&
       (!s2_entry_r.in_ctrl_list || s2_op_r == OP_POP_CTRL);
-  assign data_push = s2_valid_r && s2_write.in_data_list &&
-      (!s2_entry_r.in_data_list || s2_op_r == OP_POP_DATA);
+  assign data_push = s2_valid_r && s2_write.in_data_list && !s2_paced &&
+      (!s2_entry_r.in_data_list || s2_op_r == OP_POP_DATA || s2_op_r == OP_POP_PACED);
+  assign paced_push = s2_valid_r && s2_write.in_data_list && s2_paced &&
+      (!s2_entry_r.in_data_list || s2_op_r == OP_POP_DATA || s2_op_r == OP_POP_PACED);
 
   // The barrier pulse follows the write that dropped the connection
   always_ff @(posedge i_clk) begin
@@ -558,6 +620,7 @@ module bmj_tx_sched
 
   // Grants, booked on the wire on their way out. A data grant books its
   // sendable bytes up to a full frame, and a retransmission a full frame.
+  // Paced and unpaced grants book alike.
   logic grant_push;
   logic grant_req_ready;
   seq_t s2_to_end;
@@ -579,7 +642,7 @@ module bmj_tx_sched
     grant_req.grant.inc = s2_entry_r.inc;
     grant_req.grant.kind = s2_grant_ctrl ? GRANT_CTRL : (s2_paced ? GRANT_PACED : GRANT_DATA);
     grant_req.grant.ctrl = s2_grant_ctrl ? s2_entry_r.ctrl : '0;
-    grant_req.ideal = s2_entry_r.pace_ideal;
+    grant_req.ideal = s2_grant_ideal;
     grant_req.wire_bytes = s2_grant_ctrl ? PACE_BYTES_W'(PACE_CTRL_WIRE_BYTES) : s2_data_wire;
   end
 
@@ -592,10 +655,14 @@ module bmj_tx_sched
       .i_rst_n      (i_rst_n),
       .i_now_ns     (now_r),
       .i_now_lead_ns(now_lead_r),
+      .i_now_paced_ns(now_paced_r),
+      .i_other_waiting(ctrl_head_valid || data_head_valid),
+
       .i_req_valid  (grant_push),
       .i_req        (grant_req),
       .o_req_ready  (grant_req_ready),
       .o_count      (grant_count),
+      .o_paced_count(paced_grant_count),
       .o_open       (resv_open),
       .o_grant_valid(o_grant_valid),
       .i_grant_ready(i_grant_ready),
@@ -604,8 +671,16 @@ module bmj_tx_sched
       .i_raw_len    (i_raw_book_len),
       .o_raw_ready  (o_raw_book_ready),
       .o_raw_depart_ns(o_raw_book_depart_ns),
+      .i_lane_valid (i_lane_wire_valid),
+      .i_lane_len   (i_lane_wire_len),
+      .i_started_valid(i_started_valid),
+      .i_started_ns (i_started_ns),
       .o_next_valid (o_next_resv_valid),
-      .o_next_ns    (o_next_resv_ns)
+      .o_next_ns    (o_next_resv_ns),
+      .o_after_valid(o_after_resv_valid),
+      .o_after_ns   (o_after_resv_ns),
+      .o_prot_valid (o_prot_resv_valid),
+      .o_prot_ns    (o_prot_resv_ns)
   );
 
   // Only the fetch lead is read from the configuration

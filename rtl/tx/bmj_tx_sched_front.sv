@@ -32,14 +32,18 @@ module bmj_tx_sched_front
     input logic [ID_W-1:0] i_ctrl_head_id,
     input logic i_data_head_valid,
     input logic [ID_W-1:0] i_data_head_id,
+    input logic i_paced_head_valid,
+    input logic [ID_W-1:0] i_paced_head_id,
     input logic i_cal_head_valid,
     input logic [ID_W-1:0] i_cal_head_id,
     input logic i_resv_open,
+    input logic [$clog2(PACE_GRANT_DEPTH+1)-1:0] i_paced_grant_count,
     input logic [GRANT_COUNT_W-1:0] i_grant_count,
     input logic [1:0] i_pops_in_flight,
 
     output logic o_ctrl_pop,
     output logic o_data_pop,
+    output logic o_paced_pop,
     output logic o_cal_pop,
     output op_e o_op,
     output src_e o_src,
@@ -179,8 +183,19 @@ module bmj_tx_sched_front
   logic take_cal;
 
   // Pops wait while the wire is booked more than a lead ahead
-  assign pop_possible = (i_ctrl_head_valid || i_data_head_valid) && i_resv_open &&
+  // Released paced connections wait for their booking apart from the others,
+  // so they are popped without the lead check
+  logic ctrl_ok;
+  logic paced_ok;
+  logic data_ok;
+
+  assign ctrl_ok = i_ctrl_head_valid && i_resv_open &&
       (int'(i_grant_count) + int'(i_pops_in_flight) < GRANT_DEPTH);
+  assign paced_ok = i_paced_head_valid && (i_pops_in_flight == '0) &&
+      (int'(i_paced_grant_count) < PACE_GRANT_DEPTH - 1);
+  assign data_ok = i_data_head_valid && i_resv_open &&
+      (int'(i_grant_count) + int'(i_pops_in_flight) < GRANT_DEPTH);
+  assign pop_possible = ctrl_ok || paced_ok || data_ok;
   assign msg_possible = w_head_valid || build_head_valid || i_cal_head_valid;
   assign pop_turn = pop_possible && (!msg_possible || int'(pop_wait_r) == POP_SHARE);
 
@@ -210,8 +225,22 @@ module bmj_tx_sched_front
   // operations, receive part first.
   assign w_pop = take_w && (w_half_r || !(w_head.rx_valid && w_head.tx_valid));
   assign build_pop = take_build;
-  assign o_ctrl_pop = take_pop && i_ctrl_head_valid;
-  assign o_data_pop = take_pop && !i_ctrl_head_valid;
+  // Paced and data pops take turns when both can go
+  logic paced_turn_r;
+
+  assign o_ctrl_pop = take_pop && ctrl_ok;
+  assign o_paced_pop = take_pop && !ctrl_ok && paced_ok && (paced_turn_r || !data_ok);
+  assign o_data_pop = take_pop && !ctrl_ok && !o_paced_pop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      paced_turn_r <= 1'b1;
+    end else if (o_paced_pop) begin
+      paced_turn_r <= 1'b0;
+    end else if (o_data_pop) begin
+      paced_turn_r <= 1'b1;
+    end
+  end
   assign o_cal_pop = take_cal;
 
   always_comb begin
@@ -226,6 +255,9 @@ module bmj_tx_sched_front
     end else if (o_ctrl_pop) begin
       o_op   = OP_POP_CTRL;
       o_conn = i_ctrl_head_id;
+    end else if (o_paced_pop) begin
+      o_op   = OP_POP_PACED;
+      o_conn = i_paced_head_id;
     end else if (o_data_pop) begin
       o_op   = OP_POP_DATA;
       o_conn = i_data_head_id;

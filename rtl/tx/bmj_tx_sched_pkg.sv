@@ -27,10 +27,32 @@ package bmj_tx_sched_pkg;
   // Wire time at 100 Gb/s is 0.08 ns per byte, 5,243 in Q16 (rounded up)
   localparam int WIRE_Q16_PER_BYTE = 5243;
 
-  // Unpaced and control bookings are longer than the frame by the gate's
-  // guard and the few cycles the gate takes to see the next paced booking, so
-  // such a frame still fits its own booking when paced bookings surround it
-  localparam int UNPACED_SLACK_NS = 24;
+  // Paced connections are released and booked this much further ahead than
+  // control and unpaced data, more than a longest frame plus a calendar slot
+  // and the pop margin, so an unpaced booking never sits on a paced departure
+  localparam int PACE_PACED_EXTRA_NS = 192;
+
+  // A paced grant ahead of the unpaced horizon is booked once the next other
+  // frame plus this guard would no longer fit before its ideal departure
+  localparam int PACE_GAP_GUARD_NS = 16;
+
+  // Pops continue while the booked end is at most this far past now plus the
+  // unpaced lead, which covers the pop-to-booking latency and keeps bookings
+  // back to back
+  localparam int PACE_OPEN_AHEAD_NS = 32;
+
+  // A paced connection's ideal departure is kept no further behind now plus
+  // the paced lead than this, about four frames, at every grant
+  localparam int PACE_CREDIT_NS = 512;
+
+  // Paced grants waiting for their booking
+  localparam int PACE_GRANT_DEPTH = 8;
+
+  // A booking whose frame has not started this long after its start is given
+  // up. Raw frames and frames booked again start no sooner than
+  // PACE_REBOOK_AHEAD_NS from now, so the mux sees the booking before it starts.
+  localparam int PACE_GIVEUP_NS = 5;
+  localparam int PACE_REBOOK_AHEAD_NS = 32;
 
   typedef logic [PACE_T_W-1:0] pace_t;
   typedef logic [PACE_NS_W-1:0] pace_ns_t;
@@ -65,7 +87,8 @@ package bmj_tx_sched_pkg;
     OP_POP_CTRL = 3'd2,
     OP_POP_DATA = 3'd3,
     OP_BARRIER = 3'd4,
-    OP_CAL = 3'd5
+    OP_CAL = 3'd5,
+    OP_POP_PACED = 3'd6
   } op_e;
 
   typedef enum logic [1:0] {

@@ -1,26 +1,30 @@
-// Wire-time reservations of the transmit scheduler
+// Wire-time bookings of the transmit scheduler
 //
-// Every grant and raw frame books the port from its departure for its wire
-// time. A paced grant departs at the later of its ideal departure and the end
-// of the previous booking, and the others no sooner than that end either. The
-// stage books every other cycle, because the next departure needs the end just
-// booked, and it keeps paced bookings until they end, for the output gate.
+// Every grant, raw frame and frame booked again takes the port from its
+// departure for exactly its wire time. Bookings follow each other from a
+// single end pointer, which lane frames also push by their wire time when they
+// start, so later bookings leave them room. The bookings not yet started wait
+// in a ring in start order for the output gate, and leave it when their frame
+// starts or when they are given up.
 module bmj_tx_sched_resv
   import bmj_pkg::*;
   import bmj_tx_sched_pkg::*;
 #(
     parameter  int GRANT_DEPTH   = 4,
-    parameter  int PACED_DEPTH   = 32,
+    parameter  int RING_DEPTH    = 32,
     localparam int GRANT_COUNT_W = $clog2(GRANT_DEPTH + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input pace_ns_t i_now_ns,
     input pace_ns_t i_now_lead_ns,
+    input pace_ns_t i_now_paced_ns,
+    input logic i_other_waiting,
     input logic i_req_valid,
     input grant_req_t i_req,
     output logic o_req_ready,
     output logic [GRANT_COUNT_W-1:0] o_count,
+    output logic [$clog2(PACE_GRANT_DEPTH+1)-1:0] o_paced_count,
     output logic o_open,
     output logic o_grant_valid,
     input logic i_grant_ready,
@@ -29,27 +33,43 @@ module bmj_tx_sched_resv
     input logic [15:0] i_raw_len,
     output logic o_raw_ready,
     output pace_ns_t o_raw_depart_ns,
+    input logic i_lane_valid,
+    input logic [15:0] i_lane_len,
+    input logic i_started_valid,
+    input pace_ns_t i_started_ns,
     output logic o_next_valid,
-    output pace_ns_t o_next_ns
+    output pace_ns_t o_next_ns,
+    output logic o_after_valid,
+    output pace_ns_t o_after_ns,
+    output logic o_prot_valid,
+    output pace_ns_t o_prot_ns
 );
 
   localparam int REQ_W = $bits(grant_req_t);
-  localparam int PACED_COUNT_W = $clog2(PACED_DEPTH + 1);
+  localparam int RING_PTR_W = $clog2(RING_DEPTH);
+  localparam int RING_COUNT_W = $clog2(RING_DEPTH + 1);
   // Bookings reach at most the largest lead (65,535 ns) plus a frame past now
   localparam int END_AHEAD_MAX_NS = 1 << 17;
+  // A started frame names its booking by the low bits of its start, which
+  // bookings at least 5 ns long keep unique across the ring
+  localparam int MATCH_W = 20;
 
-  typedef struct packed {
-    pace_ns_t start;
-    pace_ns_t finish;
-  } booking_t;
-
-  // Grants waiting for a booking
+  // Grants waiting for a booking, paced ones apart
   logic [REQ_W-1:0] head_bits;
+  logic [REQ_W-1:0] paced_bits;
   grant_req_t head;
+  grant_req_t paced;
   logic head_valid;
+  logic paced_valid;
   logic fifo_ready;
+  logic paced_fifo_ready;
   logic [GRANT_COUNT_W-1:0] fifo_count;
+  logic [$clog2(PACE_GRANT_DEPTH+1)-1:0] paced_count;
   logic take;
+  logic take_paced;
+  logic req_paced;
+
+  assign req_paced = i_req.grant.kind == GRANT_PACED;
 
   bmj_fifo #(
       .WIDTH(REQ_W),
@@ -57,7 +77,7 @@ module bmj_tx_sched_resv
   ) u_req_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_req_valid),
+      .i_valid(i_req_valid && !req_paced),
       .o_ready(fifo_ready),
       .i_data (i_req),
       .o_valid(head_valid),
@@ -66,8 +86,24 @@ module bmj_tx_sched_resv
       .o_count(fifo_count)
   );
 
+  bmj_fifo #(
+      .WIDTH(REQ_W),
+      .DEPTH(PACE_GRANT_DEPTH)
+  ) u_paced_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_req_valid && req_paced),
+      .o_ready(paced_fifo_ready),
+      .i_data (i_req),
+      .o_valid(paced_valid),
+      .i_ready(take_paced),
+      .o_data (paced_bits),
+      .o_count(paced_count)
+  );
+
   assign head = grant_req_t'(head_bits);
-  assign o_req_ready = fifo_ready;
+  assign paced = grant_req_t'(paced_bits);
+  assign o_req_ready = req_paced ? paced_fifo_ready : fifo_ready;
 
   // Departure
   pace_t res_end_r;
@@ -78,68 +114,144 @@ module bmj_tx_sched_resv
   pace_t book_depart_r;
   pace_t book_wire_r;
   logic book_raw_r;
-  logic paced_room;
-  logic [PACED_COUNT_W-1:0] paced_count;
+  logic ring_room;
+  logic [RING_COUNT_W-1:0] ring_count_r;
   logic out_free;
   logic within_lead_r;
+  logic within_paced_r;
   logic booked_last_r;
+  logic paced_turn_r;
   logic raw_first;
   logic take_raw;
   logic [15:0] book_bytes;
-  logic book_paced;
+  logic free_to_book;
 
-  // A raw frame from the host books after control grants and before data, and
-  // only while the wire is booked no more than a lead ahead
-  assign raw_first = i_raw_valid && within_lead_r && !booked_last_r &&
+  // Where an unpaced frame would start now, and how far a waiting paced
+  // grant's ideal departure lies past it
+  pace_t horizon;
+  pace_t lead_past_end;
+  pace_t paced_gap;
+  logic paced_ahead;
+  logic [31:0] other_wire;
+  logic paced_due;
+  logic raw_first_cand;
+
+  assign lead_past_end = {i_now_lead_ns, PACE_FRAC_W'(0)} - res_end_r;
+  assign horizon = lead_past_end[PACE_T_W-1] ? res_end_r : {i_now_lead_ns, PACE_FRAC_W'(0)};
+  assign paced_gap = paced.ideal - horizon;
+  assign paced_ahead = !paced_gap[PACE_T_W-1] && (paced_gap != '0);
+
+  // A paced grant ahead of the horizon books once the next other frame would
+  // not fit before it. One behind the horizon takes turns with the others,
+  // within the lead.
+  always_comb begin
+    if (raw_first_cand) begin
+      other_wire = 32'(i_raw_len + 16'(WIRE_EXTRA_BYTES)) * 32'(WIRE_Q16_PER_BYTE);
+    end else if (head_valid) begin
+      other_wire = 32'(head.wire_bytes) * 32'(WIRE_Q16_PER_BYTE);
+    end else begin
+      other_wire = 32'(PACE_FULL_WIRE_BYTES) * 32'(WIRE_Q16_PER_BYTE);
+    end
+  end
+
+  // A paced grant that cannot start at its ideal departure anyway takes turns
+  // with raw frames, within the lead, so paced load above the line rate
+  // cannot starve them. Data takes turns with paced grants at the pops. While
+  // no other grant waits, such a grant may book up to the paced lead ahead.
+  pace_t ideal_past_end;
+  logic paced_late;
+
+  assign ideal_past_end = paced.ideal - res_end_r - (pace_t'(PACE_GAP_GUARD_NS) << PACE_FRAC_W);
+  assign paced_late = ideal_past_end[PACE_T_W-1];
+  assign paced_due = paced_valid && (paced_late ?
+      ((within_lead_r || (within_paced_r && !i_other_waiting && !head_valid)) && !booked_last_r &&
+       (paced_turn_r || !raw_first_cand)) :
+      (!paced_ahead ||
+       paced_gap < pace_t'(other_wire) + (pace_t'(PACE_GAP_GUARD_NS) << PACE_FRAC_W)));
+
+  // A raw frame or a frame booked again goes after control grants and before
+  // data, and only while the wire is booked no more than a lead ahead
+  assign ring_room = int'(ring_count_r) < RING_DEPTH - 1;
+  assign free_to_book = !book_valid_r && ring_room;
+  assign raw_first_cand = i_raw_valid && within_lead_r && !booked_last_r &&
       !(head_valid && head.grant.kind == GRANT_CTRL);
-  assign take_raw = raw_first && !book_valid_r;
+  assign raw_first = raw_first_cand && !paced_due;
+  assign take_raw = raw_first && free_to_book;
   assign o_raw_ready = take_raw;
   assign o_raw_depart_ns = depart[PACE_T_W-1:PACE_FRAC_W];
 
   assign out_free = !o_grant_valid || i_grant_ready;
-  assign paced_room = int'(paced_count) < PACED_DEPTH - 1;
-  assign take = head_valid && !book_valid_r && out_free && paced_room && !raw_first;
-  assign book_paced = !raw_first && head.grant.kind == GRANT_PACED;
+  assign take_paced = paced_due && free_to_book && out_free;
+  assign take = head_valid && !paced_due && free_to_book && out_free && !raw_first;
+
   // Control and unpaced data book no sooner than a lead ahead, the time their
-  // segment takes to build, so that they are ready when their booking starts.
-  // A raw frame is already waiting at the mux.
+  // segment takes to build. A frame waiting at the mux books just far enough
+  // ahead for the mux to see its booking before it starts.
   always_comb begin
-    if (raw_first) begin
-      floor_q = {i_now_ns, PACE_FRAC_W'(0)};
-    end else if (book_paced) begin
-      floor_q = head.ideal;
+    if (paced_due) begin
+      floor_q = paced.ideal;
+    end else if (raw_first) begin
+      floor_q = {i_now_ns + pace_ns_t'(PACE_REBOOK_AHEAD_NS), PACE_FRAC_W'(0)};
     end else begin
       floor_q = {i_now_lead_ns, PACE_FRAC_W'(0)};
     end
   end
+
   // Times wrap at 2^40 ns, so the later of two is taken from the sign of
   // their difference
   pace_t floor_past_end;
 
   assign floor_past_end = floor_q - res_end_r;
   assign depart = floor_past_end[PACE_T_W-1] ? res_end_r : floor_q;
-  assign book_bytes = raw_first ? i_raw_len + 16'(WIRE_EXTRA_BYTES) : head.wire_bytes;
+  assign book_bytes = paced_due ? paced.wire_bytes :
+      (raw_first ? i_raw_len + 16'(WIRE_EXTRA_BYTES) : head.wire_bytes);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      paced_turn_r <= 1'b0;
+    end else if (take_paced && paced_late) begin
+      paced_turn_r <= 1'b0;
+    end else if (take_raw) begin
+      paced_turn_r <= 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       book_valid_r <= 1'b0;
     end else begin
-      book_valid_r <= take || take_raw;
+      book_valid_r <= take || take_raw || take_paced;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (take || take_raw) begin
+    if (take || take_raw || take_paced) begin
       book_raw_r <= take_raw;
-      book_grant_r <= head.grant;
+      book_grant_r <= take_paced ? paced.grant : head.grant;
       book_depart_r <= depart;
-      book_wire_r <= pace_t'(32'(book_bytes) * 32'(WIRE_Q16_PER_BYTE)) +
-          (book_paced ? '0 : (pace_t'(UNPACED_SLACK_NS) << PACE_FRAC_W));
+      book_wire_r <= pace_t'(32'(book_bytes) * 32'(WIRE_Q16_PER_BYTE));
     end
+  end
+
+  // Lane frame wire time, added to the end a cycle after the frame starts
+  logic lane_valid_r;
+  pace_t lane_wire_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_valid_r <= 1'b0;
+    end else begin
+      lane_valid_r <= i_lane_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lane_wire_r <= pace_t'(32'(i_lane_len + 16'(WIRE_EXTRA_BYTES)) * 32'(WIRE_Q16_PER_BYTE));
   end
 
   // Booking
   pace_t book_end;
+  pace_t end_base;
   pace_ns_t end_past_now;
   logic end_stale;
 
@@ -152,13 +264,21 @@ module bmj_tx_sched_resv
   // difference wraps, and the pop gate would never open. An end further ahead
   // than bookings can reach means the time input stepped back, and is
   // pulled back too.
+  always_comb begin
+    if (book_valid_r) begin
+      end_base = book_end;
+    end else if (end_stale) begin
+      end_base = {i_now_ns, PACE_FRAC_W'(0)};
+    end else begin
+      end_base = res_end_r;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       res_end_r <= {i_now_ns, PACE_FRAC_W'(0)};
-    end else if (book_valid_r) begin
-      res_end_r <= book_end;
-    end else if (end_stale) begin
-      res_end_r <= {i_now_ns, PACE_FRAC_W'(0)};
+    end else begin
+      res_end_r <= end_base + (lane_valid_r ? lane_wire_r : '0);
     end
   end
 
@@ -178,56 +298,130 @@ module bmj_tx_sched_resv
   end
 
   assign o_count = GRANT_COUNT_W'(int'(fifo_count) + int'(book_valid_r) + int'(o_grant_valid));
+  assign o_paced_count = paced_count;
 
   // The pipeline may pop one more grant while the wire is booked up to a lead
-  // ahead. Holding pops until the last booking is seen keeps the overshoot to
-  // one frame, so a control request never waits behind a burst of bookings.
+  // and the pop margin ahead. Holding pops until the last booking is seen
+  // keeps the overshoot to one frame, so a control request never waits behind
+  // a burst of bookings.
   pace_ns_t ahead;
+  pace_ns_t ahead_paced;
 
-  assign ahead = res_end_r[PACE_T_W-1:PACE_FRAC_W] - i_now_lead_ns;
+  assign ahead = res_end_r[PACE_T_W-1:PACE_FRAC_W] - i_now_lead_ns - pace_ns_t'(PACE_OPEN_AHEAD_NS);
+  assign ahead_paced = res_end_r[PACE_T_W-1:PACE_FRAC_W] - i_now_paced_ns;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       within_lead_r <= 1'b0;
+      within_paced_r <= 1'b0;
       booked_last_r <= 1'b0;
     end else begin
       within_lead_r <= ahead[PACE_NS_W-1] || (ahead == '0);
+      within_paced_r <= ahead_paced[PACE_NS_W-1] || (ahead_paced == '0);
       booked_last_r <= book_valid_r;
     end
   end
 
   assign o_open = within_lead_r && !booked_last_r && !book_valid_r && !head_valid;
 
-  // Paced bookings not yet over
-  booking_t booking_in;
-  booking_t booking_head;
-  logic [$bits(booking_t)-1:0] booking_head_bits;
-  logic booking_in_ready;
-  logic booking_over;
-  pace_ns_t since_finish;
+  // Bookings not yet started, in start order
+  pace_ns_t ring_start_r[RING_DEPTH];
+  logic [RING_DEPTH-1:0] ring_valid_r;
+  logic [RING_DEPTH-1:0] ring_started_r;
+  logic [RING_DEPTH-1:0] ring_prot_r;
+  logic [RING_PTR_W-1:0] ring_head_r;
+  logic [RING_PTR_W-1:0] ring_tail_r;
+  logic [RING_PTR_W-1:0] ring_second;
+  logic ring_push;
+  logic ring_pop;
+  logic head_over;
+  pace_ns_t since_head;
 
-  assign booking_in.start = book_depart_r[PACE_T_W-1:PACE_FRAC_W];
-  assign booking_in.finish = book_end[PACE_T_W-1:PACE_FRAC_W];
-  assign booking_head = booking_t'(booking_head_bits);
-  assign since_finish = i_now_ns - booking_head.finish;
-  assign booking_over = o_next_valid && !since_finish[PACE_NS_W-1];
+  assign ring_push = book_valid_r;
+  assign ring_second = ring_head_r + 1'b1;
+  assign since_head = i_now_ns - ring_start_r[ring_head_r];
+  assign head_over = !since_head[PACE_NS_W-1] && (since_head > pace_ns_t'(PACE_GIVEUP_NS));
+  assign ring_pop = ring_valid_r[ring_head_r] && (ring_started_r[ring_head_r] || head_over);
 
-  bmj_fifo #(
-      .WIDTH($bits(booking_t)),
-      .DEPTH(PACED_DEPTH)
-  ) u_paced (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(book_valid_r && !book_raw_r && book_grant_r.kind == GRANT_PACED),
-      .o_ready(booking_in_ready),
-      .i_data (booking_in),
-      .o_valid(o_next_valid),
-      .i_ready(booking_over),
-      .o_data (booking_head_bits),
-      .o_count(paced_count)
-  );
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_valid_r <= '0;
+      ring_started_r <= '0;
+      ring_head_r <= '0;
+      ring_tail_r <= '0;
+      ring_count_r <= '0;
+    end else begin
+      for (int k = 0; k < RING_DEPTH; k++) begin
+        if (i_started_valid && ring_valid_r[k] &&
+            ring_start_r[k][MATCH_W-1:0] == i_started_ns[MATCH_W-1:0]) begin
+          ring_started_r[k] <= 1'b1;
+        end
+      end
+      if (ring_pop) begin
+        ring_valid_r[ring_head_r] <= 1'b0;
+        ring_head_r <= ring_head_r + 1'b1;
+      end
+      if (ring_push) begin
+        ring_valid_r[ring_tail_r] <= 1'b1;
+        ring_started_r[ring_tail_r] <= 1'b0;
+        ring_tail_r <= ring_tail_r + 1'b1;
+      end
+      ring_count_r <= RING_COUNT_W'(int'(ring_count_r) + int'(ring_push) - int'(ring_pop));
+    end
+  end
 
-  assign o_next_ns = booking_head.start;
+  always_ff @(posedge i_clk) begin
+    if (ring_push) begin
+      ring_start_r[ring_tail_r] <= book_depart_r[PACE_T_W-1:PACE_FRAC_W];
+      ring_prot_r[ring_tail_r] <= book_raw_r || book_grant_r.kind != GRANT_DATA;
+    end
+  end
+
+  // A started head is shown until it leaves, a cycle later, which only holds
+  // early frames back for that cycle
+  assign o_next_valid = ring_valid_r[ring_head_r];
+  assign o_next_ns = ring_start_r[ring_head_r];
+  assign o_after_valid = ring_valid_r[ring_second];
+  assign o_after_ns = ring_start_r[ring_second];
+
+  // Earliest protected booking not yet started: paced, control, raw and
+  // booked again. An unpaced segment late for its booking may use the time
+  // booked for the unpaced segments queued behind it, up to this one. The
+  // search runs over the ring's flops and is registered, and a stale answer
+  // is only ever earlier than the true one.
+  logic [RING_DEPTH-1:0] prot_open;
+  logic [2*RING_DEPTH-1:0] prot_twice;
+  logic [RING_DEPTH-1:0] prot_rotated;
+  logic prot_found;
+  logic [RING_PTR_W-1:0] prot_offset;
+  logic [RING_PTR_W-1:0] prot_index;
+
+  assign prot_open = ring_valid_r & ~ring_started_r & ring_prot_r;
+  assign prot_twice = {prot_open, prot_open} >> ring_head_r;
+  assign prot_rotated = prot_twice[RING_DEPTH-1:0];
+
+  always_comb begin
+    prot_found = 1'b0;
+    prot_offset = '0;
+    for (int k = RING_DEPTH - 1; k >= 0; k--) begin
+      if (prot_rotated[k]) begin
+        prot_found = 1'b1;
+        prot_offset = RING_PTR_W'(k);
+      end
+    end
+  end
+
+  assign prot_index = ring_head_r + prot_offset;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_prot_valid <= 1'b0;
+      o_prot_ns <= '0;
+    end else begin
+      o_prot_valid <= prot_found;
+      o_prot_ns <= ring_start_r[prot_index];
+    end
+  end
 
   // Checks
 `ifndef SYNTHESIS
@@ -248,16 +442,20 @@ module bmj_tx_sched_resv
   assign time_step = i_now_ns - prev_now_r;
 
   a_req_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> fifo_ready);
-  a_paced_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> o_req_ready);
+  a_one_booking :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({take, take_raw, take_paced}));
+  a_ring_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (book_valid_r && !book_raw_r && book_grant_r.kind == GRANT_PACED) |-> booking_in_ready);
+      ring_push |-> (int'(ring_count_r) < RING_DEPTH));
   a_grant_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_grant_valid && !i_grant_ready) |=> (o_grant_valid && $stable(o_grant)));
+  // A lane frame pushes the end while a booking is in flight, so the booking
+  // may start before the end by at most one lane frame
   a_bookings_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      book_valid_r |-> !depart_past_end[PACE_T_W-1]);
+      (book_valid_r && !lane_valid_r && !$past(lane_valid_r)) |-> !depart_past_end[PACE_T_W-1]);
   a_booking_near_now :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (book_valid_r && time_step < pace_ns_t'(16)) |->

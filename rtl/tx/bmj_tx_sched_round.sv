@@ -1,4 +1,4 @@
-// Connection lists of the transmit scheduler: the control list and the two deficit round robin rounds
+// Connection lists of the transmit scheduler: the control list, released paced connections and the two deficit round robin rounds
 //
 // The data lists hold this round and the next. The next round starts only when
 // no connection of the running one is waiting, being popped or holding a grant.
@@ -12,9 +12,11 @@ module bmj_tx_sched_round
     input logic i_rst_n,
     input logic [ID_W-1:0] i_push_id,
     input logic i_ctrl_push,
+    input logic i_paced_push,
     input logic i_data_push,
     input logic i_data_push_next,
     input logic i_ctrl_pop,
+    input logic i_paced_pop,
     input logic i_data_pop,
     input logic i_data_pop_pending,
     input logic i_grant_data,
@@ -22,6 +24,8 @@ module bmj_tx_sched_round
     input logic i_flight_round,
     output logic o_ctrl_head_valid,
     output logic [ID_W-1:0] o_ctrl_head_id,
+    output logic o_paced_head_valid,
+    output logic [ID_W-1:0] o_paced_head_id,
     output logic o_data_head_valid,
     output logic [ID_W-1:0] o_data_head_id,
     output logic o_round
@@ -48,6 +52,22 @@ module bmj_tx_sched_round
       .i_pop       (i_ctrl_pop),
       .o_head_id   (o_ctrl_head_id),
       .o_empty     (ctrl_empty)
+  );
+
+  // Paced connections the calendar released
+  logic paced_empty;
+
+  bmj_tx_sched_list #(
+      .N_CONN(N_CONN)
+  ) u_paced_list (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(i_paced_push),
+      .i_push_id   (i_push_id),
+      .o_head_valid(o_paced_head_valid),
+      .i_pop       (i_paced_pop),
+      .o_head_id   (o_paced_head_id),
+      .o_empty     (paced_empty)
   );
 
   for (genvar r = 0; r < 2; r++) begin : g_round
@@ -106,6 +126,8 @@ module bmj_tx_sched_round
 `ifndef SYNTHESIS
   a_ctrl_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ctrl_head_valid |-> !ctrl_empty);
+  a_paced_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_paced_head_valid |-> !paced_empty);
   a_flight_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_flight_end |-> (round_flight_r[i_flight_round] != '0));

@@ -14,7 +14,15 @@ module tb_tx_pace;
   localparam longint PS_TO_Q16 = 67109;
   localparam int CYCLE_PS = 2083;
   localparam int ANCHOR_WINDOW_NS = 200;
-  localparam int UNPACED_SLACK_NS = 24;
+  localparam int PACED_LEAD_NS = LEAD_NS + 192;
+  localparam int CREDIT_NS = 512;
+  // How long before the grant shows the scheduler may have read the time. A
+  // paced grant waits for its booking up to the difference of the two leads.
+  localparam int GRANT_LAG_NS = 4096;
+  localparam int RAW_AHEAD_NS = 32;
+  // The testbench starts a frame at the edge that shows the verdict, three
+  // cycles after the time the gate used
+  localparam int GATE_LOOK_NS = 5;
   localparam int RATE_SKIP_NS = 50_000;
 
   logic clk;
@@ -33,6 +41,10 @@ module tb_tx_pace;
   grant_t grant;
   logic next_valid;
   logic [39:0] next_ns;
+  logic after_valid;
+  logic [39:0] after_ns;
+  logic started_valid;
+  logic [39:0] started_ns;
   logic barrier_ack;
   logic raw_valid;
   logic [15:0] raw_len;
@@ -59,6 +71,12 @@ module tb_tx_pace;
       .o_grant          (grant),
       .o_next_resv_valid(next_valid),
       .o_next_resv_ns   (next_ns),
+      .o_after_resv_valid(after_valid),
+      .o_after_resv_ns  (after_ns),
+      .i_started_valid  (started_valid),
+      .i_started_ns     (started_ns),
+      .i_lane_wire_valid(1'b0),
+      .i_lane_wire_len  (16'd0),
       .i_raw_book_valid (raw_valid),
       .i_raw_book_len   (raw_len),
       .o_raw_book_ready (raw_ready),
@@ -69,39 +87,68 @@ module tb_tx_pace;
   );
 
   // One gate per queue head of the mux: the earliest paced segment, and the
-  // control or unpaced segment next in line
+  // control, raw or unpaced frame booked first
   logic paced_cand_valid;
   logic [15:0] paced_cand_len;
   logic [39:0] paced_cand_depart;
+  logic [7:0] paced_cand_tag;
   logic paced_ok;
   logic other_cand_valid;
   logic [15:0] other_cand_len;
-  logic other_ok;
+  logic [39:0] other_cand_depart;
+  logic [7:0] other_cand_tag;
+  logic other_at;
+  logic other_early;
+  logic [55:0] wire_free_q16;
+  logic [31:0] unused_wire [2];
+  logic [5:0] unused_verdict;
 
-  bmj_tx_gate u_gate_paced (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_time_ns        (time_ns),
-      .i_next_resv_valid(next_valid),
-      .i_next_resv_ns   (next_ns),
-      .i_cand_valid     (paced_cand_valid),
-      .i_cand_len       (paced_cand_len),
-      .i_cand_paced     (1'b1),
-      .i_cand_depart_ns (paced_cand_depart),
-      .o_start_ok       (paced_ok)
+  bmj_tx_gate #(
+      .LOOK_NS(GATE_LOOK_NS)
+  ) u_gate_paced (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_time_ns      (time_ns),
+      .i_next_valid   (next_valid),
+      .i_next_ns      (next_ns),
+      .i_after_valid  (after_valid),
+      .i_after_ns     (after_ns),
+      .i_wire_free    (wire_free_q16),
+      .i_cand_valid   (paced_cand_valid),
+      .i_cand_tag     (paced_cand_tag),
+      .i_cand_len     (paced_cand_len),
+      .i_cand_lane    (1'b0),
+      .i_cand_paced   (1'b1),
+      .i_cand_start_ns(paced_cand_depart),
+      .o_wire_q16     (unused_wire[0]),
+      .o_at_start     (paced_ok),
+      .o_early_ok     (unused_verdict[0]),
+      .o_lane_ok      (unused_verdict[1]),
+      .o_given_up     (unused_verdict[2])
   );
 
-  bmj_tx_gate u_gate_other (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_time_ns        (time_ns),
-      .i_next_resv_valid(next_valid),
-      .i_next_resv_ns   (next_ns),
-      .i_cand_valid     (other_cand_valid),
-      .i_cand_len       (other_cand_len),
-      .i_cand_paced     (1'b0),
-      .i_cand_depart_ns ('0),
-      .o_start_ok       (other_ok)
+  bmj_tx_gate #(
+      .LOOK_NS(GATE_LOOK_NS)
+  ) u_gate_other (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_time_ns      (time_ns),
+      .i_next_valid   (next_valid),
+      .i_next_ns      (next_ns),
+      .i_after_valid  (after_valid),
+      .i_after_ns     (after_ns),
+      .i_wire_free    (wire_free_q16),
+      .i_cand_valid   (other_cand_valid),
+      .i_cand_tag     (other_cand_tag),
+      .i_cand_len     (other_cand_len),
+      .i_cand_lane    (1'b0),
+      .i_cand_paced   (1'b0),
+      .i_cand_start_ns(other_cand_depart),
+      .o_wire_q16     (unused_wire[1]),
+      .o_at_start     (other_at),
+      .o_early_ok     (other_early),
+      .o_lane_ok      (unused_verdict[3]),
+      .o_given_up     (unused_verdict[4])
   );
 
   initial clk = 1'b0;
@@ -118,8 +165,10 @@ module tb_tx_pace;
     bit paced;
     int ps_per_byte;
     longint rate_q16;
-    longint ideal_q16;
+    longint ideal_lo_q16;
+    longint ideal_hi_q16;
     bit anchored;
+    bit credit_open;
     longint kick_ns;
     bit in_flight;
     int grants;
@@ -160,7 +209,12 @@ module tb_tx_pace;
   sched_msg_t rx_q[$];
 
   longint res_end_q16;
+  // The model's booked end may be short of the scheduler's by a fraction of a
+  // nanosecond after a departure whose fraction it could not know
+  bit end_fuzzy;
   longint wire_free_ps;
+
+  assign wire_free_q16 = 56'((wire_free_ps <<< 16) / 1000);
   int seg_ids;
   int paced_cand_id;
   int other_cand_id;
@@ -170,6 +224,11 @@ module tb_tx_pace;
   bit other_eval_valid;
   int paced_checked;
   int anchors;
+  // Anchors after the credit floor left the ideal time open. The scheduler
+  // applies the floor when it decides the grant, which the testbench sees only
+  // after the grant waited for its booking, so these are not counted against
+  // the exact checks.
+  int credit_anchors;
   int bumped;
   int unanchored_bumped;
   longint worst_bump_ns;
@@ -240,8 +299,11 @@ module tb_tx_pace;
     sched_msg_t m;
     if (sendable(c) == 0 && !conns[c].in_flight) begin
       conns[c].anchored = 0;
-      conns[c].ideal_q16 = 0;
       conns[c].kick_ns = now_ns();
+      if (conns[c].ideal_lo_q16 < (now_ns() + PACED_LEAD_NS - 16) <<< 16)
+        conns[c].ideal_lo_q16 = (now_ns() + PACED_LEAD_NS - 16) <<< 16;
+      if (conns[c].ideal_hi_q16 < (now_ns() + PACED_LEAD_NS + ANCHOR_WINDOW_NS) <<< 16)
+        conns[c].ideal_hi_q16 = (now_ns() + PACED_LEAD_NS + ANCHOR_WINDOW_NS) <<< 16;
     end
     conns[c].queued_end = conns[c].queued_end + seq_t'(bytes);
     m = base_msg(c, SM_QUEUED);
@@ -267,52 +329,66 @@ module tb_tx_pace;
     longint depart_q16;
     longint floor_ns;
     int bytes;
-    longint kick_ideal;
+    longint credit_q16;
+    longint lo_q16;
+    longint hi_q16;
+    bit exact;
     c = int'(g.conn);
     floor_ns = res_end_q16 >>> 16;
     if (g.kind == GRANT_PACED) begin
+      // The model keeps the scheduler's ideal time as an interval. A kick
+      // after an idle spell and the credit floor at each grant raise it, and
+      // both depend on the scheduler's own reading of the time, which the
+      // model knows only to within a few cycles. A departure that was not
+      // bumped by the booked end shows the ideal time, and the interval
+      // closes on it.
+      exact = (conns[c].ideal_hi_q16 - conns[c].ideal_lo_q16) <= (longint'(2) <<< 16);
+      // A grant reaches the testbench at least three cycles after the scheduler decided it
+      credit_q16 = (seen_ns - 6 + PACED_LEAD_NS - CREDIT_NS) <<< 16;
+      if (conns[c].ideal_lo_q16 < credit_q16 - (longint'(GRANT_LAG_NS) <<< 16))
+        conns[c].ideal_lo_q16 = credit_q16 - (longint'(GRANT_LAG_NS) <<< 16);
+      if (conns[c].ideal_hi_q16 < credit_q16) begin
+        conns[c].ideal_hi_q16 = credit_q16;
+        if (exact) conns[c].credit_open = 1;
+        exact = 0;
+      end
       if (longint'(g.depart_ns) < floor_ns)
         fail($sformatf("connection %0d departs %0d, inside the booking ending %0d", c, g.depart_ns,
                        floor_ns));
-      if (!conns[c].anchored) begin
-        // Until a departure shows the ideal time, the model holds only the steps
-        // since the kick. The ideal time at the kick is now plus the lead, an
-        // integer, so the first departure not bumped gives it exactly.
-        if (longint'(g.depart_ns) == floor_ns) begin
-          depart_q16 = res_end_q16;
-          unanchored_bumped++;
-        end else begin
-          kick_ideal = longint'(g.depart_ns) - (conns[c].ideal_q16 >>> 16);
-          if (kick_ideal < conns[c].kick_ns + LEAD_NS)
-            fail($sformatf("connection %0d ideal time %0d, before its kick %0d plus the lead", c,
-                           kick_ideal, conns[c].kick_ns));
-          if (kick_ideal > conns[c].kick_ns + LEAD_NS + ANCHOR_WINDOW_NS)
-            fail($sformatf("connection %0d ideal time %0d, too late after its kick %0d", c,
-                           kick_ideal, conns[c].kick_ns));
-          conns[c].ideal_q16 = (kick_ideal <<< 16) + conns[c].ideal_q16;
-          conns[c].anchored = 1;
-          anchors++;
-          depart_q16 = conns[c].ideal_q16;
-        end
-      end else begin
-        depart_q16 = (conns[c].ideal_q16 > res_end_q16) ? conns[c].ideal_q16 : res_end_q16;
-        if (conns[c].ideal_q16 < res_end_q16) begin
-          bumped++;
-          if (((res_end_q16 - conns[c].ideal_q16) >>> 16) > worst_bump_ns)
-            worst_bump_ns = (res_end_q16 - conns[c].ideal_q16) >>> 16;
-        end
-        if ((depart_q16 >>> 16) != longint'(g.depart_ns) &&
-            (depart_q16 >>> 16) + 1 != longint'(g.depart_ns) &&
-            (depart_q16 >>> 16) != longint'(g.depart_ns) + 1)
-          fail($sformatf("connection %0d paced departure %0d, model %0d", c, g.depart_ns,
-                         depart_q16 >>> 16));
+      lo_q16 = (conns[c].ideal_lo_q16 > res_end_q16) ? conns[c].ideal_lo_q16 : res_end_q16;
+      hi_q16 = (conns[c].ideal_hi_q16 > res_end_q16) ? conns[c].ideal_hi_q16 : res_end_q16;
+      if (longint'(g.depart_ns) + 1 < (lo_q16 >>> 16) || longint'(g.depart_ns) > (hi_q16 >>> 16) + 1)
+        fail($sformatf("connection %0d paced departure %0d, model %0d to %0d (ideal %0d to %0d, end %0d)", c,
+                       g.depart_ns, lo_q16 >>> 16, hi_q16 >>> 16, conns[c].ideal_lo_q16 >>> 16,
+                       conns[c].ideal_hi_q16 >>> 16, floor_ns));
+      if (exact) begin
         paced_checked++;
+        depart_q16 = (conns[c].ideal_lo_q16 > res_end_q16) ? conns[c].ideal_lo_q16 : res_end_q16;
+        if (conns[c].ideal_lo_q16 < res_end_q16) begin
+          bumped++;
+          if (((res_end_q16 - conns[c].ideal_lo_q16) >>> 16) > worst_bump_ns)
+            worst_bump_ns = (res_end_q16 - conns[c].ideal_lo_q16) >>> 16;
+        end
+      end else if (longint'(g.depart_ns) > floor_ns + 1) begin
+        // Not bumped: the departure is the ideal time, raised to a whole nanosecond
+        anchors++;
+        if (conns[c].credit_open) credit_anchors++;
+        conns[c].credit_open = 0;
+        end_fuzzy = 1;
+        conns[c].ideal_lo_q16 = longint'(g.depart_ns) <<< 16;
+        conns[c].ideal_hi_q16 = longint'(g.depart_ns) <<< 16;
+        depart_q16 = conns[c].ideal_lo_q16;
+      end else begin
+        unanchored_bumped++;
+        end_fuzzy = 1;
+        depart_q16 = (longint'(g.depart_ns) == floor_ns) ? res_end_q16 : longint'(g.depart_ns) <<< 16;
       end
+      conns[c].anchored = (conns[c].ideal_hi_q16 - conns[c].ideal_lo_q16) <= (longint'(2) <<< 16);
       // The calendar releases a connection no earlier than a lead before its
       // ideal departure, allowing for slot rounding
-      if (conns[c].anchored && (conns[c].ideal_q16 >>> 16) - seen_ns > LEAD_NS + 100)
+      if ((conns[c].ideal_lo_q16 >>> 16) - seen_ns > PACED_LEAD_NS + 100)
         fail($sformatf("connection %0d granted at %0d for an ideal departure at %0d", c, seen_ns,
-                       conns[c].ideal_q16 >>> 16));
+                       conns[c].ideal_lo_q16 >>> 16));
       // No burst after idle: a departure never comes sooner than the programmed gap
       if (phase == "r5" && conns[c].prev_depart_ns >= 0 && conns[c].anchored &&
           (longint'(g.depart_ns) - conns[c].prev_depart_ns) * 1000 <
@@ -320,15 +396,16 @@ module tb_tx_pace;
         fail($sformatf("connection %0d departures %0d and %0d closer than its rate", c,
                        conns[c].prev_depart_ns, g.depart_ns));
       conns[c].prev_depart_ns = longint'(g.depart_ns);
-      bytes = FULL_WIRE;
+      bytes = (sendable(c) >= MSS) ? FULL_WIRE : sendable(c) + OVERHEAD;
     end else begin
       if (g.kind == GRANT_CTRL) bytes = CTRL_WIRE;
       else bytes = (sendable(c) >= MSS) ? FULL_WIRE : sendable(c) + OVERHEAD;
-      if (longint'(g.depart_ns) == floor_ns) begin
-        depart_q16 = res_end_q16;
+      if (longint'(g.depart_ns) == floor_ns || (end_fuzzy && longint'(g.depart_ns) == floor_ns + 1)) begin
+        depart_q16 = (longint'(g.depart_ns) == floor_ns) ? res_end_q16 : longint'(g.depart_ns) <<< 16;
       end else begin
         // The scheduler books an unpaced grant a lead past its own time when the
         // wire is free by then
+        end_fuzzy = 0;
         if (longint'(g.depart_ns) < floor_ns || longint'(g.depart_ns) > seen_ns + LEAD_NS ||
             longint'(g.depart_ns) < seen_ns + LEAD_NS - 12)
           fail($sformatf("unpaced departure %0d, booking end %0d, seen at %0d", g.depart_ns,
@@ -337,32 +414,33 @@ module tb_tx_pace;
       end
     end
     res_end_q16 = depart_q16 + longint'(bytes) * WIRE_Q16_PER_BYTE;
-    if (g.kind != GRANT_PACED) res_end_q16 += longint'(UNPACED_SLACK_NS) <<< 16;
   endtask
 
-  // A raw frame booked at the scheduler's own time, or behind the last booking
+  // A raw frame booked a little past the scheduler's own time, or behind the last booking
   task automatic book_raw(input int len, input longint depart_ns, input longint seen_ns);
     longint floor_ns;
     longint depart_q16;
     seg_t s;
     floor_ns = res_end_q16 >>> 16;
-    if (depart_ns == floor_ns) begin
-      depart_q16 = res_end_q16;
+    if (depart_ns == floor_ns || (end_fuzzy && depart_ns == floor_ns + 1)) begin
+      depart_q16 = (depart_ns == floor_ns) ? res_end_q16 : depart_ns <<< 16;
     end else begin
-      if (depart_ns < floor_ns || depart_ns > seen_ns || depart_ns < seen_ns - 12)
+      end_fuzzy = 0;
+      if (depart_ns < floor_ns || depart_ns > seen_ns + RAW_AHEAD_NS ||
+          depart_ns < seen_ns + RAW_AHEAD_NS - 12)
         fail($sformatf("raw booking at %0d, booking end %0d, seen at %0d", depart_ns, floor_ns,
                        seen_ns));
       depart_q16 = depart_ns <<< 16;
     end
-    res_end_q16 = depart_q16 + longint'(len + 24) * WIRE_Q16_PER_BYTE +
-        (longint'(UNPACED_SLACK_NS) <<< 16);
+    res_end_q16 = depart_q16 + longint'(len + 24) * WIRE_Q16_PER_BYTE;
     raw_booked++;
     s = '{default: 0};
     s.conn = N_CONN;
     s.id = seg_ids++;
     s.raw = 1;
     s.frame_len = len;
-    s.ready_ns = now_ns() + 30;
+    s.depart_ns = depart_ns;
+    s.ready_ns = now_ns();
     store.push_back(s);
   endtask
 
@@ -405,7 +483,8 @@ module tb_tx_pace;
       end else begin
         conns[c].snd_nxt = conns[c].snd_nxt + seq_t'(seg);
         if (g.kind == GRANT_PACED) begin
-          conns[c].ideal_q16 = conns[c].ideal_q16 + longint'(seg + OVERHEAD) * conns[c].rate_q16;
+          conns[c].ideal_lo_q16 += longint'(seg + OVERHEAD) * conns[c].rate_q16;
+          conns[c].ideal_hi_q16 += longint'(seg + OVERHEAD) * conns[c].rate_q16;
           s.paced = 1;
         end
         s.frame_len = seg + HDR_BYTES;
@@ -430,6 +509,8 @@ module tb_tx_pace;
     s = store[idx];
     c = s.conn;
     store.delete(idx);
+    started_valid <= 1'b1;
+    started_ns <= 40'(s.depart_ns);
     start_ps = (longint'(time_ps) > wire_free_ps) ? longint'(time_ps) : wire_free_ps;
     start_ns = start_ps / 1000;
     wire_free_ps = start_ps + longint'(s.frame_len + 24) * 80;
@@ -475,6 +556,7 @@ module tb_tx_pace;
     int best;
     rx_valid <= 1'b0;
     tx_valid <= 1'b0;
+    started_valid <= 1'b0;
     if (rst_n && init_done) begin
       if (grant_valid) run_grant(grant);
       if (raw_valid && raw_ready) begin
@@ -500,7 +582,7 @@ module tb_tx_pace;
         if (idx >= 0) begin
           start_seg(idx);
         end else begin
-          idx = (other_eval_valid && other_ok) ? find_seg(other_eval_id) : -1;
+          idx = (other_eval_valid && (other_at || other_early)) ? find_seg(other_eval_id) : -1;
           if (idx >= 0) start_seg(idx);
         end
       end
@@ -522,17 +604,20 @@ module tb_tx_pace;
         paced_cand_valid <= 1'b1;
         paced_cand_len <= 16'(store[best].frame_len);
         paced_cand_depart <= 40'(store[best].depart_ns);
+        paced_cand_tag <= 8'(store[best].id);
         paced_cand_id <= store[best].id;
       end
       best = -1;
       foreach (store[i]) begin
         if (!store[i].paced && store[i].ready_ns <= now_ns() &&
-            (best < 0 || (store[i].ctrl && !store[best].ctrl)))
+            (best < 0 || store[i].depart_ns < store[best].depart_ns))
           best = i;
       end
       if (best >= 0) begin
         other_cand_valid <= 1'b1;
         other_cand_len <= 16'(store[best].frame_len);
+        other_cand_depart <= 40'(store[best].depart_ns);
+        other_cand_tag <= 8'(store[best].id);
         other_cand_id <= store[best].id;
       end
     end
@@ -607,7 +692,8 @@ module tb_tx_pace;
     $display("%s: %0d paced, %0d unpaced and %0d control starts, worst paced start %0d ns after departure",
              phase, paced_starts, unpaced_starts, ctrl_starts, worst_late_ns);
     $display("%s: worst bump of a departure past its ideal time %0d ns", phase, worst_bump_ns);
-    if (paced_checked < 10 * anchors) fail("too few paced departures checked exactly");
+    $display("%s: %0d anchors after the credit floor left the ideal time open", phase, credit_anchors);
+    if (paced_checked < 10 * (anchors - credit_anchors)) fail("too few paced departures checked exactly");
     if (unpaced_starts < 100) fail("unpaced bulk did not reach the wire");
     if (ctrl_starts < 200) fail("control segments did not reach the wire");
     $display("%s: %0d raw frames booked, %0d started", phase, raw_booked, raw_starts);
@@ -686,11 +772,18 @@ module tb_tx_pace;
     paced_cand_len = '0;
     other_cand_len = '0;
     paced_cand_depart = '0;
+    other_cand_depart = '0;
+    paced_cand_tag = '0;
+    other_cand_tag = '0;
+    started_valid = 1'b0;
+    started_ns = '0;
     res_end_q16 = 0;
+    end_fuzzy = 0;
     wire_free_ps = 0;
     seg_ids = 0;
     paced_checked = 0;
     anchors = 0;
+    credit_anchors = 0;
     bumped = 0;
     unanchored_bumped = 0;
     worst_bump_ns = 0;

@@ -29,6 +29,7 @@ module tb_tx_sched;
   longint time_ps;
   longint time_base_ns;
 
+  // No mux here, so every grant's booking counts as started once the grant is taken
   bmj_tx_sched #(
       .N_CONN(N_CONN),
       .QUANTUM_BYTES(QUANTUM)
@@ -50,6 +51,12 @@ module tb_tx_sched;
       .o_grant          (grant),
       .o_next_resv_valid(),
       .o_next_resv_ns   (),
+      .o_after_resv_valid(),
+      .o_after_resv_ns  (),
+      .i_started_valid  (grant_valid && grant_ready),
+      .i_started_ns     (grant.depart_ns),
+      .i_lane_wire_valid(1'b0),
+      .i_lane_wire_len  (16'd0),
       .i_raw_book_valid (1'b0),
       .i_raw_book_len   (16'd0),
       .o_raw_book_ready (),
@@ -72,6 +79,11 @@ module tb_tx_sched;
     logic [EPOCH_W-1:0] epoch;
     int rtx_work;
     ctrl_bits_t ctrl;
+    // Bits asked for again while a grant carrying them was in flight. Whether
+    // that grant's report clears them depends on the order in which the
+    // scheduler sees the report and the request, so either outcome is right.
+    ctrl_bits_t ctrl_maybe;
+    ctrl_bits_t ctrl_again;
     int mss;
     bit in_flight;
     longint bytes;
@@ -173,6 +185,15 @@ module tb_tx_sched;
 
   task automatic request_ctrl(input int c, input ctrl_bits_t bits);
     sched_msg_t m;
+    if (model[c].in_flight) begin
+      model[c].ctrl_again.ack |= bits.ack & model[c].ctrl.ack;
+      model[c].ctrl_again.wnd_update |= bits.wnd_update & model[c].ctrl.wnd_update;
+      model[c].ctrl_again.probe |= bits.probe & model[c].ctrl.probe;
+      model[c].ctrl_again.rst |= bits.rst & model[c].ctrl.rst;
+      model[c].ctrl_again.syn |= bits.syn & model[c].ctrl.syn;
+      model[c].ctrl_again.dupacks = 3'(int'(model[c].ctrl_again.dupacks) + int'(bits.dupacks) > 7 ? 7 :
+                                       int'(model[c].ctrl_again.dupacks) + int'(bits.dupacks));
+    end
     model[c].ctrl.ack |= bits.ack;
     model[c].ctrl.wnd_update |= bits.wnd_update;
     model[c].ctrl.probe |= bits.probe;
@@ -236,7 +257,15 @@ module tb_tx_sched;
       model[c].ctrl.rst &= !g.ctrl.rst;
       model[c].ctrl.syn &= !g.ctrl.syn;
       model[c].ctrl.dupacks = model[c].ctrl.dupacks - g.ctrl.dupacks;
+      model[c].ctrl_maybe.ack |= g.ctrl.ack & model[c].ctrl_again.ack;
+      model[c].ctrl_maybe.wnd_update |= g.ctrl.wnd_update & model[c].ctrl_again.wnd_update;
+      model[c].ctrl_maybe.probe |= g.ctrl.probe & model[c].ctrl_again.probe;
+      model[c].ctrl_maybe.rst |= g.ctrl.rst & model[c].ctrl_again.rst;
+      model[c].ctrl_maybe.syn |= g.ctrl.syn & model[c].ctrl_again.syn;
+      model[c].ctrl_maybe.dupacks = 3'(int'(model[c].ctrl_maybe.dupacks) + int'(model[c].ctrl_again.dupacks) > 7 ? 7 :
+                                       int'(model[c].ctrl_maybe.dupacks) + int'(model[c].ctrl_again.dupacks));
     end
+    model[c].ctrl_again = '0;
     seg = data_avail(c);
     if (seg > model[c].mss) seg = model[c].mss;
     if (model[c].rtx_work > 0) begin
@@ -266,12 +295,23 @@ module tb_tx_sched;
       model[c].in_flight = 1;
       model[c].grants++;
       if (g.kind == GRANT_CTRL) begin
-        if ((g.ctrl.ack && !model[c].ctrl.ack) || (g.ctrl.wnd_update && !model[c].ctrl.wnd_update) ||
-            (g.ctrl.probe && !model[c].ctrl.probe) || (g.ctrl.rst && !model[c].ctrl.rst) ||
-            (g.ctrl.syn && !model[c].ctrl.syn) || (g.ctrl.dupacks > model[c].ctrl.dupacks)) begin
+        ctrl_bits_t may;
+        may = model[c].ctrl | model[c].ctrl_maybe;
+        may.dupacks = 3'(int'(model[c].ctrl.dupacks) + int'(model[c].ctrl_maybe.dupacks) > 7 ? 7 :
+                         int'(model[c].ctrl.dupacks) + int'(model[c].ctrl_maybe.dupacks));
+        if ((g.ctrl.ack && !may.ack) || (g.ctrl.wnd_update && !may.wnd_update) ||
+            (g.ctrl.probe && !may.probe) || (g.ctrl.rst && !may.rst) ||
+            (g.ctrl.syn && !may.syn) || (g.ctrl.dupacks > may.dupacks)) begin
           fail($sformatf("control grant for connection %0d carries bits not requested", c));
         end
         if (g.ctrl == '0) fail("control grant without control bits");
+        model[c].ctrl_maybe.ack &= !g.ctrl.ack;
+        model[c].ctrl_maybe.wnd_update &= !g.ctrl.wnd_update;
+        model[c].ctrl_maybe.probe &= !g.ctrl.probe;
+        model[c].ctrl_maybe.rst &= !g.ctrl.rst;
+        model[c].ctrl_maybe.syn &= !g.ctrl.syn;
+        model[c].ctrl_maybe.dupacks = (g.ctrl.dupacks > model[c].ctrl.dupacks) ?
+            model[c].ctrl_maybe.dupacks - (g.ctrl.dupacks - model[c].ctrl.dupacks) : model[c].ctrl_maybe.dupacks;
       end else if (g.kind != GRANT_DATA) begin
         fail("unexpected grant kind");
       end
