@@ -1017,6 +1017,7 @@ class test_throughput extends bmj_test;
     int n = 1024;
     longint window = 400000;
     longint ack_cycles = 20000;
+    int pace_lead = 2000;
     longint unsigned drop0, drop1, frames0, frames1;
     longint sent;
     longint delivered0;
@@ -1033,6 +1034,10 @@ class test_throughput extends bmj_test;
     env.mac_tx.paced = 1;
     env.peer.queue_depth = 3;
     env.bring_up();
+    // Grants are booked at most the fetch lead ahead, so the lead must cover a
+    // payload read at 1 us plus the build, or too few reads are in flight
+    void'($value$plusargs("pace_lead=%d", pace_lead));
+    env.lite.write(REG_PACE_LEAD, pace_lead);
     for (int i = 0; i < n; i++) begin
       bmj_conn c = env.new_conn(i % env.host.n_qp_used, 0, 1, 1);
       c.send_min = 1448 * 4;
@@ -1065,7 +1070,23 @@ class test_throughput extends bmj_test;
     end
     env.mac_rx.wire_clock.start_window();
     env.mac_tx.wire_clock.start_window();
-    env.wait_cycles(window);
+    // Submission entries written during the window, and the most that waited for ring space
+    begin
+      int tails[$];
+      longint entries = 0;
+      int backlog_max = 0;
+      foreach (env.host.qps[q]) tails.push_back(env.host.qps[q].sq_tail);
+      for (longint t = 0; t < window; t += 64) begin
+        env.wait_cycles(64);
+        foreach (env.host.qps[q]) begin
+          entries += (env.host.qps[q].sq_tail - tails[q]) & (env.host.qps[q].sq_size() - 1);
+          tails[q] = env.host.qps[q].sq_tail;
+          if (env.host.qps[q].backlog.size() > backlog_max) backlog_max = env.host.qps[q].backlog.size();
+        end
+      end
+      $display("DISPATCH %0d submission entries in %0d cycles, one per %.1f cycles, at most %0d groups waiting for ring space in a queue pair",
+               entries, window, real'(window) / real'(entries > 0 ? entries : 1), backlog_max);
+    end
     env.mac_rx.wire_clock.measuring = 0;
     env.mac_tx.wire_clock.measuring = 0;
     rx_gbps = env.mac_rx.wire_clock.window_gbps();
@@ -2835,6 +2856,7 @@ endclass
 
 `include "bmj_tests_loss.svh"
 `include "bmj_tests_conn.svh"
+`include "bmj_tests_pace.svh"
 
 class bmj_test_factory;
   static function bmj_test create(bmj_env env);
@@ -2845,6 +2867,10 @@ class bmj_test_factory;
     if (loss != null) return loss;
     begin
       bmj_test t = conn_test(env, name);
+      if (t != null) return t;
+    end
+    begin
+      bmj_test t = bmj_pace_test(env, name);
       if (t != null) return t;
     end
     case (name)

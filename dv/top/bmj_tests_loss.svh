@@ -6,6 +6,11 @@ function automatic real cycle_ns(longint c);
   return real'(c) * NS_PER_CYCLE;
 endfunction
 
+// Wire start of a frame the block sent, from the paced MAC model when it timed it
+function automatic real start_ns(bmj_frame f);
+  return f.wire_start_ns >= 0.0 ? f.wire_start_ns : cycle_ns(f.first_cycle);
+endfunction
+
 // Lossy link in both directions with one congestion algorithm, SACK on or off
 class test_cc_lossy extends bmj_test;
   int algo;
@@ -78,6 +83,13 @@ class test_pace extends bmj_test;
   bit with_raw = 1;
   int raw_gap = 3000;
   real pace_lead = 1200.0;
+  // Unpaced bulk connections beside the paced ones, peer data towards the
+  // paced connections (one lane ACK per segment), host read latency in cycles,
+  // and whether only other paced frames may explain a late paced start
+  int n_bulk = 0;
+  longint peer_bytes = 0;
+  int rd_lat_max = 0;
+  bit only_paced_explain = 0;
   real worst_rate;
   bmj_cmd raws[$];
   bit raw_run;
@@ -85,8 +97,12 @@ class test_pace extends bmj_test;
   function new(bmj_env env, string name, int n_conn);
     super.new(env, name);
     this.n_conn = n_conn;
-    // At 1,024 connections each runs at about 49 Mb/s and needs 2.4 ms for eight segments
-    if (n_conn > 64) span_us = 2400;
+    // At 1,024 connections and 90 Gb/s each runs at about 88 Mb/s and needs
+    // 1.2 ms for the eight segments the rate check takes
+    if (n_conn > 64) begin
+      load_gbps = 90.0;
+      span_us = 1200;
+    end
   endfunction
 
   task raw_traffic(bmj_conn list[$]);
@@ -97,13 +113,14 @@ class test_pace extends bmj_test;
     end
   endtask
 
-  // Booked wire time of a frame, as the scheduler books it
+  // Booked wire time of a frame, as the scheduler books it: a raw frame its
+  // length, a data segment its payload plus 90 bytes, and a control segment
+  // 142 bytes. A lane frame takes its own wire time, which is at most that.
   function real booked_ns(bmj_frame f, bmj_conn c);
     int len = f.seg == null ? 0 : f.seg.payload_len();
-    if (f.seg == null) return 1542 * 0.08 + 24.0;
-    if (len > 0 && c != null && c.pace_ps != 0) return 1538 * 0.08;
-    if (len > 0) return (len + 90 > 1538 ? 1538 : len + 90) * 0.08 + 24.0;
-    return 142 * 0.08 + 24.0;
+    if (f.seg == null) return real'(f.data.size() + 24) * 0.08;
+    if (len > 0) return real'(len + 90 > 1538 ? 1538 : len + 90) * 0.08;
+    return 142 * 0.08;
   endfunction
 
   // Checks every paced connection's segments; returns the worst unexplained lateness in ns
@@ -122,7 +139,7 @@ class test_pace extends bmj_test;
         int len = f.seg.payload_len();
         if (len == 0) continue;
         offs.push_back(sum);
-        starts.push_back(cycle_ns(f.first_cycle));
+        starts.push_back(start_ns(f));
         sum += real'(len + 90) * step;
       end
       if (starts.size() < 8) tb_fail($sformatf("%s: only %0d paced segments", c.name, starts.size()));
@@ -137,18 +154,18 @@ class test_pace extends bmj_test;
         // Unpaced, control and raw frames can leave up to PACE_LEAD ahead of their booking
         while (lo < hi) begin
           int mid = (lo + hi) / 2;
-          if (cycle_ns(others[mid].first_cycle) < ideal - 160.0 - pace_lead) lo = mid + 1;
+          if (start_ns(others[mid]) < ideal - 160.0 - pace_lead) lo = mid + 1;
           else hi = mid;
         end
-        for (int j = lo; j < others.size() && cycle_ns(others[j].first_cycle) < starts[k]; j++) begin
+        for (int j = lo; j < others.size() && start_ns(others[j]) < starts[k]; j++) begin
           bit paced = others[j].seg != null && others[j].seg.payload_len() > 0 && others[j].conn != null &&
                       others[j].conn.pace_ps != 0;
           if (others[j].conn == c && others[j].seg != null && others[j].seg.payload_len() > 0) continue;
-          if (paced && cycle_ns(others[j].first_cycle) < ideal - 160.0) continue;
-          // The MAC model times each frame from its start cycle, so a chain of frames loses up to a cycle each
-          allowed += booked_ns(others[j], others[j].conn) + NS_PER_CYCLE;
+          if (only_paced_explain && !paced) continue;
+          if (paced && start_ns(others[j]) < ideal - 160.0) continue;
+          allowed += booked_ns(others[j], others[j].conn);
           near = {near, $sformatf(" %s at %.1f ns", others[j].seg == null ? "raw" : others[j].conn.name,
-                                  cycle_ns(others[j].first_cycle) - ideal)};
+                                  start_ns(others[j]) - ideal)};
         end
         if (late - allowed > worst) worst = late - allowed;
         if (late > allowed)
@@ -181,6 +198,7 @@ class test_pace extends bmj_test;
 
   virtual task body();
     bmj_conn list[$];
+    bmj_conn bulk[$];
     bmj_frame others[$];
     real weights[$];
     real wsum = 0.0;
@@ -192,6 +210,7 @@ class test_pace extends bmj_test;
     env.mac_tx.paced = 1;
     env.peer.keep_frames = 1;
     env.peer.expect_no_rtx = 1;
+    if (rd_lat_max > 0) env.mem.lat_max = rd_lat_max;
     env.bring_up();
     env.lite.write(REG_RAW_QP, 0);
     for (int i = 0; i < n_conn; i++) begin
@@ -207,16 +226,27 @@ class test_pace extends bmj_test;
       bytes = (bytes / 1448 + 1) * 1448;
       c.send_min = int'(bytes);
       c.send_max = int'(bytes);
-      traffic(c, bytes, 0);
+      traffic(c, bytes, peer_bytes);
       list.push_back(c);
     end
+    for (int i = 0; i < n_bulk; i++) begin
+      bmj_conn c = env.new_conn(i % 2, 0, 1, 1);
+      traffic(c, longint'(span_us) * 1000 * 5, 0);
+      bulk.push_back(c);
+    end
     install_all(list);
+    install_all(bulk);
     raw_run = with_raw;
     fork
       raw_traffic(list);
     join_none
     env.wait_done(list, "paced data");
     raw_run = 0;
+    foreach (bulk[i]) begin
+      bulk[i].exempt = 1;
+      env.host.simple(bulk[i], OP_ABORT);
+    end
+    env.wait_done(bulk, "abort of the unpaced connections");
     start = cycle;
     foreach (raws[i])
       while (!raws[i].raw.left) begin
@@ -224,16 +254,18 @@ class test_pace extends bmj_test;
         if (cycle - start > 20000) tb_fail($sformatf("raw frame %0d of %0d never left", i, raws.size()));
       end
     foreach (list[i]) foreach (list[i].b_frames[k]) others.push_back(list[i].b_frames[k]);
+    foreach (bulk[i]) foreach (bulk[i].b_frames[k]) others.push_back(bulk[i].b_frames[k]);
     foreach (raws[i]) begin
       bmj_frame f = new();
       f.first_cycle = raws[i].raw.left_cycle - (raws[i].raw.len + env.beat_bytes - 1) / env.beat_bytes + 1;
+      for (int b = 0; b < raws[i].raw.len; b++) f.data.push_back(8'h00);
       others.push_back(f);
     end
-    others.sort() with (item.first_cycle);
+    others.sort() with (start_ns(item));
     worst = check_paced(list, others);
     tb_note($sformatf("%0d paced connections, %0d raw frames, worst lateness beyond the allowance %.1f ns, worst rate error %.4f%%",
                       n_conn, raws.size(), worst, 100.0 * worst_rate));
-    env.final_checks(1);
+    env.final_checks(n_bulk == 0);
   endtask
 endclass
 
@@ -353,7 +385,7 @@ class test_pace_idle extends bmj_test;
         bmj_frame p = c.b_frames[j];
         real gap, need;
         if (p.seg.payload_len() == 0) continue;
-        gap = cycle_ns(f.first_cycle - p.first_cycle);
+        gap = start_ns(f) - start_ns(p);
         need = real'(p.seg.payload_len() + 90) * step;
         if (gap < need - 16.0 - NS_PER_CYCLE)
           tb_fail($sformatf("%s: segment %0d after the idle period %.1f ns after the one before, its interval is %.1f ns",
