@@ -291,9 +291,11 @@ module bmj_tx_build_out_pick
   assign ctrl_minus_data = ctrl_start - data_start;
   assign ctrl_minus_raw = ctrl_start - raw_start_r;
   assign raw_minus_data = raw_start_r - data_start;
-  assign ctrl_first = ctrl_go && (!data_go || ctrl_minus_data[NS_W-1]) &&
-      (!raw_go || ctrl_minus_raw[NS_W-1]);
-  assign raw_first = raw_go && !ctrl_first && (!data_go || raw_minus_data[NS_W-1]);
+  // Equal starts go in the order control, raw, data
+  assign ctrl_first = ctrl_go && (!data_go || ctrl_minus_data[NS_W-1] || ctrl_minus_data == '0) &&
+      (!raw_go || ctrl_minus_raw[NS_W-1] || ctrl_minus_raw == '0);
+  assign raw_first = raw_go && !ctrl_first &&
+      (!data_go || raw_minus_data[NS_W-1] || raw_minus_data == '0);
 
   // Frame choice at the boundary. Early frames go in the order control, raw,
   // data, and one waits while an earlier kind is presented, even before that
