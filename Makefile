@@ -1,25 +1,47 @@
 # Bemidji-TOE build targets
 BUILDS := large small
 BUILD_DIR := build
+JOBS ?= $(shell nproc)
+SHELL := /bin/bash
+
+# Tests and mutants share one compiler cache
+export JOBS
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
 .PHONY: ci lint test elab model mutants clean
 
-ci: lint elab test mutants
+# Every stage prints its wall time. Lint and elab run beside the tests, whose
+# first minutes leave cores free, and their log follows the tests' log. Mutants
+# start only when both have passed.
+stage = start=$$(date +%s); $(2); status=$$?; echo "stage $(1): $$(($$(date +%s) - start)) s"; exit $$status
 
-lint:
-	@for b in $(BUILDS); do \
-	  echo "lint verilator $$b"; \
-	  verilator --lint-only -Wall rtl/lint.vlt --top-module bmj_top -f rtl/bmj_$$b.f || exit 1; \
-	  echo "lint slang $$b"; \
-	  slang -q --top bmj_top -f rtl/bmj_$$b.f || exit 1; \
-	done
+ci:
+	@mkdir -p $(BUILD_DIR)
+	@($(call stage,lint and elab,$(MAKE) --no-print-directory -k -j $(JOBS) -O lint elab >$(BUILD_DIR)/checks.log 2>&1)) & \
+	checks=$$!; \
+	($(call stage,test,$(MAKE) --no-print-directory test)); test_status=$$?; \
+	wait $$checks; checks_status=$$?; \
+	cat $(BUILD_DIR)/checks.log; \
+	[ $$checks_status -eq 0 ] && [ $$test_status -eq 0 ]
+	@$(call stage,mutants,$(MAKE) --no-print-directory mutants)
 
-elab:
+# Each build's Verilator lint, slang and Yosys elaboration are separate jobs
+lint: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+
+elab: $(foreach b,$(BUILDS),elab-$(b))
+
+lint-verilator-%:
+	@echo "lint verilator $*"
+	@verilator --lint-only -Wall rtl/lint.vlt --top-module bmj_top -f rtl/bmj_$*.f
+
+lint-slang-%:
+	@echo "lint slang $*"
+	@slang -q --top bmj_top -f rtl/bmj_$*.f
+
+elab-%:
+	@echo "elab yosys $*"
 	@mkdir -p $(BUILD_DIR)/elab
-	@for b in $(BUILDS); do \
-	  echo "elab yosys $$b"; \
-	  syn/elab.sh $$b $(BUILD_DIR)/elab || exit 1; \
-	done
+	@syn/elab.sh $* $(BUILD_DIR)/elab
 
 test:
 	@BUILD_DIR=$(BUILD_DIR)/test dv/run_tests.sh $(FILTER)
@@ -27,22 +49,48 @@ test:
 model:
 	@model/run.sh $(BUILD_DIR)/model
 
+# The eqy proofs run beside the mutant runs
 mutants:
-	@MUTANT_DIR=$(BUILD_DIR)/mutants dv/mutants/run.sh $(UNITS)
-	@MUTANT_DIR=$(BUILD_DIR)/mutants dv/mutants/equiv.sh
+	@mkdir -p $(BUILD_DIR)
+	@MUTANT_DIR=$(BUILD_DIR)/mutants dv/mutants/equiv.sh >$(BUILD_DIR)/equiv.log 2>&1 & equiv=$$!; \
+	MUTANT_DIR=$(BUILD_DIR)/mutants dv/mutants/run.sh $(UNITS); status=$$?; \
+	wait $$equiv; equiv_status=$$?; cat $(BUILD_DIR)/equiv.log; \
+	[ $$status -eq 0 ] && [ $$equiv_status -eq 0 ]
 
 .PHONY: formal
 formal:
 	@BUILD_DIR=$(BUILD_DIR)/formal formal/run.sh $(FILTER)
 
-# Unit by unit, largest first, two at a time
-SYNTH_UNITS ?= bmj_tx_build bmj_ctx bmj_rx_place bmj_timer bmj_lookup bmj_conn \
-  bmj_tx_sched bmj_rx_tcp bmj_host bmj_dma bmj_exc bmj_rx_parse bmj_tx_compute bmj_stats
+# Constrained-random soak on more seeds and longer runs (outside CI)
+SOAK_SEEDS ?= 101 102 103 104 105 106 107 108
+SOAK_CYCLES ?= 1000000
+SOAK_CONNS ?= 800
+
+.PHONY: soak
+soak:
+	@BUILD_DIR=$(BUILD_DIR)/soak dv/run_tests.sh '^soak_1 '
+	@failed=0; for s in $(SOAK_SEEDS); do d=$(BUILD_DIR)/soak/seed_$$s; mkdir -p $$d; \
+	  (cd $$d && ../obj/bmj_tb_top_dv_top_tb_large.f/sim +verilator+seed+$$s +test=soak \
+	  +soak_cycles=$(SOAK_CYCLES) +soak_conns=$(SOAK_CONNS) >sim.log 2>&1); \
+	  if grep -q "TEST PASSED" $$d/sim.log; then echo "PASS soak seed $$s"; \
+	  else echo "FAIL soak seed $$s (see $$d/sim.log)"; failed=$$((failed + 1)); fi; \
+	done; [ $$failed -eq 0 ]
+
+# One unit at a time, smallest first. A unit that fails at full size is run
+# again with 1,024 connections.
+SYNTH_UNITS ?= bmj_stats bmj_rx_parse bmj_exc bmj_tx_compute bmj_dma bmj_rx_tcp \
+  bmj_tx_sched bmj_conn bmj_timer bmj_rx_place bmj_lookup bmj_host bmj_ctx bmj_tx_build
+SYNTH_REDUCED := bmj_tx_sched bmj_conn bmj_timer bmj_rx_place bmj_lookup bmj_host bmj_ctx bmj_tx_build
 
 .PHONY: synth
 synth:
 	@mkdir -p $(BUILD_DIR)/synth
-	@printf '%s\n' $(SYNTH_UNITS) | xargs -P 2 -I{} syn/synth.sh {} $(BUILD_DIR)/synth || true
+	@for unit in $(SYNTH_UNITS); do \
+	  syn/synth.sh $$unit $(BUILD_DIR)/synth || \
+	  if echo " $(SYNTH_REDUCED) " | grep -q " $$unit "; then \
+	    syn/synth.sh $$unit $(BUILD_DIR)/synth "N_CONN 1024" || true; \
+	  fi; \
+	done
 	@syn/report.py $(BUILD_DIR)/synth $(SYNTH_UNITS)
 
 clean:

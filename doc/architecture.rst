@@ -162,9 +162,8 @@ only. Whatever needs a multiply chain or a divide sits beside the pipeline in
        restoring divider
      - 45
    * - ``bmj_cc_dctcp``
-     - alpha and the cut cwnd × (1 - alpha / 2)
-     - a 17-stage restoring divider for the marked fraction, two 16x16
-       multiplies for the cut
+     - alpha
+     - a 17-stage restoring divider for the marked fraction
      - 19
 
 We ask for a computation by raising a request flag in the congestion bank
@@ -180,6 +179,15 @@ the older values, which is why the rules in the interface specification say
 that results take effect from the next event. DCTCP counts marked bytes from
 the ECE flag of each ACK of new data, which the receive compute hands to
 ``bmj_cc`` with the rest of its congestion request.
+
+The DCTCP cut cannot wait for a side engine, because the transmit event that
+follows the ECE ACK must already see the smaller cwnd. ``bmj_cc_dctcp_cut``
+forms cwnd × (1 - alpha / 2) in X1 of every receive event from the top 8 bits
+of alpha, as a sum of 8 right shifts of cwnd, and ``bmj_cc`` applies it in X2
+of the ACK. For example, with cwnd at 20,000 bytes and alpha at 0.75 (bits
+1100 0000), the cut is 20,000 / 4 + 20,000 / 8 = 7,500 bytes and cwnd becomes
+12,500. Dropping the low bits of alpha keeps the cut below the exact one by
+less than cwnd / 512.
 
 The results wait in a FIFO of 64 entries in ``bmj_top`` and enter
 ``bmj_ctx`` on their own port (``EV_CC`` events carrying a ``cc_result_t``).
@@ -228,10 +236,11 @@ paper, section 3.2.2).
 The receive compute checks acceptance with 32-bit serial arithmetic, PAWS,
 and RST and SYN in the window, then processes the ACK and the out-of-order
 list. Bytes below ``RCV.NXT`` and past the posted receive space are trimmed.
-Bytes already held out of order are in the host buffer, so they are never
-placed again. An in-order segment that overlaps a held range is placed up to
-the start of that range and ``RCV.NXT`` moves to its end, and anything the
-segment carries past the range is dropped for the peer to send again. An
+An in-order segment is placed whole, and ``RCV.NXT`` moves to its end or to
+the end of a held range that reaches past it. Held bytes that the segment
+overlaps are written to the host buffer a second time with the same data.
+That is safe because they lie above the in-order edge, and the ``RECV``
+completion that covers them waits for this segment's writes. An
 out-of-order segment places only its bytes outside the one held range it
 overlaps. It is not taken when those bytes would form two pieces or when it
 overlaps two ranges. For example, with 6000 to 7000 held, a segment from 6500
@@ -377,6 +386,18 @@ the same ACK. That ACK goes out with ``hold`` set, so no frame of the
 connection that leaves before it carries a later ECE. The bit changes the
 ACK state like any other field, so it bumps the version and reaches
 ``bmj_tx_build`` with the state.
+
+As a sender, ``bmj_cc`` cuts cwnd on ECE. NewReno and CUBIC take their loss
+rule, and DCTCP its alpha cut. NewReno and CUBIC keep the flight left at their
+last reduction in the fields of the DCTCP observation window, which they do
+not otherwise use, and a loss starts that window too. CWR has to leave on the
+first new data after a cut, but the congestion bank belongs to the receive
+compute and the transmit state to the transmit compute. We therefore count
+cuts in the congestion bank (``ece_cuts``) and the cuts already echoed in the
+transmit state (``cwr_cuts``). The transmit compute sets CWR on new data while
+the two differ and copies the count when it does. The counts are 2 bits wide,
+which is enough because DCTCP can cut at most twice before new data leaves
+and NewReno and CUBIC only once.
 
 On the transmit side the ECN field of the IP header is set where the header
 request is formed. A segment command with ``new_data`` and a payload on an
@@ -687,17 +708,45 @@ again at ``RCV.NXT`` and sends the limit to ``bmj_tx_sched``. The ACK that
 answers it is built in the same event, and takes its timestamp option from
 the template as that event writes it. An ACK that completes a ``SYN_RCVD``
 handshake is only marked by ``bmj_rx_tcp_state``, and the event goes on as in
-``ESTABLISHED``, so data on it is taken at once.
+``ESTABLISHED``, so data on it is taken at once. A FIN on it is taken too.
+One event writes one completion, so the FIN's report waits for a
+delayed-ACK expiry armed for the current microsecond. A ``POST_RECV``
+refused in ``SYN_SENT`` or ``SYN_RCVD`` opens the receive ring again, which
+drops the reservation its buffer took, because the ring holds no buffer yet.
 
-A SYN on a listener is an allocating receive event. The plan for the passive
-open keeps the rules that the connection model found necessary. The SYN-ACK
-is requested only when the lookup insert is done, as the SYN of an active
-open is, because a SYN-ACK sent from the allocating event's W can be answered
-by the peer before the insert lands, and that ACK would hit the listener and
-draw a RST. A SYN that hits the listener is checked by ``bmj_conn`` against
-the inserts in flight, and one whose tuple is being inserted goes to that
-connection as a repeated SYN, because a retransmitted SYN can arrive inside
-the insert window and would otherwise allocate a second context.
+A SYN on a listener passes the pipeline as an event without a connection,
+and its W sends the segment's tuple, sequence number, window and options to
+``bmj_conn`` with the listener's index. ``bmj_conn`` keeps each listener's
+accepting queue pair, backlog and options at the index that the listen table
+gave it, and counts the listener's connections in ``SYN_RCVD``. It takes one
+SYN per cycle in two stages (``bmj_conn_syn``). The first compares the
+tuple with every pending passive entry and hashes it for the ISS, and the
+second decides. A SYN whose tuple is pending is a repeat of that connection. Otherwise a full backlog
+drops it (counter 15), and a free ID and pending entry make it an allocation.
+The allocating event is a host-port event built from the pending entry, with
+the options already negotiated, and it runs both computes, bumps the
+incarnation and issues the insert from W like a ``CONNECT``. The receive
+compute tells ``bmj_conn`` from W when a passive connection leaves
+``SYN_RCVD`` for any reason, and the count drops.
+
+The plan for the passive open keeps the rules that the connection model
+found necessary. The SYN-ACK is requested only when the lookup insert is
+done, as the SYN of an active open is, because a SYN-ACK sent from the
+allocating event's W can be answered by the peer before the insert lands,
+and that ACK would hit the listener and draw a RST. A retransmitted SYN can
+arrive inside the insert window and would otherwise allocate a second
+context. So the pending entry outlives the insert by 128 cycles, which
+covers a SYN that was looked up just before the insert landed and then
+waited behind 32 receive events and the pipeline. The SYN-ACK request leaves
+at the end of that wait and carries a mark when repeats came meanwhile. The
+transmit compute then builds the first SYN-ACK without clearing the request
+in ``bmj_tx_sched``, so a second control grant builds the copy. Two requests
+in a row would merge there into one.
+
+A simultaneous open has the same race the other way round. The peer's
+SYN-ACK can make the connection ``ESTABLISHED`` before our own SYN-ACK is
+built, so the receive state keeps a bit that the SYN-ACK is still owed, and
+``bmj_tx_compute_syn`` builds it from ``SND.UNA`` - 1 in that case.
 
 Two rumur models (``make model``) cover the connection states. The
 retransmission model (``model/conn_retx.m``) starts from an established
@@ -886,6 +935,11 @@ and the fetch starts again from the rewound head.
 Completions are derived from state: a connection with something to report
 keeps it pending and is written when its ring has room, so a full completion
 ring never stops the receive path.
+The send rings and the receive rings hold back a queue pair whose list in the
+completion store is full themselves, and the store takes whatever they offer.
+A send that is done stays at the head of its ring, and its connection waits
+in a held queue that passes over it for as long as its queue pair is full, so
+``SEND`` completions of other queue pairs keep flowing.
 
 ``bmj_dma`` serves three read queues (submission fetch, transmit payload, raw
 transmit) and three write queues (receive payload, raw receive,
@@ -916,6 +970,19 @@ keeps the two halves of a read consistent. Units send one-cycle pulses on a
 shared vector indexed by ``stat_e``. The byte counters take the beats at the
 network ports, and the connection counters are decoded from the allocation,
 release and ``STATE`` completion messages of the receive compute.
+
+The status registers read running counts kept where the state lives. Each is
+an up/down counter that adds and subtracts the events of its cycle: IDs in
+``bmj_conn_free``, hash and CAM entries in the lookup engine, timer records
+in ``bmj_timer`` (linked by the wheel, or appended to the release stage and
+not yet taken as expiries), list entries in ``bmj_tx_sched``, frame slots in
+``bmj_rx_parse``, and read tags and write bursts in ``bmj_dma``. A kick in the
+lookup only moves a key, so it counts nothing. The register block registers
+the counts once more, which is why a read can lag by a few cycles. An
+assertion beside each counter checks that it never goes below zero or above
+the size of what it counts, and the frame slot and read tag counts are also
+compared with their free bitmaps in simulation. A count above zero on a quiet
+block means a leak.
 
 The per-connection counters sit in ``bmj_stats_conn``, which watches W of
 the receive compute and the frames leaving the transmit mux. Each direction
@@ -978,36 +1045,94 @@ is read and written in the same cycle at independent addresses: the context
 banks are read at A and written at W, the rings are filled and drained
 together, and the lookup ways are searched while an insert writes. The ASAP7
 platform has one-port ``fakeram`` macros without write mask and one family of
-two-port macros, ``fakeregfile``, of at most 128 words by 64 bits. We build
-every array of more than 4,096 bits from a grid of ``fakeregfile`` tiles, so
-the wrapper keeps its ports and its timing and no caller changes. Arrays of
-4,096 bits or fewer become flops. Simulation uses the behavioural array for
-every size.
+two-port macros, ``fakeregfile``, of at most 128 words by 64 bits with a
+per-bit write mask. We build every array of more than 4,096 bits from a grid
+of ``fakeregfile`` tiles, so the wrapper keeps its ports and its timing and
+no caller changes. Arrays of 4,096 bits or fewer become flops. Simulation
+uses the behavioural array for every size.
+
+Every array on tiles must fill at least half of the bits of the tiles it
+occupies. The wrapper tries the three tile shapes (128 x 64, 64 x 64 and
+32 x 46) and takes the one with the fewest tiles among those at least half
+full, and the smaller tile on a tie. A narrow array keeps several entries in
+each tile word, as many as fit and a power of two, so the low address bits
+pick the entry. A write replicates the entry across the word and sets the
+mask bits of its own entry only, so no read-modify-write is needed and the
+array takes a write in every cycle. For example, a 16,384 x 1 array keeps 64
+entries per word and fits in two 128 x 64 tiles instead of 128. A shallow,
+wide array that no shape fills by half (16 words in a 32-word tile) is kept
+in flops, written as a packed array so that the flow does not infer a
+memory.
+
+A write enables only the tile row that holds the address. A read enables
+only its own row and registers the row number and the entry within the
+word, and a mux after the tiles picks the row and then the entry that was
+read last. Without ``OUT_REG`` the mux follows the macro clock-to-output
+(218 ps in the slow library) in the caller's cycle. With ``OUT_REG`` set,
+the output register moves in front of the tiles. The read and write
+addresses and the row enables are registered once per block of 4 x 4 tiles,
+and the write data and mask once per 16 tile rows, and a copy loads only
+when its rows are accessed. Reads and writes both reach the tiles one cycle
+late, so the latency and the collision rule are those of the behavioural
+array, and no address or data net drives more than one block. The tiles are
+selected by ``BMJ_RAM_MACROS``, which only the ORFS configuration defines.
+
+The arrays of the large build over 4,096 bits are listed below, with the
+tiles of the earlier mapping by depth alone (before) and of the packed
+mapping (after) where they differ. The fill is the stored bits over the tile
+bits. The other 33 arrays keep their tiles, with fills from 0.55 (the timer
+wheel records, 16,384 x 71) to 1.00. The whole block goes from 11,331 tiles
+to 8,909, and 40,320 bits of ``bmj_tx_build`` move to flops.
+``syn/ram_list.sh`` prints the mapping of any unit.
 
 .. list-table::
    :header-rows: 1
 
-   * - Array depth
-     - Tile
-   * - more than 64 words
-     - ``fakeregfile_128x64``
-   * - 33 to 64 words
-     - ``fakeregfile_64x64``
-   * - 32 words or fewer
-     - ``fakeregfile_32x46``
-
-A write enables only the tile row that holds the address. A read enables
-only its own row and registers the row number, and a mux after the tiles
-picks the row that was read last. Without ``OUT_REG`` the mux follows the
-macro clock-to-output (218 ps in the slow library) in the caller's cycle.
-With ``OUT_REG`` set, the output register moves in front of the tiles. The
-read and write addresses, write data and row enables are registered once per
-group of eight tile rows, and a group's copy loads only when that group is
-accessed. Reads and writes both reach the tiles one cycle late, so the
-latency and the collision rule are those of the behavioural array, and no
-address or data net drives more than one group. The mux then follows the
-macro clock-to-output in the caller's cycle, as without ``OUT_REG``. The tiles are selected by ``BMJ_RAM_MACROS``, which
-only the ORFS configuration defines.
+   * - Arrays
+     - Depth x width
+     - Tiles before (fill)
+     - Tiles after (fill)
+   * - ``bmj_timer``, parity, query and walk-mark bits (11)
+     - 16,384 x 1
+     - 128 of 128 x 64 (0.02)
+     - 2 of 128 x 64, 64 per word (1.00)
+   * - ``bmj_timer``, queue, wheel next, next walk and prev links (4)
+     - 16,384 x 15
+     - 128 of 128 x 64 (0.23)
+     - 32 of 128 x 64, 4 per word (0.94)
+   * - ``bmj_timer``, release next links
+     - 32,768 x 15
+     - 256 of 128 x 64 (0.23)
+     - 64 of 128 x 64, 4 per word (0.94)
+   * - ``bmj_timer``, wheel heads
+     - 8,192 x 31
+     - 64 of 128 x 64 (0.48)
+     - 32 of 128 x 64, 2 per word (0.97)
+   * - ``bmj_tx_sched``, data and control lists (3), ``bmj_conn`` free
+       list, ``bmj_rx_place`` ID queue, ``bmj_tx_build`` walk list
+     - 8,192 x 13
+     - 64 of 128 x 64 (0.20)
+     - 16 of 128 x 64, 4 per word (0.81)
+   * - ``bmj_tx_sched``, calendar links
+     - 8,192 x 14
+     - 64 of 128 x 64 (0.22)
+     - 16 of 128 x 64, 4 per word (0.88)
+   * - ``bmj_tx_sched``, calendar heads (2)
+     - 2,048 x 13
+     - 16 of 128 x 64 (0.20)
+     - 4 of 128 x 64, 4 per word (0.81)
+   * - ``bmj_tx_build``, lane headers
+     - 8 x 1,024
+     - 23 of 32 x 46 (0.24)
+     - flops
+   * - ``bmj_tx_build``, segment headers
+     - 16 x 1,024
+     - 23 of 32 x 46 (0.48)
+     - flops
+   * - ``bmj_tx_build``, segment FIFO
+     - 16 x 984
+     - 22 of 32 x 46 (0.49)
+     - flops
 
 We rejected one-port macros with two banks. A read and a write that fall in
 the same bank need a stall or a write buffer, and the buffer cannot drain when
@@ -1018,9 +1143,16 @@ The platform gives no simulation model and no collision behaviour for
 ``fakeregfile``, so our models in ``rtl/common/macros`` assume two things
 that the wrapper promises its callers: a read of the address being written
 in the same cycle returns the old word, and the read data holds while the
-read enable is low. A real register file must be checked for both before
-the wrapper is pointed at it. If it returns the new word or an unknown value
-on a collision, the wrapper needs its own bypass.
+read enable is low. The Liberty views say neither. They declare a RAM with
+separate read and write clocks, a read data arc from the rising edge of
+``rclk`` (218 ps, flat, at every corner) with no condition on ``ren_in``,
+setup and hold of 50 ps on every input, and ``wmask_in`` as a write bus on
+``wclk``. They have no attribute for a read and a write of one address, and
+the LEF views are abstracts with pins and obstructions only. A real register
+file must be checked for both before the wrapper is pointed at it. If it
+returns the new word or an unknown value on a collision, the wrapper needs
+its own bypass, and if its output changes while the read enable is low, the
+row and entry registers need a holding register after the mux.
 
 ``bmj_fifo`` reads its head combinationally. A FIFO of more than 4,096 bits
 (the receive event FIFO in front of the context, the segment FIFO and the
@@ -1031,23 +1163,27 @@ and a slot is free, and otherwise into the RAM. The RAM is read ahead into
 the slots whenever one is free, and four slots cover its two-cycle read, the
 cycle that stores the word and the pop that frees a slot. The pop therefore
 never reaches the tile address, and the outputs are the same in every cycle
-as those of the flop version. The ``ram_macros`` test runs both wrappers on the
-macro models against reference models, covering each tile size, partial rows
-and columns, both output options and read-write collisions.
-
-The grid is large in the large build. ``make synth`` builds ``bmj_ctx``
-from 2,176 ``fakeregfile_128x64`` tiles and 20 ``fakeregfile_32x46`` tiles
-(the receive event FIFO), and the frame buffer of ``bmj_rx_parse`` from 64.
-A bank of 8,192 words has 64 tile rows, so each of its eight address copies
-drives the tiles of eight rows. The RAMs without ``OUT_REG`` still drive every
-tile from one address, and those nets are not buffered before placement.
+as those of the flop version. The ``ram_macros`` test runs both wrappers on
+the macro models against reference models for 100,000 cycles, covering each
+tile size, every packed shape of the large build, the flop arrays, partial
+rows and columns and both output options. A quarter of its reads hit the
+address being written and an eighth hit its neighbour, which shares the
+tile word when entries are packed. The unit tests of ``bmj_conn``,
+``bmj_tx_sched`` and ``bmj_rx_place`` (large build) also run on the macro
+models (``conn_alloc_release_macros``, ``tx_sched_basic_macros`` and
+``rx_place_random_large_macros``), and so does the timer's
+(``timer_unit_macros``), which skips its look into the wheel's slot lists
+there. The timer's run fails an assertion of its release stage with the
+packed wrapper and with the one before it, which is not yet explained.
 
 The whole block is too large to synthesize at once on a shared build host,
-so ``make synth`` runs the stock ORFS synthesis on each unit in turn from the
-same configuration and constraints in ``syn/``, with unit ports given a fifth
-of the cycle on each side. Each run is limited to 8 GB. ``bmj_tx_build``,
-whose send ring alone is 1,856 tiles, has not been synthesized within that
-limit.
+so ``make synth`` runs each unit in turn from the same configuration and
+constraints in ``syn/``, with unit ports given a fifth of the cycle on each
+side. Each run is limited to 7 GB of memory. After the stock ORFS synthesis
+it runs the floorplan, global placement and the resizer's repair, and times
+the unit at the slow corner with placement parasitics, so fanout is buffered
+and what remains is logic depth. A unit that fails at full size is run again
+with 1,024 connections and the large build's 256-bit paths.
 
 ``bmj_ram_1rw`` has no user and no mapping. In the ORFS flow an instance of
 more than 4,096 bits stops elaboration with an error.

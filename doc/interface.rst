@@ -268,7 +268,7 @@ Global registers
      - RO
      - 0
      - [15:0] connections on the scheduler's lists (control, data and
-       calendar)
+       calendar), counted once for each list that holds them
    * - 0x0070
      - ``BUSY``
      - RO
@@ -364,7 +364,11 @@ captured half. Counters that are reserved read 0.
      - retransmission timeouts (expiries of the retransmission timer with
        data outstanding and retries left; the expiry that closes the
        connection with ``TIMEOUT`` counts in 20 only)
-   * - 22 to 32
+   * - 22
+     - spurious retransmission timeouts undone (see Loss recovery)
+   * - 23
+     - ``TIME_WAIT`` connections reopened by a new SYN (RFC 6191)
+   * - 24 to 32
      - reserved
    * - 32 + r, r = 1 to 11
      - exception frames of reason code r (see Frames that the block does not
@@ -709,7 +713,12 @@ passive connections. The backlog is the number of its connections that may be
 in ``SYN_RCVD`` at once. A passive connection is reported on the accepting
 queue pair by a ``STATE`` entry with value 0 = 3 and its new handle when it
 becomes established, and nothing is reported of one that never does. A SYN
-that would exceed the backlog is dropped and counted in counter 15.
+that would exceed the backlog is dropped and counted in counter 15, and one
+that finds no free context ID, or eight passive and host allocations waiting
+for their inserts, is dropped without a count. A passive connection takes the
+delayed-ACK flag and congestion algorithm of its ``LISTEN``, sends with TTL (or
+hop limit) 64, traffic class 0 and flow label 0, and is neither paced nor
+kept alive.
 The SYN-ACK of a passive open has the initial sequence number ISS = 4 × T +
 H, where T is the time input in microseconds and H a hash of the 4-tuple and
 ``ISN_KEY`` (RFC 6528), so tests take the ISS from the SYN-ACK. It answers
@@ -722,7 +731,9 @@ in use follow the table for ``CONNECT`` with the SYN in place of the
 SYN-ACK. The SYN-ACK is sent again on ``SYN_RTO`` with the backoff and retry
 count of the SYN, and a passive connection whose retries run out is released
 without a report. The ACK that acknowledges ISS + 1 makes the connection
-``ESTABLISHED``, and data on that ACK is taken as on any later segment.
+``ESTABLISHED``, and data on that ACK is taken as on any later segment. A
+FIN on it is taken too, and its ``STATE`` entry with value 0 = 1 follows the
+one with value 0 = 3 within 2 µs.
 ``UNLISTEN`` removes the listener with exactly that
 family, address and port (a wildcard is removed only by a wildcard), and the
 connections it has accepted stay. Both commands complete with ``CMD`` on
@@ -1039,6 +1050,9 @@ and rules are specific to it.
        2.2), and are never given a newer ACK state.
    * - segment size
      - At most the MSS minus 12 bytes when timestamps are on, else the MSS.
+       A segment that carries n SACK blocks (the receive side's held ranges,
+       at most 3 with timestamps and 4 without) is shorter by 4 + 8 n bytes
+       more (RFC 6691 section 2).
    * - send limit
      - A new data byte is sent only while its sequence number is below
        ``SND.UNA`` + min(cwnd + L, ``SND.WND``). L is 0, except outside a
@@ -1175,7 +1189,26 @@ expiries in a row without an ACK of new data close the connection without
 sending anything, and the host gets the ``STATE`` entry with status
 ``TIMEOUT``. RTT
 samples come only from timestamp echoes, so a retransmission never gives a
-wrong sample. A retransmission after a spurious RTO is not undone.
+wrong sample.
+
+With timestamps in use, a spurious RTO is detected as in the Eifel detection
+algorithm (RFC 3522) and undone as in the Eifel response (RFC 4015). At the
+first expiry after the last ACK of new data, the block records the ``TSval``
+clock at the expiry and pipe_prev = max(``SND.NXT`` - ``SND.UNA``,
+ssthresh), where ssthresh is the value before the expiry. Later expiries
+before that ACK keep the record. The first acceptable ACK after the expiry
+that acknowledges new data decides. When its ``TSecr`` is not 0, is below the
+recorded clock value in serial comparison and the ACK has no ECE, it
+acknowledges a transmission sent before the timeout, so the RTO was spurious
+and counter 22 counts it. Then the RTO's recovery ends with the recovery
+point and the frontier at ``SND.NXT``, so nothing more of the old flight is
+sent again, ssthresh becomes pipe_prev, cwnd becomes ``SND.NXT`` - ``SND.UNA``
+after the ACK plus the smaller of the bytes it acknowledges and 10 × SMSS, and
+the backoff is cleared so that RTO is computed from SRTT and RTTVAR with this
+ACK's sample. A CUBIC connection keeps the W_max and K that the expiry set.
+In every other case, and without timestamps, the RTO stands. Because
+``TSval`` counts units of 1,024 µs, an RTO that expires in the same unit as
+the original transmission is never taken as spurious.
 
 Keepalive and persist
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1229,7 +1262,8 @@ departs from its text. The rumur model of connection states
        with a RST.
    * - SYN arriving while its connection's insert is in flight
      - Belongs to that connection and is answered like a repeated SYN in
-       ``SYN_RCVD``. It never allocates a second context.
+       ``SYN_RCVD``. It never allocates a second context. Any number of
+       such SYNs are answered by one SYN-ACK after the first.
    * - repeated SYN in ``SYN_RCVD`` (same sequence number, no ACK)
      - The SYN-ACK is sent again. A bare ACK, as in RFC 9293, would be
        dropped by a peer in ``SYN_SENT``.
@@ -1263,6 +1297,21 @@ departs from its text. The rumur model of connection states
    * - ``TIME_WAIT``
      - Lasts ``TIME_WAIT`` microseconds from the last FIN received, and the
        context is then released with a ``STATE`` entry of status ``OK``.
+   * - SYN without ACK in ``TIME_WAIT``
+     - The SYN is new, as RFC 6191 section 2 puts it, when the connection
+       uses timestamps, the SYN has a timestamp option, the listener enables
+       timestamps and the SYN's ``TSval`` is above ``TS.Recent``, or equal to
+       it with the SYN's sequence number above ``RCV.NXT``. In every other
+       case (no timestamps on the connection, or none for the new one) the
+       SYN is new when its sequence number is above ``RCV.NXT``. Both
+       comparisons are serial. A new SYN that a listener takes ends the
+       ``TIME_WAIT`` connection at once with its ``STATE`` entry of status
+       ``OK``, counts in counter 23, and is then handled as a passive open
+       with a new context and handle, the backlog included. A new SYN with
+       no listener is answered with an ACK, and one that the backlog refuses
+       is dropped and counted in counter 15. A SYN that is not new is dropped
+       without an answer. In these three cases ``TIME_WAIT`` goes on and its
+       timer is not restarted.
 
 Congestion control
 ~~~~~~~~~~~~~~~~~~
@@ -1355,6 +1404,8 @@ byte from rounding 17/32 MSS.
      - 1 MSS plus 1/1,024 of target - cwnd
    * - DCTCP alpha
      - 1/256
+   * - DCTCP cut cwnd × (1 - alpha / 2), before the 2 MSS floor
+     - never below, and above by less than cwnd / 512 plus 8 bytes
    * - cwnd and ssthresh at every event of a trajectory
      - 2 MSS plus 1/64 of the model's value
 
@@ -1407,7 +1458,9 @@ section 3.10.7.4, PAWS included) in a synchronized state and carries data.
        loss would (ssthresh by the connection's rule, cwnd set to ssthresh),
        at most once per window of data: the next reduction needs an ECE ACK
        that acknowledges data sent after the previous one (RFC 3168 section
-       6.1.2). No segment is retransmitted for it.
+       6.1.2). The start of a fast recovery and an RTO count as reductions
+       here, so ECE on ACKs below their recovery point is not acted on. No
+       segment is retransmitted for it.
    * - reaction to ECE, DCTCP
      - As under Congestion control, with alpha.
    * - CWR sent

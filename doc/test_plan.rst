@@ -105,6 +105,16 @@ Top-level tests
        end, within 2 MSS plus 1/64 (one SMSS more below). CWR must be on
        the first new data after a cut and nowhere else, ECT(0) on every new
        data segment and Not-ECT on every other frame
+   * - ``ecn_newreno``, ``ecn_cubic``
+     - one NewReno or CUBIC connection with ECN as sender, with 40 ACKs of
+       one SMSS from a quiet link and ECE on six of them. After each, the
+       flight it leaves open must match a model of slow start, congestion
+       avoidance and the loss rule of the algorithm (FlightSize / 2, or 0.7
+       FlightSize for CUBIC) at an ECE ACK past the ``SND.NXT`` of the
+       previous cut, within 2 MSS plus 1/64 (one SMSS more below). The ECE
+       ACKs inside a cut's window must not cut again, no byte may be sent
+       twice, and CWR must be on the first new data after each cut and
+       nowhere else
    * - ``pace_64``
      - 64 paced connections with random rates summing to 50 Gb/s, raw frames
        every 1,500 to 3,000 cycles, and a transmit MAC that takes frames at
@@ -305,8 +315,32 @@ Top-level tests
        as dropped before ``INIT_DONE``, no response to the dropped write may
        appear, and every global register and counter must read its reset
        value before the block starts afresh
+   * - ``soak_1``, ``soak_2``, ``soak_3``
+     - constrained-random soak on three seeds of about 300,000 cycles: 240
+       connections, at most 64 at a time, opened by ``OFFLOAD`` or
+       ``CONNECT`` (and by a SYN on a listener with ``+soak_passive=1``),
+       each with its own family, options, algorithm, stream sizes up to
+       24,000 bytes each way, send and buffer sizes and alignments, and end
+       (host ``CLOSE``, the peer's FIN, host ``ABORT`` or the peer's RST at
+       ``RCV.NXT``), with ``CONN_STATS`` reads and aborts in mid-stream. The
+       link drops, duplicates, reorders, corrupts and delays both ways at
+       drawn rates, host memory has a drawn latency with reordering across
+       IDs, and the transmit MAC back-pressures. Every check of the
+       testbench runs, and every connection must close. ``make soak`` runs
+       more seeds for longer, outside ``make test``
 
 Every top-level test runs the peer's checks on each frame the block sends.
+New data must lie below ``SND.UNA`` + min(cwnd, scaled rwnd), with cwnd
+from the testbench's congestion model as described for the ``cc_lossy_*``
+tests. A ``RECV`` entry must not land in the completion ring before every
+stream byte below its edge is in the host's buffers. A checker bound to
+``bmj_timer`` matches every expiry with the arm it answers, and fails on a
+second expiry, one after a cancel or a close barrier, one before its
+deadline, one more than 2 µs late, and at the end on an arm more than 3 µs
+past its deadline that never fired. A test that closes every connection and
+removes every listener then waits 10 µs with nothing moving and reads the
+status registers, and ``FREE_CONN`` must read the build's connection count
+and the others 0.
 A FIN must carry the sequence number after the host's last byte and may only
 leave once every earlier byte has been sent. The register manager fails on a
 write response or read data that answers no outstanding access.
@@ -390,6 +424,15 @@ checks that no RST leaves in that window.
    * - ``syn_rcvd_repeat``
      - the SYN-ACK lost and the SYN repeated: the same SYN-ACK again, then
        the open completes
+   * - ``syn_rcvd_paws``
+     - in a passive ``SYN_RCVD``, an ACK of the SYN-ACK with a TSval older
+       than the SYN's: an ACK answers it, the handshake stays open, and the
+       next good ACK completes it
+   * - ``passive_fin_on_ack``
+     - the peer's FIN on the ACK that completes a passive open: the
+       ``STATE`` entry with value 0 = 3, then within 2 µs (and 4,000 cycles
+       for the report) the one with value 0 = 1, and ``CLOSE_WAIT`` until
+       the host's data and ``CLOSE``
    * - ``simultaneous_open``
      - ``CONNECT`` while the peer's SYN for the same tuple crosses ours: a
        SYN-ACK with our ISS, then ``ESTABLISHED`` on the peer's SYN-ACK with
@@ -549,7 +592,8 @@ specification.
        and ssthresh at every event against the model
    * - ``cc_engines``
      - 20,000 random requests to the side engines, one per cycle, each result
-       against the real formula on its own operands
+       against the real formula on its own operands, and 20,000 random DCTCP
+       cuts of ``bmj_cc_dctcp_cut`` against cwnd × (1 - alpha / 2)
    * - ``cc_dctcp``
      - CE on one byte in four, then one in two, with alpha checked at every
        window end, every cut checked, and alpha settling within 0.03 of the
@@ -566,11 +610,11 @@ congestion write at W as ``bmj_top`` does and hands each result back as an
    * - test
      - what it shows
    * - ``rx_tcp_dctcp``
-     - ECE of ACKs of new data counted, the cut asked at the first marked
-       ACK and not again in its window, a window closed only once
-       ``SND.UNA`` passes its end, alpha and the cut within the specified
-       differences, a result of a stale incarnation writing nothing, and a
-       result writing only the congestion bank
+     - ECE of ACKs of new data counted, the cut made at the first marked
+       ACK and not again in its window, CWR on the next new data only, a
+       window closed only once ``SND.UNA`` passes its end, alpha and the cut
+       within the specified differences, a result of a stale incarnation
+       writing nothing, and a result writing only the congestion bank
    * - ``rx_tcp_cubic``
      - K asked at fast retransmit and returned within the specified
        difference, then a timeout before the result is back, after which

@@ -28,6 +28,7 @@ rtl/ctx/bmj_cc_cbrt_table.sv
 rtl/ctx/bmj_cc_cubic_k.sv
 rtl/ctx/bmj_cc_cubic_target.sv
 rtl/ctx/bmj_cc_dctcp.sv
+rtl/ctx/bmj_cc_dctcp_cut.sv
 rtl/ctx/bmj_cc_side.sv
 rtl/ctx/bmj_cc.sv
 rtl/ctx/bmj_rx_tcp_pkg.sv
@@ -45,6 +46,7 @@ rtl/ctx/bmj_conn_pkg.sv
 rtl/ctx/bmj_conn_free.sv
 rtl/ctx/bmj_conn_listen.sv
 rtl/ctx/bmj_conn_release.sv
+rtl/ctx/bmj_conn_syn.sv
 rtl/ctx/bmj_conn.sv
 rtl/tx/bmj_tx_compute_syn.sv
 rtl/tx/bmj_tx_compute_sack.sv

@@ -48,6 +48,7 @@ class bmj_test;
     env.test_name = name;
     tb_note($sformatf("test %s, DATA_W %0d, %0d connections, %0d queue pairs", name, env.data_w, env.n_conn, env.n_qp));
     body();
+    env.end_checks();
     env.pass();
   endtask
 
@@ -500,6 +501,8 @@ class test_recv_buffers extends bmj_test;
     end
     install_all(list);
     env.wait_done(list, "data");
+    $display("RECV BUFFERS %0d stream bytes written again", env.mem.rewrites);
+    if (env.mem.rewrites == 0) tb_fail("no in-order segment overlapped a range held out of order");
     env.final_checks(0);
     env.tshark_checks(0);
   endtask
@@ -2857,6 +2860,7 @@ endclass
 `include "bmj_tests_loss.svh"
 `include "bmj_tests_conn.svh"
 `include "bmj_tests_pace.svh"
+`include "bmj_tests_soak.svh"
 
 class bmj_test_factory;
   static function bmj_test create(bmj_env env);
@@ -3008,6 +3012,10 @@ class bmj_test_factory;
       end
       "csum_ipv4": begin
         test_csum_ipv4 t = new(env, name);
+        return t;
+      end
+      "soak": begin
+        test_soak t = new(env, name);
         return t;
       end
       default: tb_fail($sformatf("unknown test %s", name));

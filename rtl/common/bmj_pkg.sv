@@ -17,6 +17,7 @@ package bmj_pkg;
   localparam int HOST_ADDR_W = 64;
   localparam int AXI_ID_W = 6;
   localparam int ACK_VER_W = 8;
+  localparam int ECE_CUT_W = 2;
 
   // Build defaults (large); rtl/bmj_small.f overrides them at bmj_top
   localparam int LARGE_DATA_W = 256;
@@ -285,6 +286,10 @@ package bmj_pkg;
     logic abort_requested;
     logic [3:0] persist_shift;
     logic passive;
+    logic [LISTEN_W-1:0] listen_idx;
+    logic synack_owed;
+    logic syn_again;
+    logic fin_report_owed;
     logic [3:0] keepalive_sent;
     logic [TICK_W-1:0] last_rx_us;
   } rxs_t;
@@ -303,7 +308,6 @@ package bmj_pkg;
     logic cubic_req_k;
     logic cubic_req_target;
     logic dctcp_req_alpha;
-    logic dctcp_req_reduce;
     // CUBIC
     logic [3:0] cubic_gen;
     logic cubic_fast_conv;
@@ -324,6 +328,8 @@ package bmj_pkg;
     logic [31:0] dctcp_total_bytes;
     seq_t dctcp_window_end;
     logic dctcp_reduced;
+    // Reductions for ECE, which CWR echoes through txs.cwr_cuts
+    logic [ECE_CUT_W-1:0] ece_cuts;
   } cong_t;
 
   // Transmit-state bank: written only by the transmit compute
@@ -338,6 +344,7 @@ package bmj_pkg;
     logic [15:0] last_wnd_sent;
     logic fin_sent;
     seq_t fin_seq;
+    logic [ECE_CUT_W-1:0] cwr_cuts;
     logic [39:0] pace_ideal_ns;
     logic [15:0] pace_frac;
   } txs_t;
@@ -408,8 +415,6 @@ package bmj_pkg;
     logic [31:0] cnt;
     logic alpha_valid;
     logic [15:0] alpha;
-    logic reduce_valid;
-    logic [31:0] ssthresh;
   } cc_result_t;
 
   typedef struct packed {
@@ -525,6 +530,9 @@ package bmj_pkg;
     inc_t inc;
     logic alloc;
     logic silent;
+    logic passive;
+    logic syn_again;
+    logic [LISTEN_W-1:0] listen_idx;
     logic [63:0] cookie;
     host_addr_t addr;
     logic [31:0] len;
@@ -664,6 +672,18 @@ package bmj_pkg;
     logic rx_place;
   } barrier_t;
 
+  // Occupancy counts of the units, read as status registers
+  typedef struct packed {
+    logic [15:0] free_conn;
+    logic [15:0] lookup_hash;
+    logic [7:0]  lookup_cam;
+    logic [15:0] timer_used;
+    logic [15:0] sched_used;
+    logic [7:0]  rx_slots;
+    logic [7:0]  rd_tags;
+    logic [7:0]  wr_bursts;
+  } status_t;
+
   // Block configuration from registers, held stable while traffic runs
   typedef struct packed {
     logic enable;
@@ -789,6 +809,28 @@ package bmj_pkg;
     logic ack_flag;
   } rst_req_t;
 
+  // From the receive compute's W to bmj_conn: a SYN that hit a listener
+  // (syn set), or a passive connection that left SYN_RCVD
+  typedef struct packed {
+    logic syn;
+    logic [LISTEN_W-1:0] listen_idx;
+    tuple_t tuple;
+    mac_addr_t remote_mac;
+    logic vlan_present;
+    logic [15:0] vlan_tci;
+    seq_t seq;
+    logic [15:0] wnd;
+    logic ece;
+    logic cwr;
+    logic mss_present;
+    logic [15:0] mss;
+    logic ws_present;
+    logic [3:0] ws;
+    logic sack_ok;
+    logic ts_present;
+    logic [31:0] tsval;
+  } listen_msg_t;
+
   // Raw queue requests from the host
   typedef struct packed {
     host_addr_t addr;
@@ -836,6 +878,8 @@ package bmj_pkg;
     STAT_CONN_RESET = 6'd19,
     STAT_CONN_TIMEOUT = 6'd20,
     STAT_RTO = 6'd21,
+    STAT_RTO_SPURIOUS = 6'd22,
+    STAT_TIME_WAIT_REUSE = 6'd23,
     STAT_EXC_ARP = 6'd33,
     STAT_EXC_ICMP = 6'd34,
     STAT_EXC_NON_TCP = 6'd35,

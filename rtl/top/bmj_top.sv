@@ -273,6 +273,10 @@ module bmj_top
   logic [N_STATS-1:0] exc_stat_inc;
   logic [N_STATS-1:0] stat_inc;
   logic [N_STATS-1:0] conn_stat_inc;
+  logic listen_msg_valid;
+  listen_msg_t listen_msg;
+  logic backlog_drop;
+  logic [N_STATS-1:0] backlog_stat_inc;
   logic tx_sent_valid;
   conn_id_t tx_sent_conn;
   logic [15:0] tx_sent_bytes;
@@ -292,6 +296,36 @@ module bmj_top
   logic barrier_valid;
   barrier_req_t barrier_req;
   barrier_t barrier_ack;
+
+  // Occupancy counts for the status registers
+  localparam int FREE_COUNT_W = $clog2(N_CONN + 1);
+  localparam int HASH_COUNT_W = $clog2(CUCKOO_WAYS * (1 << width_of(N_CONN / 2)) + 1);
+  localparam int CAM_COUNT_W = $clog2(CAM_DEPTH + 1);
+  localparam int TIMER_USED_W = $clog2(6 * N_CONN + 5);
+  localparam int SCHED_USED_W = $clog2(3 * N_CONN + 1);
+  localparam int SLOT_COUNT_W = $clog2(N_RX_SLOT + 1);
+  localparam int TAG_USED_W = $clog2(N_RTAG + 1);
+  localparam int BURSTS_USED_W = $clog2(N_WBURST + 1);
+  logic [FREE_COUNT_W-1:0] free_count;
+  logic [HASH_COUNT_W-1:0] hash_count;
+  logic [CAM_COUNT_W-1:0] cam_count;
+  logic [TIMER_USED_W-1:0] timer_used;
+  logic [SCHED_USED_W-1:0] sched_used;
+  logic [SLOT_COUNT_W-1:0] slots_used;
+  logic [TAG_USED_W-1:0] tags_used;
+  logic [BURSTS_USED_W-1:0] bursts_used;
+  status_t status;
+
+  always_comb begin
+    status.free_conn = 16'(free_count);
+    status.lookup_hash = 16'(hash_count);
+    status.lookup_cam = 8'(cam_count);
+    status.timer_used = 16'(timer_used);
+    status.sched_used = 16'(sched_used);
+    status.rx_slots = 8'(slots_used);
+    status.rd_tags = 8'(tags_used);
+    status.wr_bursts = 8'(bursts_used);
+  end
 
   // DMA clients
   logic [N_RDQ-1:0] dma_rd_valid;
@@ -321,7 +355,9 @@ module bmj_top
 
   assign queues_ok = place_space_ok && timer_space_ok && sched_space_ok && host_space_ok;
 
-  assign stat_inc = parse_stat_inc | build_stat_inc | exc_stat_inc | conn_stat_inc;
+  assign backlog_stat_inc = N_STATS'(backlog_drop) << STAT_RX_DROP_BACKLOG;
+  assign stat_inc = parse_stat_inc | build_stat_inc | exc_stat_inc | conn_stat_inc |
+      backlog_stat_inc;
 
   // CONN_STATS enters the pipeline only with a record place waiting for it
   assign conn_host_valid = host_ev_valid && ((host_ev.op != OP_CONN_STATS) || stats_room);
@@ -384,7 +420,8 @@ module bmj_top
       .i_fb_rd_en       (fb_rd_en),
       .i_fb_rd_addr     (fb_rd_addr),
       .o_fb_rd_data     (fb_rd_data),
-      .o_stat_inc       (parse_stat_inc)
+      .o_stat_inc       (parse_stat_inc),
+      .o_slots_used     (slots_used)
   );
 
   bmj_lookup #(
@@ -402,7 +439,9 @@ module bmj_top
       .o_cmd_ready  (lookup_cmd_ready),
       .i_cmd        (lookup_cmd),
       .o_resp_valid (lookup_resp_valid),
-      .o_resp       (lookup_resp)
+      .o_resp       (lookup_resp),
+      .o_hash_count (hash_count),
+      .o_cam_count  (cam_count)
   );
 
   bmj_ctx #(
@@ -487,6 +526,8 @@ module bmj_top
       .o_rst          (rst_req),
       .o_ackst_valid  (ackst_valid),
       .o_ackst        (ackst),
+      .o_listen_valid (listen_msg_valid),
+      .o_listen_msg   (listen_msg),
       .o_x_dupack     (x_dupack),
       .o_x_rto        (x_rto)
   );
@@ -576,6 +617,8 @@ module bmj_top
   ) u_conn (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_isn_key        (cfg.isn_key),
+      .i_now_us         (now_us),
       .o_init_done      (conn_init_done),
       .i_host_valid     (conn_host_valid),
       .o_host_ready     (host_ev_ready),
@@ -585,6 +628,9 @@ module bmj_top
       .o_ev             (conn_ev),
       .i_ins_valid      (ins_valid),
       .i_ins_cmd        (ins_cmd),
+      .i_listen_valid   (listen_msg_valid),
+      .i_listen_msg     (listen_msg),
+      .o_backlog_drop   (backlog_drop),
       .i_release_valid  (release_valid),
       .i_release        (release_req),
       .i_rx_cpl_valid   (rx_cpl_valid),
@@ -602,7 +648,8 @@ module bmj_top
       .i_barrier_ack    (barrier_ack),
       .o_cpl_valid      (conn_cpl_valid),
       .i_cpl_ready      (conn_cpl_ready),
-      .o_cpl            (conn_cpl)
+      .o_cpl            (conn_cpl),
+      .o_free_count     (free_count)
   );
 
   bmj_timer #(
@@ -621,7 +668,8 @@ module bmj_top
       .o_exp          (tmr_ev),
       .i_barrier_valid(barrier_valid),
       .i_barrier      (barrier_req),
-      .o_barrier_ack  (barrier_ack.timer)
+      .o_barrier_ack  (barrier_ack.timer),
+      .o_used         (timer_used)
   );
 
   // Bookings between the scheduler and the transmit mux: the two earliest not
@@ -676,13 +724,15 @@ module bmj_top
       .o_raw_book_depart_ns(raw_book_depart_ns),
       .i_barrier_valid(barrier_valid),
       .i_barrier      (barrier_req),
-      .o_barrier_ack  (barrier_ack.tx_sched)
+      .o_barrier_ack  (barrier_ack.tx_sched),
+      .o_used         (sched_used)
   );
 
   bmj_tx_build #(
       .DATA_W(DATA_W),
       .N_CONN(N_CONN),
-      .N_RING(N_RING)
+      .N_RING(N_RING),
+      .N_QP  (N_QP)
   ) u_tx_build (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -734,6 +784,7 @@ module bmj_top
       .o_cpl_valid      (tx_cpl_valid),
       .i_cpl_ready      (tx_cpl_ready),
       .o_cpl            (tx_cpl),
+      .i_qp_full        (host_qp_full),
       .o_rd_valid       (dma_rd_valid[RDQ_TX]),
       .i_rd_ready       (dma_rd_ready[RDQ_TX]),
       .o_rd_req         (dma_rd_req[RDQ_TX]),
@@ -854,7 +905,9 @@ module bmj_top
       .i_m_rresp    (i_m_rresp),
       .i_m_rlast    (i_m_rlast),
       .i_m_rvalid   (i_m_rvalid),
-      .o_m_rready   (m_rready_unit)
+      .o_m_rready   (m_rready_unit),
+      .o_tags_used  (tags_used),
+      .o_bursts_used(bursts_used)
   );
 
   bmj_host #(
@@ -938,7 +991,8 @@ module bmj_top
       .o_stats_cpl_ready(stats_cpl_ready),
       .i_stats_cpl     (stats_cpl),
       .o_stat_rd_idx   (stat_rd_idx),
-      .i_stat_rd_value (stat_rd_value)
+      .i_stat_rd_value (stat_rd_value),
+      .i_status        (status)
   );
 
   bmj_exc #(

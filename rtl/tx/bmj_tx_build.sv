@@ -12,7 +12,8 @@ module bmj_tx_build
 #(
     parameter int DATA_W = 256,
     parameter int N_CONN = 8192,
-    parameter int N_RING = 8
+    parameter int N_RING = 8,
+    parameter int N_QP = LARGE_N_QP
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -67,6 +68,8 @@ module bmj_tx_build
     output logic o_cpl_valid,
     input logic i_cpl_ready,
     output cpl_req_t o_cpl,
+    // Queue pairs whose completion store is full; benches without a host leave it clear
+    input logic [N_QP-1:0] i_qp_full = '0,
     output logic o_rd_valid,
     input logic i_rd_ready,
     output dma_rd_req_t o_rd_req,
@@ -120,11 +123,13 @@ module bmj_tx_build
 
   bmj_tx_build_ring #(
       .N_CONN(N_CONN),
-      .N_RING(N_RING)
+      .N_RING(N_RING),
+      .N_QP  (N_QP)
   ) u_ring (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .o_init_done       (o_init_done),
+      .i_qp_full         (i_qp_full),
       .i_snoop_valid     (i_snoop_valid),
       .i_snoop           (i_snoop),
       .i_send_valid      (i_send_valid),
@@ -244,11 +249,9 @@ module bmj_tx_build
   logic [DATA_W-1:0] store_rd_data;
   logic free_valid;
   logic [SEG_SLOT_W-1:0] free_slot;
-  logic stat_rtx;
 
   bmj_tx_build_seg #(
       .DATA_W(DATA_W),
-      .N_CONN(N_CONN),
       .N_RING(N_RING)
   ) u_seg (
       .i_clk          (i_clk),
@@ -291,8 +294,7 @@ module bmj_tx_build
       .i_free_valid   (free_valid),
       .i_free_slot    (free_slot),
       .i_barrier_valid(i_barrier_valid),
-      .i_barrier      (i_barrier),
-      .o_stat_rtx     (stat_rtx)
+      .i_barrier      (i_barrier)
   );
 
   // Pure ACK lane
@@ -463,7 +465,7 @@ module bmj_tx_build
     o_stat_inc[STAT_IDX_W'(STAT_TX_FRAMES)] = stat_frame;
     o_stat_inc[STAT_IDX_W'(STAT_TX_DATA_SEGS)] = stat_data;
     o_stat_inc[STAT_IDX_W'(STAT_TX_PURE_ACKS)] = stat_ack;
-    o_stat_inc[STAT_IDX_W'(STAT_TX_RTX_SEGS)] = stat_rtx;
+    o_stat_inc[STAT_IDX_W'(STAT_TX_RTX_SEGS)] = o_sent_valid && o_sent_rtx;
     o_stat_inc[STAT_IDX_W'(STAT_TX_RAW)] = stat_raw;
     o_stat_inc[STAT_IDX_W'(STAT_RX_RST_SENT)] = stat_rst;
     o_stat_inc[STAT_IDX_W'(STAT_TX_DROP_RST)] = stat_rst_drop;

@@ -42,6 +42,7 @@ module bmj_tx_compute
 
   localparam int TS_TICK_SHIFT = 10;
   localparam logic [15:0] TS_OPTION_BYTES = 16'd12;
+  localparam int SACK_BLOCKS_WITH_TS = 3;
 
   function automatic logic is_sending(input tcp_state_e state);
     return state inside {TCP_ESTABLISHED, TCP_CLOSE_WAIT, TCP_FIN_WAIT_1, TCP_CLOSING,
@@ -100,6 +101,25 @@ module bmj_tx_compute
       (i_x_ev.host.op == OP_OFFLOAD || i_x_ev.host.op == OP_CONNECT);
   assign live = i_x_valid && !i_x_stale && i_x_tmpl.in_use;
   assign eff_mss = {16'd0, i_x_tmpl.ts_ok ? i_x_tmpl.mss - TS_OPTION_BYTES : i_x_tmpl.mss};
+
+  // A segment carries the SACK blocks of the receive side, as the receive
+  // compute lays them out, and its payload gives up their room (RFC 6691
+  // section 2) so that the frame still fits its slot
+  logic [ 2:0] sack_blocks;
+  logic [31:0] seg_mss;
+
+  always_comb begin
+    int unsigned limit;
+    limit = i_x_tmpl.ts_ok ? SACK_BLOCKS_WITH_TS : SACK_BLOCKS;
+    sack_blocks = '0;
+    for (int i = 0; i < SACK_BLOCKS; i++) begin
+      if (i_x_tmpl.sack_ok && i_x_rxs.ooo_valid[i] && i < int'(limit)) begin
+        sack_blocks = 3'(i + 1);
+      end
+    end
+  end
+
+  assign seg_mss = (sack_blocks == '0) ? eff_mss : eff_mss - 32'd4 - {26'd0, sack_blocks, 3'd0};
 
   // Send limit
   seq_t snd_una;
@@ -265,17 +285,29 @@ module bmj_tx_compute
   // SYN and SYN-ACK; a CONNECT's SYN takes the ISS, so SND.NXT starts one above it
   logic syn_now;
   tcp_flags_t syn_flags;
+  seq_t syn_seq;
+  logic syn_keep;
   seq_t alloc_snd_nxt;
 
   bmj_tx_compute_syn u_syn (
       .i_request(txev.ctrl.syn),
       .i_state  (i_x_rxs.state),
+      .i_owed   (i_x_rxs.synack_owed),
+      .i_again  (i_x_rxs.syn_again),
       .i_ecn_ok (i_x_tmpl.ecn_ok),
+      .i_snd_una(snd_una),
       .o_syn    (syn_now),
-      .o_flags  (syn_flags)
+      .o_flags  (syn_flags),
+      .o_seq    (syn_seq),
+      .o_keep   (syn_keep)
   );
 
   assign alloc_snd_nxt = i_x_ev.host.offload.snd_nxt + {31'd0, i_x_ev.host.op == OP_CONNECT};
+
+  // CWR is owed for every reduction for ECE not yet echoed (RFC 3168 section 6.1.2)
+  logic cwr_due;
+
+  assign cwr_due = i_x_tmpl.ecn_ok && i_x_cong.ece_cuts != i_x_txs.cwr_cuts;
 
   // ---------------------------------------------------------------------------
   // X1 to X2 registers
@@ -297,6 +329,7 @@ module bmj_tx_compute
     seq_t rtx_end;
     seq_t data_end;
     logic [31:0] eff_mss;
+    logic [31:0] seg_mss;
     logic [31:0] room;
     logic [31:0] avail;
     seq_t offload_snd_nxt;
@@ -311,6 +344,8 @@ module bmj_tx_compute
   logic x2_reply_r;
   logic x2_syn_r;
   tcp_flags_t x2_syn_flags_r;
+  seq_t x2_syn_seq_r;
+  logic x2_syn_keep_r;
   conn_id_t x2_conn_r;
   inc_t x2_inc_r;
   tmpl_t x2_tmpl_r;
@@ -321,6 +356,8 @@ module bmj_tx_compute
   logic x2_paced_r;
   logic [39:0] x2_depart_r;
   logic [31:0] x2_tsval_r;
+  logic x2_cwr_due_r;
+  logic [ECE_CUT_W-1:0] x2_ece_cuts_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -356,10 +393,13 @@ module bmj_tx_compute
     x2_size_r.rtx_end <= rtx_end;
     x2_size_r.data_end <= data_end;
     x2_size_r.eff_mss <= eff_mss;
+    x2_size_r.seg_mss <= seg_mss;
     x2_size_r.room <= room;
     x2_size_r.avail <= avail;
     x2_size_r.offload_snd_nxt <= alloc_snd_nxt;
     x2_syn_flags_r <= syn_flags;
+    x2_syn_seq_r <= syn_seq;
+    x2_syn_keep_r <= syn_keep;
     x2_size_r.offload_rcv_nxt <= i_x_ev.host.offload.rcv_nxt;
     x2_txs_in_r <= i_x_txs;
 
@@ -377,6 +417,8 @@ module bmj_tx_compute
     x2_paced_r <= txev.kind == GRANT_PACED;
     x2_depart_r <= txev.depart_ns;
     x2_tsval_r <= ts_clock;
+    x2_cwr_due_r <= cwr_due;
+    x2_ece_cuts_r <= i_x_cong.ece_cuts;
     o_tsval <= ts_clock;
   end
 
@@ -430,23 +472,23 @@ module bmj_tx_compute
     logic room_least;
     logic fin_least;
 
-    room_least = !size.newreno && !size.sack && (rtx_room < size.eff_mss) && (rtx_room < rtx_span);
+    room_least = !size.newreno && !size.sack && (rtx_room < size.seg_mss) && (rtx_room < rtx_span);
     if (room_least) begin
       rtx_cap = rtx_room;
     end else begin
-      rtx_cap = (rtx_span < size.eff_mss) ? rtx_span : size.eff_mss;
+      rtx_cap = (rtx_span < size.seg_mss) ? rtx_span : size.seg_mss;
     end
-    fin_least = (rtx_fin_dist < size.eff_mss) && (rtx_fin_dist < rtx_span) &&
+    fin_least = (rtx_fin_dist < size.seg_mss) && (rtx_fin_dist < rtx_span) &&
         (size.newreno || size.sack || (rtx_fin_dist < rtx_room));
     rtx_fin = rtx_fin_in_range && fin_least;
     rtx_len = rtx_fin ? rtx_fin_dist : rtx_cap;
   end
 
   always_comb begin
-    if ((size.room < size.eff_mss) && (size.room < size.avail)) begin
+    if ((size.room < size.seg_mss) && (size.room < size.avail)) begin
       new_len = size.room;
     end else begin
-      new_len = (size.avail < size.eff_mss) ? size.avail : size.eff_mss;
+      new_len = (size.avail < size.seg_mss) ? size.avail : size.seg_mss;
     end
   end
 
@@ -529,6 +571,10 @@ module bmj_tx_compute
         x2_flags.fin = new_fin;
         x2_flags.psh = new_len == size.avail && new_len != '0;
         x2_txs.snd_nxt = snd_nxt_x2 + new_len + {31'd0, new_fin};
+        if (x2_cwr_due_r && new_len != '0) begin
+          x2_flags.cwr = 1'b1;
+          x2_txs.cwr_cuts = x2_ece_cuts_r;
+        end
         if (new_fin) begin
           x2_txs.fin_sent = 1'b1;
           x2_txs.fin_seq  = size.data_end;
@@ -538,14 +584,14 @@ module bmj_tx_compute
         if (ctrl_any || !data_grant) begin
           x2_send_ctrl = 1'b1;
           x2_built.dupacks = (size.ctrl.dupacks != '0) ? 3'd1 : 3'd0;
-          x2_built.syn = size.ctrl.syn;
+          x2_built.syn = size.ctrl.syn && !x2_syn_keep_r;
           if (size.ctrl.rst) begin
             x2_flags.rst = 1'b1;
             x2_built.rst = 1'b1;
             x2_built.probe = 1'b0;
           end else if (x2_syn_r) begin
             x2_flags = x2_syn_flags_r;
-            x2_seq = size.snd_una;
+            x2_seq = x2_syn_seq_r;
             x2_built.probe = 1'b0;
           end else if (size.ctrl.probe) begin
             // Zero-window probe below SND.UNA, so SND.NXT is never moved
@@ -689,6 +735,12 @@ module bmj_tx_compute
   a_segment_fits_mss :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       x2_send |-> {16'd0, x2_len} <= size.eff_mss);
+
+  // The SACK blocks the segment takes leave room for its payload
+  a_sack_room_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (x2_send && i_rx2tx.sack_count != '0) |->
+      {16'd0, x2_len} + 32'd4 + {26'd0, i_rx2tx.sack_count, 3'd0} <= size.eff_mss);
 
   a_one_kind_of_segment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
