@@ -42,7 +42,7 @@ endclass
 // Q3: bounded credit. A paced connection after 1 ms idle, and one that shared the link with an
 // over-subscribed neighbour and then runs alone, never exceed their rate by more than the credit.
 class test_pace_q3 extends bmj_test;
-  localparam real CREDIT_NS = 512.0;
+  localparam real CREDIT_NS = 1024.0;
 
   function new(bmj_env env, string name);
     super.new(env, name);

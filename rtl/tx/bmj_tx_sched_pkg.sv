@@ -42,8 +42,8 @@ package bmj_tx_sched_pkg;
   localparam int PACE_OPEN_AHEAD_NS = 32;
 
   // A paced connection's ideal departure is kept no further behind now plus
-  // the paced lead than this, about four frames, at every grant
-  localparam int PACE_CREDIT_NS = 512;
+  // the paced lead than this, about eight frames, at every grant
+  localparam int PACE_CREDIT_NS = 1024;
 
   // Paced grants waiting for their booking
   localparam int PACE_GRANT_DEPTH = 8;

@@ -54,9 +54,8 @@ module bmj_tx_sched_resv
   // bookings at least 5 ns long keep unique across the ring
   localparam int MATCH_W = 20;
 
-  // Grants waiting for a booking, paced ones apart
+  // Grants waiting for a booking, paced ones apart and earliest first
   logic [REQ_W-1:0] head_bits;
-  logic [REQ_W-1:0] paced_bits;
   grant_req_t head;
   grant_req_t paced;
   logic head_valid;
@@ -86,23 +85,21 @@ module bmj_tx_sched_resv
       .o_count(fifo_count)
   );
 
-  bmj_fifo #(
-      .WIDTH(REQ_W),
+  bmj_tx_sched_paced #(
       .DEPTH(PACE_GRANT_DEPTH)
-  ) u_paced_fifo (
+  ) u_paced (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_req_valid && req_paced),
       .o_ready(paced_fifo_ready),
-      .i_data (i_req),
+      .i_req  (i_req),
       .o_valid(paced_valid),
-      .i_ready(take_paced),
-      .o_data (paced_bits),
+      .i_take (take_paced),
+      .o_req  (paced),
       .o_count(paced_count)
   );
 
   assign head = grant_req_t'(head_bits);
-  assign paced = grant_req_t'(paced_bits);
   assign o_req_ready = req_paced ? paced_fifo_ready : fifo_ready;
 
   // Departure
@@ -187,9 +184,17 @@ module bmj_tx_sched_resv
   // Control and unpaced data book no sooner than a lead ahead, the time their
   // segment takes to build. A frame waiting at the mux books just far enough
   // ahead for the mux to see its booking before it starts.
+  // A paced grant that waited for its booking gets the credit floor of the
+  // booking cycle too, so it never books in the past.
+  pace_t paced_floor;
+  pace_t ideal_past_floor;
+
+  assign paced_floor = {i_now_paced_ns - pace_ns_t'(PACE_CREDIT_NS), PACE_FRAC_W'(0)};
+  assign ideal_past_floor = paced.ideal - paced_floor;
+
   always_comb begin
     if (paced_due) begin
-      floor_q = paced.ideal;
+      floor_q = ideal_past_floor[PACE_T_W-1] ? paced_floor : paced.ideal;
     end else if (raw_first) begin
       floor_q = {i_now_ns + pace_ns_t'(PACE_REBOOK_AHEAD_NS), PACE_FRAC_W'(0)};
     end else begin
@@ -200,9 +205,19 @@ module bmj_tx_sched_resv
   // Times wrap at 2^40 ns, so the later of two is taken from the sign of
   // their difference
   pace_t floor_past_end;
+  pace_ns_t end_past_now;
+  logic end_stale;
 
-  assign floor_past_end = floor_q - res_end_r;
-  assign depart = floor_past_end[PACE_T_W-1] ? res_end_r : floor_q;
+  assign end_past_now = res_end_r[PACE_T_W-1:PACE_FRAC_W] - i_now_ns;
+  assign end_stale = end_past_now[PACE_NS_W-1] || (end_past_now >= pace_ns_t'(END_AHEAD_MAX_NS));
+
+  // The end is pulled up to now in the cycle after the booking, so a stale
+  // end is read as now here too
+  pace_t end_now;
+
+  assign end_now = end_stale ? {i_now_ns, PACE_FRAC_W'(0)} : res_end_r;
+  assign floor_past_end = floor_q - end_now;
+  assign depart = floor_past_end[PACE_T_W-1] ? end_now : floor_q;
   assign book_bytes = paced_due ? paced.wire_bytes :
       (raw_first ? i_raw_len + 16'(WIRE_EXTRA_BYTES) : head.wire_bytes);
 
@@ -252,12 +267,8 @@ module bmj_tx_sched_resv
   // Booking
   pace_t book_end;
   pace_t end_base;
-  pace_ns_t end_past_now;
-  logic end_stale;
 
   assign book_end = book_depart_r + book_wire_r;
-  assign end_past_now = res_end_r[PACE_T_W-1:PACE_FRAC_W] - i_now_ns;
-  assign end_stale = end_past_now[PACE_NS_W-1] || (end_past_now >= pace_ns_t'(END_AHEAD_MAX_NS));
 
   // The end starts at the time base and is pulled up to now when it is
   // behind. An end left far in the past would read as far ahead once the

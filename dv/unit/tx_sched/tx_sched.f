@@ -6,6 +6,7 @@ rtl/tx/bmj_tx_sched_list.sv
 rtl/tx/bmj_tx_sched_round.sv
 rtl/tx/bmj_tx_sched_front.sv
 rtl/tx/bmj_tx_sched_cal.sv
+rtl/tx/bmj_tx_sched_paced.sv
 rtl/tx/bmj_tx_sched_resv.sv
 rtl/tx/bmj_tx_sched.sv
 dv/unit/tx_sched/tb_tx_sched.sv
