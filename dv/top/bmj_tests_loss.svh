@@ -90,6 +90,9 @@ class test_pace extends bmj_test;
   longint peer_bytes = 0;
   int rd_lat_max = 0;
   bit only_paced_explain = 0;
+  // Segments each paced connection must send, and the spread of their rates
+  int min_segments = 8;
+  real weight_spread = 1.0;
   real worst_rate;
   bmj_cmd raws[$];
   bit raw_run;
@@ -97,11 +100,14 @@ class test_pace extends bmj_test;
   function new(bmj_env env, string name, int n_conn);
     super.new(env, name);
     this.n_conn = n_conn;
-    // At 1,024 connections and 90 Gb/s each runs at about 88 Mb/s and needs
-    // 1.2 ms for the eight segments the rate check takes
+    // At 1,024 connections and 90 Gb/s each runs at about 88 Mb/s, one
+    // segment in 140 us. Three segments span enough time for the 0.1% rate
+    // check, and rates within 10% of each other keep the slowest in 320 us.
     if (n_conn > 64) begin
       load_gbps = 90.0;
-      span_us = 1200;
+      span_us = 320;
+      min_segments = 3;
+      weight_spread = 0.2;
     end
   endfunction
 
@@ -142,12 +148,12 @@ class test_pace extends bmj_test;
         starts.push_back(start_ns(f));
         sum += real'(len + 90) * step;
       end
-      if (starts.size() < 8) tb_fail($sformatf("%s: only %0d paced segments", c.name, starts.size()));
+      if (starts.size() < min_segments) tb_fail($sformatf("%s: only %0d paced segments", c.name, starts.size()));
       foreach (starts[k]) if (starts[k] - offs[k] < dmin) dmin = starts[k] - offs[k];
       foreach (starts[k]) begin
         real late = starts[k] - offs[k] - dmin;
         real ideal = dmin + offs[k];
-        real allowed = 16.0 + NS_PER_CYCLE;
+        real allowed = 16.0;
         int lo = 0, hi = others.size();
         // Every other frame that started between the ideal departure and this one can have pushed it back
         string near = "";
@@ -182,7 +188,7 @@ class test_pace extends bmj_test;
             last_ok = k;
           end
         // Connections that start together collide for a while, so the first segments can all be late
-        if (first_ok < 0 || last_ok - first_ok < starts.size() / 4)
+        if (first_ok < 0 || last_ok - first_ok < (starts.size() < 8 ? 1 : starts.size() / 4))
           tb_fail($sformatf("%s: only segments %0d to %0d of %0d left on time", c.name, first_ok, last_ok, starts.size()));
         span = starts[last_ok] - starts[first_ok];
         ideal_span = (offs[last_ok] - offs[first_ok]) * real'(c.pace_ps) / 1000.0 / step;
@@ -214,7 +220,7 @@ class test_pace extends bmj_test;
     env.bring_up();
     env.lite.write(REG_RAW_QP, 0);
     for (int i = 0; i < n_conn; i++) begin
-      weights.push_back(0.5 + real'($urandom % 1000) / 1000.0);
+      weights.push_back(1.0 - weight_spread / 2.0 + weight_spread * real'($urandom % 1000) / 1000.0);
       wsum += weights[i];
     end
     for (int i = 0; i < n_conn; i++) begin

@@ -167,10 +167,12 @@ module bmj_tx_sched_resv
        paced_gap < pace_t'(other_wire) + (pace_t'(PACE_GAP_GUARD_NS) << PACE_FRAC_W)));
 
   // A raw frame or a frame booked again goes after control grants and before
-  // data, and only while the wire is booked no more than a lead ahead
+  // data, and only while the wire is booked no more than the paced lead ahead.
+  // A frame booked again may hold up the data queue, so it must not wait for
+  // paced bookings to fall back to the unpaced lead.
   assign ring_room = int'(ring_count_r) < RING_DEPTH - 1;
   assign free_to_book = !book_valid_r && ring_room;
-  assign raw_first_cand = i_raw_valid && within_lead_r && !booked_last_r &&
+  assign raw_first_cand = i_raw_valid && within_paced_r && !booked_last_r &&
       !(head_valid && head.grant.kind == GRANT_CTRL);
   assign raw_first = raw_first_cand && !paced_due;
   assign take_raw = raw_first && free_to_book;
@@ -184,12 +186,13 @@ module bmj_tx_sched_resv
   // Control and unpaced data book no sooner than a lead ahead, the time their
   // segment takes to build. A frame waiting at the mux books just far enough
   // ahead for the mux to see its booking before it starts.
-  // A paced grant that waited for its booking gets the credit floor of the
-  // booking cycle too, so it never books in the past.
+  // A paced grant behind its ideal departure books no sooner than the lead
+  // either, because its segment needs that long to build. Its ideal departure
+  // is not moved, so it still catches up on the bookings after.
   pace_t paced_floor;
   pace_t ideal_past_floor;
 
-  assign paced_floor = {i_now_paced_ns - pace_ns_t'(PACE_CREDIT_NS), PACE_FRAC_W'(0)};
+  assign paced_floor = {i_now_lead_ns, PACE_FRAC_W'(0)};
   assign ideal_past_floor = paced.ideal - paced_floor;
 
   always_comb begin

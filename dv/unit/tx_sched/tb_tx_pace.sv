@@ -231,6 +231,8 @@ module tb_tx_pace;
   int credit_anchors;
   int bumped;
   int unanchored_bumped;
+  // Paced grants whose booking the unpaced lead may have raised
+  int lead_floored;
   longint worst_bump_ns;
   longint rate_from_ns;
   int worst_late_ns;
@@ -332,6 +334,9 @@ module tb_tx_pace;
     longint credit_q16;
     longint lo_q16;
     longint hi_q16;
+    longint lead_lo_q16;
+    longint lead_hi_q16;
+    bit lead_bound;
     bit exact;
     c = int'(g.conn);
     floor_ns = res_end_q16 >>> 16;
@@ -357,6 +362,14 @@ module tb_tx_pace;
                        floor_ns));
       lo_q16 = (conns[c].ideal_lo_q16 > res_end_q16) ? conns[c].ideal_lo_q16 : res_end_q16;
       hi_q16 = (conns[c].ideal_hi_q16 > res_end_q16) ? conns[c].ideal_hi_q16 : res_end_q16;
+      // A paced grant books no sooner than the unpaced lead from the booking
+      // cycle, which the model knows to within a few cycles
+      lead_lo_q16 = (seen_ns - 8 + LEAD_NS) <<< 16;
+      lead_hi_q16 = (seen_ns + LEAD_NS) <<< 16;
+      lead_bound = hi_q16 < lead_hi_q16;
+      if (lo_q16 < lead_lo_q16) lo_q16 = lead_lo_q16;
+      if (hi_q16 < lead_hi_q16) hi_q16 = lead_hi_q16;
+      if (lead_bound) exact = 0;
       if (longint'(g.depart_ns) + 1 < (lo_q16 >>> 16) || longint'(g.depart_ns) > (hi_q16 >>> 16) + 1)
         fail($sformatf("connection %0d paced departure %0d, model %0d to %0d (ideal %0d to %0d, end %0d)", c,
                        g.depart_ns, lo_q16 >>> 16, hi_q16 >>> 16, conns[c].ideal_lo_q16 >>> 16,
@@ -369,6 +382,10 @@ module tb_tx_pace;
           if (((res_end_q16 - conns[c].ideal_lo_q16) >>> 16) > worst_bump_ns)
             worst_bump_ns = (res_end_q16 - conns[c].ideal_lo_q16) >>> 16;
         end
+      end else if (lead_bound) begin
+        lead_floored++;
+        end_fuzzy = 1;
+        depart_q16 = (longint'(g.depart_ns) == floor_ns) ? res_end_q16 : longint'(g.depart_ns) <<< 16;
       end else if (longint'(g.depart_ns) > floor_ns + 1) begin
         // Not bumped: the departure is the ideal time, raised to a whole nanosecond
         anchors++;
@@ -687,8 +704,8 @@ module tb_tx_pace;
       request_ack(c);
       wait_ns(2 * 1538 * 8 / 4);
     end
-    $display("%s: %0d paced departures checked against the model, %0d anchors, %0d bumped, %0d bumped before an anchor",
-             phase, paced_checked, anchors, bumped, unanchored_bumped);
+    $display("%s: %0d paced departures checked against the model, %0d anchors, %0d bumped, %0d bumped before an anchor, %0d raised to the lead",
+             phase, paced_checked, anchors, bumped, unanchored_bumped, lead_floored);
     $display("%s: %0d paced, %0d unpaced and %0d control starts, worst paced start %0d ns after departure",
              phase, paced_starts, unpaced_starts, ctrl_starts, worst_late_ns);
     $display("%s: worst bump of a departure past its ideal time %0d ns", phase, worst_bump_ns);
