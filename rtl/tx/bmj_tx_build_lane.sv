@@ -96,6 +96,7 @@ module bmj_tx_build_lane
   stamp_t [N_LANE-1:0] due_r;
   conn_id_t [N_LANE-1:0] conn_r;
   logic [N_LANE-1:0][HDR_LEN_W-1:0] len_r;
+  logic [N_LANE-1:0][31:0] wire_r;
   logic [N_LANE-1:0][HDR_LEN_W-1:0] tcp_off_r;
   logic [N_LANE-1:0][15:0] sum_r;
   logic [N_LANE-1:0] has_entry_r;
@@ -324,6 +325,8 @@ module bmj_tx_build_lane
     end
     if (wr_valid_r) begin
       len_r[wr_idx_r] <= wr_len_r;
+      wire_r[wr_idx_r] <= 32'(16'(wr_len_r) + 16'(bmj_tx_sched_pkg::WIRE_EXTRA_BYTES)) *
+          32'(bmj_tx_sched_pkg::WIRE_Q16_PER_BYTE);
       tcp_off_r[wr_idx_r] <= wr_tcp_off_r;
       sum_r[wr_idx_r] <= wr_sum_r;
     end
@@ -389,6 +392,7 @@ module bmj_tx_build_lane
     o_head_info = '0;
     o_head_info.conn = conn_r[head_r];
     o_head_info.frame_len = 11'(len_r[head_r]);
+    o_head_info.wire_q16 = wire_r[head_r];
     o_head_info.hdr_len = len_r[head_r];
     o_head_info.tcp_off = tcp_off_r[head_r];
     o_head_info.hdr_sum = sum_r[head_r];

@@ -161,6 +161,7 @@ module bmj_tx_build_out
       .i_lane_due       (i_lane_due),
       .i_lane_drop      (i_lane_drop),
       .i_lane_len       (i_lane_len),
+      .i_lane_wire_q16  (i_lane_info.wire_q16),
       .i_lane_idx       (i_lane_idx),
       .i_early_lane     (early_lane),
       .i_ctrl_ready     (i_ctrl_ready),

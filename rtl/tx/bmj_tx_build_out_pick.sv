@@ -21,6 +21,7 @@ module bmj_tx_build_out_pick
     input logic i_lane_due,
     input logic i_lane_drop,
     input logic [HDR_LEN_W-1:0] i_lane_len,
+    input logic [31:0] i_lane_wire_q16,
     input logic [LANE_W-1:0] i_lane_idx,
     input logic i_early_lane,
 
@@ -62,10 +63,10 @@ module bmj_tx_build_out_pick
 
   // Time from the gate's verdict to the first beat on the wire, by frame kind.
   // A segment's first beat leaves five cycles after its pick, a lane frame's
-  // three and a raw frame's two, and the verdict is three cycles old.
-  localparam int SEG_LOOK_NS = 17;
-  localparam int LANE_LOOK_NS = 12;
-  localparam int RAW_LOOK_NS = 10;
+  // three and a raw frame's two, and the verdict is two cycles old.
+  localparam int SEG_LOOK_NS = 15;
+  localparam int LANE_LOOK_NS = 10;
+  localparam int RAW_LOOK_NS = 8;
   localparam int SEG_PICK_NS = 10;
   localparam int LANE_PICK_NS = 6;
   localparam int RAW_PICK_NS = 4;
@@ -115,6 +116,21 @@ module bmj_tx_build_out_pick
   logic lane_ok;
   logic [5:0] unused_gate;
 
+  // Wire times. Segments and lane frames bring theirs from when they were
+  // queued. The raw head's is registered from its length, which is there
+  // long before its booking.
+  assign ctrl_wire = i_info_ctrl.wire_q16;
+  assign data_wire = i_info_data.wire_q16;
+  assign lane_wire = i_lane_wire_q16;
+
+  logic [15:0] raw_len_r;
+
+  always_ff @(posedge i_clk) begin
+    raw_len_r <= i_raw_len;
+    raw_wire  <= 32'(i_raw_len + 16'(bmj_tx_sched_pkg::WIRE_EXTRA_BYTES)) *
+        32'(bmj_tx_sched_pkg::WIRE_Q16_PER_BYTE);
+  end
+
   assign ctrl_cand = i_ctrl_ready && !i_info_ctrl.drop;
   assign data_cand = i_data_ready && !i_info_data.drop;
   assign raw_cand = i_raw_valid && raw_booked_r;
@@ -135,11 +151,10 @@ module bmj_tx_build_out_pick
       .i_wire_free    (wire_free_r),
       .i_cand_valid   (ctrl_cand),
       .i_cand_tag     (TAG_W'(i_ctrl_slot)),
-      .i_cand_len     (16'(i_info_ctrl.frame_len)),
+      .i_cand_wire_q16(i_info_ctrl.wire_q16),
       .i_cand_lane    (1'b0),
       .i_cand_paced   (1'b0),
       .i_cand_start_ns(ctrl_start),
-      .o_wire_q16     (ctrl_wire),
       .o_at_start     (ctrl_at),
       .o_early_ok     (ctrl_early),
       .o_lane_ok      (unused_gate[0]),
@@ -162,11 +177,10 @@ module bmj_tx_build_out_pick
       .i_wire_free    (wire_free_r),
       .i_cand_valid   (data_cand),
       .i_cand_tag     (TAG_W'(i_data_slot)),
-      .i_cand_len     (16'(i_info_data.frame_len)),
+      .i_cand_wire_q16(i_info_data.wire_q16),
       .i_cand_lane    (1'b0),
       .i_cand_paced   (i_info_data.paced),
       .i_cand_start_ns(data_start),
-      .o_wire_q16     (data_wire),
       .o_at_start     (data_at),
       .o_early_ok     (data_early),
       .o_lane_ok      (unused_gate[1]),
@@ -189,11 +203,10 @@ module bmj_tx_build_out_pick
       .i_wire_free    (wire_free_r),
       .i_cand_valid   (raw_cand),
       .i_cand_tag     ('0),
-      .i_cand_len     (i_raw_len),
+      .i_cand_wire_q16(raw_wire),
       .i_cand_lane    (1'b0),
       .i_cand_paced   (1'b0),
       .i_cand_start_ns(raw_start_r),
-      .o_wire_q16     (raw_wire),
       .o_at_start     (raw_at),
       .o_early_ok     (raw_early),
       .o_lane_ok      (unused_gate[2]),
@@ -221,11 +234,10 @@ module bmj_tx_build_out_pick
       .i_wire_free    (wire_free_r),
       .i_cand_valid   (1'b1),
       .i_cand_tag     (TAG_W'(i_lane_idx)),
-      .i_cand_len     (16'(i_lane_len)),
+      .i_cand_wire_q16(lane_wire),
       .i_cand_lane    (1'b1),
       .i_cand_paced   (1'b0),
       .i_cand_start_ns('0),
-      .o_wire_q16     (lane_wire),
       .o_at_start     (unused_gate[3]),
       .o_early_ok     (unused_gate[4]),
       .o_lane_ok      (lane_ok),
@@ -431,6 +443,9 @@ module bmj_tx_build_out_pick
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {o_pick_lane, o_pick_ctrl, o_pick_raw, o_pick_data}
   ));
+  // The registered wire time is of the raw frame picked
+  a_raw_wire_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pick_raw |-> (raw_len_r == i_raw_len));
   a_raw_booked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pick_raw |-> raw_booked_r);
   a_pick_when_idle :

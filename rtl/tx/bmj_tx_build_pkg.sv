@@ -201,6 +201,7 @@ package bmj_tx_build_pkg;
     logic [39:0] depart_ns;
     logic drop;
     logic [10:0] frame_len;
+    logic [31:0] wire_q16;
     logic [HDR_LEN_W-1:0] hdr_len;
     logic [HDR_LEN_W-1:0] tcp_off;
     logic [15:0] hdr_sum;

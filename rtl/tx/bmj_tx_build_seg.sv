@@ -372,7 +372,32 @@ module bmj_tx_build_seg
     end
   end
 
+  // Wire time of a new slot's frame, written a cycle after the slot fills and
+  // long before its header is built, for the output gate
+  logic wire_pend_r;
+  logic [SEG_SLOT_W-1:0] wire_slot_r;
+  logic [15:0] wire_bytes_r;
+
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wire_pend_r <= 1'b0;
+    end else begin
+      wire_pend_r <= seg_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (seg_pop) begin
+      wire_slot_r  <= free_slot;
+      wire_bytes_r <= 16'(seg_hdr_len) + 16'(seg_head.len[10:0]) +
+          16'(bmj_tx_sched_pkg::WIRE_EXTRA_BYTES);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wire_pend_r) begin
+      info_r[wire_slot_r].wire_q16 <= 32'(wire_bytes_r) * 32'(bmj_tx_sched_pkg::WIRE_Q16_PER_BYTE);
+    end
     if (seg_pop) begin
       info_r[free_slot] <= '0;
       info_r[free_slot].conn <= seg_head.conn;
@@ -436,6 +461,15 @@ module bmj_tx_build_seg
       seg_pop |-> (int'(seg_hdr_len) + int'(seg_head.len) <= SEG_SLOT_BYTES));
   a_free_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free_valid |-> busy_r[i_free_slot]);
+  // A ready segment carries the wire time of its own frame
+  a_wire_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_ctrl_ready && !o_info_ctrl.drop) |->
+      (o_info_ctrl.wire_q16 == (32'(o_info_ctrl.frame_len) + 32'd24) * 32'd5243));
+  a_wire_ready_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_data_ready && !o_info_data.drop) |->
+      (o_info_data.wire_q16 == (32'(o_info_data.frame_len) + 32'd24) * 32'd5243));
 `endif
 
 endmodule

@@ -3,6 +3,7 @@ rtl/common/bmj_ram_1r1w.sv
 rtl/common/bmj_fifo.sv
 rtl/common/bmj_csum_tree.sv
 rtl/tx/bmj_tx_sched_list.sv
+rtl/tx/bmj_tx_sched_pkg.sv
 rtl/tx/bmj_tx_build_pkg.sv
 rtl/tx/bmj_tx_build_hdr.sv
 rtl/tx/bmj_tx_build_piece.sv

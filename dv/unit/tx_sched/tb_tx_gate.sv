@@ -6,7 +6,8 @@ module tb_tx_gate;
   localparam int GIVEUP_NS = 5;
   localparam int LANE_ALLOW_NS = 8;
   localparam int EPISODES = 20000;
-  localparam int SETTLE = 6;
+  // The verdict follows a new candidate by one edge, and a new wire free time by two
+  localparam int SETTLE = 2;
 
   logic clk;
   logic rst_n;
@@ -23,7 +24,6 @@ module tb_tx_gate;
   logic cand_lane;
   logic cand_paced;
   logic [39:0] cand_start;
-  logic [31:0] wire_q16;
   logic at_start;
   logic early_ok;
   logic lane_ok;
@@ -45,11 +45,10 @@ module tb_tx_gate;
       .i_wire_free    (wire_free),
       .i_cand_valid   (cand_valid),
       .i_cand_tag     (cand_tag),
-      .i_cand_len     (cand_len),
+      .i_cand_wire_q16(32'((cand_len + 16'd24) * 32'd5243)),
       .i_cand_lane    (cand_lane),
       .i_cand_paced   (cand_paced),
       .i_cand_start_ns(cand_start),
-      .o_wire_q16     (wire_q16),
       .o_at_start     (at_start),
       .o_early_ok     (early_ok),
       .o_lane_ok      (lane_ok),
@@ -73,8 +72,8 @@ module tb_tx_gate;
     $fatal(1, "TEST FAILED");
   endtask
 
-  // Reference verdicts. The gate sees the time up to three cycles before the
-  // edge, so a verdict must hold for the time three cycles back and must be
+  // Reference verdicts. The gate sees the time up to two cycles before the
+  // edge, so a verdict must hold for the time two cycles back and must be
   // given once it holds for that time.
   task automatic check_edge();
     longint wire_ps;
@@ -89,14 +88,13 @@ module tb_tx_gate;
     own_next = next_valid && !cand_lane && next_ns == cand_start;
     limit_valid = own_next ? after_valid : next_valid;
     limit_ps = longint'(own_next ? after_ns : next_ns) * 1000;
-    early_begin = time_ps - 4 * CYCLE_PS + longint'(LOOK_NS) * 1000;
+    early_begin = time_ps - 3 * CYCLE_PS + longint'(LOOK_NS) * 1000;
     late_begin = time_ps + longint'(LOOK_NS + 1) * 1000;
     if (age < SETTLE || !cand_valid) begin
       if (age >= 1 && !cand_valid && (at_start || early_ok || lane_ok || given_up))
         fail("verdict with no candidate");
       return;
     end
-    if (wire_q16 != (cand_len + 24) * 5243) fail("wire time of the candidate");
     if (cand_lane) begin
       if (at_start || early_ok || given_up) fail("lane frame given a booked verdict");
       if (lane_ok && next_valid) begin
@@ -118,12 +116,12 @@ module tb_tx_gate;
       if (time_ps + longint'(LOOK_NS) * 1000 < longint'(cand_start) * 1000)
         fail("frame started before its booking");
     end
-    if (time_ps - 3 * CYCLE_PS + longint'(LOOK_NS) * 1000 >= longint'(cand_start) * 1000) begin
+    if (time_ps - 2 * CYCLE_PS + longint'(LOOK_NS) * 1000 >= longint'(cand_start) * 1000) begin
       start_live_checks++;
       if (!at_start) fail("frame held past its booked start");
     end
     if (given_up && time_ps < longint'(cand_start + GIVEUP_NS) * 1000) fail("booking given up early");
-    if (time_ps - 3 * CYCLE_PS > longint'(cand_start + GIVEUP_NS + 1) * 1000) begin
+    if (time_ps - 2 * CYCLE_PS > longint'(cand_start + GIVEUP_NS + 1) * 1000) begin
       giveup_checks++;
       if (!given_up) fail("booking kept past the give-up wait");
     end

@@ -20,9 +20,9 @@ module tb_tx_pace;
   // paced grant waits for its booking up to the difference of the two leads.
   localparam int GRANT_LAG_NS = 4096;
   localparam int RAW_AHEAD_NS = 32;
-  // The testbench starts a frame at the edge that shows the verdict, three
+  // The testbench starts a frame at the edge that shows the verdict, two
   // cycles after the time the gate used
-  localparam int GATE_LOOK_NS = 5;
+  localparam int GATE_LOOK_NS = 3;
   localparam int RATE_SKIP_NS = 50_000;
 
   logic clk;
@@ -100,7 +100,6 @@ module tb_tx_pace;
   logic other_at;
   logic other_early;
   logic [55:0] wire_free_q16;
-  logic [31:0] unused_wire [2];
   logic [5:0] unused_verdict;
 
   bmj_tx_gate #(
@@ -116,11 +115,10 @@ module tb_tx_pace;
       .i_wire_free    (wire_free_q16),
       .i_cand_valid   (paced_cand_valid),
       .i_cand_tag     (paced_cand_tag),
-      .i_cand_len     (paced_cand_len),
+      .i_cand_wire_q16(32'((paced_cand_len + 16'd24) * 32'd5243)),
       .i_cand_lane    (1'b0),
       .i_cand_paced   (1'b1),
       .i_cand_start_ns(paced_cand_depart),
-      .o_wire_q16     (unused_wire[0]),
       .o_at_start     (paced_ok),
       .o_early_ok     (unused_verdict[0]),
       .o_lane_ok      (unused_verdict[1]),
@@ -140,11 +138,10 @@ module tb_tx_pace;
       .i_wire_free    (wire_free_q16),
       .i_cand_valid   (other_cand_valid),
       .i_cand_tag     (other_cand_tag),
-      .i_cand_len     (other_cand_len),
+      .i_cand_wire_q16(32'((other_cand_len + 16'd24) * 32'd5243)),
       .i_cand_lane    (1'b0),
       .i_cand_paced   (1'b0),
       .i_cand_start_ns(other_cand_depart),
-      .o_wire_q16     (unused_wire[1]),
       .o_at_start     (other_at),
       .o_early_ok     (other_early),
       .o_lane_ok      (unused_verdict[3]),
