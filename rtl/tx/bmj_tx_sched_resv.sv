@@ -131,6 +131,7 @@ module bmj_tx_sched_resv
   logic paced_ahead;
   logic [31:0] other_wire;
   logic paced_due;
+  logic paced_go;
   logic raw_first_cand;
 
   assign lead_past_end = {i_now_lead_ns, PACE_FRAC_W'(0)} - res_end_r;
@@ -172,14 +173,19 @@ module bmj_tx_sched_resv
   // paced bookings to fall back to the unpaced lead.
   assign ring_room = int'(ring_count_r) < RING_DEPTH - 1;
   assign free_to_book = !book_valid_r && ring_room;
+  // A frame booked again holds a segment slot, and the builder takes no grant
+  // while its slots are full, so a grant that cannot leave never holds a raw
+  // frame or a frame booked again back. Otherwise they would wait for each
+  // other for ever.
+  assign out_free = !o_grant_valid || i_grant_ready;
   assign raw_first_cand = i_raw_valid && within_paced_r && !booked_last_r &&
-      !(head_valid && head.grant.kind == GRANT_CTRL);
-  assign raw_first = raw_first_cand && !paced_due;
+      !(head_valid && head.grant.kind == GRANT_CTRL && out_free);
+  assign paced_go = paced_due && out_free;
+  assign raw_first = raw_first_cand && !paced_go;
   assign take_raw = raw_first && free_to_book;
   assign o_raw_ready = take_raw;
   assign o_raw_depart_ns = depart[PACE_T_W-1:PACE_FRAC_W];
 
-  assign out_free = !o_grant_valid || i_grant_ready;
   assign take_paced = paced_due && free_to_book && out_free;
   assign take = head_valid && !paced_due && free_to_book && out_free && !raw_first;
 
@@ -196,7 +202,7 @@ module bmj_tx_sched_resv
   assign ideal_past_floor = paced.ideal - paced_floor;
 
   always_comb begin
-    if (paced_due) begin
+    if (paced_go) begin
       floor_q = ideal_past_floor[PACE_T_W-1] ? paced_floor : paced.ideal;
     end else if (raw_first) begin
       floor_q = {i_now_ns + pace_ns_t'(PACE_REBOOK_AHEAD_NS), PACE_FRAC_W'(0)};
@@ -221,7 +227,7 @@ module bmj_tx_sched_resv
   assign end_now = end_stale ? {i_now_ns, PACE_FRAC_W'(0)} : res_end_r;
   assign floor_past_end = floor_q - end_now;
   assign depart = floor_past_end[PACE_T_W-1] ? end_now : floor_q;
-  assign book_bytes = paced_due ? paced.wire_bytes :
+  assign book_bytes = paced_go ? paced.wire_bytes :
       (raw_first ? i_raw_len + 16'(WIRE_EXTRA_BYTES) : head.wire_bytes);
 
   always_ff @(posedge i_clk) begin
