@@ -38,6 +38,10 @@ module tb_tx_pace;
   sched_msg_t tx_msg;
   logic space_ok;
   logic grant_valid;
+  logic grant_ready;
+  // A grant is booked in the model when it shows, which may be before it is taken
+  bit grant_booked;
+  longint grant_shown_ns;
   grant_t grant;
   logic next_valid;
   logic [39:0] next_ns;
@@ -67,7 +71,7 @@ module tb_tx_pace;
       .i_build_msg      ('0),
       .o_space_ok       (space_ok),
       .o_grant_valid    (grant_valid),
-      .i_grant_ready    (1'b1),
+      .i_grant_ready    (grant_ready),
       .o_grant          (grant),
       .o_next_resv_valid(next_valid),
       .o_next_resv_ns   (next_ns),
@@ -188,6 +192,8 @@ module tb_tx_pace;
     bit ctrl;
     bit raw;
     int frame_len;
+    // Its grant waited at the blocked output, so its booking had passed
+    bit held;
     longint ready_ns;
     longint depart_ns;
     longint model_depart_q16;
@@ -469,7 +475,6 @@ module tb_tx_pace;
     if (conns[c].in_flight) fail($sformatf("second grant in flight for %0d", c));
     if (conns[c].paced != (g.kind == GRANT_PACED) && g.kind != GRANT_CTRL)
       fail($sformatf("grant kind %0d for connection %0d", g.kind, c));
-    book(g, now_ns());
     conns[c].grants++;
     m = base_msg(c, SM_LIMIT);
     m.snd_limit = conns[c].snd_limit;
@@ -478,6 +483,7 @@ module tb_tx_pace;
     s.conn = c;
     s.id = seg_ids++;
     s.depart_ns = longint'(g.depart_ns);
+    s.held = (now_ns() - grant_shown_ns > 100);
     if (g.kind == GRANT_CTRL) begin
       conns[c].ctrl_grants++;
       conns[c].ctrl.ack = 1'b0;
@@ -528,7 +534,7 @@ module tb_tx_pace;
     start_ps = (longint'(time_ps) > wire_free_ps) ? longint'(time_ps) : wire_free_ps;
     start_ns = start_ps / 1000;
     wire_free_ps = start_ps + longint'(s.frame_len + 24) * 80;
-    if (s.paced) begin
+    if (s.paced && !s.held) begin
       late = start_ns - s.depart_ns;
       if (late < 0) fail($sformatf("paced segment of %0d started %0d ns early", c, -late));
       if (late > 16)
@@ -572,7 +578,15 @@ module tb_tx_pace;
     tx_valid <= 1'b0;
     started_valid <= 1'b0;
     if (rst_n && init_done) begin
-      if (grant_valid) run_grant(grant);
+      if (grant_valid && !grant_booked) begin
+        book(grant, now_ns());
+        grant_booked = 1;
+        grant_shown_ns = now_ns();
+      end
+      if (grant_valid && grant_ready) begin
+        run_grant(grant);
+        grant_booked = 0;
+      end
       if (raw_valid && raw_ready) begin
         book_raw(int'(raw_len), longint'(raw_depart), now_ns());
         void'(raw_q.pop_front());
@@ -716,6 +730,32 @@ module tb_tx_pace;
   endtask
 
   // R1: paced load above line rate must not starve control or unpaced data
+  // A blocked grant output, as when the builder's slots are full, must not
+  // hold raw frames back, because the frames that would free the slots may be
+  // waiting for their bookings on the raw port
+  task automatic phase_hold();
+    int booked_before;
+    for (int c = 0; c < 4; c++) open_conn(c, 533);
+    open_conn(4, 0);
+    settle();
+    for (int c = 0; c < 5; c++) queue_data(c, 100_000_000);
+    wait_ns(10_000);
+    request_ack(4);
+    wait_ns(200);
+    grant_ready <= 1'b0;
+    wait_ns(2000);
+    booked_before = raw_booked;
+    repeat (10) raw_q.push_back($urandom_range(60, 1514));
+    wait_ns(10_000);
+    $display("%s: %0d of 10 raw frames booked with the grant output blocked", phase,
+             raw_booked - booked_before);
+    if (raw_booked - booked_before != 10) fail("raw frames held back by a blocked grant output");
+    grant_ready <= 1'b1;
+    wait_ns(20_000);
+    $display("%s: %0d raw frames booked, %0d started", phase, raw_booked, raw_starts);
+    if (raw_starts != raw_booked) fail("raw frames booked but not started");
+  endtask
+
   task automatic phase_r1();
     int data_grants;
     int unpaced_grants;
@@ -780,6 +820,8 @@ module tb_tx_pace;
     paced_cand_valid = 1'b0;
     other_cand_valid = 1'b0;
     raw_valid = 1'b0;
+    grant_ready = 1'b1;
+    grant_booked = 0;
     raw_len = '0;
     raw_starts = 0;
     raw_booked = 0;
@@ -823,6 +865,7 @@ module tb_tx_pace;
       "steady": phase_steady();
       "r1": phase_r1();
       "r5": phase_r5();
+      "hold": phase_hold();
       default: fail("unknown phase");
     endcase
 
