@@ -425,7 +425,7 @@ calendar release or the close barrier). The table read-modify-write and the
 eligibility decision stay in ``bmj_tx_sched``. ``bmj_tx_sched_round`` holds
 the control list and the two deficit round robin rounds, ``bmj_tx_sched_cal``
 the calendar, and ``bmj_tx_sched_resv`` the wire bookings in front of the
-grant output.
+grant output, with the paced grants waiting in ``bmj_tx_sched_paced``.
 
 Pacing
 ~~~~~~
@@ -438,18 +438,33 @@ released by the calendar when its ideal departure is the paced lead
 (``PACE_LEAD`` plus 192 ns) away, goes to a list of its own that takes turns
 with the data round, and its grant waits in ``bmj_tx_sched_resv`` until the
 next control or unpaced frame would no longer fit before its ideal departure
-with 16 ns to spare. It then books at the later of its ideal departure and
-the end. The 192 ns exceed a longest frame, a calendar slot and the 32 ns pop
-margin, so an unpaced booking never lands on a paced departure whose
-connection the calendar has not released yet (review case Q4). A paced grant
-that is late anyway books like the others, within the lead, and takes turns
+with 16 ns to spare. It then books at the later of its ideal departure, the
+end and now plus ``PACE_LEAD``. The 192 ns exceed a longest frame, a calendar
+slot and the 32 ns pop margin, so an unpaced booking never lands on a paced
+departure whose connection the calendar has not released yet (review case
+Q4). A paced grant that is late anyway books like the others and takes turns
 with raw frames, so paced load above line rate cannot starve them (R1).
+
+The paced grants waiting for their booking sit in eight flop slots of
+``bmj_tx_sched_paced``, and the one with the earliest ideal departure books
+first. A tree of seven compares over the low 24 bits of the ideal
+nanoseconds picks it a cycle ahead, which is safe because bookings are at
+least two cycles apart. The order matters when departures collide. A
+connection that fell behind comes back from its grant loop with an ideal
+departure earlier than those already waiting, and in first-in order it would
+lose a turn to each of them. In ``tx_sched_pace`` a 60 Gb/s connection
+beside 28.8 Gb/s of other paced load and about 3 Gb/s of unpaced, control and
+raw frames falls up to 751 ns behind after such collisions and catches up
+within the credit.
 
 The mux asks for a booking for the raw frame at the head of the raw queue
 (``i_raw_book_valid``, ``i_raw_book_len``, ``o_raw_book_ready``,
 ``o_raw_book_depart_ns``), with the length from its submission entry, and
 for a frame that gave its booking up. Such a booking starts no sooner than
-now plus 32 ns, so the mux sees it before it starts. Pure ACKs and RSTs of the
+now plus 32 ns, so the mux sees it before it starts, and is taken while the
+wire is booked no more than the paced lead ahead. A paced segment that gave
+its booking up holds the data queue until it starts, so its new booking
+must not wait until paced bookings fall back to the unpaced lead. Pure ACKs and RSTs of the
 ACK lane are not booked, but each pushes the end by its wire time when it
 starts, so later bookings leave it room.
 
@@ -508,8 +523,10 @@ plus 32 ns ahead and no such grant is waiting for its booking, so bookings
 run at most one frame past that. A connection that had nothing it could send
 has its ideal time raised to at least now plus the paced lead when it becomes
 eligible again, so it never bursts (review case R5). At every grant the ideal
-time is also raised to at least now plus the paced lead minus 512 ns, so a
-connection that fell behind catches up by about four frames at most (Q3). A
+time is also raised to at least now plus the paced lead minus 1,024 ns, so a
+connection that fell behind catches up by about eight frames at most (Q3).
+With 512 ns, the collisions of ``tx_sched_pace`` put its 60 Gb/s connection
+past the floor often enough to lose 0.56% of its rate. A
 connection whose ideal time is already due when it becomes eligible skips the
 calendar, whose nearest slot lies four slots ahead of the walk.
 
@@ -533,13 +550,21 @@ time advances by 1,230.4 ns. If another frame is booked until 30 ns after the
 ideal time, the segment departs 30 ns late, but the next ideal time is still
 1,230.4 ns after the last one.
 
-Each gate works its verdict out in three stages from the candidate's length
-and booked start, and names the candidate it was worked out for, so the mux
-presents the next candidate as soon as it picks a frame and back-to-back
-frames leave without an idle cycle. The lane gate looks at the lane head
-from when it is built, so its verdict is ready when the ACK falls due. A
-segment's first beat leaves five cycles after its pick, a lane frame's three
-and a raw frame's two, and each gate looks that far ahead. Segments marked for
+A candidate brings its wire time in nanoseconds with 16 fractional bits.
+``bmj_tx_build_seg`` writes it into the slot a cycle after the slot fills,
+long before the header is built, and ``bmj_tx_build_lane`` with the lane
+entry's length, so no gate multiplies. The gate registers the earliest wire
+start (the later of the wire free time and now plus its look) a cycle ahead,
+and each test of the verdict is then one three-operand sum whose sign decides
+it, for example the next booking less that start less the wire time. The
+verdict is registered once and names the candidate it was worked out for. The
+mux presents the next candidate as soon as it picks a frame, so the verdict
+is ready a cycle later, well before the frame being sent ends, and
+back-to-back frames leave without an idle cycle. The raw head's wire time is
+registered from its length, which stays put while its booking is made. The
+verdict is two cycles old, and a segment's first beat leaves five cycles
+after its pick, a lane frame's three and a raw frame's two, so each gate
+looks that far ahead (15, 10 and 8 ns). Segments marked for
 dropping are picked at once and report their booking as started.
 
 .. list-table:: ``bmj_tx_gate`` ports
@@ -562,18 +587,16 @@ dropping are picked at once and report their booking as started.
    * - ``i_cand_valid``, ``i_cand_tag``
      - 1, 8
      - a candidate is presented, and its slot
-   * - ``i_cand_len``
-     - 16
-     - its length in bytes without FCS
+   * - ``i_cand_wire_q16``
+     - 32
+     - its wire time (frame, FCS, preamble and gap) in nanoseconds with 16
+       fractional bits
    * - ``i_cand_lane``, ``i_cand_paced``
      - 1, 1
      - it is a lane frame, or a paced segment
    * - ``i_cand_start_ns``
      - 40
      - its booked start
-   * - ``o_wire_q16``
-     - 32
-     - its wire time in nanoseconds with 16 fractional bits
    * - ``o_at_start``, ``o_early_ok``, ``o_lane_ok``, ``o_given_up``
      - 1 each
      - its booked start has come, it may start early, a lane frame may

@@ -6,7 +6,8 @@ They worked concrete cases through it and reported only faults they could
 show. A second reading of the plan against the requirements added cases
 R1 to R6, and a review of the changes to the ACKs, the receive window and
 the timer command pipeline added K1, K2 and P1 to P5, and a review of exact
-wire bookings added T1 and Q1 to Q4. Each row gives the
+wire bookings added T1 and Q1 to Q4. Q5 and Q6 came from the pacing tests
+after that review rather than from a reviewer. Each row gives the
 failing case, its severity, the fix (in the design unless marked planned),
 and the test or run that covers it. A test named here that does not exist
 yet, or fails, says so.
@@ -262,8 +263,10 @@ not checked against inserts in flight allocates a second context.
        the next paced booking.
      - target
      - Every frame books its exact wire time. A booked frame starts at its
-       booked start, and the gate works its verdict out in three stages from
-       the queued frame, so back-to-back frames leave without an idle cycle.
+       booked start. Each frame carries its wire time from when it was
+       queued, and the gate works its verdict out in one registered stage, so
+       the next frame's verdict is ready a cycle after it is presented and
+       back-to-back frames leave without an idle cycle.
      - top-level ``throughput``
    * - Q1
      - With exact bookings, an unpaced segment waited for its payload fetch
@@ -295,8 +298,28 @@ not checked against inserts in flight allocates a second context.
        line rate until it caught up, far above its own rate.
      - high
      - Bounded credit. At every grant the ideal departure is raised to at
-       least now plus the paced lead minus 512 ns.
+       least now plus the paced lead minus 1,024 ns (512 ns in the review,
+       widened for Q5).
      - top-level ``pace_q3`` (also 1 ms idle)
+   * - Q5
+     - With 512 ns of credit and paced grants booked first in, first out, a
+       60 Gb/s connection that collided with other paced departures on a link
+       loaded to about 92% came back from each grant behind the grants
+       already waiting, fell more than 512 ns behind and lost the time to the
+       credit floor, so it ran 0.56% slow.
+     - high
+     - Paced grants waiting for their booking go earliest ideal departure
+       first, and the credit is 1,024 ns.
+     - unit ``tx_sched_pace``, ``tx_sched_pace_late_base``
+   * - Q6
+     - A raw frame and a paced segment that gave its booking up waited for a
+       booking behind a control or paced grant that could not leave, because
+       the builder's slots were full of segments waiting for those very
+       bookings. Transmit stopped for good.
+     - hang
+     - A raw frame or a frame booked again books while the grant output is
+       blocked, and within the paced lead rather than the unpaced one.
+     - unit ``tx_sched_pace_hold``; top-level ``pace_q1``, ``pace_1024``
    * - Q4
      - Paced and unpaced bookings used one lead. An unpaced grant booked at
        now plus the lead could take the wire at a paced connection's ideal

@@ -1490,13 +1490,19 @@ reaches the head of the raw queue. Bookings follow one another in start
 order. Control and unpaced data start no sooner than the current time plus
 ``PACE_LEAD``, and raw frames and frames booked again no sooner than the
 current time plus 32 ns. The scheduler stops granting control and unpaced
-data while the wire is booked more than ``PACE_LEAD`` plus 32 ns ahead.
+data while the wire is booked more than ``PACE_LEAD`` plus 32 ns ahead, and
+takes raw frames and frames booked again while it is booked no more than the
+paced lead ahead.
 
 A paced connection waits in the calendar until its ideal departure is the
 paced lead away, which is ``PACE_LEAD`` plus 192 ns, and its grant then waits
 until the next control or unpaced frame would no longer end 16 ns before its
 ideal departure. It starts at the later of its ideal departure and the end of
-the wire time already booked, which is its computed departure (``depart_ns``).
+the wire time already booked, which is its computed departure (``depart_ns``),
+but no sooner than the current time plus ``PACE_LEAD``, the time its segment
+takes to build. Paced grants waiting for their booking book in the order of
+their ideal departures, so a connection that fell behind goes ahead of those
+that did not.
 The paced lead exceeds ``PACE_LEAD`` by more than a longest frame (123 ns), a
 calendar slot (16 ns) and the 32 ns above, so a control or unpaced booking
 never takes the wire at a paced departure. A paced grant that cannot start at
@@ -1506,8 +1512,11 @@ so paced connections whose rates add up to the line rate or more never starve
 the others. Control segments go first.
 
 At every grant, a paced connection's ideal departure is raised to at least
-the current time plus the paced lead minus 512 ns, so a connection that fell
-behind catches up by at most 512 ns of frames. A connection that becomes
+the current time plus the paced lead minus 1,024 ns, so a connection that fell
+behind catches up by at most 1,024 ns of frames (about eight full frames).
+Collisions of paced departures on a link loaded to about 90% can put a
+connection several frames behind, and it must catch up within this credit
+for its long-run rate to hold. A connection that becomes
 eligible after having nothing it could send has its ideal departure raised to
 at least the current time plus the paced lead, so it never bursts to catch
 up.
