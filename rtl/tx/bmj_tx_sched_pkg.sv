@@ -36,6 +36,13 @@ package bmj_tx_sched_pkg;
   // frame plus this guard would no longer fit before its ideal departure
   localparam int PACE_GAP_GUARD_NS = 16;
 
+  // A paced grant takes turns with the others only once its ideal departure
+  // lies this far behind the booked end, a longest frame and the guard. One
+  // that a single frame bumped keeps its precedence over unpaced and raw
+  // frames, so a collision of two paced departures does not let an unpaced
+  // frame in between.
+  localparam int PACE_LATE_NS = 140;
+
   // Pops continue while the booked end is at most this far past now plus the
   // unpaced lead, which covers the pop-to-booking latency and keeps bookings
   // back to back

@@ -152,14 +152,14 @@ module bmj_tx_sched_resv
     end
   end
 
-  // A paced grant that cannot start at its ideal departure anyway takes turns
-  // with raw frames, within the lead, so paced load above the line rate
-  // cannot starve them. Data takes turns with paced grants at the pops. While
-  // no other grant waits, such a grant may book up to the paced lead ahead.
+  // A paced grant far behind its ideal departure takes turns with raw frames,
+  // within the lead, so paced load above the line rate cannot starve them.
+  // Data takes turns with paced grants at the pops. While no other grant
+  // waits, such a grant may book up to the paced lead ahead.
   pace_t ideal_past_end;
   logic paced_late;
 
-  assign ideal_past_end = paced.ideal - res_end_r - (pace_t'(PACE_GAP_GUARD_NS) << PACE_FRAC_W);
+  assign ideal_past_end = paced.ideal - res_end_r - (pace_t'(PACE_LATE_NS) << PACE_FRAC_W);
   assign paced_late = ideal_past_end[PACE_T_W-1];
   assign paced_due = paced_valid && (paced_late ?
       ((within_lead_r || (within_paced_r && !i_other_waiting && !head_valid)) && !booked_last_r &&
