@@ -442,8 +442,11 @@ with 16 ns to spare. It then books at the later of its ideal departure, the
 end and now plus ``PACE_LEAD``. The 192 ns exceed a longest frame, a calendar
 slot and the 32 ns pop margin, so an unpaced booking never lands on a paced
 departure whose connection the calendar has not released yet (review case
-Q4). A paced grant that is late anyway books like the others and takes turns
-with raw frames, so paced load above line rate cannot starve them (R1).
+Q4). A paced grant more than a longest frame and 16 ns (140 ns) behind its
+ideal departure books like the others and takes turns with raw frames, so
+paced load above line rate cannot starve them (R1). One that a single frame
+bumped still books ahead of unpaced and raw frames, because otherwise an
+unpaced frame could slip in behind a collision of two paced departures.
 
 The paced grants waiting for their booking sit in eight flop slots of
 ``bmj_tx_sched_paced``, and the one with the earliest ideal departure books

@@ -1505,9 +1505,10 @@ their ideal departures, so a connection that fell behind goes ahead of those
 that did not.
 The paced lead exceeds ``PACE_LEAD`` by more than a longest frame (123 ns), a
 calendar slot (16 ns) and the 32 ns above, so a control or unpaced booking
-never takes the wire at a paced departure. A paced grant that cannot start at
-its ideal departure anyway is booked like an unpaced one and takes turns with
-raw frames, and released paced connections take turns with the data round,
+never takes the wire at a paced departure. A paced grant whose ideal
+departure lies more than 140 ns (a longest frame and 16 ns) behind the end of
+the booked wire time is booked like an unpaced one and takes turns with raw
+frames, and released paced connections take turns with the data round,
 so paced connections whose rates add up to the line rate or more never starve
 the others. Control segments go first.
 
