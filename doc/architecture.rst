@@ -457,7 +457,7 @@ connection that fell behind comes back from its grant loop with an ideal
 departure earlier than those already waiting, and in first-in order it would
 lose a turn to each of them. In ``tx_sched_pace`` a 60 Gb/s connection
 beside 28.8 Gb/s of other paced load and about 3 Gb/s of unpaced, control and
-raw frames falls up to 751 ns behind after such collisions and catches up
+raw frames falls up to 720 ns behind after such collisions and catches up
 within the credit.
 
 The mux asks for a booking for the raw frame at the head of the raw queue
