@@ -159,6 +159,7 @@ module bmj_tx_sched
   logic round_r;
   logic data_pop_pending;
   logic s2_grant_data;
+  logic s2_paced;
   logic s2_flight_end_r;
   logic s2_flight_round_r;
 
@@ -444,7 +445,6 @@ module bmj_tx_sched
   logic s2_credit;
   logic [DEFICIT_W-1:0] s2_deficit_refill;
   logic [PACE_RATE_W+PACE_BYTES_W-1:0] s2_step_r;
-  logic s2_paced;
   pace_t s2_ideal_adv;
   logic s2_raise_r;
   logic s2_cal_early_r;

@@ -11,7 +11,7 @@ module bmj_tx_sched_paced
   import bmj_tx_sched_pkg::*;
 #(
     parameter  int DEPTH   = 8,
-    localparam int SLOT_W  = $clog2(DEPTH),
+    localparam int INDEX_W  = $clog2(DEPTH),
     localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic               i_clk,
@@ -31,11 +31,11 @@ module bmj_tx_sched_paced
 
   grant_req_t slot_r[DEPTH];
   logic [DEPTH-1:0] used_r;
-  logic [SLOT_W-1:0] best_r;
+  logic [INDEX_W-1:0] best_r;
   logic [COUNT_W-1:0] count_r;
 
   // Free slot for a new grant
-  logic [SLOT_W-1:0] free_slot;
+  logic [INDEX_W-1:0] free_slot;
   logic free_found;
 
   always_comb begin
@@ -44,7 +44,7 @@ module bmj_tx_sched_paced
     for (int k = DEPTH - 1; k >= 0; k--) begin
       if (!used_r[k]) begin
         free_found = 1'b1;
-        free_slot  = SLOT_W'(k);
+        free_slot  = INDEX_W'(k);
       end
     end
   end
@@ -81,13 +81,13 @@ module bmj_tx_sched_paced
   localparam int NODES = 2 * DEPTH - 1;
 
   logic [NODES-1:0] node_used;
-  logic [SLOT_W-1:0] node_slot[NODES];
+  logic [INDEX_W-1:0] node_slot[NODES];
   logic [ORDER_W-1:0] node_key[NODES];
 
   always_comb begin
     for (int k = 0; k < DEPTH; k++) begin
       node_used[DEPTH-1+k] = used_r[k];
-      node_slot[DEPTH-1+k] = SLOT_W'(k);
+      node_slot[DEPTH-1+k] = INDEX_W'(k);
       node_key[DEPTH-1+k]  = slot_r[k].ideal[PACE_FRAC_W+:ORDER_W];
     end
     for (int n = DEPTH - 2; n >= 0; n--) begin
