@@ -214,15 +214,14 @@ reassembled streams. The testbench was checked against a behavioural stand-in fo
 Failing tests are listed with their reason in `dv/known_issues.txt`, and
 `make test` reports them apart from its count.
 
-1. Transmit reaches 84.574 Gb/s on the wire in `throughput` against the
-   100 Gb/s target, while receive reaches 100.000 Gb/s and 148.81 Mpps of
-   pure ACKs with none dropped. Unpaced and control bookings carry 24 ns of
-   slack, which caps unpaced 1,448-byte segments at about 84% of the wire.
-   Exact bookings with separate paced and unpaced leads and an output gate
-   per candidate were built and reached 94.19 Gb/s in the same test, but
-   they slowed a 60 Gb/s paced connection by 0.56% in `tx_sched_pace` and
-   stalled every connection of the 1,024-connection pacing case after its
-   first segment, so they were not taken.
+1. Transmit reaches 93.817 Gb/s on the wire (83.002 Gb/s payload) in
+   `throughput` against the 100 Gb/s target, while receive reaches 100.000
+   Gb/s and 148.81 Mpps of pure ACKs with none dropped. Every frame books its
+   exact wire time and the gate starts a ready unpaced segment as soon as it
+   fits, so we expect the idle 6% of the wire to be time with no built
+   segment waiting, but that was not traced. Before the last scheduler
+   changes the same test gave 94.204 Gb/s with its fetch lead of 2,000 ns and
+   94.451 Gb/s with 1,600 ns, so the lead is not what holds it back.
 2. A full completion ring holds back only its own queue pair's `RECV` and
    `SEND` completions (`completion_ring_full`). `CMD` completions from
    dispatch, `STATE` entries, raw completions and `CONN_STATS` completions
