@@ -128,11 +128,12 @@ not checked against inserts in flight allocates a second context.
        113 ns when departures met on the port.
      - high
      - Wire-time bookings in the scheduler, departure is the later of ideal
-       time and the previous booking, output gate. The transmit mux does not
-       use the gate yet.
+       time and the previous booking, and an output gate per candidate in the
+       transmit mux.
      - unit ``tx_sched_pace`` (18 paced connections from 0.2 to 60 Gb/s with
-       unpaced data and control); the 1,024-connection case with raw frames
-       is not run
+       unpaced data, control and raw frames, worst rate error 0.035%);
+       top-level ``pace_1024`` (1,024 connections with raw frames) sends every
+       segment but fails its lateness check (known issue)
    * - B5
      - Read tags fell short at 100 Gb/s with 256-byte alignment.
      - medium
@@ -143,10 +144,12 @@ not checked against inserts in flight allocates a second context.
      - Paced rates summing to the line rate leave no gap between
        reservations, so ACKs, control segments and unpaced data starve.
      - high
-     - Control, raw and unpaced frames take bookings too, control first. The
-       transmit mux does not request raw bookings yet.
+     - Control, raw and unpaced frames take bookings too, control first, and
+       paced grants more than 140 ns late take turns with raw frames.
      - unit ``tx_sched_pace_r1`` (120 Gb/s of paced load with raw frames);
-       top-level ``pace_r1``
+       top-level ``pace_r1`` and ``pace_starve`` send every raw frame within
+       20 µs but give the unpaced connection under half its share (known
+       issue)
    * - R2
      - A TX event that found an empty ring reported the connection
        ineligible after a new send had arrived, and the send hung.
@@ -267,7 +270,8 @@ not checked against inserts in flight allocates a second context.
        queued, and the gate works its verdict out in one registered stage, so
        the next frame's verdict is ready a cycle after it is presented and
        back-to-back frames leave without an idle cycle.
-     - top-level ``throughput``
+     - top-level ``throughput``: 93.817 Gb/s on the wire, below the
+       target (known issue)
    * - Q1
      - With exact bookings, an unpaced segment waited for its payload fetch
        at the head of the data queue while a control segment booked after it
@@ -279,7 +283,8 @@ not checked against inserts in flight allocates a second context.
      - An early frame starts only if it ends before the earliest booking not
        yet started other than its own. A frame not ready 5 ns after its
        booked start gives the booking up and is booked again.
-     - top-level ``pace_q1``
+     - top-level ``pace_q1`` fails: a paced segment leaves far later than
+       the frames before it explain (known issue)
    * - Q2
      - Lane ACKs are not booked. Receiving at line rate with delayed ACK off
        puts an ACK between most frames, and behind a run of back-to-back
@@ -291,7 +296,8 @@ not checked against inserts in flight allocates a second context.
        past the earliest paced, control or raw booking. A lane frame that
        starts pushes the booked end by its wire time, so later bookings leave
        a gap that clears the lag.
-     - top-level ``pace_q2``
+     - top-level ``pace_q2`` fails on a receive-side fault first (known
+       issue)
    * - Q3
      - A paced connection that shared the link with an over-subscribed
        neighbour fell far behind its ideal departure. Alone again, it sent at
@@ -300,7 +306,8 @@ not checked against inserts in flight allocates a second context.
      - Bounded credit. At every grant the ideal departure is raised to at
        least now plus the paced lead minus 1,024 ns (512 ns in the review,
        widened for Q5).
-     - top-level ``pace_q3`` (also 1 ms idle)
+     - top-level ``pace_q3`` (also 1 ms idle): at most 410.5 ns ahead of the
+       rate alone after the neighbour, 2.6 ns after the idle spell
    * - Q5
      - With 512 ns of credit and paced grants booked first in, first out, a
        60 Gb/s connection that collided with other paced departures on a link
@@ -330,4 +337,5 @@ not checked against inserts in flight allocates a second context.
        longest frame plus 16 ns and the pop margin. Released paced
        connections have a list of their own, and their grants wait until the
        next unpaced frame would no longer fit before their ideal departure.
-     - top-level ``pace_q4``
+     - top-level ``pace_q4`` fails in the collision of the first segments
+       (known issue)

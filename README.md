@@ -133,7 +133,7 @@ with their reason in `dv/known_issues.txt` and below.
 | DMA reads of 1,448 bytes at 1 µs latency, large build | about 100 Gb/s needed | 115.3 Gb/s | `make test` (dma_perf_large) |
 | DMA reads of 1,448 bytes at 1 µs latency, small build | 25 Gb/s needed | 27.4 Gb/s | `make test` (dma_perf_small) |
 | deficit round robin, 24 connections, 200 to 1,448-byte segments | fair | bytes per connection 140,026 to 141,520 | `make test` (tx_sched_basic) |
-| throughput, 1,024 connections, 1,448-byte payloads, 1 µs host reads, over 400,000 cycles | 100 Gb/s each way | receive 100.000 Gb/s on the wire (94.150 Gb/s payload), transmit 84.574 Gb/s on the wire (74.119 Gb/s payload) | `make test` (throughput) |
+| throughput, 1,024 connections, 1,448-byte payloads, 1 µs host reads, over 400,000 cycles | 100 Gb/s each way | receive 100.000 Gb/s on the wire (94.136 Gb/s payload), transmit 93.817 Gb/s on the wire (83.002 Gb/s payload) | `make test` (throughput) |
 | 64-byte ACKs received | 148.8 Mpps, none dropped | 148.81 Mpps, none dropped | `make test` (throughput) |
 | pacing at the scheduler and gate, 18 paced connections at 0.2 to 60 Gb/s beside unpaced, control and raw traffic, about 92% of the link | within 16 ns, rate within 0.1% | every paced start 0 to 4 ns after its departure, worst long-run rate error 0.035%; the top-level pacing tests are listed below | `make test` (tx_sched_pace, tx_sched_pace_late_base) |
 | status registers after 3,000 offloaded connections open and close, then 10 µs idle | `FREE_CONN` reads the connection count and the others read 0 | `FREE_CONN` 1,024, the others 0 | `make test` (offload_recycle) |
@@ -263,20 +263,21 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    top 8 bits of alpha, so the window it leaves is at most cwnd / 512 plus 8
    bytes larger than the exact cut. Data segments carry the SACK blocks of
    their build time, which can be older than the newest pure ACK's.
-7. Pacing: paced load above line rate trips `a_bookings_in_order` in
-   `bmj_tx_sched_resv` (`pace_starve`), and in `pace_64` one paced segment
-   leaves 18 ns later than the frames booked before it explain. By reasoning and unit tests: control segments can wait up
-   to `PACE_LEAD` for their booking under paced load, raw frames book 1,542
-   bytes whatever their length, lane ACKs and RSTs are not booked and can
-   delay a paced segment by up to 11.4 ns, and the gate needs its candidate
-   unchanged for about 6 cycles. The pacing rate counts payload plus 90 bytes
-   per segment, so IPv6 or no-timestamp connections are paced about 1.3% off.
-   A forward step of the time input past the 33 µs calendar stops paced
+7. Pacing: the top-level pacing tests no longer stall or starve raw frames,
+   but only `pace_idle` and `pace_q3` pass. `pace_64`, `pace_q1`, `pace_q4`
+   and `pace_1024` see paced segments later than the frames before them
+   explain, `pace_r1` and `pace_starve` give the unpaced connection under
+   half its share, and `pace_q2` sees duplicate ACKs that no received
+   segment explains (details in `dv/known_issues.txt`). A paced segment that
+   gave its booking up is booked again but keeps its place in the data queue,
+   so the segments behind it can miss their bookings too, by reasoning. Lane
+   ACKs and RSTs are not booked and can delay a paced segment by up to the
+   8 ns lane allowance. The pacing rate counts payload plus 90 bytes per
+   segment, so IPv6 or no-timestamp connections are paced about 1.3% off. A
+   forward step of the time input past the 33 µs calendar stops paced
    connections until the walk catches up, and after a backward step paced
    bookings made before it can hold every grant. The 64-entry queue of
-   congestion results is sized by reasoning, with an assertion. Review case B4
-   with 1,024 connections has a test (`pace_1024`) that is not in the list,
-   because it needs about 1.6 million cycles.
+   congestion results is sized by reasoning, with an assertion.
 8. Timing: of the four units through the placed flow, `bmj_stats`,
    `bmj_rx_parse` and `bmj_exc` meet 2,083 ps, and `bmj_rx_parse`'s worst
    path (25 cells, from the TCP header register into the option parser's
