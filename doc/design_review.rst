@@ -326,7 +326,8 @@ not checked against inserts in flight allocates a second context.
      - hang
      - A raw frame or a frame booked again books while the grant output is
        blocked, and within the paced lead rather than the unpaced one.
-     - unit ``tx_sched_pace_hold``; top-level ``pace_q1``, ``pace_1024``
+     - unit ``tx_sched_pace_hold``; top-level ``pace_q1`` and ``pace_1024``
+       no longer stall, and fail later checks (known issues)
    * - Q4
      - Paced and unpaced bookings used one lead. An unpaced grant booked at
        now plus the lead could take the wire at a paced connection's ideal
