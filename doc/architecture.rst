@@ -1245,7 +1245,7 @@ Budgets
        rate within 0.1%
      - bookings, calendar, gate. Measured by ``make test FILTER='tx_sched_pace '``
        at the scheduler and gate: worst start 4 ns after departure, worst
-       rate error 0.016%
+       rate error 0.035%
    * - clock
      - 480 MHz, 2.08 ns
      - at most one 32-bit add or one 16x16 multiply per stage, RAM reads

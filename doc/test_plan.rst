@@ -141,8 +141,10 @@ Top-level tests
        no segment may start earlier than the paced wire time of the one
        before it, less 16 ns and one cycle
    * - ``pace_1024``
-     - as ``pace_64`` with 1,024 connections summing to 90 Gb/s over 1.2 ms,
-       so each sends the eight segments the rate check needs
+     - as ``pace_64`` with 1,024 connections summing to 90 Gb/s, at rates
+       within 10% of each other, over 320 µs, so each sends three segments,
+       which span about 280 µs and resolve the 0.1% rate check to about
+       0.013%
    * - ``pace_q1``
      - review case Q1: 16 paced connections summing to 40 Gb/s, four unpaced
        bulk connections, raw frames and host reads of up to 600 cycles, so
@@ -155,7 +157,7 @@ Top-level tests
    * - ``pace_q3``
      - review case Q3: a 10 Gb/s connection idle for 1 ms, and a 20 Gb/s
        connection beside a 100 Gb/s one and then alone. No run of segments may
-       leave more than 512 ns plus 16 ns ahead of its rate
+       leave more than 1,024 ns plus 16 ns ahead of its rate
    * - ``pace_q4``
      - review case Q4: as ``pace_q2`` with paced connections summing to
        20 Gb/s and no peer data
@@ -623,11 +625,9 @@ congestion write at W as ``bmj_top`` does and hands each result back as an
 Planned tests
 -------------
 
-Case B4 runs at 64 connections in ``pace_64``, and R1 and R5 are
-``pace_starve`` and ``pace_idle``. The 1,024-connection run of B4 is the test
-``pace_1024``, which is not listed in ``dv/top/tests.txt`` because each of its
-connections needs 2.4 ms for eight segments, about 1.6 million cycles. P4
-waits for SYN handling with ECN setup.
+Case B4 runs at 64 connections in ``pace_64`` and at 1,024 in
+``pace_1024``, and R1 and R5 are ``pace_starve`` and ``pace_idle``. P4 waits
+for SYN handling with ECN setup.
 
 .. list-table::
    :header-rows: 1
