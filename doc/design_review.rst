@@ -5,7 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
 show. A second reading of the plan against the requirements added cases
 R1 to R6, and a review of the changes to the ACKs, the receive window and
-the timer command pipeline added K1, K2 and P1 to P5. Each row gives the
+the timer command pipeline added K1, K2 and P1 to P5, and a review of exact
+wire bookings added T1 and Q1 to Q4. Q5 and Q6 came from the pacing tests
+after that review rather than from a reviewer. Each row gives the
 failing case, its severity, the fix (in the design unless marked planned),
 and the test or run that covers it. A test named here that does not exist
 yet, or fails, says so.
@@ -126,11 +128,12 @@ not checked against inserts in flight allocates a second context.
        113 ns when departures met on the port.
      - high
      - Wire-time bookings in the scheduler, departure is the later of ideal
-       time and the previous booking, output gate. The transmit mux does not
-       use the gate yet.
+       time and the previous booking, and an output gate per candidate in the
+       transmit mux.
      - unit ``tx_sched_pace`` (18 paced connections from 0.2 to 60 Gb/s with
-       unpaced data and control); the 1,024-connection case with raw frames
-       is not run
+       unpaced data, control and raw frames, worst rate error 0.035%);
+       top-level ``pace_1024`` (1,024 connections with raw frames) sends every
+       segment but fails its lateness check (known issue)
    * - B5
      - Read tags fell short at 100 Gb/s with 256-byte alignment.
      - medium
@@ -141,9 +144,12 @@ not checked against inserts in flight allocates a second context.
      - Paced rates summing to the line rate leave no gap between
        reservations, so ACKs, control segments and unpaced data starve.
      - high
-     - Control, raw and unpaced frames take bookings too, control first. The
-       transmit mux does not request raw bookings yet.
-     - unit ``tx_sched_pace_r1`` (120 Gb/s of paced load with raw frames)
+     - Control, raw and unpaced frames take bookings too, control first, and
+       paced grants more than 140 ns late take turns with raw frames.
+     - unit ``tx_sched_pace_r1`` (120 Gb/s of paced load with raw frames);
+       top-level ``pace_r1`` and ``pace_starve`` send every raw frame within
+       20 µs but give the unpaced connection under half its share (known
+       issue)
    * - R2
      - A TX event that found an empty ring reported the connection
        ineligible after a new send had arrived, and the send hung.
@@ -253,3 +259,84 @@ not checked against inserts in flight allocates a second context.
        2: acknowledged after 12 cycles, record gone from its slot, then a 1 s
        arm of the reused ID fires on time); the 32-bit tick holds deadlines up
        to about 35 minutes ahead, so 30 minutes stands in for hours
+   * - T1
+     - Transmit reached 84.6 Gb/s on the wire with 1,024 connections,
+       because every unpaced and control booking carried 24 ns of slack for
+       the output gate, which started a frame only if it ended 8 ns before
+       the next paced booking.
+     - target
+     - Every frame books its exact wire time. A booked frame starts at its
+       booked start. Each frame carries its wire time from when it was
+       queued, and the gate works its verdict out in one registered stage, so
+       the next frame's verdict is ready a cycle after it is presented and
+       back-to-back frames leave without an idle cycle.
+     - top-level ``throughput``: 93.817 Gb/s on the wire, below the
+       target (known issue)
+   * - Q1
+     - With exact bookings, an unpaced segment waited for its payload fetch
+       at the head of the data queue while a control segment booked after it
+       was already built. The control segment started early in the unpaced
+       booking, the unpaced segment then started at its own booked start
+       behind it, and the paced booking after them started late by the
+       control segment's wire time.
+     - high
+     - An early frame starts only if it ends before the earliest booking not
+       yet started other than its own. A frame not ready 5 ns after its
+       booked start gives the booking up and is booked again.
+     - top-level ``pace_q1`` fails: a paced segment leaves far later than
+       the frames before it explain (known issue)
+   * - Q2
+     - Lane ACKs are not booked. Receiving at line rate with delayed ACK off
+       puts an ACK between most frames, and behind a run of back-to-back
+       unpaced bookings their wire time added up, so the paced segment after
+       the run started tens of nanoseconds late.
+     - high
+     - The gate tracks how far the wire runs behind the bookings and starts a
+       lane frame only while, once it has ended, the wire runs at most 8 ns
+       past the earliest paced, control or raw booking. A lane frame that
+       starts pushes the booked end by its wire time, so later bookings leave
+       a gap that clears the lag.
+     - top-level ``pace_q2`` fails on a receive-side fault first (known
+       issue)
+   * - Q3
+     - A paced connection that shared the link with an over-subscribed
+       neighbour fell far behind its ideal departure. Alone again, it sent at
+       line rate until it caught up, far above its own rate.
+     - high
+     - Bounded credit. At every grant the ideal departure is raised to at
+       least now plus the paced lead minus 1,024 ns (512 ns in the review,
+       widened for Q5).
+     - top-level ``pace_q3`` (also 1 ms idle): at most 410.5 ns ahead of the
+       rate alone after the neighbour, 2.6 ns after the idle spell
+   * - Q5
+     - With 512 ns of credit and paced grants booked first in, first out, a
+       60 Gb/s connection that collided with other paced departures on a link
+       loaded to about 92% came back from each grant behind the grants
+       already waiting, fell more than 512 ns behind and lost the time to the
+       credit floor, so it ran 0.56% slow.
+     - high
+     - Paced grants waiting for their booking go earliest ideal departure
+       first, and the credit is 1,024 ns.
+     - unit ``tx_sched_pace``, ``tx_sched_pace_late_base``
+   * - Q6
+     - A raw frame and a paced segment that gave its booking up waited for a
+       booking behind a control or paced grant that could not leave, because
+       the builder's slots were full of segments waiting for those very
+       bookings. Transmit stopped for good.
+     - hang
+     - A raw frame or a frame booked again books while the grant output is
+       blocked, and within the paced lead rather than the unpaced one.
+     - unit ``tx_sched_pace_hold``; top-level ``pace_q1`` and ``pace_1024``
+       no longer stall, and fail later checks (known issues)
+   * - Q4
+     - Paced and unpaced bookings used one lead. An unpaced grant booked at
+       now plus the lead could take the wire at a paced connection's ideal
+       departure just before the calendar released it, so the paced segment
+       started up to a frame late.
+     - high
+     - The paced lead exceeds the unpaced lead by 192 ns, more than a
+       longest frame plus 16 ns and the pop margin. Released paced
+       connections have a list of their own, and their grants wait until the
+       next unpaced frame would no longer fit before their ideal departure.
+     - top-level ``pace_q4`` fails in the collision of the first segments
+       (known issue)
