@@ -1063,7 +1063,8 @@ and rules are specific to it.
        second or later (two SMSS), which is limited transmit (RFC 3042).
    * - initial cwnd
      - 10 segment sizes, so 10 (MSS - 12) with timestamps (RFC 6928 with
-       SMSS as the segment size; its 14,600-byte cap is not applied).
+       SMSS as the segment size; its 14,600-byte cap is not applied), with
+       ssthresh at 2\ :sup:`32` - 1 (RFC 5681).
    * - duplicate ACKs
      - Every out-of-order or unacceptable data segment is answered at once by
        a pure ACK.
@@ -1304,8 +1305,10 @@ departs from its text. The rumur model of connection states
      - The SYN is new, as RFC 6191 section 2 puts it, when the connection
        uses timestamps, the SYN has a timestamp option, the listener enables
        timestamps and the SYN's ``TSval`` is above ``TS.Recent``, or equal to
-       it with the SYN's sequence number above ``RCV.NXT``. In every other
-       case (no timestamps on the connection, or none for the new one) the
+       it with the SYN's sequence number above ``RCV.NXT``. When these four
+       conditions hold, no other SYN is new, so a ``TSval`` below
+       ``TS.Recent`` is old whatever its sequence number. When any of them
+       fails (no timestamps on the connection, or none for the new one), the
        SYN is new when its sequence number is above ``RCV.NXT``. Both
        comparisons are serial. A new SYN that a listener takes ends the
        ``TIME_WAIT`` connection at once with its ``STATE`` entry of status
@@ -1740,6 +1743,11 @@ Ordering where requests meet
        connection before the next entry of that ring is dispatched
    * - entries of different submission rings
      - order is free
+   * - ``RAW_SEND`` entries, from one ring or several
+     - the frames leave in the order the entries were dispatched, and their
+       completions follow in that order
+   * - a raw frame and offloaded segments
+     - order is free apart from the booking priority given under Pacing
    * - commands on one connection from different queue pairs
      - order is free
    * - a ``CLOSE`` after ``SEND`` on the same ring
