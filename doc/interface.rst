@@ -1743,9 +1743,9 @@ Ordering where requests meet
        connection before the next entry of that ring is dispatched
    * - entries of different submission rings
      - order is free
-   * - ``RAW_SEND`` entries, from one ring or several
-     - the frames leave in the order the entries were dispatched, and their
-       completions follow in that order
+   * - ``RAW_SEND`` entries of one ring
+     - the frames leave in ring order, and their completions follow in that
+       order
    * - a raw frame and offloaded segments
      - order is free apart from the booking priority given under Pacing
    * - commands on one connection from different queue pairs
