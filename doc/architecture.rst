@@ -727,27 +727,42 @@ connection and checks the block's retransmission frontier, fast retransmit
 and the close against a peer that rewinds ``SND.NXT``. It settled that a
 duplicate ACK is counted only for a pure ACK that acknowledges nothing new
 while data is outstanding. The states model (``model/conn_states.m``) runs one
-connection between the block and an RFC 9293 peer from the open to the end
-of ``TIME_WAIT``, over a link that drops and reorders, at a sequence space of
-8 in which both streams wrap. It starts three ways (the block connects to a
-listening peer, the peer connects to a listening block, both connect at once)
-and lets either host close in any state, so both closing orders and the
-simultaneous close are covered. Every segment that the receiving state could
-not get from a correct peer is an error. It checks that ``SND.UNA`` <=
+4-tuple between the block and an RFC 9293 peer from the open to the end of
+``TIME_WAIT``, over a link that drops, reorders and keeps a segment for any
+time, at a sequence space of 16 in which both streams of the first
+connection wrap. It starts three ways (the block connects to a listening
+peer, the peer connects to a listening block, both connect at once) and lets
+either host close in any state, so both closing orders and the simultaneous
+close are covered. The passive open goes through its stages as specified: the
+SYN allocates the context in ``SYN_RCVD``, the SYN-ACK waits for the lookup
+insert, and a repeated SYN or one that arrives during the insert goes to the
+same connection. While the block is in ``TIME_WAIT``, the peer's second
+incarnation may reconnect from the same port with a SYN above ``RCV.NXT`` or
+at it, with or without a listener. Each segment carries its incarnation.
+Every segment of the current incarnation that the receiving state could not
+get from a correct peer is an error, and so is a segment of the other
+incarnation that changes any state. It checks that ``SND.UNA`` <=
 ``SND.NXT`` <= the highest sequence sent <= the end of the stream, that the
 block never rewinds ``SND.NXT`` and keeps its retransmission frontier inside
 the flight, that each byte is delivered once and in order and the FIN after
 it, that a connection closes or reaches ``FIN_WAIT_2`` or ``TIME_WAIT`` only
-after the peer has every byte and the FIN, and that no state is stuck. Apart
-from the two passive-open rules above, it settled the choices listed under
-Connection states in the interface specification: the SYN-ACK repeated for
-a repeated SYN, the SYN-ACK of a simultaneous open taken as the ACK of our
-SYN, and RST closing ``CLOSING`` and ``LAST_ACK`` but ignored in
-``TIME_WAIT``. Each of the two passive-open rules can be turned off by a
-constant in the model, which then fails within a few thousand states. The
-states model leaves out fast retransmit, windows and congestion control, SACK,
-timestamps and PAWS, retry limits and abort, a second connection on one
-listener, ``TIME_WAIT`` reuse and more than one data byte each way.
+after the peer has every byte and the FIN of that incarnation, and that no
+state is stuck. Apart from the two passive-open rules above, it settled the
+choices listed under Connection states in the interface specification: the
+SYN-ACK repeated for a repeated SYN, the SYN-ACK of a simultaneous open taken
+as the ACK of our SYN, RST closing ``CLOSING`` and ``LAST_ACK`` but ignored
+in ``TIME_WAIT``, the SYN-ACK as the answer in ``SYN_RCVD``, the challenge
+ACK for a SYN of an older incarnation, and an ISS above the old ``SND.NXT``
+when a SYN reopens ``TIME_WAIT``. Each of the two passive-open rules and the
+ISS rule can be turned off by a constant in the model, which then fails
+within a million states. To stay within five minutes, the states model lets
+the second incarnation start only while the block is in ``TIME_WAIT`` and
+only once, drops the first incarnation's SYNs and data from the link when it
+starts (they are older than both FINs) and every segment of an incarnation
+when its ``TIME_WAIT`` runs to its end, and leaves out fast retransmit,
+windows and congestion control, SACK, timestamps and PAWS, retry limits and
+abort, the backlog, a second connection on one listener while the first is
+open, and more than one data byte each way.
 
 Each connection has two timer records, the protocol timer (retransmission,
 persist, keepalive, SYN retry or TIME_WAIT) and the delayed-ACK timer. Only

@@ -1249,6 +1249,15 @@ The rules below are where the block chooses among what RFC 9293 allows, or
 departs from its text. The rumur model of connection states
 (``model/conn_states.m``) checks them against a lossy, reordering peer.
 
+The model also reopens ``TIME_WAIT`` with a second incarnation of the peer.
+It shows that the context opened by a new SYN needs an ISS above the old
+``SND.NXT``. With the old ISS, the RST that the block sends for a segment of
+the old incarnation while the new insert is in flight lands at the peer's
+``RCV.NXT`` and resets the new connection. ISS = 4 × T + H gives this only
+while the old connection has sent fewer than 4 bytes for each microsecond
+since its own ISS, so a fast connection can reopen with an ISS below its old
+``SND.NXT``. The model takes the new ISS to be above it.
+
 .. list-table::
    :header-rows: 1
 
@@ -1312,6 +1321,15 @@ departs from its text. The rumur model of connection states
        is dropped and counted in counter 15. A SYN that is not new is dropped
        without an answer. In these three cases ``TIME_WAIT`` goes on and its
        timer is not restarted.
+   * - any other SYN in a synchronized state, or a SYN at another sequence
+       number in ``SYN_RCVD``
+     - Gets a challenge ACK (RFC 5961 section 4) and changes nothing. Such a
+       SYN can come from an older incarnation of the peer.
+   * - segment that needs an answer in ``SYN_RCVD`` (outside the window, or a
+       challenge)
+     - Answered with the SYN-ACK, once the insert is done. Before the SYN-ACK
+       has left, ``SND.NXT`` is still the ISS, and a bare ACK at the ISS would
+       reach a reconnecting peer in ``SYN_SENT`` as an ACK without a SYN.
 
 Congestion control
 ~~~~~~~~~~~~~~~~~~

@@ -1,42 +1,55 @@
 -- rumur-flags: --deadlock-detection stuck
--- Connection states of one connection between the block (B) and a peer (P),
--- from the open to the end of TIME_WAIT, over a link that drops, reorders and
--- (through retransmissions) duplicates, at a sequence space of 8 so that both
--- streams wrap.
+-- Connection states of one 4-tuple between the block (B) and a peer (P), from
+-- the open to the end of TIME_WAIT and, while B is in TIME_WAIT, a second
+-- incarnation of P that reconnects from the same port. The link drops,
+-- reorders and (through retransmissions) duplicates, and keeps a segment for
+-- any time, so an old incarnation's segments can meet the new one. The
+-- sequence space of 16 lets both streams of the first incarnation wrap while
+-- the streams of the two incarnations stay apart.
 --
 -- Three starts: B connects to a listening P, P connects to a listening B, and
 -- both connect at once (simultaneous open). Each side sends its SYN, one data
 -- byte and, once its host has asked to close, a FIN. The close may come in
 -- any state, so both orders of FIN and the simultaneous close are covered.
+-- When P's first incarnation has closed and B is in TIME_WAIT, P may connect
+-- again with a SYN above B's RCV.NXT (new) or at it (not new), and B may or
+-- may not have a listener for it by then.
 --
 -- B follows the block's rules: retransmission never rewinds snd_nxt but resets
 -- a separate frontier to snd_una, the FIN is a mark sent by the data class,
 -- pure ACKs carry snd_nxt, a passive open allocates its context at the SYN and
 -- sends the SYN-ACK once the lookup insert is done, a SYN that finds only an
--- insert in flight goes to that connection, and TIME_WAIT ignores a RST. P is a
--- plain RFC 9293 endpoint that rewinds snd_nxt on a timeout. Both ends accept
--- only in-order data, within a receive window of two sequence numbers, and
--- answer each segment at once. A segment that no state of a correct exchange
--- can produce is an error.
+-- insert in flight goes to that connection, TIME_WAIT ignores a RST, and a SYN
+-- without ACK in TIME_WAIT is handled as RFC 6191 section 2 puts it without
+-- timestamps. P is a plain RFC 9293 endpoint that rewinds snd_nxt on a
+-- timeout. Both ends accept only in-order data, within a receive window of two
+-- sequence numbers, and answer each segment at once. A segment of the current
+-- incarnation that no state of a correct exchange can produce is an error, and
+-- so is a segment of the other incarnation that changes any state.
 --
 -- Left out to keep the state space small: fast retransmit, windows and cwnd
--- (always open), SACK, timestamps and PAWS, retry limits and abort, a second
--- connection on the listener (it accepts one and is then gone), TIME_WAIT
--- reuse, and more than one data byte each way.
+-- (always open), SACK, timestamps and PAWS, retry limits and abort, a third
+-- incarnation, a second connection on one listener while the first is open,
+-- the backlog (a SYN it refuses is lost like any other), and more than one
+-- data byte each way.
 
 const
-  SEQ_MOD: 8;
-  ISS_B: 5;
-  ISS_P: 6;
+  SEQ_MOD: 16;
+  ISS_B: 13;
+  ISS_P: 14;
   CHAN: 2;
   RCV_WND: 2;
   -- Set false to see the counterexamples that the block's rules avoid
   SYNACK_AFTER_INSERT: true;
   SYN_CHECKS_INSERT: true;
+  -- The ISS of the context that a new SYN opens from TIME_WAIT is above the
+  -- old SND.NXT. Set false for an ISS at or below it.
+  REOPEN_ISS_ABOVE: true;
 
 type
   seq_t: 0..SEQ_MOD-1;
   side_t: 0..1;
+  inc_t: 1..2;
   state_t: enum {CLOSED, SYN_SENT, SYN_RCVD, ESTABLISHED, FIN_WAIT_1, FIN_WAIT_2,
                  CLOSE_WAIT, CLOSING, LAST_ACK, TIME_WAIT};
   seg_t: record
@@ -47,6 +60,7 @@ type
     data: boolean;
     fin: boolean;
     rst: boolean;
+    inc: inc_t;
   end;
   slot_t: 0..CHAN-1;
   chan_t: record
@@ -55,17 +69,21 @@ type
   end;
   end_t: record
     state: state_t;
+    inc: inc_t;
     listening: boolean;
     inserted: boolean;
     close_asked: boolean;
     done: boolean;
+    synced: boolean;
+    iss: seq_t;
+    irs: seq_t;
     snd_una: seq_t;
     snd_nxt: seq_t;
     snd_max: seq_t;
     rtx_next: seq_t;
     rcv_nxt: seq_t;
-    got_data: boolean;
-    got_fin: boolean;
+    got_data: array[inc_t] of boolean;
+    got_fin: array[inc_t] of boolean;
   end;
 
 var
@@ -82,30 +100,31 @@ begin
   return (a + n) % SEQ_MOD;
 end;
 
-function iss(s: side_t): seq_t;
+-- Serial comparison a > b
+function above(a: seq_t; b: seq_t): boolean;
 begin
-  if s = 0 then return ISS_B; else return ISS_P; endif;
+  return dist(b, a) != 0 & dist(b, a) < SEQ_MOD / 2;
 end;
 
 -- Each stream: SYN at iss, the data byte at iss + 1, the FIN at iss + 2
 function syn_seq(s: side_t): seq_t;
 begin
-  return iss(s);
+  return ep[s].iss;
 end;
 
 function data_seq(s: side_t): seq_t;
 begin
-  return plus(iss(s), 1);
+  return plus(ep[s].iss, 1);
 end;
 
 function fin_seq(s: side_t): seq_t;
 begin
-  return plus(iss(s), 2);
+  return plus(ep[s].iss, 2);
 end;
 
 function stream_end(s: side_t): seq_t;
 begin
-  return plus(iss(s), 3);
+  return plus(ep[s].iss, 3);
 end;
 
 function synchronized(st: state_t): boolean;
@@ -132,6 +151,7 @@ begin
   seg.data := is_data;
   seg.fin := is_fin;
   seg.rst := false;
+  seg.inc := ep[s].inc;
   enqueue(s, seg);
 end;
 
@@ -140,7 +160,8 @@ begin
   send(s, ep[s].snd_nxt, true, false, false, false);
 end;
 
--- RFC 9293 section 3.10.7.1, for a segment that reaches no connection
+-- RFC 9293 section 3.10.7.1, for a segment that reaches no connection. The
+-- RST belongs to the incarnation of the segment it answers.
 procedure send_rst(s: side_t; seg: seg_t);
 var r: seg_t;
 begin
@@ -148,6 +169,7 @@ begin
   r.data := false;
   r.fin := false;
   r.rst := true;
+  r.inc := seg.inc;
   if seg.has_ack then
     r.seq := seg.ack;
     r.ack := 0;
@@ -181,10 +203,58 @@ begin
   ep[s].done := true;
   ep[s].inserted := false;
   ep[s].close_asked := false;
+  undefine ep[s].iss;
+  undefine ep[s].irs;
   undefine ep[s].snd_una;
   undefine ep[s].snd_nxt;
   undefine ep[s].snd_max;
   undefine ep[s].rtx_next;
+  undefine ep[s].rcv_nxt;
+end;
+
+-- Every segment of an incarnation is older than the 2 MSL of a TIME_WAIT
+-- that ran to its end, so the link loses them. Without all, only its SYNs and
+-- data go, which were sent before both FINs.
+procedure purge(k: inc_t; all: boolean);
+var kept: chan_t;
+begin
+  for s: side_t do
+    kept.count := 0;
+    undefine kept.seg;
+    for i: slot_t do
+      if i < link[s].count then
+        if link[s].seg[i].inc != k |
+           (!all & !link[s].seg[i].syn & !link[s].seg[i].data) then
+          kept.seg[kept.count] := link[s].seg[i];
+          kept.count := kept.count + 1;
+        endif;
+      endif;
+    endfor;
+    link[s] := kept;
+  endfor;
+end;
+
+-- A segment of the other incarnation must never change this one's state
+procedure own(s: side_t; seg: seg_t);
+begin
+  if seg.inc != ep[s].inc then
+    error "segment of the other incarnation taken";
+  endif;
+end;
+
+procedure open_context(s: side_t; st: state_t; inc: inc_t; first: seq_t);
+begin
+  ep[s].state := st;
+  ep[s].inc := inc;
+  ep[s].done := false;
+  ep[s].synced := false;
+  ep[s].close_asked := false;
+  ep[s].iss := first;
+  ep[s].snd_una := first;
+  ep[s].snd_nxt := first;
+  ep[s].snd_max := first;
+  ep[s].rtx_next := first;
+  undefine ep[s].irs;
   undefine ep[s].rcv_nxt;
 end;
 
@@ -238,25 +308,54 @@ begin
   endif;
 end;
 
-procedure passive_open(s: side_t; seg: seg_t);
+-- The SYN-ACK again, from B once the insert is done
+procedure resend_syn(s: side_t);
 begin
-  ep[s].state := SYN_RCVD;
+  if s = 0 then
+    ep[s].rtx_next := ep[s].iss;
+  else
+    ep[s].snd_nxt := ep[s].iss;
+  endif;
+  if s = 1 | ep[s].inserted then
+    transmit(s);
+  endif;
+end;
+
+-- The answer to a segment outside the window or a challenge. In SYN_RCVD B
+-- answers with the SYN-ACK, because its SND.NXT is still the ISS until the
+-- SYN-ACK has left.
+procedure answer(s: side_t);
+begin
+  if s = 0 & ep[s].state = SYN_RCVD then
+    resend_syn(s);
+  else
+    send_ack(s);
+  endif;
+end;
+
+procedure passive_open(s: side_t; seg: seg_t; first: seq_t);
+begin
+  open_context(s, SYN_RCVD, seg.inc, first);
   ep[s].listening := false;
   ep[s].inserted := s = 1;
-  ep[s].snd_una := iss(s);
-  ep[s].snd_nxt := iss(s);
-  ep[s].snd_max := iss(s);
-  ep[s].rtx_next := iss(s);
+  ep[s].irs := seg.seq;
   ep[s].rcv_nxt := plus(seg.seq, 1);
   if s = 1 | !SYNACK_AFTER_INSERT then
     transmit(s);
   endif;
 end;
 
+procedure established(s: side_t);
+begin
+  ep[s].state := ESTABLISHED;
+  ep[s].synced := true;
+end;
+
 procedure ack_update(s: side_t; seg: seg_t);
 begin
   if dist(ep[s].snd_una, seg.ack) != 0 &
      dist(ep[s].snd_una, seg.ack) <= dist(ep[s].snd_una, ep[s].snd_max) then
+    own(s, seg);
     ep[s].snd_una := seg.ack;
     if dist(ep[s].snd_una, ep[s].snd_nxt) > dist(ep[s].snd_una, ep[s].snd_max) then
       ep[s].snd_nxt := ep[s].snd_una;
@@ -270,57 +369,95 @@ begin
       elsif ep[s].state = LAST_ACK then to_closed(s);
       endif;
     endif;
-  elsif dist(ep[s].snd_max, seg.ack) != 0 & dist(ep[s].snd_max, seg.ack) < 4 then
+  elsif seg.inc = ep[s].inc & dist(ep[s].snd_max, seg.ack) != 0 &
+        dist(ep[s].snd_max, seg.ack) < 4 then
     error "ACK of data never sent";
   endif;
 end;
 
 procedure receive_syn_sent(s: side_t; seg: seg_t);
 begin
-  if seg.has_ack & seg.ack != plus(iss(s), 1) then
+  if seg.has_ack & seg.ack != plus(ep[s].iss, 1) then
     if !seg.rst then send_rst(s, seg); endif;
     return;
   endif;
   if seg.rst then
     if seg.has_ack then
-      error "connection refused";
+      own(s, seg);
+      -- Only the second incarnation may find no listener
+      if ep[s].inc = 1 then
+        error "connection refused";
+      endif;
+      to_closed(s);
     endif;
     return;
   endif;
   if !seg.syn then
-    error "segment without SYN in SYN_SENT";
+    if seg.inc = ep[s].inc then
+      error "segment without SYN in SYN_SENT";
+    endif;
+    return;
   endif;
+  own(s, seg);
+  ep[s].irs := seg.seq;
   ep[s].rcv_nxt := plus(seg.seq, 1);
   if seg.has_ack then
     ep[s].snd_una := seg.ack;
-    ep[s].state := ESTABLISHED;
+    established(s);
     send_ack(s);
   else
     -- Simultaneous open: the SYN goes out again as a SYN-ACK
     ep[s].state := SYN_RCVD;
     if s = 0 then
-      ep[s].rtx_next := iss(s);
+      ep[s].rtx_next := ep[s].iss;
     else
-      ep[s].snd_nxt := iss(s);
+      ep[s].snd_nxt := ep[s].iss;
     endif;
     transmit(s);
   endif;
 end;
 
+-- RFC 6191 section 2 without timestamps: a new SYN has a sequence number
+-- above RCV.NXT
+procedure receive_time_wait_syn(s: side_t; seg: seg_t);
+var first: seq_t;
+begin
+  if !above(seg.seq, ep[s].rcv_nxt) then
+    return;
+  endif;
+  if !ep[s].listening then
+    send_ack(s);
+    return;
+  endif;
+  if REOPEN_ISS_ABOVE then
+    first := plus(ep[s].snd_max, 1);
+  else
+    first := ep[s].iss;
+  endif;
+  to_closed(s);
+  passive_open(s, seg, first);
+end;
+
 procedure receive(s: side_t; seg: seg_t);
-var peer: side_t;
+var peer: side_t; foreign: boolean;
 begin
   peer := 1 - s;
 
   -- No connection: the listener, else a stateless RST
   if ep[s].state = CLOSED then
     if ep[s].listening & seg.syn & !seg.has_ack & !seg.rst then
-      passive_open(s, seg);
+      if s = 0 then
+        passive_open(s, seg, ISS_B);
+      else
+        passive_open(s, seg, ISS_P);
+      endif;
     elsif !seg.rst then
       send_rst(s, seg);
     endif;
     return;
   endif;
+
+  foreign := seg.inc != ep[s].inc;
 
   -- B's lookup misses a connection whose insert is still in flight
   if s = 0 & !ep[s].inserted then
@@ -339,26 +476,30 @@ begin
     return;
   endif;
 
+  if s = 0 & ep[s].state = TIME_WAIT & seg.syn & !seg.has_ack & !seg.rst then
+    receive_time_wait_syn(s, seg);
+    return;
+  endif;
+
   -- SYN_RCVD: a repeated SYN gets the SYN-ACK again, and the peer's SYN-ACK of
-  -- a simultaneous open counts as the ACK of our SYN
+  -- a simultaneous open counts as the ACK of our SYN. A SYN at another
+  -- sequence number gets a challenge ACK.
   if ep[s].state = SYN_RCVD & seg.syn & !seg.rst then
     if plus(seg.seq, 1) != ep[s].rcv_nxt then
-      error "SYN at a new sequence number";
+      if !foreign then
+        error "SYN at a new sequence number";
+      endif;
+      answer(s);
+      return;
     endif;
     if !seg.has_ack then
-      if s = 0 then
-        ep[s].rtx_next := iss(s);
-      else
-        ep[s].snd_nxt := iss(s);
-      endif;
-      if s = 1 | ep[s].inserted then
-        transmit(s);
-      endif;
-    elsif seg.ack = plus(iss(s), 1) then
+      resend_syn(s);
+    elsif seg.ack = plus(ep[s].iss, 1) then
+      own(s, seg);
       ep[s].snd_una := seg.ack;
       if s = 0 then ep[s].rtx_next := seg.ack; endif;
-      ep[s].state := ESTABLISHED;
-    else
+      established(s);
+    elsif !foreign then
       error "SYN-ACK with a wrong ACK in SYN_RCVD";
     endif;
     return;
@@ -366,25 +507,32 @@ begin
 
   -- Sequence check
   if dist(ep[s].rcv_nxt, seg.seq) >= RCV_WND then
-    if !seg.rst then send_ack(s); endif;
+    if !seg.rst then answer(s); endif;
     return;
   endif;
 
   if seg.rst then
     if seg.seq != ep[s].rcv_nxt then
       -- RFC 5961 challenge ACK
-      send_ack(s);
+      answer(s);
     elsif ep[s].state = LAST_ACK | ep[s].state = CLOSING then
       -- The peer has our FIN and its TIME_WAIT has ended
+      own(s, seg);
       to_closed(s);
     elsif ep[s].state != TIME_WAIT then
+      own(s, seg);
       error "reset of a live connection";
     endif;
     return;
   endif;
 
+  -- A SYN in a synchronized state gets a challenge ACK (RFC 5961 section 4)
   if seg.syn then
-    error "SYN within the window";
+    if !foreign then
+      error "SYN within the window";
+    endif;
+    answer(s);
+    return;
   endif;
   if !seg.has_ack then
     error "segment without ACK";
@@ -393,9 +541,14 @@ begin
   if ep[s].state = SYN_RCVD then
     if dist(ep[s].snd_una, seg.ack) = 0 |
        dist(ep[s].snd_una, seg.ack) > dist(ep[s].snd_una, ep[s].snd_max) then
-      error "unacceptable ACK in SYN_RCVD";
+      if !foreign then
+        error "unacceptable ACK in SYN_RCVD";
+      endif;
+      if !seg.rst then send_rst(s, seg); endif;
+      return;
     endif;
-    ep[s].state := ESTABLISHED;
+    own(s, seg);
+    established(s);
   endif;
 
   ack_update(s, seg);
@@ -405,31 +558,33 @@ begin
 
   if seg.data then
     if seg.seq = ep[s].rcv_nxt then
-      if ep[s].got_fin then
+      own(s, seg);
+      if ep[s].got_fin[ep[s].inc] then
         error "new data after the FIN";
       endif;
-      if ep[s].got_data then
+      if ep[s].got_data[ep[s].inc] then
         error "byte delivered twice";
       endif;
-      if seg.seq != data_seq(peer) then
+      if seg.seq != plus(ep[s].irs, 1) then
         error "byte delivered out of order";
       endif;
-      ep[s].got_data := true;
+      ep[s].got_data[ep[s].inc] := true;
       ep[s].rcv_nxt := plus(ep[s].rcv_nxt, 1);
     endif;
     send_ack(s);
   elsif seg.fin then
     if seg.seq = ep[s].rcv_nxt then
-      if !ep[s].got_data then
+      own(s, seg);
+      if !ep[s].got_data[ep[s].inc] then
         error "FIN ahead of data";
       endif;
-      ep[s].got_fin := true;
+      ep[s].got_fin[ep[s].inc] := true;
       ep[s].rcv_nxt := plus(ep[s].rcv_nxt, 1);
       if ep[s].state = ESTABLISHED then ep[s].state := CLOSE_WAIT;
       elsif ep[s].state = FIN_WAIT_1 then ep[s].state := CLOSING;
       elsif ep[s].state = FIN_WAIT_2 then ep[s].state := TIME_WAIT;
       endif;
-    elsif seg.seq != fin_seq(peer) then
+    elsif !foreign & seg.seq != plus(ep[s].irs, 2) then
       error "FIN at a new sequence number";
     endif;
     send_ack(s);
@@ -483,6 +638,7 @@ ruleset s: side_t do
     ep[s].state = TIME_WAIT
   ==>
   begin
+    purge(ep[s].inc, true);
     to_closed(s);
   end;
 
@@ -507,6 +663,26 @@ ruleset s: side_t do
 
 endruleset;
 
+-- P's second incarnation connects from the same port while B is in TIME_WAIT,
+-- whose RCV.NXT is the end of P's first stream. B has a listener for it by
+-- then or not.
+ruleset new_syn: boolean; listener: boolean do
+  rule "peer reconnects"
+    ep[1].inc = 1 & ep[1].state = CLOSED & ep[1].done & ep[0].state = TIME_WAIT
+  ==>
+  var first: seq_t;
+  begin
+    if new_syn then
+      first := plus(ep[0].rcv_nxt, 1);
+    else
+      first := ep[0].rcv_nxt;
+    endif;
+    purge(1, false);
+    open_context(1, SYN_SENT, 2, first);
+    ep[0].listening := listener;
+  end;
+endruleset;
+
 rule "both closed"
   ep[0].state = CLOSED & ep[1].state = CLOSED & link[0].count = 0 & link[1].count = 0
 ==>
@@ -519,14 +695,20 @@ ruleset start: 0..2 do
   begin
     for s: side_t do
       ep[s].done := false;
+      ep[s].synced := false;
       ep[s].close_asked := false;
-      ep[s].got_data := false;
-      ep[s].got_fin := false;
+      ep[s].inc := 1;
+      for k: inc_t do
+        ep[s].got_data[k] := false;
+        ep[s].got_fin[k] := false;
+      endfor;
+      undefine ep[s].irs;
       undefine ep[s].rcv_nxt;
       if (s = 0 & start = 1) | (s = 1 & start = 0) then
         ep[s].state := CLOSED;
         ep[s].listening := true;
         ep[s].inserted := false;
+        undefine ep[s].iss;
         undefine ep[s].snd_una;
         undefine ep[s].snd_nxt;
         undefine ep[s].snd_max;
@@ -535,10 +717,15 @@ ruleset start: 0..2 do
         ep[s].state := SYN_SENT;
         ep[s].listening := false;
         ep[s].inserted := true;
-        ep[s].snd_una := iss(s);
-        ep[s].snd_nxt := iss(s);
-        ep[s].snd_max := iss(s);
-        ep[s].rtx_next := iss(s);
+        if s = 0 then
+          ep[s].iss := ISS_B;
+        else
+          ep[s].iss := ISS_P;
+        endif;
+        ep[s].snd_una := ep[s].iss;
+        ep[s].snd_nxt := ep[s].iss;
+        ep[s].snd_max := ep[s].iss;
+        ep[s].rtx_next := ep[s].iss;
       endif;
       link[s].count := 0;
       undefine link[s].seg;
@@ -549,9 +736,9 @@ endruleset;
 invariant "snd_una <= snd_nxt <= snd_max <= end of stream"
   forall s: side_t do
     ep[s].state != CLOSED ->
-      (dist(iss(s), ep[s].snd_una) <= dist(iss(s), ep[s].snd_nxt) &
-       dist(iss(s), ep[s].snd_nxt) <= dist(iss(s), ep[s].snd_max) &
-       dist(iss(s), ep[s].snd_max) <= 3)
+      (dist(ep[s].iss, ep[s].snd_una) <= dist(ep[s].iss, ep[s].snd_nxt) &
+       dist(ep[s].iss, ep[s].snd_nxt) <= dist(ep[s].iss, ep[s].snd_max) &
+       dist(ep[s].iss, ep[s].snd_max) <= 3)
   endforall;
 
 invariant "block snd_nxt is the highest sent"
@@ -562,13 +749,14 @@ invariant "retransmission frontier within the flight"
     dist(ep[0].snd_una, ep[0].rtx_next) <= dist(ep[0].snd_una, ep[0].snd_nxt);
 
 -- Our FIN acknowledged, or the connection gone, means the peer has every byte
+-- of this incarnation. A second incarnation that was refused sent nothing.
 invariant "closed only after delivery"
   forall s: side_t do
-    (ep[s].done | ep[s].state = TIME_WAIT | ep[s].state = FIN_WAIT_2) ->
-      (ep[1 - s].got_data & ep[1 - s].got_fin)
+    ((ep[s].done & ep[s].synced) | ep[s].state = TIME_WAIT | ep[s].state = FIN_WAIT_2) ->
+      (ep[1 - s].got_data[ep[s].inc] & ep[1 - s].got_fin[ep[s].inc])
   endforall;
 
 invariant "closed only after receiving"
   forall s: side_t do
-    ep[s].done -> (ep[s].got_data & ep[s].got_fin)
+    (ep[s].done & ep[s].synced) -> (ep[s].got_data[ep[s].inc] & ep[s].got_fin[ep[s].inc])
   endforall;

@@ -1,12 +1,23 @@
 #!/usr/bin/env bash
 # Proves with eqy that each mutant row marked equivalent does not change its module
+#
+# The proof is at the module that contains the mutated line, read from the files
+# it needs alone, gold from rtl/ and gate from a mutated copy. Every port is
+# matched, and eqy cuts the design at the registers and nets whose names match,
+# so each partition is a sequential equivalence with its cut points as inputs.
+# Memories stay unmapped and are matched like registers. Bits of one signal share
+# a partition, which keeps the count near the number of signals and not of bits.
+#
+# Method: sby with abc pdr on every partition, an unbounded proof, so no depth
+# limits it. We do not use eqy's sat strategy, because with its -set-def-formal
+# it passed a gate that had dropped a pointer advance.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$(pwd)
 out="${MUTANT_DIR:-build/mutants}/equiv"
 table=dv/mutants/mutants.tsv
 jobs="${JOBS:-$(nproc)}"
-files=$(grep -v '^-' rtl/bmj_files.f)
+limit="${EQUIV_TIMEOUT:-1200}"
 mkdir -p "$out"
 
 proved=0
@@ -22,7 +33,14 @@ while IFS=$'\t' read -r id file line unit class old new test status reason; do
     failed=$((failed + 1))
     continue
   fi
-  top=$(awk '/^module /{print $2; exit}' "$file")
+
+  # The last module opened above the line
+  top=$(awk -v line="$line" 'NR > line {exit} /^module /{name = $2} END {print name}' "$file")
+  if ! files=$(python3 dv/mutants/deps.py "$top"); then
+    echo "FAIL $id (no file list for $top)"
+    failed=$((failed + 1))
+    continue
+  fi
   gold=$(for f in $files; do printf '%s ' "$root/$f"; done)
   gate=$(for f in $files; do printf '%s ' "$(cd "$dir/tree" && pwd)/$f"; done)
   cat >"$dir/$id.eqy" <<CONFIG
@@ -34,14 +52,17 @@ prep -top $top
 read_slang --top $top -D SYNTHESIS $gate
 prep -top $top
 
-[strategy sat]
-use sat
-depth 5
+[collect *]
+join *
+
+[strategy pdr]
+use sby
+engine abc pdr
 CONFIG
   start=$(date +%s)
-  if (cd "$dir" && timeout 1200 eqy -j "$jobs" -f "$id.eqy" >eqy.log 2>&1) &&
+  if (cd "$dir" && timeout "$limit" eqy -j "$jobs" -f "$id.eqy" >eqy.log 2>&1) &&
       grep -q "Successfully proved designs equivalent" "$dir/eqy.log"; then
-    echo "PASS $id equivalent ($top, $(($(date +%s) - start)) s)"
+    echo "PASS $id equivalent ($top, $(wc -l <"$dir/$id/partition.list") partitions, $(($(date +%s) - start)) s)"
     proved=$((proved + 1))
   else
     echo "FAIL $id (see $dir/eqy.log, $(($(date +%s) - start)) s)"
