@@ -21,17 +21,22 @@
 -- sends the SYN-ACK once the lookup insert is done, a SYN that finds only an
 -- insert in flight goes to that connection, TIME_WAIT ignores a RST, and a SYN
 -- without ACK in TIME_WAIT is handled as RFC 6191 section 2 puts it without
--- timestamps. P is a plain RFC 9293 endpoint that rewinds snd_nxt on a
--- timeout. Both ends accept only in-order data, within a receive window of two
+-- timestamps. In SYN_RCVD B answers with the SYN-ACK, and a SYN that only an
+-- older incarnation can send gets a challenge ACK. P is a plain RFC 9293
+-- endpoint that rewinds snd_nxt on a timeout. Both ends accept only in-order data, within a receive window of two
 -- sequence numbers, and answer each segment at once. A segment of the current
 -- incarnation that no state of a correct exchange can produce is an error, and
 -- so is a segment of the other incarnation that changes any state.
 --
+-- The link loses the first incarnation's SYNs and data when P reconnects
+-- (they are older than both FINs), and every segment of an incarnation when
+-- its TIME_WAIT runs to the end (2 MSL).
+--
 -- Left out to keep the state space small: fast retransmit, windows and cwnd
 -- (always open), SACK, timestamps and PAWS, retry limits and abort, a third
--- incarnation, a second connection on one listener while the first is open,
--- the backlog (a SYN it refuses is lost like any other), and more than one
--- data byte each way.
+-- incarnation, a reconnect after B's TIME_WAIT has ended, a second connection
+-- on one listener while the first is open, the backlog (a SYN it refuses is
+-- lost like any other), and more than one data byte each way.
 
 const
   SEQ_MOD: 16;
