@@ -755,7 +755,8 @@ in ``TIME_WAIT``, the SYN-ACK as the answer in ``SYN_RCVD``, the challenge
 ACK for a SYN of an older incarnation, and an ISS above the old ``SND.NXT``
 when a SYN reopens ``TIME_WAIT``. Each of the two passive-open rules and the
 ISS rule can be turned off by a constant in the model, which then fails
-within a million states. To stay within five minutes, the states model lets
+within a million states. To keep its run near four minutes on two cores
+(5.1 million states), the states model lets
 the second incarnation start only while the block is in ``TIME_WAIT`` and
 only once, drops the first incarnation's SYNs and data from the link when it
 starts (they are older than both FINs) and every segment of an incarnation

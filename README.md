@@ -186,7 +186,7 @@ synthesis-only rows follow, each from the revision its note gives.
 | `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | 27 killed, 2 proved equivalent by eqy (M26, M30), 1 waived (M39, known issue 10); on this revision only the rx_parse rows and the eqy proofs were rerun |
 | `.ci/run` | installs the tools, ccache among them, and runs `make ci` on a clean clone, printing each stage's and the whole run's wall time | passed in 21 min 22 s on 8 cores (lint and elab 254 s beside the tests, test 1,014 s, mutants 260 s), with a synthesis run at low priority beside it; not run with 2 cores |
 | `make soak` | the soak test on eight more seeds at 1,000,000 cycles and 800 connections | not run in CI and not run on this revision |
-| `make model` | rumur: context pipeline (385,952 states, 52 s), connection states from the open to TIME_WAIT against a lossy, reordering peer (1,260,571 states, 12 s), retransmission and close against that peer (711,081 states, 7 s) | no error found; the models are unchanged and were not rerun on this revision |
+| `make model` | rumur: context pipeline (385,952 states), connection states from the open to TIME_WAIT and its reopening by a second incarnation of the peer, against a lossy, reordering peer (5,138,240 states), retransmission and close against that peer (711,081 states) | no error found in any model; on this revision with the machine at a load average of about 18, retransmission passed in 34 s, and connection states and the unchanged context pipeline ran past the 300-s limit (connection states took 241 s on two cores at lower load) |
 | `make formal` | SymbiYosys: FIFO order, arbiter fairness and CAM proved unbounded, context pipeline to depth 30, timer release to depth 12 | not rerun on this revision; not in CI |
 
 Coverage is not collected yet, and `make pnr` does not exist yet.
@@ -259,7 +259,8 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    more than 4 bytes per microsecond (doc/interface.rst, Connection states).
    It takes the first incarnation's SYNs and data to be gone from the link
    when the peer reconnects, so a very late old SYN or data byte is not
-   tried.
+   tried. At 5.1 million states it needs about 4 minutes on two cores and
+   ran past the 5-minute limit of `make model` on a heavily loaded machine.
 6. Loss and congestion: the scoreboard keeps four ranges, a recovery started
    from the scoreboard begins one ACK later than RFC 6675 allows, new data in
    a SACK recovery stays under `SND.UNA` + min(cwnd, `SND.WND`), and a
@@ -317,11 +318,12 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
     reasoning it cannot change the parser's verdict, and eqy cannot show it
     equivalent at `bmj_rx_parse_hdr`, whose pseudo-header sum it does change.
     The eqy proofs run at the mutated module from the files it needs, one
-    partition per signal and abc pdr on each. M26 takes about 2 minutes on
-    two cores, but M30 takes about 10 minutes there, because the queue pairs'
-    register arrays become memories with several hundred write ports whose
-    enables eqy proves bit by bit. On a heavily loaded machine M30 reached
-    the 20-minute limit, so `make mutants` can still fail on a time-out.
+    partition per signal and abc pdr on each. On two cores M26 took 139 s
+    (236 s to 439 s with the machine heavily loaded), but M30 needs about
+    10 minutes at moderate load, because the queue pairs' register arrays
+    become memories with several hundred write ports whose enables eqy proves
+    bit by bit, and it reached the 20-minute limit twice on a heavily loaded
+    machine. `make mutants` therefore still fails on M30's time-out there.
     eqy's sat strategy, used before, is not used now, because it passed a
     gate of `bmj_exc` whose fill pointer skipped an advance.
 11. Timer deadlines are 32-bit microsecond counts, so a timer can be armed at
