@@ -250,7 +250,14 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    only by reasoning, well below the peer's 1 s SYN timeout. The top-level
    reopen tests send one SYN each, so the wait behind other releases, a
    repeat of the SYN during it and the listener generations are checked by
-   the `conn_syn` unit test only. The SYN-ACK's MSS feeds the initial cwnd in
+   the `conn_syn` unit test only. The model of connection states shows that
+   a reopened connection needs an ISS above the old `SND.NXT`, and the
+   passive ISS gives that only while the old connection sent fewer than 4
+   bytes per microsecond since its own ISS, so an old segment's RST can
+   reset a reopened fast connection. The model's two rules for `SYN_RCVD`
+   (a challenge ACK for any other SYN, the SYN-ACK as the answer to a
+   segment outside the window) are in the specification, and no test checks
+   the block against them. The SYN-ACK's MSS feeds the initial cwnd in
    X1, which is likely past the clock budget.
 5. A `POST_RECV` offered in `SYN_SENT` whose event lands after the SYN-ACK has
    reopened the ring fills a cleared reservation; this race is not tested.
