@@ -292,6 +292,9 @@ package bmj_pkg;
     logic fin_report_owed;
     logic [3:0] keepalive_sent;
     logic [TICK_W-1:0] last_rx_us;
+    // TSval clock at the first RTO since the last ACK of new data (RFC 3522)
+    logic rto_undo_armed;
+    logic [31:0] rto_tsval;
   } rxs_t;
 
   // Congestion bank: written only by the receive compute (congestion part)
@@ -330,6 +333,8 @@ package bmj_pkg;
     logic dctcp_reduced;
     // Reductions for ECE, which CWR echoes through txs.cwr_cuts
     logic [ECE_CUT_W-1:0] ece_cuts;
+    // ssthresh to restore when that RTO proves spurious (RFC 4015)
+    logic [31:0] rto_pipe_prev;
   } cong_t;
 
   // Transmit-state bank: written only by the transmit compute

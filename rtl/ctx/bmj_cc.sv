@@ -26,6 +26,8 @@ module bmj_cc
     input logic i_partial_ack,
     input logic i_full_ack,
     input logic i_timeout,
+    input logic i_rto_record = 1'b0,
+    input logic i_rto_undo = 1'b0,
     input logic [31:0] i_flight,
     input logic i_rtt_valid,
     input logic [RTT_W-1:0] i_rtt_us,
@@ -105,6 +107,21 @@ module bmj_cc
   endfunction
 
   assign rto_nxt = rto_clamp(rto_raw, i_cfg.rto_min_us, i_cfg.rto_max_us);
+
+  // Spurious RTO undone (RFC 4015): cwnd is the flight after the ACK plus the
+  // smaller of the bytes acknowledged and the initial window. The flight
+  // before the ACK is the first outcome, so both outcomes and the compare are
+  // one sum each, side by side.
+  logic [33:0] undo_over;
+  logic [33:0] undo_capped;
+  logic [31:0] undo_cwnd;
+  logic [31:0] pipe_prev;
+
+  assign undo_over = {2'b0, i_acked} - {2'b0, mss[28:0], 3'd0} - {2'b0, mss[30:0], 1'b0};
+  assign undo_capped = {2'b0, i_flight} - {2'b0, i_acked} + {2'b0, mss[28:0], 3'd0} +
+      {2'b0, mss[30:0], 1'b0};
+  assign undo_cwnd = undo_over[33] ? i_flight : undo_capped[31:0];
+  assign pipe_prev = (i_flight > i_cong.ssthresh) ? i_flight : i_cong.ssthresh;
 
   // CUBIC epoch and Reno-friendly estimate
   logic [31:0] now_tick;
@@ -198,6 +215,9 @@ module bmj_cc
       o_cong.cwnd = mss;
       o_cong.bytes_acked = '0;
       o_cong.rto_us = rto_backoff;
+      if (i_rto_record) begin
+        o_cong.rto_pipe_prev = pipe_prev;
+      end
     end else begin
       if (i_recovery_enter) begin
         o_cong.ssthresh = loss_ssthresh;
@@ -216,6 +236,10 @@ module bmj_cc
         end else begin
           o_cong.cwnd = i_cong.cwnd - i_acked;
         end
+      end else if (i_rto_undo) begin
+        o_cong.ssthresh = i_cong.rto_pipe_prev;
+        o_cong.cwnd = undo_cwnd;
+        o_cong.bytes_acked = '0;
       end else if (i_ack_new) begin
         if (in_slow_start) begin
           o_cong.cwnd = i_cong.cwnd + slow_start_inc;
@@ -337,6 +361,6 @@ module bmj_cc
   end
 
   assign o_changed = i_init || i_timeout || i_recovery_enter || i_dup_inflate || i_full_ack ||
-      i_partial_ack || i_ack_new || i_rtt_valid || i_result_valid;
+      i_partial_ack || i_ack_new || i_rto_undo || i_rtt_valid || i_result_valid;
 
 endmodule

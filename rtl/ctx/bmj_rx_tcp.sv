@@ -52,7 +52,8 @@ module bmj_rx_tcp
     output logic o_listen_valid,
     output listen_msg_t o_listen_msg,
     output logic o_x_dupack,
-    output logic o_x_rto
+    output logic o_x_rto,
+    output logic o_x_rto_spurious
 );
 
   localparam int TS_TICK_SHIFT = 10;
@@ -221,6 +222,26 @@ module bmj_rx_tcp
   assign rtt_us = (rtt_ticks >= TS_W'(1 << (RTT_W - TS_TICK_SHIFT))) ? '1 :
       {rtt_ticks[RTT_W-TS_TICK_SHIFT-1:0], {TS_TICK_SHIFT{1'b0}}};
 
+  // The TSval clock, kept exactly as the transmit compute keeps it, so an RTO
+  // records the value that frames leaving at that time carry
+  logic [TS_TICK_SHIFT-1:0] ts_high_r;
+  logic now_top_r;
+  logic [31:0] ts_clock;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ts_high_r <= '0;
+      now_top_r <= 1'b0;
+    end else begin
+      now_top_r <= i_now_us[TICK_W-1];
+      if (now_top_r && !i_now_us[TICK_W-1]) begin
+        ts_high_r <= ts_high_r + 1'b1;
+      end
+    end
+  end
+
+  assign ts_clock = {ts_high_r, i_now_us[TICK_W-1:TS_TICK_SHIFT]} + 32'd1;
+
   // Backed-off intervals
   logic [23:0] rto_backoff;
   logic [PERSIST_W-1:0] persist_raw;
@@ -290,6 +311,7 @@ module bmj_rx_tcp
   bmj_rx_tcp_event u_event (
       .i_cfg(i_cfg),
       .i_now_us(i_now_us),
+      .i_ts_clock(ts_clock),
       .i_x_ev(i_x_ev),
       .i_x_tmpl(i_x_tmpl),
       .i_x_rxs(event_rxs),
@@ -364,6 +386,7 @@ module bmj_rx_tcp
       .o_challenge(challenge),
       .o_stat_dupack(o_x_dupack),
       .o_stat_rto(o_x_rto),
+      .o_stat_rto_spurious(o_x_rto_spurious),
       .o_sack_taken(sack_taken)
   );
 

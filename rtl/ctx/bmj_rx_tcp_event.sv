@@ -12,6 +12,7 @@ module bmj_rx_tcp_event
 (
     input cfg_t i_cfg,
     input logic [TICK_W-1:0] i_now_us,
+    input logic [31:0] i_ts_clock,
     input pipe_ev_t i_x_ev,
     input tmpl_t i_x_tmpl,
     input rxs_t i_x_rxs,
@@ -86,6 +87,7 @@ module bmj_rx_tcp_event
     output logic o_challenge,
     output logic o_stat_dupack,
     output logic o_stat_rto,
+    output logic o_stat_rto_spurious,
     output logic o_sack_taken
 );
 
@@ -144,6 +146,14 @@ module bmj_rx_tcp_event
   function automatic logic keepalive_state(input tcp_state_e state);
     return state inside {TCP_ESTABLISHED, TCP_CLOSE_WAIT};
   endfunction
+
+  // Eifel detection (RFC 3522): the echo of a transmission sent before the
+  // recorded RTO, on an ACK without ECE
+  logic rto_spurious;
+
+  assign rto_spurious = i_x_rxs.rto_undo_armed && i_x_tmpl.ts_ok && seg.opts.ts_present &&
+      seg.opts.tsecr != '0 && seq_lt(seg.opts.tsecr, i_x_rxs.rto_tsval) &&
+      !(seg.flags.ece && i_x_tmpl.ecn_ok);
 
   always_comb begin
     logic proceed;
@@ -216,6 +226,7 @@ module bmj_rx_tcp_event
     o_edge_update = 1'b0;
     o_stat_dupack = 1'b0;
     o_stat_rto = 1'b0;
+    o_stat_rto_spurious = 1'b0;
     o_sack_taken = 1'b0;
 
     proceed = 1'b0;
@@ -369,6 +380,7 @@ module bmj_rx_tcp_event
           o_sched_valid = 1'b1;
           o_cc.ack_new = !i_x_rxs.in_recovery;
           o_cc.rtt_valid = i_x_tmpl.ts_ok && seg.opts.ts_present && seg.opts.tsecr != '0;
+          o_rxs.rto_undo_armed = 1'b0;
           if (i_x_rxs.in_recovery) begin
             if (i_recover_reached) begin
               o_cc.full_ack = 1'b1;
@@ -381,7 +393,13 @@ module bmj_rx_tcp_event
               new_epoch = 1'b1;
             end
           end
-          if (i_x_rxs.recover_valid && i_recover_reached) begin
+          if (rto_spurious) begin
+            // Spurious RTO (RFC 4015): nothing more of the old flight is resent
+            o_cc.rto_undo = 1'b1;
+            o_stat_rto_spurious = 1'b1;
+            o_rxs.recover_valid = 1'b0;
+            o_rxs.recover = i_snd_nxt;
+          end else if (i_x_rxs.recover_valid && i_recover_reached) begin
             o_rxs.recover_valid = 1'b0;
           end else if (i_x_rxs.recover_valid && !i_x_rxs.in_recovery) begin
             // After an RTO the data below the recovery point is resent as
@@ -574,6 +592,11 @@ module bmj_rx_tcp_event
                 o_rxs.recover = i_snd_nxt;
                 o_rxs.dupacks = '0;
                 o_rxs.sacked_valid = '0;
+                if (i_x_tmpl.ts_ok && !i_x_rxs.rto_undo_armed) begin
+                  o_cc.rto_record = 1'b1;
+                  o_rxs.rto_undo_armed = 1'b1;
+                  o_rxs.rto_tsval = i_ts_clock;
+                end
               end
             end
           end

@@ -14,6 +14,8 @@ package bmj_rx_tcp_pkg;
     logic partial_ack;
     logic full_ack;
     logic timeout;
+    logic rto_record;
+    logic rto_undo;
     logic rtt_valid;
     logic [31:0] acked;
     logic [31:0] flight;

@@ -226,6 +226,8 @@ module bmj_rx_tcp_wb
       .i_partial_ack   (x2_cc_r.partial_ack),
       .i_full_ack      (x2_cc_r.full_ack),
       .i_timeout       (x2_cc_r.timeout),
+      .i_rto_record    (x2_cc_r.rto_record),
+      .i_rto_undo      (x2_cc_r.rto_undo),
       .i_flight        (x2_cc_r.flight),
       .i_rtt_valid     (x2_cc_r.rtt_valid),
       .i_rtt_us        (x2_cc_r.rtt_us),

@@ -27,6 +27,7 @@ module bmj_stats_conn
     input logic i_x_stale,
     input logic i_x_dupack,
     input logic i_x_rto,
+    input logic i_x_rto_spurious,
 
     // W of the receive and transmit computes
     input logic i_w_squash,
@@ -99,6 +100,7 @@ module bmj_stats_conn
   logic x2_rx_r;
   logic x2_dupack_r;
   logic x2_rto_r;
+  logic x2_spurious_r;
   logic x2_cmd_r;
   conn_id_t x2_conn_r;
   logic [15:0] x2_len_r;
@@ -106,6 +108,7 @@ module bmj_stats_conn
   logic w_rx_r;
   logic w_dupack_r;
   logic w_rto_r;
+  logic w_spurious_r;
   logic w_cmd_r;
   conn_id_t w_conn_r;
   logic [15:0] w_len_r;
@@ -115,16 +118,20 @@ module bmj_stats_conn
     if (!i_rst_n) begin
       x2_rx_r  <= 1'b0;
       x2_rto_r <= 1'b0;
+      x2_spurious_r <= 1'b0;
       x2_cmd_r <= 1'b0;
       w_rx_r   <= 1'b0;
       w_rto_r  <= 1'b0;
+      w_spurious_r <= 1'b0;
       w_cmd_r  <= 1'b0;
     end else begin
       x2_rx_r  <= x_rx;
       x2_rto_r <= i_x_valid && i_x_rto;
+      x2_spurious_r <= x_rx && i_x_rto_spurious;
       x2_cmd_r <= x_cmd;
       w_rx_r   <= x2_rx_r;
       w_rto_r  <= x2_rto_r;
+      w_spurious_r <= x2_spurious_r;
       w_cmd_r  <= x2_cmd_r;
     end
   end
@@ -452,13 +459,15 @@ module bmj_stats_conn
 
   assign o_cpl_valid = slot_done;
 
-  // Retransmission timeouts for the global counters
+  // Retransmission timeouts and spurious ones for the global counters. The
+  // spurious one comes from an ACK, so a failed checksum takes it back.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_stat_inc <= '0;
     end else begin
       o_stat_inc <= '0;
       o_stat_inc[int'(STAT_RTO)] <= w_rto_r;
+      o_stat_inc[int'(STAT_RTO_SPURIOUS)] <= w_spurious_r && !i_w_squash;
     end
   end
 

@@ -285,6 +285,7 @@ module bmj_top
   // Per-connection counters and CONN_STATS
   logic x_dupack;
   logic x_rto;
+  logic x_rto_spurious;
   logic stats_room;
   logic stats_admit;
   logic conn_host_valid;
@@ -529,7 +530,8 @@ module bmj_top
       .o_listen_valid (listen_msg_valid),
       .o_listen_msg   (listen_msg),
       .o_x_dupack     (x_dupack),
-      .o_x_rto        (x_rto)
+      .o_x_rto        (x_rto),
+      .o_x_rto_spurious(x_rto_spurious)
   );
 
   // Congestion side engines. They take their operands from the congestion
@@ -1026,6 +1028,7 @@ module bmj_top
       .i_x_stale  (x_stale),
       .i_x_dupack (x_dupack),
       .i_x_rto    (x_rto),
+      .i_x_rto_spurious(x_rto_spurious),
       .i_w_squash (w_squash),
       .i_ins_valid(ins_valid),
       .i_ins      (ins_cmd),

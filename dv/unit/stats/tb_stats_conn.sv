@@ -21,6 +21,7 @@ module tb_stats_conn;
   logic x_stale;
   logic x_dupack;
   logic x_rto;
+  logic x_rto_spurious;
   logic w_squash;
   logic ins_valid;
   lookup_cmd_t ins;
@@ -54,6 +55,7 @@ module tb_stats_conn;
       .i_x_stale  (x_stale),
       .i_x_dupack (x_dupack),
       .i_x_rto    (x_rto),
+      .i_x_rto_spurious(x_rto_spurious),
       .i_w_squash (w_squash),
       .i_ins_valid(ins_valid),
       .i_ins      (ins),
@@ -141,6 +143,8 @@ module tb_stats_conn;
   resp_t resp_q[$];
   int rto_expected = 0;
   int rto_seen = 0;
+  int spurious_expected = 0;
+  int spurious_seen = 0;
   int n_ok = 0;
   int n_dma_error = 0;
   int n_unknown = 0;
@@ -183,6 +187,7 @@ module tb_stats_conn;
     x_stale = 1'b0;
     x_dupack = 1'b0;
     x_rto = 1'b0;
+    x_rto_spurious = 1'b0;
     admit = 1'b0;
 
     id = pick_id();
@@ -200,7 +205,9 @@ module tb_stats_conn;
       x_stale = ($urandom % 10) == 0;
       x_ev.rx.seg.payload_len = (($urandom % 3) == 0) ? '0 : 16'($urandom % 9000);
       x_dupack = ($urandom % 3) == 0;
+      x_rto_spurious = !x_dupack && ($urandom % 6) == 0;
       w.squash = ($urandom % 8) == 0;
+      if (x_ev.rx.hit && !x_stale && !w.squash && x_rto_spurious) spurious_expected++;
       if (x_ev.rx.hit && !x_stale && !w.squash) begin
         model[id].rx_segs++;
         model[id].rx_bytes += x_ev.rx.seg.payload_len;
@@ -395,7 +402,9 @@ module tb_stats_conn;
 
   always @(negedge clk) begin
     if (rst_n && stat_inc[STAT_RTO]) rto_seen++;
-    if (rst_n && (stat_inc & ~(N_STATS'(1) << STAT_RTO)) != '0) fail("counter pulse other than 21");
+    if (rst_n && stat_inc[STAT_RTO_SPURIOUS]) spurious_seen++;
+    if (rst_n && (stat_inc & ~(N_STATS'(1) << STAT_RTO) & ~(N_STATS'(1) << STAT_RTO_SPURIOUS)) != '0)
+      fail("counter pulse other than 21 and 22");
   end
 
   initial begin
@@ -409,6 +418,7 @@ module tb_stats_conn;
     x_stale = 1'b0;
     x_dupack = 1'b0;
     x_rto = 1'b0;
+    x_rto_spurious = 1'b0;
     admit = 1'b0;
     w_squash = 1'b0;
     ins_valid = 1'b0;
@@ -456,6 +466,7 @@ module tb_stats_conn;
         x_valid = 1'b0;
         x_dupack = 1'b0;
         x_rto = 1'b0;
+        x_rto_spurious = 1'b0;
         admit = 1'b0;
         w_queue.push_back('{cmd: -1, default: '0});
       end
@@ -471,6 +482,7 @@ module tb_stats_conn;
     @(negedge clk);
     x_valid = 1'b0;
     x_rto = 1'b0;
+    x_rto_spurious = 1'b0;
     admit = 1'b0;
     sent_valid = 1'b0;
     repeat (8) @(negedge clk);
@@ -480,6 +492,9 @@ module tb_stats_conn;
     if (sent_q.size() != 0) fail($sformatf("%0d departures never taken", sent_q.size()));
     if (n_sent_waited < 100) fail("too few departures waited behind W");
     if (rto_seen != rto_expected) fail($sformatf("%0d RTO pulses, expected %0d", rto_seen, rto_expected));
+    if (spurious_seen != spurious_expected || spurious_expected < 100) begin
+      fail($sformatf("%0d spurious RTO pulses, expected %0d", spurious_seen, spurious_expected));
+    end
     if (n_ok < 100 || n_dma_error < 10 || n_unknown < 100) fail("too few records of some outcome");
     if (resp_q.size() != 0) fail("write responses left over");
     foreach (cmds[i]) begin
