@@ -71,6 +71,7 @@ module tb_rx_tcp;
   sched_msg_t tx_sched;
   logic ackst_valid;
   ack_state_t ackst;
+  logic x_rto_spurious;
 
   bmj_rx_tcp u_rx_tcp (
       .i_clk          (clk),
@@ -111,7 +112,8 @@ module tb_rx_tcp;
       .o_rst_valid    (rst_valid),
       .o_rst          (rst_req),
       .o_ackst_valid  (ackst_valid),
-      .o_ackst        (ackst)
+      .o_ackst        (ackst),
+      .o_x_rto_spurious(x_rto_spurious)
   );
 
   bmj_tx_compute u_tx_compute (
@@ -1516,6 +1518,171 @@ module tb_rx_tcp;
     check_eq(m_cong[12].cubic_wmax, second.result.wmax, "W_max from the result");
   endtask
 
+  // Spurious RTO undone by the timestamp echo (RFC 3522, RFC 4015)
+  int spurious_pulses = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && x_valid && x_rto_spurious) spurious_pulses++;
+  end
+
+  // TSval of a frame leaving at microsecond count t: 1,024 us units plus one
+  function automatic logic [31:0] ts_at(input logic [TICK_W-1:0] t);
+    return 32'(t >> 10) + 32'd1;
+  endfunction
+
+  // RFC 6298 update with sample r_us, kept as 8 SRTT and 4 RTTVAR as the
+  // bank keeps them; returns RTO within the limits of this testbench
+  function automatic longint unsigned rto_update(ref longint unsigned srtt8,
+                                                 ref longint unsigned rttvar4,
+                                                 input longint unsigned r_us);
+    longint err;
+    err = longint'(r_us) - longint'(srtt8 / 8);
+    if (err < 0) err = -err;
+    srtt8 = 7 * srtt8 / 8 + r_us;
+    rttvar4 = 3 * rttvar4 / 4 + longint'(err);
+    return lmin(lmax(srtt8 / 8 + lmax(1024, rttvar4), 200_000), 16_000_000);
+  endfunction
+
+  // Variants: 0 spurious, 1 echo of the retransmission, 2 ECE, 3 TSecr of 0,
+  // 4 spurious on CUBIC
+  task automatic rto_case(input int conn, input int variant);
+    seq_t u;
+    seq_t q;
+    logic [31:0] ts_first;
+    logic [31:0] ts_second;
+    logic [31:0] ts_first_rto;
+    logic [31:0] tsecr;
+    longint unsigned rto1;
+    longint unsigned rto2;
+    longint unsigned rto_exp;
+    longint unsigned srtt8;
+    longint unsigned rttvar4;
+    longint unsigned pipe_prev;
+    longint unsigned flight;
+    longint unsigned loss_ssthresh;
+    logic [3:0] cubic_gen;
+    logic [31:0] cubic_wmax;
+    int pulses;
+    pipe_ev_t ev;
+
+    u = 32'hFFFF_8000 + 32'(conn) * 32'h0100_0000;
+    q = u + 40 * MSS;
+    now_us = 32'd10_240_000 + 32'(conn) * 32'd1_000_000;
+    @(negedge clk);
+    step = $sformatf("rto case %0d offload", variant);
+    ev = ev_offload(conn, 1, u, 32'h600, 65535, 32'd77, 0, 0, 1'b0);
+    ev.host.offload.sack_ok = (variant % 2) == 0;
+    ev.host.offload.ecn_ok = variant == 2;
+    ev.host.offload.cc_algo = (variant == 4) ? CC_CUBIC : CC_NEWRENO;
+    run(ev);
+
+    // Ten segments leave in one TSval unit
+    ts_first = ts_at(now_us);
+    for (int i = 0; i < 10; i++) run(ev_tx(conn, q));
+    check_eq(m_txs[conn].snd_nxt, u + 10 * MSS, "initial window sent");
+
+    // Two samples of 100 units, with two more segments sent between them
+    step = $sformatf("rto case %0d samples", variant);
+    now_us = now_us + 100 * 1024;
+    @(negedge clk);
+    run(ev_seg(conn, 32'h600, u + MSS, F_ACK, 65535, 0, 1'b1, 500, ts_first));
+    srtt8 = 8 * 100 * 1024;
+    rttvar4 = 4 * 50 * 1024;
+    rto1 = lmax(100 * 1024 + 4 * 50 * 1024, 200_000);
+    check_eq(m_cong[conn].rto_us, rto1, "RTO from the first sample");
+    check_eq(m_cong[conn].cwnd, 11 * MSS, "slow start");
+    ts_second = ts_at(now_us);
+    run(ev_tx(conn, q));
+    run(ev_tx(conn, q));
+    check_eq(m_txs[conn].snd_nxt, u + 12 * MSS, "cwnd filled");
+    now_us = now_us + 100 * 1024;
+    @(negedge clk);
+    run(ev_seg(conn, 32'h600, u + 2 * MSS, F_ACK, 65535, 0, 1'b1, 501, ts_second));
+    rto2 = rto_update(srtt8, rttvar4, 100 * 1024);
+    check_eq(m_cong[conn].rto_us, rto2, "RTO from the second sample");
+    flight = 10 * MSS;
+    loss_ssthresh = (variant == 4) ? lmax(flight * 179 / 256, 2 * MSS) : lmax(flight / 2, 2 * MSS);
+
+    // First expiry: the clock and max(flight, ssthresh before) are recorded
+    step = $sformatf("rto case %0d first expiry", variant);
+    now_us = m_rxs[conn].ptimer_deadline;
+    @(negedge clk);
+    ts_first_rto = ts_at(now_us);
+    pipe_prev = lmax(flight, m_cong[conn].ssthresh);
+    run(ev_timer(conn, TMR_PROTO, m_rxs[conn].ptimer_gen, m_rxs[conn].ptimer_deadline));
+    check_eq(m_cong[conn].cwnd, MSS, "one segment");
+    check_eq(m_cong[conn].rto_us, 2 * rto2, "backed off");
+    check_eq(m_cong[conn].ssthresh, loss_ssthresh, "ssthresh of the algorithm");
+    check(m_rxs[conn].recover_valid && !m_rxs[conn].in_recovery, "RTO recovery");
+    run(ev_tx(conn, q));
+    check(r.seg_v && r.seg.seq == u + 2 * MSS && r.seg.len == MSS, "SND.UNA sent again");
+
+    // Second expiry: the record stays that of the first
+    step = $sformatf("rto case %0d second expiry", variant);
+    now_us = m_rxs[conn].ptimer_deadline;
+    @(negedge clk);
+    run(ev_timer(conn, TMR_PROTO, m_rxs[conn].ptimer_gen, m_rxs[conn].ptimer_deadline));
+    check_eq(m_cong[conn].rto_us, 4 * rto2, "backed off twice");
+    check_eq(m_cong[conn].ssthresh, loss_ssthresh, "same flight, same ssthresh");
+    check_eq(m_rxs[conn].retries, 2, "two retries");
+    cubic_gen = m_cong[conn].cubic_gen;
+    cubic_wmax = m_cong[conn].cubic_wmax;
+    run(ev_tx(conn, q));
+    check(r.seg_v && r.seg.seq == u + 2 * MSS, "SND.UNA sent a third time");
+
+    // The deciding ACK acknowledges three segments
+    step = $sformatf("rto case %0d deciding ACK", variant);
+    now_us = now_us + 5000;
+    @(negedge clk);
+    case (variant)
+      1: tsecr = ts_first_rto;
+      3: tsecr = '0;
+      default: tsecr = ts_second;
+    endcase
+    pulses = spurious_pulses;
+    ev = ev_seg(conn, 32'h600, u + 5 * MSS, F_ACK, 65535, 0, 1'b1, 600, tsecr);
+    if (variant == 2) ev.rx.seg.flags.ece = 1'b1;
+    run(ev);
+    check_eq(m_rxs[conn].snd_una, u + 5 * MSS, "SND.UNA moved");
+    check_eq(m_rxs[conn].retries, 0, "retries cleared");
+    if (variant == 0 || variant == 4) begin
+      check_eq(spurious_pulses, pulses + 1, "counted as spurious");
+      check(!m_rxs[conn].recover_valid && !m_rxs[conn].in_recovery, "RTO recovery ended");
+      check_eq(m_cong[conn].ssthresh, pipe_prev, "ssthresh = pipe_prev of the first expiry");
+      check_eq(m_cong[conn].cwnd, 7 * MSS + lmin(3 * MSS, 10 * MSS), "flight + min(acked, IW)");
+      rto_exp = rto_update(srtt8, rttvar4, longint'(ts_at(now_us) - ts_second) * 1024);
+      check_eq(m_cong[conn].rto_us, rto_exp, "RTO from SRTT and RTTVAR with this sample");
+      if (variant == 4) begin
+        check_eq(m_cong[conn].cubic_gen, cubic_gen, "CUBIC generation kept");
+        check_eq(m_cong[conn].cubic_wmax, cubic_wmax, "W_max kept");
+      end
+      run(ev_tx(conn, q));
+      check(r.seg_v && r.seg.seq == u + 12 * MSS && r.seg.len == MSS, "new data, no resend");
+      run(ev_tx(conn, q));
+      run(ev_tx(conn, q));
+      check_eq(m_txs[conn].snd_nxt, u + 15 * MSS, "cwnd - flight of new data");
+      run(ev_tx(conn, q));
+      check(!r.seg_v, "cwnd full");
+
+      // A later ACK with an old echo decides nothing
+      step = $sformatf("rto case %0d after the undo", variant);
+      run(ev_seg(conn, 32'h600, u + 6 * MSS, F_ACK, 65535, 0, 1'b1, 601, ts_first));
+      check_eq(spurious_pulses, pulses + 1, "decided once");
+      check_eq(m_cong[conn].ssthresh, pipe_prev, "ssthresh kept");
+    end else begin
+      check_eq(spurious_pulses, pulses, "the RTO stands");
+      check(m_rxs[conn].recover_valid, "RTO recovery goes on");
+      check_eq(m_cong[conn].ssthresh, loss_ssthresh, "ssthresh of the RTO");
+      check_eq(m_cong[conn].cwnd, MSS + lmin(3 * MSS, 2 * MSS), "slow start from one segment");
+      run(ev_tx(conn, q));
+      check(r.seg_v && r.seg.seq == u + 5 * MSS, "resend goes on from SND.UNA");
+    end
+  endtask
+
+  task automatic scenario_rto_undo();
+    for (int v = 0; v <= 4; v++) rto_case(v + 1, v);
+  endtask
+
   // A FIN that ends the data exactly at the posted edge needs no buffer
   task automatic scenario_fin_edge();
     seq_t u;
@@ -1581,6 +1748,7 @@ module tb_rx_tcp;
         "cubic": scenario_cubic();
         "fin_edge": scenario_fin_edge();
         "connect": scenario_connect();
+        "rto_undo": scenario_rto_undo();
         default: check(1'b0, {"unknown scenario ", scenario});
       endcase
       $display("TEST PASSED");
