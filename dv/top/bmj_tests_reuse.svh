@@ -1,0 +1,457 @@
+// Top-level tests of a tuple used again: TIME_WAIT reopened by a new SYN, spurious RTOs, ICMP errors and raw order
+
+// A passive connection that the block closes first, so it sits in TIME_WAIT for the rest of the test
+class bmj_reuse_test extends bmj_conn_test;
+  localparam int PORT = 6700;
+  localparam int ACCEPT_QP = 1;
+  localparam int WSCALE = 6;
+  bmj_conn old;
+  bmj_open old_open;
+  bmj_conn list[$];
+  bit ipv6;
+  bit ts;
+  int mss;
+
+  function new(bmj_env env, string name, bit ipv6, bit ts);
+    super.new(env, name);
+    this.ipv6 = ipv6;
+    this.ts = ts;
+    mss = ipv6 ? 1440 : 1460;
+  endfunction
+
+  // Sequence number after the old connection's FIN from the peer
+  function int unsigned old_rcv_nxt();
+    return off_to_seq(old.peer_isn, old.p_target + 1);
+  endfunction
+
+  task open_old(int tw_register_us);
+    bmj_conn first[$];
+    tw_us = tw_register_us;
+    env.time_wait_us = tw_register_us;
+    env.host.n_qp_used = 2;
+    env.peer.keep_frames = 1;
+    env.bring_up();
+    listen_ok(ACCEPT_QP, ipv6, PORT, 4, ts, 1, 0, WSCALE, mss, 1);
+    old = env.new_conn(ACCEPT_QP, ipv6, ts, 1);
+    old.name = "old conn";
+    set_local_port(old, PORT);
+    old.send_max = 6000;
+    old.post_max = 5000;
+    traffic(old, 20000, 20000);
+    first.push_back(old);
+    old_open = op.expect_passive(old, ACCEPT_QP, ts, 1, 0, WSCALE, mss);
+    old_open.peer_ts = ts;
+    old_open.peer_wscale = 5;
+    open_passive(old);
+    negotiated(old, ts, 1, 0, 5, WSCALE, mss);
+    env.wait_done(first, "data on the old connection");
+
+    // the block closes first: FIN_WAIT, the peer's FIN, then TIME_WAIT
+    begin
+      longint start = cycle;
+      old.expect_close_status = ST_OK;
+      env.host.simple(old, OP_CLOSE);
+      while (old_open.peer_fin_cycle < 0 || old.b_ack_last != old.p_target + 1 || !old.fin_reported) begin
+        env.wait_cycles(16);
+        if (cycle - start > budget)
+          tb_fail($sformatf("%s: FIN exchange not over %0d cycles after CLOSE (FIN sent %0d, peer's FIN delivered %0d)",
+                            old.name, cycle - start, old.b_fin_sent, old_open.peer_fin_cycle >= 0));
+      end
+    end
+    idle_wait();
+    old.p_hold = 1;
+    expect_state(old, 10, "after the ACK of the peer's FIN");
+    if (old_open.closed_cycle >= 0) tb_fail($sformatf("%s: closed before TIME_WAIT could be tested", old.name));
+    // one TSval unit of the peer is 1 us, so the peer's clock is past TS.Recent from here on
+    env.wait_cycles(1000);
+    tb_note($sformatf("%s in TIME_WAIT: RCV.NXT %0d, TS.Recent %0d, peer's FIN delivered at cycle %0d", old.name,
+                      old_rcv_nxt(), old.d_tsval_max, old_open.peer_fin_cycle));
+  endtask
+
+  // TIME_WAIT goes on and ends at its time from the last FIN received, with its STATE entry
+  task expect_time_wait_end();
+    longint tw = longint'(tw_us) * 480;
+    while (old_open.closed_cycle < 0) begin
+      env.wait_cycles(64);
+      if (cycle - old_open.peer_fin_cycle > tw + budget)
+        tb_fail($sformatf("%s: not closed %0d cycles after the peer's FIN, TIME_WAIT is %0d cycles", old.name,
+                          cycle - old_open.peer_fin_cycle, tw));
+    end
+    if (old_open.closed_cycle - old_open.peer_fin_cycle < tw - 480 ||
+        old_open.closed_cycle - old_open.peer_fin_cycle > tw + 480 + 4000)
+      tb_fail($sformatf("%s: closed %0d cycles after the peer's FIN, TIME_WAIT is %0d us (%0d cycles)", old.name,
+                        old_open.closed_cycle - old_open.peer_fin_cycle, tw_us, tw));
+    if (old_open.closed_status != ST_OK)
+      tb_fail($sformatf("%s: TIME_WAIT ended with status 0x%02x", old.name, old_open.closed_status));
+  endtask
+
+  task remove_listener();
+    bmj_cmd k = op.unlisten(ACCEPT_QP, ipv6, PORT, 1);
+    wait_cmd(k, "UNLISTEN", 20000);
+    if (k.status != ST_OK) tb_fail($sformatf("UNLISTEN of port %0d completed with status 0x%02x", PORT, k.status));
+  endtask
+
+  task expect_reopened(longint n);
+    string errors[$];
+    env.compare_stat(STAT_TW_REOPENED, n, "TIME_WAIT connections reopened", errors);
+    if (errors.size() > 0) tb_fail(errors[0]);
+  endtask
+
+  // Nothing leaves the block for the given cycles
+  task expect_silence(longint cycles, string what);
+    longint frames = env.tx_frames;
+    env.wait_cycles(cycles);
+    if (env.tx_frames != frames) tb_fail($sformatf("%0d frames sent in answer to %s", env.tx_frames - frames, what));
+  endtask
+endclass
+
+// A new SYN on the tuple of a TIME_WAIT connection with a listener: the old connection ends with OK, and the SYN
+// opens a new one with a new handle. With timestamps the SYN's TSval is above TS.Recent and its sequence number
+// below RCV.NXT, so only the TSval makes it new; without timestamps the sequence number is above RCV.NXT.
+class test_tw_reuse extends bmj_reuse_test;
+  function new(bmj_env env, string name, bit ipv6, bit ts);
+    super.new(env, name, ipv6, ts);
+  endfunction
+
+  virtual task body();
+    bmj_conn c;
+    bmj_open o;
+    longint syn_at;
+    open_old(1000000);
+
+    // the peer reconnects from the same port
+    env.next_pcaps();
+    c = env.new_conn(ACCEPT_QP, ipv6, ts, 1);
+    c.name = "new conn";
+    op.take_tuple(old, c);
+    c.send_max = 6000;
+    c.post_max = 5000;
+    traffic(c, 30000, 30000);
+    list.push_back(c);
+    o = op.expect_passive(c, ACCEPT_QP, ts, 1, 0, WSCALE, mss);
+    o.peer_ts = ts;
+    o.peer_wscale = 3;
+    if (ts) begin
+      o.peer_syn_tsval = env.peer.tsclock();
+      if (int'(o.peer_syn_tsval - old.d_tsval_max) <= 0)
+        tb_fail($sformatf("peer clock %0d not past TS.Recent %0d", o.peer_syn_tsval, old.d_tsval_max));
+      o.peer_iss = old_rcv_nxt() - 32'd100000;
+    end else begin
+      o.peer_iss = old_rcv_nxt() + 32'd1000000;
+    end
+    tb_note($sformatf("new SYN: sequence %0d, TSval %0d", o.peer_iss, o.peer_syn_tsval));
+    syn_at = cycle;
+    open_passive(c);
+    negotiated(c, ts, 1, 0, 3, WSCALE, mss);
+
+    // the old connection ended at the SYN, before the new one was reported
+    if (old_open.closed_cycle < 0) tb_fail($sformatf("%s: no closing STATE entry after the new SYN", old.name));
+    if (old_open.closed_status != ST_OK)
+      tb_fail($sformatf("%s: closed with status 0x%02x after the new SYN, expected OK", old.name, old_open.closed_status));
+    if (old_open.closed_cycle < syn_at || old_open.closed_cycle - syn_at > 6000)
+      tb_fail($sformatf("%s: closed %0d cycles after the new SYN was sent", old.name, old_open.closed_cycle - syn_at));
+    if (old_open.closed_cycle > o.established_cycle)
+      tb_fail($sformatf("%s: closing STATE entry after the new connection's established one", old.name));
+    if (o.syns != 1) tb_fail($sformatf("%s: %0d SYN-ACKs for one SYN", c.name, o.syns));
+    if (c.handle == old.handle) tb_fail($sformatf("%s: new connection took the old handle 0x%0h", c.name, c.handle));
+    tb_note($sformatf("handles: old 0x%0h, new 0x%0h", old.handle, c.handle));
+
+    env.wait_done(list, "data on the new connection");
+    close_peer_first(c);
+    remove_listener();
+    env.final_checks(1);
+    counts(2, 2, 0, 0, 0);
+    expect_reopened(1);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// SYNs that are not new, with the listener in place: no answer, and TIME_WAIT ends at its time
+class test_tw_reuse_old extends bmj_reuse_test;
+  function new(bmj_env env, string name);
+    super.new(env, name, 0, 1);
+  endfunction
+
+  virtual task body();
+    int unsigned ts_recent;
+    open_old(300);
+    ts_recent = old.d_tsval_max;
+
+    // TSval equal to TS.Recent and the sequence number at RCV.NXT
+    op.send_syn_on(old, old_rcv_nxt(), 1, ts_recent);
+    expect_silence(4000, "a SYN with TSval equal to TS.Recent at RCV.NXT");
+    expect_state(old, 10, "after a SYN that is not new");
+
+    // TSval below TS.Recent and the sequence number below RCV.NXT
+    op.send_syn_on(old, old_rcv_nxt() - 32'd5000, 1, ts_recent - 1);
+    expect_silence(4000, "a SYN with TSval below TS.Recent");
+    if (old_open.closed_cycle >= 0) tb_fail($sformatf("%s: closed by a SYN that is not new", old.name));
+
+    expect_time_wait_end();
+    remove_listener();
+    env.final_checks(1);
+    counts(1, 1, 0, 0, 0);
+    expect_reopened(0);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// A new SYN with the listener removed: an ACK from TIME_WAIT, which goes on and ends at its time
+class test_tw_reuse_no_listener extends bmj_reuse_test;
+  function new(bmj_env env, string name);
+    super.new(env, name, 0, 1);
+  endfunction
+
+  virtual task body();
+    int segs, frames;
+    longint start;
+    bmj_frame f;
+    open_old(300);
+    remove_listener();
+    env.wait_cycles(500);
+    segs = old.b_frames.size();
+    op.send_syn_on(old, old_rcv_nxt() + 32'd1000000, 1, env.peer.tsclock());
+    start = cycle;
+    while (old.b_frames.size() == segs) begin
+      env.wait_cycles(4);
+      if (cycle - start > 4000) tb_fail($sformatf("%s: new SYN in TIME_WAIT without a listener not answered", old.name));
+    end
+    f = old.b_frames[segs];
+    if (f.seg.flags != TCP_ACK || f.seg.payload_len() != 0)
+      tb_fail($sformatf("%s: answer to the new SYN is not a pure ACK: %s", old.name, f.seg.describe()));
+    if (f.seg.seq != off_to_seq(old.blk_isn, old.tx_submitted + 1) || f.seg.ack != old_rcv_nxt())
+      tb_fail($sformatf("%s: ACK from TIME_WAIT with sequence %0d and ACK %0d, expected %0d and %0d", old.name, f.seg.seq,
+                        f.seg.ack, off_to_seq(old.blk_isn, old.tx_submitted + 1), old_rcv_nxt()));
+    frames = old.b_frames.size();
+    expect_silence(4000, "the ACK from TIME_WAIT");
+    if (old.b_frames.size() != frames) tb_fail($sformatf("%s: more than one answer to the new SYN", old.name));
+    expect_state(old, 10, "after a new SYN with no listener");
+    expect_time_wait_end();
+    env.final_checks(1);
+    counts(1, 1, 0, 0, 0);
+    expect_reopened(0);
+    env.tshark_checks(0);
+  endtask
+endclass
+
+// A flight of eight segments whose ACKs come only after the RTO has sent SND.UNA again. Mode 0: the ACKs are
+// held on the link and then released one at a time, so the first ACK of new data echoes an original TSval and
+// the RTO is undone. Mode 1: the original flight is lost, so the first ACK echoes the retransmission and the RTO
+// stands. Mode 2: held ACKs as in mode 0 without timestamps, so the RTO stands.
+class test_rto_spurious extends bmj_conn_test;
+  localparam int FLIGHT = 8;
+  localparam int GAP = 2000;
+  int mode;
+
+  function new(bmj_env env, string name, int mode);
+    super.new(env, name);
+    this.mode = mode;
+  endfunction
+
+  // The congestion window field of a CONN_STATS record
+  task read_cwnd(bmj_conn c, output longint cwnd, output longint rtx);
+    bmj_cmd k = env.host.conn_stats(c, 1);
+    wait_cmd(k, "CONN_STATS", 20000);
+    cwnd = {env.mem.read8(k.rec_addr + 47), env.mem.read8(k.rec_addr + 46), env.mem.read8(k.rec_addr + 45),
+            env.mem.read8(k.rec_addr + 44)};
+    rtx = {env.mem.read8(k.rec_addr + 35), env.mem.read8(k.rec_addr + 34), env.mem.read8(k.rec_addr + 33),
+           env.mem.read8(k.rec_addr + 32)};
+  endtask
+
+  task expect_counts(longint rtos, longint undone);
+    string errors[$];
+    env.compare_stat(STAT_RTO, rtos, "retransmission timeouts", errors);
+    env.compare_stat(STAT_RTO_UNDONE, undone, "spurious RTOs undone", errors);
+    foreach (errors[i]) tb_note(errors[i]);
+    if (errors.size() > 0) tb_fail($sformatf("%0d RTO counters differ", errors.size()));
+  endtask
+
+  virtual task body();
+    bmj_conn c;
+    bmj_conn list[$];
+    bit ts = mode != 2;
+    longint smss, una0, flight_end, start, rtx_at, cwnd, rtx_rec, undo_cwnd, rto_bound, una;
+    longint rtx_before_ack = -1;
+    int unsigned orig_tsval_max, rtx_tsval;
+    int frames0, steps0;
+    bit decided;
+    env.host.n_qp_used = 1;
+    env.rto_min_us = 20;
+    env.rto_max_us = 3000;
+    env.max_cycles = 4000000;
+    env.time_wait_us = tw_us;
+    env.peer.keep_frames = 1;
+    // the peer acknowledges every segment, even with its ACKs held on the link
+    env.peer.queue_depth = 256;
+    env.bring_up();
+    c = env.new_conn(0, 0, ts, 1);
+    c.send_max = 8000;
+    c.post_max = 8000;
+    traffic(c, 30000, 10000);
+    list.push_back(c);
+    install(c);
+    void'(follow(c));
+    env.wait_done(list, "warm-up data");
+    idle_wait();
+    smss = c.seg_limit();
+    una0 = c.d_ack_max;
+    flight_end = una0 + FLIGHT * smss;
+    if (env.peer.total_rtx_segs != 0) tb_fail("retransmissions during the warm-up on a clean link");
+
+    // the flight, with its ACKs held or its segments lost
+    frames0 = c.b_frames.size();
+    if (mode == 1) env.link_out.drop_ppm = 1000000;
+    else env.link_in.hold = 1;
+    c.send_min = FLIGHT * int'(smss);
+    c.send_max = FLIGHT * int'(smss);
+    c.tx_target = flight_end;
+    env.host.poke(c);
+    start = cycle;
+    while (c.b_nxt_max < flight_end || mode != 1 && c.p_rcv.front < flight_end) begin
+      env.wait_cycles(1);
+      if (cycle - start > 40000) tb_fail($sformatf("%s: flight of %0d segments not sent in 40,000 cycles", c.name, FLIGHT));
+    end
+    env.link_out.drop_ppm = 0;
+    orig_tsval_max = 0;
+    for (int k = frames0; k < c.b_frames.size(); k++)
+      if (c.b_frames[k].seg.payload_len() > 0) orig_tsval_max = c.b_frames[k].seg.tsval;
+    tb_note($sformatf("%s: flight %0d..%0d sent, last original TSval %0d", c.name, una0, flight_end, orig_tsval_max));
+
+    // the RTO sends SND.UNA again
+    start = cycle;
+    while (env.peer.total_rtx_segs == 0) begin
+      env.wait_cycles(16);
+      if (cycle - start > 3000 * 480 + 40000) tb_fail($sformatf("%s: no RTO %0d cycles after the flight", c.name, cycle - start));
+    end
+    begin
+      bmj_frame f = c.b_frames[c.b_frames.size()-1];
+      longint off = seq_to_off(una0, c.blk_isn, f.seg.seq);
+      if (off != una0 || f.seg.payload_len() == 0 || f.seg.payload_len() > smss)
+        tb_fail($sformatf("%s: first retransmission of %0d bytes at %0d, SND.UNA is %0d", c.name, f.seg.payload_len(), off, una0));
+      rtx_tsval = f.seg.tsval;
+      rtx_at = f.first_cycle;
+    end
+    tb_note($sformatf("%s: RTO %0d cycles after the flight, retransmission TSval %0d", c.name, rtx_at - start, rtx_tsval));
+    if (ts && int'(rtx_tsval - orig_tsval_max) <= 0)
+      tb_fail($sformatf("%s: retransmission TSval %0d in the unit of the original flight (%0d)", c.name, rtx_tsval,
+                        orig_tsval_max));
+    steps0 = c.d_ack_steps.size();
+    env.wait_cycles(GAP);
+    if (env.peer.total_rtx_segs != 1)
+      tb_fail($sformatf("%s: %0d retransmissions before any ACK, cwnd after an RTO is one SMSS", c.name,
+                        env.peer.total_rtx_segs));
+
+    // the held ACKs reach the block one at a time; the specification's undo and the RTO bound follow them
+    una = una0;
+    decided = 0;
+    undo_cwnd = 0;
+    if (mode != 1) begin
+      bmj_frame f;
+      env.link_in.hold = 0;
+      while ((f = env.link_in.release_one()) != null) begin
+        longint a = seq_to_off(una, c.blk_isn, f.seg.ack);
+        if (a > una) begin
+          longint acked = a - una;
+          if (!decided) begin
+            decided = 1;
+            rtx_before_ack = env.peer.total_rtx_segs;
+            if (ts && int'(f.seg.tsecr - rtx_tsval) >= 0)
+              tb_fail($sformatf("%s: the first held ACK of new data echoes %0d, not an original TSval", c.name, f.seg.tsecr));
+            undo_cwnd = flight_end - a + (acked < 10 * smss ? acked : 10 * smss);
+            tb_note($sformatf("%s: first ACK of new data acknowledges %0d bytes and echoes TSval %0d", c.name, acked,
+                              f.seg.tsecr));
+          end else begin
+            undo_cwnd += acked < 2 * smss ? acked : 2 * smss;
+          end
+          una = a;
+        end
+        env.wait_cycles(GAP);
+      end
+    end else begin
+      start = cycle;
+      while (c.p_rcv.front < flight_end) begin
+        env.wait_cycles(16);
+        if (cycle - start > 200000)
+          tb_fail($sformatf("%s: lost flight not sent again within 200,000 cycles of the RTO (peer has %0d of %0d)",
+                            c.name, c.p_rcv.front - una0, flight_end - una0));
+      end
+      rtx_before_ack = 1;
+    end
+    idle_wait();
+
+    // after the RTO, cwnd is one SMSS and grows by at most 2 SMSS for each ACK of new data
+    rto_bound = smss;
+    for (int k = steps0; k < c.d_ack_steps.size(); k++)
+      rto_bound += c.d_ack_steps[k] < 2 * smss ? c.d_ack_steps[k] : 2 * smss;
+    read_cwnd(c, cwnd, rtx_rec);
+    tb_note($sformatf("%s: cwnd %0d after the ACKs (undo gives %0d, a standing RTO at most %0d), %0d retransmissions", c.name,
+                      cwnd, undo_cwnd, rto_bound, env.peer.total_rtx_segs));
+    if (c.d_ack_max != flight_end) tb_fail($sformatf("%s: flight acknowledged up to %0d of %0d", c.name, c.d_ack_max, flight_end));
+    if (mode == 0) begin
+      if (env.peer.total_rtx_segs != 1)
+        tb_fail($sformatf("%s: %0d segments sent again after the spurious RTO was undone, only SND.UNA expected", c.name,
+                          env.peer.total_rtx_segs - 1));
+      if (cwnd != undo_cwnd) tb_fail($sformatf("%s: cwnd %0d after the undo, expected %0d", c.name, cwnd, undo_cwnd));
+      if (rtx_rec != 1) tb_fail($sformatf("%s: CONN_STATS counts %0d retransmissions, expected 1", c.name, rtx_rec));
+      expect_counts(1, 1);
+    end else begin
+      if (env.peer.total_rtx_segs <= rtx_before_ack)
+        tb_fail($sformatf("%s: nothing more of the old flight sent again after the first ACK, the RTO must stand", c.name));
+      if (cwnd > rto_bound) tb_fail($sformatf("%s: cwnd %0d after a standing RTO, at most %0d", c.name, cwnd, rto_bound));
+      expect_counts(1, 0);
+    end
+
+    // the connection carries on both ways and closes
+    c.send_min = 1;
+    c.send_max = 8000;
+    traffic(c, flight_end + 20000, c.rx_target + 10000);
+    env.host.poke(c);
+    env.wait_done(list, "data after the RTO");
+    close_host_first(c);
+    env.final_checks(0);
+    if (mode == 0 && env.peer.total_rtx_segs != 1)
+      tb_fail($sformatf("%0d retransmissions in the test, only the spurious RTO's expected", env.peer.total_rtx_segs));
+    expect_counts(1, mode == 0 ? 1 : 0);
+    counts(1, 1, 0, 0, 0);
+    env.peer.cc.report();
+    env.tshark_checks(0);
+  endtask
+endclass
+
+function automatic bmj_test reuse_test(bmj_env env, string name);
+  case (name)
+    "tw_reuse_ts": begin
+      test_tw_reuse t = new(env, name, 0, 1);
+      return t;
+    end
+    "tw_reuse_seq": begin
+      test_tw_reuse t = new(env, name, 0, 0);
+      return t;
+    end
+    "tw_reuse_ipv6": begin
+      test_tw_reuse t = new(env, name, 1, 1);
+      return t;
+    end
+    "tw_reuse_old": begin
+      test_tw_reuse_old t = new(env, name);
+      return t;
+    end
+    "tw_reuse_no_listener": begin
+      test_tw_reuse_no_listener t = new(env, name);
+      return t;
+    end
+    "rto_spurious": begin
+      test_rto_spurious t = new(env, name, 0);
+      return t;
+    end
+    "rto_spurious_not": begin
+      test_rto_spurious t = new(env, name, 1);
+      return t;
+    end
+    "rto_spurious_nots": begin
+      test_rto_spurious t = new(env, name, 2);
+      return t;
+    end
+    default: return null;
+  endcase
+endfunction
