@@ -281,6 +281,7 @@ module bmj_rx_tcp
   logic edge_update;
   logic challenge;
   logic sack_taken;
+  logic lost_entry;
 
   // Challenge ACK limit (RFC 5961 section 7), one budget for the whole block.
   // The window is 1,024 us long, taken from bit 10 of the microsecond count.
@@ -387,11 +388,13 @@ module bmj_rx_tcp
       .o_stat_dupack(o_x_dupack),
       .o_stat_rto(o_x_rto),
       .o_stat_rto_spurious(o_x_rto_spurious),
-      .o_sack_taken(sack_taken)
+      .o_sack_taken(sack_taken),
+      .o_lost_entry(lost_entry)
   );
 
   // Loss summary of the scoreboard this event writes
   sack_sum_t x2_sack_sum;
+  logic x2_una_lost;
 
   bmj_rx_tcp_sack u_sack (
       .i_clk          (i_clk),
@@ -408,7 +411,8 @@ module bmj_rx_tcp
       .i_taken        (sack_taken),
       .i_written_valid(rxs_nxt.sacked_valid),
       .i_old_sum      (i_x_rxs.sack_sum),
-      .o_sum          (x2_sack_sum)
+      .o_sum          (x2_sack_sum),
+      .o_una_lost     (x2_una_lost)
   );
 
   // ECN state of received segments
@@ -536,6 +540,8 @@ module bmj_rx_tcp
       .i_rst          (rst_nxt),
       .i_w_squash     (i_w_squash),
       .i_x2_sack_sum  (x2_sack_sum),
+      .i_lost_entry   (lost_entry),
+      .i_x2_una_lost  (x2_una_lost),
       .o_rx2tx        (o_rx2tx),
       .o_w_tmpl_we    (o_w_tmpl_we),
       .o_w_tmpl       (o_w_tmpl),

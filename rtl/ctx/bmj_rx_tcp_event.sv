@@ -88,7 +88,8 @@ module bmj_rx_tcp_event
     output logic o_stat_dupack,
     output logic o_stat_rto,
     output logic o_stat_rto_spurious,
-    output logic o_sack_taken
+    output logic o_sack_taken,
+    output logic o_lost_entry
 );
 
   localparam logic [31:0] CQ_VALUE_PEER_FIN = 32'd1;
@@ -228,6 +229,7 @@ module bmj_rx_tcp_event
     o_stat_rto = 1'b0;
     o_stat_rto_spurious = 1'b0;
     o_sack_taken = 1'b0;
+    o_lost_entry = 1'b0;
 
     proceed = 1'b0;
     delack_wanted = 1'b0;
@@ -425,10 +427,14 @@ module bmj_rx_tcp_event
             o_sched_valid = 1'b1;
           end
           if (!i_x_rxs.in_recovery && !i_x_rxs.recover_valid &&
-              (i_x_rxs.dupacks + 1'b1 == i_cfg.dupack_threshold ||
-                        (i_x_tmpl.sack_ok && i_x_rxs.sack_sum.lost_valid))) begin
-            // Fast retransmit (RFC 6582 section 3.2), or SND.UNA lost by the
-            // scoreboard of the previous ACK (RFC 6675 section 5)
+              i_x_rxs.dupacks + 1'b1 != i_cfg.dupack_threshold && i_x_tmpl.sack_ok) begin
+            // SND.UNA lost by this ACK's scoreboard (RFC 6675 section 5) is
+            // only known in X2, where bmj_rx_tcp_wb starts the recovery
+            o_lost_entry = 1'b1;
+          end
+          if (!i_x_rxs.in_recovery && !i_x_rxs.recover_valid &&
+              i_x_rxs.dupacks + 1'b1 == i_cfg.dupack_threshold) begin
+            // Fast retransmit (RFC 6582 section 3.2)
             o_cc.recovery_enter = 1'b1;
             o_cc.sack_recovery = i_x_tmpl.sack_ok;
             o_rxs.in_recovery = 1'b1;
@@ -815,6 +821,15 @@ module bmj_rx_tcp_event
       o_tmr.cmd.op = TMR_CANCEL;
       o_tmr.cmd.gen = i_x_rxs.ptimer_gen;
       o_tmr.cmd.deadline_us = i_x_rxs.ptimer_deadline;
+    end
+
+    // A recovery started in X2 arms the retransmission timer with this
+    // command. A duplicate ACK has no other timer to arm or cancel.
+    if (go_closed) begin
+      o_lost_entry = 1'b0;
+    end
+    if (o_lost_entry && !o_tmr.valid) begin
+      o_tmr.interval_us = {8'd0, i_x_cong.rto_us};
     end
 
     if (o_ack_now || o_dupack) begin

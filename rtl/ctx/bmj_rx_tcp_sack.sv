@@ -5,7 +5,9 @@
 // highest lost edge, the unSACKed bytes below it and the SACKed total. X1
 // takes every length, gap and pairwise order at once, so X2 only sums masked
 // lengths. An event that does not take the new scoreboard keeps the old
-// summary, and an empty scoreboard has an empty summary.
+// summary, and an empty scoreboard has an empty summary. X2 also tells whether
+// the new scoreboard makes SND.UNA lost, which lets a duplicate ACK start a
+// recovery from its own blocks.
 module bmj_rx_tcp_sack
   import bmj_pkg::*;
 (
@@ -23,7 +25,8 @@ module bmj_rx_tcp_sack
     input logic i_taken,
     input logic [SACK_BLOCKS-1:0] i_written_valid,
     input sack_sum_t i_old_sum,
-    output sack_sum_t o_sum
+    output sack_sum_t o_sum,
+    output logic o_una_lost
 );
 
   localparam int CANDS = 2 * SACK_BLOCKS;
@@ -164,6 +167,30 @@ module bmj_rx_tcp_sack
     end
   end
 
+  // SND.UNA is lost when no kept range covers it and all the SACKed bytes, or
+  // all the ranges, pass the threshold. The byte test is one sum with the
+  // threshold folded in, so no compare follows it and the recovery decision
+  // that uses it late in X2 stays off the congestion path.
+  logic [SUM_W-1:0] una_over;
+  logic [COUNT_W-1:0] kept_count;
+  logic una_hole;
+
+  always_comb begin
+    una_over = ~SUM_W'(x2_thresh_bytes_r);
+    kept_count = '0;
+    una_hole = 1'b1;
+    for (int d = 0; d < CANDS; d++) begin
+      if (x2_kept_r[d]) begin
+        una_over = una_over + SUM_W'(x2_len_r[d]);
+        kept_count = kept_count + 1'b1;
+        if (!x2_gap_open_r[d]) una_hole = 1'b0;
+      end
+    end
+  end
+
+  assign o_una_lost = x2_taken_r && una_hole && kept_count != '0 &&
+      (!una_over[SUM_W-1] || kept_count >= COUNT_W'(x2_dupthresh_r));
+
   // ---------------------------------------------------------------------------
   // Assertions
 
@@ -184,6 +211,10 @@ module bmj_rx_tcp_sack
 
   a_lost_bytes_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) x2_taken_r |-> !negative_lost_bytes);
+
+  // Lost at SND.UNA means the lowest hole is lost, so the summary has a lost edge
+  a_una_lost_in_summary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_una_lost |-> new_sum.lost_valid);
 
   a_sacked_within_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -5,7 +5,9 @@
 // and message for W. A squashed receive event keeps only its placement
 // command, cut to zero length so the frame slot is still freed. The ACK state
 // (ACK number, window, TSecr, ECE) gets a new version whenever it changes, and
-// the change goes to the transmit builder from W.
+// the change goes to the transmit builder from W. A duplicate ACK whose own
+// scoreboard makes SND.UNA lost starts its SACK recovery here in X2, because
+// the loss summary of that scoreboard is only known in this stage.
 module bmj_rx_tcp_wb
   import bmj_pkg::*;
   import bmj_rx_tcp_pkg::*;
@@ -49,6 +51,8 @@ module bmj_rx_tcp_wb
     input rst_req_t i_rst,
     input logic i_w_squash,
     input sack_sum_t i_x2_sack_sum,
+    input logic i_lost_entry,
+    input logic i_x2_una_lost,
     output rx2tx_t o_rx2tx,
     output logic o_w_tmpl_we,
     output tmpl_t o_w_tmpl,
@@ -110,6 +114,7 @@ module bmj_rx_tcp_wb
   rst_req_t x2_rst_r;
   rx2tx_t x2_rx2tx_r;
   logic x2_alloc_r;
+  logic x2_lost_entry_r;
   conn_id_t x2_conn_r;
   inc_t x2_inc_r;
   seq_t x2_old_ack_r;
@@ -146,6 +151,7 @@ module bmj_rx_tcp_wb
       x2_cc_r <= '0;
       x2_rx2tx_r <= '0;
       x2_alloc_r <= 1'b0;
+      x2_lost_entry_r <= 1'b0;
     end else begin
       x2_valid_r <= i_valid;
       x2_ev_rx_r <= i_ev_rx;
@@ -163,6 +169,7 @@ module bmj_rx_tcp_wb
       x2_cc_r <= i_cc;
       x2_rx2tx_r <= i_rx2tx;
       x2_alloc_r <= i_valid && i_alloc;
+      x2_lost_entry_r <= i_valid && i_lost_entry;
     end
   end
 
@@ -203,9 +210,19 @@ module bmj_rx_tcp_wb
       x2_rxs_r.ts_recent != x2_old_tsecr_r || x2_rxs_r.ece_pending != x2_old_ece_r);
   assign ack_version = ackst_changed ? x2_old_version_r + 1'b1 : x2_old_version_r;
 
+  // SACK recovery started by this ACK's scoreboard (RFC 6675 section 5)
+  logic lost_enter;
+  logic [EPOCH_W-1:0] epoch_next;
+
+  assign lost_enter = x2_lost_entry_r && i_x2_una_lost && !x2_tmr_valid_r;
+  assign epoch_next = x2_rxs_r.epoch + 1'b1;
+
   always_comb begin
     o_rx2tx = x2_rx2tx_r;
     o_rx2tx.version = ack_version;
+    if (lost_enter) begin
+      o_rx2tx.epoch = epoch_next;
+    end
   end
 
   // Congestion control
@@ -221,8 +238,8 @@ module bmj_rx_tcp_wb
       .i_ack_new       (x2_cc_r.ack_new),
       .i_acked         (x2_cc_r.acked),
       .i_dup_inflate   (x2_cc_r.dup_inflate),
-      .i_recovery_enter(x2_cc_r.recovery_enter),
-      .i_sack_recovery (x2_cc_r.sack_recovery),
+      .i_recovery_enter(x2_cc_r.recovery_enter || lost_enter),
+      .i_sack_recovery (x2_cc_r.sack_recovery || lost_enter),
       .i_partial_ack   (x2_cc_r.partial_ack),
       .i_full_ack      (x2_cc_r.full_ack),
       .i_timeout       (x2_cc_r.timeout),
@@ -247,7 +264,7 @@ module bmj_rx_tcp_wb
   logic [31:0] cwnd_limited;
   seq_t send_limit;
 
-  assign limited_extra = (x2_rxs_r.in_recovery || x2_rxs_r.recover_valid) ? '0 :
+  assign limited_extra = (x2_rxs_r.in_recovery || x2_rxs_r.recover_valid || lost_enter) ? '0 :
       (x2_rxs_r.dupacks == 4'd1) ? {16'd0, x2_mss_r} :
       (x2_rxs_r.dupacks >= 4'd2) ? {15'd0, x2_mss_r, 1'b0} : '0;
   assign cwnd_limited = cong_nxt.cwnd + limited_extra;
@@ -266,9 +283,18 @@ module bmj_rx_tcp_wb
     rxs_x2 = x2_rxs_r;
     rxs_x2.ack_version = ack_version;
     rxs_x2.sack_sum = i_x2_sack_sum;
+    if (lost_enter) begin
+      rxs_x2.in_recovery = 1'b1;
+      rxs_x2.recover_valid = 1'b1;
+      rxs_x2.recover = x2_sched_r.snd_nxt;
+      rxs_x2.epoch = epoch_next;
+      rxs_x2.ptimer_armed = 1'b1;
+      rxs_x2.ptimer_kind = PT_RTX;
+      rxs_x2.ptimer_gen = x2_tmr_r.gen;
+    end
     if (x2_tmr_r.op == TMR_ARM) begin
       tmr_x2.deadline_us = deadline;
-      if (x2_tmr_valid_r && x2_tmr_r.which == TMR_PROTO) begin
+      if ((x2_tmr_valid_r || lost_enter) && x2_tmr_r.which == TMR_PROTO) begin
         rxs_x2.ptimer_deadline = deadline;
       end
       if (x2_tmr_valid_r && x2_tmr_r.which == TMR_DELACK) begin
@@ -316,11 +342,11 @@ module bmj_rx_tcp_wb
       w_cong_we_r <= x2_valid_r && cong_changed;
       o_place_valid <= x2_place_valid_r;
       w_rxbuf_valid_r <= x2_rxbuf_valid_r;
-      w_tmr_valid_r <= x2_tmr_valid_r;
+      w_tmr_valid_r <= x2_tmr_valid_r || lost_enter;
       w_retire_valid_r <= x2_retire_valid_r;
       w_cpl_valid_r <= x2_cpl_valid_r;
       w_ins_valid_r <= x2_ins_valid_r;
-      w_sched_valid_r <= x2_sched_valid_r;
+      w_sched_valid_r <= x2_sched_valid_r || lost_enter;
       w_release_valid_r <= x2_release_valid_r;
       w_rst_valid_r <= x2_rst_valid_r;
       w_ackst_valid_r <= ackst_changed;
@@ -339,6 +365,10 @@ module bmj_rx_tcp_wb
     o_ins_cmd <= x2_ins_r;
     o_sched <= x2_sched_r;
     o_sched.snd_limit <= send_limit;
+    if (lost_enter) begin
+      o_sched.op <= SM_RTX;
+      o_sched.epoch <= epoch_next;
+    end
     o_release <= x2_release_r;
     o_rst <= x2_rst_r;
     o_ackst.conn <= x2_conn_r;
@@ -394,6 +424,12 @@ module bmj_rx_tcp_wb
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ackst_valid |-> (o_w_rxs_we && o_w_rxs.ack_version == o_ackst.version &&
       o_w_rxs.rcv_nxt == o_ackst.ack));
+
+  // The late recovery start has the protocol timer to itself
+  a_lost_entry_timer_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      x2_lost_entry_r |-> (!x2_tmr_valid_r && x2_tmr_r.op == TMR_ARM &&
+      x2_tmr_r.which == TMR_PROTO && !x2_rxs_r.in_recovery && !x2_rxs_r.recover_valid));
 
   a_timer_deadline_recorded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

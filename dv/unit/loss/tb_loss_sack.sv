@@ -38,6 +38,7 @@ module tb_loss_sack;
   logic [SACK_BLOCKS-1:0] block_kept;
   logic [SACK_BLOCKS-1:0] held_kept;
   sack_sum_t sum;
+  logic una_lost;
 
   bmj_rx_tcp_ack u_ack (
       .i_clk            (clk),
@@ -77,13 +78,15 @@ module tb_loss_sack;
       .i_taken        (taken),
       .i_written_valid(written_valid),
       .i_old_sum      (old_sum),
-      .o_sum          (sum)
+      .o_sum          (sum),
+      .o_una_lost     (una_lost)
   );
 
   int errors = 0;
   int lost_trials = 0;
   int held_dropped = 0;
   int dsack_seen = 0;
+  int una_lost_trials = 0;
 
   function automatic seq_t rand_seq_in(seq_t base, int unsigned lo, int unsigned hi);
     return base + lo + ($urandom % (hi - lo + 1));
@@ -276,6 +279,18 @@ module tb_loss_sack;
 
     @(posedge clk);
     #1;
+
+    // IsLost of SND.UNA after this ACK, which starts a recovery on a duplicate ACK
+    begin
+      bit expect_una_lost;
+      expect_una_lost = taken && model.flight > 0 && model.is_lost(0);
+      if (una_lost != expect_una_lost) begin
+        $display("ERROR trial %0d: SND.UNA lost %0d, model %0d", trial, una_lost, expect_una_lost);
+        errors++;
+      end
+      if (expect_una_lost && ack == una) una_lost_trials++;
+    end
+
     if (!taken) begin
       if (sum != expect_sum) begin
         $display("ERROR trial %0d: untaken summary %h, expected %h", trial, sum, expect_sum);
@@ -330,9 +345,10 @@ module tb_loss_sack;
       @(negedge clk);
       one_trial(t);
     end
-    $display("%0d trials, %0d with lost bytes, %0d D-SACK blocks, %0d held ranges dropped",
-             TRIALS, lost_trials, dsack_seen, held_dropped);
-    if (lost_trials < TRIALS / 10 || dsack_seen == 0 || held_dropped == 0) begin
+    $display("%0d trials, %0d with lost bytes, %0d D-SACK blocks, %0d held ranges dropped, %0d duplicate ACKs making SND.UNA lost",
+             TRIALS, lost_trials, dsack_seen, held_dropped, una_lost_trials);
+    if (lost_trials < TRIALS / 10 || dsack_seen == 0 || held_dropped == 0 ||
+        una_lost_trials < TRIALS / 20) begin
       $display("ERROR: too few interesting trials");
       errors++;
     end

@@ -885,6 +885,68 @@ module tb_rx_tcp;
     check(r.tmr_v && r.tmr.op == TMR_CANCEL, "RTX cancelled");
   endtask
 
+  // A duplicate ACK starts a SACK recovery when its own scoreboard makes
+  // SND.UNA lost (RFC 6675 section 5), by bytes or by ranges
+  task automatic sack_entry_case(input int conn, input int variant);
+    seq_t u;
+    seq_t q;
+    longint unsigned ssthresh_exp;
+    logic [EPOCH_W-1:0] epoch0;
+    pipe_ev_t ev;
+    u = 32'hFFFF_FC00 + 32'(conn) * 32'h0010_0000;
+    q = u + 40 * MSS;
+    step = $sformatf("SACK entry %0d", variant);
+    run(ev_offload(conn, 1, u, 32'h100, 60000, 32'd50, 0, 0, 1'b0));
+    for (int i = 0; i < 10; i++) run(ev_tx(conn, q));
+    check_eq(m_txs[conn].snd_nxt, seq_t'(u + 10 * MSS), "flight of ten");
+    epoch0 = m_rxs[conn].epoch;
+    ssthresh_exp = lmax(10 * MSS / 2, 2 * MSS);
+    case (variant)
+      // 3 SMSS SACKed, more than (DupThresh - 1) SMSS
+      0: ev = with_sack(ev_seg(conn, 32'h100, u, F_ACK, 60000, 0, 1'b1, 100, 0), 1, u + MSS, u + 4 * MSS);
+      // three ranges of 100 bytes, DupThresh ranges above SND.UNA
+      1: ev = with_sack(ev_seg(conn, 32'h100, u, F_ACK, 60000, 0, 1'b1, 100, 0), 3, u + 5 * MSS,
+                        u + 5 * MSS + 100, u + 3 * MSS, u + 3 * MSS + 100, u + MSS, u + MSS + 100);
+      // 2 SMSS in one range is not enough
+      default: ev = with_sack(ev_seg(conn, 32'h100, u, F_ACK, 60000, 0, 1'b1, 100, 0), 1, u + MSS,
+                              u + 3 * MSS);
+    endcase
+    run(ev);
+    check_eq(m_rxs[conn].dupacks, 1, "first duplicate ACK");
+    if (variant == 2) begin
+      check(!m_rxs[conn].in_recovery && !m_rxs[conn].recover_valid, "SND.UNA not lost yet");
+      check(r.rx_sched_v && r.rx_sched.op == SM_LIMIT, "limited transmit");
+      check_eq(r.rx_sched.snd_limit, mod32(longint'(u) + 11 * MSS), "one SMSS past cwnd");
+      check(!r.tmr_v, "no timer command");
+      run(ev_tx(conn, q));
+      check(r.seg_v && r.seg.seq == u + 10 * MSS, "limited transmit sends new data");
+      // A second block brings the SACKed bytes to 3 SMSS
+      ev = with_sack(ev_seg(conn, 32'h100, u, F_ACK, 60000, 0, 1'b1, 101, 0), 2, u + 4 * MSS,
+                     u + 5 * MSS, u + MSS, u + 3 * MSS);
+      run(ev);
+      check_eq(m_rxs[conn].dupacks, 2, "second duplicate ACK");
+      ssthresh_exp = lmax(11 * MSS / 2, 2 * MSS);
+    end
+    check(m_rxs[conn].in_recovery && m_rxs[conn].recover_valid, "recovery started by this ACK");
+    check_eq(m_rxs[conn].recover, m_txs[conn].snd_nxt, "recovery point at SND.NXT");
+    check_eq(m_rxs[conn].epoch, epoch0 + 1'b1, "new epoch");
+    check(r.rx_sched_v && r.rx_sched.op == SM_RTX && r.rx_sched.epoch == epoch0 + 1'b1,
+          "retransmission work in the new epoch");
+    check_eq(m_cong[conn].ssthresh, ssthresh_exp, "ssthresh = max(FlightSize / 2, 2 SMSS)");
+    check_eq(m_cong[conn].cwnd, ssthresh_exp, "cwnd = ssthresh at entry");
+    check_eq(r.rx_sched.snd_limit, mod32(longint'(u) + ssthresh_exp), "no limited transmit in recovery");
+    check(r.tmr_v && r.tmr.op == TMR_ARM && r.tmr.which == TMR_PROTO, "retransmission timer armed");
+    check_eq(r.tmr.deadline_us, now_us + m_cong[conn].rto_us, "with RTO");
+    check(m_rxs[conn].ptimer_armed && m_rxs[conn].ptimer_kind == PT_RTX &&
+          m_rxs[conn].ptimer_gen == r.tmr.gen, "timer record");
+    run(ev_tx(conn, q));
+    check(r.seg_v && r.seg.seq == u && r.seg.len == MSS, "SND.UNA sent first");
+  endtask
+
+  task automatic scenario_sack_entry();
+    for (int v = 0; v <= 2; v++) sack_entry_case(v + 3, v);
+  endtask
+
   // Persist timer: arm at a zero window, probe at SND.UNA - 1 with backoff,
   // cancel when the window opens
   task automatic scenario_persist();
@@ -1749,6 +1811,7 @@ module tb_rx_tcp;
         "fin_edge": scenario_fin_edge();
         "connect": scenario_connect();
         "rto_undo": scenario_rto_undo();
+        "sack_entry": scenario_sack_entry();
         default: check(1'b0, {"unknown scenario ", scenario});
       endcase
       $display("TEST PASSED");
