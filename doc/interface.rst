@@ -1102,8 +1102,8 @@ With SACK permitted, the block recovers per RFC 6675, and without it per RFC
 6582 with limited transmit (RFC 3042). Both kinds start a recovery on the
 DupThresh-th duplicate ACK, where DupThresh is ``RETRY[15:12]``, and set the
 recovery point to ``SND.NXT``. With SACK, a duplicate ACK also starts one
-when the scoreboard left by the ACK before it makes ``SND.UNA`` lost (RFC
-6675 section 5), which is one ACK later than the RFC allows. A duplicate ACK acknowledges nothing new,
+when the scoreboard it leaves makes ``SND.UNA`` lost (RFC 6675 section 5).
+A duplicate ACK acknowledges nothing new,
 carries no data, no FIN and no window change, and arrives while data is in
 flight. An ACK at or above the recovery point ends the recovery. SMSS below
 is the segment size of the connection (the MSS, less 12 bytes with

@@ -113,7 +113,7 @@ with their reason in `dv/known_issues.txt` and below.
 | connections | `OFFLOAD`; `CONNECT` with MSS, window scale, SACK-permitted, timestamps and ECN setup, SYN retry with backoff and a retry limit, `STATE` entry with the negotiated options; simultaneous open; passive open with the listener's queue pair, backlog (counter 15) and options, ISS from `ISN_KEY`, SYN-ACK retry, SYNs repeated during the insert kept on one context; PAWS, challenge ACK and a FIN on the last handshake ACK in `SYN_RCVD`; `CLOSE` during the handshake kept; the free list, listen commands, listener SYN stages and close barrier in their own modules | TIME_WAIT reuse |
 | context | four banks, four-port arbiter, interlock and forwarding, incarnation check, checksum squash at W | |
 | receive compute | acceptance with serial arithmetic, trimming, PAWS, ACK processing, window scaling, stateless window rule, four-range out-of-order list, SACK option, duplicate ACKs, delayed ACK, FIN, RST and challenge ACKs with a rate limit (a RST in TIME_WAIT is ignored), stateless RST, closing states and TIME_WAIT, persist, keepalive with its own interval register and a per-connection enable, CE state with ECE by the RFC 3168 rule or by DCTCP's, ACK state sent at every change, an in-order segment placed whole over ranges held out of order | |
-| congestion | RTT and RTO per RFC 6298 with backoff, NewReno per RFC 6582 with byte counting, limited transmit (RFC 3042), SACK recovery per RFC 6675 (a four-range scoreboard, IsLost with DupThresh, pipe, NextSeg rules 1 to 4), CUBIC (RFC 9438) and DCTCP (RFC 8257) with their side engines, connected at the top level; the reaction to ECE of NewReno, CUBIC and DCTCP (RFC 3168 section 6.1.2, RFC 8257) at most once per window of data | undoing a spurious RTO |
+| congestion | RTT and RTO per RFC 6298 with backoff, NewReno per RFC 6582 with byte counting, limited transmit (RFC 3042), SACK recovery per RFC 6675 (a four-range scoreboard, IsLost with DupThresh, pipe, NextSeg rules 1 to 4), CUBIC (RFC 9438) and DCTCP (RFC 8257) with their side engines, connected at the top level; the reaction to ECE of NewReno, CUBIC and DCTCP (RFC 3168 section 6.1.2, RFC 8257) at most once per window of data; a SACK recovery started by the duplicate ACK whose own scoreboard makes `SND.UNA` lost; a spurious RTO detected by the timestamp echo and undone (RFC 3522, RFC 4015, counter 22) | |
 | transmit | send rings answering each command with its status (a `CLOSE` takes no ring entry), segment sizing under the send limit, less the SACK option a segment carries (RFC 6691), payload fetch with checksum, header build with ECT(0) on new data of ECN connections and CWR on the first new data after a cut for ECE, pure-ACK lane at a fixed 40 cycles, ACK fields, send edge and TSval patched at departure (RFC 1624), control class, deficit round robin, stateless RST queue, SYN and SYN-ACK; pacing calendar of 16 ns slots with wire-time bookings, and the output gate in the transmit mux for paced data and for other booked frames (lane ACKs and RSTs are not gated) | |
 | timers | three-level wheel with a command pipeline, rearms and cancels in place in levels 1 and 2, structural moves in level 0 and for barriers, 16 ns release stage with its bin heads in RAM, generations | |
 | host | registers, queue pairs, submission fetch of up to four entries with up to 32 fetches in flight, two-entry offload, POST_RECV decided by the receive ring, `CONN_STATS`, completions with phase bits, coalescing, interrupts, error state; a full completion store holds back only its own queue pair's receive and send completions; status registers `FREE_CONN`, `LOOKUP_USED`, `TIMER_USED`, `SCHED_USED` and `BUSY` from running counts kept in the units | |
@@ -254,10 +254,12 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    relabelled SYN timer armed, and its expiry is harmless by reasoning only.
    The rumur model of connection states was not extended to the passive
    open's SYN stages and was not rerun.
-6. Loss and congestion: the scoreboard keeps four ranges, a recovery started
-   from the scoreboard begins one ACK later than RFC 6675 allows, new data in
-   a SACK recovery stays under `SND.UNA` + min(cwnd, `SND.WND`), and a
-   spurious RTO is not undone. Two X stages of the recovery take more than
+6. Loss and congestion: the scoreboard keeps four ranges, and new data in
+   a SACK recovery stays under `SND.UNA` + min(cwnd, `SND.WND`). RTT samples
+   are held to 20 bits (about 1.05 s) and SRTT to 2.1 s, so the RTO that a
+   spurious RTO leaves after a longer delay is computed from the shortened
+   sample, and the timer that an ACK restarts takes the RTO from before
+   that ACK's own sample. Two X stages of the recovery take more than
    one carry chain, and the DCTCP cut adds a tree of eight adds to X1 of the
    receive compute; neither has been through synthesis. CUBIC uses a
    reduction factor of 179/256 (0.7 in RFC 9438), and the DCTCP cut uses the
