@@ -101,12 +101,13 @@ The context is split into four banks, each a ``bmj_ram_1r1w`` with
    * - receive state
      - TCP state, ``RCV.NXT``, ``TS.Recent``, out-of-order ranges, posted
        edge, ``SND.UNA``, ``SND.WND``, ``SND.WL1``/``WL2``, duplicate ACKs,
-       SACK scoreboard and its loss summary, recovery point and epoch, timer
-       deadlines and
-       generations, delayed-ACK state, retries
+       SACK scoreboard and its loss summary, recovery point and epoch, the
+       ``TSval`` clock of the first RTO since the last ACK of new data, timer
+       deadlines and generations, delayed-ACK state, retries
      - receive compute
    * - congestion
-     - cwnd, ssthresh, srtt, rttvar, RTO, CUBIC and DCTCP state
+     - cwnd, ssthresh, srtt, rttvar, RTO, pipe_prev of that RTO, CUBIC and
+       DCTCP state
      - receive compute
    * - transmit state
      - ``SND.NXT`` (never rewound), retransmission frontier and its epoch,
@@ -590,6 +591,29 @@ X2 each candidate's SACKed bytes at and above it, and its unSACKed bytes
 below it, are masked sums with one carry chain each. The summary is written
 with the scoreboard, so the next event of the connection reads it from the
 bank like any other field and no forwarding of its own is needed.
+
+A duplicate ACK starts a recovery when its own scoreboard makes ``SND.UNA``
+lost, and that is known only in X2. X1 therefore marks a duplicate ACK that
+could start one and plans the timer arm for it, and ``bmj_rx_tcp_wb`` applies
+the start in X2 when ``bmj_rx_tcp_sack`` reports ``SND.UNA`` lost: the
+recovery request to ``bmj_cc``, the recovery point, the new epoch, the timer
+record and the ``SM_RTX`` message. The test for ``SND.UNA`` is one sum of the
+kept lengths with the threshold folded in, so it arrives ahead of the loss
+ssthresh that ``bmj_cc`` selects with it. A duplicate ACK has no other timer
+command, and ``a_lost_entry_timer_free`` checks that.
+
+The undo of a spurious RTO keeps its record in two banks. X1 of the expiry
+writes the ``TSval`` clock and a valid bit into the receive state, and
+``bmj_cc`` writes pipe_prev, a compare of the flight with ssthresh, into the
+congestion bank in X2 of the same event. The first ACK of new data compares
+its ``TSecr`` with the record in X1, and ``bmj_cc`` sets ssthresh and cwnd in
+X2, where the flight before the ACK is already one of the two values cwnd can
+take. The receive compute counts its own copy of the ``TSval`` clock exactly
+as the transmit compute does, so the record is the ``TSval`` of frames that
+leave at the expiry. The frontier lives in the transmit state, so the undo
+ends the RTO's recovery by clearing its valid bit. The transmit compute then
+has no retransmission work, and the next recovery or RTO starts a new epoch,
+which puts the frontier back at ``SND.UNA``.
 
 The transmit event reads the scoreboard and the summary. ``bmj_tx_compute_sack``
 places both frontier candidates (``SND.UNA`` and the stored frontier) among the
