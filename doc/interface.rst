@@ -1103,9 +1103,9 @@ With SACK permitted, the block recovers per RFC 6675, and without it per RFC
 DupThresh-th duplicate ACK, where DupThresh is ``RETRY[15:12]``, and set the
 recovery point to ``SND.NXT``. With SACK, a duplicate ACK also starts one
 when the scoreboard it leaves makes ``SND.UNA`` lost (RFC 6675 section 5).
-A duplicate ACK acknowledges nothing new,
-carries no data, no FIN and no window change, and arrives while data is in
-flight. An ACK at or above the recovery point ends the recovery. SMSS below
+A duplicate ACK acknowledges nothing new, carries no data, no FIN and no
+window change, and arrives while data is in flight. An ACK at or above the
+recovery point ends the recovery. SMSS below
 is the segment size of the connection (the MSS, less 12 bytes with
 timestamps). The retransmission frontier is the RFC's HighRxt. It starts at
 ``SND.UNA`` when a recovery or an RTO begins, and it never moves back within
