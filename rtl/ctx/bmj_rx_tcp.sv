@@ -52,7 +52,8 @@ module bmj_rx_tcp
     output logic o_listen_valid,
     output listen_msg_t o_listen_msg,
     output logic o_x_dupack,
-    output logic o_x_rto
+    output logic o_x_rto,
+    output logic o_x_rto_spurious
 );
 
   localparam int TS_TICK_SHIFT = 10;
@@ -221,6 +222,26 @@ module bmj_rx_tcp
   assign rtt_us = (rtt_ticks >= TS_W'(1 << (RTT_W - TS_TICK_SHIFT))) ? '1 :
       {rtt_ticks[RTT_W-TS_TICK_SHIFT-1:0], {TS_TICK_SHIFT{1'b0}}};
 
+  // The TSval clock, kept exactly as the transmit compute keeps it, so an RTO
+  // records the value that frames leaving at that time carry
+  logic [TS_TICK_SHIFT-1:0] ts_high_r;
+  logic now_top_r;
+  logic [31:0] ts_clock;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ts_high_r <= '0;
+      now_top_r <= 1'b0;
+    end else begin
+      now_top_r <= i_now_us[TICK_W-1];
+      if (now_top_r && !i_now_us[TICK_W-1]) begin
+        ts_high_r <= ts_high_r + 1'b1;
+      end
+    end
+  end
+
+  assign ts_clock = {ts_high_r, i_now_us[TICK_W-1:TS_TICK_SHIFT]} + 32'd1;
+
   // Backed-off intervals
   logic [23:0] rto_backoff;
   logic [PERSIST_W-1:0] persist_raw;
@@ -260,6 +281,7 @@ module bmj_rx_tcp
   logic edge_update;
   logic challenge;
   logic sack_taken;
+  logic lost_entry;
 
   // Challenge ACK limit (RFC 5961 section 7), one budget for the whole block.
   // The window is 1,024 us long, taken from bit 10 of the microsecond count.
@@ -290,6 +312,7 @@ module bmj_rx_tcp
   bmj_rx_tcp_event u_event (
       .i_cfg(i_cfg),
       .i_now_us(i_now_us),
+      .i_ts_clock(ts_clock),
       .i_x_ev(i_x_ev),
       .i_x_tmpl(i_x_tmpl),
       .i_x_rxs(event_rxs),
@@ -364,11 +387,14 @@ module bmj_rx_tcp
       .o_challenge(challenge),
       .o_stat_dupack(o_x_dupack),
       .o_stat_rto(o_x_rto),
-      .o_sack_taken(sack_taken)
+      .o_stat_rto_spurious(o_x_rto_spurious),
+      .o_sack_taken(sack_taken),
+      .o_lost_entry(lost_entry)
   );
 
   // Loss summary of the scoreboard this event writes
   sack_sum_t x2_sack_sum;
+  logic x2_una_lost;
 
   bmj_rx_tcp_sack u_sack (
       .i_clk          (i_clk),
@@ -385,7 +411,8 @@ module bmj_rx_tcp
       .i_taken        (sack_taken),
       .i_written_valid(rxs_nxt.sacked_valid),
       .i_old_sum      (i_x_rxs.sack_sum),
-      .o_sum          (x2_sack_sum)
+      .o_sum          (x2_sack_sum),
+      .o_una_lost     (x2_una_lost)
   );
 
   // ECN state of received segments
@@ -513,6 +540,8 @@ module bmj_rx_tcp
       .i_rst          (rst_nxt),
       .i_w_squash     (i_w_squash),
       .i_x2_sack_sum  (x2_sack_sum),
+      .i_lost_entry   (lost_entry),
+      .i_x2_una_lost  (x2_una_lost),
       .o_rx2tx        (o_rx2tx),
       .o_w_tmpl_we    (o_w_tmpl_we),
       .o_w_tmpl       (o_w_tmpl),

@@ -12,6 +12,7 @@ module bmj_rx_tcp_event
 (
     input cfg_t i_cfg,
     input logic [TICK_W-1:0] i_now_us,
+    input logic [31:0] i_ts_clock,
     input pipe_ev_t i_x_ev,
     input tmpl_t i_x_tmpl,
     input rxs_t i_x_rxs,
@@ -86,7 +87,9 @@ module bmj_rx_tcp_event
     output logic o_challenge,
     output logic o_stat_dupack,
     output logic o_stat_rto,
-    output logic o_sack_taken
+    output logic o_stat_rto_spurious,
+    output logic o_sack_taken,
+    output logic o_lost_entry
 );
 
   localparam logic [31:0] CQ_VALUE_PEER_FIN = 32'd1;
@@ -144,6 +147,14 @@ module bmj_rx_tcp_event
   function automatic logic keepalive_state(input tcp_state_e state);
     return state inside {TCP_ESTABLISHED, TCP_CLOSE_WAIT};
   endfunction
+
+  // Eifel detection (RFC 3522): the echo of a transmission sent before the
+  // recorded RTO, on an ACK without ECE
+  logic rto_spurious;
+
+  assign rto_spurious = i_x_rxs.rto_undo_armed && i_x_tmpl.ts_ok && seg.opts.ts_present &&
+      seg.opts.tsecr != '0 && seq_lt(seg.opts.tsecr, i_x_rxs.rto_tsval) &&
+      !(seg.flags.ece && i_x_tmpl.ecn_ok);
 
   always_comb begin
     logic proceed;
@@ -216,7 +227,9 @@ module bmj_rx_tcp_event
     o_edge_update = 1'b0;
     o_stat_dupack = 1'b0;
     o_stat_rto = 1'b0;
+    o_stat_rto_spurious = 1'b0;
     o_sack_taken = 1'b0;
+    o_lost_entry = 1'b0;
 
     proceed = 1'b0;
     delack_wanted = 1'b0;
@@ -374,6 +387,7 @@ module bmj_rx_tcp_event
           o_sched_valid = 1'b1;
           o_cc.ack_new = !i_x_rxs.in_recovery;
           o_cc.rtt_valid = i_x_tmpl.ts_ok && seg.opts.ts_present && seg.opts.tsecr != '0;
+          o_rxs.rto_undo_armed = 1'b0;
           if (i_x_rxs.in_recovery) begin
             if (i_recover_reached) begin
               o_cc.full_ack = 1'b1;
@@ -386,7 +400,13 @@ module bmj_rx_tcp_event
               new_epoch = 1'b1;
             end
           end
-          if (i_x_rxs.recover_valid && i_recover_reached) begin
+          if (rto_spurious) begin
+            // Spurious RTO (RFC 4015): nothing more of the old flight is resent
+            o_cc.rto_undo = 1'b1;
+            o_stat_rto_spurious = 1'b1;
+            o_rxs.recover_valid = 1'b0;
+            o_rxs.recover = i_snd_nxt;
+          end else if (i_x_rxs.recover_valid && i_recover_reached) begin
             o_rxs.recover_valid = 1'b0;
           end else if (i_x_rxs.recover_valid && !i_x_rxs.in_recovery) begin
             // After an RTO the data below the recovery point is resent as
@@ -412,10 +432,14 @@ module bmj_rx_tcp_event
             o_sched_valid = 1'b1;
           end
           if (!i_x_rxs.in_recovery && !i_x_rxs.recover_valid &&
-              (i_x_rxs.dupacks + 1'b1 == i_cfg.dupack_threshold ||
-                        (i_x_tmpl.sack_ok && i_x_rxs.sack_sum.lost_valid))) begin
-            // Fast retransmit (RFC 6582 section 3.2), or SND.UNA lost by the
-            // scoreboard of the previous ACK (RFC 6675 section 5)
+              i_x_rxs.dupacks + 1'b1 != i_cfg.dupack_threshold && i_x_tmpl.sack_ok) begin
+            // SND.UNA lost by this ACK's scoreboard (RFC 6675 section 5) is
+            // only known in X2, where bmj_rx_tcp_wb starts the recovery
+            o_lost_entry = 1'b1;
+          end
+          if (!i_x_rxs.in_recovery && !i_x_rxs.recover_valid &&
+              i_x_rxs.dupacks + 1'b1 == i_cfg.dupack_threshold) begin
+            // Fast retransmit (RFC 6582 section 3.2)
             o_cc.recovery_enter = 1'b1;
             o_cc.sack_recovery = i_x_tmpl.sack_ok;
             o_rxs.in_recovery = 1'b1;
@@ -579,6 +603,11 @@ module bmj_rx_tcp_event
                 o_rxs.recover = i_snd_nxt;
                 o_rxs.dupacks = '0;
                 o_rxs.sacked_valid = '0;
+                if (i_x_tmpl.ts_ok && !i_x_rxs.rto_undo_armed) begin
+                  o_cc.rto_record = 1'b1;
+                  o_rxs.rto_undo_armed = 1'b1;
+                  o_rxs.rto_tsval = i_ts_clock;
+                end
               end
             end
           end
@@ -809,6 +838,15 @@ module bmj_rx_tcp_event
       o_tmr.cmd.op = TMR_CANCEL;
       o_tmr.cmd.gen = i_x_rxs.ptimer_gen;
       o_tmr.cmd.deadline_us = i_x_rxs.ptimer_deadline;
+    end
+
+    // A recovery started in X2 arms the retransmission timer with this
+    // command. A duplicate ACK has no other timer to arm or cancel.
+    if (go_closed) begin
+      o_lost_entry = 1'b0;
+    end
+    if (o_lost_entry && !o_tmr.valid) begin
+      o_tmr.interval_us = {8'd0, i_x_cong.rto_us};
     end
 
     if (o_ack_now || o_dupack) begin
