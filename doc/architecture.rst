@@ -858,11 +858,16 @@ differs from its pop parity. Each pop copies the parity that its push stored
 with the queue entry or release entry, so neither side reads the other's RAM
 to write its own.
 
-Two cases wait. A command for a record in the level-0 slot being walked is
+Three cases wait. A command for a record in the level-0 slot being walked is
 put back into the queue until that walk ends, because the walk may still
 follow the record's next link. A command for a record in a level-1 or level-2
 slot being cascaded is rewritten in place whatever its kind, and the cascade
-files it when it reaches it.
+files it when it reaches it. An arm that would hand a record to the release
+stage or link it at level 0 is put back while both release entries of the
+record are in use. This happens to a record that was walked, armed again into
+the tick just walked, and then armed into the next slot, whose walk would
+otherwise hand over a third copy before the first two have fired. The arm
+goes through once one of those copies fires, within the current tick.
 
 Each command is filed, with its effect written to the wheel RAMs, within
 128 cycles (267 ns) of its arrival. This holds while commands arrive at most
@@ -1145,9 +1150,9 @@ tile word when entries are packed. The unit tests of ``bmj_conn``,
 ``bmj_tx_sched`` and ``bmj_rx_place`` (large build) also run on the macro
 models (``conn_alloc_release_macros``, ``tx_sched_basic_macros`` and
 ``rx_place_random_large_macros``), and so does the timer's
-(``timer_unit_macros``), which skips its look into the wheel's slot lists
-there. The timer's run fails an assertion of its release stage with the
-packed wrapper and with the one before it, which is not yet explained.
+(``timer_unit_macros``). The timer's testbench looks into the wheel's slot
+lists through copies of the head and next-link RAMs that it keeps from their
+write ports, so the look works on both builds.
 
 The whole block is too large to synthesize at once on a shared build host,
 so ``make synth`` runs each unit in turn from the same configuration and

@@ -368,7 +368,11 @@ module bmj_timer_wheel
 
   assign rearm_step = a_cmd.deadline_us - a_info.deadline_us;
 
-  // Decision: structural at level 0 and for early arms and barriers, in place otherwise
+  // Decision: structural at level 0 and for early arms and barriers, in place otherwise.
+  // An arm that would release or link at level 0 waits while both release
+  // entries of its record are in use. The walk hands over every record of its
+  // slot without asking, and a record walked and then released again by a
+  // rearm holds both entries until its copies fire.
   always_comb begin
     a_act = ACT_NONE;
     a_new_info = a_info;
@@ -397,8 +401,10 @@ module bmj_timer_wheel
       a_new_info.inc = a_cmd.inc;
       if (!a_linked) begin
         a_new_info.linked = 1'b0;
-        if (place_release) begin
-          a_act = i_query_full ? ACT_DEFER : ACT_RELEASE;
+        if (i_query_full && (place_release || !upper_level(place_addr))) begin
+          a_act = ACT_DEFER;
+        end else if (place_release) begin
+          a_act = ACT_RELEASE;
         end else begin
           a_act = ACT_INSERT;
           a_head_addr = place_addr;
@@ -672,9 +678,10 @@ module bmj_timer_wheel
   a_refile_in_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       a_valid_r && a_op_r == OP_REFILE |-> a_info.linked && (a_info.haddr == casc_addr));
-  a_refile_room :
+  a_release_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      a_valid_r && a_op_r == OP_REFILE && a_act == ACT_RELEASE |-> !i_query_full);
+      a_valid_r && (a_act == ACT_RELEASE || (a_act == ACT_INSERT && !upper_level(a_head_addr))) |->
+      !i_query_full);
   a_unlink_has_prev :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       b_valid_r && (b_act_r == ACT_UNLINK || b_act_r == ACT_MOVE) && !b_was_first |-> b_prev_r.valid);

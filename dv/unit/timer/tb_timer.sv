@@ -353,6 +353,32 @@ module tb_timer;
     check_all_fired("rearm race");
   endtask
 
+  // A record walked, armed again into the tick just walked, then armed into
+  // the next slot to be walked while both of its earlier copies still wait
+  // in the release stage. The last arm must wait for a free entry.
+  task automatic phase_two_copies();
+    localparam int REC = 1100;
+    logic [TICK_W-1:0] tick;
+    for (int round = 0; round < 8; round++) begin
+      wait_us(1);
+      tick = now_us;
+      while (dut.u_wheel.u_scan.walk_next_r != tick + 2) begin
+        @(posedge clk);
+      end
+      arm(REC, tick + 2, 999);
+      wait_us(1);
+      while (dut.u_wheel.u_scan.walk_next_r != tick + 3) begin
+        @(posedge clk);
+      end
+      arm(REC, tick + 2, 990 - round);
+      repeat (20) @(posedge clk);
+      arm(REC, tick + 3, 100 * round);
+      wait_us(3);
+    end
+    wait_us(3);
+    check_all_fired("two copies");
+  endtask
+
   // 256 due in one microsecond, sharing level-0 slots with 8,192 due a revolution later
   task automatic phase_figure_256();
     logic [TICK_W-1:0] base;
@@ -529,31 +555,34 @@ module tb_timer;
     end
   endtask
 
-  // Barrier cancel of a keepalive parked in level 2, then the ID reused with a 1 s arm
-`ifdef BMJ_RAM_MACROS
-  // The wheel's lists sit in packed tiles on this build, so the slot lookups run on the plain-array build only
-  localparam bit SLOT_VIEW = 1'b0;
+  // Barrier cancel of a keepalive parked in level 2, then the ID reused with a 1 s arm.
+  // The slot lookups follow copies of the wheel's head and next-link RAMs
+  // kept from their write ports, so they run the same on the macro models.
+  logic [2*(REC_W_TB+1):0] head_copy[8192];
+  logic [REC_W_TB:0] next_copy[N_REC];
 
-  function automatic bit slot_holds(input logic [12:0] haddr, input int rec);
-    return 1'b0;
-  endfunction
-`else
-  localparam bit SLOT_VIEW = 1'b1;
+  always @(posedge clk) begin
+    if (dut.u_wheel.u_ram.i_head_wr_en) begin
+      head_copy[dut.u_wheel.u_ram.i_head_wr_addr] <= dut.u_wheel.u_ram.i_head_wr_data;
+    end
+    if (dut.u_wheel.u_ram.i_next_wr_en) begin
+      next_copy[dut.u_wheel.u_ram.i_next_wr_addr] <= dut.u_wheel.u_ram.i_next_wr_data;
+    end
+  end
 
   function automatic bit slot_holds(input logic [12:0] haddr, input int rec);
     for (int l = 0; l < 2; l++) begin
       logic [REC_W_TB:0] link;
-      link = dut.u_wheel.u_ram.u_head_ram.g_array.mem_r[haddr][1+(REC_W_TB+1)*l+:REC_W_TB+1];
+      link = head_copy[haddr][1+(REC_W_TB+1)*l+:REC_W_TB+1];
       for (int step = 0; step < N_REC && link[REC_W_TB]; step++) begin
         if (int'(link[REC_W_TB-1:0]) == rec) begin
           return 1'b1;
         end
-        link = dut.u_wheel.u_ram.u_next_ram.g_array.mem_r[link[REC_W_TB-1:0]];
+        link = next_copy[link[REC_W_TB-1:0]];
       end
     end
     return 1'b0;
   endfunction
-`endif
 
   task automatic phase_barrier_parked();
     localparam int CONN = 7000;
@@ -565,10 +594,7 @@ module tb_timer;
     haddr = {3'b110, deadline[31:22]};
     arm(2 * CONN, deadline, 0);
     wait_us(5);
-    if (!SLOT_VIEW) begin
-      $display("level-2 slot lookups skipped, the wheel's lists are in tiles on this build");
-    end
-    if (SLOT_VIEW && !slot_holds(haddr, 2 * CONN)) begin
+    if (!slot_holds(haddr, 2 * CONN)) begin
       fail("keepalive record not filed in its level-2 slot");
     end
     previous_worst = max_barrier_cycles;
@@ -576,7 +602,7 @@ module tb_timer;
     barrier_close(CONN, 8'd1);
     $display("barrier of a record parked in level 2: acknowledged after %0d cycles",
              max_barrier_cycles);
-    if (SLOT_VIEW && slot_holds(haddr, 2 * CONN)) begin
+    if (slot_holds(haddr, 2 * CONN)) begin
       fail("barrier left the keepalive record in its level-2 slot");
     end
     if (previous_worst > max_barrier_cycles) begin
@@ -589,7 +615,7 @@ module tb_timer;
     deadline = now_us + 1_000_000;
     arm(2 * CONN, deadline, 250);
     repeat (8) @(posedge clk);
-    if (SLOT_VIEW && slot_holds(haddr, 2 * CONN)) begin
+    if (slot_holds(haddr, 2 * CONN)) begin
       fail("reused ID's record found in the old level-2 slot");
     end
     check_late = 1'b0;
@@ -627,6 +653,7 @@ module tb_timer;
     do_reset();
     phase_random();
     phase_rearm_race();
+    phase_two_copies();
     phase_figure_256();
     phase_figure_8192();
     phase_barrier();
