@@ -128,6 +128,19 @@ misses at most the writes in W and the two cycles after it, and F replaces
 the RAM data with the newest of those. Events of different connections issue
 every cycle.
 
+Each bank has one write port, driven by its owning compute for the one event
+in W, so two writers of a bank never meet in one cycle. The assertions at the
+end of ``bmj_ctx`` check who that writer is. A bank is written only by an
+event whose incarnation matches the template of a connection in use, or by
+the allocating host event (offload, connect or passive open). Only the
+allocating write changes the template's incarnation, and it always bumps it,
+so a late event of a closed connection can never write over the one that
+reused its ID. A congestion result writes the congestion bank and nothing
+else. Other host events (close, abort) write as live events of their
+connection, and the spacing and forwarding above order them against the
+owner's writes, the later event winning. Each check also has a form of one
+expression (``f_``) for a formal harness.
+
 Nothing stalls after A. A receive event never waits for queue space, because
 every queue it can feed has room for the worst case by construction or keeps
 one pending bit per connection. Other events are admitted at A only when

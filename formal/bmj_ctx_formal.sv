@@ -54,6 +54,31 @@ module bmj_ctx_formal
   data_t w_cong_r;
   data_t w_txs_r;
 
+  // The incarnation and the in-use bit pass through, and an allocation bumps
+  // and sets them. Only live events write, as the computes do.
+  inc_t x2_inc_r;
+  logic x2_in_use_r;
+  logic x2_live_r;
+  inc_t w_inc_r;
+  logic w_in_use_r;
+  logic w_live_r;
+  tmpl_t w_tmpl_word;
+  logic tmpl_we;
+  logic rxs_we;
+  logic cong_we;
+  logic txs_we;
+
+  always_comb begin
+    w_tmpl_word = tmpl_t'(TMPL_W'(w_tmpl_r));
+    w_tmpl_word.inc = w_inc_r;
+    w_tmpl_word.in_use = w_in_use_r;
+  end
+
+  assign tmpl_we = i_tmpl_we && w_live_r;
+  assign rxs_we  = i_rxs_we && w_live_r;
+  assign cong_we = i_cong_we && w_live_r;
+  assign txs_we  = i_txs_we && w_live_r;
+
   bmj_ctx #(
       .N_CONN(N_CONN)
   ) u_ctx (
@@ -83,13 +108,13 @@ module bmj_ctx_formal
       .o_x_txs        (x_txs),
       .o_x_stale      (x_stale),
       .o_w_squash     (w_squash),
-      .i_w_tmpl_we    (i_tmpl_we),
-      .i_w_tmpl       (tmpl_t'(TMPL_W'(w_tmpl_r))),
-      .i_w_rxs_we     (i_rxs_we),
+      .i_w_tmpl_we    (tmpl_we),
+      .i_w_tmpl       (w_tmpl_word),
+      .i_w_rxs_we     (rxs_we),
       .i_w_rxs        (rxs_t'(RXS_W'(w_rxs_r))),
-      .i_w_cong_we    (i_cong_we),
+      .i_w_cong_we    (cong_we),
       .i_w_cong       (cong_t'(CONG_W'(w_cong_r))),
-      .i_w_txs_we     (i_txs_we),
+      .i_w_txs_we     (txs_we),
       .i_w_txs        (txs_t'(TXS_W'(w_txs_r)))
   );
 
@@ -126,6 +151,12 @@ module bmj_ctx_formal
     x2_alloc_r <= (x_ev.kind == EV_HOST) && x_ev.host.alloc;
     w_addr_r <= x2_addr_r;
     w_alloc_r <= x2_alloc_r;
+    x2_inc_r <= x_tmpl.inc + inc_t'((x_ev.kind == EV_HOST) && x_ev.host.alloc);
+    x2_in_use_r <= x_tmpl.in_use || ((x_ev.kind == EV_HOST) && x_ev.host.alloc);
+    x2_live_r <= !x_stale;
+    w_inc_r <= x2_inc_r;
+    w_in_use_r <= x2_in_use_r;
+    w_live_r <= x2_live_r;
     x2_tmpl_r <= x_tmpl[DATA_W-1:0] + 1'b1;
     x2_rxs_r <= x_rxs[DATA_W-1:0] + 1'b1;
     x2_cong_r <= x_cong[DATA_W-1:0] + 1'b1;
@@ -158,19 +189,19 @@ module bmj_ctx_formal
       cong_known_r <= '0;
       txs_known_r  <= '0;
     end else begin
-      if (commit && i_tmpl_we) begin
+      if (commit && tmpl_we) begin
         tmpl_known_r[w_addr_r]  <= 1'b1;
         tmpl_shadow_r[w_addr_r] <= w_tmpl_r;
       end
-      if (commit && i_rxs_we) begin
+      if (commit && rxs_we) begin
         rxs_known_r[w_addr_r]  <= 1'b1;
         rxs_shadow_r[w_addr_r] <= w_rxs_r;
       end
-      if (commit && i_cong_we) begin
+      if (commit && cong_we) begin
         cong_known_r[w_addr_r]  <= 1'b1;
         cong_shadow_r[w_addr_r] <= w_cong_r;
       end
-      if (commit && i_txs_we) begin
+      if (commit && txs_we) begin
         txs_known_r[w_addr_r]  <= 1'b1;
         txs_shadow_r[w_addr_r] <= w_txs_r;
       end
@@ -186,7 +217,7 @@ module bmj_ctx_formal
       commit_hist_r <= '0;
     end else begin
       commit_hist_r <= {
-        commit_hist_r[1:0], commit && (i_tmpl_we || i_rxs_we || i_cong_we || i_txs_we)
+        commit_hist_r[1:0], commit && (tmpl_we || rxs_we || cong_we || txs_we)
       };
     end
     commit_addr_r <= {commit_addr_r[1:0], w_addr_r};
@@ -229,16 +260,16 @@ module bmj_ctx_formal
       !(x1_conn && txs_known_r[x1_addr]) || (x_txs[DATA_W-1:0] == txs_shadow_r[x1_addr]));
   f_write_tmpl :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (u_ctx.tmpl_wr == (commit && i_tmpl_we)) && (!u_ctx.tmpl_wr || (u_ctx.wr_addr == w_addr_r)));
+      (u_ctx.tmpl_wr == (commit && tmpl_we)) && (!u_ctx.tmpl_wr || (u_ctx.wr_addr == w_addr_r)));
   f_write_rxs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (u_ctx.rxs_wr == (commit && i_rxs_we)) && (!u_ctx.rxs_wr || (u_ctx.wr_addr == w_addr_r)));
+      (u_ctx.rxs_wr == (commit && rxs_we)) && (!u_ctx.rxs_wr || (u_ctx.wr_addr == w_addr_r)));
   f_write_cong :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (u_ctx.cong_wr == (commit && i_cong_we)) && (!u_ctx.cong_wr || (u_ctx.wr_addr == w_addr_r)));
+      (u_ctx.cong_wr == (commit && cong_we)) && (!u_ctx.cong_wr || (u_ctx.wr_addr == w_addr_r)));
   f_write_txs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (u_ctx.txs_wr == (commit && i_txs_we)) && (!u_ctx.txs_wr || (u_ctx.wr_addr == w_addr_r)));
+      (u_ctx.txs_wr == (commit && txs_we)) && (!u_ctx.txs_wr || (u_ctx.wr_addr == w_addr_r)));
 
   c_fwd_w :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -250,7 +281,7 @@ module bmj_ctx_formal
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       x1_conn && commit_hist_r[2] && (commit_addr_r[2] == x1_addr));
   c_squash :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) w_conn_r && w_squash && i_tmpl_we);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) w_conn_r && w_squash && tmpl_we);
   c_back_to_back :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       x1_conn && x2_conn_r && w_conn_r && (x1_addr == 0) && (x2_addr_r == 1) && (w_addr_r == 2));
@@ -282,7 +313,7 @@ module bmj_ctx_formal
   a_write_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       commit |-> ({u_ctx.tmpl_wr, u_ctx.rxs_wr, u_ctx.cong_wr, u_ctx.txs_wr} ==
-                  {i_tmpl_we, i_rxs_we, i_cong_we, i_txs_we}));
+                  {tmpl_we, rxs_we, cong_we, txs_we}));
 `endif
 
 endmodule

@@ -653,6 +653,55 @@ module bmj_ctx
   a_verdict_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (x2_r.valid && x2_r.kind == EV_RX) |-> verdict_known_r[x2_r.slot]);
+
+  // One writer per bank
+  // Each bank has one write port, driven by its owning compute for the one
+  // event in W. An event of an old incarnation is not the connection's path
+  // and must not write, and only the allocating write moves the incarnation.
+  logic x2_live_r;
+  logic w_live_r;
+  inc_t x2_read_inc_r;
+  inc_t w_read_inc_r;
+
+  always_ff @(posedge i_clk) begin
+    x2_live_r <= !x1_stale_r;
+    w_live_r <= x2_live_r;
+    x2_read_inc_r <= x1_tmpl_r.inc;
+    w_read_inc_r <= x2_read_inc_r;
+  end
+
+  a_tmpl_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tmpl_wr |-> w_live_r);
+  a_rxs_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rxs_wr |-> w_live_r);
+  a_cong_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cong_wr |-> w_live_r);
+  a_txs_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) txs_wr |-> w_live_r);
+  a_inc_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (tmpl_wr && !w_r.alloc) |-> (i_w_tmpl.inc == w_read_inc_r));
+  a_inc_bumped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (tmpl_wr && w_r.alloc) |-> (i_w_tmpl.inc != w_read_inc_r));
+  a_result_cong_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (w_conn && w_r.kind == EV_CC) |-> !(tmpl_wr || rxs_wr || txs_wr));
+
+  f_tmpl_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !tmpl_wr || w_live_r);
+  f_rxs_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rxs_wr || w_live_r);
+  f_cong_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !cong_wr || w_live_r);
+  f_txs_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !txs_wr || w_live_r);
+  f_inc_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !tmpl_wr || ((i_w_tmpl.inc == w_read_inc_r) != w_r.alloc));
+  f_result_cong_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(w_conn && w_r.kind == EV_CC) || !(tmpl_wr || rxs_wr || txs_wr));
 `endif
 
 endmodule

@@ -312,7 +312,8 @@ module tb_ctx;
     end else if (!s.has_conn && !x_stale) begin
       fail($sformatf("event %0d without connection not marked stale", id));
     end
-    x2_wr <= compute(x_ev, x_tmpl, x_rxs, x_cong, x_txs, s.has_conn, s.alloc);
+    // As in the computes, an event of an old incarnation writes nothing
+    x2_wr <= compute(x_ev, x_tmpl, x_rxs, x_cong, x_txs, s.has_conn && !x_stale, s.alloc);
   endtask
 
   // W: the reference takes the writes unless the checksum failed

@@ -85,13 +85,34 @@ module tb_ctx_formal;
     end
   end
 
+  // Newest incarnation written per connection, so that most events are live
+  inc_t inc_of[N_CONN];
+
+  initial begin
+    foreach (inc_of[i]) begin
+      inc_of[i] = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (u_formal.u_ctx.tmpl_wr) begin
+      inc_of[u_formal.u_ctx.wr_addr] <= u_formal.w_tmpl_word.inc;
+    end
+  end
+
+  function automatic inc_t any_inc(input conn_id_t conn);
+    return ($urandom_range(99) < 90) ? inc_of[conn[$clog2(N_CONN)-1:0]] : inc_t'($urandom());
+  endfunction
+
   // Stimulus
   // Receive events take frame slots in turn and get their verdict as they
   // enter, and the queue is kept below RXQ_LIMIT so that no slot is reused
   // while its event is still in the pipeline. Bank writes come only at W, and
-  // an allocating event writes every bank, as the computes do.
+  // an allocating event writes every bank, as the computes do. Most events
+  // carry the newest incarnation of their connection, so that they are live.
   initial begin
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      conn_id_t conn;
       @(negedge clk);
       rst_n <= 1'b1;
       rx_valid <= ($urandom_range(
@@ -101,6 +122,7 @@ module tb_ctx_formal;
         rx_event[i+:32] = $urandom();
       end
       rx_event.conn = any_conn();
+      rx_event.inc = any_inc(rx_event.conn);
       rx_event.hit = ($urandom_range(99) < 85);
       rx_event.seg.slot = slot_r;
       verdict_valid <= 1'b1;
@@ -110,12 +132,16 @@ module tb_ctx_formal;
       if (!tmr_held_r) begin
         tmr_valid <= ($urandom_range(99) < 25);
         tmr_event <= {$urandom(), $urandom()};
-        tmr_event.conn <= any_conn();
+        conn = any_conn();
+        tmr_event.conn <= conn;
+        tmr_event.inc <= any_inc(conn);
       end
       if (!tx_held_r) begin
         tx_valid <= ($urandom_range(99) < 40);
         tx_event <= {$urandom(), $urandom(), $urandom(), $urandom()};
-        tx_event.conn <= any_conn();
+        conn = any_conn();
+        tx_event.conn <= conn;
+        tx_event.inc <= any_inc(conn);
       end
       if (!host_held_r) begin
         host_valid <= ($urandom_range(99) < 30);
@@ -123,7 +149,9 @@ module tb_ctx_formal;
           host_event[i+:32] <= $urandom();
         end
         host_event.op <= any_op();
-        host_event.conn <= any_conn();
+        conn = any_conn();
+        host_event.conn <= conn;
+        host_event.inc <= any_inc(conn);
         host_event.alloc <= ($urandom_range(99) < 10);
       end
       queues_ok <= ($urandom_range(99) < 90);
