@@ -882,6 +882,18 @@ the tick just walked, and then armed into the next slot, whose walk would
 otherwise hand over a third copy before the first two have fired. The arm
 goes through once one of those copies fires, within the current tick.
 
+A close barrier must also reach the copies that the walk or an arm has
+already handed to the release stage, because its cancels find such a record
+unlinked. The release stage keeps the incarnation of each connection's last
+barrier in a RAM of ``N_CONN`` words that only the barrier and the sweep
+write, and a copy of that incarnation that pops after the barrier is dropped
+instead of fired. A copy that had already left its bin waits in the
+four-entry output FIFO, so the FIFO output is compared with the barrier as
+well, and the barrier is acknowledged only once every expiry that was in the
+FIFO when it arrived has left. That takes a few cycles unless the pipeline
+holds expiries back. A dropped copy frees its entry and leaves
+``TIMER_USED`` like a fired one.
+
 Each command is filed, with its effect written to the wheel RAMs, within
 128 cycles (267 ns) of its arrival. This holds while commands arrive at most
 one per cycle, average no more than two per receive event at 148.8 Mpps, and

@@ -51,9 +51,15 @@ module bmj_timer_release_formal
       .o_rel_tick   (rel_tick),
       .i_query_rec  (i_next_rec),
       .o_query_full (query_full),
+      // No barriers, so no copy is dropped
+      .i_bar_valid  (1'b0),
+      .i_bar_conn   ('0),
+      .i_bar_inc    ('0),
+      .o_bar_clear  (),
       .o_exp_valid  (exp_valid),
       .i_exp_ready  (i_exp_ready),
-      .o_exp        (exp)
+      .o_exp        (exp),
+      .o_exp_drop   ()
   );
 
   // Entry sweep after reset, as the wheel does it before it takes commands

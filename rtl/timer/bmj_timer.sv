@@ -130,6 +130,8 @@ module bmj_timer
   logic [REC_W-1:0] query_rec;
   logic [REC_W-1:0] next_rel_rec;
   logic query_full;
+  logic bar_clear;
+  logic [1:0] exp_drop;
   logic link_add;
   logic [1:0] link_drop;
 
@@ -198,7 +200,7 @@ module bmj_timer
         if (filed && filed_barrier && (filed_rec[REC_W-1:1] == barrier_r.conn[CONN_IDX_W-1:0])) begin
           barrier_wait_r[filed_rec[0]] <= 1'b0;
         end
-        if (barrier_busy_r && (barrier_left_r == '0) && (barrier_wait_r == '0)) begin
+        if (barrier_busy_r && (barrier_left_r == '0) && (barrier_wait_r == '0) && bar_clear) begin
           barrier_busy_r <= 1'b0;
           ack_r <= 1'b1;
         end
@@ -415,9 +417,14 @@ module bmj_timer
       .o_rel_tick   (release_tick),
       .i_query_rec  (query_rec),
       .o_query_full (query_full),
+      .i_bar_valid  (i_barrier_valid),
+      .i_bar_conn   (i_barrier.conn[CONN_IDX_W-1:0]),
+      .i_bar_inc    (i_barrier.inc),
+      .o_bar_clear  (bar_clear),
       .o_exp_valid  (o_exp_valid),
       .i_exp_ready  (i_exp_ready),
-      .o_exp        (o_exp)
+      .o_exp        (o_exp),
+      .o_exp_drop   (exp_drop)
   );
 
   // Records linked in the wheel or waiting in the release stage, which holds
@@ -433,7 +440,8 @@ module bmj_timer
     if (!i_rst_n) begin
       used_r <= '0;
     end else begin
-      used_r <= used_r + USED_W'(link_add) + USED_W'(used_add) - USED_W'(link_drop) - USED_W'(used_take);
+      used_r <= used_r + USED_W'(link_add) + USED_W'(used_add) - USED_W'(link_drop) - USED_W'(used_take) -
+          USED_W'(exp_drop);
     end
   end
 
@@ -498,7 +506,7 @@ module bmj_timer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_barrier_valid |-> !barrier_busy_r);
   a_used_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(used_r) + int'(link_add) + int'(used_add) >= int'(link_drop) + int'(used_take));
+      int'(used_r) + int'(link_add) + int'(used_add) >= int'(link_drop) + int'(used_take) + int'(exp_drop));
   a_used_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       int'(used_r) + int'(link_add) + int'(used_add) <= 6 * N_CONN + 4);

@@ -39,10 +39,17 @@ module bmj_timer_release
     input logic [REC_W-1:0] i_query_rec,
     output logic o_query_full,
 
-    // Expiries
+    // Close barrier of a connection, whose waiting copies are dropped
+    input logic i_bar_valid,
+    input logic [REC_W-2:0] i_bar_conn,
+    input logic [INC_W-1:0] i_bar_inc,
+    output logic o_bar_clear,
+
+    // Expiries, and copies dropped by a barrier
     output logic o_exp_valid,
     input logic i_exp_ready,
-    output tmr_event_t o_exp
+    output tmr_event_t o_exp,
+    output logic [1:0] o_exp_drop
 );
 
   localparam int BINS = RELEASE_BINS;
@@ -52,6 +59,7 @@ module bmj_timer_release
   localparam int REL_INFO_W = 1 + GEN_W + INC_W + TICK_W;
 
   localparam int BIN_ADDR_W = $clog2(SETS * BINS);
+  localparam int BAR_W = 1 + INC_W;
 
   typedef struct packed {
     logic valid;
@@ -645,22 +653,92 @@ module bmj_timer_release
 
   assign out_ready = (int'(out_count) + int'(out_valid_r) + int'(pend_valid_r) < OUT_DEPTH - 1);
 
+  logic fifo_valid;
+  logic fifo_take;
+  logic out_drop;
+
   bmj_fifo #(
       .WIDTH($bits(tmr_event_t)),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(out_valid_r),
+      .i_valid(out_valid_r && !out_drop),
       .o_ready(out_fifo_ready),
       .i_data (out_event),
-      .o_valid(o_exp_valid),
-      .i_ready(i_exp_ready),
+      .o_valid(fifo_valid),
+      .i_ready(fifo_take),
       .o_data (out_data),
       .o_count(out_count)
   );
 
-  assign o_exp = tmr_event_t'(out_data);
+  // Barrier drop
+  // A copy of a connection's closed incarnation is dropped instead of fired.
+  // Copies popped after the barrier find it in the barrier RAM, which keeps
+  // the last closed incarnation of each connection. Copies already in the
+  // output FIFO are compared with the barrier itself at the FIFO output, and
+  // the barrier is cleared once they have left.
+  logic bar_wr_en;
+  logic [REC_W-2:0] bar_wr_conn;
+  logic [BAR_W-1:0] bar_wr_data;
+  logic [BAR_W-1:0] bar_rd_data;
+  logic [BAR_W-1:0] bar_word;
+  logic bar_fwd_r;
+  logic [BAR_W-1:0] bar_fwd_data_r;
+  logic [REC_W-2:0] bar_cur_conn_r;
+  logic [INC_W-1:0] bar_cur_inc_r;
+  logic [2:0] bar_older_r;
+  logic head_drop;
+  tmr_event_t fifo_head;
+
+  assign bar_wr_en = i_sweep_valid || i_bar_valid;
+  assign bar_wr_conn = i_sweep_valid ? i_sweep_rec[REC_W-1:1] : i_bar_conn;
+  assign bar_wr_data = i_sweep_valid ? '0 : {1'b1, i_bar_inc};
+
+  bmj_ram_1r1w #(
+      .WIDTH  (BAR_W),
+      .DEPTH  (N_REC / 2),
+      .OUT_REG(0)
+  ) u_bar_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (bar_wr_en),
+      .i_wr_addr(bar_wr_conn),
+      .i_wr_data(bar_wr_data),
+      .i_rd_en  (pop_valid),
+      .i_rd_addr(pop_rec[ENT_W-1:2]),
+      .o_rd_data(bar_rd_data)
+  );
+
+  always_ff @(posedge i_clk) begin
+    bar_fwd_r <= bar_wr_en && (bar_wr_conn == pop_rec[ENT_W-1:2]);
+    bar_fwd_data_r <= bar_wr_data;
+  end
+
+  assign bar_word = bar_fwd_r ? bar_fwd_data_r : bar_rd_data;
+  assign out_drop = bar_word[INC_W] && (bar_word[INC_W-1:0] == out_event.inc);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bar_older_r <= '0;
+    end else if (i_bar_valid) begin
+      bar_older_r <= 3'(out_count) + 3'(out_valid_r && !out_drop) - 3'(fifo_take);
+    end else if (fifo_take && (bar_older_r != '0)) begin
+      bar_older_r <= bar_older_r - 1'b1;
+    end
+    if (i_bar_valid) begin
+      bar_cur_conn_r <= i_bar_conn;
+      bar_cur_inc_r  <= i_bar_inc;
+    end
+  end
+
+  assign fifo_head = tmr_event_t'(out_data);
+  assign head_drop = fifo_valid && (bar_older_r != '0) &&
+      (fifo_head.conn[REC_W-2:0] == bar_cur_conn_r) && (fifo_head.inc == bar_cur_inc_r);
+  assign fifo_take = fifo_valid && (i_exp_ready || head_drop);
+  assign o_exp_valid = fifo_valid && !head_drop;
+  assign o_exp = fifo_head;
+  assign o_exp_drop = 2'(out_valid_r && out_drop) + 2'(head_drop);
+  assign o_bar_clear = (bar_older_r == '0) && !i_bar_valid;
 
   // Checks
 `ifndef SYNTHESIS

@@ -73,9 +73,13 @@ module tb_timer;
     int arms;
     longint armed_ns;
     bit barred;
+    logic [INC_W-1:0] inc;
   } rec_model_t;
 
   rec_model_t model[N_REC];
+
+  // Incarnation of each connection, bumped when its barrier frees the ID
+  logic [INC_W-1:0] conn_inc[N_CONN];
   int errors = 0;
   int fired_total = 0;
   int stale_total = 0;
@@ -124,6 +128,10 @@ module tb_timer;
         end
         if (check_late && late > late_limit_ns) begin
           fail($sformatf("record %0d fired %0d ns late (limit %0d)", rec, late, late_limit_ns));
+        end
+        if (exp.inc != model[rec].inc) begin
+          fail($sformatf("record %0d fired with incarnation %0d, armed with %0d", rec, exp.inc,
+                         model[rec].inc));
         end
         model[rec].fired = 1'b1;
         fired_total++;
@@ -241,7 +249,8 @@ module tb_timer;
     cmd.op = TMR_ARM;
     cmd.which = tmr_which_e'(rec[0]);
     cmd.conn = conn_id_t'(rec >> 1);
-    cmd.inc = 8'(rec * 7);
+    cmd.inc = conn_inc[rec>>1];
+    model[rec].inc = cmd.inc;
     note_command(rec);
     model[rec].gen = model[rec].gen + 1'b1;
     model[rec].armed = 1'b1;
@@ -424,12 +433,12 @@ module tb_timer;
     end
   end
 
-  task automatic barrier_close(input int conn, input logic [INC_W-1:0] inc);
+  task automatic barrier_close(input int conn);
     longint start;
     int acks_before;
     acks_before = acks_seen;
     barrier.conn = conn_id_t'(conn);
-    barrier.inc = inc;
+    barrier.inc = conn_inc[conn];
     barrier_valid <= 1'b1;
     start = cycle;
     @(posedge clk);
@@ -448,6 +457,7 @@ module tb_timer;
     if (cycle - start > max_barrier_cycles) begin
       max_barrier_cycles = cycle - start;
     end
+    conn_inc[conn] = conn_inc[conn] + 1'b1;
   endtask
 
   // One barrier at a time, as bmj_conn issues them, each acknowledged within the bound
@@ -460,7 +470,7 @@ module tb_timer;
     wait_us(20);
     acks_before = acks_seen;
     for (int c = 0; c < 16; c++) begin
-      barrier_close(6000 + c, 8'(c));
+      barrier_close(6000 + c);
     end
     if (acks_seen - acks_before != 16) begin
       fail($sformatf("%0d barrier acknowledgements for 16 barriers", acks_seen - acks_before));
@@ -470,6 +480,38 @@ module tb_timer;
       model[2*(6000+c)].barred   = 1'b0;
       model[2*(6000+c)+1].barred = 1'b0;
     end
+  endtask
+
+  // Barriers that find a copy already handed to the release stage, first
+  // waiting in its bin and then in the output FIFO behind a stalled
+  // consumer. Neither copy may fire.
+  task automatic phase_barrier_waiting();
+    localparam int CONN = 7200;
+    logic [TICK_W-1:0] deadline;
+    deadline = now_us + 3;
+    arm(2 * CONN, deadline, 900);
+    while (dut.u_wheel.u_scan.walk_next_r != deadline + 1) begin
+      @(posedge clk);
+    end
+    barrier_close(CONN);
+    wait_us(5);
+
+    deadline = now_us + 3;
+    arm(2 * CONN + 1, deadline, 0);
+    wait_us(2);
+    exp_ready = 1'b0;
+    while (!exp_valid) begin
+      @(posedge clk);
+    end
+    if (exp.conn != conn_id_t'(CONN)) begin
+      fail("the stalled expiry is not the barred connection's");
+    end
+    barrier_close(CONN);
+    repeat (20) @(posedge clk);
+    exp_ready = 1'b1;
+    wait_us(3);
+    model[2*CONN].barred   = 1'b0;
+    model[2*CONN+1].barred = 1'b0;
   endtask
 
   // Receive events at 148.8 Mpps on 1,024 connections: each rearms its
@@ -505,7 +547,7 @@ module tb_timer;
     fork
       for (int c = 0; c < 16; c++) begin
         repeat ($urandom_range(200, 2500)) @(posedge clk);
-        barrier_close(7100 + c, 8'(c));
+        barrier_close(7100 + c);
       end
     join_none
     while (now_us != base + STORM_US) begin
@@ -599,7 +641,7 @@ module tb_timer;
     end
     previous_worst = max_barrier_cycles;
     max_barrier_cycles = 0;
-    barrier_close(CONN, 8'd1);
+    barrier_close(CONN);
     $display("barrier of a record parked in level 2: acknowledged after %0d cycles",
              max_barrier_cycles);
     if (slot_holds(haddr, 2 * CONN)) begin
@@ -650,6 +692,9 @@ module tb_timer;
     foreach (model[i]) begin
       model[i].gen = '0;
     end
+    foreach (conn_inc[i]) begin
+      conn_inc[i] = 8'(i * 7);
+    end
     do_reset();
     phase_random();
     phase_rearm_race();
@@ -657,6 +702,7 @@ module tb_timer;
     phase_figure_256();
     phase_figure_8192();
     phase_barrier();
+    phase_barrier_waiting();
     phase_command_storm();
     phase_barrier_parked();
 
