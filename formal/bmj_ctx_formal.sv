@@ -56,17 +56,17 @@ module bmj_ctx_formal
 
   // The incarnation and the in-use bit pass through, and an allocation bumps
   // and sets them. Only live events write, as the computes do.
-  inc_t x2_inc_r;
-  logic x2_in_use_r;
-  logic x2_live_r;
-  inc_t w_inc_r;
-  logic w_in_use_r;
-  logic w_live_r;
+  inc_t  x2_inc_r;
+  logic  x2_in_use_r;
+  logic  x2_live_r;
+  inc_t  w_inc_r;
+  logic  w_in_use_r;
+  logic  w_live_r;
   tmpl_t w_tmpl_word;
-  logic tmpl_we;
-  logic rxs_we;
-  logic cong_we;
-  logic txs_we;
+  logic  tmpl_we;
+  logic  rxs_we;
+  logic  cong_we;
+  logic  txs_we;
 
   always_comb begin
     w_tmpl_word = tmpl_t'(TMPL_W'(w_tmpl_r));
@@ -216,9 +216,7 @@ module bmj_ctx_formal
     if (!i_rst_n) begin
       commit_hist_r <= '0;
     end else begin
-      commit_hist_r <= {
-        commit_hist_r[1:0], commit && (tmpl_we || rxs_we || cong_we || txs_we)
-      };
+      commit_hist_r <= {commit_hist_r[1:0], commit && (tmpl_we || rxs_we || cong_we || txs_we)};
     end
     commit_addr_r <= {commit_addr_r[1:0], w_addr_r};
   end

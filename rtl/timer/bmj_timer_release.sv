@@ -691,7 +691,7 @@ module bmj_timer_release
   logic head_drop;
   tmr_event_t fifo_head;
 
-  assign bar_wr_en = i_sweep_valid || i_bar_valid;
+  assign bar_wr_en   = i_sweep_valid || i_bar_valid;
   assign bar_wr_conn = i_sweep_valid ? i_sweep_rec[REC_W-1:1] : i_bar_conn;
   assign bar_wr_data = i_sweep_valid ? '0 : {1'b1, i_bar_inc};
 

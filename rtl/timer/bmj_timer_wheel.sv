@@ -678,10 +678,13 @@ module bmj_timer_wheel
   a_refile_in_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       a_valid_r && a_op_r == OP_REFILE |-> a_info.linked && (a_info.haddr == casc_addr));
+  logic a_level0_insert;
+
+  assign a_level0_insert = (a_act == ACT_INSERT) && !a_head_addr[HEAD_ADDR_W-1];
+
   a_release_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      a_valid_r && (a_act == ACT_RELEASE || (a_act == ACT_INSERT && !upper_level(a_head_addr))) |->
-      !i_query_full);
+      a_valid_r && (a_act == ACT_RELEASE || a_level0_insert) |-> !i_query_full);
   a_unlink_has_prev :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       b_valid_r && (b_act_r == ACT_UNLINK || b_act_r == ACT_MOVE) && !b_was_first |-> b_prev_r.valid);

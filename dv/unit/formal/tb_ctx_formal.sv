@@ -134,14 +134,14 @@ module tb_ctx_formal;
         tmr_event <= {$urandom(), $urandom()};
         conn = any_conn();
         tmr_event.conn <= conn;
-        tmr_event.inc <= any_inc(conn);
+        tmr_event.inc  <= any_inc(conn);
       end
       if (!tx_held_r) begin
         tx_valid <= ($urandom_range(99) < 40);
         tx_event <= {$urandom(), $urandom(), $urandom(), $urandom()};
         conn = any_conn();
         tx_event.conn <= conn;
-        tx_event.inc <= any_inc(conn);
+        tx_event.inc  <= any_inc(conn);
       end
       if (!host_held_r) begin
         host_valid <= ($urandom_range(99) < 30);
@@ -150,8 +150,8 @@ module tb_ctx_formal;
         end
         host_event.op <= any_op();
         conn = any_conn();
-        host_event.conn <= conn;
-        host_event.inc <= any_inc(conn);
+        host_event.conn  <= conn;
+        host_event.inc   <= any_inc(conn);
         host_event.alloc <= ($urandom_range(99) < 10);
       end
       queues_ok <= ($urandom_range(99) < 90);

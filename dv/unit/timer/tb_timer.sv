@@ -130,8 +130,7 @@ module tb_timer;
           fail($sformatf("record %0d fired %0d ns late (limit %0d)", rec, late, late_limit_ns));
         end
         if (exp.inc != model[rec].inc) begin
-          fail($sformatf("record %0d fired with incarnation %0d, armed with %0d", rec, exp.inc,
-                         model[rec].inc));
+          fail($sformatf("record %0d fired with incarnation %0d", rec, exp.inc));
         end
         model[rec].fired = 1'b1;
         fired_total++;
