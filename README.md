@@ -294,9 +294,9 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    `bmj_tx_sched` did not finish synthesis, and `bmj_host` was not run. The
    tile mapping is exercised by `ram_macros` and by runs of the timer,
    connection, scheduler and large receive placement unit tests on the macro
-   models. The timer's run (`timer_unit_macros`) fails an assertion of its
-   release stage, with the packed wrapper and with the one before it, and
-   the cause is not found. The `fakeregfile` Liberty views give the read data
+   models. The timer's run (`timer_unit_macros`) used to fail an assertion
+   of its release stage. Its seed reached two timer races, which the
+   plain-array build shows on the same seed, and both are fixed. The `fakeregfile` Liberty views give the read data
    an unconditional arc from the read clock and no collision rule, so the
    models' assumptions (old word on a collision, data held while the read
    enable is low) are not confirmed by the platform. Three shallow
