@@ -129,6 +129,19 @@ misses at most the writes in W and the two cycles after it, and F replaces
 the RAM data with the newest of those. Events of different connections issue
 every cycle.
 
+Each bank has one write port, driven by its owning compute for the one event
+in W, so two writers of a bank never meet in one cycle. The assertions at the
+end of ``bmj_ctx`` check who that writer is. A bank is written only by an
+event whose incarnation matches the template of a connection in use, or by
+the allocating host event (offload, connect or passive open). Only the
+allocating write changes the template's incarnation, and it always bumps it,
+so a late event of a closed connection can never write over the one that
+reused its ID. A congestion result writes the congestion bank and nothing
+else. Other host events (close, abort) write as live events of their
+connection, and the spacing and forwarding above order them against the
+owner's writes, the later event winning. Each check also has a form of one
+expression (``f_``) for a formal harness.
+
 Nothing stalls after A. A receive event never waits for queue space, because
 every queue it can feed has room for the worst case by construction or keeps
 one pending bit per connection. Other events are admitted at A only when
@@ -982,11 +995,28 @@ differs from its pop parity. Each pop copies the parity that its push stored
 with the queue entry or release entry, so neither side reads the other's RAM
 to write its own.
 
-Two cases wait. A command for a record in the level-0 slot being walked is
+Three cases wait. A command for a record in the level-0 slot being walked is
 put back into the queue until that walk ends, because the walk may still
 follow the record's next link. A command for a record in a level-1 or level-2
 slot being cascaded is rewritten in place whatever its kind, and the cascade
-files it when it reaches it.
+files it when it reaches it. An arm that would hand a record to the release
+stage or link it at level 0 is put back while both release entries of the
+record are in use. This happens to a record that was walked, armed again into
+the tick just walked, and then armed into the next slot, whose walk would
+otherwise hand over a third copy before the first two have fired. The arm
+goes through once one of those copies fires, within the current tick.
+
+A close barrier must also reach the copies that the walk or an arm has
+already handed to the release stage, because its cancels find such a record
+unlinked. The release stage keeps the incarnation of each connection's last
+barrier in a RAM of ``N_CONN`` words that only the barrier and the sweep
+write, and a copy of that incarnation that pops after the barrier is dropped
+instead of fired. A copy that had already left its bin waits in the
+four-entry output FIFO, so the FIFO output is compared with the barrier as
+well, and the barrier is acknowledged only once every expiry that was in the
+FIFO when it arrived has left. That takes a few cycles unless the pipeline
+holds expiries back. A dropped copy frees its entry and leaves
+``TIMER_USED`` like a fired one.
 
 Each command is filed, with its effect written to the wheel RAMs, within
 128 cycles (267 ns) of its arrival. This holds while commands arrive at most
@@ -1269,9 +1299,9 @@ tile word when entries are packed. The unit tests of ``bmj_conn``,
 ``bmj_tx_sched`` and ``bmj_rx_place`` (large build) also run on the macro
 models (``conn_alloc_release_macros``, ``tx_sched_basic_macros`` and
 ``rx_place_random_large_macros``), and so does the timer's
-(``timer_unit_macros``), which skips its look into the wheel's slot lists
-there. The timer's run fails an assertion of its release stage with the
-packed wrapper and with the one before it, which is not yet explained.
+(``timer_unit_macros``). The timer's testbench looks into the wheel's slot
+lists through copies of the head and next-link RAMs that it keeps from their
+write ports, so the look works on both builds.
 
 The whole block is too large to synthesize at once on a shared build host,
 so ``make synth`` runs each unit in turn from the same configuration and

@@ -73,9 +73,13 @@ module tb_timer;
     int arms;
     longint armed_ns;
     bit barred;
+    logic [INC_W-1:0] inc;
   } rec_model_t;
 
   rec_model_t model[N_REC];
+
+  // Incarnation of each connection, bumped when its barrier frees the ID
+  logic [INC_W-1:0] conn_inc[N_CONN];
   int errors = 0;
   int fired_total = 0;
   int stale_total = 0;
@@ -124,6 +128,9 @@ module tb_timer;
         end
         if (check_late && late > late_limit_ns) begin
           fail($sformatf("record %0d fired %0d ns late (limit %0d)", rec, late, late_limit_ns));
+        end
+        if (exp.inc != model[rec].inc) begin
+          fail($sformatf("record %0d fired with incarnation %0d", rec, exp.inc));
         end
         model[rec].fired = 1'b1;
         fired_total++;
@@ -241,7 +248,8 @@ module tb_timer;
     cmd.op = TMR_ARM;
     cmd.which = tmr_which_e'(rec[0]);
     cmd.conn = conn_id_t'(rec >> 1);
-    cmd.inc = 8'(rec * 7);
+    cmd.inc = conn_inc[rec>>1];
+    model[rec].inc = cmd.inc;
     note_command(rec);
     model[rec].gen = model[rec].gen + 1'b1;
     model[rec].armed = 1'b1;
@@ -353,6 +361,32 @@ module tb_timer;
     check_all_fired("rearm race");
   endtask
 
+  // A record walked, armed again into the tick just walked, then armed into
+  // the next slot to be walked while both of its earlier copies still wait
+  // in the release stage. The last arm must wait for a free entry.
+  task automatic phase_two_copies();
+    localparam int REC = 1100;
+    logic [TICK_W-1:0] tick;
+    for (int round = 0; round < 8; round++) begin
+      wait_us(1);
+      tick = now_us;
+      while (dut.u_wheel.u_scan.walk_next_r != tick + 2) begin
+        @(posedge clk);
+      end
+      arm(REC, tick + 2, 999);
+      wait_us(1);
+      while (dut.u_wheel.u_scan.walk_next_r != tick + 3) begin
+        @(posedge clk);
+      end
+      arm(REC, tick + 2, 990 - round);
+      repeat (20) @(posedge clk);
+      arm(REC, tick + 3, 100 * round);
+      wait_us(3);
+    end
+    wait_us(3);
+    check_all_fired("two copies");
+  endtask
+
   // 256 due in one microsecond, sharing level-0 slots with 8,192 due a revolution later
   task automatic phase_figure_256();
     logic [TICK_W-1:0] base;
@@ -398,12 +432,12 @@ module tb_timer;
     end
   end
 
-  task automatic barrier_close(input int conn, input logic [INC_W-1:0] inc);
+  task automatic barrier_close(input int conn);
     longint start;
     int acks_before;
     acks_before = acks_seen;
     barrier.conn = conn_id_t'(conn);
-    barrier.inc = inc;
+    barrier.inc = conn_inc[conn];
     barrier_valid <= 1'b1;
     start = cycle;
     @(posedge clk);
@@ -422,6 +456,7 @@ module tb_timer;
     if (cycle - start > max_barrier_cycles) begin
       max_barrier_cycles = cycle - start;
     end
+    conn_inc[conn] = conn_inc[conn] + 1'b1;
   endtask
 
   // One barrier at a time, as bmj_conn issues them, each acknowledged within the bound
@@ -434,7 +469,7 @@ module tb_timer;
     wait_us(20);
     acks_before = acks_seen;
     for (int c = 0; c < 16; c++) begin
-      barrier_close(6000 + c, 8'(c));
+      barrier_close(6000 + c);
     end
     if (acks_seen - acks_before != 16) begin
       fail($sformatf("%0d barrier acknowledgements for 16 barriers", acks_seen - acks_before));
@@ -444,6 +479,38 @@ module tb_timer;
       model[2*(6000+c)].barred   = 1'b0;
       model[2*(6000+c)+1].barred = 1'b0;
     end
+  endtask
+
+  // Barriers that find a copy already handed to the release stage, first
+  // waiting in its bin and then in the output FIFO behind a stalled
+  // consumer. Neither copy may fire.
+  task automatic phase_barrier_waiting();
+    localparam int CONN = 7200;
+    logic [TICK_W-1:0] deadline;
+    deadline = now_us + 3;
+    arm(2 * CONN, deadline, 900);
+    while (dut.u_wheel.u_scan.walk_next_r != deadline + 1) begin
+      @(posedge clk);
+    end
+    barrier_close(CONN);
+    wait_us(5);
+
+    deadline = now_us + 3;
+    arm(2 * CONN + 1, deadline, 0);
+    wait_us(2);
+    exp_ready = 1'b0;
+    while (!exp_valid) begin
+      @(posedge clk);
+    end
+    if (exp.conn != conn_id_t'(CONN)) begin
+      fail("the stalled expiry is not the barred connection's");
+    end
+    barrier_close(CONN);
+    repeat (20) @(posedge clk);
+    exp_ready = 1'b1;
+    wait_us(3);
+    model[2*CONN].barred   = 1'b0;
+    model[2*CONN+1].barred = 1'b0;
   endtask
 
   // Receive events at 148.8 Mpps on 1,024 connections: each rearms its
@@ -479,7 +546,7 @@ module tb_timer;
     fork
       for (int c = 0; c < 16; c++) begin
         repeat ($urandom_range(200, 2500)) @(posedge clk);
-        barrier_close(7100 + c, 8'(c));
+        barrier_close(7100 + c);
       end
     join_none
     while (now_us != base + STORM_US) begin
@@ -529,31 +596,34 @@ module tb_timer;
     end
   endtask
 
-  // Barrier cancel of a keepalive parked in level 2, then the ID reused with a 1 s arm
-`ifdef BMJ_RAM_MACROS
-  // The wheel's lists sit in packed tiles on this build, so the slot lookups run on the plain-array build only
-  localparam bit SLOT_VIEW = 1'b0;
+  // Barrier cancel of a keepalive parked in level 2, then the ID reused with a 1 s arm.
+  // The slot lookups follow copies of the wheel's head and next-link RAMs
+  // kept from their write ports, so they run the same on the macro models.
+  logic [2*(REC_W_TB+1):0] head_copy[8192];
+  logic [REC_W_TB:0] next_copy[N_REC];
 
-  function automatic bit slot_holds(input logic [12:0] haddr, input int rec);
-    return 1'b0;
-  endfunction
-`else
-  localparam bit SLOT_VIEW = 1'b1;
+  always @(posedge clk) begin
+    if (dut.u_wheel.u_ram.i_head_wr_en) begin
+      head_copy[dut.u_wheel.u_ram.i_head_wr_addr] <= dut.u_wheel.u_ram.i_head_wr_data;
+    end
+    if (dut.u_wheel.u_ram.i_next_wr_en) begin
+      next_copy[dut.u_wheel.u_ram.i_next_wr_addr] <= dut.u_wheel.u_ram.i_next_wr_data;
+    end
+  end
 
   function automatic bit slot_holds(input logic [12:0] haddr, input int rec);
     for (int l = 0; l < 2; l++) begin
       logic [REC_W_TB:0] link;
-      link = dut.u_wheel.u_ram.u_head_ram.g_array.mem_r[haddr][1+(REC_W_TB+1)*l+:REC_W_TB+1];
+      link = head_copy[haddr][1+(REC_W_TB+1)*l+:REC_W_TB+1];
       for (int step = 0; step < N_REC && link[REC_W_TB]; step++) begin
         if (int'(link[REC_W_TB-1:0]) == rec) begin
           return 1'b1;
         end
-        link = dut.u_wheel.u_ram.u_next_ram.g_array.mem_r[link[REC_W_TB-1:0]];
+        link = next_copy[link[REC_W_TB-1:0]];
       end
     end
     return 1'b0;
   endfunction
-`endif
 
   task automatic phase_barrier_parked();
     localparam int CONN = 7000;
@@ -565,18 +635,15 @@ module tb_timer;
     haddr = {3'b110, deadline[31:22]};
     arm(2 * CONN, deadline, 0);
     wait_us(5);
-    if (!SLOT_VIEW) begin
-      $display("level-2 slot lookups skipped, the wheel's lists are in tiles on this build");
-    end
-    if (SLOT_VIEW && !slot_holds(haddr, 2 * CONN)) begin
+    if (!slot_holds(haddr, 2 * CONN)) begin
       fail("keepalive record not filed in its level-2 slot");
     end
     previous_worst = max_barrier_cycles;
     max_barrier_cycles = 0;
-    barrier_close(CONN, 8'd1);
+    barrier_close(CONN);
     $display("barrier of a record parked in level 2: acknowledged after %0d cycles",
              max_barrier_cycles);
-    if (SLOT_VIEW && slot_holds(haddr, 2 * CONN)) begin
+    if (slot_holds(haddr, 2 * CONN)) begin
       fail("barrier left the keepalive record in its level-2 slot");
     end
     if (previous_worst > max_barrier_cycles) begin
@@ -589,7 +656,7 @@ module tb_timer;
     deadline = now_us + 1_000_000;
     arm(2 * CONN, deadline, 250);
     repeat (8) @(posedge clk);
-    if (SLOT_VIEW && slot_holds(haddr, 2 * CONN)) begin
+    if (slot_holds(haddr, 2 * CONN)) begin
       fail("reused ID's record found in the old level-2 slot");
     end
     check_late = 1'b0;
@@ -624,12 +691,17 @@ module tb_timer;
     foreach (model[i]) begin
       model[i].gen = '0;
     end
+    foreach (conn_inc[i]) begin
+      conn_inc[i] = 8'(i * 7);
+    end
     do_reset();
     phase_random();
     phase_rearm_race();
+    phase_two_copies();
     phase_figure_256();
     phase_figure_8192();
     phase_barrier();
+    phase_barrier_waiting();
     phase_command_storm();
     phase_barrier_parked();
 
