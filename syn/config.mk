@@ -38,8 +38,20 @@ export ADDER_MAP_FILE =
 
 # Floorplan and placement up to the resizer's repair, for buffered timing.
 # Synthesis buffers are removed at the floorplan instead of repairing timing
-# there, so the resizer after global placement is the only repair.
-export CORE_UTILIZATION = 40
+# there, so the resizer after global placement is the only repair. Global
+# placement is timing driven for every unit.
 export REMOVE_ABC_BUFFERS = 1
-export GPL_TIMING_DRIVEN = 0
+export GPL_TIMING_DRIVEN = 1
 export GPL_ROUTABILITY_DRIVEN = 0
+
+# Die size
+ifeq ($(BMJ_UNIT),bmj_tx_compute)
+# The transmit compute has 7,707 IO pins and 3,214 um2 of cells. The pin
+# placer keeps two M4 or M5 tracks (96 nm) between pins, so the pins need
+# about 740 um of edge against 367 um on a die sized from utilization. A
+# 260 um square gives 1,040 um of edge.
+export DIE_AREA = 0 0 260 260
+export CORE_AREA = 2.16 2.16 257.84 257.84
+else
+export CORE_UTILIZATION = 40
+endif

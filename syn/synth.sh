@@ -23,8 +23,10 @@ mkdir -p "$out/$name"
 work=$(cd "$out/$name" && pwd)
 rm -rf "$work/status" "$work/results" "$work/objects" "$work/logs" "$work/reports"
 printf '%s\n' "$params" >"$work/params"
-revision=$(git -C "$root" rev-parse --short HEAD)
-if [[ -n $(git -C "$root" status --porcelain -- rtl syn) ]]; then
+# The revision is the last commit of the RTL or the flow, not of the report
+inputs=(rtl syn ':!syn/report.py' ':!syn/results.md')
+revision=$(git -C "$root" log -1 --format=%h -- "${inputs[@]}")
+if [[ -n $(git -C "$root" status --porcelain -- "${inputs[@]}") ]]; then
   revision="$revision with uncommitted changes"
 fi
 echo "$revision" >"$work/revision"
