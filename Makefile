@@ -76,19 +76,20 @@ soak:
 	  else echo "FAIL soak seed $$s (see $$d/sim.log)"; failed=$$((failed + 1)); fi; \
 	done; [ $$failed -eq 0 ]
 
-# One unit at a time, smallest first. A unit that fails at full size is run
-# again with 1,024 connections.
-SYNTH_UNITS ?= bmj_stats bmj_rx_parse bmj_exc bmj_tx_compute bmj_dma bmj_rx_tcp \
-  bmj_tx_sched bmj_conn bmj_timer bmj_rx_place bmj_lookup bmj_host bmj_ctx bmj_tx_build
+# One unit at a time. A unit that fails at full size, or takes more than
+# 40 minutes in one step, is run again with 1,024 connections.
+SYNTH_UNITS ?= bmj_stats bmj_rx_parse bmj_exc bmj_dma bmj_tx_compute bmj_lookup \
+  bmj_rx_place bmj_ctx bmj_host bmj_tx_build bmj_tx_sched bmj_conn bmj_timer bmj_rx_tcp
 SYNTH_REDUCED := bmj_tx_sched bmj_conn bmj_timer bmj_rx_place bmj_lookup bmj_host bmj_ctx bmj_tx_build
+SYNTH_STEP_MINUTES ?= 40
 
 .PHONY: synth
 synth:
 	@mkdir -p $(BUILD_DIR)/synth
 	@for unit in $(SYNTH_UNITS); do \
-	  syn/synth.sh $$unit $(BUILD_DIR)/synth || \
+	  SYNTH_STEP_MINUTES=$(SYNTH_STEP_MINUTES) syn/synth.sh $$unit $(BUILD_DIR)/synth || \
 	  if echo " $(SYNTH_REDUCED) " | grep -q " $$unit "; then \
-	    syn/synth.sh $$unit $(BUILD_DIR)/synth "N_CONN 1024" || true; \
+	    SYNTH_STEP_MINUTES=$(SYNTH_STEP_MINUTES) syn/synth.sh $$unit $(BUILD_DIR)/synth "N_CONN 1024" || true; \
 	  fi; \
 	done
 	@syn/report.py $(BUILD_DIR)/synth $(SYNTH_UNITS)

@@ -7,7 +7,7 @@ params=${3:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point at the ORFS flow directory}"
 limit_gb=${SYNTH_LIMIT_GB:-7}
-step_minutes=${SYNTH_STEP_MINUTES:-90}
+step_minutes=${SYNTH_STEP_MINUTES:-40}
 
 # A run past the limit fails in its own process instead of starving the machine
 ulimit -v $((limit_gb * 1024 * 1024))
@@ -23,8 +23,8 @@ mkdir -p "$out/$name"
 work=$(cd "$out/$name" && pwd)
 rm -rf "$work/status" "$work/results" "$work/objects" "$work/logs" "$work/reports"
 printf '%s\n' "$params" >"$work/params"
-# The revision is the last commit of the RTL or the flow, not of the report
-inputs=(rtl syn ':!syn/report.py' ':!syn/results.md')
+# The revision is the last commit of the RTL or of a file that sets the results
+inputs=(rtl syn/config.mk syn/constraint.sdc syn/ram_list.sh syn/sta.tcl syn/sta_placed.tcl)
 revision=$(git -C "$root" log -1 --format=%h -- "${inputs[@]}")
 if [[ -n $(git -C "$root" status --porcelain -- "${inputs[@]}") ]]; then
   revision="$revision with uncommitted changes"
