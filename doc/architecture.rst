@@ -1112,16 +1112,22 @@ the same bank need a stall or a write buffer, and the buffer cannot drain when
 the pipeline reads in every cycle, which the context pipeline does at line
 rate.
 
-The platform gives no simulation model and no collision behaviour for
-``fakeregfile``, so our models in ``rtl/common/macros`` assume two things
-that the wrapper promises its callers: a read of the address being written
-in the same cycle returns the old word, and the read data holds while the
-read enable is low. The Liberty views say neither. They declare a RAM with
-separate read and write clocks, a read data arc from the rising edge of
-``rclk`` (218 ps, flat, at every corner) with no condition on ``ren_in``,
-setup and hold of 50 ps on every input, and ``wmask_in`` as a write bus on
-``wclk``. They have no attribute for a read and a write of one address, and
-the LEF views are abstracts with pins and obstructions only. A real register
+The platform gives no simulation model of the two-port ``fakeregfile``
+and no collision behaviour, so our models in ``rtl/common/macros`` assume
+two things that the wrapper promises its callers: a read of the address
+being written in the same cycle returns the old word, and the read data
+holds while the read enable is low. The Liberty views say neither. They
+declare a RAM with separate read and write clocks, a read data arc from the
+rising edge of ``rclk`` (218 ps, flat, one table used at every corner) with
+no condition on ``ren_in``, setup and hold of 50 ps on every input, and
+``wmask_in`` as a write bus on ``wclk``. They have no attribute for a read
+and a write of one address, and the LEF views are abstracts with pins and
+obstructions only. The platform's Verilog files of the same names describe
+a different, one-port macro (one clock, ``ce_in``, ``addr_in``, ``we_in``,
+no mask) whose pins match neither view. That model returns the old word
+when it reads and writes one address, and drives its read data unknown in
+every cycle that ``ce_in`` is low, so it does not hold the data. We
+therefore take neither assumption as confirmed. A real register
 file must be checked for both before the wrapper is pointed at it. If it
 returns the new word or an unknown value on a collision, the wrapper needs
 its own bypass, and if its output changes while the read enable is low, the
