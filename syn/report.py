@@ -77,6 +77,8 @@ def main():
             params = (work / "params").read_text().strip() if (work / "params").exists() else ""
             revision = (work / "revision").read_text().strip() if (work / "revision").exists() else "?"
             size = f"reduced ({params})" if params else "full"
+            if (work / "note").exists():
+                size += ", " + (work / "note").read_text().strip()
             try:
                 if status != "done":
                     raise ValueError(status)
