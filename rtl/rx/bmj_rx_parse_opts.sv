@@ -5,7 +5,9 @@
 // NOP, its length on for multi-byte kinds), and a start bit ripples along these
 // links from byte 0. The ripple is split over two cycles at byte 20 to keep the
 // chain short, and the third cycle picks the first well-formed instance of every
-// kind we decode.
+// kind we decode. Which positions would be malformed or would hold a decoded
+// kind is worked out beside the second cycle's ripple, so the third cycle only
+// gates those flags with the start bits.
 module bmj_rx_parse_opts
   import bmj_pkg::*;
   import bmj_rx_parse_pkg::*;
@@ -118,15 +120,46 @@ module bmj_rx_parse_opts
     end
   end
 
+  // Position flags for the third cycle, ahead of the start bits
+  pos_t bad_at_c4;
+  pos_t mss_at_c4;
+  pos_t ws_at_c4;
+  pos_t sack_ok_at_c4;
+  pos_t ts_at_c4;
+  pos_t sack_at_c4;
+
+  always_comb begin
+    for (int p = 0; p < OPT_BYTES; p++) begin
+      bad_at_c4[p] = bad_at(ob_c4[p], ob_c4[p+1], len_c4, p);
+      mss_at_c4[p] = (ob_c4[p] == KIND_MSS) && (ob_c4[p+1] == 8'd4);
+      ws_at_c4[p] = (ob_c4[p] == KIND_WS) && (ob_c4[p+1] == 8'd3);
+      sack_ok_at_c4[p] = (ob_c4[p] == KIND_SACK_OK) && (ob_c4[p+1] == 8'd2);
+      ts_at_c4[p] = (ob_c4[p] == KIND_TS) && (ob_c4[p+1] == 8'd10);
+      sack_at_c4[p] = (ob_c4[p] == KIND_SACK) &&
+          ((ob_c4[p+1] == 8'd10) || (ob_c4[p+1] == 8'd18) || (ob_c4[p+1] == 8'd26) ||
+           (ob_c4[p+1] == 8'd34));
+    end
+  end
+
   opt_bytes_t bytes_c5;
   byte_t ob[PAD_BYTES];
-  logic [LEN_W-1:0] len_c5;
   pos_t start_c5;
+  pos_t bad_at_c5;
+  pos_t mss_at_c5;
+  pos_t ws_at_c5;
+  pos_t sack_ok_at_c5;
+  pos_t ts_at_c5;
+  pos_t sack_at_c5;
 
   always_ff @(posedge i_clk) begin
     bytes_c5 <= bytes_c4;
-    len_c5   <= len_c4;
     start_c5 <= start;
+    bad_at_c5 <= bad_at_c4;
+    mss_at_c5 <= mss_at_c4;
+    ws_at_c5 <= ws_at_c4;
+    sack_ok_at_c5 <= sack_ok_at_c4;
+    ts_at_c5 <= ts_at_c4;
+    sack_at_c5 <= sack_at_c4;
   end
 
   // Third cycle: first well-formed instance of each kind
@@ -159,13 +192,12 @@ module bmj_rx_parse_opts
       ob[b] = bytes_c5[8*b+:8];
     end
     for (int p = 0; p < OPT_BYTES; p++) begin
-      bad[p] = start_c5[p] && bad_at(ob[p], ob[p+1], len_c5, p);
-      is_mss[p] = start_c5[p] && !bad[p] && (ob[p] == KIND_MSS) && (ob[p+1] == 8'd4);
-      is_ws[p] = start_c5[p] && !bad[p] && (ob[p] == KIND_WS) && (ob[p+1] == 8'd3);
-      is_sack_ok[p] = start_c5[p] && !bad[p] && (ob[p] == KIND_SACK_OK) && (ob[p+1] == 8'd2);
-      is_ts[p] = start_c5[p] && !bad[p] && (ob[p] == KIND_TS) && (ob[p+1] == 8'd10);
-      is_sack[p] = start_c5[p] && !bad[p] && (ob[p] == KIND_SACK) &&
-          ((ob[p+1] == 8'd10) || (ob[p+1] == 8'd18) || (ob[p+1] == 8'd26) || (ob[p+1] == 8'd34));
+      bad[p] = start_c5[p] && bad_at_c5[p];
+      is_mss[p] = start_c5[p] && !bad_at_c5[p] && mss_at_c5[p];
+      is_ws[p] = start_c5[p] && !bad_at_c5[p] && ws_at_c5[p];
+      is_sack_ok[p] = start_c5[p] && !bad_at_c5[p] && sack_ok_at_c5[p];
+      is_ts[p] = start_c5[p] && !bad_at_c5[p] && ts_at_c5[p];
+      is_sack[p] = start_c5[p] && !bad_at_c5[p] && sack_at_c5[p];
     end
     first_mss = first_of(is_mss);
     first_ws = first_of(is_ws);
