@@ -76,8 +76,8 @@ soak:
 	  else echo "FAIL soak seed $$s (see $$d/sim.log)"; failed=$$((failed + 1)); fi; \
 	done; [ $$failed -eq 0 ]
 
-# One unit at a time. A unit that fails at full size, or takes more than
-# 40 minutes in one step, is run again with 1,024 connections.
+# One unit at a time. A unit that fails at full size, or spends more than
+# 40 minutes in synthesis, is run again with 1,024 connections.
 SYNTH_UNITS ?= bmj_stats bmj_rx_parse bmj_exc bmj_dma bmj_tx_compute bmj_lookup \
   bmj_rx_place bmj_ctx bmj_host bmj_tx_build bmj_tx_sched bmj_conn bmj_timer bmj_rx_tcp
 SYNTH_REDUCED := bmj_tx_sched bmj_conn bmj_timer bmj_rx_place bmj_lookup bmj_host bmj_ctx bmj_tx_build

@@ -88,7 +88,16 @@ def main():
                 late, paths = read_timing(work / "timing_placed.rpt")
             except (ValueError, OSError) as error:
                 verdict = status if status in ("not run", "not finished") else f"failed: {error}"
-                summary.append(f"| {unit} | {size} | {revision} | {verdict} | | | | | | | |")
+                # Synthesis figures still stand when only placement failed
+                early_row = "| | | | | | | |"
+                try:
+                    cells, area, macros = read_stat(work / "reports/asap7" / unit / "base/synth_stat.txt")
+                    early, _ = read_timing(work / "timing.rpt")
+                    early_row = f"| {sum(macros.values()):,} | | {area:,.0f} | {early:.1f} | | | |"
+                    verdict += f", {cells:,} cells"
+                except (ValueError, OSError):
+                    pass
+                summary.append(f"| {unit} | {size} | {revision} | {verdict} {early_row}")
                 failed.append(unit)
                 continue
             revisions.add(revision)
