@@ -137,44 +137,42 @@ with their reason in `dv/known_issues.txt` and below.
 | 64-byte ACKs received | 148.8 Mpps, none dropped | 148.81 Mpps, none dropped | `make test` (throughput) |
 | pacing at the scheduler and gate, 18 paced connections at 0.2 to 60 Gb/s beside unpaced, control and raw traffic | within 16 ns, rate within 0.1% | every paced start 0 to 4 ns after its departure, worst long-run rate error 0.016%; the top-level pacing tests are listed below | `make test` (tx_sched_pace) |
 | status registers after 3,000 offloaded connections open and close, then 10 µs idle | `FREE_CONN` reads the connection count and the others read 0 | `FREE_CONN` 1,024, the others 0 | `make test` (offload_recycle) |
-| clock | 480 MHz in ASAP7 | not met in most units synthesized so far (table below) | `make synth` |
+| clock | 480 MHz in ASAP7 | met after the repair by 3 of the 4 units placed on one revision, missed by `bmj_tx_compute` (table below) | `make synth` |
 
 `make synth` runs each unit of the large build alone under a 7 GB memory
-limit: the stock ORFS synthesis, then the floorplan, global placement and the
-resizer's repair, and slow-corner timing (SS, 2,083 ps, data pins) before
-placement and after the repair with placement parasitics. A unit that fails at
-full size is run again with 1,024 connections. `syn/results.md` holds the last
-run's figures, written by `syn/report.py`. The RAM wrapper fills at least half
-of every `fakeregfile` tile it uses, packing narrow entries into tile words
-through the write mask (doc/architecture.rst, RAM macros), which takes the
-block from 11,331 tiles to 8,909 by the wrapper's own count.
+limit: the stock ORFS synthesis, then the floorplan, timing-driven global
+placement and the resizer's repair, and slow-corner timing (SS, 2,083 ps,
+data pins) before placement and after the repair with placement parasitics.
+A unit whose run fails, or spends more than 40 minutes in synthesis, is run
+again with 1,024 connections and the large build's 256-bit data paths.
+Placement may take 90 minutes. `syn/results.md` is generated from the last
+run by `syn/report.py` and also lists each unit's five worst paths. The
+transmit compute's die is sized for its 7,707 IO pins rather than from
+utilization (`syn/config.mk`). The RAM wrapper fills at least half of every
+`fakeregfile` tile it uses, packing narrow entries into tile words through
+the write mask (doc/architecture.rst, RAM macros), which takes the block
+from 11,331 tiles to 8,909 by the wrapper's own count.
 
-Four units have been through the placed flow (`syn/results.md`):
-`bmj_stats`, `bmj_rx_parse` and `bmj_exc` on the revision before their status
-counts were added, and `bmj_dma` on this revision's RTL.
+The rows below are `make synth` on revision 1348fca, whose RTL is that of
+61c4d9f, every unit at full size. Worst path cells count every cell from the
+launching register or tile to the endpoint on the worst path after the
+repair, with buffers and inverters in parentheses.
 
 | unit | cells | macros | bits / tile bits | area (µm²) | slack before placement (ps) | slack after repair (ps) | worst path cells (buffers) | largest fanout |
 |---|---|---|---|---|---|---|---|---|
-| bmj_stats | 20,202 | 0 | 0 / 0 | 2,896 | +840.5 | +676.0 | 16 (9) | 62 |
-| bmj_rx_parse | 39,679 | 64 | 524,288 / 524,288 | 23,592 | +629.5 | +213.3 | 25 (3) | 38 |
-| bmj_exc | 32,224 | 4 | 32,768 / 32,768 | 5,571 | +1,020.6 | +638.4 | 18 (15) | 35 |
-| bmj_dma | 93,510 | 20 | 131,584 / 163,840 | 17,933 | +29.9 | −515.3 | 45 (28) | 37 |
+| bmj_stats | 20,202 | 0 | 0 / 0 | 2,896 | +840.5 | +719.6 | 16 (1) | 6 |
+| bmj_rx_parse | 39,334 | 64 | 524,288 / 524,288 | 23,573 | +612.4 | +249.5 | 26 (4) | 38 |
+| bmj_exc | 32,224 | 4 | 32,768 / 32,768 | 5,571 | +1,020.6 | +663.1 | 14 (4) | 64 |
+| bmj_dma | 93,510 | 20 | 131,584 / 163,840 | 17,933 | +29.9 | not measured | | |
+| bmj_tx_compute | 23,323 | 0 | 0 / 0 | 3,214 | −240.0 | −399.0 | 41 (6) | 20 |
 
-The other units have not been through the placed flow. Their
-synthesis-only rows follow, each from the revision its note gives.
-
-| unit | cells | macros | area (µm²) | worst slack (ps) | notes |
-|---|---|---|---|---|---|
-| bmj_lookup | 191,935 | 640 | 204,336 | +1,218 | input copies per 8 tile rows, before the listen commands; 37 minutes |
-| bmj_conn | 57,320 | 448 | 131,377 | +861 | `bmj_conn_queue`'s RAM inputs registered, before `CONNECT` and the split; 11 minutes |
-| bmj_tx_compute | 23,323 | 0 | 3,214 | −240 | this revision, before placement; pin placement failed (7,707 IO pins on a 367 µm perimeter); worst path from the template input through about 30 cells into the segment size register |
-| bmj_ctx | 193,395 | 2,324 | 664,876 | −990 | input copies per 8 tile rows, before the FIFO change and the congestion result port; worst path a copy in the congestion bank driving 289 loads |
-| bmj_rx_tcp | 42,558 | 0 | 6,363 | −1,628 | before the ACK-state, split, SACK, keepalive, ECN and handshake changes |
-| bmj_tx_sched | 32,008 | 391 | 110,541 | −6,485 | before the input copies; a rerun was stopped after 32 minutes in ABC |
-| bmj_rx_place | 146,403 | 1,216 | 354,354 | −36,176 | before the input copies |
-| bmj_timer | 61,799 | 3,138 | 871,010 | −48,078 | wheel split and bin heads in RAM; worst path through a net of 260 loads into the release stage's query register; 17 minutes |
-| bmj_tx_build | | | | | stopped after 36 minutes, still in Yosys before ABC, on a loaded machine |
-| bmj_host | | | | | not run on this revision (an earlier run stopped after 40 minutes in ABC) |
+The five units above hold 88 macros and 53,187 µm², which is not the block's total. The other nine units have no figures on this revision. One
+unit at a time left no time for them: `bmj_lookup`, `bmj_host`,
+`bmj_rx_place`, `bmj_ctx` and `bmj_tx_build`, which nobody else is changing,
+and `bmj_tx_sched`, `bmj_timer`, `bmj_conn` and `bmj_rx_tcp`, which are
+being changed on other branches. The synthesis-only figures of those units
+in earlier versions of this file came from older RTL of each and are not
+repeated here.
 
 ### Verification
 
@@ -278,30 +276,39 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    congestion results is sized by reasoning, with an assertion. Review case B4
    with 1,024 connections has a test (`pace_1024`) that is not in the list,
    because it needs about 1.6 million cycles.
-8. Timing: of the four units through the placed flow, `bmj_stats`,
-   `bmj_rx_parse` and `bmj_exc` meet 2,083 ps, and `bmj_rx_parse`'s worst
-   path (25 cells, from the TCP header register into the option parser's
-   carry chain) is deeper than one 32-bit add. `bmj_dma` meets it before
-   placement (+29.9 ps) and misses by 515 ps after the repair, on a path of
-   45 cells of which 28 are buffers, so its placement rather than its logic
-   needs work; global placement runs without timing-driven mode. The other
-   ten units have only synthesis figures before placement, and six of them
-   miss 480 MHz. The worst are `bmj_timer` (−48,078 ps) and `bmj_rx_place`
-   (−36,176 ps), and `bmj_tx_compute` misses by 240 ps on this revision
-   through a path of about 30 cells into its segment sizing. A unit with
-   thousands of IO pins (`bmj_tx_compute`) does not fit its pins on the
-   flow's default die, so its placement fails. `bmj_tx_build` and
-   `bmj_tx_sched` did not finish synthesis, and `bmj_host` was not run. The
-   tile mapping is exercised by `ram_macros` and by runs of the timer,
-   connection, scheduler and large receive placement unit tests on the macro
-   models. The timer's run (`timer_unit_macros`) fails an assertion of its
-   release stage, with the packed wrapper and with the one before it, and
-   the cause is not found. The `fakeregfile` Liberty views give the read data
-   an unconditional arc from the read clock and no collision rule, so the
-   models' assumptions (old word on a collision, data held while the read
-   enable is low) are not confirmed by the platform. Three shallow
-   `bmj_tx_build` arrays (40,320 bits) are in flops, because no tile shape
-   is half full at 16 words or fewer.
+8. Timing: on revision 1348fca (`make synth`), `bmj_stats`, `bmj_rx_parse`
+   and `bmj_exc` meet 2,083 ps after the repair. `bmj_dma` meets it before placement (+29.9 ps), and its placement ran past the 40-minute limit that the run had then, in the resizer's step after global placement finished, so it has no buffered figure. `bmj_tx_compute`, now placed on a die sized for its pins, misses by 240.0 ps before placement and 399.0 ps after the repair, on a path of 41 cells from a receive-state input into its segment size register. Two
+   worst paths are deeper than one 32-bit add per stage. In `bmj_rx_parse`
+   (+249.5 ps after the repair, 26 cells) it runs from the option length
+   register of the third option cycle through the malformed-option check,
+   the first-instance pick and the field select into the segment register.
+   The malformed and kind checks of every byte position now sit beside the
+   second cycle's ripple, so the third cycle only gates them with the start
+   bits. That change came after the measured revision and has not been
+   through `make synth`. The first and second option cycles still ripple
+   over 20 byte positions each (28 cells before placement into
+   `u_opts.carry_c4`, +612.4 ps), and a shorter ripple needs another parser
+   stage. In `bmj_dma` (before placement +29.9 ps, 30 cells) the read
+   engine's delivery step looks up the arrival count of each queue's head
+   tag, compares it with the beat, arbitrates and selects the released tag
+   into `u_rd.clear_tag_r`. Splitting that loop delays every delivery step
+   by a cycle, so it is left as it is. The other nine units have no figures
+   on this revision (see the synthesis table). The tile mapping is exercised
+   by `ram_macros` and by runs of the timer, connection, scheduler and large
+   receive placement unit tests on the macro models. The timer's run
+   (`timer_unit_macros`) fails an assertion of its release stage, with the
+   packed wrapper and with the one before it, and the cause is not found.
+   The platform does not confirm the models' two assumptions (old word when
+   one address is read and written in a cycle, read data held while the read
+   enable is low). The `fakeregfile` Liberty views give the read data an
+   unconditional arc from the read clock, 218 ps in one table used at every
+   corner, setup and hold of 50 ps, and no collision rule, and the LEF views
+   have pins and obstructions only. The platform's Verilog files of the same
+   names model a one-port macro whose pins match neither view. That model
+   returns the old word on a read and write of one address, and drives its
+   read data unknown while its enable is low. Three shallow `bmj_tx_build`
+   arrays (40,320 bits) are in flops, because no tile shape is half full at
+   16 words or fewer.
 9. `bmj_top.sv` (981 lines of logic), the shared package `bmj_pkg.sv` (767),
    `bmj_rx_tcp_event.sv` (708), `bmj_conn.sv` (643) and `bmj_tx_compute.sv`
    (613) are above the 600-line split guideline, and `bmj_timer_release.sv`
