@@ -286,9 +286,9 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    second cycle's ripple, so the third cycle only gates them with the start
    bits. That change came after the measured revision and has not been
    through `make synth`. The first and second option cycles still ripple
-   over 20 byte positions each (28 cells before placement into
+   over 20 byte positions each (29 cells before placement into
    `u_opts.carry_c4`, +612.4 ps), and a shorter ripple needs another parser
-   stage. In `bmj_dma` (before placement +29.9 ps, 30 cells) the read
+   stage. In `bmj_dma` (before placement +29.9 ps, 28 cells, 11 of them buffers) the read
    engine's delivery step looks up the arrival count of each queue's head
    tag, compares it with the beat, arbitrates and selects the released tag
    into `u_rd.clear_tag_r`. Splitting that loop delays every delivery step
