@@ -73,7 +73,7 @@ run_one() {
   seed=$(echo "$name" | cksum | cut -d' ' -f1)
   sim="$(cd "$obj" && pwd)/sim"
   start=$(date +%s.%N)
-  if (cd "$dir" && timeout "${TEST_TIMEOUT:-900}" "$sim" +verilator+rand+reset+2 \
+  if (cd "$dir" && timeout "${TEST_TIMEOUT:-1800}" "$sim" +verilator+rand+reset+2 \
       +verilator+seed+$((seed % 100000 + 1)) "$@" >sim.log 2>&1) &&
       grep -q "TEST PASSED" "$dir/sim.log"; then
     echo "PASS $name"

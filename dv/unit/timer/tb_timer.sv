@@ -698,8 +698,11 @@ module tb_timer;
     phase_random();
     phase_rearm_race();
     phase_two_copies();
-    phase_figure_256();
-    phase_figure_8192();
+    // The tile-model run leaves the figures to the plain run, which is five times faster
+    if (!$test$plusargs("no_figures")) begin
+      phase_figure_256();
+      phase_figure_8192();
+    end
     phase_barrier();
     phase_barrier_waiting();
     phase_command_storm();
