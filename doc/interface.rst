@@ -110,6 +110,14 @@ IDs. The block does not use ``awlock``, ``awcache``, ``awprot``, ``awqos`` or
 their read equivalents, which an integrator ties to 0 (normal, non-secure,
 unprivileged data access).
 
+Receiving at line rate needs a write channel that takes a beat on nearly
+every cycle. At 100GbE a 1,514-byte frame arrives every 59 cycles, and its
+1,448-byte payload alone needs about 46 beats with its partial first and last
+beats, before buffer splits and completion entries. A host that accepts write
+beats on only 80% of cycles (47 in 59) therefore falls behind. Received
+frames then wait in the 32 receive frame slots, and a frame that finds none
+free is dropped (counter 1) and must be retransmitted by the peer.
+
 An ``SLVERR`` or ``DECERR`` response is handled by the transfer it belongs to:
 
 .. list-table::

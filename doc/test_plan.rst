@@ -153,7 +153,9 @@ Top-level tests
    * - ``pace_q2``
      - review case Q2: as ``pace_q1`` with the usual read latency and no raw
        frames, while the peer sends 1.7 MB to every paced connection with
-       delayed ACK off, so a lane ACK follows nearly every received segment
+       delayed ACK off, so a lane ACK follows nearly every received segment.
+       Host memory takes every write beat, because line-rate placement needs
+       more than 80% of them
    * - ``pace_q3``
      - review case Q3: a 10 Gb/s connection idle for 1 ms, and a 20 Gb/s
        connection beside a 100 Gb/s one and then alone. No run of segments may

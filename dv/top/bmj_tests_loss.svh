@@ -217,6 +217,10 @@ class test_pace extends bmj_test;
     env.peer.keep_frames = 1;
     env.peer.expect_no_rtx = 1;
     if (rd_lat_max > 0) env.mem.lat_max = rd_lat_max;
+    // Line-rate receive needs every write beat. At the usual 80% the 256-bit write channel
+    // carries 98 Gb/s, less than the partial beats and completion entries of 100GbE placement,
+    // so frame slots fill and frames are dropped.
+    if (peer_bytes > 0) env.mem.ready_pct = 100;
     env.bring_up();
     env.lite.write(REG_RAW_QP, 0);
     for (int i = 0; i < n_conn; i++) begin
