@@ -152,7 +152,7 @@ Top-level tests
        that only other paced frames may explain a late start
    * - ``pace_q2``
      - review case Q2: as ``pace_q1`` with the usual read latency and no raw
-       frames, while the peer sends 1.7 MB to every paced connection with
+       frames, while the peer sends 347,520 bytes to every paced connection with
        delayed ACK off, so a lane ACK follows nearly every received segment.
        Host memory takes every write beat, because line-rate placement needs
        more than 80% of them

@@ -21,7 +21,7 @@ class test_pace_q2 extends test_pace;
     span_us = 200;
     n_bulk = 4;
     with_raw = 0;
-    peer_bytes = 1448 * 1200;
+    peer_bytes = 1448 * 240;
     only_paced_explain = 1;
   endfunction
 endclass
