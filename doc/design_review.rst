@@ -296,8 +296,9 @@ not checked against inserts in flight allocates a second context.
        past the earliest paced, control or raw booking. A lane frame that
        starts pushes the booked end by its wire time, so later bookings leave
        a gap that clears the lag.
-     - top-level ``pace_q2`` fails on a receive-side fault first (known
-       issue)
+     - top-level ``pace_q2`` fails: a paced segment leaves far later than
+       the frames before it explain (known issue). Its receive runs through
+       once host memory takes every write beat
    * - Q3
      - A paced connection that shared the link with an over-subscribed
        neighbour fell far behind its ideal departure. Alone again, it sent at
