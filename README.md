@@ -377,9 +377,11 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
     kept those from completing within 400,000 cycles. `ack_interleaved` mixes
     only connections with one option set, and the specification does not say
     how ACKs of connections with different option sets share the port. ICMP
-    errors quoting an offloaded tuple are classified by protocol only and no
-    test has a live connection with the quoted tuple. The order of a raw frame
-    after control and before data is checked by no test.
+    errors quoting an offloaded tuple are classified by protocol only, which
+    `icmp_live_tuple` checks with a live connection. Raw frames of one ring
+    leave and complete in ring order (`raw_order`), and their place after
+    control and before data among bookings with equal starts is checked only
+    by the transmit builder's unit test.
 15. Checks of the requirements' invariants: the peer checks every new byte
     against `SND.UNA` + min(cwnd, scaled rwnd) of its own congestion model,
     except new data during a SACK recovery, which is checked against the
