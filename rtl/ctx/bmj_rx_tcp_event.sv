@@ -125,6 +125,19 @@ module bmj_rx_tcp_event
   assign txev = i_x_ev.tx;
   assign snd_una = i_x_rxs.snd_una;
 
+  // Window field before and after a posted buffer
+  // An update whose field equals the one already advertised is a duplicate ACK
+  // to the peer, so a small buffer that leaves the field as it was sends nothing.
+  seq_t post_free_before;
+  seq_t post_free_after;
+  logic post_field_moves;
+
+  assign post_free_before = i_x_rxs.posted_edge - i_x_rxs.rcv_nxt;
+  assign post_free_after = post_free_before + host.len;
+  assign post_field_moves = host.len != '0 && (post_free_before == '0 ||
+      ((post_free_after >> i_x_tmpl.rcv_wscale) > 32'd1 &&
+       (post_free_after >> i_x_tmpl.rcv_wscale) != (post_free_before >> i_x_tmpl.rcv_wscale)));
+
   // Timer expiry match
   logic ptimer_match;
   logic dtimer_match;
@@ -686,7 +699,7 @@ module bmj_rx_tcp_event
             o_edge_update = 1'b1;
             o_rxbuf_valid = 1'b1;
             o_rxs.posted_edge = i_x_rxs.posted_edge + host.len;
-            if (i_x_rxs.posted_edge - i_x_rxs.rcv_nxt < {16'd0, i_eff_mss} && host.len != '0 &&
+            if (i_x_rxs.posted_edge - i_x_rxs.rcv_nxt < {16'd0, i_eff_mss} && post_field_moves &&
                 is_receiving(
                     i_x_rxs.state
                 )) begin
