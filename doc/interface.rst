@@ -1018,6 +1018,12 @@ and rules are specific to it.
        so one that ends the data exactly at the posted edge is taken, and the
        posted edge then counts the FIN's sequence number too (a zero window
        at ``RCV.NXT`` one past the last posted byte).
+   * - window update
+     - A ``POST_RECV`` that finds less than one segment size free above
+       ``RCV.NXT`` sends a window update, but only when the buffer changes the
+       window field. An update that repeats the field already advertised would
+       reach the peer as a duplicate ACK (RFC 5681 section 2), so three small
+       buffers in a row could start a spurious fast retransmit there.
    * - ACK fields of departing frames
      - Data segments, FINs and control-class frames (window updates, delayed
        ACKs, probes, challenge ACKs) carry the connection's newest ACK number,

@@ -1880,6 +1880,38 @@ module tb_rx_tcp;
     check(r.cpl_v, "peer close reported");
   endtask
 
+  // Small buffers into a closed window with scale 7, one unit being 128 bytes
+  task automatic scenario_wnd_update();
+    seq_t u;
+    seq_t n;
+    u = 32'h0300_0000;
+    n = 32'h0400_0000;
+    run(ev_offload(13, 1, u, n, 5000, 32'd10, 4'd0, 4'd7, 1'b0));
+    run(ev_host(13, OP_POST_RECV, 1000));
+    run(ev_seg(13, n, u, F_ACK, 5000, 1000, 1'b1, 20, 0));
+    check_eq(m_rxs[13].rcv_nxt, n + 1000, "posted space filled");
+    check(r.ack_v && r.ack.wnd == 16'd0, "zero window");
+
+    step = "first small buffer";
+    run(ev_host(13, OP_POST_RECV, 40));
+    check(r.rx_sched_v && r.rx_sched.op == SM_CTRL && r.rx_sched.ctrl.wnd_update,
+          "window update when the window opens");
+
+    step = "second small buffer";
+    run(ev_host(13, OP_POST_RECV, 40));
+    check_eq(m_rxs[13].posted_edge, n + 1080, "posted edge advanced");
+    check(!r.rx_sched_v, "no update while the field stays at one unit");
+
+    step = "buffer that reaches two units";
+    run(ev_host(13, OP_POST_RECV, 200));
+    check(r.rx_sched_v && r.rx_sched.op == SM_CTRL && r.rx_sched.ctrl.wnd_update,
+          "window update when the field grows");
+
+    step = "buffer inside the same unit";
+    run(ev_host(13, OP_POST_RECV, 10));
+    check(!r.rx_sched_v, "no update for the same field");
+  endtask
+
   initial begin
     cfg = '0;
     cfg.enable = 1'b1;
@@ -1928,6 +1960,7 @@ module tb_rx_tcp;
         "connect": scenario_connect();
         "rto_undo": scenario_rto_undo();
         "sack_entry": scenario_sack_entry();
+        "wnd_update": scenario_wnd_update();
         default: check(1'b0, {"unknown scenario ", scenario});
       endcase
       $display("TEST PASSED");
