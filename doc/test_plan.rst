@@ -620,6 +620,11 @@ The listen table and the listen commands are checked in the unit tests of
        sequence number is above ``RCV.NXT``), then the reopen event (release
        with a ``STATE`` entry of ``OK``, no RST) and a SYN on the closed
        connection (handed to the listener, no RST)
+   * - ``rx_tcp_wnd_update``
+     - directed, in the receive compute with a receive scale of 7: small
+       buffers posted into a closed window send a window update only when
+       the window field changes (0 to 1 unit, then 1 to 2 units), and a
+       buffer that leaves the field at 1 unit sends nothing
 
 Congestion control unit tests
 -----------------------------
