@@ -8,6 +8,11 @@
 # Memories stay unmapped and are matched like registers. Bits of one signal share
 # a partition, which keeps the count near the number of signals and not of bits.
 #
+# Each side is flattened without opt_merge, because merging two registers that
+# compute the same value gives one net two names, which eqy rejects as a
+# conflicting match. Names inside submodules are hidden, so the cut points are
+# the module's own signals.
+#
 # Method: sby with abc pdr on every partition, an unbounded proof, so no depth
 # limits it. We do not use eqy's sat strategy, because with its -set-def-formal
 # it passed a gate that had dropped a pointer advance.
@@ -46,11 +51,21 @@ while IFS=$'\t' read -r id file line unit class old new test status reason; do
   cat >"$dir/$id.eqy" <<CONFIG
 [gold]
 read_slang --top $top -D SYNTHESIS $gold
-prep -top $top
+hierarchy -check -top $top
+proc
+flatten
+opt_clean
+memory_collect
+rename -hide w:*.*
 
 [gate]
 read_slang --top $top -D SYNTHESIS $gate
-prep -top $top
+hierarchy -check -top $top
+proc
+flatten
+opt_clean
+memory_collect
+rename -hide w:*.*
 
 [collect *]
 join *
