@@ -100,8 +100,8 @@ connection and opens a new one on the listener (`tw_reuse_*`). Thousands of conn
 and every context ID returns to the free list (`offload_recycle`,
 `conn_recycle`). NewReno, CUBIC and DCTCP connections recover from loss with
 and without SACK (`cc_lossy_*`) and reduce their window on ECE (`ecn_*`).
-A constrained-random soak test opens a few hundred connections by `OFFLOAD`
-and `CONNECT` with random sends, posted buffers, closes and aborts over a link
+A constrained-random soak test opens a few hundred connections by `OFFLOAD`,
+`CONNECT` and passive open with random sends, posted buffers, closes and aborts over a link
 with every impairment (`soak_1` to `soak_3`). The tests that fail are listed
 with their reason in `dv/known_issues.txt` and below.
 
@@ -285,9 +285,9 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
 7. Pacing: the top-level pacing tests no longer stall or starve raw frames,
    but only `pace_idle` and `pace_q3` pass. `pace_64`, `pace_q1`, `pace_q4`
    and `pace_1024` see paced segments later than the frames before them
-   explain, `pace_r1` and `pace_starve` give the unpaced connection under
-   half its share, and `pace_q2` sees duplicate ACKs that no received
-   segment explains (details in `dv/known_issues.txt`). A paced segment that
+   explain, and so does `pace_q2` once it receives at line rate without
+   loss, while `pace_r1` and `pace_starve` give the unpaced connection under
+   half its share (details in `dv/known_issues.txt`). A paced segment that
    gave its booking up is booked again but keeps its place in the data queue,
    so the segments behind it can miss their bookings too, by reasoning. Lane
    ACKs and RSTs are not booked and can delay a paced segment by up to the
