@@ -183,7 +183,7 @@ repeated here.
 | `make elab` | Yosys with `read_slang`, whole design, both builds | no latch, loop, undriven or multiply driven net |
 | `make test` | 72 unit tests, 91 top-level tests (three of them constrained-random soak runs with passive opens) and 24 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | 179 pass; 8 fail and are listed known issues (`throughput` and the pacing tests `pace_64`, `pace_q1`, `pace_q2`, `pace_q4`, `pace_r1`, `pace_starve`, `pace_1024`) |
 | `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | 27 killed, 1 proved equivalent by eqy (M26), 2 waived (M30, M39, known issue 10) |
-| `.ci/run` | installs the tools, ccache among them, and runs `make ci` on a clean clone, printing each stage's and the whole run's wall time | on 8 cores, lint and elab took 336 s beside the tests, `make test` 1,431 s and `make mutants` 229 s, 27.7 minutes in all, and the run failed in `make mutants` on two rows whose lines had moved and on M26's eqy partitioning; after those fixes `make mutants` passed alone on a clean clone (see below). One run limited to 2 cores with `taskset` passed in 8,141 s (135.7 minutes) on an earlier revision while the other six cores, and for its first 70 minutes its own two as well, ran other work, so the time on an idle 2-core machine is not known |
+| `.ci/run` | installs the tools, ccache among them, and runs `make ci` on a clean clone, printing each stage's and the whole run's wall time | on 8 cores, lint and elab took 336 s beside the tests, `make test` 1,431 s and `make mutants` 229 s, 27.7 minutes in all, and the run failed in `make mutants` on two rows whose lines had moved and on M26's eqy partitioning; after those fixes `make mutants` passed alone on a clean clone in 492 s with an empty compiler cache (27 killed, M26 proved in 83 s). One run limited to 2 cores with `taskset` passed in 8,141 s (135.7 minutes) on an earlier revision while the other six cores, and for its first 70 minutes its own two as well, ran other work, so the time on an idle 2-core machine is not known |
 | `make soak` | the soak test on eight more seeds at 1,000,000 cycles and 800 connections | not run in CI and not run on this revision |
 | `make model` | rumur: context pipeline (385,952 states), connection states from the open to TIME_WAIT and its reopening by a second incarnation of the peer, against a lossy, reordering peer (5,138,240 states), retransmission and close against that peer (711,081 states) | no error found in any model; on this revision with the machine at a load average of about 18, retransmission passed in 34 s, and connection states and the unchanged context pipeline ran past the 300-s limit (connection states took 241 s on two cores at lower load) |
 | `make formal` | SymbiYosys: FIFO order, arbiter fairness and CAM proved unbounded, context pipeline to depth 30, timer release to depth 12 | not rerun on this revision; not in CI |
