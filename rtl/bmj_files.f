@@ -4,6 +4,7 @@ rtl/common/bmj_ram_1rw.sv
 rtl/common/bmj_fifo.sv
 rtl/common/bmj_rr_arb.sv
 rtl/common/bmj_csum_tree.sv
+rtl/common/bmj_ts_clock.sv
 rtl/common/bmj_hash.sv
 rtl/rx/bmj_rx_parse_pkg.sv
 rtl/rx/bmj_rx_parse_csum.sv

@@ -222,25 +222,18 @@ module bmj_rx_tcp
   assign rtt_us = (rtt_ticks >= TS_W'(1 << (RTT_W - TS_TICK_SHIFT))) ? '1 :
       {rtt_ticks[RTT_W-TS_TICK_SHIFT-1:0], {TS_TICK_SHIFT{1'b0}}};
 
-  // The TSval clock, kept exactly as the transmit compute keeps it, so an RTO
-  // records the value that frames leaving at that time carry
-  logic [TS_TICK_SHIFT-1:0] ts_high_r;
-  logic now_top_r;
+  // The TSval clock, the same as the transmit compute's, so an RTO records
+  // the value that frames leaving at that time carry
   logic [31:0] ts_clock;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ts_high_r <= '0;
-      now_top_r <= 1'b0;
-    end else begin
-      now_top_r <= i_now_us[TICK_W-1];
-      if (now_top_r && !i_now_us[TICK_W-1]) begin
-        ts_high_r <= ts_high_r + 1'b1;
-      end
-    end
-  end
-
-  assign ts_clock = {ts_high_r, i_now_us[TICK_W-1:TS_TICK_SHIFT]} + 32'd1;
+  bmj_ts_clock #(
+      .TICK_SHIFT(TS_TICK_SHIFT)
+  ) u_ts_clock (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_now_us  (i_now_us),
+      .o_ts_clock(ts_clock)
+  );
 
   // Backed-off intervals
   logic [23:0] rto_backoff;

@@ -40,7 +40,6 @@ module bmj_tx_compute
     output logic [31:0] o_tsval
 );
 
-  localparam int TS_TICK_SHIFT = 10;
   localparam logic [15:0] TS_OPTION_BYTES = 16'd12;
   localparam int SACK_BLOCKS_WITH_TS = 3;
 
@@ -57,30 +56,15 @@ module bmj_tx_compute
     return (a < b) ? a : b;
   endfunction
 
-  // Timestamp clock: TSval counts 1,024 us units in 32 bits, so we extend the
-  // 32-bit microsecond count by counting its wraps. It starts at 1 rather
-  // than 0, because an echoed TSecr of 0 gives no RTT sample, and RTO would
-  // stay at its initial second for the first 1,024 us after reset.
-  localparam int TS_HIGH_W = TS_TICK_SHIFT;
-
-  logic [TS_HIGH_W-1:0] ts_high_r;
-  logic now_top_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ts_high_r <= '0;
-      now_top_r <= 1'b0;
-    end else begin
-      now_top_r <= i_now_us[TICK_W-1];
-      if (now_top_r && !i_now_us[TICK_W-1]) begin
-        ts_high_r <= ts_high_r + 1'b1;
-      end
-    end
-  end
-
+  // Timestamp clock, the same as the receive compute's
   logic [31:0] ts_clock;
 
-  assign ts_clock = {ts_high_r, i_now_us[TICK_W-1:TS_TICK_SHIFT]} + 32'd1;
+  bmj_ts_clock u_ts_clock (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_now_us  (i_now_us),
+      .o_ts_clock(ts_clock)
+  );
 
   // ---------------------------------------------------------------------------
   // X1 decode
