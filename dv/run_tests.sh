@@ -49,6 +49,9 @@ build_one() {
   if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       -O2 --x-assign unique --x-initial unique --MAKEFLAGS OPT_FAST=-O1 \
       --top-module "$top" -f "$flist" -Mdir "$dir" -o sim >"$dir/build.log" 2>&1; then
+    # Keep only the binary, because the generated C++ and objects of every
+    # build and mutant copy together overran the disk of a CI machine
+    find "$dir" -mindepth 1 ! -name sim ! -name build.log -delete
     echo ok >"$dir/status"
   else
     echo fail >"$dir/status"
