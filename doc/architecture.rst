@@ -64,10 +64,12 @@ Units
    * - ``bmj_stats``
      - global counters, per-connection counters, ``CONN_STATS`` records
 
-The shared modules sit in ``rtl/common``: the package ``bmj_pkg`` with every
-type and message format, the RAM wrappers ``bmj_ram_1r1w`` and
-``bmj_ram_1rw``, the FIFO, the round-robin arbiter, the ones'-complement
-adder tree and the lookup hash.
+The shared modules sit in ``rtl/common``: the package ``bmj_pkg`` with the
+types and message formats that pass between units, the RAM wrappers
+``bmj_ram_1r1w`` and ``bmj_ram_1rw``, the FIFO, the round-robin arbiter, the
+ones'-complement adder tree and the lookup hash. A type that one area uses
+sits in that area's package, for example the context banks and pipeline
+events in ``bmj_ctx_pkg``.
 
 .. code-block:: text
 

@@ -1,6 +1,7 @@
 // Formal harness for bmj_ctx: connection spacing, newest bank value and write gating
 module bmj_ctx_formal
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
 #(
     parameter  int N_CONN = 4,
     parameter  int DATA_W = 4,

@@ -23,6 +23,7 @@ rtl/rx/bmj_rx_place_bar.sv
 rtl/rx/bmj_rx_place_word.sv
 rtl/rx/bmj_rx_place_cpl.sv
 rtl/rx/bmj_rx_place.sv
+rtl/ctx/bmj_ctx_pkg.sv
 rtl/ctx/bmj_ctx.sv
 rtl/ctx/bmj_cc_pkg.sv
 rtl/ctx/bmj_cc_cbrt_table.sv

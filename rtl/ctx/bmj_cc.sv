@@ -9,6 +9,7 @@
 // comes formed from X1, so it holds from the next event on.
 module bmj_cc
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
   import bmj_cc_pkg::*;
 #(
     localparam int RTT_W = 20

@@ -6,6 +6,7 @@
 // later event of that connection.
 module bmj_cc_side
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
   import bmj_cc_pkg::*;
 (
     input logic i_clk,

@@ -8,6 +8,7 @@
 // drop when the receive checksum failed.
 module bmj_ctx
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
 #(
     parameter int N_CONN = 8192
 ) (

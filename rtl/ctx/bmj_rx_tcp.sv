@@ -8,6 +8,7 @@
 // send limit in X2 and presents everything at W.
 module bmj_rx_tcp
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
   import bmj_rx_tcp_pkg::*;
 (
     input logic i_clk,

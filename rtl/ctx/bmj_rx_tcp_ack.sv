@@ -8,6 +8,7 @@
 // disjoint and every range lies in flight.
 module bmj_rx_tcp_ack
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,

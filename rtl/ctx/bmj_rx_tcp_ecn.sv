@@ -8,6 +8,7 @@
 // that ACK holds its own state on the transmit side until it has left.
 module bmj_rx_tcp_ecn
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,

@@ -8,6 +8,7 @@
 // The timer command is chosen once at the end, so one event issues one.
 module bmj_rx_tcp_event
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
   import bmj_rx_tcp_pkg::*;
 (
     input cfg_t i_cfg,

@@ -1,6 +1,7 @@
 // Advertised window, bank write, transmit-compute results and messages of the receive compute
 module bmj_rx_tcp_msg
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,

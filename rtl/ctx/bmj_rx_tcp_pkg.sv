@@ -1,8 +1,19 @@
 // Types passed between the parts of the receive compute
 package bmj_rx_tcp_pkg;
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
 
   localparam int RTT_W = 20;
+
+  // Protocol timer kinds
+  typedef enum logic [2:0] {
+    PT_NONE = 3'd0,
+    PT_RTX = 3'd1,
+    PT_PERSIST = 3'd2,
+    PT_KEEPALIVE = 3'd3,
+    PT_SYN = 3'd4,
+    PT_TIME_WAIT = 3'd5
+  } ptimer_kind_e;
 
   // Congestion-control request, classified in X1 and applied by bmj_cc in X2
   typedef struct packed {

@@ -10,6 +10,7 @@
 // recovery from its own blocks.
 module bmj_rx_tcp_sack
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,

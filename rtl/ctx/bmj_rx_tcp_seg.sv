@@ -8,6 +8,7 @@
 // segment's own end rather than the trimmed end, which keeps them parallel.
 module bmj_rx_tcp_seg
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,

@@ -9,6 +9,7 @@
 // data on that ACK is handled as on any later segment.
 module bmj_rx_tcp_state
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
   import bmj_rx_tcp_pkg::*;
 (
     input cfg_t i_cfg,

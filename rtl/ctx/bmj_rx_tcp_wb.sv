@@ -10,6 +10,7 @@
 // the loss summary of that scoreboard is only known in this stage.
 module bmj_rx_tcp_wb
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
   import bmj_rx_tcp_pkg::*;
 (
     input logic i_clk,

@@ -84,4 +84,16 @@ package bmj_host_pkg;
     return (old & ~mask) | (data & mask);
   endfunction
 
+  // Occupancy counts of the units, read as status registers
+  typedef struct packed {
+    logic [15:0] free_conn;
+    logic [15:0] lookup_hash;
+    logic [7:0]  lookup_cam;
+    logic [15:0] timer_used;
+    logic [15:0] sched_used;
+    logic [7:0]  rx_slots;
+    logic [7:0]  rd_tags;
+    logic [7:0]  wr_bursts;
+  } status_t;
+
 endpackage

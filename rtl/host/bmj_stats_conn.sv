@@ -9,6 +9,7 @@
 // follows the second write response.
 module bmj_stats_conn
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
   import bmj_stats_pkg::*;
 #(
     parameter int N_CONN = 8192,

@@ -1,6 +1,7 @@
 // Types of the per-connection counters and the CONN_STATS record
 package bmj_stats_pkg;
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
 
   // Counters of one direction: segments and payload bytes, and one marked kind
   // of segment (duplicate ACKs on receive, retransmissions on transmit)

@@ -2,6 +2,7 @@
 package bmj_rx_parse_pkg;
   import bmj_pkg::*;
 
+  localparam int HDR_CAPTURE_BYTES = 128;
   localparam int ETH_BYTES = 14;
   localparam int VLAN_BYTES = 4;
   localparam int IP_BYTES = HDR_CAPTURE_BYTES - ETH_BYTES;

@@ -6,6 +6,8 @@
 // tx_sched grants through tx_build into the same pipeline and out to the MAC.
 module bmj_top
   import bmj_pkg::*;
+  import bmj_host_pkg::*;
+  import bmj_ctx_pkg::*;
 #(
     parameter int DATA_W = LARGE_DATA_W,
     parameter int N_CONN = LARGE_N_CONN,

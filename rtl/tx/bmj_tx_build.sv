@@ -8,6 +8,7 @@
 // take their connection's newest ACK state from a small table when they leave.
 module bmj_tx_build
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
   import bmj_tx_build_pkg::*;
 #(
     parameter int DATA_W = 256,

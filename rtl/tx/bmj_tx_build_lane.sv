@@ -11,6 +11,7 @@
 // of a newer frame that already left, so the right edge never moves back.
 module bmj_tx_build_lane
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
   import bmj_tx_build_pkg::*;
 #(
     parameter  int OUT_LEAD = 3,

@@ -1,7 +1,11 @@
 // Types shared by the bmj_tx_build submodules
 package bmj_tx_build_pkg;
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
 
+  localparam int RING_IDX_W = 3;
+  localparam int N_SEG_SLOT = 16;
+  localparam int SEG_SLOT_BYTES = 1536;
   localparam int HDR_BYTES = 128;
   localparam int HDR_LEN_W = 8;
   localparam int SEG_SLOT_W = $clog2(N_SEG_SLOT);

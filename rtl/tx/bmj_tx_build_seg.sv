@@ -8,6 +8,7 @@
 // Each command carries its ACK state table entry, taken at W.
 module bmj_tx_build_seg
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
   import bmj_tx_build_pkg::*;
 #(
     parameter int DATA_W = 256,

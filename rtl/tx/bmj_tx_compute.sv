@@ -10,6 +10,7 @@
 // transmit-state write for W.
 module bmj_tx_compute
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,

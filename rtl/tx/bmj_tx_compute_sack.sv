@@ -8,6 +8,7 @@
 // frontier and gives the cwnd - pipe >= SMSS verdict.
 module bmj_tx_compute_sack
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,

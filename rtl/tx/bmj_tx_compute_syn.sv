@@ -3,6 +3,7 @@
 // nothing of its own, unless a simultaneous open still owes its SYN-ACK.
 module bmj_tx_compute_syn
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
 (
     input logic i_request,
     input tcp_state_e i_state,

@@ -1,4 +1,5 @@
 rtl/common/bmj_pkg.sv
+rtl/ctx/bmj_ctx_pkg.sv
 rtl/ctx/bmj_cc_pkg.sv
 rtl/ctx/bmj_cc_cbrt_table.sv
 rtl/ctx/bmj_cc_cubic_k.sv

@@ -5,6 +5,7 @@
 // the RTT estimator in real numbers, straight from the RFC formulas.
 module tb_cc;
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
 
   localparam int STEPS = 20000;
   localparam int RTT_W = 20;

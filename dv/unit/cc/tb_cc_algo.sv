@@ -6,6 +6,7 @@
 // and RFC 8257 in real arithmetic with beta 0.7, C 0.4 and g 1/16.
 module tb_cc_algo;
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
   import bmj_cc_pkg::*;
 
   localparam int RTT_W = 20;

@@ -1,6 +1,7 @@
 // Testbench for bmj_ctx: reference context, fake computes, random and directed traffic
 module tb_ctx;
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
 
   localparam int N_CONN = 16;
   localparam int N_HOT = 4;

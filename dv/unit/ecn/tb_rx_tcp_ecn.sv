@@ -1,6 +1,7 @@
 // Testbench for bmj_rx_tcp_ecn against a model of the receiver rules
 module tb_rx_tcp_ecn
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
 ;
 
   localparam int NC = 8;

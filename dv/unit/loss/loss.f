@@ -1,4 +1,5 @@
 rtl/common/bmj_pkg.sv
+rtl/ctx/bmj_ctx_pkg.sv
 rtl/ctx/bmj_rx_tcp_ack.sv
 rtl/ctx/bmj_rx_tcp_sack.sv
 rtl/tx/bmj_tx_compute_sack.sv

@@ -5,6 +5,7 @@
 // no use of the design's range arithmetic.
 package loss_ref_pkg;
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
 
   class loss_ref;
     seq_t una;

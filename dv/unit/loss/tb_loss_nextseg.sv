@@ -6,6 +6,7 @@
 // NextSeg and SetPipe evaluated byte by byte.
 module tb_loss_nextseg;
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
   import loss_ref_pkg::*;
 
   localparam int TRIALS = 4000;

@@ -6,6 +6,7 @@
 // compares the new scoreboard and its loss summary with the byte-map model.
 module tb_loss_sack;
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
   import loss_ref_pkg::*;
 
   localparam int TRIALS = 4000;

@@ -2,6 +2,7 @@
 // takes over half an hour to build at -Os, so this testbench is compiled at -O0
 --MAKEFLAGS OPT_FAST=-O0
 rtl/common/bmj_pkg.sv
+rtl/ctx/bmj_ctx_pkg.sv
 rtl/common/bmj_ts_clock.sv
 rtl/ctx/bmj_cc_pkg.sv
 rtl/ctx/bmj_cc.sv

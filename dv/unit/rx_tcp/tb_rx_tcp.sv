@@ -7,6 +7,8 @@
 // worked out here, never from the design.
 module tb_rx_tcp;
   import bmj_pkg::*;
+  import bmj_rx_tcp_pkg::*;
+  import bmj_ctx_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 20000;
   localparam int N_MODEL = 16;

@@ -1,6 +1,7 @@
 -GN_CONN=8192
 -GN_EVENTS=30000
 rtl/common/bmj_pkg.sv
+rtl/ctx/bmj_ctx_pkg.sv
 rtl/common/bmj_ram_1r1w.sv
 rtl/common/bmj_fifo.sv
 rtl/host/bmj_stats_pkg.sv

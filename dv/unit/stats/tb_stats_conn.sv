@@ -3,6 +3,7 @@
 // count of the same events
 module tb_stats_conn;
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
   import bmj_stats_pkg::*;
 
   parameter int N_CONN = 16;

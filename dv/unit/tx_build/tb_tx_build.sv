@@ -1,6 +1,7 @@
 // Directed testbench of bmj_tx_build with a DMA read model and its own frame builder
 module tb_tx_build;
   import bmj_pkg::*;
+  import bmj_ctx_pkg::*;
   import bmj_tx_build_pkg::ack_fields_t;
 
   parameter int DATA_W = 256;

@@ -1,4 +1,5 @@
 rtl/common/bmj_pkg.sv
+rtl/ctx/bmj_ctx_pkg.sv
 rtl/common/bmj_ram_1r1w.sv
 rtl/common/bmj_fifo.sv
 rtl/common/bmj_csum_tree.sv
