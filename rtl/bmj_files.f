@@ -59,6 +59,7 @@ rtl/tx/bmj_tx_sched_front.sv
 rtl/tx/bmj_tx_sched_cal.sv
 rtl/tx/bmj_tx_sched_paced.sv
 rtl/tx/bmj_tx_sched_resv.sv
+rtl/tx/bmj_tx_sched_apply.sv
 rtl/tx/bmj_tx_sched.sv
 rtl/tx/bmj_tx_gate.sv
 rtl/tx/bmj_tx_build_pkg.sv

@@ -54,7 +54,6 @@ module bmj_tx_sched
   localparam int ID_W = width_of(N_CONN);
   localparam int GRANT_DEPTH = 4;
   localparam int GRANT_COUNT_W = $clog2(GRANT_DEPTH + 1);
-  localparam int DUPACK_MAX = 7;
   localparam int CAL_EARLY_NS = 128;
   // An idle connection's ideal departure lies at most one step (1,538 bytes at
   // the slowest rate of 16.8 us per byte, about 26 ms) past now plus the lead.
@@ -259,14 +258,8 @@ module bmj_tx_sched
   entry_t s1_cur;
   entry_t s1_new;
   logic [CHARGE_W-1:0] s1_charge;
-  seq_t s1_advance;
-  logic s1_live;
-  logic s1_feedback;
-  logic s1_changed;
   logic s1_flight_end;
-  logic [PACE_BYTES_W-1:0] s1_wire_bytes;
   logic [PACE_RATE_W+PACE_BYTES_W-1:0] s1_step;
-  logic [PACE_RATE_W+PACE_PS_SHIFT-1:0] s1_rate_scaled;
   pace_ns_t s1_pace_ahead;
   pace_ns_t s1_pace_credit;
 
@@ -295,144 +288,22 @@ module bmj_tx_sched
     end
   end
 
-  assign s1_live = s1_cur.valid && (s1_cur.inc == s1_msg_r.inc);
-  assign s1_feedback = (s1_src_r == SRC_TX) &&
-      (s1_msg_r.op == SM_LIMIT || s1_msg_r.op == SM_INELIGIBLE);
-  assign s1_advance = s1_msg_r.snd_nxt - s1_cur.snd_nxt;
-
-  // A data grant is charged what it advanced snd_nxt. One that moved nothing
-  // and was not reported ineligible was a retransmission and pays a quantum.
-  always_comb begin
-    s1_charge = '0;
-    if (s1_op_r == OP_MSG && s1_live && s1_feedback && s1_cur.in_flight && s1_cur.flight_data) begin
-      if (!s1_advance[31] && s1_advance != '0) begin
-        s1_charge = (s1_advance[31:CHARGE_W] != '0) ? '1 : s1_advance[CHARGE_W-1:0];
-      end else if (s1_msg_r.op == SM_LIMIT) begin
-        s1_charge = CHARGE_W'(QUANTUM_BYTES);
-      end
-    end
-  end
-
-  // Pacing step of a charged grant: its payload plus the fixed frame overhead,
-  // or a full frame for a retransmission
-  always_comb begin
-    s1_wire_bytes = PACE_BYTES_W'(PACE_FULL_WIRE_BYTES);
-    if (!s1_advance[31] && s1_advance != '0 && s1_advance[31:PACE_BYTES_W] == '0) begin
-      s1_wire_bytes = s1_advance[PACE_BYTES_W-1:0] + PACE_BYTES_W'(PACE_OVERHEAD_BYTES);
-    end
-  end
-
-  assign s1_step = (s1_charge != '0 && s1_cur.pace_en) ? s1_wire_bytes * s1_cur.pace_rate : '0;
-  // How far the ideal departure lies past now plus the paced lead. An idle
-  // connection has no grant out, so no step is added before S2 uses this.
-  assign s1_pace_ahead = s1_cur.pace_ideal[PACE_T_W-1:PACE_FRAC_W] - now_paced_r;
-  assign s1_pace_credit = s1_cur.pace_ideal[PACE_T_W-1:PACE_FRAC_W] - credit_floor_r;
-  assign s1_rate_scaled = s1_msg_r.pace_ps_per_byte * (PACE_RATE_W + PACE_PS_SHIFT)'(PACE_PS_TO_Q16);
-
-  always_comb begin
-    s1_new = s1_cur;
-    s1_changed = 1'b0;
-    if (s1_op_r == OP_CAL) begin
-      s1_new.in_cal = 1'b0;
-      s1_new.pace_due = s1_cur.valid && s1_cur.in_cal;
-    end else if (s1_op_r == OP_BARRIER) begin
-      if (s1_cur.inc == s1_msg_r.inc) begin
-        s1_new.valid = 1'b0;
-        s1_new.ctrl = '0;
-        s1_new.rtx_pending = 1'b0;
-        s1_new.in_flight = 1'b0;
-      end
-    end else if (s1_op_r == OP_MSG) begin
-      if (s1_msg_r.op == SM_INIT) begin
-        // List and calendar membership survive a new incarnation, because the
-        // old ID may still sit in a list
-        s1_new = '0;
-        s1_new.valid = 1'b1;
-        s1_new.inc = s1_msg_r.inc;
-        s1_new.snd_limit = s1_msg_r.snd_limit;
-        s1_new.snd_nxt = s1_msg_r.snd_nxt;
-        s1_new.queued_end = s1_msg_r.queued_end;
-        s1_new.epoch = s1_msg_r.epoch;
-        s1_new.pace_en = s1_msg_r.pace_en;
-        s1_new.pace_rate = s1_rate_scaled[PACE_PS_SHIFT+:PACE_RATE_W];
-        s1_new.pace_ideal = {now_paced_r, PACE_FRAC_W'(0)};
-        s1_new.pace_idle = 1'b1;
-        s1_new.in_ctrl_list = s1_cur.in_ctrl_list;
-        s1_new.in_data_list = s1_cur.in_data_list;
-        s1_new.in_cal = s1_cur.in_cal;
-      end else if (s1_live) begin
-        unique case (s1_msg_r.op)
-          SM_LIMIT: begin
-            s1_new.snd_limit = s1_msg_r.snd_limit;
-            s1_changed = (s1_msg_r.snd_limit != s1_cur.snd_limit);
-          end
-          SM_QUEUED: begin
-            if (seq_lt(s1_cur.queued_end, s1_msg_r.queued_end)) begin
-              s1_new.queued_end = s1_msg_r.queued_end;
-              s1_changed = 1'b1;
-            end
-          end
-          SM_CTRL: begin
-            s1_new.ctrl.ack = s1_cur.ctrl.ack || s1_msg_r.ctrl.ack;
-            s1_new.ctrl.wnd_update = s1_cur.ctrl.wnd_update || s1_msg_r.ctrl.wnd_update;
-            s1_new.ctrl.probe = s1_cur.ctrl.probe || s1_msg_r.ctrl.probe;
-            s1_new.ctrl.rst = s1_cur.ctrl.rst || s1_msg_r.ctrl.rst;
-            s1_new.ctrl.syn = s1_cur.ctrl.syn || s1_msg_r.ctrl.syn;
-            if (int'(s1_cur.ctrl.dupacks) + int'(s1_msg_r.ctrl.dupacks) > DUPACK_MAX) begin
-              s1_new.ctrl.dupacks = 3'(DUPACK_MAX);
-            end else begin
-              s1_new.ctrl.dupacks = s1_cur.ctrl.dupacks + s1_msg_r.ctrl.dupacks;
-            end
-          end
-          SM_INELIGIBLE: begin
-            if (s1_msg_r.queued_end == s1_cur.queued_end &&
-                s1_msg_r.snd_limit == s1_cur.snd_limit && s1_msg_r.epoch == s1_cur.epoch) begin
-              s1_new.blocked = 1'b1;
-              s1_new.rtx_pending = 1'b0;
-            end
-          end
-          SM_RTX: begin
-            s1_new.snd_limit = s1_msg_r.snd_limit;
-            s1_new.epoch = s1_msg_r.epoch;
-            s1_new.rtx_pending = 1'b1;
-            s1_changed = 1'b1;
-          end
-          SM_RELEASE: begin
-            s1_new.valid = 1'b0;
-            s1_new.ctrl = '0;
-            s1_new.rtx_pending = 1'b0;
-            s1_new.in_flight = 1'b0;
-          end
-          default: begin
-          end
-        endcase
-
-        // Transmit feedback with the next sequence and the control bits it built
-        if (s1_feedback) begin
-          if (!s1_advance[31]) begin
-            s1_new.snd_nxt = s1_msg_r.snd_nxt;
-          end
-          s1_new.in_flight = 1'b0;
-          s1_new.ctrl.ack = s1_cur.ctrl.ack && !s1_msg_r.ctrl.ack;
-          s1_new.ctrl.wnd_update = s1_cur.ctrl.wnd_update && !s1_msg_r.ctrl.wnd_update;
-          s1_new.ctrl.probe = s1_cur.ctrl.probe && !s1_msg_r.ctrl.probe;
-          s1_new.ctrl.rst = s1_cur.ctrl.rst && !s1_msg_r.ctrl.rst;
-          s1_new.ctrl.syn = s1_cur.ctrl.syn && !s1_msg_r.ctrl.syn;
-          if (s1_cur.ctrl.dupacks > s1_msg_r.ctrl.dupacks) begin
-            s1_new.ctrl.dupacks = s1_cur.ctrl.dupacks - s1_msg_r.ctrl.dupacks;
-          end else begin
-            s1_new.ctrl.dupacks = '0;
-          end
-        end
-        if (s1_changed) begin
-          s1_new.blocked = 1'b0;
-        end
-      end
-    end
-  end
-
-  assign s1_flight_end = (s1_op_r == OP_MSG || s1_op_r == OP_BARRIER) && s1_cur.in_flight &&
-      s1_cur.flight_data && !s1_new.in_flight;
+  bmj_tx_sched_apply #(
+      .QUANTUM_BYTES(QUANTUM_BYTES)
+  ) u_apply (
+      .i_op             (s1_op_r),
+      .i_src            (s1_src_r),
+      .i_msg            (s1_msg_r),
+      .i_cur            (s1_cur),
+      .i_now_paced_ns   (now_paced_r),
+      .i_credit_floor_ns(credit_floor_r),
+      .o_new            (s1_new),
+      .o_charge         (s1_charge),
+      .o_step           (s1_step),
+      .o_flight_end     (s1_flight_end),
+      .o_pace_ahead     (s1_pace_ahead),
+      .o_pace_credit    (s1_pace_credit)
+  );
 
   // S2: eligibility, list moves and grants
   entry_t s2_entry_r;

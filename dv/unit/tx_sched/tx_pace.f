@@ -8,6 +8,7 @@ rtl/tx/bmj_tx_sched_front.sv
 rtl/tx/bmj_tx_sched_cal.sv
 rtl/tx/bmj_tx_sched_paced.sv
 rtl/tx/bmj_tx_sched_resv.sv
+rtl/tx/bmj_tx_sched_apply.sv
 rtl/tx/bmj_tx_sched.sv
 rtl/tx/bmj_tx_gate.sv
 dv/unit/tx_sched/tb_tx_pace.sv
