@@ -53,7 +53,7 @@ model:
 mutants:
 	@mkdir -p $(BUILD_DIR)
 	@MUTANT_DIR=$(BUILD_DIR)/mutants dv/mutants/equiv.sh >$(BUILD_DIR)/equiv.log 2>&1 & equiv=$$!; \
-	MUTANT_DIR=$(BUILD_DIR)/mutants dv/mutants/run.sh $(UNITS); status=$$?; \
+	MUTANT_DIR=$(BUILD_DIR)/mutants BASELINE_BUILD=$(BUILD_DIR)/test dv/mutants/run.sh $(UNITS); status=$$?; \
 	wait $$equiv; equiv_status=$$?; cat $(BUILD_DIR)/equiv.log; \
 	[ $$status -eq 0 ] && [ $$equiv_status -eq 0 ]
 

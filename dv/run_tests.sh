@@ -29,6 +29,10 @@ if [ -z "${OBJCACHE+set}" ] && command -v ccache >/dev/null; then
   export CCACHE_NOHASHDIR=1
 fi
 
+# Checksum of the sources, kept with every build and verdict so that a later
+# stage can tell whether a result belongs to the tree it is looking at
+tree=$(find rtl dv -type f ! -path '*/__pycache__/*' -print0 | sort -z | xargs -0 sha1sum | sha1sum | cut -d' ' -f1)
+
 elapsed() {
   awk -v from="$1" -v to="$(date +%s.%N)" 'BEGIN {printf "%.1f\n", to - from}'
 }
@@ -40,7 +44,7 @@ build_one() {
   key=$(echo "$top $flist" | tr '/ ' '__')
   local dir="$build/obj/$key"
   mkdir -p "$dir"
-  rm -f "$dir/status"
+  rm -f "$dir/status" "$dir/tree"
   start=$(date +%s.%N)
 
   # No -j, so the C++ compile joins the calling make's job pool. Model code is
@@ -53,6 +57,7 @@ build_one() {
     # build and mutant copy together overran the disk of a CI machine
     find "$dir" -mindepth 1 ! -name sim ! -name build.log -delete
     echo ok >"$dir/status"
+    echo "$tree" >"$dir/tree"
   else
     echo fail >"$dir/status"
   fi
@@ -67,7 +72,7 @@ run_one() {
   local obj="$build/obj/$key"
   local dir="$build/$name"
   mkdir -p "$dir"
-  rm -f "$dir/seconds"
+  rm -f "$dir/seconds" "$dir/verdict"
   if [ "$(cat "$obj/status" 2>/dev/null)" != ok ]; then
     echo "FAIL $name (build, see $obj/build.log)"
     return
@@ -80,13 +85,15 @@ run_one() {
       +verilator+seed+$((seed % 100000 + 1)) "$@" >sim.log 2>&1) &&
       grep -q "TEST PASSED" "$dir/sim.log"; then
     echo "PASS $name"
+    echo "PASS $(cat "$obj/tree" 2>/dev/null)" >"$dir/verdict"
   else
     echo "FAIL $name (see $dir/sim.log)"
+    echo "FAIL $(cat "$obj/tree" 2>/dev/null)" >"$dir/verdict"
   fi
   elapsed "$start" >"$dir/seconds"
 }
 export -f elapsed build_one run_one
-export build
+export build tree
 
 lines=$(cat dv/*/*/tests.txt dv/*/tests.txt 2>/dev/null | grep -v '^#' | awk 'NF' |
   { if [ -n "$filter" ]; then grep -E -- "$filter"; else cat; fi } || true)

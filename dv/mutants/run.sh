@@ -83,10 +83,26 @@ field() {
   awk -F'\t' -v id="$1" -v col="$2" '!/^#/ && $1 == id {print $col}' "$table"
 }
 
-# Baseline of every named test, built before any mutant
+# Baseline of every named test, built before any mutant. A test that passed
+# in BASELINE_BUILD (the test stage's build folder) on this same tree is not
+# built or run again.
 tests=$(for id in "${selected[@]}"; do field "$id" 8; done | sort -u)
-pattern="^($(echo "$tests" | paste -sd '|')) "
-BUILD_ONLY=1 JOBS="$jobs" BUILD_DIR=build "$out/baseline/dv/run_tests.sh" "$pattern" >"$out/baseline/build.log" 2>&1
+tree=$(cd "$out/snapshot" && find rtl dv -type f ! -path '*/__pycache__/*' -print0 | sort -z |
+  xargs -0 sha1sum | sha1sum | cut -d' ' -f1)
+baseline_tests=""
+for test in $tests; do
+  if [ -n "${BASELINE_BUILD:-}" ] &&
+      [ "$(cat "$BASELINE_BUILD/$test/verdict" 2>/dev/null)" = "PASS $tree" ]; then
+    echo "PASS $test" >"$out/baseline/$test.log"
+    echo "baseline $test: passed in the test stage on the same tree"
+  else
+    baseline_tests+="$test "
+  fi
+done
+if [ -n "$baseline_tests" ]; then
+  pattern="^($(echo $baseline_tests | tr ' ' '|')) "
+  BUILD_ONLY=1 JOBS="$jobs" BUILD_DIR=build "$out/baseline/dv/run_tests.sh" "$pattern" >"$out/baseline/build.log" 2>&1
+fi
 
 baseline_one() {
   local test=$1
@@ -156,7 +172,7 @@ export out table
 rm -rf "$out/seconds"
 mkdir -p "$out/seconds"
 order=$({
-  for test in $tests; do echo "baseline:$test $test"; done
+  for test in $baseline_tests; do echo "baseline:$test $test"; done
   for id in "${selected[@]}"; do echo "$id $(field "$id" 8)"; done
 } | awk -v rows="$out/row_seconds.txt" -v listed=dv/test_seconds.txt '
   function load(file, into,  entry, fields) {
