@@ -6,7 +6,10 @@
 #
 # The baseline builds first, so every mutant build finds the unchanged C++ in
 # the compiler cache and compiles only what its mutant changed. Baseline runs
-# and mutants then share JOBS slots, longest first by dv/test_seconds.txt.
+# and mutants then share JOBS slots, longest first by dv/test_seconds.txt. With
+# BASELINE_BUILD set to the test stage's build folder, a test that passed there
+# on the same tree counts as its baseline, and its builds are already in the
+# shared compiler cache.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
