@@ -44,18 +44,20 @@ build_one() {
   key=$(echo "$top $flist" | tr '/ ' '__')
   local dir="$build/obj/$key"
   mkdir -p "$dir"
-  rm -f "$dir/status" "$dir/tree"
+  rm -f "$dir/status" "$dir/tree" "$dir/cpu"
   start=$(date +%s.%N)
 
   # No -j, so the C++ compile joins the calling make's job pool. Model code is
   # compiled at -O1, which took about two thirds of the -Os compile time and ran
   # within a tenth of its speed; a file list can set its own OPT_FAST after it.
-  if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  # The processor seconds of the build and its compiles go to cpu
+  local TIMEFORMAT='%U %S'
+  if { time verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       -O2 --x-assign unique --x-initial unique --MAKEFLAGS OPT_FAST=-O1 \
-      --top-module "$top" -f "$flist" -Mdir "$dir" -o sim >"$dir/build.log" 2>&1; then
+      --top-module "$top" -f "$flist" -Mdir "$dir" -o sim >"$dir/build.log" 2>&1; } 2>"$dir/cpu"; then
     # Keep only the binary, because the generated C++ and objects of every
     # build and mutant copy together overran the disk of a CI machine
-    find "$dir" -mindepth 1 ! -name sim ! -name build.log -delete
+    find "$dir" -mindepth 1 ! -name sim ! -name build.log ! -name cpu -delete
     echo ok >"$dir/status"
     echo "$tree" >"$dir/tree"
   else
@@ -72,7 +74,7 @@ run_one() {
   local obj="$build/obj/$key"
   local dir="$build/$name"
   mkdir -p "$dir"
-  rm -f "$dir/seconds" "$dir/verdict"
+  rm -f "$dir/seconds" "$dir/verdict" "$dir/cpu"
   if [ "$(cat "$obj/status" 2>/dev/null)" != ok ]; then
     echo "FAIL $name (build, see $obj/build.log)"
     return
@@ -81,8 +83,9 @@ run_one() {
   seed=$(echo "$name" | cksum | cut -d' ' -f1)
   sim="$(cd "$obj" && pwd)/sim"
   start=$(date +%s.%N)
-  if (cd "$dir" && timeout "${TEST_TIMEOUT:-1800}" "$sim" +verilator+rand+reset+2 \
-      +verilator+seed+$((seed % 100000 + 1)) "$@" >sim.log 2>&1) &&
+  local TIMEFORMAT='%U %S'
+  if { time (cd "$dir" && timeout "${TEST_TIMEOUT:-1800}" "$sim" +verilator+rand+reset+2 \
+      +verilator+seed+$((seed % 100000 + 1)) "$@" >sim.log 2>&1); } 2>"$dir/cpu" &&
       grep -q "TEST PASSED" "$dir/sim.log"; then
     echo "PASS $name"
     echo "PASS $(cat "$obj/tree" 2>/dev/null)" >"$dir/verdict"
@@ -170,12 +173,28 @@ done | sort -k2,2nr -k1,1 >"$build/test_seconds.$$.new"
 cat "$build/test_seconds.$$.new" <(grep -v '^#' "$build/test_seconds.txt" 2>/dev/null) |
   awk '!seen[$1]++' | sort -k2,2nr -k1,1 >"$build/test_seconds.$$.tmp"
 mv "$build/test_seconds.$$.tmp" "$build/test_seconds.txt"
-echo "longest tests (seconds):"
-head -20 "$build/test_seconds.$$.new" | awk '{printf "  %6d %s\n", $2, $1}'
-echo "longest builds (seconds):"
+
+# Wall and processor seconds of the longest tests and builds, and the
+# processor seconds of all of them
+cpu_of() {
+  awk '{printf "%.0f", $1 + $2} END {if (NR == 0) printf "-"}' "$1/cpu" 2>/dev/null || printf -- '-'
+}
+echo "longest tests (wall and processor seconds):"
+head -20 "$build/test_seconds.$$.new" | while read -r name seconds; do
+  printf '  %6d %6s %s\n' "$seconds" "$(cpu_of "$build/$name")" "$name"
+done
+echo "longest builds (wall and processor seconds):"
 for status in "$build"/obj/*/seconds; do
   [ -f "$status" ] && printf '%.0f %s\n' "$(cat "$status")" "$(basename "$(dirname "$status")")"
-done | sort -k1,1nr | head -10 | awk '{printf "  %6d %s\n", $1, $2}'
+done | sort -k1,1nr | head -20 | while read -r seconds key; do
+  printf '  %6d %6s %s\n' "$seconds" "$(cpu_of "$build/obj/$key")" "$key"
+done
+test_cpu=$(for name in $(awk '{print $1}' <<<"$lines"); do cat "$build/$name/cpu" 2>/dev/null; done |
+  awk '{sum += $1 + $2} END {printf "%.0f", sum}')
+build_cpu=$(awk '{print $2, $3}' <<<"$lines" | sort -u | while read -r top flist; do
+  cat "$build/obj/$(echo "$top $flist" | tr '/ ' '__')/cpu" 2>/dev/null
+done | awk '{sum += $1 + $2} END {printf "%.0f", sum}')
+echo "processor seconds: tests $test_cpu, builds $build_cpu"
 rm -f "$build/test_seconds.$$.new"
 
 pass=0
