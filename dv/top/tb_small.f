@@ -1,3 +1,6 @@
+// The testbench classes come out as over two hundred small C++ files, each
+// loading a precompiled header of some 140 MB, so they compile in 8 groups
+--output-groups 8
 -f rtl/bmj_small.f
 +incdir+dv/tb
 +incdir+dv/top
