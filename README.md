@@ -67,9 +67,11 @@ make soak      # constrained-random soak on more seeds and longer runs (outside 
 ```
 
 `make ci` runs lint and elab beside the tests and prints each stage's wall
-time, the longest twenty tests and mutant rows, and the longest builds. `JOBS`
-sets the parallelism (all cores by default), and every build shares a
-compiler cache in `build/ccache` when ccache is installed.
+time, the longest twenty tests, builds and mutant rows, and the processor
+seconds of the tests and of the builds. `JOBS` sets the parallelism (all cores
+by default), and every build shares a compiler cache in `build/ccache` when
+ccache is installed. A mutant's baseline is the test stage's result when that
+stage passed the test on the same tree, so it is not built or run again.
 
 ## Mutants
 
