@@ -13,7 +13,7 @@ timeout 1500
 smtbmc bitwuzla
 
 [script]
-read_slang bmj_pkg.sv bmj_fifo.sv bmj_ram_1r1w.sv bmj_timer_release.sv bmj_timer_release_formal.sv --top bmj_timer_release_formal
+read_slang bmj_pkg.sv bmj_fifo.sv bmj_ram_1r1w.sv bmj_timer_release_entry.sv bmj_timer_release_out.sv bmj_timer_release.sv bmj_timer_release_formal.sv --top bmj_timer_release_formal
 prep -top bmj_timer_release_formal
 flatten
 memory_nordff
@@ -24,5 +24,7 @@ opt -fast
 ../rtl/common/bmj_pkg.sv
 ../rtl/common/bmj_fifo.sv
 ../rtl/common/bmj_ram_1r1w.sv
+../rtl/timer/bmj_timer_release_entry.sv
+../rtl/timer/bmj_timer_release_out.sv
 ../rtl/timer/bmj_timer_release.sv
 bmj_timer_release_formal.sv

@@ -76,9 +76,13 @@ rtl/tx/bmj_tx_build_out_pick.sv
 rtl/tx/bmj_tx_build_out_patch.sv
 rtl/tx/bmj_tx_build_out.sv
 rtl/tx/bmj_tx_build.sv
+rtl/timer/bmj_timer_release_entry.sv
+rtl/timer/bmj_timer_release_out.sv
 rtl/timer/bmj_timer_release.sv
 rtl/timer/bmj_timer_wheel_ram.sv
 rtl/timer/bmj_timer_wheel_scan.sv
+rtl/timer/bmj_timer_wheel_pkg.sv
+rtl/timer/bmj_timer_wheel_decide.sv
 rtl/timer/bmj_timer_wheel.sv
 rtl/timer/bmj_timer.sv
 rtl/dma/bmj_dma_align.sv

@@ -59,7 +59,6 @@ module bmj_timer_release
   localparam int REL_INFO_W = 1 + GEN_W + INC_W + TICK_W;
 
   localparam int BIN_ADDR_W = $clog2(SETS * BINS);
-  localparam int BAR_W = 1 + INC_W;
 
   typedef struct packed {
     logic valid;
@@ -80,25 +79,9 @@ module bmj_timer_release
   sublist_t late_r[SUBS];
   logic late_alt_r;
   logic [SUBS-1:0] next_add_par;
-  logic [SUBS-1:0] next_add_par_rd;
-  logic [SUBS-1:0] next_pop_par;
-  logic [SUBS-1:0] next_pop_par_rd;
-  logic [SUBS-1:0] query_add_par;
-  logic [SUBS-1:0] query_add_par_rd;
-  logic [SUBS-1:0] query_pop_par;
-  logic [SUBS-1:0] query_pop_par_rd;
   logic [SUBS-1:0] next_busy;
   logic [SUBS-1:0] query_busy;
-  logic [REC_W-1:0] next_rec_r;
-  logic [REC_W-1:0] query_rec_r;
-  logic add_par_last_r;
-  logic [ENT_W-1:0] add_par_ent_r;
-  logic add_par_val_r;
-  logic pop_par_last_r;
-  logic [ENT_W-1:0] pop_par_ent_r;
-  logic pop_par_val_r;
   logic add_parity;
-  logic pop_par_wr;
   logic [ENT_W-1:0] add_ent;
   logic add_sub;
   logic add_link;
@@ -170,13 +153,11 @@ module bmj_timer_release
   logic [ENT_W-1:0] next_rd_data;
   logic [REL_INFO_W-1:0] info_rd_data;
   logic [2:0] out_count;
-  logic out_fifo_ready;
   logic out_ready;
   logic cur_set;
   logic cur_empty;
   logic [SUBS-1:0] cur_can_pop;
   logic [SUBS-1:0] late_can_pop;
-  logic [$bits(tmr_event_t)-1:0] out_data;
 
   assign cur_set = rel_tick_r[0];
   assign passed = started_r && (time_r >= bin_end_r);
@@ -186,121 +167,26 @@ module bmj_timer_release
   assign add_ent = {i_add_rec, next_busy[0]};
   assign add_parity = !next_add_par[add_ent[0]];
 
-  // Entry use: parities read a cycle ahead, with last cycle's writes forwarded.
-  // A pop clears its entry one cycle late, when the parity it stored is read back.
-  always_comb begin
-    next_add_par  = next_add_par_rd;
-    next_pop_par  = next_pop_par_rd;
-    query_add_par = query_add_par_rd;
-    query_pop_par = query_pop_par_rd;
-    for (int k = 0; k < SUBS; k++) begin
-      if (add_par_last_r && (add_par_ent_r == {next_rec_r, k[0]})) begin
-        next_add_par[k] = add_par_val_r;
-      end
-      if (pop_par_last_r && (pop_par_ent_r == {next_rec_r, k[0]})) begin
-        next_pop_par[k] = pop_par_val_r;
-      end
-      if (add_par_last_r && (add_par_ent_r == {query_rec_r, k[0]})) begin
-        query_add_par[k] = add_par_val_r;
-      end
-      if (pop_par_last_r && (pop_par_ent_r == {query_rec_r, k[0]})) begin
-        query_pop_par[k] = pop_par_val_r;
-      end
-    end
-    next_busy  = next_add_par ^ next_pop_par;
-    query_busy = query_add_par ^ query_pop_par;
-  end
-
-  assign pop_par_wr = out_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      add_par_last_r <= 1'b0;
-      pop_par_last_r <= 1'b0;
-    end else begin
-      add_par_last_r <= i_add_valid;
-      pop_par_last_r <= pop_par_wr;
-    end
-    next_rec_r <= i_next_rec;
-    query_rec_r <= i_query_rec;
-    add_par_ent_r <= add_ent;
-    add_par_val_r <= add_parity;
-    pop_par_ent_r <= out_rec_r;
-    pop_par_val_r <= info_rd_data[REL_INFO_W-1];
-  end
-
-  for (genvar k = 0; k < SUBS; k++) begin : g_parity
-    logic add_wr_en;
-    logic pop_wr_en;
-    logic [REC_W-1:0] add_wr_rec;
-    logic [REC_W-1:0] pop_wr_rec;
-    logic add_wr_par;
-    logic pop_wr_par;
-
-    // The sweep clears both parities through the same write ports
-    assign add_wr_en  = i_sweep_valid || (i_add_valid && (add_ent[0] == k[0]));
-    assign add_wr_rec = i_sweep_valid ? i_sweep_rec : i_add_rec;
-    assign add_wr_par = !i_sweep_valid && add_parity;
-    assign pop_wr_en  = i_sweep_valid || (pop_par_wr && (out_rec_r[0] == k[0]));
-    assign pop_wr_rec = i_sweep_valid ? i_sweep_rec : out_rec_r[ENT_W-1:1];
-    assign pop_wr_par = !i_sweep_valid && info_rd_data[REL_INFO_W-1];
-
-    bmj_ram_1r1w #(
-        .WIDTH  (1),
-        .DEPTH  (N_REC),
-        .OUT_REG(0)
-    ) u_add_next_ram (
-        .i_clk    (i_clk),
-        .i_wr_en  (add_wr_en),
-        .i_wr_addr(add_wr_rec),
-        .i_wr_data(add_wr_par),
-        .i_rd_en  (1'b1),
-        .i_rd_addr(i_next_rec),
-        .o_rd_data(next_add_par_rd[k])
-    );
-
-    bmj_ram_1r1w #(
-        .WIDTH  (1),
-        .DEPTH  (N_REC),
-        .OUT_REG(0)
-    ) u_add_query_ram (
-        .i_clk    (i_clk),
-        .i_wr_en  (add_wr_en),
-        .i_wr_addr(add_wr_rec),
-        .i_wr_data(add_wr_par),
-        .i_rd_en  (1'b1),
-        .i_rd_addr(i_query_rec),
-        .o_rd_data(query_add_par_rd[k])
-    );
-
-    bmj_ram_1r1w #(
-        .WIDTH  (1),
-        .DEPTH  (N_REC),
-        .OUT_REG(0)
-    ) u_pop_next_ram (
-        .i_clk    (i_clk),
-        .i_wr_en  (pop_wr_en),
-        .i_wr_addr(pop_wr_rec),
-        .i_wr_data(pop_wr_par),
-        .i_rd_en  (1'b1),
-        .i_rd_addr(i_next_rec),
-        .o_rd_data(next_pop_par_rd[k])
-    );
-
-    bmj_ram_1r1w #(
-        .WIDTH  (1),
-        .DEPTH  (N_REC),
-        .OUT_REG(0)
-    ) u_pop_query_ram (
-        .i_clk    (i_clk),
-        .i_wr_en  (pop_wr_en),
-        .i_wr_addr(pop_wr_rec),
-        .i_wr_data(pop_wr_par),
-        .i_rd_en  (1'b1),
-        .i_rd_addr(i_query_rec),
-        .o_rd_data(query_pop_par_rd[k])
-    );
-  end
+  // Entry use
+  bmj_timer_release_entry #(
+      .N_REC(N_REC)
+  ) u_entry (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_sweep_valid (i_sweep_valid),
+      .i_sweep_rec   (i_sweep_rec),
+      .i_next_rec    (i_next_rec),
+      .i_query_rec   (i_query_rec),
+      .i_add_valid   (i_add_valid),
+      .i_add_ent     (add_ent),
+      .i_add_parity  (add_parity),
+      .i_pop_valid   (out_valid_r),
+      .i_pop_ent     (out_rec_r),
+      .i_pop_parity  (info_rd_data[REL_INFO_W-1]),
+      .o_next_add_par(next_add_par),
+      .o_next_busy   (next_busy),
+      .o_query_busy  (query_busy)
+  );
 
   // An append to a bin the release position has reached goes to the late list
   always_comb begin
@@ -653,92 +539,29 @@ module bmj_timer_release
 
   assign out_ready = (int'(out_count) + int'(out_valid_r) + int'(pend_valid_r) < OUT_DEPTH - 1);
 
-  logic fifo_valid;
-  logic fifo_take;
-  logic out_drop;
-
-  bmj_fifo #(
-      .WIDTH($bits(tmr_event_t)),
+  // Output FIFO and barrier drop
+  bmj_timer_release_out #(
+      .N_REC(N_REC),
       .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(out_valid_r && !out_drop),
-      .o_ready(out_fifo_ready),
-      .i_data (out_event),
-      .o_valid(fifo_valid),
-      .i_ready(fifo_take),
-      .o_data (out_data),
-      .o_count(out_count)
+  ) u_out (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_sweep_valid(i_sweep_valid),
+      .i_sweep_rec  (i_sweep_rec),
+      .i_pop_valid  (pop_valid),
+      .i_pop_conn   (pop_rec[ENT_W-1:2]),
+      .i_event_valid(out_valid_r),
+      .i_event      (out_event),
+      .o_count      (out_count),
+      .i_bar_valid  (i_bar_valid),
+      .i_bar_conn   (i_bar_conn),
+      .i_bar_inc    (i_bar_inc),
+      .o_bar_clear  (o_bar_clear),
+      .o_exp_valid  (o_exp_valid),
+      .i_exp_ready  (i_exp_ready),
+      .o_exp        (o_exp),
+      .o_exp_drop   (o_exp_drop)
   );
-
-  // Barrier drop
-  // A copy of a connection's closed incarnation is dropped instead of fired.
-  // Copies popped after the barrier find it in the barrier RAM, which keeps
-  // the last closed incarnation of each connection. Copies already in the
-  // output FIFO are compared with the barrier itself at the FIFO output, and
-  // the barrier is cleared once they have left.
-  logic bar_wr_en;
-  logic [REC_W-2:0] bar_wr_conn;
-  logic [BAR_W-1:0] bar_wr_data;
-  logic [BAR_W-1:0] bar_rd_data;
-  logic [BAR_W-1:0] bar_word;
-  logic bar_fwd_r;
-  logic [BAR_W-1:0] bar_fwd_data_r;
-  logic [REC_W-2:0] bar_cur_conn_r;
-  logic [INC_W-1:0] bar_cur_inc_r;
-  logic [2:0] bar_older_r;
-  logic head_drop;
-  tmr_event_t fifo_head;
-
-  assign bar_wr_en   = i_sweep_valid || i_bar_valid;
-  assign bar_wr_conn = i_sweep_valid ? i_sweep_rec[REC_W-1:1] : i_bar_conn;
-  assign bar_wr_data = i_sweep_valid ? '0 : {1'b1, i_bar_inc};
-
-  bmj_ram_1r1w #(
-      .WIDTH  (BAR_W),
-      .DEPTH  (N_REC / 2),
-      .OUT_REG(0)
-  ) u_bar_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (bar_wr_en),
-      .i_wr_addr(bar_wr_conn),
-      .i_wr_data(bar_wr_data),
-      .i_rd_en  (pop_valid),
-      .i_rd_addr(pop_rec[ENT_W-1:2]),
-      .o_rd_data(bar_rd_data)
-  );
-
-  always_ff @(posedge i_clk) begin
-    bar_fwd_r <= bar_wr_en && (bar_wr_conn == pop_rec[ENT_W-1:2]);
-    bar_fwd_data_r <= bar_wr_data;
-  end
-
-  assign bar_word = bar_fwd_r ? bar_fwd_data_r : bar_rd_data;
-  assign out_drop = bar_word[INC_W] && (bar_word[INC_W-1:0] == out_event.inc);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bar_older_r <= '0;
-    end else if (i_bar_valid) begin
-      bar_older_r <= 3'(out_count) + 3'(out_valid_r && !out_drop) - 3'(fifo_take);
-    end else if (fifo_take && (bar_older_r != '0)) begin
-      bar_older_r <= bar_older_r - 1'b1;
-    end
-    if (i_bar_valid) begin
-      bar_cur_conn_r <= i_bar_conn;
-      bar_cur_inc_r  <= i_bar_inc;
-    end
-  end
-
-  assign fifo_head = tmr_event_t'(out_data);
-  assign head_drop = fifo_valid && (bar_older_r != '0) &&
-      (fifo_head.conn[REC_W-2:0] == bar_cur_conn_r) && (fifo_head.inc == bar_cur_inc_r);
-  assign fifo_take = fifo_valid && (i_exp_ready || head_drop);
-  assign o_exp_valid = fifo_valid && !head_drop;
-  assign o_exp = fifo_head;
-  assign o_exp_drop = 2'(out_valid_r && out_drop) + 2'(head_drop);
-  assign o_bar_clear = (bar_older_r == '0) && !i_bar_valid;
 
   // Checks
 `ifndef SYNTHESIS
@@ -762,8 +585,6 @@ module bmj_timer_release
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_valid |-> busy_model_r[pop_rec]);
   a_add_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_add_valid |-> !busy_model_r[add_ent]);
-  a_add_announced :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_add_valid |-> (i_add_rec == next_rec_r));
   a_add_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_add_valid |-> (tick_delta[TICK_W-1] || (tick_delta <= 1)));
@@ -772,10 +593,6 @@ module bmj_timer_release
   a_pend_in_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (pend_valid_r && !pend_late_r) |-> (pend_set_r == cur_set && pend_bin_r == rel_bin_r));
-  a_out_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid_r |-> out_fifo_ready);
-  a_out_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid_r |-> (int'(out_count) < OUT_DEPTH));
 `endif
 
 endmodule

@@ -9,6 +9,7 @@
 // it.
 module bmj_timer_wheel
   import bmj_pkg::*;
+  import bmj_timer_wheel_pkg::*;
 #(
     parameter  int N_REC = 16384,
     localparam int REC_W = $clog2(N_REC)
@@ -57,9 +58,7 @@ module bmj_timer_wheel
     output logic o_init_done
 );
 
-  localparam int HEAD_ADDR_W = 13;
   localparam int HEAD_DEPTH = 1 << HEAD_ADDR_W;
-  localparam int SLOT_BITS = $clog2(TIMER_SLOTS);
   localparam int SWEEP_DEPTH = (N_REC > HEAD_DEPTH) ? N_REC : HEAD_DEPTH;
   localparam int SWEEP_W = $clog2(SWEEP_DEPTH);
   localparam int LINK_W = REC_W + 1;
@@ -73,38 +72,6 @@ module bmj_timer_wheel
     link_t [1:0] list;
     logic alt;
   } head_t;
-
-  // A level-0 record counts as linked only while its mark equals the walk's
-  // mark for it, because the walk flips the mark instead of writing the record
-  typedef struct packed {
-    logic linked;
-    logic mark;
-    logic cancelled;
-    logic [TICK_W-1:0] deadline_us;
-    logic [9:0] frac_ns;
-    logic [GEN_W-1:0] gen;
-    logic [INC_W-1:0] inc;
-    logic [HEAD_ADDR_W-1:0] haddr;
-    logic list;
-  } info_t;
-
-  typedef enum logic [2:0] {
-    OP_CMD,
-    OP_REFILE,
-    OP_WALK_DETACH,
-    OP_CASC_DETACH
-  } op_e;
-
-  typedef enum logic [2:0] {
-    ACT_NONE,
-    ACT_INSERT,
-    ACT_UNLINK,
-    ACT_MOVE,
-    ACT_REWRITE,
-    ACT_RELEASE,
-    ACT_DETACH,
-    ACT_DEFER
-  } act_e;
 
   typedef struct packed {
     logic en;
@@ -161,12 +128,6 @@ module bmj_timer_wheel
   act_e a_act;
   info_t a_new_info;
   logic [HEAD_ADDR_W-1:0] a_head_addr;
-  logic [TICK_W-1:0] a_deadline;
-  logic [TICK_W-1:0] delta_us;
-  logic [20:0] delta_rev;
-  logic place_release;
-  logic [HEAD_ADDR_W-1:0] place_addr;
-  logic [TICK_W-1:0] rearm_step;
 
   // Write stage (B)
   logic b_valid_r;
@@ -234,14 +195,6 @@ module bmj_timer_wheel
   logic [REC_W-1:0] info_wr_addr;
   info_t info_wr_data;
 
-  function automatic logic [HEAD_ADDR_W-1:0] level0_addr(input logic [TICK_W-1:0] deadline);
-    return {1'b0, deadline[SLOT_BITS], deadline[SLOT_BITS-1:0]};
-  endfunction
-
-  function automatic logic upper_level(input logic [HEAD_ADDR_W-1:0] haddr);
-    return haddr[HEAD_ADDR_W-1];
-  endfunction
-
   function automatic link_t fwd_link(input link_t data, input logic [REC_W-1:0] addr,
                                      input link_wr_t older, input link_wr_t newer);
     link_t value;
@@ -255,9 +208,9 @@ module bmj_timer_wheel
     return value;
   endfunction
 
-  assign o_init_done = !sweeping_r;
+  assign o_init_done   = !sweeping_r;
   assign o_sweep_valid = sweeping_r && (int'(sweep_r) < N_REC);
-  assign o_sweep_rec = REC_W'(sweep_r);
+  assign o_sweep_rec   = REC_W'(sweep_r);
 
   // Walk and cascade
   bmj_timer_wheel_scan #(
@@ -351,95 +304,24 @@ module bmj_timer_wheel
     a_in_casc = a_linked && casc_active && (a_info.haddr == casc_addr);
   end
 
-  // Where a deadline is filed, relative to the walk position
-  always_comb begin
-    a_deadline = (a_op_r == OP_REFILE) ? a_info.deadline_us : a_cmd.deadline_us;
-    delta_us = a_deadline - walk_next;
-    delta_rev = a_deadline[31:11] - walk_next[31:11];
-    place_release = delta_us[TICK_W-1];
-    if (delta_rev <= 21'd1) begin
-      place_addr = level0_addr(a_deadline);
-    end else if (delta_rev <= 21'd2048) begin
-      place_addr = {2'b10, a_deadline[21:11]};
-    end else begin
-      place_addr = {3'b110, a_deadline[31:22]};
-    end
-  end
-
-  assign rearm_step = a_cmd.deadline_us - a_info.deadline_us;
-
-  // Decision: structural at level 0 and for early arms and barriers, in place otherwise.
-  // An arm that would release or link at level 0 waits while both release
-  // entries of its record are in use. The walk hands over every record of its
-  // slot without asking, and a record walked and then released again by a
-  // rearm holds both entries until its copies fire.
-  always_comb begin
-    a_act = ACT_NONE;
-    a_new_info = a_info;
-    a_new_info.mark = a_mark;
-    a_head_addr = a_info.haddr;
-    if (a_op_r == OP_WALK_DETACH || a_op_r == OP_CASC_DETACH) begin
-      a_act = ACT_DETACH;
-      a_head_addr = a_addr_r;
-    end else if (a_op_r == OP_REFILE) begin
-      if (a_info.cancelled) begin
-        a_act = ACT_REWRITE;
-        a_new_info.linked = 1'b0;
-      end else if (place_release) begin
-        a_act = ACT_RELEASE;
-        a_new_info.linked = 1'b0;
-      end else begin
-        a_act = ACT_INSERT;
-        a_head_addr = place_addr;
-        a_new_info.haddr = place_addr;
-      end
-    end else if (a_cmd.op == TMR_ARM) begin
-      a_new_info.cancelled = 1'b0;
-      a_new_info.deadline_us = a_cmd.deadline_us;
-      a_new_info.frac_ns = (a_cmd.deadline_frac_ns > 16'd999) ? 10'd999 : a_cmd.deadline_frac_ns[9:0];
-      a_new_info.gen = a_cmd.gen;
-      a_new_info.inc = a_cmd.inc;
-      if (!a_linked) begin
-        a_new_info.linked = 1'b0;
-        if (i_query_full && (place_release || !upper_level(place_addr))) begin
-          a_act = ACT_DEFER;
-        end else if (place_release) begin
-          a_act = ACT_RELEASE;
-        end else begin
-          a_act = ACT_INSERT;
-          a_head_addr = place_addr;
-          a_new_info.haddr = place_addr;
-        end
-      end else if (a_in_walk) begin
-        a_act = ACT_DEFER;
-      end else if (a_in_casc || (!place_release && place_addr == a_info.haddr) || (upper_level(
-              a_info.haddr
-          ) && !rearm_step[TICK_W-1])) begin
-        a_act = ACT_REWRITE;
-        a_new_info.mark = a_info.mark;
-      end else begin
-        a_act = ACT_MOVE;
-        a_new_info = a_info;
-        a_new_info.linked = 1'b0;
-      end
-    end else begin
-      if (!a_linked) begin
-        a_act = ACT_NONE;
-      end else if (a_in_walk) begin
-        a_act = ACT_DEFER;
-      end else if (a_in_casc || (upper_level(a_info.haddr) && !a_barrier)) begin
-        a_act = ACT_REWRITE;
-        a_new_info.mark = a_info.mark;
-        a_new_info.cancelled = 1'b1;
-      end else begin
-        a_act = ACT_UNLINK;
-        a_new_info.linked = 1'b0;
-      end
-    end
-    if (!a_valid_r) begin
-      a_act = ACT_NONE;
-    end
-  end
+  // Placement and action
+  bmj_timer_wheel_decide u_decide (
+      .i_valid      (a_valid_r),
+      .i_op         (a_op_r),
+      .i_cmd        (a_cmd),
+      .i_barrier    (a_barrier),
+      .i_info       (a_info),
+      .i_mark       (a_mark),
+      .i_linked     (a_linked),
+      .i_in_walk    (a_in_walk),
+      .i_in_casc    (a_in_casc),
+      .i_detach_addr(a_addr_r),
+      .i_walk_next  (walk_next),
+      .i_query_full (i_query_full),
+      .o_act        (a_act),
+      .o_new_info   (a_new_info),
+      .o_head_addr  (a_head_addr)
+  );
 
   // The release stage reads its entry state a cycle ahead: the query for the
   // record being issued, and the record that may be added in the next cycle
