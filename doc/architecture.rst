@@ -436,10 +436,12 @@ send that arrived in between is never lost.
 The scheduler is split along its pipeline. ``bmj_tx_sched_front`` holds the
 input queues and picks one operation per cycle (a message, a list pop, a
 calendar release or the close barrier). The table read-modify-write and the
-eligibility decision stay in ``bmj_tx_sched``. ``bmj_tx_sched_round`` holds
-the control list and the two deficit round robin rounds, ``bmj_tx_sched_cal``
-the calendar, and ``bmj_tx_sched_resv`` the wire bookings in front of the
-grant output, with the paced grants waiting in ``bmj_tx_sched_paced``.
+eligibility decision stay in ``bmj_tx_sched``, and ``bmj_tx_sched_apply``
+applies a message, a calendar release or a barrier to the entry in S1.
+``bmj_tx_sched_round`` holds the control list and the two deficit round robin
+rounds, ``bmj_tx_sched_cal`` the calendar, and ``bmj_tx_sched_resv`` the wire
+bookings in front of the grant output, with the paced grants waiting in
+``bmj_tx_sched_paced``.
 
 Pacing
 ~~~~~~
@@ -1017,6 +1019,12 @@ well, and the barrier is acknowledged only once every expiry that was in the
 FIFO when it arrived has left. That takes a few cycles unless the pipeline
 holds expiries back. A dropped copy frees its entry and leaves
 ``TIMER_USED`` like a fired one.
+
+The wheel's decide stage picks its action and head in
+``bmj_timer_wheel_decide``, and ``bmj_timer_wheel_scan`` sequences the walk
+and the cascade. The release stage keeps its entry parities in
+``bmj_timer_release_entry``, and its output FIFO with the barrier drop in
+``bmj_timer_release_out``.
 
 Each command is filed, with its effect written to the wheel RAMs, within
 128 cycles (267 ns) of its arrival. This holds while commands arrive at most
