@@ -128,7 +128,8 @@ module bmj_timer_release_out
   a_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_event_valid |-> fifo_ready);
   a_out_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_event_valid |-> (int'(fifo_count) < DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_event_valid |-> (int'(fifo_count) < DEPTH));
 `endif
 
 endmodule
