@@ -14,7 +14,7 @@ bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_slang bmj_pkg.sv bmj_ctx_pkg.sv bmj_fifo.sv bmj_rr_arb.sv bmj_ram_1r1w.sv bmj_ctx.sv bmj_ctx_formal.sv --top bmj_ctx_formal
+read_slang bmj_pkg.sv bmj_ctx_pkg.sv bmj_fifo.sv bmj_rr_arb.sv bmj_ram_1r1w.sv bmj_ctx_fwd.sv bmj_ctx.sv bmj_ctx_formal.sv --top bmj_ctx_formal
 prep -top bmj_ctx_formal
 flatten
 memory_nordff
@@ -31,5 +31,6 @@ opt_clean
 ../rtl/common/bmj_fifo.sv
 ../rtl/common/bmj_rr_arb.sv
 ../rtl/common/bmj_ram_1r1w.sv
+../rtl/ctx/bmj_ctx_fwd.sv
 ../rtl/ctx/bmj_ctx.sv
 bmj_ctx_formal.sv

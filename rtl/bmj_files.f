@@ -24,6 +24,7 @@ rtl/rx/bmj_rx_place_word.sv
 rtl/rx/bmj_rx_place_cpl.sv
 rtl/rx/bmj_rx_place.sv
 rtl/ctx/bmj_ctx_pkg.sv
+rtl/ctx/bmj_ctx_fwd.sv
 rtl/ctx/bmj_ctx.sv
 rtl/ctx/bmj_cc_pkg.sv
 rtl/ctx/bmj_cc_cbrt_table.sv
@@ -40,6 +41,7 @@ rtl/ctx/bmj_rx_tcp_sack.sv
 rtl/ctx/bmj_rx_tcp_wb.sv
 rtl/ctx/bmj_rx_tcp_msg.sv
 rtl/ctx/bmj_rx_tcp_state.sv
+rtl/ctx/bmj_rx_tcp_event_kind.sv
 rtl/ctx/bmj_rx_tcp_event.sv
 rtl/ctx/bmj_rx_tcp_ecn.sv
 rtl/ctx/bmj_rx_tcp.sv
@@ -52,6 +54,7 @@ rtl/ctx/bmj_conn_syn.sv
 rtl/ctx/bmj_conn.sv
 rtl/tx/bmj_tx_compute_syn.sv
 rtl/tx/bmj_tx_compute_sack.sv
+rtl/tx/bmj_tx_compute_hole.sv
 rtl/tx/bmj_tx_compute.sv
 rtl/tx/bmj_tx_sched_pkg.sv
 rtl/tx/bmj_tx_sched_list.sv

@@ -69,18 +69,6 @@ module bmj_ctx
     logic [SLOT_W-1:0] slot;
   } tag_t;
 
-  // Bank write of one cycle, kept for forwarding
-  typedef struct packed {
-    conn_id_t conn;
-    logic tmpl_we;
-    logic rxs_we;
-    logic cong_we;
-    logic txs_we;
-    tmpl_t tmpl;
-    rxs_t rxs;
-    cong_t cong;
-    txs_t txs;
-  } wb_t;
 
   function automatic pipe_ev_t from_rx(input rx_event_t ev);
     pipe_ev_t p;
@@ -191,8 +179,6 @@ module bmj_ctx
   tag_t x2_r;
   tag_t w_r;
   logic w_squash_r;
-  wb_t wb1_r;
-  wb_t wb2_r;
 
   // Hazard check at A
   logic rx_conflict;
@@ -351,10 +337,6 @@ module bmj_ctx
   );
 
   // Forwarding at F, newest first: W, then one and two cycles after W
-  wb_t   w_wb;
-  logic  fwd_w;
-  logic  fwd_wb1;
-  logic  fwd_wb2;
   tmpl_t f_tmpl;
   rxs_t  f_rxs;
   cong_t f_cong;
@@ -362,59 +344,30 @@ module bmj_ctx
   logic  f_alloc;
   logic  f_stale;
 
-  always_comb begin
-    w_wb.conn = w_r.conn;
-    w_wb.tmpl_we = tmpl_wr;
-    w_wb.rxs_we = rxs_wr;
-    w_wb.cong_we = cong_wr;
-    w_wb.txs_we = txs_wr;
-    w_wb.tmpl = i_w_tmpl;
-    w_wb.rxs = i_w_rxs;
-    w_wb.cong = i_w_cong;
-    w_wb.txs = i_w_txs;
-  end
-
-  assign fwd_w   = f_has_conn_r && (w_wb.conn == f_ev_r.conn);
-  assign fwd_wb1 = f_has_conn_r && (wb1_r.conn == f_ev_r.conn);
-  assign fwd_wb2 = f_has_conn_r && (wb2_r.conn == f_ev_r.conn);
-
-  always_comb begin
-    f_tmpl = ram_tmpl;
-    if (fwd_w && w_wb.tmpl_we) begin
-      f_tmpl = w_wb.tmpl;
-    end else if (fwd_wb1 && wb1_r.tmpl_we) begin
-      f_tmpl = wb1_r.tmpl;
-    end else if (fwd_wb2 && wb2_r.tmpl_we) begin
-      f_tmpl = wb2_r.tmpl;
-    end
-
-    f_rxs = ram_rxs;
-    if (fwd_w && w_wb.rxs_we) begin
-      f_rxs = w_wb.rxs;
-    end else if (fwd_wb1 && wb1_r.rxs_we) begin
-      f_rxs = wb1_r.rxs;
-    end else if (fwd_wb2 && wb2_r.rxs_we) begin
-      f_rxs = wb2_r.rxs;
-    end
-
-    f_cong = ram_cong;
-    if (fwd_w && w_wb.cong_we) begin
-      f_cong = w_wb.cong;
-    end else if (fwd_wb1 && wb1_r.cong_we) begin
-      f_cong = wb1_r.cong;
-    end else if (fwd_wb2 && wb2_r.cong_we) begin
-      f_cong = wb2_r.cong;
-    end
-
-    f_txs = ram_txs;
-    if (fwd_w && w_wb.txs_we) begin
-      f_txs = w_wb.txs;
-    end else if (fwd_wb1 && wb1_r.txs_we) begin
-      f_txs = wb1_r.txs;
-    end else if (fwd_wb2 && wb2_r.txs_we) begin
-      f_txs = wb2_r.txs;
-    end
-  end
+  bmj_ctx_fwd u_fwd (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_w_conn    (w_r.conn),
+      .i_tmpl_wr   (tmpl_wr),
+      .i_rxs_wr    (rxs_wr),
+      .i_cong_wr   (cong_wr),
+      .i_txs_wr    (txs_wr),
+      .i_w_tmpl    (i_w_tmpl),
+      .i_w_rxs     (i_w_rxs),
+      .i_w_cong    (i_w_cong),
+      .i_w_txs     (i_w_txs),
+      .i_f_valid   (f_valid_r),
+      .i_f_has_conn(f_has_conn_r),
+      .i_f_conn    (f_ev_r.conn),
+      .i_ram_tmpl  (ram_tmpl),
+      .i_ram_rxs   (ram_rxs),
+      .i_ram_cong  (ram_cong),
+      .i_ram_txs   (ram_txs),
+      .o_f_tmpl    (f_tmpl),
+      .o_f_rxs     (f_rxs),
+      .o_f_cong    (f_cong),
+      .o_f_txs     (f_txs)
+  );
 
   // Staleness against the forwarded template
   assign f_alloc = (f_ev_r.kind == EV_HOST) && f_ev_r.host.alloc;
@@ -445,14 +398,6 @@ module bmj_ctx
       w_r.valid <= 1'b0;
       w_r.has_conn <= 1'b0;
       w_squash_r <= 1'b0;
-      wb1_r.tmpl_we <= 1'b0;
-      wb1_r.rxs_we <= 1'b0;
-      wb1_r.cong_we <= 1'b0;
-      wb1_r.txs_we <= 1'b0;
-      wb2_r.tmpl_we <= 1'b0;
-      wb2_r.rxs_we <= 1'b0;
-      wb2_r.cong_we <= 1'b0;
-      wb2_r.txs_we <= 1'b0;
     end else begin
       live_r <= 1'b1;
       r1_valid_r <= a_valid;
@@ -464,14 +409,6 @@ module bmj_ctx
       w_r.valid <= x2_r.valid;
       w_r.has_conn <= x2_r.has_conn;
       w_squash_r <= squash_nxt;
-      wb1_r.tmpl_we <= w_wb.tmpl_we;
-      wb1_r.rxs_we <= w_wb.rxs_we;
-      wb1_r.cong_we <= w_wb.cong_we;
-      wb1_r.txs_we <= w_wb.txs_we;
-      wb2_r.tmpl_we <= wb1_r.tmpl_we;
-      wb2_r.rxs_we <= wb1_r.rxs_we;
-      wb2_r.cong_we <= wb1_r.cong_we;
-      wb2_r.txs_we <= wb1_r.txs_we;
     end
   end
 
@@ -498,16 +435,6 @@ module bmj_ctx
     w_r.kind <= x2_r.kind;
     w_r.alloc <= x2_r.alloc;
     w_r.slot <= x2_r.slot;
-    wb1_r.conn <= w_wb.conn;
-    wb1_r.tmpl <= w_wb.tmpl;
-    wb1_r.rxs <= w_wb.rxs;
-    wb1_r.cong <= w_wb.cong;
-    wb1_r.txs <= w_wb.txs;
-    wb2_r.conn <= wb1_r.conn;
-    wb2_r.tmpl <= wb1_r.tmpl;
-    wb2_r.rxs <= wb1_r.rxs;
-    wb2_r.cong <= wb1_r.cong;
-    wb2_r.txs <= wb1_r.txs;
   end
 
   // Outputs
@@ -629,26 +556,6 @@ module bmj_ctx
   a_alloc_writes_all :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (w_conn && w_r.alloc) |-> (tmpl_wr && rxs_wr && cong_wr && txs_wr));
-
-  // Forwarding has one source at most, and the newest write wins
-  a_fwd_one_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) f_conn |-> $onehot0(
-      {
-        fwd_w && (w_wb.tmpl_we || w_wb.rxs_we || w_wb.cong_we || w_wb.txs_we),
-        fwd_wb1 && (wb1_r.tmpl_we || wb1_r.rxs_we || wb1_r.cong_we || wb1_r.txs_we),
-        fwd_wb2 && (wb2_r.tmpl_we || wb2_r.rxs_we || wb2_r.cong_we || wb2_r.txs_we)
-      }
-  ));
-  a_fwd_w_rxs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (f_conn && fwd_w && w_wb.rxs_we) |=> (x1_rxs_r == $past(
-      i_w_rxs
-  )));
-  a_fwd_w_txs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (f_conn && fwd_w && w_wb.txs_we) |=> (x1_txs_r == $past(
-      i_w_txs
-  )));
 
   // Every receive event finds its checksum verdict
   a_verdict_known :

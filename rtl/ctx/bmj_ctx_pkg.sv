@@ -20,6 +20,21 @@ package bmj_ctx_pkg;
     TCP_TIME_WAIT = 4'd10
   } tcp_state_e;
 
+  // State classes
+  function automatic logic is_synchronized(input tcp_state_e state);
+    return state inside {TCP_ESTABLISHED, TCP_FIN_WAIT_1, TCP_FIN_WAIT_2, TCP_CLOSE_WAIT,
+                         TCP_CLOSING, TCP_LAST_ACK, TCP_TIME_WAIT};
+  endfunction
+
+  function automatic logic is_receiving(input tcp_state_e state);
+    return state inside {TCP_ESTABLISHED, TCP_FIN_WAIT_1, TCP_FIN_WAIT_2};
+  endfunction
+
+  function automatic logic is_sending(input tcp_state_e state);
+    return state inside {TCP_ESTABLISHED, TCP_CLOSE_WAIT, TCP_FIN_WAIT_1, TCP_CLOSING,
+                         TCP_LAST_ACK};
+  endfunction
+
   // Template bank: written only by the receive compute (connection part)
   typedef struct packed {
     inc_t inc;

@@ -2,10 +2,10 @@
 //
 // We take one pipeline event with the connection's banks and the segment and
 // ACK classification, and decide the new receive state, the congestion
-// request, the timer command and every message of the event. Segments are
-// checked and acted on in the order of RFC 9293 section 3.10.7.4, and host
-// commands, transmit events and timer expiries each have their own branch.
-// The timer command is chosen once at the end, so one event issues one.
+// request, the timer command and every message of the event. Allocation,
+// connection setup and segments for no connection are decided here, and
+// bmj_rx_tcp_event_kind decides the other events by their kind. The timer
+// command is chosen once at the end, so one event issues one.
 module bmj_rx_tcp_event
   import bmj_pkg::*;
   import bmj_ctx_pkg::*;
@@ -93,85 +93,166 @@ module bmj_rx_tcp_event
     output logic o_lost_entry
 );
 
-  localparam logic [31:0] CQ_VALUE_PEER_FIN = 32'd1;
-  localparam logic [31:0] CQ_VALUE_CLOSED = 32'd2;
-  localparam logic [1:0] OWED_NONE = 2'd0;
-  localparam logic [1:0] OWED_SMALL = 2'd1;
-  localparam logic [1:0] OWED_FULL = 2'd2;
-
-  function automatic logic is_synchronized(input tcp_state_e state);
-    return state inside {TCP_ESTABLISHED, TCP_FIN_WAIT_1, TCP_FIN_WAIT_2, TCP_CLOSE_WAIT,
-                         TCP_CLOSING, TCP_LAST_ACK, TCP_TIME_WAIT};
-  endfunction
-
-  function automatic logic is_receiving(input tcp_state_e state);
-    return state inside {TCP_ESTABLISHED, TCP_FIN_WAIT_1, TCP_FIN_WAIT_2};
-  endfunction
-
-  function automatic logic is_sending(input tcp_state_e state);
-    return state inside {TCP_ESTABLISHED, TCP_CLOSE_WAIT, TCP_FIN_WAIT_1, TCP_CLOSING,
-                         TCP_LAST_ACK};
-  endfunction
-
   // Event fields
   rx_seg_t seg;
   host_event_t host;
-  tmr_event_t tmr;
-  tx_event_t txev;
   seq_t snd_una;
 
   assign seg = i_x_ev.rx.seg;
   assign host = i_x_ev.host;
-  assign tmr = i_x_ev.tmr;
-  assign txev = i_x_ev.tx;
   assign snd_una = i_x_rxs.snd_una;
 
-  // Window field before and after a posted buffer
-  // An update whose field equals the one already advertised is a duplicate ACK
-  // to the peer, so a small buffer that leaves the field as it was sends nothing.
-  seq_t post_free_before;
-  seq_t post_free_after;
-  logic post_field_moves;
-
-  assign post_free_before = i_x_rxs.posted_edge - i_x_rxs.rcv_nxt;
-  assign post_free_after = post_free_before + host.len;
-  assign post_field_moves = host.len != '0 && (post_free_before == '0 ||
-      ((post_free_after >> i_x_tmpl.rcv_wscale) > 32'd1 &&
-       (post_free_after >> i_x_tmpl.rcv_wscale) != (post_free_before >> i_x_tmpl.rcv_wscale)));
-
-  // Timer expiry match
-  logic ptimer_match;
-  logic dtimer_match;
-
-  assign ptimer_match = tmr.which == TMR_PROTO && i_x_rxs.ptimer_armed &&
-      tmr.gen == i_x_rxs.ptimer_gen && tmr.deadline_us == i_x_rxs.ptimer_deadline;
-  assign dtimer_match = tmr.which == TMR_DELACK && i_x_rxs.dtimer_armed &&
-      tmr.gen == i_x_rxs.dtimer_gen && tmr.deadline_us == i_x_rxs.dtimer_deadline;
-
-  // Keepalive: the idle time left since the last segment received, in one
-  // three-operand add
-  logic keepalive_on;
-  logic [TICK_W-1:0] keepalive_left;
-  logic keepalive_recent;
-
-  assign keepalive_on = i_x_tmpl.keepalive && i_cfg.keepalive_us != '0;
-  assign keepalive_left = i_cfg.keepalive_us + i_x_rxs.last_rx_us - i_now_us;
-  assign keepalive_recent = !keepalive_left[TICK_W-1] && keepalive_left != '0;
-
-  function automatic logic keepalive_state(input tcp_state_e state);
-    return state inside {TCP_ESTABLISHED, TCP_CLOSE_WAIT};
-  endfunction
-
-  // Eifel detection (RFC 3522): the echo of a transmission sent before the
-  // recorded RTO, on an ACK without ECE
-  logic rto_spurious;
-
-  assign rto_spurious = i_x_rxs.rto_undo_armed && i_x_tmpl.ts_ok && seg.opts.ts_present &&
-      seg.opts.tsecr != '0 && seq_lt(seg.opts.tsecr, i_x_rxs.rto_tsval) &&
-      !(seg.flags.ece && i_x_tmpl.ecn_ok);
+  // Default messages of the event
+  cc_req_t cc_base;
+  place_cmd_t place_base;
+  cpl_req_t cpl_base;
 
   always_comb begin
-    logic proceed;
+    cc_base = '0;
+    cc_base.acked = i_acked;
+    cc_base.flight = i_snd_nxt - snd_una;
+    cc_base.rtt_us = i_rtt_us;
+    cc_base.ece = seg.flags.ece && i_x_tmpl.ecn_ok;
+    cc_base.result_valid = i_live && i_x_ev.kind == EV_CC;
+    cc_base.result = i_x_ev.cc;
+
+    place_base = '0;
+    place_base.conn = i_x_ev.conn;
+    place_base.inc = i_x_ev.inc;
+    place_base.slot = seg.slot;
+    place_base.frame_off = seg.payload_off;
+    place_base.seq = i_x_rxs.rcv_nxt;
+    place_base.rcv_nxt = i_x_rxs.rcv_nxt;
+    place_base.qp = i_x_tmpl.qp;
+
+    cpl_base = '0;
+    cpl_base.kind = CQ_STATE;
+    cpl_base.status = ST_OK;
+    cpl_base.qp = i_x_tmpl.qp;
+    cpl_base.conn = i_x_ev.conn;
+    cpl_base.inc = i_x_ev.inc;
+  end
+
+  // Segment, transmit event, timer expiry or host command of a connection
+  rxs_t kind_rxs;
+  logic kind_rxs_we;
+  cc_req_t kind_cc;
+  place_cmd_t kind_place;
+  logic kind_rxbuf_valid;
+  logic kind_retire_valid;
+  logic kind_cpl_valid;
+  cpl_req_t kind_cpl;
+  logic kind_sched_valid;
+  sched_op_e kind_sched_op;
+  ctrl_bits_t kind_sched_ctrl;
+  logic kind_ack_now;
+  logic kind_dupack;
+  logic kind_required;
+  logic kind_rst_now;
+  logic kind_edge_update;
+  logic kind_challenge;
+  logic kind_stat_dupack;
+  logic kind_stat_rto;
+  logic kind_stat_rto_spurious;
+  logic kind_sack_taken;
+  logic kind_lost_entry;
+  logic kind_go_closed;
+  logic kind_go_time_wait;
+  logic kind_arm_rtx;
+  logic kind_rearm_rto;
+  logic kind_arm_persist;
+  logic kind_arm_fin_report;
+  logic kind_arm_keepalive;
+  logic [TICK_W-1:0] kind_keepalive_interval;
+  logic kind_cancel_proto;
+  logic kind_delack_wanted;
+  logic kind_new_epoch;
+  logic [1:0] kind_ack_owed;
+  logic [3:0] kind_retries;
+
+  bmj_rx_tcp_event_kind u_kind (
+      .i_cfg               (i_cfg),
+      .i_now_us            (i_now_us),
+      .i_ts_clock          (i_ts_clock),
+      .i_x_ev              (i_x_ev),
+      .i_x_tmpl            (i_x_tmpl),
+      .i_x_rxs             (i_x_rxs),
+      .i_x_cong            (i_x_cong),
+      .i_ev_rx             (i_ev_rx),
+      .i_ev_host           (i_ev_host),
+      .i_ev_timer          (i_ev_timer),
+      .i_ev_tx             (i_ev_tx),
+      .i_live              (i_live),
+      .i_eff_mss           (i_eff_mss),
+      .i_snd_nxt           (i_snd_nxt),
+      .i_data_end          (i_data_end),
+      .i_seq_in_wnd        (i_seq_in_wnd),
+      .i_acceptable        (i_acceptable),
+      .i_zero_wnd_ack_ok   (i_zero_wnd_ack_ok),
+      .i_paws_fail         (i_paws_fail),
+      .i_ts_update         (i_ts_update),
+      .i_in_order          (i_in_order),
+      .i_ooo_take          (i_ooo_take),
+      .i_hole_filled       (i_hole_filled),
+      .i_place_seq         (i_place_seq),
+      .i_place_len         (i_place_len),
+      .i_frame_off         (i_frame_off),
+      .i_data_rcv_nxt      (i_data_rcv_nxt),
+      .i_fin_fits          (i_fin_fits),
+      .i_ooo_valid         (i_ooo_valid),
+      .i_ooo               (i_ooo),
+      .i_ack_beyond        (i_ack_beyond),
+      .i_ack_new           (i_ack_new),
+      .i_ack_all           (i_ack_all),
+      .i_wnd_scaled        (i_wnd_scaled),
+      .i_wnd_update_ok     (i_wnd_update_ok),
+      .i_dup_candidate     (i_dup_candidate),
+      .i_fin_acked         (i_fin_acked),
+      .i_recover_reached   (i_recover_reached),
+      .i_sacked_valid      (i_sacked_valid),
+      .i_sacked            (i_sacked),
+      .i_hs                (i_hs),
+      .i_cc                (cc_base),
+      .i_place             (place_base),
+      .i_cpl               (cpl_base),
+      .o_rxs               (kind_rxs),
+      .o_rxs_we            (kind_rxs_we),
+      .o_cc                (kind_cc),
+      .o_place             (kind_place),
+      .o_rxbuf_valid       (kind_rxbuf_valid),
+      .o_retire_valid      (kind_retire_valid),
+      .o_cpl_valid         (kind_cpl_valid),
+      .o_cpl               (kind_cpl),
+      .o_sched_valid       (kind_sched_valid),
+      .o_sched_op          (kind_sched_op),
+      .o_sched_ctrl        (kind_sched_ctrl),
+      .o_ack_now           (kind_ack_now),
+      .o_dupack            (kind_dupack),
+      .o_required          (kind_required),
+      .o_rst_now           (kind_rst_now),
+      .o_edge_update       (kind_edge_update),
+      .o_challenge         (kind_challenge),
+      .o_stat_dupack       (kind_stat_dupack),
+      .o_stat_rto          (kind_stat_rto),
+      .o_stat_rto_spurious (kind_stat_rto_spurious),
+      .o_sack_taken        (kind_sack_taken),
+      .o_lost_entry        (kind_lost_entry),
+      .o_go_closed         (kind_go_closed),
+      .o_go_time_wait      (kind_go_time_wait),
+      .o_arm_rtx           (kind_arm_rtx),
+      .o_rearm_rto         (kind_rearm_rto),
+      .o_arm_persist       (kind_arm_persist),
+      .o_arm_fin_report    (kind_arm_fin_report),
+      .o_arm_keepalive     (kind_arm_keepalive),
+      .o_keepalive_interval(kind_keepalive_interval),
+      .o_cancel_proto      (kind_cancel_proto),
+      .o_delack_wanted     (kind_delack_wanted),
+      .o_new_epoch         (kind_new_epoch),
+      .o_ack_owed          (kind_ack_owed),
+      .o_retries           (kind_retries)
+  );
+
+  always_comb begin
     logic arm_keepalive;
     logic [TICK_W-1:0] keepalive_interval;
     logic delack_wanted;
@@ -183,10 +264,7 @@ module bmj_rx_tcp_event
     logic arm_syn;
     logic arm_fin_report;
     logic cancel_proto;
-    logic data_taken;
-    logic fin_take;
     logic new_epoch;
-    logic full_size;
     logic [1:0] owed_nxt;
     logic [3:0] retries_nxt;
 
@@ -196,35 +274,17 @@ module bmj_rx_tcp_event
     o_rxs_we = 1'b0;
     o_msg_inc = i_x_ev.inc;
 
-    o_cc = '0;
-    o_cc.acked = i_acked;
-    o_cc.flight = i_snd_nxt - snd_una;
-    o_cc.rtt_us = i_rtt_us;
-    o_cc.ece = seg.flags.ece && i_x_tmpl.ecn_ok;
-    o_cc.result_valid = i_live && i_x_ev.kind == EV_CC;
-    o_cc.result = i_x_ev.cc;
+    o_cc = cc_base;
 
     o_place_valid = i_ev_rx;
-    o_place = '0;
-    o_place.conn = i_x_ev.conn;
-    o_place.inc = i_x_ev.inc;
-    o_place.slot = seg.slot;
-    o_place.frame_off = seg.payload_off;
-    o_place.seq = i_x_rxs.rcv_nxt;
-    o_place.rcv_nxt = i_x_rxs.rcv_nxt;
-    o_place.qp = i_x_tmpl.qp;
+    o_place = place_base;
 
     o_rxbuf_valid = 1'b0;
     o_tmr = '0;
     o_tmr.cmd.conn = i_x_ev.conn;
     o_retire_valid = 1'b0;
     o_cpl_valid = 1'b0;
-    o_cpl = '0;
-    o_cpl.kind = CQ_STATE;
-    o_cpl.status = ST_OK;
-    o_cpl.qp = i_x_tmpl.qp;
-    o_cpl.conn = i_x_ev.conn;
-    o_cpl.inc = i_x_ev.inc;
+    o_cpl = cpl_base;
     o_ins_valid = 1'b0;
     o_sched_valid = 1'b0;
     o_sched_op = SM_LIMIT;
@@ -245,7 +305,6 @@ module bmj_rx_tcp_event
     o_sack_taken = 1'b0;
     o_lost_entry = 1'b0;
 
-    proceed = 1'b0;
     delack_wanted = 1'b0;
     go_closed = 1'b0;
     go_time_wait = 1'b0;
@@ -257,10 +316,7 @@ module bmj_rx_tcp_event
     arm_keepalive = 1'b0;
     keepalive_interval = i_cfg.keepalive_us;
     cancel_proto = 1'b0;
-    data_taken = 1'b0;
-    fin_take = 1'b0;
     new_epoch = 1'b0;
-    full_size = seg.payload_len >= i_eff_mss;
     owed_nxt = OWED_SMALL;
     retries_nxt = i_x_rxs.retries;
 
@@ -337,424 +393,43 @@ module bmj_rx_tcp_event
       o_rst.seq = seg.flags.ack ? seg.ack : '0;
       o_rst.ack = seg.seq + i_seg_len;
 
-    end else if (i_ev_rx && is_synchronized(i_x_rxs.state)) begin
-      o_rxs_we = 1'b1;
-      o_edge_update = 1'b1;
-
-      // RST (RFC 5961 section 3.2), ignored in TIME_WAIT (RFC 1337)
-      if (seg.flags.rst) begin
-        if (i_x_rxs.state == TCP_TIME_WAIT) begin
-        end else if (seg.seq == i_x_rxs.rcv_nxt) begin
-          go_closed = 1'b1;
-          o_cpl_valid = 1'b1;
-          o_cpl.status = ST_RESET;
-        end else if (i_seq_in_wnd) begin
-          o_dupack    = 1'b1;
-          o_required  = 1'b1;
-          o_challenge = 1'b1;
-        end
-      end else if (i_x_rxs.state == TCP_TIME_WAIT && seg.flags.syn && !seg.flags.ack) begin
-        // SYN in TIME_WAIT (RFC 6191): a listener's goes to bmj_conn, and
-        // without one only a new SYN is acknowledged
-        o_dupack   = !i_x_ev.rx.listen_hit && seq_lt(i_x_rxs.rcv_nxt, seg.seq);
-        o_required = o_dupack;
-      end else if (i_x_rxs.state == TCP_TIME_WAIT && seg.flags.fin && !seg.flags.syn &&
-                   !i_paws_fail && i_data_end == i_x_rxs.fin_seq) begin
-        // Retransmitted FIN: acknowledge it and restart the 2 MSL wait (RFC 9293 section 3.10.7.4)
-        o_dupack = 1'b1;
-        o_required = 1'b1;
-        go_time_wait = 1'b1;
-      end else if (i_paws_fail || !(i_acceptable || i_zero_wnd_ack_ok)) begin
-        o_dupack   = 1'b1;
-        o_required = 1'b1;
-      end else if (seg.flags.syn) begin
-        // SYN in a synchronized state gets a challenge ACK (RFC 5961 section 4.2)
-        o_dupack    = 1'b1;
-        o_required  = 1'b1;
-        o_challenge = 1'b1;
-      end else if (!seg.flags.ack) begin
-        proceed = 1'b0;
-      end else if (i_ack_beyond) begin
-        o_dupack    = 1'b1;
-        o_required  = 1'b1;
-        o_challenge = 1'b1;
-      end else begin
-        proceed = 1'b1;
-      end
-
-      if (proceed) begin
-        if (i_ts_update) begin
-          o_rxs.ts_recent = seg.opts.tsval;
-        end
-        o_rxs.last_rx_us = i_now_us;
-        o_rxs.keepalive_sent = '0;
-        o_rxs.sacked_valid = i_sacked_valid;
-        o_rxs.sacked = i_sacked;
-        o_sack_taken = 1'b1;
-
-        // New data acknowledged
-        if (i_ack_new) begin
-          o_rxs.snd_una = seg.ack;
-          o_rxs.dupacks = '0;
-          retries_nxt = '0;
-          o_retire_valid = 1'b1;
-          o_sched_valid = 1'b1;
-          o_cc.ack_new = !i_x_rxs.in_recovery;
-          o_cc.rtt_valid = i_x_tmpl.ts_ok && seg.opts.ts_present && seg.opts.tsecr != '0;
-          o_rxs.rto_undo_armed = 1'b0;
-          if (i_x_rxs.in_recovery) begin
-            if (i_recover_reached) begin
-              o_cc.full_ack = 1'b1;
-              o_rxs.in_recovery = 1'b0;
-            end else if (i_x_tmpl.sack_ok) begin
-              // A SACK recovery keeps its frontier and cwnd, and pipe has shrunk
-              o_sched_op = SM_RTX;
-            end else begin
-              o_cc.partial_ack = 1'b1;
-              new_epoch = 1'b1;
-            end
-          end
-          if (rto_spurious) begin
-            // Spurious RTO (RFC 4015): nothing more of the old flight is resent
-            o_cc.rto_undo = 1'b1;
-            o_stat_rto_spurious = 1'b1;
-            o_rxs.recover_valid = 1'b0;
-            o_rxs.recover = i_snd_nxt;
-          end else if (i_x_rxs.recover_valid && i_recover_reached) begin
-            o_rxs.recover_valid = 1'b0;
-          end else if (i_x_rxs.recover_valid && !i_x_rxs.in_recovery) begin
-            // After an RTO the data below the recovery point is resent as
-            // cwnd opens, and the scheduler sees no new data to send for it
-            o_sched_op = SM_RTX;
-          end
-          if (i_ack_all) begin
-            cancel_proto = i_x_rxs.ptimer_armed && i_x_rxs.ptimer_kind == PT_RTX;
-          end else begin
-            arm_rtx = 1'b1;
-          end
-
-          // Duplicate ACK
-        end else if (i_dup_candidate) begin
-          o_stat_dupack = 1'b1;
-          o_rxs.dupacks = (i_x_rxs.dupacks == '1) ? i_x_rxs.dupacks : i_x_rxs.dupacks + 1'b1;
-          if (i_x_rxs.in_recovery) begin
-            o_cc.dup_inflate = !i_x_tmpl.sack_ok;
-            o_sched_valid = 1'b1;
-            if (i_x_tmpl.sack_ok) o_sched_op = SM_RTX;
-          end else if (!i_x_rxs.recover_valid && i_x_rxs.dupacks < 4'd2) begin
-            // Limited transmit: the send limit grows by one SMSS
-            o_sched_valid = 1'b1;
-          end
-          if (!i_x_rxs.in_recovery && !i_x_rxs.recover_valid &&
-              i_x_rxs.dupacks + 1'b1 != i_cfg.dupack_threshold && i_x_tmpl.sack_ok) begin
-            // SND.UNA lost by this ACK's scoreboard (RFC 6675 section 5) is
-            // only known in X2, where bmj_rx_tcp_wb starts the recovery
-            o_lost_entry = 1'b1;
-          end
-          if (!i_x_rxs.in_recovery && !i_x_rxs.recover_valid &&
-              i_x_rxs.dupacks + 1'b1 == i_cfg.dupack_threshold) begin
-            // Fast retransmit (RFC 6582 section 3.2)
-            o_cc.recovery_enter = 1'b1;
-            o_cc.sack_recovery = i_x_tmpl.sack_ok;
-            o_rxs.in_recovery = 1'b1;
-            o_rxs.recover_valid = 1'b1;
-            o_rxs.recover = i_snd_nxt;
-            new_epoch = 1'b1;
-            arm_rtx = 1'b1;
-          end
-        end
-
-        if (i_wnd_update_ok) begin
-          o_rxs.snd_wnd = i_wnd_scaled;
-          o_rxs.snd_wl1 = seg.seq;
-          o_rxs.snd_wl2 = seg.ack;
-          if (i_wnd_scaled != i_x_rxs.snd_wnd) begin
-            o_sched_valid = 1'b1;
-          end
-        end
-
-        // Zero window with nothing in flight: persist; an open window ends it
-        if (o_rxs.snd_wnd == '0) begin
-          if (is_sending(
-                  i_x_rxs.state
-              ) && o_rxs.snd_una == i_snd_nxt &&
-                  !(i_x_rxs.ptimer_armed && i_x_rxs.ptimer_kind == PT_PERSIST)) begin
-            arm_persist = 1'b1;
-          end
-        end else begin
-          o_rxs.persist_shift = '0;
-          if (i_x_rxs.ptimer_armed && i_x_rxs.ptimer_kind == PT_PERSIST) begin
-            cancel_proto = 1'b1;
-          end
-        end
-
-        // Our FIN acknowledged
-        if (i_fin_acked) begin
-          unique case (i_x_rxs.state)
-            TCP_FIN_WAIT_1: o_rxs.state = TCP_FIN_WAIT_2;
-            TCP_CLOSING: go_time_wait = 1'b1;
-            TCP_LAST_ACK: begin
-              go_closed = 1'b1;
-              o_cpl_valid = 1'b1;
-              o_cpl.value0 = CQ_VALUE_CLOSED;
-            end
-            default: ;
-          endcase
-        end
-
-        // Data, in order or held out of order inside the posted space
-        if (is_receiving(i_x_rxs.state)) begin
-          data_taken = i_in_order;
-          fin_take = seg.flags.fin && !i_x_rxs.fin_rcvd && i_fin_fits &&
-              !(i_hs.establish && (arm_rtx || arm_persist));
-          o_place.seq = i_place_seq;
-          o_place.len = i_place_len;
-          o_place.frame_off = i_frame_off;
-          if (i_in_order || i_ooo_take) begin
-            o_rxs.ooo_valid = i_ooo_valid;
-            o_rxs.ooo = i_ooo;
-          end
-          if (fin_take) begin
-            o_rxs.rcv_nxt = i_data_end + 1'b1;
-            o_rxs.fin_rcvd = 1'b1;
-            o_rxs.fin_seq = i_data_end;
-            o_rxs.ooo_valid = '0;
-            o_cpl_valid = 1'b1;
-            o_cpl.value0 = CQ_VALUE_PEER_FIN;
-            unique case (i_x_rxs.state)
-              TCP_ESTABLISHED: o_rxs.state = TCP_CLOSE_WAIT;
-              TCP_FIN_WAIT_1: begin
-                if (i_fin_acked) go_time_wait = 1'b1;
-                else o_rxs.state = TCP_CLOSING;
-              end
-              default: go_time_wait = 1'b1;
-            endcase
-          end else if (data_taken) begin
-            o_rxs.rcv_nxt = i_data_rcv_nxt;
-          end
-        end
-
-        // ACK decision: a second full-size segment, a filled hole or a FIN goes at once
-        owed_nxt = (full_size || i_x_rxs.ack_owed == OWED_FULL) ? OWED_FULL : OWED_SMALL;
-        if (fin_take) begin
-          o_ack_now = 1'b1;
-        end else if (data_taken) begin
-          if (!i_x_tmpl.delack_en || i_hole_filled ||
-              (full_size && i_x_rxs.ack_owed == OWED_FULL)) begin
-            o_ack_now = 1'b1;
-          end else begin
-            delack_wanted = 1'b1;
-          end
-        end else if (seg.payload_len != '0) begin
-          // Data into a closed window is a window probe, whose reply is required
-          o_dupack   = 1'b1;
-          o_required = !i_acceptable;
-        end
-      end
-
-      o_place.rcv_nxt = o_rxs.rcv_nxt;
-
-      // Handshake completed by this ACK. An event writes one completion, so
-      // the report of a FIN on the same ACK waits for a delayed-ACK expiry.
-      if (i_hs.establish) begin
-        o_cpl_valid = 1'b1;
-        o_cpl = i_hs.cpl;
-        if (fin_take) begin
-          o_rxs.fin_report_owed = 1'b1;
-          arm_fin_report = 1'b1;
-        end
-      end
-
-      // An idle connection with no other protocol timer runs the keepalive
-      if (proceed && keepalive_on && keepalive_state(
-              o_rxs.state
-          ) && o_rxs.snd_una == i_snd_nxt && !arm_rtx && !arm_persist &&
-              (cancel_proto || !i_x_rxs.ptimer_armed)) begin
-        arm_keepalive = 1'b1;
-        cancel_proto  = 1'b0;
-      end
-
-      // Transmit event: data into an empty flight starts the retransmission
-      // timer, and queued data held by a zero window starts the persist timer
-    end else if (i_ev_tx && i_live) begin
-      o_rxs_we = 1'b1;
-      o_edge_update = 1'b1;
-      if (is_sending(
-              i_x_rxs.state
-          ) && snd_una == i_snd_nxt && seq_lt(
-              i_snd_nxt, txev.queued_end
-          )) begin
-        if (i_x_rxs.snd_wnd == '0) begin
-          arm_persist = !i_x_rxs.ptimer_armed || i_x_rxs.ptimer_kind == PT_KEEPALIVE;
-        end else if (txev.kind != GRANT_CTRL && i_x_cong.cwnd != '0) begin
-          arm_rtx = 1'b1;
-        end
-      end
-
-      // Timer expiries
-    end else if (i_ev_timer && i_live) begin
-      if (ptimer_match) begin
-        o_rxs_we = 1'b1;
-        o_rxs.ptimer_armed = 1'b0;
-        o_rxs.ptimer_kind = PT_NONE;
-        unique case (i_x_rxs.ptimer_kind)
-          PT_RTX: begin
-            if (snd_una != i_snd_nxt) begin
-              retries_nxt = i_x_rxs.retries + 1'b1;
-              if (i_x_rxs.retries >= i_cfg.rtx_retries) begin
-                go_closed = 1'b1;
-                o_cpl_valid = 1'b1;
-                o_cpl.status = ST_TIMEOUT;
-              end else begin
-                // Go back to SND.UNA in a new epoch and forget the scoreboard
-                // (RFC 5681 section 3.1, RFC 6582 section 3.2, RFC 2018 section 8)
-                o_cc.timeout = 1'b1;
-                o_stat_rto = 1'b1;
-                new_epoch = 1'b1;
-                rearm_rto = 1'b1;
-                o_rxs.in_recovery = 1'b0;
-                o_rxs.recover_valid = 1'b1;
-                o_rxs.recover = i_snd_nxt;
-                o_rxs.dupacks = '0;
-                o_rxs.sacked_valid = '0;
-                if (i_x_tmpl.ts_ok && !i_x_rxs.rto_undo_armed) begin
-                  o_cc.rto_record = 1'b1;
-                  o_rxs.rto_undo_armed = 1'b1;
-                  o_rxs.rto_tsval = i_ts_clock;
-                end
-              end
-            end
-          end
-          PT_PERSIST: begin
-            // The probe's own transmit event rearms the timer
-            if (is_sending(i_x_rxs.state) && i_x_rxs.snd_wnd == '0) begin
-              o_sched_valid = 1'b1;
-              o_sched_op = SM_CTRL;
-              o_sched_ctrl.probe = 1'b1;
-              o_rxs.persist_shift = (i_x_rxs.persist_shift == '1) ? i_x_rxs.persist_shift :
-                  i_x_rxs.persist_shift + 1'b1;
-            end
-          end
-          PT_KEEPALIVE: begin
-            // A segment since the idle time began restarts it; otherwise
-            // probe, and close once the probes are used up
-            if (keepalive_on && keepalive_state(i_x_rxs.state) && snd_una == i_snd_nxt) begin
-              if (keepalive_recent && i_x_rxs.keepalive_sent == '0) begin
-                arm_keepalive = 1'b1;
-                keepalive_interval = keepalive_left;
-              end else if (i_x_rxs.keepalive_sent >= i_cfg.keepalive_probes) begin
-                go_closed = 1'b1;
-                o_cpl_valid = 1'b1;
-                o_cpl.status = ST_TIMEOUT;
-                o_rst_now = 1'b1;
-              end else begin
-                o_sched_valid = 1'b1;
-                o_sched_op = SM_CTRL;
-                o_sched_ctrl.probe = 1'b1;
-                o_rxs.keepalive_sent = i_x_rxs.keepalive_sent + 1'b1;
-                arm_keepalive = 1'b1;
-                keepalive_interval = i_cfg.keepalive_intvl_us;
-              end
-            end
-          end
-          PT_TIME_WAIT: begin
-            go_closed = 1'b1;
-            o_cpl_valid = 1'b1;
-            o_cpl.value0 = CQ_VALUE_CLOSED;
-          end
-          default: ;
-        endcase
-      end else if (dtimer_match) begin
-        o_rxs_we = 1'b1;
-        o_rxs.dtimer_armed = 1'b0;
-        o_rxs.ack_owed = OWED_NONE;
-        if (i_x_rxs.fin_report_owed) begin
-          o_rxs.fin_report_owed = 1'b0;
-          o_cpl_valid = 1'b1;
-          o_cpl.value0 = CQ_VALUE_PEER_FIN;
-        end
-        if (i_x_rxs.ack_owed != OWED_NONE && is_synchronized(i_x_rxs.state)) begin
-          o_sched_valid = 1'b1;
-          o_sched_op = SM_CTRL;
-          o_sched_ctrl.ack = 1'b1;
-        end
-      end
-
-      // Host commands
-    end else if (i_ev_host) begin
-      o_cpl.kind = CQ_CMD;
-      o_cpl.value1 = 32'(host.op);
-      o_cpl.qp = host.qp;
-      o_cpl.cookie = host.cookie;
-      o_cpl.conn = host.conn;
-      o_cpl.inc = host.inc;
-      unique case (host.op)
-        OP_POST_RECV: begin
-          o_cpl_valid = 1'b1;
-          if (!i_live) begin
-            o_cpl.status = ST_UNKNOWN_CONN;
-          end else if (!is_synchronized(i_x_rxs.state)) begin
-            o_cpl.status = ST_WRONG_STATE;
-          end else begin
-            o_rxs_we = 1'b1;
-            o_edge_update = 1'b1;
-            o_rxbuf_valid = 1'b1;
-            o_rxs.posted_edge = i_x_rxs.posted_edge + host.len;
-            if (i_x_rxs.posted_edge - i_x_rxs.rcv_nxt < {16'd0, i_eff_mss} && post_field_moves &&
-                is_receiving(
-                    i_x_rxs.state
-                )) begin
-              o_sched_valid = 1'b1;
-              o_sched_op = SM_CTRL;
-              o_sched_ctrl.wnd_update = 1'b1;
-            end
-          end
-        end
-        OP_CLOSE: begin
-          o_cpl_valid = 1'b1;
-          if (!i_live) begin
-            o_cpl.status = ST_UNKNOWN_CONN;
-          end else if (i_x_rxs.state == TCP_ESTABLISHED) begin
-            o_rxs_we = 1'b1;
-            o_rxs.state = TCP_FIN_WAIT_1;
-            o_rxs.close_requested = 1'b1;
-          end else if (i_x_rxs.state == TCP_CLOSE_WAIT) begin
-            o_rxs_we = 1'b1;
-            o_rxs.state = TCP_LAST_ACK;
-            o_rxs.close_requested = 1'b1;
-          end else if (i_x_rxs.state == TCP_SYN_SENT || i_x_rxs.state == TCP_SYN_RCVD) begin
-            // The FIN mark waits for the handshake, which then ends in FIN_WAIT_1
-            o_rxs_we = 1'b1;
-            o_rxs.close_requested = 1'b1;
-          end else begin
-            o_cpl.status = ST_WRONG_STATE;
-          end
-        end
-        OP_ABORT: begin
-          o_cpl_valid = !host.silent;
-          if (host.reopen) begin
-            // A listener took a new SYN of this tuple, and TIME_WAIT ends as at its expiry
-            if (i_live && i_x_rxs.state == TCP_TIME_WAIT) begin
-              o_rxs_we = 1'b1;
-              go_closed = 1'b1;
-              o_cpl_valid = 1'b1;
-              o_cpl.kind = CQ_STATE;
-              o_cpl.value0 = CQ_VALUE_CLOSED;
-              o_cpl.value1 = '0;
-              o_cpl.qp = i_x_tmpl.qp;
-              o_cpl.cookie = '0;
-            end
-          end else if (!i_live) begin
-            o_cpl.status = ST_UNKNOWN_CONN;
-          end else begin
-            o_rxs_we = 1'b1;
-            go_closed = 1'b1;
-            o_rxs.abort_requested = 1'b1;
-            o_rst_now = !host.silent && is_synchronized(i_x_rxs.state);
-          end
-        end
-        default: o_cpl_valid = 1'b0;
-      endcase
+      // A connection's own event
+    end else begin
+      o_rxs = kind_rxs;
+      o_rxs_we = kind_rxs_we;
+      o_cc = kind_cc;
+      o_place = kind_place;
+      o_rxbuf_valid = kind_rxbuf_valid;
+      o_retire_valid = kind_retire_valid;
+      o_cpl_valid = kind_cpl_valid;
+      o_cpl = kind_cpl;
+      o_sched_valid = kind_sched_valid;
+      o_sched_op = kind_sched_op;
+      o_sched_ctrl = kind_sched_ctrl;
+      o_ack_now = kind_ack_now;
+      o_dupack = kind_dupack;
+      o_required = kind_required;
+      o_rst_now = kind_rst_now;
+      o_edge_update = kind_edge_update;
+      o_challenge = kind_challenge;
+      o_stat_dupack = kind_stat_dupack;
+      o_stat_rto = kind_stat_rto;
+      o_stat_rto_spurious = kind_stat_rto_spurious;
+      o_sack_taken = kind_sack_taken;
+      o_lost_entry = kind_lost_entry;
+      go_closed = kind_go_closed;
+      go_time_wait = kind_go_time_wait;
+      arm_rtx = kind_arm_rtx;
+      rearm_rto = kind_rearm_rto;
+      arm_persist = kind_arm_persist;
+      arm_fin_report = kind_arm_fin_report;
+      arm_keepalive = kind_arm_keepalive;
+      keepalive_interval = kind_keepalive_interval;
+      cancel_proto = kind_cancel_proto;
+      delack_wanted = kind_delack_wanted;
+      new_epoch = kind_new_epoch;
+      owed_nxt = kind_ack_owed;
+      retries_nxt = kind_retries;
     end
 
     // Recovery epochs and the scheduler

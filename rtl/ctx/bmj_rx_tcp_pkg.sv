@@ -15,6 +15,11 @@ package bmj_rx_tcp_pkg;
     PT_TIME_WAIT = 3'd5
   } ptimer_kind_e;
 
+  // ACK owed by a connection (rxs.ack_owed)
+  localparam logic [1:0] OWED_NONE = 2'd0;
+  localparam logic [1:0] OWED_SMALL = 2'd1;
+  localparam logic [1:0] OWED_FULL = 2'd2;
+
   // Congestion-control request, classified in X1 and applied by bmj_cc in X2
   typedef struct packed {
     logic init;

@@ -44,15 +44,6 @@ module bmj_tx_compute
   localparam logic [15:0] TS_OPTION_BYTES = 16'd12;
   localparam int SACK_BLOCKS_WITH_TS = 3;
 
-  function automatic logic is_sending(input tcp_state_e state);
-    return state inside {TCP_ESTABLISHED, TCP_CLOSE_WAIT, TCP_FIN_WAIT_1, TCP_CLOSING,
-                         TCP_LAST_ACK};
-  endfunction
-
-  function automatic seq_t seq_min(input seq_t a, input seq_t b);
-    return seq_lt(a, b) ? a : b;
-  endfunction
-
   function automatic logic [31:0] len_min(input logic [31:0] a, input logic [31:0] b);
     return (a < b) ? a : b;
   endfunction
@@ -173,92 +164,23 @@ module bmj_tx_compute
       .o_room_ok   (sack_room_ok)
   );
 
-  // Scoreboard ranges against the frontier; every compare works on the bank
-  // values so the hole bounds need no chained compares
-  logic [SACK_BLOCKS-1:0] holds_frontier;
-  logic [SACK_BLOCKS-1:0] above_frontier;
-  logic [SACK_BLOCKS-1:0] nearest;
-  logic [SACK_BLOCKS-1:0] highest;
-
-  always_comb begin
-    for (int i = 0; i < SACK_BLOCKS; i++) begin
-      holds_frontier[i] = i_x_rxs.sacked_valid[i] && seq_le(i_x_rxs.sacked[i].left, frontier) &&
-          seq_lt(frontier, i_x_rxs.sacked[i].right);
-      above_frontier[i] = i_x_rxs.sacked_valid[i] && seq_lt(frontier, i_x_rxs.sacked[i].left);
-    end
-    for (int i = 0; i < SACK_BLOCKS; i++) begin
-      nearest[i] = above_frontier[i];
-      highest[i] = i_x_rxs.sacked_valid[i];
-      for (int j = 0; j < SACK_BLOCKS; j++) begin
-        if (j < i) begin
-          if (above_frontier[j] && seq_le(i_x_rxs.sacked[j].left, i_x_rxs.sacked[i].left)) begin
-            nearest[i] = 1'b0;
-          end
-          if (i_x_rxs.sacked_valid[j] && seq_le(
-                  i_x_rxs.sacked[i].right, i_x_rxs.sacked[j].right
-              )) begin
-            highest[i] = 1'b0;
-          end
-        end else if (j > i) begin
-          if (above_frontier[j] && seq_lt(i_x_rxs.sacked[j].left, i_x_rxs.sacked[i].left)) begin
-            nearest[i] = 1'b0;
-          end
-          if (i_x_rxs.sacked_valid[j] && seq_lt(
-                  i_x_rxs.sacked[i].right, i_x_rxs.sacked[j].right
-              )) begin
-            highest[i] = 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  // Hole bounds: past a SACKed range that holds the frontier, up to the next
-  // SACKed range, and in SACK recovery not past the highest SACKed byte
-  // Every candidate end is clipped at the recovery point before the choice
+  // Hole bounds
   seq_t rtx_start;
   seq_t rtx_end;
-  seq_t [SACK_BLOCKS-1:0] left_end;
-  seq_t [SACK_BLOCKS-1:0] right_end;
-  seq_t una_mss;
-  seq_t una_mss_end;
 
-  assign una_mss = snd_una + eff_mss;
-  assign una_mss_end = seq_min(una_mss, i_x_rxs.recover);
-
-  always_comb begin
-    for (int i = 0; i < SACK_BLOCKS; i++) begin
-      left_end[i]  = seq_min(i_x_rxs.sacked[i].left, i_x_rxs.recover);
-      right_end[i] = seq_min(i_x_rxs.sacked[i].right, i_x_rxs.recover);
-    end
-  end
-
-  always_comb begin
-    seq_t bound_end;
-    logic bounded;
-    rtx_start = frontier;
-    bound_end = i_x_rxs.recover;
-    bounded = 1'b0;
-    for (int i = 0; i < SACK_BLOCKS; i++) begin
-      if (sack_mode && holds_frontier[i]) begin
-        rtx_start = i_x_rxs.sacked[i].right;
-      end
-      if (sack_mode && nearest[i]) begin
-        bound_end = left_end[i];
-        bounded   = 1'b1;
-      end
-    end
-    for (int i = 0; i < SACK_BLOCKS; i++) begin
-      if (sack_mode && !bounded && i_x_rxs.in_recovery && highest[i]) begin
-        bound_end = right_end[i];
-      end
-    end
-    rtx_end = newreno_recovery ? una_mss_end : bound_end;
-    if (sack_recovery) begin
-      rtx_start = sack_start;
-      rtx_end   = sack_end;
-    end
-  end
+  bmj_tx_compute_hole u_hole (
+      .i_x_rxs           (i_x_rxs),
+      .i_frontier        (frontier),
+      .i_sack_mode       (sack_mode),
+      .i_sack_recovery   (sack_recovery),
+      .i_newreno_recovery(newreno_recovery),
+      .i_sack_start      (sack_start),
+      .i_sack_end        (sack_end),
+      .i_snd_una         (snd_una),
+      .i_eff_mss         (eff_mss),
+      .o_rtx_start       (rtx_start),
+      .o_rtx_end         (rtx_end)
+  );
 
   // New data from SND.NXT, with the FIN when it reaches the close mark
   seq_t data_end;

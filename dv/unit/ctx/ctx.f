@@ -3,5 +3,6 @@ rtl/ctx/bmj_ctx_pkg.sv
 rtl/common/bmj_ram_1r1w.sv
 rtl/common/bmj_fifo.sv
 rtl/common/bmj_rr_arb.sv
+rtl/ctx/bmj_ctx_fwd.sv
 rtl/ctx/bmj_ctx.sv
 dv/unit/ctx/tb_ctx.sv

@@ -19,10 +19,12 @@ rtl/ctx/bmj_rx_tcp_sack.sv
 rtl/ctx/bmj_rx_tcp_wb.sv
 rtl/ctx/bmj_rx_tcp_msg.sv
 rtl/ctx/bmj_rx_tcp_state.sv
+rtl/ctx/bmj_rx_tcp_event_kind.sv
 rtl/ctx/bmj_rx_tcp_event.sv
 rtl/ctx/bmj_rx_tcp_ecn.sv
 rtl/ctx/bmj_rx_tcp.sv
 rtl/tx/bmj_tx_compute_syn.sv
 rtl/tx/bmj_tx_compute_sack.sv
+rtl/tx/bmj_tx_compute_hole.sv
 rtl/tx/bmj_tx_compute.sv
 dv/unit/rx_tcp/tb_rx_tcp.sv
