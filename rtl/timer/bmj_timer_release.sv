@@ -581,10 +581,18 @@ module bmj_timer_release
     end
   end
 
-  a_pop_listed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_valid |-> busy_model_r[pop_rec]);
-  a_add_has_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_add_valid |-> !busy_model_r[add_ent]);
+  // These two are immediate checks at the clock edge, which read the model
+  // before its update as the concurrent form would. The concurrent form made
+  // the simulator copy the whole model array twice per cycle.
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && pop_valid) begin
+      a_pop_listed : assert (busy_model_r[pop_rec]);
+    end
+    if (i_rst_n && i_add_valid) begin
+      a_add_has_entry : assert (!busy_model_r[add_ent]);
+    end
+  end
+
   a_add_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_add_valid |-> (tick_delta[TICK_W-1] || (tick_delta <= 1)));
