@@ -555,6 +555,30 @@ submission ring, so none of these tests has a stand-in run.
    * - ``tw_reuse_no_listener``
      - a new SYN after ``UNLISTEN``: one ACK from ``TIME_WAIT``, which then
        ends at its time
+   * - ``tw_reuse_fast_ts``, ``tw_reuse_fast_seq``
+     - the states model's reopening of ``TIME_WAIT`` after 1 MB sent at
+       full rate, with the new SYN new by ``TSval`` or by sequence number.
+       The SYN-ACK's ISS must be serially above the old ``SND.NXT``. Old
+       segments right behind the SYN reach the block while the new insert is
+       in flight. Their ACK numbers are the old ``SND.NXT`` and values around
+       where 4 × T + H alone would put the new ISS, so a block without the
+       rule answers one of them with a RST at the new peer's ``RCV.NXT``.
+       The RSTs must answer those ACK numbers statelessly and are held back
+       until the peer has the SYN-ACK. The peer then takes them by RFC 5961,
+       and one that lands at its ``RCV.NXT`` fails the test. An old segment
+       after the SYN-ACK must draw the SYN-ACK (an ACK with timestamps,
+       where PAWS fails first). Then the held ACK, data both ways, a close,
+       counter 23 at 1 and counter 7 at the RSTs seen
+   * - ``syn_rcvd_answers``, ``syn_rcvd_answers_in_flight``
+     - a passive ``SYN_RCVD`` with the peer's ACK held back. The same SYN
+       again, a SYN at another sequence number with a newer ``TSval``, a
+       segment far above the window and data below ``RCV.NXT`` must each
+       draw exactly one SYN-ACK with the first ISS, the first SYN's ``TSecr``
+       and no ACK, and counter 17 must stay at 1 with counters 7, 15 and 24
+       at 0. The held ACK then completes the open with one ``STATE`` entry,
+       ``CONN_STATS`` shows ``ESTABLISHED``, and data flows both ways. In the
+       second form the first SYN is sent twice back to back, so the second
+       arrives while the insert is in flight and two SYN-ACKs answer them
    * - ``conn_recycle``
      - small build. 3,000 connections opened and closed in sequence, 16 at a
        time, half by ``CONNECT`` and half on listeners, closing from either

@@ -42,6 +42,11 @@ class bmj_peer;
   longint stray_synacks;
   int unsigned stray_rst_seq[$];
 
+  // One connection's RSTs, and its segments other than SYN before its handshake, that a test takes aside and
+  // delivers to the peer itself
+  bmj_conn taker;
+  bmj_frame taken[$];
+
   function void add(bmj_conn c);
     conns.push_back(c);
     by_key[c.key()] = c;
@@ -103,6 +108,17 @@ class bmj_peer;
     end
     c.p_ack_pending = 0;
     return s;
+  endfunction
+
+  // A RST reaching the peer of a synchronized connection (RFC 5961 section 3.2): 2 when it resets the
+  // connection, 1 when it draws a challenge ACK, 0 when it is dropped
+  function int rst_rule(bmj_conn c, int unsigned seq);
+    longint front = c.p_rcv.front + (c.p_fin_received ? 1 : 0);
+    longint wnd = c.p_adv_right - c.p_rcv.front > c.p_rcv_wnd ? c.p_adv_right - c.p_rcv.front : c.p_rcv_wnd;
+    int unsigned ahead = seq - off_to_seq(c.blk_isn, front);
+    if (ahead == 0) return 2;
+    if (longint'(ahead) < wnd) return 1;
+    return 0;
   endfunction
 
   function void send_seg(bmj_conn c, bmj_seg s);
@@ -294,6 +310,11 @@ class bmj_peer;
     for (int i = 0; i < (c.ipv6 ? 16 : 4); i++)
       if (s.src_ip[i] != c.local_ip[i] || s.dst_ip[i] != c.peer_ip[i])
         tb_fail($sformatf("%s: wrong IP addresses", c.name));
+    if (c == taker && ((s.flags & TCP_RST) || !(s.flags & TCP_SYN) && opener != null && opener.rec(c) != null &&
+                       !opener.rec(c).converted)) begin
+      taken.push_back(f);
+      return;
+    end
     if (opener != null && opener.observe(f, s, c)) return;
     // A RST for a segment that arrived after the abort is stateless and has no template
     if (s.flags & TCP_RST) begin

@@ -2862,6 +2862,7 @@ endclass
 `include "bmj_tests_pace.svh"
 `include "bmj_tests_soak.svh"
 `include "bmj_tests_reuse.svh"
+`include "bmj_tests_state.svh"
 
 class bmj_test_factory;
   static function bmj_test create(bmj_env env);
@@ -2876,6 +2877,10 @@ class bmj_test_factory;
     end
     begin
       bmj_test t = reuse_test(env, name);
+      if (t != null) return t;
+    end
+    begin
+      bmj_test t = state_test(env, name);
       if (t != null) return t;
     end
     begin
