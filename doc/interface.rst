@@ -1350,6 +1350,9 @@ since its own ISS, so a fast connection can reopen with an ISS below its old
      - Answered with the SYN-ACK, once the insert is done. Before the SYN-ACK
        has left, ``SND.NXT`` is still the ISS, and a bare ACK at the ISS would
        reach a reconnecting peer in ``SYN_SENT`` as an ACK without a SYN.
+       The sequence test comes first, as in RFC 9293 section 3.10.7.4, so a
+       segment outside the window gets the SYN-ACK even when its ACK is for
+       something never sent.
 
 Congestion control
 ~~~~~~~~~~~~~~~~~~

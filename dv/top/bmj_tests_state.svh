@@ -127,6 +127,8 @@ class test_tw_reuse_fast extends bmj_reuse_test;
     o.peer_ts = ts;
     o.peer_wscale = 3;
     o.hold_ack = 1;
+    c.auto_run = 0;
+    c.p_hold = 1;
     if (ts) begin
       o.peer_syn_tsval = env.peer.tsclock();
       if (int'(o.peer_syn_tsval - old.d_tsval_max) <= 0)
@@ -236,6 +238,15 @@ class test_tw_reuse_fast extends bmj_reuse_test;
     if (old_open.closed_cycle < 0 || old_open.closed_cycle < syn_at || old_open.closed_status != ST_OK)
       tb_fail($sformatf("%s: no closing STATE entry with OK after the new SYN", old.name));
     if (c.handle == old.handle) tb_fail($sformatf("%s: new connection took the old handle 0x%0h", c.name, c.handle));
+
+    // The new stream is followed in a capture of its own, because tshark splits a tuple at a SYN-ACK that comes
+    // after RSTs on it. Both sides held their data until here.
+    idle_wait();
+    env.next_pcaps();
+    c.pcap_phase = env.pcap_phase;
+    c.auto_run = 1;
+    c.p_hold = 0;
+    env.host.poke(c);
     env.wait_done(list, "data on the new connection");
     close_peer_first(c);
     remove_listener();
