@@ -167,11 +167,11 @@ module bmj_tx_sched_resv
   // and with control and unpaced grants, within the lead, so paced load above
   // the line rate cannot starve them. While no other grant waits, such a grant
   // may book up to the paced lead ahead.
-  pace_t ideal_past_end;
+  pace_t late_margin;
   logic paced_late;
 
-  assign ideal_past_end = paced.ideal - res_end_r - (pace_t'(PACE_LATE_NS) << PACE_FRAC_W);
-  assign paced_late = ideal_past_end[PACE_T_W-1];
+  assign late_margin = paced.ideal - res_end_r + (pace_t'(PACE_LATE_NS) << PACE_FRAC_W);
+  assign paced_late = late_margin[PACE_T_W-1];
   assign paced_due = paced_valid && (paced_late ?
       ((within_lead_r || (within_paced_r && !i_other_waiting && !head_valid)) && !booked_last_r &&
        (paced_turn_r || (!raw_first_cand && !head_open))) :
