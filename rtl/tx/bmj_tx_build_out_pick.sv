@@ -116,7 +116,9 @@ module bmj_tx_build_out_pick
   logic data_given_up;
   logic raw_given_up;
   logic lane_ok;
-  logic [5:0] unused_gate;
+  logic ctrl_settled;
+  logic raw_settled;
+  logic [7:0] unused_gate;
 
   // Wire times. Segments and lane frames bring theirs from when they were
   // queued. The raw head's is registered from its length, which is there
@@ -169,7 +171,8 @@ module bmj_tx_build_out_pick
       .o_at_start     (ctrl_at),
       .o_early_ok     (ctrl_early),
       .o_lane_ok      (unused_gate[0]),
-      .o_given_up     (ctrl_given_up)
+      .o_given_up     (ctrl_given_up),
+      .o_settled      (ctrl_settled)
   );
 
   // A data segment leaves room only for control and raw bookings. Those of
@@ -198,7 +201,8 @@ module bmj_tx_build_out_pick
       .o_at_start     (data_at),
       .o_early_ok     (data_early),
       .o_lane_ok      (unused_gate[1]),
-      .o_given_up     (data_given_up)
+      .o_given_up     (data_given_up),
+      .o_settled      (unused_gate[6])
   );
 
   bmj_tx_gate #(
@@ -224,7 +228,8 @@ module bmj_tx_build_out_pick
       .o_at_start     (raw_at),
       .o_early_ok     (raw_early),
       .o_lane_ok      (unused_gate[2]),
-      .o_given_up     (raw_given_up)
+      .o_given_up     (raw_given_up),
+      .o_settled      (raw_settled)
   );
 
   // The lane head is gated from when it is built, so its verdict is ready
@@ -253,7 +258,8 @@ module bmj_tx_build_out_pick
       .o_at_start     (unused_gate[3]),
       .o_early_ok     (unused_gate[4]),
       .o_lane_ok      (lane_ok),
-      .o_given_up     (unused_gate[5])
+      .o_given_up     (unused_gate[5]),
+      .o_settled      (unused_gate[7])
   );
 
   logic unused_verdicts;
@@ -327,8 +333,15 @@ module bmj_tx_build_out_pick
       (!data_go || raw_minus_data[NS_W-1] || raw_minus_data == '0);
 
   // Frame choice at the boundary. Early frames go in the order control, raw,
-  // data, and one waits while an earlier kind is presented, even before that
-  // one's verdict is ready.
+  // data, and one waits while an earlier kind is presented and its verdict is
+  // not out yet. Once it is out and says the earlier frame does not fit, a
+  // later kind may go, because it ends before the earlier frame's booking.
+  logic ctrl_unsettled;
+  logic raw_unsettled;
+
+  assign ctrl_unsettled = ctrl_cand && !ctrl_settled;
+  assign raw_unsettled = raw_cand && !raw_settled;
+
   always_comb begin
     o_pick_lane = 1'b0;
     o_pick_ctrl = 1'b0;
@@ -349,9 +362,9 @@ module bmj_tx_build_out_pick
         o_pick_data = 1'b1;
       end else if (ctrl_early) begin
         o_pick_ctrl = 1'b1;
-      end else if (raw_early && !ctrl_cand) begin
+      end else if (raw_early && !ctrl_unsettled) begin
         o_pick_raw = 1'b1;
-      end else if (data_early && !ctrl_cand && !raw_cand) begin
+      end else if (data_early && !ctrl_unsettled && !raw_unsettled) begin
         o_pick_data = 1'b1;
       end
     end
