@@ -517,6 +517,11 @@ head):
   picked, runs at most 8 ns past the earliest protected booking once the
   frame has ended. Any gap on the wire clears that lag.
 
+Early frames go in the order control, raw, data. A later kind waits for an
+earlier one only until that one's gate has given its verdict, because a raw
+frame can sit at the mux for up to the paced lead waiting for its booking,
+and the data queue must be able to use the time in front of it.
+
 Because grants are booked, paced load cannot crowd out control, raw or
 unpaced data (review case R1). They get their share through the control
 class, the raw booking and the turns at the pops and bookings.
@@ -628,6 +633,10 @@ dropping are picked at once and report their booking as started.
      - 1 each
      - its booked start has come, it may start early, a lane frame may
        start, its booking is 5 ns past
+   * - ``o_settled``
+     - 1
+     - the verdicts above are of the candidate now presented, so the mux may
+       let a later kind of frame go early past one that does not fit
 
 ``bmj_tx_build`` owns the send rings, which map sequence numbers to host
 addresses. Data stays in host memory until acknowledged, and a retransmission
