@@ -104,10 +104,12 @@ package bmj_tx_sched_pkg;
     SRC_BUILD = 2'd2
   } src_e;
 
-  // A grant on its way to the reservation stage
+  // A grant on its way to the reservation stage. A paced grant is behind
+  // when the credit floor raised its ideal departure.
   typedef struct packed {
     grant_t grant;
     pace_t ideal;
+    logic behind;
     logic [PACE_BYTES_W-1:0] wire_bytes;
   } grant_req_t;
 
