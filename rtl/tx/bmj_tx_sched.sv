@@ -518,7 +518,6 @@ module bmj_tx_sched
     grant_req.grant.kind = s2_grant_ctrl ? GRANT_CTRL : (s2_paced ? GRANT_PACED : GRANT_DATA);
     grant_req.grant.ctrl = s2_grant_ctrl ? s2_entry_r.ctrl : '0;
     grant_req.ideal = s2_grant_ideal;
-    grant_req.behind = s2_paced && s2_below_credit_r;
     grant_req.wire_bytes = s2_grant_ctrl ? PACE_BYTES_W'(PACE_CTRL_WIRE_BYTES) : s2_data_wire;
   end
 

@@ -104,12 +104,10 @@ package bmj_tx_sched_pkg;
     SRC_BUILD = 2'd2
   } src_e;
 
-  // A grant on its way to the reservation stage. A paced grant is behind
-  // when the credit floor raised its ideal departure.
+  // A grant on its way to the reservation stage
   typedef struct packed {
     grant_t grant;
     pace_t ideal;
-    logic behind;
     logic [PACE_BYTES_W-1:0] wire_bytes;
   } grant_req_t;
 

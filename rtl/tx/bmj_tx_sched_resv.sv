@@ -163,14 +163,10 @@ module bmj_tx_sched_resv
 
   assign head_open = head_valid && within_lead_r && !booked_last_r;
 
-  // A paced grant far behind its ideal departure takes turns with raw frames,
-  // within the lead, so paced load above the line rate cannot starve them.
-  // It takes turns with control and unpaced grants too once the credit floor
-  // has raised its ideal departure, which only paced load above the line rate
-  // keeps doing. A collision of paced departures, such as the first segments
-  // of connections that start together, leaves them ahead of unpaced ones.
-  // While no other grant waits, such a grant may book up to the paced lead
-  // ahead.
+  // A paced grant far behind its ideal departure takes turns with raw frames
+  // and with control and unpaced grants, within the lead, so paced load above
+  // the line rate cannot starve them. While no other grant waits, such a grant
+  // may book up to the paced lead ahead.
   pace_t late_margin;
   logic paced_late;
 
@@ -178,7 +174,7 @@ module bmj_tx_sched_resv
   assign paced_late = late_margin[PACE_T_W-1];
   assign paced_due = paced_valid && (paced_late ?
       ((within_lead_r || (within_paced_r && !i_other_waiting && !head_valid)) && !booked_last_r &&
-       (paced_turn_r || (!raw_first_cand && !(head_open && paced.behind)))) :
+       (paced_turn_r || (!raw_first_cand && !head_open))) :
       (!paced_ahead ||
        paced_gap < pace_t'(other_wire) + (pace_t'(PACE_GAP_GUARD_NS) << PACE_FRAC_W)));
 
