@@ -463,7 +463,8 @@ departure whose connection the calendar has not released yet (review case
 Q4). A paced grant more than a longest frame and 16 ns (140 ns) behind its
 ideal departure books like the others and takes turns with raw frames and
 with control and unpaced grants, so paced load above line rate cannot starve
-them (R1). One that a single frame bumped still books ahead of unpaced and
+them (R1). Connections that start together collide in their first segments,
+and once those are 140 ns behind, unpaced frames come in between them. One that a single frame bumped still books ahead of unpaced and
 raw frames, because otherwise an unpaced frame could slip in behind a
 collision of two paced departures.
 

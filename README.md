@@ -181,7 +181,7 @@ repeated here.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint.vlt` and in the files | clean |
 | `make elab` | Yosys with `read_slang`, whole design, both builds | no latch, loop, undriven or multiply driven net |
-| `make test` | 72 unit tests, 91 top-level tests (three of them constrained-random soak runs with passive opens) and 24 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | 179 pass; 8 fail and are listed known issues (`throughput` and the pacing tests `pace_64`, `pace_q1`, `pace_q2`, `pace_q4`, `pace_r1`, `pace_starve`, `pace_1024`) |
+| `make test` | 72 unit tests, 91 top-level tests (three of them constrained-random soak runs with passive opens) and 24 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | 179 pass; 8 fail and are listed known issues (`throughput` and the pacing tests `pace_64`, `pace_q1`, `pace_q2`, `pace_q4`, `pace_r1`, `pace_starve`, `pace_1024`). After the pacing fixes that followed, `pace_64`, `pace_r1` and `pace_starve` pass in `dv/run_tests.sh` with the other pacing tests, `throughput`, `smoke_ipv4`, `raw_order`, `raw_interleave` and the `tx_sched`, `tx_gate` and `tx_build` unit tests, and the whole of `make test` was not rerun |
 | `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | 27 killed, 1 proved equivalent by eqy (M26), 2 waived (M30, M39, known issue 10) |
 | `.ci/run` | installs the tools, ccache among them, and runs `make ci` on a clean clone, printing each stage's and the whole run's wall time | on 8 cores, lint and elab took 336 s beside the tests, `make test` 1,431 s and `make mutants` 229 s, 27.7 minutes in all, and the run failed in `make mutants` on two rows whose lines had moved and on M26's eqy partitioning; after those fixes `make mutants` passed alone on a clean clone in 492 s with an empty compiler cache (27 killed, M26 proved in 83 s). One run limited to 2 cores with `taskset` passed in 8,141 s (135.7 minutes) on an earlier revision while the other six cores, and for its first 70 minutes its own two as well, ran other work, so the time on an idle 2-core machine is not known |
 | `make soak` | the soak test on eight more seeds at 1,000,000 cycles and 800 connections | not run in CI and not run on this revision |
@@ -213,7 +213,7 @@ reassembled streams. The testbench was checked against a behavioural stand-in fo
 Failing tests are listed with their reason in `dv/known_issues.txt`, and
 `make test` reports them apart from its count.
 
-1. Transmit reaches 93.817 Gb/s on the wire (83.002 Gb/s payload) in
+1. Transmit reaches 93.845 Gb/s on the wire (83.057 Gb/s payload) in
    `throughput` against the 100 Gb/s target, while receive reaches 100.000
    Gb/s and 148.81 Mpps of pure ACKs with none dropped. Every frame books its
    exact wire time and the gate starts a ready unpaced segment as soon as it
@@ -282,21 +282,27 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    top 8 bits of alpha, so the window it leaves is at most cwnd / 512 plus 8
    bytes larger than the exact cut. Data segments carry the SACK blocks of
    their build time, which can be older than the newest pure ACK's.
-7. Pacing: the top-level pacing tests no longer stall or starve raw frames,
-   but only `pace_idle` and `pace_q3` pass. `pace_64`, `pace_q1`, `pace_q4`
-   and `pace_1024` see paced segments later than the frames before them
-   explain, and so does `pace_q2` once it receives at line rate without
-   loss, while `pace_r1` and `pace_starve` give the unpaced connection under
-   half its share (details in `dv/known_issues.txt`). A paced segment that
-   gave its booking up is booked again but keeps its place in the data queue,
-   so the segments behind it can miss their bookings too, by reasoning. Lane
-   ACKs and RSTs are not booked and can delay a paced segment by up to the
-   8 ns lane allowance. The pacing rate counts payload plus 90 bytes per
-   segment, so IPv6 or no-timestamp connections are paced about 1.3% off. A
-   forward step of the time input past the 33 µs calendar stops paced
-   connections until the walk catches up, and after a backward step paced
-   bookings made before it can hold every grant. The 64-entry queue of
-   congestion results is sized by reasoning, with an assertion.
+7. Pacing: `pace_64`, `pace_idle`, `pace_q3`, `pace_r1` and `pace_starve`
+   pass. In `pace_q1` and `pace_q2` a paced segment leaves 122.5 ns and 16.5
+   ns after its ideal departure with no paced frame in between, where 16 ns
+   are allowed, in `pace_q4` a first paced segment leaves 174.9 ns later than
+   the paced frames of the start-up collision explain, and in `pace_1024` a connection has too few on-time
+   segments for its rate to be measured (details in `dv/known_issues.txt`). By
+   reasoning, and not traced: paced and unpaced segments share one data queue,
+   so an unpaced segment whose payload read takes longer than `PACE_LEAD`
+   delays the paced segments queued behind it. A control or raw booking made
+   again still lies behind every booking already made, so a late control
+   segment can hold the control queue for up to the paced lead. A grant whose
+   TX event turns it into a frame of the other queue (a FIN on a control
+   grant, a pure ACK on a data grant) keeps the kind of its booking, so the
+   data gate treats those bookings the wrong way round. Lane ACKs and RSTs are
+   not booked and can delay a paced segment by up to the 8 ns lane allowance.
+   The pacing rate counts payload plus 90 bytes per segment, so IPv6 or
+   no-timestamp connections are paced about 1.3% off. A forward step of the
+   time input past the 33 µs calendar stops paced connections until the walk
+   catches up, and after a backward step paced bookings made before it can
+   hold every grant. The 64-entry queue of congestion results is sized by
+   reasoning, with an assertion.
 8. Timing: on revision 1348fca (`make synth`), `bmj_stats`, `bmj_rx_parse`
    and `bmj_exc` meet 2,083 ps after the repair. `bmj_dma` meets it before placement (+29.9 ps), and its placement ran past the 40-minute limit that the run had then, in the resizer's step after global placement finished, so it has no buffered figure. `bmj_tx_compute`, now placed on a die sized for its pins, misses by 240.0 ps before placement and 399.0 ps after the repair, on a path of 41 cells from a receive-state input into its segment size register. Two
    worst paths are deeper than one 32-bit add per stage. In `bmj_rx_parse`
