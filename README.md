@@ -286,11 +286,12 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    pass. In `pace_q1` and `pace_q2` a paced segment leaves 122.5 ns and 16.5
    ns after its ideal departure with no paced frame in between, where 16 ns
    are allowed, in `pace_q4` a first paced segment leaves 174.9 ns later than
-   the paced frames of the start-up collision explain, and in `pace_1024` a connection has too few on-time
-   segments for its rate to be measured (details in `dv/known_issues.txt`). By
-   reasoning, and not traced: paced and unpaced segments share one data queue,
-   so an unpaced segment whose payload read takes longer than `PACE_LEAD`
-   delays the paced segments queued behind it. A control or raw booking made
+   the paced frames of the start-up collision explain, and in `pace_1024` a
+   connection has too few on-time segments for its rate to be measured
+   (details in `dv/known_issues.txt`). In `pace_q1` the host reads take longer
+   than `PACE_LEAD` leaves for them, so paced segments and the unpaced
+   segments queued ahead of them in the one data queue are built after their
+   booked starts. By reasoning, and not traced: a control or raw booking made
    again still lies behind every booking already made, so a late control
    segment can hold the control queue for up to the paced lead. A grant whose
    TX event turns it into a frame of the other queue (a FIN on a control
