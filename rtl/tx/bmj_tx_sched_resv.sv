@@ -417,17 +417,14 @@ module bmj_tx_sched_resv
   assign o_after_valid = ring_valid_r[ring_second];
   assign o_after_ns = ring_start_r[ring_second];
 
-  // Earliest protected booking not yet started: paced, control, raw and
-  // booked again. An unpaced segment late for its booking may use the time
-  // booked for the unpaced segments queued behind it, up to this one. The
+  // Earliest protected booking not yet started (paced, control, raw and
+  // booked again), which lane frames leave room for, and earliest control or
+  // raw booking, frames booked again included, which data segments leave room
+  // for. Every data booking not yet started belongs to the segment at the
+  // head of the data queue or to one behind it, so a data segment late for
+  // its own booking only has to leave the control and raw ones room. Each
   // search runs over the ring's flops and is registered, and a stale answer
   // is only ever earlier than the true one.
-  //
-  // The data queue also sees the earliest control or raw booking (frames
-  // booked again are control or raw frames). Every data booking not yet
-  // started belongs to the segment at the head of the data queue or to one
-  // behind it, so a data segment late for its own booking only has to leave
-  // these ones room.
   function automatic logic [RING_PTR_W:0] first_open(input logic [RING_DEPTH-1:0] open,
                                                      input logic [RING_PTR_W-1:0] from);
     logic [RING_DEPTH-1:0] rotated;
