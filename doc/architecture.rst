@@ -477,8 +477,8 @@ connection that fell behind comes back from its grant loop with an ideal
 departure earlier than those already waiting, and in first-in order it would
 lose a turn to each of them. In ``tx_sched_pace`` a 60 Gb/s connection
 beside 28.8 Gb/s of other paced load and about 3 Gb/s of unpaced, control and
-raw frames falls up to 720 ns behind after such collisions and catches up
-within the credit.
+raw frames falls behind after such collisions and catches up within the
+credit. The worst departure there lies 856 ns past its ideal time.
 
 The mux asks for a booking for the raw frame at the head of the raw queue
 (``i_raw_book_valid``, ``i_raw_book_len``, ``o_raw_book_ready``,
@@ -1372,7 +1372,7 @@ Budgets
        rate within 0.1%
      - bookings, calendar, gate. Measured by ``make test FILTER='tx_sched_pace '``
        at the scheduler and gate: worst start 4 ns after departure, worst
-       rate error 0.035%
+       rate error 0.083%
    * - clock
      - 480 MHz, 2.08 ns
      - at most one 32-bit add or one 16x16 multiply per stage, RAM reads

@@ -131,9 +131,9 @@ not checked against inserts in flight allocates a second context.
        time and the previous booking, and an output gate per candidate in the
        transmit mux.
      - unit ``tx_sched_pace`` (18 paced connections from 0.2 to 60 Gb/s with
-       unpaced data, control and raw frames, worst rate error 0.035%);
+       unpaced data, control and raw frames, worst rate error 0.083%);
        top-level ``pace_1024`` (1,024 connections with raw frames) sends every
-       segment but fails its lateness check (known issue)
+       segment but fails its check of on-time segments (known issue)
    * - B5
      - Read tags fell short at 100 Gb/s with 256-byte alignment.
      - medium
