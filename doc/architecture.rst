@@ -787,7 +787,10 @@ in its receive state, so a connection that outlives its listener leaves no
 count of a later listener at that index. It takes one
 SYN per cycle in two stages (``bmj_conn_syn``). The first compares the
 tuple with every pending passive entry and hashes it for the ISS, and the
-second decides. A SYN whose tuple is pending is a repeat of that connection. Otherwise a full backlog
+second decides and forms the ISS. For a SYN that reuses its tuple the first
+stage also takes the old ``SND.NXT`` from 4 × T and adds the margin to it,
+so the second needs one add to test 4 × T + H against the old ``SND.NXT``
+and another beside it for the ISS itself. A SYN whose tuple is pending is a repeat of that connection. Otherwise a full backlog
 drops it (counter 15), and a free ID and pending entry make it an allocation.
 The allocating event is a host-port event built from the pending entry, with
 the options already negotiated, and it runs both computes, bumps the

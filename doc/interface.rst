@@ -731,8 +731,14 @@ takes the delayed-ACK flag and congestion algorithm of its ``LISTEN``, sends
 with TTL (or hop limit) 64, traffic class 0 and flow label 0, and is neither
 paced nor kept alive.
 The SYN-ACK of a passive open has the initial sequence number ISS = 4 × T +
-H, where T is the time input in microseconds and H a hash of the 4-tuple and
-``ISN_KEY`` (RFC 6528), so tests take the ISS from the SYN-ACK. It answers
+H, where T is the time input in microseconds when the SYN reaches the
+listener stages and H a hash of the 4-tuple and ``ISN_KEY`` (RFC 6528), so
+tests take the ISS from the SYN-ACK. A SYN that reuses its tuple, because it
+reopens a ``TIME_WAIT`` connection or finds the tuple's connection closed
+but not yet deleted, keeps 4 × T + H only when (4 × T + H - ``SND.NXT``)
+modulo 2\ :sup:`32` is at least 65,536 and below 2\ :sup:`31`, where
+``SND.NXT`` is the old connection's, and otherwise takes ``SND.NXT`` +
+65,536 modulo 2\ :sup:`32`. It answers
 the SYN's options with the listener's settings: MSS with the send MSS (the
 smaller of the listener's MSS and the SYN's), window scale with the listener's receive scale when the SYN has one, SACK
 permitted and timestamps when both the SYN and the listener have them, and
@@ -1271,10 +1277,12 @@ The model also reopens ``TIME_WAIT`` with a second incarnation of the peer.
 It shows that the context opened by a new SYN needs an ISS above the old
 ``SND.NXT``. With the old ISS, the RST that the block sends for a segment of
 the old incarnation while the new insert is in flight lands at the peer's
-``RCV.NXT`` and resets the new connection. ISS = 4 × T + H gives this only
+``RCV.NXT`` and resets the new connection. 4 × T + H alone gives this only
 while the old connection has sent fewer than 4 bytes for each microsecond
-since its own ISS, so a fast connection can reopen with an ISS below its old
-``SND.NXT``. The model takes the new ISS to be above it.
+since its own ISS, which is why a passive open that reuses its tuple falls
+back to the old ``SND.NXT`` + 65,536 (``LISTEN`` under Submission entries).
+The model's sequence space has only 16 numbers, so it opens the new context
+at the old ``SND.NXT`` + 1.
 
 .. list-table::
    :header-rows: 1

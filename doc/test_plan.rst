@@ -614,6 +614,15 @@ The listen table and the listen commands are checked in the unit tests of
        backlog counts in 15, connections of an earlier listener at the same
        index leave the new one's backlog alone, and the ninth of nine SYNs
        on every other cycle counts in 24
+   * - ``conn_iss``
+     - directed and random: the ISS of each passive open against the
+       testbench's own CRC-32C of the tuple and the reuse rule, for fresh
+       tuples (4 × T + H whatever the old ``SND.NXT`` field says, T past
+       2\ :sup:`30` included), closed tuples with 4 × T + H at 0, 1, 65,535,
+       65,536, 65,537, 2\ :sup:`31` - 1, 2\ :sup:`31`, 2\ :sup:`31` + 1 and
+       2\ :sup:`32` - 1 above the old ``SND.NXT``, reopened ``TIME_WAIT``
+       connections, and 240 random SYNs near those edges. Both outcomes of
+       the rule must occur at least 40 times
    * - ``rx_tcp_time_wait_syn``
      - directed, in the receive compute: SYNs in ``TIME_WAIT`` with and
        without timestamps, on both sides of ``RCV.NXT`` and ``TS.Recent``
@@ -621,7 +630,8 @@ The listen table and the listen commands are checked in the unit tests of
        nothing written or sent) and without one (an ACK only when the
        sequence number is above ``RCV.NXT``), then the reopen event (release
        with a ``STATE`` entry of ``OK``, no RST) and a SYN on the closed
-       connection (handed to the listener, no RST)
+       connection (handed to the listener, no RST). Every SYN handed on
+       carries the old connection's ``SND.NXT``
    * - ``rx_tcp_wnd_update``
      - directed, in the receive compute with a receive scale of 7: small
        buffers posted into a closed window send a window update only when

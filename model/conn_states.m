@@ -47,8 +47,9 @@ const
   -- Set false to see the counterexamples that the block's rules avoid
   SYNACK_AFTER_INSERT: true;
   SYN_CHECKS_INSERT: true;
-  -- The ISS of the context that a new SYN opens from TIME_WAIT is above the
-  -- old SND.NXT. Set false for an ISS at or below it.
+  -- The ISS of the context that a new SYN opens from TIME_WAIT is the old
+  -- SND.NXT + 1. The block's rule gives 65,536 or more above it, which this
+  -- sequence space cannot hold. Set false for the old ISS.
   REOPEN_ISS_ABOVE: true;
 
 type

@@ -823,8 +823,8 @@ package bmj_pkg;
   // (syn set), the end of a TIME_WAIT connection that such a SYN asked for
   // (reopen_done set), or a passive connection that left SYN_RCVD. A SYN with
   // hit set found a closed connection or, with reopen, one in TIME_WAIT named
-  // by conn and inc. new_ts and new_seq say whether the SYN is new (RFC 6191)
-  // for a listener with and without timestamps.
+  // by conn and inc, whose SND.NXT is snd_nxt. new_ts and new_seq say whether
+  // the SYN is new (RFC 6191) for a listener with and without timestamps.
   typedef struct packed {
     logic syn;
     logic hit;
@@ -835,6 +835,7 @@ package bmj_pkg;
     logic reopen_ended;
     conn_id_t conn;
     inc_t inc;
+    seq_t snd_nxt;
     logic [LISTEN_W-1:0] listen_idx;
     logic [LISTEN_GEN_W-1:0] listen_gen;
     tuple_t tuple;

@@ -267,6 +267,7 @@ module bmj_conn
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_isn_key      (i_isn_key),
+      .i_now_us       (i_now_us),
       .i_listen_valid (i_listen_valid),
       .i_listen_msg   (i_listen_msg),
       .i_candidate    (syn_candidate),
@@ -568,7 +569,7 @@ module bmj_conn
       .o_count(reopen_count)
   );
 
-  // Allocating event of a passive open; ISS = 4 T + H (RFC 6528), H kept in snd_nxt
+  // Allocating event of a passive open, with the ISS chosen at the SYN
   always_comb begin
     passive_ev = '0;
     passive_ev.op = OP_CONNECT;
@@ -579,7 +580,6 @@ module bmj_conn
     passive_ev.listen_idx = pend_listen_r[passive_head];
     passive_ev.listen_gen = pend_listen_gen_r[passive_head];
     passive_ev.offload = pend_offload_r[passive_head];
-    passive_ev.offload.snd_nxt = {i_now_us[29:0], 2'b00} + pend_offload_r[passive_head].snd_nxt;
   end
 
   bmj_fifo #(

@@ -4,9 +4,9 @@
 // for the ISS. S2 takes the SYN as a repeat of an entry still in its insert
 // window, drops it when it is not new or the listener's backlog is full or
 // no context is free, or asks for an allocation with the options negotiated
-// against the listener's. An allocation in S2 is forwarded to a SYN of the
-// same tuple in S1. A SYN from a TIME_WAIT connection is new by the rule the
-// listener's timestamp setting picks.
+// against the listener's and its ISS. An allocation in S2 is forwarded to a
+// SYN of the same tuple in S1. A SYN from a TIME_WAIT connection is new by the
+// rule the listener's timestamp setting picks.
 module bmj_conn_syn
   import bmj_pkg::*;
   import bmj_conn_pkg::*;
@@ -16,6 +16,7 @@ module bmj_conn_syn
     input logic i_clk,
     input logic i_rst_n,
     input logic [31:0] i_isn_key,
+    input logic [TICK_W-1:0] i_now_us,
     input logic i_listen_valid,
     input listen_msg_t i_listen_msg,
     input logic [N_PEND-1:0] i_candidate,
@@ -41,6 +42,12 @@ module bmj_conn_syn
   localparam logic [15:0] MSS_DEFAULT_V6 = 16'd1220;
   localparam logic [3:0] WSCALE_MAX = 4'd14;
   localparam logic [7:0] PASSIVE_TTL = 8'd64;
+  // A SYN that reuses its tuple keeps 4 T + H only when that is at least
+  // ISS_MARGIN above the old SND.NXT, serially. We keep the margin small, so a
+  // connection that sent little and is reopened 17 ms or more after its own
+  // ISS still gets 4 T + H, and a power of two, so the test needs no adder.
+  localparam int ISS_MARGIN_BIT = 16;
+  localparam seq_t ISS_MARGIN = seq_t'(1) << ISS_MARGIN_BIT;
 
   logic syn1_valid_r;
   listen_msg_t syn1_r;
@@ -51,6 +58,10 @@ module bmj_conn_syn
   logic [15:0] hash_lo;
   logic [15:0] hash_hi;
   logic [31:0] syn2_hash_r;
+  seq_t time_part;
+  seq_t syn2_time_r;
+  seq_t syn2_lead_r;
+  seq_t syn2_floor_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -70,6 +81,9 @@ module bmj_conn_syn
   end
 
   assign syn1_same = o_alloc && (syn2_r.tuple == syn1_r.tuple);
+
+  // Time part of the ISS, and the old SND.NXT against it and plus the margin
+  assign time_part = {i_now_us[29:0], 2'b00};
 
   bmj_hash #(
       .OUT_W(16),
@@ -92,6 +106,9 @@ module bmj_conn_syn
     syn2_r <= syn1_r;
     o_match <= syn1_match | (syn1_same ? i_pend_new : '0);
     syn2_hash_r <= {hash_hi, hash_lo} ^ i_isn_key;
+    syn2_time_r <= time_part;
+    syn2_lead_r <= time_part - syn1_r.snd_nxt;
+    syn2_floor_r <= syn1_r.snd_nxt + ISS_MARGIN;
   end
 
   // S2: decision
@@ -109,6 +126,19 @@ module bmj_conn_syn
   assign o_reopen = syn2_r.reopen;
   assign o_old_conn = syn2_r.conn;
   assign o_old_inc = syn2_r.inc;
+
+  // ISS: 4 T + H (RFC 6528), or the old SND.NXT plus the margin when the SYN
+  // reuses its tuple and 4 T + H is less than the margin above it. The two
+  // adds are side by side, and gap is 4 T + H less the old SND.NXT.
+  seq_t iss_hashed;
+  seq_t iss_gap;
+  logic iss_clear;
+  seq_t iss;
+
+  assign iss_hashed = syn2_time_r + syn2_hash_r;
+  assign iss_gap = syn2_lead_r + syn2_hash_r;
+  assign iss_clear = !iss_gap[31] && (iss_gap[30:ISS_MARGIN_BIT] != '0);
+  assign iss = (!syn2_r.hit || iss_clear) ? iss_hashed : syn2_floor_r;
 
   // Options of the SYN against the listener's, as a SYN-ACK decides them for CONNECT
   logic [15:0] peer_mss;
@@ -134,8 +164,7 @@ module bmj_conn_syn
     o_offload.ecn_ok = i_listener.ecn_ok && syn2_r.ece && syn2_r.cwr;
     o_offload.delack_en = i_listener.delack_en;
     o_offload.cc_algo = i_listener.cc_algo;
-    // The hash part of the ISS; the time part is added when the event leaves
-    o_offload.snd_nxt = syn2_hash_r;
+    o_offload.snd_nxt = iss;
     o_offload.rcv_nxt = syn2_r.seq + 1'b1;
     o_offload.snd_wnd = {16'd0, syn2_r.wnd};
     o_offload.ts_recent = o_offload.ts_ok ? syn2_r.tsval : '0;
@@ -152,6 +181,10 @@ module bmj_conn_syn
       (syn2_valid_r && !syn2_r.reopen) |-> (syn2_r.new_ts && syn2_r.new_seq));
   a_match_one_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_match & i_candidate));
+  a_iss_above_old :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_alloc && syn2_r.hit) |->
+      (seq_lt(syn2_r.snd_nxt, iss) && seq_le(syn2_r.snd_nxt + ISS_MARGIN, iss)));
 `endif
 
 endmodule

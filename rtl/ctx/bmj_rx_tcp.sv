@@ -603,6 +603,7 @@ module bmj_rx_tcp
     listen_nxt.reopen_ended = tw_done && tw_syn;
     listen_nxt.conn = i_x_ev.conn;
     listen_nxt.inc = i_x_ev.inc;
+    listen_nxt.snd_nxt = snd_nxt;
     listen_nxt.listen_idx = listen_syn ? i_x_ev.rx.listen_idx : i_x_rxs.listen_idx;
     listen_nxt.listen_gen = i_x_rxs.listen_gen;
     listen_nxt.tuple = seg.tuple;

@@ -1150,6 +1150,9 @@ module tb_rx_tcp;
     return ev;
   endfunction
 
+  // SND.NXT of connection 12 in TIME_WAIT, which a SYN hands to the listener side
+  seq_t tw_snd_nxt;
+
   task automatic check_tw_syn(input seq_t seq, input bit ts, input seq_t tsval);
     rxs_t old_rxs;
     bit seq_new;
@@ -1169,6 +1172,7 @@ module tb_rx_tcp;
     check_eq(r.listen.new_ts, ts_new, "new by timestamp");
     check_eq(r.listen.conn, 12, "old connection");
     check_eq(r.listen.inc, m_tmpl[12].inc, "old incarnation");
+    check_eq(r.listen.snd_nxt, tw_snd_nxt, "old SND.NXT");
     check_eq(r.listen.listen_idx, 5, "listener index");
     check_eq(r.listen.seq, seq, "SYN sequence number");
     check(!r.ack_v && !r.seg_v && !r.rst_v && !r.tmr_v && !r.release_v && !r.cpl_v,
@@ -1198,6 +1202,8 @@ module tb_rx_tcp;
     check_eq(m_rxs[12].state, TCP_TIME_WAIT, "TIME_WAIT");
     check_eq(m_rxs[12].rcv_nxt, 32'hFFFF_FFF1, "RCV.NXT");
     check_eq(m_rxs[12].ts_recent, 32'hFFFF_FFFE, "TS.Recent");
+    // The FIN took the only sequence number sent
+    tw_snd_nxt = u + 1;
 
     // Sequence numbers and TSvals on both sides of RCV.NXT and TS.Recent,
     // across the 2^32 wrap
@@ -1242,6 +1248,7 @@ module tb_rx_tcp;
     run(ev_tw_syn(12, 32'h0000_1000, 1'b1, 32'h3, 1'b1));
     check(r.listen_v && r.listen.syn && r.listen.hit && !r.listen.reopen && r.listen.new_ts &&
           r.listen.new_seq, "passive open on the listener");
+    check_eq(r.listen.snd_nxt, tw_snd_nxt, "old SND.NXT of the closed connection");
     check(!r.rst_v && !r.ack_v, "no RST");
   endtask
 

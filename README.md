@@ -248,11 +248,13 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    only by reasoning, well below the peer's 1 s SYN timeout. The top-level
    reopen tests send one SYN each, so the wait behind other releases, a
    repeat of the SYN during it and the listener generations are checked by
-   the `conn_syn` unit test only. The model of connection states shows that
-   a reopened connection needs an ISS above the old `SND.NXT`, and the
-   passive ISS gives that only while the old connection sent fewer than 4
-   bytes per microsecond since its own ISS, so an old segment's RST can
-   reset a reopened fast connection. The model's two rules for `SYN_RCVD`
+   the `conn_syn` unit test only. A passive open that reuses its tuple
+   takes 4 × T + H only when that is at least 65,536 above the old
+   `SND.NXT`, and else the old `SND.NXT` + 65,536, which the peer of the old
+   connection can predict. The old `SND.NXT` is read from the old context's
+   transmit state when the SYN passes the pipeline. The `conn_iss` unit test
+   checks the rule and `rx_tcp_time_wait_syn` the old `SND.NXT` handed on.
+   The model's two rules for `SYN_RCVD`
    (a challenge ACK for any other SYN, the SYN-ACK as the answer to a
    segment outside the window) are in the specification, and no test checks
    the block against them. The SYN-ACK's MSS feeds the initial cwnd in
@@ -264,9 +266,11 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    The rumur model of connection states covers the passive open's SYN stages
    and the reopening of `TIME_WAIT` by a second incarnation of the peer. It
    passes only with an ISS above the old `SND.NXT` for the reopened
-   connection, which ISS = 4 × T + H does not give for a connection that sent
-   more than 4 bytes per microsecond (doc/interface.rst, Connection states).
-   It takes the first incarnation's SYNs and data to be gone from the link
+   connection, which 4 × T + H alone does not give for a connection that
+   sent more than 4 bytes per microsecond. The model opens it at the old
+   `SND.NXT` + 1, because its sequence space has 16 numbers, and the block
+   at the old `SND.NXT` + 65,536 or above (doc/interface.rst, Connection
+   states). It takes the first incarnation's SYNs and data to be gone from the link
    when the peer reconnects, so a very late old SYN or data byte is not
    tried. At 5.1 million states it needs about 4 minutes on two cores and
    ran past the 5-minute limit of `make model` on a heavily loaded machine.
