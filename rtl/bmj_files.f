@@ -48,6 +48,9 @@ rtl/ctx/bmj_conn_free.sv
 rtl/ctx/bmj_conn_listen.sv
 rtl/ctx/bmj_conn_release.sv
 rtl/ctx/bmj_conn_syn.sv
+rtl/ctx/bmj_conn_pend.sv
+rtl/ctx/bmj_conn_lookup.sv
+rtl/ctx/bmj_conn_cpl.sv
 rtl/ctx/bmj_conn.sv
 rtl/tx/bmj_tx_compute_syn.sv
 rtl/tx/bmj_tx_compute_sack.sv

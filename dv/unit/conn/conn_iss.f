@@ -8,5 +8,8 @@ rtl/ctx/bmj_conn_free.sv
 rtl/ctx/bmj_conn_listen.sv
 rtl/ctx/bmj_conn_release.sv
 rtl/ctx/bmj_conn_syn.sv
+rtl/ctx/bmj_conn_pend.sv
+rtl/ctx/bmj_conn_lookup.sv
+rtl/ctx/bmj_conn_cpl.sv
 rtl/ctx/bmj_conn.sv
 dv/unit/conn/tb_conn_iss.sv
