@@ -42,7 +42,8 @@ Units
    * - ``bmj_tx_compute``
      - transmit compute: segment sizing, retransmission frontier, pure ACKs
    * - ``bmj_conn``
-     - context ID free list, allocation, close barrier
+     - context ID free list, pending inserts, listen commands, SYN stages and
+       the passive ISS, close barrier, lookup commands
    * - ``bmj_rx_place``
      - receive buffer rings, placement at the stream offset, receive
        completions

@@ -336,10 +336,10 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    arrays (40,320 bits) are in flops, because no tile shape is half full at
    16 words or fewer.
 9. Past the 600-line split guideline are `bmj_top.sv` (1,008 lines of
-   logic), the shared package `bmj_pkg.sv` (786), `bmj_conn.sv` (767),
-   `bmj_rx_tcp_event.sv` (751), `bmj_timer_release.sv` (660),
-   `bmj_tx_sched.sv` (622), `bmj_tx_compute.sv` (603), `bmj_ctx.sv` (612) and
-   `bmj_timer_wheel.sv` (601). The wheel's types depend on its record count,
+   logic), the shared package `bmj_pkg.sv` (787), `bmj_rx_tcp_event.sv`
+   (751), `bmj_timer_release.sv` (660), `bmj_tx_sched.sv` (622),
+   `bmj_tx_compute.sv` (603), `bmj_ctx.sv` (612) and `bmj_timer_wheel.sv`
+   (601). The wheel's types depend on its record count,
    which held back a further split of the timer.
 10. Mutants M39 and M30 are waived, the two waivers the table allows
     (`dv/mutants/mutants.tsv` gives each reason). M39 cannot change the
