@@ -632,6 +632,14 @@ The listen table and the listen commands are checked in the unit tests of
        with a ``STATE`` entry of ``OK``, no RST) and a SYN on the closed
        connection (handed to the listener, no RST). Every SYN handed on
        carries the old connection's ``SND.NXT``
+   * - ``rx_tcp_syn_rcvd``
+     - directed, in the receive compute after a simultaneous open: in
+       ``SYN_RCVD`` a repeated SYN, a SYN at another sequence number and a
+       segment outside the window with an acceptable ACK are each answered
+       with a SYN-ACK request and never a bare ACK or RST, a RST off
+       ``RCV.NXT`` (outside the closed window) is dropped, none of them
+       changes the state or ``RCV.NXT``, and the ACK at ``RCV.NXT`` then
+       ends the handshake
    * - ``rx_tcp_wnd_update``
      - directed, in the receive compute with a receive scale of 7: small
        buffers posted into a closed window send a window update only when

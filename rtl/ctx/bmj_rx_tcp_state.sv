@@ -25,6 +25,7 @@ module bmj_rx_tcp_state
     input seq_t i_snd_nxt,
     input logic i_seq_in_wnd,
     input logic i_paws_fail,
+    input logic i_challenge_room,
     output hs_plan_t o_plan
 );
 
@@ -258,7 +259,10 @@ module bmj_rx_tcp_state
         end
       end
 
-      // SYN_RCVD: a repeated SYN, the SYN-ACK of a simultaneous open, a bad ACK or a RST
+      // SYN_RCVD: a repeated SYN, the SYN-ACK of a simultaneous open, a bad ACK or a RST.
+      // Any other answer is the SYN-ACK, because a bare ACK at the ISS would
+      // reach a peer in SYN_SENT as an ACK without a SYN. A challenge (RFC 5961
+      // sections 3.2 and 4) counts against the limit and is dropped over it.
     end else if (i_ev_rx && i_live && i_x_rxs.state == TCP_SYN_RCVD) begin
       o_plan.take = 1'b1;
       if (seg.flags.rst) begin
@@ -267,16 +271,18 @@ module bmj_rx_tcp_state
           o_plan.cpl_valid = !i_x_rxs.passive;
           o_plan.cpl.status = ST_RESET;
         end else if (i_seq_in_wnd) begin
-          // Challenge ACK (RFC 5961 section 3.2)
-          o_plan.dupack = 1'b1;
-          o_plan.required = 1'b1;
+          o_plan.syn = i_challenge_room;
           o_plan.challenge = 1'b1;
         end
       end else if (seg.flags.syn && !seg.flags.ack) begin
-        o_plan.syn = syn_repeat;
+        o_plan.syn = syn_repeat || i_challenge_room;
+        o_plan.challenge = !syn_repeat;
       end else if (seg.flags.ack && !ack_ok) begin
         o_plan.rst_valid = 1'b1;
-      end else if (seg.flags.syn && syn_repeat) begin
+      end else if (seg.flags.syn && !syn_repeat) begin
+        o_plan.syn = i_challenge_room;
+        o_plan.challenge = 1'b1;
+      end else if (seg.flags.syn) begin
         o_plan.rxs.state = open_state;
         o_plan.rxs.snd_una = seg.ack;
         o_plan.rxs.snd_wnd = {16'd0, seg.wnd};
@@ -293,6 +299,9 @@ module bmj_rx_tcp_state
         // An old timestamp does not complete the handshake (RFC 7323 section 5.3)
         o_plan.dupack   = 1'b1;
         o_plan.required = 1'b1;
+      end else if (seg.seq != i_x_rxs.rcv_nxt && !i_seq_in_wnd) begin
+        // Outside the window, which stays closed in SYN_RCVD but for RCV.NXT
+        o_plan.syn = 1'b1;
       end else if (ack_ok && !seg.flags.syn && seg.seq == i_x_rxs.rcv_nxt) begin
         // The protocol timer is relabelled so that the ACK's own handling cancels it
         o_plan.take = 1'b0;

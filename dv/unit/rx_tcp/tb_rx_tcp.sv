@@ -1511,6 +1511,60 @@ module tb_rx_tcp;
                     r.tmr.op, r.tmr.which, m_rxs[14].ptimer_armed, m_rxs[14].ptimer_kind));
   endtask
 
+  // Answers in SYN_RCVD, here after a simultaneous open, whose insert is done.
+  // By the connection-state rules of the interface specification a repeated
+  // SYN gets the SYN-ACK again, and a SYN at another sequence number and a
+  // segment outside the window need an answer, which in SYN_RCVD is the
+  // SYN-ACK and never a bare ACK. None of them changes the state.
+  task automatic scenario_syn_rcvd();
+    seq_t iss;
+    seq_t irs;
+    rxs_t held;
+    cfg.syn_rto_us = 24'(SYN_RTO);
+    cfg.syn_retries = 4'd2;
+    cfg.rto_max_us = 24'd10_000;
+    iss = 32'h0001_2000;
+    irs = 32'h4000_0000;
+    step = "SYN_RCVD";
+    open_active(13, iss, 2, 1'b1, 1'b0, 1'b0);
+    run(ev_synack(13, irs, 0, F_SYN, 4000, 1, 1300, 1, 1, 0, 1, 55));
+    check_eq(m_rxs[13].state, TCP_SYN_RCVD, "SYN_RCVD");
+    run(ev_tx(13, iss + 1, 1'b0, GRANT_CTRL, '{syn: 1'b1, default: 1'b0}));
+    check(r.seg_v && r.seg.flags == '{syn: 1'b1, ack: 1'b1, default: 1'b0}, "first SYN-ACK");
+    held = m_rxs[13];
+
+    step = "repeated SYN";
+    run(ev_synack(13, irs, 0, F_SYN, 4000, 1, 1300, 1, 1, 0, 1, 56));
+    check(r.rx_sched_v && r.rx_sched.ctrl.syn, "answered with the SYN-ACK");
+    check(!r.ack_v && !r.rst_v, "no bare ACK or RST");
+
+    step = "SYN at another sequence number";
+    run(ev_synack(13, irs + 32'd5000, 0, F_SYN, 4000, 1, 1300, 1, 1, 0, 1, 57));
+    check(r.rx_sched_v && r.rx_sched.ctrl.syn, "answered with the SYN-ACK");
+    check(!r.ack_v && !r.rst_v, "no bare ACK or RST");
+    check(m_rxs[13].state == TCP_SYN_RCVD && m_rxs[13].rcv_nxt == held.rcv_nxt,
+          "state and RCV.NXT kept");
+
+    step = "segment outside the window";
+    run(ev_seg(13, irs + 32'h0100_0001, iss + 1, F_ACK, 4000, 0, 1'b1, 58, 0));
+    check(r.rx_sched_v && r.rx_sched.ctrl.syn, "answered with the SYN-ACK");
+    check(!r.ack_v && !r.rst_v, "no bare ACK or RST");
+    check(m_rxs[13].state == TCP_SYN_RCVD && m_rxs[13].rcv_nxt == held.rcv_nxt,
+          "state and RCV.NXT kept");
+
+    // The receive window is closed until the handshake ends, so a RST off
+    // RCV.NXT is outside it and needs no answer
+    step = "RST off RCV.NXT";
+    run(ev_seg(13, irs + 32'd10, 0, F_RST, 0, 0, 1'b0));
+    check(!r.rx_sched_v && !r.ack_v && !r.rst_v, "dropped without an answer");
+    check(m_rxs[13].state == TCP_SYN_RCVD && m_rxs[13].rcv_nxt == held.rcv_nxt,
+          "state and RCV.NXT kept");
+
+    step = "ACK that completes the handshake";
+    run(ev_seg(13, irs + 1, iss + 1, F_ACK, 4000, 0, 1'b1, 59, 0));
+    check_eq(m_rxs[13].state, TCP_ESTABLISHED, "ESTABLISHED");
+  endtask
+
   // Congestion side results come back as events of their connection
   function automatic pipe_ev_t ev_cc(input cc_event_t side);
     pipe_ev_t ev;
@@ -1968,6 +2022,7 @@ module tb_rx_tcp;
         "rto_undo": scenario_rto_undo();
         "sack_entry": scenario_sack_entry();
         "wnd_update": scenario_wnd_update();
+        "syn_rcvd": scenario_syn_rcvd();
         default: check(1'b0, {"unknown scenario ", scenario});
       endcase
       $display("TEST PASSED");

@@ -256,8 +256,9 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    checks the rule and `rx_tcp_time_wait_syn` the old `SND.NXT` handed on.
    The model's two rules for `SYN_RCVD`
    (a challenge ACK for any other SYN, the SYN-ACK as the answer to a
-   segment outside the window) are in the specification, and no test checks
-   the block against them. The SYN-ACK's MSS feeds the initial cwnd in
+   segment outside the window) are checked only in the receive compute by
+   the `rx_tcp_syn_rcvd` unit test, after a simultaneous open and not after
+   a passive one, and with no challenge limit reached. The SYN-ACK's MSS feeds the initial cwnd in
    X1, which is likely past the clock budget.
 5. A `POST_RECV` offered in `SYN_SENT` whose event lands after the SYN-ACK has
    reopened the ring fills a cleared reservation; this race is not tested.
