@@ -42,6 +42,7 @@ module bmj_conn_syn
   localparam logic [15:0] MSS_DEFAULT_V6 = 16'd1220;
   localparam logic [3:0] WSCALE_MAX = 4'd14;
   localparam logic [7:0] PASSIVE_TTL = 8'd64;
+
   // A SYN that reuses its tuple keeps 4 T + H only when that is at least
   // ISS_MARGIN above the old SND.NXT, serially. We keep the margin small, so a
   // connection that sent little and is reopened 17 ms or more after its own
@@ -128,8 +129,9 @@ module bmj_conn_syn
   assign o_old_inc = syn2_r.inc;
 
   // ISS: 4 T + H (RFC 6528), or the old SND.NXT plus the margin when the SYN
-  // reuses its tuple and 4 T + H is less than the margin above it. The two
-  // adds are side by side, and gap is 4 T + H less the old SND.NXT.
+  // reuses its tuple and 4 T + H is not between the margin and 2^31 above
+  // the old SND.NXT. The two adds are side by side, and gap is 4 T + H less
+  // the old SND.NXT.
   seq_t iss_hashed;
   seq_t iss_gap;
   logic iss_clear;
