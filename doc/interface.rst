@@ -1279,8 +1279,9 @@ It shows that the context opened by a new SYN needs an ISS above the old
 the old incarnation while the new insert is in flight lands at the peer's
 ``RCV.NXT`` and resets the new connection. 4 × T + H alone gives this only
 while the old connection has sent fewer than 4 bytes for each microsecond
-since its own ISS, which is why a passive open that reuses its tuple falls
-back to the old ``SND.NXT`` + 65,536 (``LISTEN`` under Submission entries).
+since its own ISS, which is why a passive open that reuses its tuple can
+fall back to an ISS above the old ``SND.NXT`` by the rule given with
+``LISTEN`` under Submission entries.
 The model's sequence space has only 16 numbers, so it opens the new context
 at the old ``SND.NXT`` + 1.
 
