@@ -1152,6 +1152,9 @@ module tb_rx_tcp;
     return ev;
   endfunction
 
+  // SND.NXT of connection 12 in TIME_WAIT, which a SYN hands to the listener side
+  seq_t tw_snd_nxt;
+
   task automatic check_tw_syn(input seq_t seq, input bit ts, input seq_t tsval);
     rxs_t old_rxs;
     bit seq_new;
@@ -1171,6 +1174,7 @@ module tb_rx_tcp;
     check_eq(r.listen.new_ts, ts_new, "new by timestamp");
     check_eq(r.listen.conn, 12, "old connection");
     check_eq(r.listen.inc, m_tmpl[12].inc, "old incarnation");
+    check_eq(r.listen.snd_nxt, tw_snd_nxt, "old SND.NXT");
     check_eq(r.listen.listen_idx, 5, "listener index");
     check_eq(r.listen.seq, seq, "SYN sequence number");
     check(!r.ack_v && !r.seg_v && !r.rst_v && !r.tmr_v && !r.release_v && !r.cpl_v,
@@ -1200,6 +1204,8 @@ module tb_rx_tcp;
     check_eq(m_rxs[12].state, TCP_TIME_WAIT, "TIME_WAIT");
     check_eq(m_rxs[12].rcv_nxt, 32'hFFFF_FFF1, "RCV.NXT");
     check_eq(m_rxs[12].ts_recent, 32'hFFFF_FFFE, "TS.Recent");
+    // The FIN took the only sequence number sent
+    tw_snd_nxt = u + 1;
 
     // Sequence numbers and TSvals on both sides of RCV.NXT and TS.Recent,
     // across the 2^32 wrap
@@ -1244,6 +1250,7 @@ module tb_rx_tcp;
     run(ev_tw_syn(12, 32'h0000_1000, 1'b1, 32'h3, 1'b1));
     check(r.listen_v && r.listen.syn && r.listen.hit && !r.listen.reopen && r.listen.new_ts &&
           r.listen.new_seq, "passive open on the listener");
+    check_eq(r.listen.snd_nxt, tw_snd_nxt, "old SND.NXT of the closed connection");
     check(!r.rst_v && !r.ack_v, "no RST");
   endtask
 
@@ -1504,6 +1511,60 @@ module tb_rx_tcp;
     check(r.tmr_v && r.tmr.op == TMR_CANCEL,
           $sformatf("SYN timer cancelled (valid %0d op %0d which %0d armed %0d kind %0d)", r.tmr_v,
                     r.tmr.op, r.tmr.which, m_rxs[14].ptimer_armed, m_rxs[14].ptimer_kind));
+  endtask
+
+  // Answers in SYN_RCVD, here after a simultaneous open, whose insert is done.
+  // By the connection-state rules of the interface specification a repeated
+  // SYN gets the SYN-ACK again, and a SYN at another sequence number and a
+  // segment outside the window need an answer, which in SYN_RCVD is the
+  // SYN-ACK and never a bare ACK. None of them changes the state.
+  task automatic scenario_syn_rcvd();
+    seq_t iss;
+    seq_t irs;
+    rxs_t held;
+    cfg.syn_rto_us = 24'(SYN_RTO);
+    cfg.syn_retries = 4'd2;
+    cfg.rto_max_us = 24'd10_000;
+    iss = 32'h0001_2000;
+    irs = 32'h4000_0000;
+    step = "SYN_RCVD";
+    open_active(13, iss, 2, 1'b1, 1'b0, 1'b0);
+    run(ev_synack(13, irs, 0, F_SYN, 4000, 1, 1300, 1, 1, 0, 1, 55));
+    check_eq(m_rxs[13].state, TCP_SYN_RCVD, "SYN_RCVD");
+    run(ev_tx(13, iss + 1, 1'b0, GRANT_CTRL, '{syn: 1'b1, default: 1'b0}));
+    check(r.seg_v && r.seg.flags == '{syn: 1'b1, ack: 1'b1, default: 1'b0}, "first SYN-ACK");
+    held = m_rxs[13];
+
+    step = "repeated SYN";
+    run(ev_synack(13, irs, 0, F_SYN, 4000, 1, 1300, 1, 1, 0, 1, 56));
+    check(r.rx_sched_v && r.rx_sched.ctrl.syn, "answered with the SYN-ACK");
+    check(!r.ack_v && !r.rst_v, "no bare ACK or RST");
+
+    step = "SYN at another sequence number";
+    run(ev_synack(13, irs + 32'd5000, 0, F_SYN, 4000, 1, 1300, 1, 1, 0, 1, 57));
+    check(r.rx_sched_v && r.rx_sched.ctrl.syn, "answered with the SYN-ACK");
+    check(!r.ack_v && !r.rst_v, "no bare ACK or RST");
+    check(m_rxs[13].state == TCP_SYN_RCVD && m_rxs[13].rcv_nxt == held.rcv_nxt,
+          "state and RCV.NXT kept");
+
+    step = "segment outside the window";
+    run(ev_seg(13, irs + 32'h0100_0001, iss + 1, F_ACK, 4000, 0, 1'b1, 58, 0));
+    check(r.rx_sched_v && r.rx_sched.ctrl.syn, "answered with the SYN-ACK");
+    check(!r.ack_v && !r.rst_v, "no bare ACK or RST");
+    check(m_rxs[13].state == TCP_SYN_RCVD && m_rxs[13].rcv_nxt == held.rcv_nxt,
+          "state and RCV.NXT kept");
+
+    // The receive window is closed until the handshake ends, so a RST off
+    // RCV.NXT is outside it and needs no answer
+    step = "RST off RCV.NXT";
+    run(ev_seg(13, irs + 32'd10, 0, F_RST, 0, 0, 1'b0));
+    check(!r.rx_sched_v && !r.ack_v && !r.rst_v, "dropped without an answer");
+    check(m_rxs[13].state == TCP_SYN_RCVD && m_rxs[13].rcv_nxt == held.rcv_nxt,
+          "state and RCV.NXT kept");
+
+    step = "ACK that completes the handshake";
+    run(ev_seg(13, irs + 1, iss + 1, F_ACK, 4000, 0, 1'b1, 59, 0));
+    check_eq(m_rxs[13].state, TCP_ESTABLISHED, "ESTABLISHED");
   endtask
 
   // Congestion side results come back as events of their connection
@@ -1963,6 +2024,7 @@ module tb_rx_tcp;
         "rto_undo": scenario_rto_undo();
         "sack_entry": scenario_sack_entry();
         "wnd_update": scenario_wnd_update();
+        "syn_rcvd": scenario_syn_rcvd();
         default: check(1'b0, {"unknown scenario ", scenario});
       endcase
       $display("TEST PASSED");
