@@ -115,6 +115,7 @@ package bmj_ctx_pkg;
     logic [LISTEN_GEN_W-1:0] listen_gen;
     logic synack_owed;
     logic syn_again;
+    logic reopen_asked;
     logic fin_report_owed;
     logic [3:0] keepalive_sent;
     logic [TICK_W-1:0] last_rx_us;

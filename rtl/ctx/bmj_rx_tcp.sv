@@ -92,24 +92,28 @@ module bmj_rx_tcp
   hs_plan_t hs_plan;
   rxs_t event_rxs;
   logic seq_in_wnd;
+  logic acceptable;
+  logic zero_wnd_ack_ok;
   logic paws_fail;
 
   bmj_rx_tcp_state u_state (
-      .i_cfg       (i_cfg),
-      .i_x_ev      (i_x_ev),
-      .i_x_tmpl    (i_x_tmpl),
-      .i_x_rxs     (i_x_rxs),
-      .i_ev_rx     (ev_rx),
-      .i_ev_host   (ev_host),
-      .i_ev_timer  (ev_timer),
-      .i_ev_tx     (ev_tx),
-      .i_alloc     (alloc),
-      .i_live      (live),
-      .i_new_inc   (new_inc),
-      .i_snd_nxt   (snd_nxt),
-      .i_seq_in_wnd(seq_in_wnd),
-      .i_paws_fail (paws_fail),
-      .o_plan      (hs_plan)
+      .i_cfg            (i_cfg),
+      .i_x_ev           (i_x_ev),
+      .i_x_tmpl         (i_x_tmpl),
+      .i_x_rxs          (i_x_rxs),
+      .i_ev_rx          (ev_rx),
+      .i_ev_host        (ev_host),
+      .i_ev_timer       (ev_timer),
+      .i_ev_tx          (ev_tx),
+      .i_alloc          (alloc),
+      .i_live           (live),
+      .i_new_inc        (new_inc),
+      .i_snd_nxt        (snd_nxt),
+      .i_seq_in_wnd     (seq_in_wnd),
+      .i_acceptable     (acceptable),
+      .i_zero_wnd_ack_ok(zero_wnd_ack_ok),
+      .i_paws_fail      (paws_fail),
+      .o_plan           (hs_plan)
   );
 
   assign event_rxs = hs_plan.establish ? hs_plan.rxs : i_x_rxs;
@@ -134,8 +138,6 @@ module bmj_rx_tcp
   // Sequence space and the out-of-order list
   seq_t seg_len;
   seq_t data_end;
-  logic acceptable;
-  logic zero_wnd_ack_ok;
   logic ts_update;
   logic in_order;
   logic ooo_take;

@@ -108,6 +108,16 @@ module bmj_rx_tcp_event_kind
   assign txev = i_x_ev.tx;
   assign snd_una = i_x_rxs.snd_una;
 
+  // A SYN in TIME_WAIT that a listener would take (RFC 6191 section 2), with
+  // the timestamp rule when both connections use timestamps
+  logic tw_seq_new;
+  logic tw_syn_new;
+
+  assign tw_seq_new = seq_lt(i_x_rxs.rcv_nxt, seg.seq);
+  assign tw_syn_new = (i_x_tmpl.ts_ok && seg.opts.ts_present) ?
+      (seq_lt(i_x_rxs.ts_recent, seg.opts.tsval) ||
+       (seg.opts.tsval == i_x_rxs.ts_recent && tw_seq_new)) : tw_seq_new;
+
   // Window field before and after a posted buffer
   // An update whose field equals the one already advertised is a duplicate ACK
   // to the peer, so a small buffer that leaves the field as it was sends nothing.
@@ -219,8 +229,12 @@ module bmj_rx_tcp_event_kind
       end else if (i_x_rxs.state == TCP_TIME_WAIT && seg.flags.syn && !seg.flags.ack) begin
         // SYN in TIME_WAIT (RFC 6191): a listener's goes to bmj_conn, and
         // without one only a new SYN is acknowledged
-        o_dupack   = !i_x_ev.rx.listen_hit && seq_lt(i_x_rxs.rcv_nxt, seg.seq);
+        o_dupack = !i_x_ev.rx.listen_hit && tw_seq_new;
         o_required = o_dupack;
+        o_rxs.reopen_asked = i_x_rxs.reopen_asked || (i_x_ev.rx.listen_hit && tw_syn_new);
+      end else if (i_x_rxs.state == TCP_TIME_WAIT && i_x_rxs.reopen_asked) begin
+        // The reopen event of bmj_conn is still on its way, and what the peer
+        // sent before its new SYN gets no answer from this connection.
       end else if (i_x_rxs.state == TCP_TIME_WAIT && seg.flags.fin && !seg.flags.syn &&
                    !i_paws_fail && i_data_end == i_x_rxs.fin_seq) begin
         // Retransmitted FIN: acknowledge it and restart the 2 MSL wait (RFC 9293 section 3.10.7.4)

@@ -25,6 +25,8 @@ module bmj_rx_tcp_state
     input inc_t i_new_inc,
     input seq_t i_snd_nxt,
     input logic i_seq_in_wnd,
+    input logic i_acceptable,
+    input logic i_zero_wnd_ack_ok,
     input logic i_paws_fail,
     output hs_plan_t o_plan
 );
@@ -259,7 +261,10 @@ module bmj_rx_tcp_state
         end
       end
 
-      // SYN_RCVD: a repeated SYN, the SYN-ACK of a simultaneous open, a bad ACK or a RST
+      // SYN_RCVD: the SYN-ACK of a simultaneous open, then PAWS, the sequence
+      // test, SYNs and the ACK as in RFC 9293 section 3.10.7.4. A segment that
+      // needs an answer gets the SYN-ACK, because a bare ACK at the ISS would
+      // reach a reconnecting peer in SYN_SENT as an ACK without a SYN.
     end else if (i_ev_rx && i_live && i_x_rxs.state == TCP_SYN_RCVD) begin
       o_plan.take = 1'b1;
       if (seg.flags.rst) begin
@@ -273,11 +278,7 @@ module bmj_rx_tcp_state
           o_plan.required = 1'b1;
           o_plan.challenge = 1'b1;
         end
-      end else if (seg.flags.syn && !seg.flags.ack) begin
-        o_plan.syn = syn_repeat;
-      end else if (seg.flags.ack && !ack_ok) begin
-        o_plan.rst_valid = 1'b1;
-      end else if (seg.flags.syn && syn_repeat) begin
+      end else if (seg.flags.syn && seg.flags.ack && ack_ok && syn_repeat) begin
         o_plan.rxs.state = open_state;
         o_plan.rxs.snd_una = seg.ack;
         o_plan.rxs.snd_wnd = {16'd0, seg.wnd};
@@ -290,11 +291,18 @@ module bmj_rx_tcp_state
         o_plan.cpl_valid = 1'b1;
         o_plan.cpl.value0 = STATE_ESTABLISHED;
         o_plan.cpl.value1 = options_value(i_x_tmpl);
-      end else if (ack_ok && !seg.flags.syn && seg.seq == i_x_rxs.rcv_nxt && i_paws_fail) begin
+      end else if (seg.flags.syn) begin
+        // A repeated SYN, or one at another sequence number (RFC 5961 section 4)
+        o_plan.syn = 1'b1;
+      end else if (i_paws_fail) begin
         // An old timestamp does not complete the handshake (RFC 7323 section 5.3)
         o_plan.dupack   = 1'b1;
         o_plan.required = 1'b1;
-      end else if (ack_ok && !seg.flags.syn && seg.seq == i_x_rxs.rcv_nxt) begin
+      end else if (!(i_acceptable || i_zero_wnd_ack_ok)) begin
+        o_plan.syn = 1'b1;
+      end else if (seg.flags.ack && !ack_ok) begin
+        o_plan.rst_valid = 1'b1;
+      end else if (ack_ok && seg.seq == i_x_rxs.rcv_nxt) begin
         // The protocol timer is relabelled so that the ACK's own handling cancels it
         o_plan.take = 1'b0;
         o_plan.establish = 1'b1;
