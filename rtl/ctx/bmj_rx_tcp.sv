@@ -90,30 +90,28 @@ module bmj_rx_tcp
 
   // Connection setup
   hs_plan_t hs_plan;
+  logic challenge_room;
   rxs_t event_rxs;
   logic seq_in_wnd;
-  logic acceptable;
-  logic zero_wnd_ack_ok;
   logic paws_fail;
 
   bmj_rx_tcp_state u_state (
-      .i_cfg            (i_cfg),
-      .i_x_ev           (i_x_ev),
-      .i_x_tmpl         (i_x_tmpl),
-      .i_x_rxs          (i_x_rxs),
-      .i_ev_rx          (ev_rx),
-      .i_ev_host        (ev_host),
-      .i_ev_timer       (ev_timer),
-      .i_ev_tx          (ev_tx),
-      .i_alloc          (alloc),
-      .i_live           (live),
-      .i_new_inc        (new_inc),
-      .i_snd_nxt        (snd_nxt),
-      .i_seq_in_wnd     (seq_in_wnd),
-      .i_acceptable     (acceptable),
-      .i_zero_wnd_ack_ok(zero_wnd_ack_ok),
-      .i_paws_fail      (paws_fail),
-      .o_plan           (hs_plan)
+      .i_cfg           (i_cfg),
+      .i_x_ev          (i_x_ev),
+      .i_x_tmpl        (i_x_tmpl),
+      .i_x_rxs         (i_x_rxs),
+      .i_ev_rx         (ev_rx),
+      .i_ev_host       (ev_host),
+      .i_ev_timer      (ev_timer),
+      .i_ev_tx         (ev_tx),
+      .i_alloc         (alloc),
+      .i_live          (live),
+      .i_new_inc       (new_inc),
+      .i_snd_nxt       (snd_nxt),
+      .i_seq_in_wnd    (seq_in_wnd),
+      .i_paws_fail     (paws_fail),
+      .i_challenge_room(challenge_room),
+      .o_plan          (hs_plan)
   );
 
   assign event_rxs = hs_plan.establish ? hs_plan.rxs : i_x_rxs;
@@ -138,6 +136,8 @@ module bmj_rx_tcp
   // Sequence space and the out-of-order list
   seq_t seg_len;
   seq_t data_end;
+  logic acceptable;
+  logic zero_wnd_ack_ok;
   logic ts_update;
   logic in_order;
   logic ooo_take;
@@ -287,7 +287,6 @@ module bmj_rx_tcp
 
   logic [CHALLENGE_COUNT_W-1:0] challenge_count_r;
   logic challenge_window_r;
-  logic challenge_room;
 
   assign challenge_room = int'(challenge_count_r) < CHALLENGE_LIMIT;
 

@@ -25,9 +25,8 @@ module bmj_rx_tcp_state
     input inc_t i_new_inc,
     input seq_t i_snd_nxt,
     input logic i_seq_in_wnd,
-    input logic i_acceptable,
-    input logic i_zero_wnd_ack_ok,
     input logic i_paws_fail,
+    input logic i_challenge_room,
     output hs_plan_t o_plan
 );
 
@@ -262,9 +261,11 @@ module bmj_rx_tcp_state
       end
 
       // SYN_RCVD: the SYN-ACK of a simultaneous open, then PAWS, the sequence
-      // test, SYNs and the ACK as in RFC 9293 section 3.10.7.4. A segment that
-      // needs an answer gets the SYN-ACK, because a bare ACK at the ISS would
-      // reach a reconnecting peer in SYN_SENT as an ACK without a SYN.
+      // test, SYNs and the ACK as in RFC 9293 section 3.10.7.4. Only a PAWS
+      // failure gets a bare ACK, and every other answer is the SYN-ACK,
+      // because a bare ACK at the ISS would reach a peer in SYN_SENT as an ACK
+      // without a SYN. A challenge (RFC 5961 sections 3.2 and 4) counts
+      // against the limit and is dropped over it.
     end else if (i_ev_rx && i_live && i_x_rxs.state == TCP_SYN_RCVD) begin
       o_plan.take = 1'b1;
       if (seg.flags.rst) begin
@@ -273,12 +274,10 @@ module bmj_rx_tcp_state
           o_plan.cpl_valid = !i_x_rxs.passive;
           o_plan.cpl.status = ST_RESET;
         end else if (i_seq_in_wnd) begin
-          // Challenge ACK (RFC 5961 section 3.2)
-          o_plan.dupack = 1'b1;
-          o_plan.required = 1'b1;
+          o_plan.syn = i_challenge_room;
           o_plan.challenge = 1'b1;
         end
-      end else if (seg.flags.syn && seg.flags.ack && ack_ok && syn_repeat) begin
+      end else if (seg.flags.syn && ack_ok && syn_repeat) begin
         o_plan.rxs.state = open_state;
         o_plan.rxs.snd_una = seg.ack;
         o_plan.rxs.snd_wnd = {16'd0, seg.wnd};
@@ -292,13 +291,16 @@ module bmj_rx_tcp_state
         o_plan.cpl.value0 = STATE_ESTABLISHED;
         o_plan.cpl.value1 = options_value(i_x_tmpl);
       end else if (seg.flags.syn) begin
-        // A repeated SYN, or one at another sequence number (RFC 5961 section 4)
-        o_plan.syn = 1'b1;
+        o_plan.syn = syn_repeat || i_challenge_room;
+        o_plan.challenge = !syn_repeat;
       end else if (i_paws_fail) begin
         // An old timestamp does not complete the handshake (RFC 7323 section 5.3)
         o_plan.dupack   = 1'b1;
         o_plan.required = 1'b1;
-      end else if (!(i_acceptable || i_zero_wnd_ack_ok)) begin
+      end else if (seg.seq != i_x_rxs.rcv_nxt && !i_seq_in_wnd) begin
+        // Outside the window, which stays closed in SYN_RCVD but for RCV.NXT.
+        // This comes ahead of the ACK check, so an old segment whose ACK we
+        // never sent gets no RST.
         o_plan.syn = 1'b1;
       end else if (seg.flags.ack && !ack_ok) begin
         o_plan.rst_valid = 1'b1;

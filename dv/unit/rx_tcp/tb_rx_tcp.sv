@@ -1154,6 +1154,7 @@ module tb_rx_tcp;
 
   task automatic check_tw_syn(input seq_t seq, input bit ts, input seq_t tsval);
     rxs_t old_rxs;
+    rxs_t marked_rxs;
     bit seq_new;
     bit ts_new;
     old_rxs = m_rxs[12];
@@ -1175,7 +1176,9 @@ module tb_rx_tcp;
     check_eq(r.listen.seq, seq, "SYN sequence number");
     check(!r.ack_v && !r.seg_v && !r.rst_v && !r.tmr_v && !r.release_v && !r.cpl_v,
           "no answer, timer or release for a listener's SYN");
-    check(m_rxs[12] == old_rxs, "TIME_WAIT left as it was");
+    marked_rxs = old_rxs;
+    marked_rxs.reopen_asked = old_rxs.reopen_asked || ts_new;
+    check(m_rxs[12] == marked_rxs, "TIME_WAIT left as it was, marked after a new SYN");
 
     run(ev_tw_syn(12, seq, ts, tsval, 1'b0));
     check(!r.listen_v && !r.seg_v && !r.rst_v && !r.tmr_v && !r.release_v, "no listener");
@@ -1213,6 +1216,16 @@ module tb_rx_tcp;
     check_tw_syn(32'hFFFF_FFF1, 1'b0, 32'h0);
     check_tw_syn(32'h7FFF_FFF2, 1'b0, 32'h0);
     check_tw_syn(32'h7FFF_FFF0, 1'b1, 32'h7FFF_FFFD);
+
+    // Until the reopen event arrives, the old peer's segments behind the new
+    // SYN get no answer, not even a repeated FIN
+    step = "old segments behind a new SYN in TIME_WAIT";
+    check(m_rxs[12].reopen_asked, "marked by a new SYN");
+    run(ev_seg(12, n - 32'd4000, u + 1, F_ACK, 5000, 0, 1'b1, 32'hFFFF_FFFE, 0));
+    check(!r.ack_v && !r.seg_v && !r.rst_v && !r.tmr_v && !r.release_v, "no ACK below the window");
+    run(ev_seg(12, n, u + 1, F_FIN_ACK, 5000, 0, 1'b1, 32'hFFFF_FFFE, 0));
+    check(!r.ack_v && !r.seg_v && !r.rst_v && !r.tmr_v && !r.release_v, "no ACK for a repeated FIN");
+    check_eq(m_rxs[12].state, TCP_TIME_WAIT, "still TIME_WAIT");
 
     step = "SYN with RST in TIME_WAIT";
     ev = ev_tw_syn(12, 32'h0000_1000, 1'b1, 32'h3, 1'b1);
@@ -1495,6 +1508,25 @@ module tb_rx_tcp;
     run(ev_synack(14, irs + 1, iss + 3, F_ACK, 4000, 0, 0, 0, 0, 0, 1, 56));
     check(r.rst_v && r.rst.seq == iss + 3, "bad ACK answered with a RST");
     check_eq(m_rxs[14].state, TCP_SYN_RCVD, "state kept");
+
+    // The sequence test and PAWS come ahead of the ACK check (RFC 9293
+    // section 3.10.7.4, RFC 7323 section 5.3), so none of these gets a RST
+    step = "bad ACKs outside the window in SYN_RCVD";
+    run(ev_synack(14, irs - 32'd1000, iss + 3, F_ACK, 4000, 0, 0, 0, 0, 0, 1, 56));
+    check(r.rx_sched_v && r.rx_sched.ctrl.syn, "below the window: the SYN-ACK");
+    check(!r.rst_v && !r.ack_v, "below the window: no RST or bare ACK");
+    run(ev_synack(14, irs + 32'h4000_0000, iss + 3, F_ACK, 4000, 0, 0, 0, 0, 0, 1, 56));
+    check(r.rx_sched_v && r.rx_sched.ctrl.syn, "far above the window: the SYN-ACK");
+    check(!r.rst_v && !r.ack_v, "far above the window: no RST or bare ACK");
+    run(ev_synack(14, irs, iss + 3, '{syn: 1'b1, ack: 1'b1, default: 1'b0}, 4000, 1, 1300, 1, 1, 0,
+                  1, 56));
+    check(r.rx_sched_v && r.rx_sched.ctrl.syn, "repeated SYN with a bad ACK: the SYN-ACK");
+    check(!r.rst_v && !r.ack_v, "repeated SYN with a bad ACK: no RST or bare ACK");
+    run(ev_synack(14, irs + 1, iss + 3, F_ACK, 4000, 0, 0, 0, 0, 0, 1, 50));
+    check(r.ack_v && r.ack.dupack && r.ack.required, "PAWS failure: an ACK");
+    check(!r.rst_v && !r.rx_sched_v, "PAWS failure: no RST or SYN-ACK");
+    check(m_rxs[14].state == TCP_SYN_RCVD && m_rxs[14].rcv_nxt == irs + 1 &&
+          m_rxs[14].ts_recent == 55, "state, RCV.NXT and TS.Recent kept");
     run(ev_synack(14, irs + 1, iss + 1, F_ACK, 4000, 0, 0, 0, 0, 0, 1, 57));
     check_eq(m_rxs[14].state, TCP_ESTABLISHED, "ESTABLISHED");
     check(r.cpl_v && r.cpl.value0 == 3, "established reported");
