@@ -1340,7 +1340,12 @@ since its own ISS, so a fast connection can reopen with an ISS below its old
        no listener is answered with an ACK, and one that the backlog refuses
        is dropped and counted in counter 15. A SYN that is not new is dropped
        without an answer. In these three cases ``TIME_WAIT`` goes on and its
-       timer is not restarted.
+       timer is not restarted. Once it has handed a new SYN to a listener,
+       the ``TIME_WAIT`` connection answers no later segment but a SYN, not
+       even a repeated FIN, until it ends, because only old segments of the
+       earlier incarnation can follow that SYN. For this the SYN is new by
+       the timestamp rule whenever it and the connection have timestamps,
+       whatever the listener's setting.
    * - any other SYN in a synchronized state, or a SYN at another sequence
        number in ``SYN_RCVD``
      - Gets a challenge ACK (RFC 5961 section 4) and changes nothing. Such a

@@ -642,8 +642,10 @@ The listen table and the listen commands are checked in the unit tests of
      - directed, in the receive compute: SYNs in ``TIME_WAIT`` with and
        without timestamps, on both sides of ``RCV.NXT`` and ``TS.Recent``
        across the wrap, each with a listener (handed on with both verdicts,
-       nothing written or sent) and without one (an ACK only when the
-       sequence number is above ``RCV.NXT``), then the reopen event (release
+       nothing sent, and the connection marked when the SYN is new) and
+       without one (an ACK only when the sequence number is above
+       ``RCV.NXT``), old segments behind a new SYN (no answer, not even to a
+       repeated FIN), then the reopen event (release
        with a ``STATE`` entry of ``OK``, no RST) and a SYN on the closed
        connection (handed to the listener, no RST)
    * - ``rx_tcp_wnd_update``

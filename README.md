@@ -255,9 +255,13 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    passive ISS gives that only while the old connection sent fewer than 4
    bytes per microsecond since its own ISS, so an old segment's RST can
    reset a reopened fast connection. The model's two rules for `SYN_RCVD`
-   (a challenge ACK for any other SYN, the SYN-ACK as the answer to a
-   segment outside the window) are in the specification, and no test checks
-   the block against them. The SYN-ACK's MSS feeds the initial cwnd in
+   (a challenge for any other SYN, the SYN-ACK as the answer to a segment
+   outside the window, ahead of the ACK check) are checked against the block
+   by `syn_rcvd_answers` and `syn_rcvd_answers_in_flight` after a passive
+   open, and no test reaches the challenge limit there. A `TIME_WAIT`
+   connection that handed a new SYN to a listener stays silent until it
+   ends, also when the backlog refuses that SYN, and it judges the SYN by
+   the timestamp rule even for a listener without timestamps. The SYN-ACK's MSS feeds the initial cwnd in
    X1, which is likely past the clock budget.
 5. A `POST_RECV` offered in `SYN_SENT` whose event lands after the SYN-ACK has
    reopened the ring fills a cleared reservation; this race is not tested.
