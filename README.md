@@ -255,12 +255,17 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    `SND.NXT`, and else the old `SND.NXT` + 65,536, which the peer of the old
    connection can predict. The old `SND.NXT` is read from the old context's
    transmit state when the SYN passes the pipeline. The `conn_iss` unit test
-   checks the rule and `rx_tcp_time_wait_syn` the old `SND.NXT` handed on.
-   The model's two rules for `SYN_RCVD`
-   (a challenge ACK for any other SYN, the SYN-ACK as the answer to a
-   segment outside the window) are checked only in the receive compute by
-   the `rx_tcp_syn_rcvd` unit test, after a simultaneous open and not after
-   a passive one, and with no challenge limit reached. The SYN-ACK's MSS feeds the initial cwnd in
+   checks the rule, `rx_tcp_time_wait_syn` the old `SND.NXT` handed on, and
+   `tw_reuse_fast_ts` and `tw_reuse_fast_seq` a reopen after a fast
+   connection at the top level. The model's two rules for `SYN_RCVD`
+   (a challenge for any other SYN, the SYN-ACK as the answer to a segment
+   outside the window, ahead of the ACK check) are checked against the block
+   by `syn_rcvd_answers` and `syn_rcvd_answers_in_flight` after a passive
+   open and by `rx_tcp_syn_rcvd` after a simultaneous one, and no test
+   reaches the challenge limit there. A `TIME_WAIT`
+   connection that handed a new SYN to a listener stays silent until it
+   ends, also when the backlog refuses that SYN, and it judges the SYN by
+   the timestamp rule even for a listener without timestamps. The SYN-ACK's MSS feeds the initial cwnd in
    X1, which is likely past the clock budget.
 5. A `POST_RECV` offered in `SYN_SENT` whose event lands after the SYN-ACK has
    reopened the ring fills a cleared reservation; this race is not tested.
