@@ -76,20 +76,30 @@ soak:
 	  else echo "FAIL soak seed $$s (see $$d/sim.log)"; failed=$$((failed + 1)); fi; \
 	done; [ $$failed -eq 0 ]
 
-# One unit at a time. A unit that fails at full size, or spends more than
-# 40 minutes in synthesis, is run again with 1,024 connections.
+# One unit at a time. A unit named in SYNTH_SIZES runs straight at the size
+# given there (unit:PARAM=VALUE,PARAM=VALUE). Any other unit that fails at
+# full size, or spends more than SYNTH_STEP_MINUTES in synthesis, is run again
+# with 1,024 connections if it is in SYNTH_REDUCED.
 SYNTH_UNITS ?= bmj_stats bmj_rx_parse bmj_exc bmj_dma bmj_tx_compute bmj_lookup \
   bmj_rx_place bmj_ctx bmj_host bmj_tx_build bmj_tx_sched bmj_conn bmj_timer bmj_rx_tcp
 SYNTH_REDUCED := bmj_tx_sched bmj_conn bmj_timer bmj_rx_place bmj_lookup bmj_host bmj_ctx bmj_tx_build
+SYNTH_SIZES ?=
 SYNTH_STEP_MINUTES ?= 40
+SYNTH_PLACE_MINUTES ?= 90
 
 .PHONY: synth
 synth:
 	@mkdir -p $(BUILD_DIR)/synth
 	@for unit in $(SYNTH_UNITS); do \
-	  SYNTH_STEP_MINUTES=$(SYNTH_STEP_MINUTES) syn/synth.sh $$unit $(BUILD_DIR)/synth || \
-	  if echo " $(SYNTH_REDUCED) " | grep -q " $$unit "; then \
-	    SYNTH_STEP_MINUTES=$(SYNTH_STEP_MINUTES) syn/synth.sh $$unit $(BUILD_DIR)/synth "N_CONN 1024" || true; \
+	  params=$$(printf '%s\n' $(SYNTH_SIZES) | sed -n "s/^$$unit://p" | tr ',=' '  '); \
+	  export SYNTH_STEP_MINUTES=$(SYNTH_STEP_MINUTES) SYNTH_PLACE_MINUTES=$(SYNTH_PLACE_MINUTES); \
+	  if [ -n "$$params" ]; then \
+	    syn/synth.sh $$unit $(BUILD_DIR)/synth "$$params" || true; \
+	  else \
+	    syn/synth.sh $$unit $(BUILD_DIR)/synth || \
+	    if echo " $(SYNTH_REDUCED) " | grep -q " $$unit "; then \
+	      syn/synth.sh $$unit $(BUILD_DIR)/synth "N_CONN 1024" || true; \
+	    fi; \
 	  fi; \
 	done
 	@syn/report.py $(BUILD_DIR)/synth $(SYNTH_UNITS)
