@@ -79,7 +79,9 @@ soak:
 # One unit at a time. A unit named in SYNTH_SIZES runs straight at the size
 # given there (unit:PARAM=VALUE,PARAM=VALUE). Any other unit that fails at
 # full size, or spends more than SYNTH_STEP_MINUTES in synthesis, is run again
-# with 1,024 connections if it is in SYNTH_REDUCED.
+# with 1,024 connections if it is in SYNTH_REDUCED. SYNTH_PLACE=0 in the
+# environment stops each run after synthesis, and SYNTH_RESUME=1 places a
+# run that was synthesized before.
 SYNTH_UNITS ?= bmj_stats bmj_rx_parse bmj_exc bmj_dma bmj_tx_compute bmj_lookup \
   bmj_rx_place bmj_ctx bmj_host bmj_tx_build bmj_tx_sched bmj_conn bmj_timer bmj_rx_tcp
 SYNTH_REDUCED := bmj_tx_sched bmj_conn bmj_timer bmj_rx_place bmj_lookup bmj_host bmj_ctx bmj_tx_build

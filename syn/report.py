@@ -23,15 +23,26 @@ def read_stat(path):
 
 
 def read_rams(path):
-    """Bits stored in arrays over 4,096 bits, and how many of them sit in flops."""
+    """Bits stored in arrays over 4,096 bits, how many of them sit in flops, tiles, and arrays under half full."""
     stored = 0
     in_flops = 0
-    for found in re.finditer(r"^ram \S+ (\d+) x (\d+) bits, (\d+) tiles.*?(flops)?$", path.read_text(), re.M):
-        bits = int(found.group(1)) * int(found.group(2))
+    tiles = 0
+    sparse = []
+    for line in path.read_text().splitlines():
+        found = re.match(r"^ram (\S+) (\d+) x (\d+) bits, (\d+) tiles of (\d+) x (\d+)(.*)$", line)
+        if not found:
+            raise ValueError(f"{path.name}: unparsed line: {line}")
+        bits = int(found.group(2)) * int(found.group(3))
         stored += bits
-        if found.group(4):
+        if found.group(7).endswith("flops"):
             in_flops += bits
-    return stored, in_flops
+            continue
+        count = int(found.group(4))
+        tiles += count
+        fill = bits / (count * int(found.group(5)) * int(found.group(6)))
+        if fill < 0.5:
+            sparse.append(f"{found.group(1)} ({fill:.2f})")
+    return stored, in_flops, tiles, sparse
 
 
 def read_timing(path):
@@ -68,6 +79,9 @@ def main():
         runs = [out / unit]
         if (out / f"{unit}.reduced").exists():
             runs.append(out / f"{unit}.reduced")
+            # A unit sized down from the start has no full-size row
+            if not (out / unit).exists():
+                runs = runs[1:]
         for work in runs:
             status = "not run"
             if (work / "status").exists():
@@ -83,8 +97,8 @@ def main():
                 if status != "done":
                     raise ValueError(status)
                 cells, area, macros = read_stat(work / "reports/asap7" / unit / "base/synth_stat.txt")
-                stored, in_flops = read_rams(work / "rams.txt")
-                early, _ = read_timing(work / "timing.rpt")
+                stored, in_flops, tiles, sparse = read_rams(work / "rams.txt")
+                early, early_paths = read_timing(work / "timing.rpt")
                 late, paths = read_timing(work / "timing_placed.rpt")
             except (ValueError, OSError) as error:
                 verdict = status if status in ("not run", "not finished") else f"failed: {error}"
@@ -111,15 +125,21 @@ def main():
             fill = f"{stored - in_flops:,} / {macro_bits:,}" if macro_bits else f"{stored - in_flops:,} / 0"
             if in_flops:
                 fill += f" (+{in_flops:,} in flops)"
+            if tiles != sum(macros.values()):
+                fill += f", {tiles:,} tiles listed"
+            if sparse:
+                fill += ", under half full: " + ", ".join(sparse)
             _, depth, buffers, fanout, start, end = paths[0]
             summary.append(f"| {unit} | {size} | {revision} | {cells:,} | {sum(macros.values()):,} | {fill} | "
                            f"{area:,.0f} | {early:.1f} | {late:.1f} | {depth} ({buffers}) | {fanout} |")
             macro_text = ", ".join(f"{count} {name}" for name, count in sorted(macros.items())) or "none"
             details.append(f"\n## {unit}, {size}\n\nMacros: {macro_text}.\n")
-            details.append("| Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |")
-            details.append("|---|---|---|---|---|")
+            details.append("| Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |")
+            details.append("|---|---|---|---|---|---|")
+            for slack, depth, buffers, fanout, start, end in early_paths[:1]:
+                details.append(f"| early | {slack:.1f} | {depth} ({buffers}) | {fanout} | {start} | {end} |")
             for slack, depth, buffers, fanout, start, end in paths[:PATHS_PER_UNIT]:
-                details.append(f"| {slack:.1f} | {depth} ({buffers}) | {fanout} | {start} | {end} |")
+                details.append(f"| buffered | {slack:.1f} | {depth} ({buffers}) | {fanout} | {start} | {end} |")
             if late < 0:
                 failed.append(unit)
 
@@ -148,7 +168,9 @@ def main():
         "in square micrometres and counts the macros. Bits are those stored in",
         "arrays over 4,096 bits against the bits of the tiles holding them. The",
         "worst path's cells count every cell from the launching register or tile",
-        "to the endpoint, with buffers and inverters in parentheses.",
+        "to the endpoint, with buffers and inverters in parentheses. Each unit's",
+        "section gives the worst path before placement and the five worst after",
+        "the repair.",
         "",
         "| Unit | Size | Revision | Cells | Macros | Bits / tile bits | Area | Early slack (ps) "
         "| Buffered slack (ps) | Worst path cells | Worst path fanout |",

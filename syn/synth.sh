@@ -10,6 +10,7 @@ limit_gb=${SYNTH_LIMIT_GB:-7}
 step_minutes=${SYNTH_STEP_MINUTES:-40}
 place_minutes=${SYNTH_PLACE_MINUTES:-90}
 resume=${SYNTH_RESUME:-0}
+place=${SYNTH_PLACE:-1}
 
 # A run past the limit fails in its own process instead of starving the machine
 ulimit -v $((limit_gb * 1024 * 1024))
@@ -29,7 +30,9 @@ if ((resume)); then
     echo "FAIL $name, no synthesized run to resume"
     exit 1
   fi
-  echo "placement resumed after: $(cat "$work/status")" >"$work/note"
+  if [[ $(cat "$work/status" 2>/dev/null) != "synthesized, placement not run" ]]; then
+    echo "placement resumed after: $(cat "$work/status" 2>/dev/null || echo "a stopped run")" >"$work/note"
+  fi
 else
   rm -rf "$work/status" "$work/results" "$work/objects" "$work/logs" "$work/reports"
   printf '%s\n' "$params" >"$work/params"
@@ -74,6 +77,12 @@ if ((!resume)); then
   step synthesis "$work/synth.log" "${flow[@]}" synth || exit 1
   step timing "$work/sta.log" env BMJ_ROOT="$root" BMJ_UNIT="$unit" WORK_HOME="$work" \
     sta -no_init -exit "$root/syn/sta.tcl" || exit 1
+fi
+# A synthesis-only run stops before the floorplan and can be resumed later
+if ((!place)); then
+  echo "synthesized, placement not run" >"$work/status"
+  echo "synthesized $name"
+  exit 0
 fi
 step placement "$work/place.log" "${flow[@]}" 3_4_place_resized || exit 1
 step "placed timing" "$work/sta_placed.log" env BMJ_ROOT="$root" BMJ_UNIT="$unit" WORK_HOME="$work" \
