@@ -39,6 +39,7 @@ for revision in "$first" "$second"; do
     hierarchy -check -top $unit
     flatten -noscopeinfo
     proc
+    memory_collect
     opt_clean -purge
     setattr -unset src
     setattr -mod -unset src
