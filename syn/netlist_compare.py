@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
 """Compares two flattened Yosys JSON netlists of one unit up to the names of internal wires and cells."""
-import hashlib
 import json
 import sys
 from collections import Counter
@@ -9,7 +8,8 @@ ROUND_LIMIT = 5000
 
 
 def digest(*parts):
-    return hashlib.blake2b(repr(parts).encode(), digest_size=16).digest()
+    """A 64-bit label, stable within one process, which is all the comparison needs."""
+    return hash(parts)
 
 
 class Netlist:
