@@ -74,7 +74,7 @@ def main():
     details = []
     failed = []
     revisions = set()
-    totals = {"macros": 0, "area": 0.0, "units": [], "reduced": []}
+    totals = {"macros": 0, "area": 0.0, "units": [], "reduced": [], "synthesized": []}
     for unit in units:
         runs = [out / unit]
         if (out / f"{unit}.reduced").exists():
@@ -93,45 +93,58 @@ def main():
             size = f"reduced ({params})" if params else "full"
             if (work / "note").exists():
                 size += ", " + (work / "note").read_text().strip()
+
+            # Synthesis figures stand whenever synthesis and its timing finished
             try:
-                if status != "done":
-                    raise ValueError(status)
                 cells, area, macros = read_stat(work / "reports/asap7" / unit / "base/synth_stat.txt")
                 stored, in_flops, tiles, sparse = read_rams(work / "rams.txt")
                 early, early_paths = read_timing(work / "timing.rpt")
-                late, paths = read_timing(work / "timing_placed.rpt")
             except (ValueError, OSError) as error:
-                verdict = status if status in ("not run", "not finished") else f"failed: {error}"
-                # Synthesis figures still stand when only placement failed
-                early_row = "| | | | | | | |"
-                try:
-                    cells, area, macros = read_stat(work / "reports/asap7" / unit / "base/synth_stat.txt")
-                    early, _ = read_timing(work / "timing.rpt")
-                    early_row = f"| {sum(macros.values()):,} | | {area:,.0f} | {early:.1f} | | | |"
-                    verdict += f", {cells:,} cells"
-                except (ValueError, OSError):
-                    pass
-                summary.append(f"| {unit} | {size} | {revision} | {verdict} {early_row}")
+                verdict = status if status in ("not run", "not finished") else f"failed: {status}, {error}"
+                summary.append(f"| {unit} | {size} | {revision} | {verdict} |" + " |" * 10)
                 failed.append(unit)
                 continue
+            late = None
+            paths = []
+            if status == "done":
+                try:
+                    late, paths = read_timing(work / "timing_placed.rpt")
+                except (ValueError, OSError) as error:
+                    status = f"failed: {error}"
+            elif status == "not finished":
+                status = "placement not finished"
+
             revisions.add(revision)
             if work.name == unit or unit not in totals["units"]:
                 if work.name != unit:
                     totals["reduced"].append(unit)
+                if late is None:
+                    totals["synthesized"].append(unit)
                 totals["units"].append(unit)
                 totals["macros"] += sum(macros.values())
                 totals["area"] += area
             macro_bits = sum(TILE_BITS[name] * count for name, count in macros.items())
-            fill = f"{stored - in_flops:,} / {macro_bits:,}" if macro_bits else f"{stored - in_flops:,} / 0"
+            fill = f"{stored - in_flops:,} / {macro_bits:,}"
             if in_flops:
                 fill += f" (+{in_flops:,} in flops)"
             if tiles != sum(macros.values()):
                 fill += f", {tiles:,} tiles listed"
             if sparse:
                 fill += ", under half full: " + ", ".join(sparse)
-            _, depth, buffers, fanout, start, end = paths[0]
-            summary.append(f"| {unit} | {size} | {revision} | {cells:,} | {sum(macros.values()):,} | {fill} | "
-                           f"{area:,.0f} | {early:.1f} | {late:.1f} | {depth} ({buffers}) | {fanout} |")
+            _, early_depth, early_buffers, early_fanout, _, _ = early_paths[0]
+            row = (f"| {unit} | {size} | {revision} | {status} | {cells:,} | {sum(macros.values()):,} | {fill} | "
+                   f"{area:,.0f} | {early:.1f} | {early_depth} ({early_buffers}) | {early_fanout} |")
+            if late is None:
+                row += " not placed | | |"
+                failed.append(unit)
+            else:
+                _, depth, buffers, fanout, _, _ = paths[0]
+                row += f" {late:.1f} | {depth} ({buffers}) | {fanout} |"
+                if late < 0:
+                    failed.append(unit)
+            if early < 0 and unit not in failed:
+                failed.append(unit)
+            summary.append(row)
             macro_text = ", ".join(f"{count} {name}" for name, count in sorted(macros.items())) or "none"
             details.append(f"\n## {unit}, {size}\n\nMacros: {macro_text}.\n")
             details.append("| Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |")
@@ -140,21 +153,21 @@ def main():
                 details.append(f"| early | {slack:.1f} | {depth} ({buffers}) | {fanout} | {start} | {end} |")
             for slack, depth, buffers, fanout, start, end in paths[:PATHS_PER_UNIT]:
                 details.append(f"| buffered | {slack:.1f} | {depth} ({buffers}) | {fanout} | {start} | {end} |")
-            if late < 0:
-                failed.append(unit)
 
     missing = [unit for unit in units if unit not in totals["units"]]
     revision_text = ", ".join(sorted(revisions)) or "none"
     block = [
-        f"Revisions of the finished runs: {revision_text}.",
+        f"Revisions of the synthesized runs: {revision_text}.",
         "",
-        f"Sum of the finished unit rows ({len(totals['units'])} of {len(units)} units): "
+        f"Sum of the synthesized unit rows ({len(totals['units'])} of {len(units)} units): "
         f"{totals['macros']:,} macros, {totals['area']:,.0f} square micrometres.",
     ]
     if totals["reduced"]:
         block.append("Reduced runs in the sum: " + ", ".join(totals["reduced"]) + ".")
+    if totals["synthesized"]:
+        block.append("Synthesized but not placed: " + ", ".join(totals["synthesized"]) + ".")
     if missing:
-        block.append("Not in the sum, for want of a finished run: " + ", ".join(missing) + ".")
+        block.append("Not in the sum, for want of a synthesized run: " + ", ".join(missing) + ".")
     lines = [
         "# Synthesis and placement results, large build, ASAP7",
         "",
@@ -166,15 +179,18 @@ def main():
         "buffered slack after floorplan, global placement and the resizer's repair,",
         "with placement parasitics. Cells include the fakeregfile macros, area is",
         "in square micrometres and counts the macros. Bits are those stored in",
-        "arrays over 4,096 bits against the bits of the tiles holding them. The",
-        "worst path's cells count every cell from the launching register or tile",
-        "to the endpoint, with buffers and inverters in parentheses. Each unit's",
-        "section gives the worst path before placement and the five worst after",
-        "the repair.",
+        "arrays over 4,096 bits against the bits of the tiles holding them, and",
+        "any tiled array under half full is named. A worst path's cells count",
+        "every cell from the launching register, tile or input to the endpoint,",
+        "with buffers and inverters in parentheses, and its fanout is the largest",
+        "on the path. Revision is the last commit of the RTL or of a file that",
+        "sets the results. A unit run with SYNTH_PLACE=0 has synthesis figures",
+        "only. Each unit's section gives the worst path before placement and the",
+        "five worst after the repair.",
         "",
-        "| Unit | Size | Revision | Cells | Macros | Bits / tile bits | Area | Early slack (ps) "
-        "| Buffered slack (ps) | Worst path cells | Worst path fanout |",
-        "|---|---|---|---|---|---|---|---|---|---|---|",
+        "| Unit | Size | Revision | Status | Cells | Macros | Bits / tile bits | Area | Early slack (ps) "
+        "| Early path cells | Early path fanout | Buffered slack (ps) | Buffered path cells | Buffered path fanout |",
+        "|---|---|---|---|---|---|---|---|---|---|---|---|---|---|",
         *summary,
         "",
         *block,
