@@ -138,42 +138,91 @@ with their reason in `dv/known_issues.txt` and below.
 | 64-byte ACKs received | 148.8 Mpps, none dropped | 148.81 Mpps, none dropped | `make test` (throughput) |
 | pacing at the scheduler and gate, 18 paced connections at 0.2 to 60 Gb/s beside unpaced, control and raw traffic, about 92% of the link | within 16 ns, rate within 0.1% | every paced start 0 to 4 ns after its departure, worst long-run rate error 0.035%; the top-level pacing tests are listed below | `make test` (tx_sched_pace, tx_sched_pace_late_base) |
 | status registers after 3,000 offloaded connections open and close, then 10 µs idle | `FREE_CONN` reads the connection count and the others read 0 | `FREE_CONN` 1,024, the others 0 | `make test` (offload_recycle) |
-| clock | 480 MHz in ASAP7 | met after the repair by 3 of the 4 units placed on one revision, missed by `bmj_tx_compute` (table below) | `make synth` |
+| clock | 480 MHz in ASAP7 | after the repair, met by `bmj_stats`, `bmj_rx_parse` and `bmj_exc` and missed by `bmj_tx_compute` on 1348fca; before placement on 99a2bec, missed by `bmj_rx_tcp` at full size, by `bmj_tx_sched` at 256 connections, and by `bmj_timer` at 256 connections on one unbuffered net; no unit placed on 99a2bec (table below) | `make synth` |
 
-`make synth` runs each unit of the large build alone under a 7 GB memory
-limit: the stock ORFS synthesis, then the floorplan, timing-driven global
-placement and the resizer's repair, and slow-corner timing (SS, 2,083 ps,
-data pins) before placement and after the repair with placement parasitics.
-A unit whose run fails, or spends more than 40 minutes in synthesis, is run
-again with 1,024 connections and the large build's 256-bit data paths.
-Placement may take 90 minutes. `syn/results.md` is generated from the last
-run by `syn/report.py` and also lists each unit's five worst paths. The
-transmit compute's die is sized for its 7,707 IO pins rather than from
-utilization (`syn/config.mk`). The RAM wrapper fills at least half of every
-`fakeregfile` tile it uses, packing narrow entries into tile words through
-the write mask (doc/architecture.rst, RAM macros), which takes the block
-from 11,331 tiles to 8,909 by the wrapper's own count.
+`make synth` runs each unit of the large build alone under a memory limit
+(7 GB, or `SYNTH_LIMIT_GB`): the stock ORFS synthesis, then the floorplan,
+timing-driven global placement and the resizer's repair, and slow-corner
+timing (SS, 2,083 ps, data pins) before placement and after the repair with
+placement parasitics. A unit named in `SYNTH_SIZES` runs straight at the
+size given there. Any other unit whose run fails, or spends more than
+`SYNTH_STEP_MINUTES` (40) in synthesis, is run again with 1,024
+connections and the large build's 256-bit data paths. Placement may take
+`SYNTH_PLACE_MINUTES` (90). With `SYNTH_PLACE=0` each run stops after
+synthesis, and `SYNTH_RESUME=1` places such a run later. `syn/results.md`
+is generated from the last run by `syn/report.py` and also lists each
+unit's worst path before placement, its five worst after the repair, and
+any tiled array under half full. The transmit compute's die is sized for
+its 7,707 IO pins rather than from utilization (`syn/config.mk`).
 
-The rows below are `make synth` on revision 1348fca, whose RTL is that of
-61c4d9f, every unit at full size. Worst path cells count every cell from the
-launching register or tile to the endpoint on the worst path after the
-repair, with buffers and inverters in parentheses.
+The RAM wrapper fills at least half of every `fakeregfile` tile it uses,
+packing narrow entries into tile words through the write mask
+(doc/architecture.rst, RAM macros), which takes the block from 11,331 tiles
+to 8,909 by the wrapper's own count. `syn/tile_fill.sh` checks every array
+over 4,096 bits of a unit against that rule. At full size it finds the 58
+tiled arrays of the 14 units filled from 0.55 to 1.00, and the three
+`bmj_tx_build` arrays kept in flops (40,320 bits). At the reduced sizes run
+below, every tiled array is at least 0.55 full as well.
 
-| unit | cells | macros | bits / tile bits | area (µm²) | slack before placement (ps) | slack after repair (ps) | worst path cells (buffers) | largest fanout |
-|---|---|---|---|---|---|---|---|---|
-| bmj_stats | 20,202 | 0 | 0 / 0 | 2,896 | +840.5 | +719.6 | 16 (1) | 6 |
-| bmj_rx_parse | 39,334 | 64 | 524,288 / 524,288 | 23,573 | +612.4 | +249.5 | 26 (4) | 38 |
-| bmj_exc | 32,224 | 4 | 32,768 / 32,768 | 5,571 | +1,020.6 | +663.1 | 14 (4) | 64 |
-| bmj_dma | 93,510 | 20 | 131,584 / 163,840 | 17,933 | +29.9 | not measured | | |
-| bmj_tx_compute | 23,323 | 0 | 0 / 0 | 3,214 | −240.0 | −399.0 | 41 (6) | 20 |
+`syn/same_logic.sh UNIT A B` tells whether a unit's logic changed between
+two revisions. It reads the unit at both as the ORFS front end does (the
+files of `rtl/bmj_files.f`, `SYNTHESIS` and `BMJ_RAM_MACROS` defined,
+assertions ignored, tiles as black boxes), flattens it, runs `proc`,
+`memory_collect` and `opt_clean -purge`, and drops source locations.
+`syn/netlist_compare.py` then compares the two netlists as graphs. Every
+cell is labelled with its type and parameters (a memory's name left out)
+and then, round after round, with the labels that drive each of its input
+bits, starting from the port names, until no class of labels splits. A
+unit is reported unchanged only when both netlists have the same labels the
+same number of times, that is, the same cells wired the same way, with only
+internal names changed. This is not a formal proof. A rewrite that keeps
+the function but changes the netlist is reported as a change, and the
+refinement cannot tell apart some highly symmetric graphs, which a unit
+anchored at its ports is unlikely to be. It reports a one-line change in a
+copy of `bmj_stats`, and finds the transmit compute unchanged across the
+commit that moved its TSval clock into a submodule.
 
-The five units above hold 88 macros and 53,187 µm², which is not the block's total. The other nine units have no figures on this revision. One
-unit at a time left no time for them: `bmj_lookup`, `bmj_host`,
-`bmj_rx_place`, `bmj_ctx` and `bmj_tx_build`, which nobody else is changing,
-and `bmj_tx_sched`, `bmj_timer`, `bmj_conn` and `bmj_rx_tcp`, which are
-being changed on other branches. The synthesis-only figures of those units
-in earlier versions of this file came from older RTL of each and are not
-repeated here.
+The rows below are `make synth`, with the revision each comes from. Eight
+of the nine units that had no figures were synthesized on 99a2bec, whose RTL and
+flow inputs are those of 771cfe3 (the revision `syn/results.md` records),
+at reduced sizes with the large build's 256-bit data paths. None of them was
+placed. Synthesis alone took 3 to 16 minutes per unit with the machine at a
+load average of 10 to 27, and the one placement tried (`bmj_conn`) was
+stopped after 10 minutes, 6 of them in macro placement, to leave time for
+the others.
+`bmj_lookup` at 1,024 connections ran past a 15-minute synthesis limit in
+ABC (129,000 gates in), so it was run at 256. `bmj_tx_build` was not run,
+for want of time, and holds 40,320 bits of flop arrays at any size.
+`syn/same_logic.sh` finds the logic of these units at 99a2bec unchanged at
+f8fe1a6 (per-area packages and the scheduler's apply stage split out), at
+the sizes run, so their rows hold for that revision too. The `bmj_stats`
+and `bmj_dma` rows are from 1348fca, and their logic is unchanged at
+99a2bec. The `bmj_rx_parse`, `bmj_exc` and `bmj_tx_compute` rows are from
+1348fca as well, but their logic changed by 99a2bec, and they were not run
+again. The sizes and revisions differ, so the rows do not add up to the
+block. Worst path cells count every cell from the launching register, tile
+or input to the endpoint, with buffers and inverters in parentheses.
+
+| unit | size | revision | cells | macros | bits / tile bits | area (µm²) | slack before placement (ps) | worst path cells before placement | largest fanout before placement | slack after repair (ps) | worst path cells after repair | largest fanout after repair |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| bmj_stats | full | 1348fca, unchanged at 99a2bec | 20,202 | 0 | 0 / 0 | 2,896 | +840.5 | | | +719.6 | 16 (1) | 6 |
+| bmj_rx_parse | full | 1348fca, changed by 99a2bec | 39,334 | 64 | 524,288 / 524,288 | 23,573 | +612.4 | | | +249.5 | 26 (4) | 38 |
+| bmj_exc | full | 1348fca, changed by 99a2bec | 32,224 | 4 | 32,768 / 32,768 | 5,571 | +1,020.6 | | | +663.1 | 14 (4) | 64 |
+| bmj_dma | full | 1348fca, unchanged at 99a2bec | 93,510 | 20 | 131,584 / 163,840 | 17,933 | +29.9 | 28 (11) | | placement past 40 minutes | | |
+| bmj_tx_compute | full | 1348fca, changed by 99a2bec | 23,323 | 0 | 0 / 0 | 3,214 | −240.0 | | | −399.0 | 41 (6) | 20 |
+| bmj_lookup | N_CONN 256 | 99a2bec | 162,284 | 20 | 159,232 / 163,840 | 29,890 | +1,313.5 | 16 (5) | 10 | not placed | | |
+| bmj_rx_place | N_CONN 256 | 99a2bec | 106,986 | 37 | 294,656 / 303,104 | 25,295 | +142.8 | 13 (2) | 21 | not placed | | |
+| bmj_ctx | N_CONN 256 | 99a2bec | 69,498 | 98 | 646,784 / 668,416 | 35,558 | +790.6 | 10 (3) | 10 | not placed | | |
+| bmj_host | N_QP 16, N_CONN 1024 | 99a2bec | 113,273 | 14 | 109,312 / 114,688 | 19,000 | +651.3 | 12 (5) | 10 | not placed | | |
+| bmj_tx_build | | | not run | | | | | | | | | |
+| bmj_tx_sched | N_CONN 256 | 99a2bec | 142,490 | 19 | 102,784 / 108,608 | 22,460 | −962.6 | 49 (8) | 10 | not placed | | |
+| bmj_conn | N_CONN 256 | 99a2bec | 100,927 | 12 | 83,200 / 98,304 | 17,587 | +675.2 | 21 (4) | 10 | placement stopped | | |
+| bmj_timer | N_CONN 256 | 99a2bec | 56,403 | 72 | 370,688 / 589,824 | 27,185 | −127,834.8 | 7 (5) | 673 | not placed | | |
+| bmj_rx_tcp | full | 99a2bec | 82,171 | 0 | 0 / 0 | 11,561 | −2,649.2 | 94 (11) | 10 | not placed | | |
+
+The early slack of `bmj_timer` is that of one unbuffered net, from
+`u_wheel.sweeping_r` through two gates to the write mask pins of the
+wheel-head tiles (fanout 673), and says nothing of its logic depth.
 
 ### Verification
 
@@ -277,7 +326,9 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    sample, and the timer that an ACK restarts takes the RTO from before
    that ACK's own sample. Two X stages of the recovery take more than
    one carry chain, and the DCTCP cut adds a tree of eight adds to X1 of the
-   receive compute; neither has been through synthesis. CUBIC uses a
+   receive compute. Before placement on 99a2bec (`make synth`), a path of
+   94 cells runs into the receive compute's X2 registers (issue 8), but
+   which of these the path crosses was not traced. CUBIC uses a
    reduction factor of 179/256 (0.7 in RFC 9438), and the DCTCP cut uses the
    top 8 bits of alpha, so the window it leaves is at most cwnd / 512 plus 8
    bytes larger than the exact cut. Data segments carry the SACK blocks of
@@ -297,25 +348,76 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    connections until the walk catches up, and after a backward step paced
    bookings made before it can hold every grant. The 64-entry queue of
    congestion results is sized by reasoning, with an assertion.
-8. Timing: on revision 1348fca (`make synth`), `bmj_stats`, `bmj_rx_parse`
-   and `bmj_exc` meet 2,083 ps after the repair. `bmj_dma` meets it before placement (+29.9 ps), and its placement ran past the 40-minute limit that the run had then, in the resizer's step after global placement finished, so it has no buffered figure. `bmj_tx_compute`, now placed on a die sized for its pins, misses by 240.0 ps before placement and 399.0 ps after the repair, on a path of 41 cells from a receive-state input into its segment size register. Two
-   worst paths are deeper than one 32-bit add per stage. In `bmj_rx_parse`
-   (+249.5 ps after the repair, 26 cells) it runs from the option length
-   register of the third option cycle through the malformed-option check,
-   the first-instance pick and the field select into the segment register.
-   The malformed and kind checks of every byte position now sit beside the
-   second cycle's ripple, so the third cycle only gates them with the start
-   bits. That change came after the measured revision and has not been
-   through `make synth`. The first and second option cycles still ripple
-   over 20 byte positions each (29 cells before placement into
-   `u_opts.carry_c4`, +612.4 ps), and a shorter ripple needs another parser
-   stage. In `bmj_dma` (before placement +29.9 ps, 28 cells, 11 of them buffers) the read
-   engine's delivery step looks up the arrival count of each queue's head
-   tag, compares it with the beat, arbitrates and selects the released tag
-   into `u_rd.clear_tag_r`. Splitting that loop delays every delivery step
-   by a cycle, so it is left as it is. The other nine units have no figures
-   on this revision (see the synthesis table). The tile mapping is exercised
-   by `ram_macros` and by runs of the timer, connection, scheduler and large
+8. Timing: the `make synth` figures come from two revisions and, for most
+   units, from before placement only (synthesis table). On 1348fca,
+   `bmj_stats`, `bmj_rx_parse` and `bmj_exc` meet 2,083 ps after the
+   repair, `bmj_tx_compute` misses by 240.0 ps before placement and by
+   399.0 ps after the repair, and `bmj_dma` meets it before placement
+   (+29.9 ps) but has no buffered figure, because its placement ran past
+   the 40-minute limit of that run. On 99a2bec, eight of the nine units
+   without figures were synthesized at the sizes in the table and not
+   placed, and `bmj_tx_build` was not run. The budget allows one 32-bit add or one
+   16x16 multiply per stage, with RAM reads registered on both sides.
+   `syn/budget.sh` puts both through the same flow between registers: the
+   add takes 10 cells and 586 ps to the capturing register after the
+   repair, and the multiply 22 cells (1 buffer) and 1,166 ps. We call a
+   worst path deeper than the budget when it has more cells other than
+   buffers and inverters than the multiply (21 after the repair, 22 before
+   placement), and over one add when it has more than the add's 10.
+   A path from an input port has no launching register in its count, so one
+   cell is added to it before the comparison. Only the worst paths were
+   checked against the rule for RAM reads.
+
+   | unit | worst path | cells (buffers) | slack (ps) | against the budget |
+   |---|---|---|---|---|
+   | `bmj_rx_tcp` | event input `i_x_ev` to the X2 state register (`u_wb.rxs_x2` in the netlist), before placement | 94 (11) | −2,649.2 | deeper |
+   | `bmj_tx_sched` | `i_raw_book_len` to `o_raw_book_depart_ns`, with no register between, before placement | 49 (8) | −962.6 | deeper |
+   | `bmj_tx_compute` | `i_x_rxs` to `size` (1348fca), after the repair | 41 (6) | −399.0 | deeper |
+   | `bmj_dma` | delivery step into `u_rd.clear_tag_r` (1348fca), before placement | 28 (11) | +29.9 | over one add |
+   | `bmj_rx_parse` | `u_opts.len_c5` to `o_seg` (1348fca), after the repair | 26 (4) | +249.5 | over one add |
+   | `bmj_conn` | `u_syn.o_listen_idx` to `o_host_ready`, before placement | 21 (4) | +675.2 | over one add |
+   | `bmj_stats` | `rd_high_r` to `o_rd_value` (1348fca), after the repair | 16 (1) | +719.6 | over one add |
+   | `bmj_lookup` | `u_listen.free_r` to `u_listen.key_r`, before placement | 16 (5) | +1,313.5 | over one add by one cell |
+   | `bmj_rx_place` | `i_offer` to the read enable of a `u_ring` tile, before placement | 13 (2) | +142.8 | over one add, read enable not registered |
+   | `bmj_exc` | `_50220_` to `o_wr_req` (1348fca), after the repair | 14 (4) | +663.1 | within one add |
+   | `bmj_ctx` | `i_tmr_event` to `o_tx_ready`, before placement | 10 (3) | +790.6 | within one add |
+   | `bmj_timer` | `u_wheel.sweeping_r` to the write masks of the `u_head_ram` tiles, before placement | 7 (5) | −127,834.8 | within one add, an unbuffered net of fanout 673 |
+   | `bmj_host` | `i_exc_cpl` to `o_conn_cpl_ready`, with no register between, before placement | 12 (5) | +651.3 | within one add |
+
+   The paths to pipeline are these. In `bmj_rx_tcp`, the event input
+   `i_x_ev` reaches the X2 registers (`u_wb.rxs_x2`, `u_wb.o_rx2tx`) in 92
+   to 94 cells (−2,649.2 and −2,421.6 ps), and `u_sack.x2_len_r` reaches
+   `u_wb.o_sched` in 98 cells (−2,594.9 ps), several carry chains in one
+   stage. These were the only endpoints among the 200 worst. In `bmj_tx_sched`, the raw booking runs from `i_raw_book_len`
+   through the reservation ring straight to `o_raw_book_depart_ns` (49
+   cells), to `u_resv.book_wire_r` and `u_resv.book_depart_r` (49 and 50
+   cells, −600.3 and −576.1 ps) and to `o_raw_book_ready` (36 cells,
+   −497.7 ps), and the S1 table update from `s1_conn_r` to `s2_step_r`
+   takes 48 cells (2 buffers, −342.8 ps). `bmj_tx_compute`'s path from a
+   receive-state input into the segment size register (41 cells) is the one
+   found on 1348fca and was not measured again. In `bmj_rx_place`, the read
+   enable and address of `u_ring` (a `bmj_ram_1r1w` without `OUT_REG`)
+   come from `i_offer` through 11 logic cells, so the read is not
+   registered on its input side. The timer's early figure is a single
+   unbuffered net, and only placement can tell its logic depth.
+
+   On 1348fca, the worst path of `bmj_rx_parse` (+249.5 ps after the
+   repair, 26 cells) runs from the option length register of the third
+   option cycle through the malformed-option check, the first-instance pick
+   and the field select into the segment register. The malformed and kind
+   checks of every byte position now sit beside the second cycle's ripple,
+   so the third cycle only gates them with the start bits. That change came
+   after the measured revision and has not been through `make synth`. The
+   first and second option cycles still ripple over 20 byte positions each
+   (29 cells before placement into `u_opts.carry_c4`, +612.4 ps), and a
+   shorter ripple needs another parser stage. In `bmj_dma` (before
+   placement +29.9 ps, 28 cells, 11 of them buffers) the read engine's
+   delivery step looks up the arrival count of each queue's head tag,
+   compares it with the beat, arbitrates and selects the released tag into
+   `u_rd.clear_tag_r`. Splitting that loop delays every delivery step by a
+   cycle, so it is left as it is.
+
+   The tile mapping is exercised by `ram_macros` and by runs of the timer, connection, scheduler and large
    receive placement unit tests on the macro models. The timer's run
    (`timer_unit_macros`) used to fail an assertion of its release stage. Its
    seed reached two timer races, which the plain-array build shows on the

@@ -8,76 +8,99 @@ Early slack is taken on the synthesized netlist, with no buffering, and
 buffered slack after floorplan, global placement and the resizer's repair,
 with placement parasitics. Cells include the fakeregfile macros, area is
 in square micrometres and counts the macros. Bits are those stored in
-arrays over 4,096 bits against the bits of the tiles holding them. The
-worst path's cells count every cell from the launching register or tile
-to the endpoint, with buffers and inverters in parentheses.
+arrays over 4,096 bits against the bits of the tiles holding them, and
+any tiled array under half full is named. A worst path's cells count
+every cell from the launching register, tile or input to the endpoint,
+with buffers and inverters in parentheses, and its fanout is the largest
+on the path. Revision is the last commit of the RTL or of a file that
+sets the results. A unit run with SYNTH_PLACE=0 has synthesis figures
+only. Each unit's section gives the worst path before placement and the
+five worst after the repair.
 
-| Unit | Size | Revision | Cells | Macros | Bits / tile bits | Area | Early slack (ps) | Buffered slack (ps) | Worst path cells | Worst path fanout |
-|---|---|---|---|---|---|---|---|---|---|---|
-| bmj_stats | full | 1348fca | 20,202 | 0 | 0 / 0 | 2,896 | 840.5 | 719.6 | 16 (1) | 6 |
-| bmj_rx_parse | full | 1348fca | 39,334 | 64 | 524,288 / 524,288 | 23,573 | 612.4 | 249.5 | 26 (4) | 38 |
-| bmj_exc | full | 1348fca | 32,224 | 4 | 32,768 / 32,768 | 5,571 | 1020.6 | 663.1 | 14 (4) | 64 |
-| bmj_dma | full | 1348fca | failed: placement failed, time-out after 40 minutes, 93,510 cells | 20 | | 17,933 | 29.9 | | | |
-| bmj_tx_compute | full | 1348fca | 23,323 | 0 | 0 / 0 | 3,214 | -240.0 | -399.0 | 41 (6) | 20 |
-| bmj_lookup | full | ? | not run | | | | | | | |
-| bmj_rx_place | full | ? | not run | | | | | | | |
-| bmj_ctx | full | ? | not run | | | | | | | |
-| bmj_host | full | ? | not run | | | | | | | |
-| bmj_tx_build | full | ? | not run | | | | | | | |
-| bmj_tx_sched | full | ? | not run | | | | | | | |
-| bmj_conn | full | ? | not run | | | | | | | |
-| bmj_timer | full | ? | not run | | | | | | | |
-| bmj_rx_tcp | full | ? | not run | | | | | | | |
+| Unit | Size | Revision | Status | Cells | Macros | Bits / tile bits | Area | Early slack (ps) | Early path cells | Early path fanout | Buffered slack (ps) | Buffered path cells | Buffered path fanout |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| bmj_stats | full | ? | not run | | | | | | | | | | |
+| bmj_rx_parse | full | ? | not run | | | | | | | | | | |
+| bmj_exc | full | ? | not run | | | | | | | | | | |
+| bmj_dma | full | ? | not run | | | | | | | | | | |
+| bmj_tx_compute | full | ? | not run | | | | | | | | | | |
+| bmj_lookup | reduced (N_CONN 256) | 771cfe3 | synthesized, placement not run | 162,284 | 20 | 159,232 / 163,840 | 29,890 | 1313.5 | 16 (5) | 10 | not placed | | |
+| bmj_rx_place | reduced (N_CONN 256) | 771cfe3 | synthesized, placement not run | 106,986 | 37 | 294,656 / 303,104 | 25,295 | 142.8 | 13 (2) | 21 | not placed | | |
+| bmj_ctx | reduced (N_CONN 256) | 771cfe3 | synthesized, placement not run | 69,498 | 98 | 646,784 / 668,416 | 35,558 | 790.6 | 10 (3) | 10 | not placed | | |
+| bmj_host | reduced (N_QP 16 N_CONN 1024) | 771cfe3 | synthesized, placement not run | 113,273 | 14 | 109,312 / 114,688 | 19,000 | 651.3 | 12 (5) | 10 | not placed | | |
+| bmj_tx_build | full | ? | not run | | | | | | | | | | |
+| bmj_tx_sched | reduced (N_CONN 256) | 771cfe3 | synthesized, placement not run | 142,490 | 19 | 102,784 / 108,608 | 22,460 | -962.6 | 49 (8) | 10 | not placed | | |
+| bmj_conn | reduced (N_CONN 256) | 771cfe3 | placement not finished | 100,927 | 12 | 83,200 / 98,304 | 17,587 | 675.2 | 21 (4) | 10 | not placed | | |
+| bmj_timer | reduced (N_CONN 256) | 771cfe3 | synthesized, placement not run | 56,403 | 72 | 370,688 / 589,824 | 27,185 | -127834.8 | 7 (5) | 673 | not placed | | |
+| bmj_rx_tcp | full | 771cfe3 | synthesized, placement not run | 82,171 | 0 | 0 / 0 | 11,561 | -2649.2 | 94 (11) | 10 | not placed | | |
 
-Revisions of the finished runs: 1348fca.
+Revisions of the synthesized runs: 771cfe3.
 
-Sum of the finished unit rows (4 of 14 units): 68 macros, 35,253 square micrometres.
-Not in the sum, for want of a finished run: bmj_dma, bmj_lookup, bmj_rx_place, bmj_ctx, bmj_host, bmj_tx_build, bmj_tx_sched, bmj_conn, bmj_timer, bmj_rx_tcp.
+Sum of the synthesized unit rows (8 of 14 units): 272 macros, 188,535 square micrometres.
+Reduced runs in the sum: bmj_lookup, bmj_rx_place, bmj_ctx, bmj_host, bmj_tx_sched, bmj_conn, bmj_timer.
+Synthesized but not placed: bmj_lookup, bmj_rx_place, bmj_ctx, bmj_host, bmj_tx_sched, bmj_conn, bmj_timer, bmj_rx_tcp.
+Not in the sum, for want of a synthesized run: bmj_stats, bmj_rx_parse, bmj_exc, bmj_dma, bmj_tx_compute, bmj_tx_build.
 
-## bmj_stats, full
+## bmj_lookup, reduced (N_CONN 256)
+
+Macros: 20 fakeregfile_128x64.
+
+| Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
+|---|---|---|---|---|---|
+| early | 1313.5 | 16 (5) | 10 | u_listen.free_r[61]$_DFFE_PP_ | u_listen.key_r[5220]$_DFFE_PP_ |
+
+## bmj_rx_place, reduced (N_CONN 256)
+
+Macros: 37 fakeregfile_128x64.
+
+| Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
+|---|---|---|---|---|---|
+| early | 142.8 | 13 (2) | 21 | i_offer[13] | u_ring.g_tiles.g_row[0].g_column[0].g_128x64.u_tile |
+
+## bmj_ctx, reduced (N_CONN 256)
+
+Macros: 78 fakeregfile_128x64, 20 fakeregfile_32x46.
+
+| Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
+|---|---|---|---|---|---|
+| early | 790.6 | 10 (3) | 10 | i_tmr_event[55] | o_tx_ready |
+
+## bmj_host, reduced (N_QP 16 N_CONN 1024)
+
+Macros: 14 fakeregfile_128x64.
+
+| Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
+|---|---|---|---|---|---|
+| early | 651.3 | 12 (5) | 10 | i_exc_cpl[149] | o_conn_cpl_ready |
+
+## bmj_tx_sched, reduced (N_CONN 256)
+
+Macros: 12 fakeregfile_128x64, 7 fakeregfile_32x46.
+
+| Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
+|---|---|---|---|---|---|
+| early | -962.6 | 49 (8) | 10 | i_raw_book_len[5] | o_raw_book_depart_ns[37] |
+
+## bmj_conn, reduced (N_CONN 256)
+
+Macros: 12 fakeregfile_128x64.
+
+| Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
+|---|---|---|---|---|---|
+| early | 675.2 | 21 (4) | 10 | u_syn.o_listen_idx[1]$_DFF_P_ | o_host_ready |
+
+## bmj_timer, reduced (N_CONN 256)
+
+Macros: 72 fakeregfile_128x64.
+
+| Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
+|---|---|---|---|---|---|
+| early | -127834.8 | 7 (5) | 673 | u_wheel.sweeping_r$_SDFF_PN1_ | u_wheel.u_ram.u_head_ram.g_tiles.g_row[0].g_column[0].g_128x64.u_tile |
+
+## bmj_rx_tcp, full
 
 Macros: none.
 
-| Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
-|---|---|---|---|---|
-| 719.6 | 16 (1) | 6 | rd_high_r[0]$_SDFF_PN0_ | o_rd_value[63] |
-| 745.8 | 16 (1) | 6 | rd_high_r[0]$_SDFF_PN0_ | o_rd_value[62] |
-| 759.5 | 15 (1) | 6 | rd_high_r[0]$_SDFF_PN0_ | o_rd_value[61] |
-| 778.8 | 12 (5) | 61 | i_rd_idx[0] | rd_low_r[11]$_SDFF_PN0_ |
-| 779.8 | 12 (5) | 61 | i_rd_idx[0] | rd_low_r[10]$_SDFF_PN0_ |
-
-## bmj_rx_parse, full
-
-Macros: 64 fakeregfile_128x64.
-
-| Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
-|---|---|---|---|---|
-| 249.5 | 26 (4) | 38 | u_opts.len_c5[3]$_DFF_P_ | o_seg[109]$_SDFF_PP0_ |
-| 249.6 | 26 (4) | 38 | u_opts.len_c5[3]$_DFF_P_ | o_seg[85]$_SDFF_PP0_ |
-| 249.7 | 26 (4) | 38 | u_opts.len_c5[3]$_DFF_P_ | o_seg[108]$_SDFF_PP0_ |
-| 249.7 | 26 (4) | 38 | u_opts.len_c5[3]$_DFF_P_ | o_seg[124]$_SDFF_PP0_ |
-| 249.7 | 26 (4) | 38 | u_opts.len_c5[3]$_DFF_P_ | o_seg[69]$_SDFF_PP0_ |
-
-## bmj_exc, full
-
-Macros: 4 fakeregfile_128x64.
-
-| Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
-|---|---|---|---|---|
-| 663.1 | 14 (4) | 64 | _50220_ | o_wr_req[282] |
-| 667.1 | 14 (4) | 64 | _50220_ | o_wr_req[284] |
-| 668.4 | 14 (4) | 64 | _50220_ | o_wr_req[288] |
-| 669.7 | 14 (4) | 64 | _50220_ | o_wr_req[285] |
-| 670.0 | 14 (4) | 64 | _50220_ | o_wr_req[283] |
-
-## bmj_tx_compute, full
-
-Macros: none.
-
-| Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
-|---|---|---|---|---|
-| -399.0 | 41 (6) | 20 | i_x_rxs[172] | size[104]$_SDFF_PN0_ |
-| -398.8 | 41 (6) | 20 | i_x_rxs[172] | size[105]$_SDFF_PN0_ |
-| -397.4 | 41 (6) | 20 | i_x_rxs[172] | size[101]$_SDFF_PN0_ |
-| -396.9 | 41 (6) | 20 | i_x_rxs[172] | size[100]$_SDFF_PN0_ |
-| -396.4 | 41 (6) | 20 | i_x_rxs[172] | size[99]$_SDFF_PN0_ |
+| Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
+|---|---|---|---|---|---|
+| early | -2649.2 | 94 (11) | 10 | i_x_ev[1511] | u_wb.rxs_x2[804]$_DFF_P_ |
