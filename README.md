@@ -138,7 +138,7 @@ with their reason in `dv/known_issues.txt` and below.
 | 64-byte ACKs received | 148.8 Mpps, none dropped | 148.81 Mpps, none dropped | `make test` (throughput) |
 | pacing at the scheduler and gate, 18 paced connections at 0.2 to 60 Gb/s beside unpaced, control and raw traffic, about 92% of the link | within 16 ns, rate within 0.1% | every paced start 0 to 4 ns after its departure, worst long-run rate error 0.035%; the top-level pacing tests are listed below | `make test` (tx_sched_pace, tx_sched_pace_late_base) |
 | status registers after 3,000 offloaded connections open and close, then 10 µs idle | `FREE_CONN` reads the connection count and the others read 0 | `FREE_CONN` 1,024, the others 0 | `make test` (offload_recycle) |
-| clock | 480 MHz in ASAP7 | after the repair, met by `bmj_stats`, `bmj_rx_parse` and `bmj_exc` and missed by `bmj_tx_compute` on 1348fca; before placement on 99a2bec, missed by `bmj_rx_tcp` at full size, by `bmj_tx_sched` at 256 connections, and by `bmj_timer` at 256 connections on one unbuffered net; no unit placed on 99a2bec (table below) | `make synth` |
+| clock | 480 MHz in ASAP7 | after the repair, met by `bmj_stats`, `bmj_rx_parse` and `bmj_exc` and missed by `bmj_tx_compute` on 1348fca; before placement on 99a2bec, missed by `bmj_rx_tcp` at full size, by `bmj_tx_sched` at 256 connections, and by `bmj_timer` at 256 connections on one unbuffered net; after the repair on 99a2bec, met by `bmj_timer` (+42.9 ps), the only unit placed (table below) | `make synth` |
 
 `make synth` runs each unit of the large build alone under a memory limit
 (7 GB, or `SYNTH_LIMIT_GB`): the stock ORFS synthesis, then the floorplan,
@@ -185,8 +185,8 @@ commit that moved its TSval clock into a submodule.
 The rows below are `make synth`, with the revision each comes from. Eight
 of the nine units that had no figures were synthesized on 99a2bec, whose RTL and
 flow inputs are those of 771cfe3 (the revision `syn/results.md` records),
-at reduced sizes with the large build's 256-bit data paths. None of them was
-placed. Synthesis alone took 3 to 16 minutes per unit with the machine at a
+at reduced sizes with the large build's 256-bit data paths. Only `bmj_timer`
+was placed afterwards (`SYNTH_RESUME=1`, 29 of the 30 minutes allowed). Synthesis alone took 3 to 16 minutes per unit with the machine at a
 load average of 10 to 27, and the one placement tried (`bmj_conn`) was
 stopped after 10 minutes, 6 of them in macro placement, to leave time for
 the others.
@@ -217,12 +217,12 @@ or input to the endpoint, with buffers and inverters in parentheses.
 | bmj_tx_build | | | not run | | | | | | | | | |
 | bmj_tx_sched | N_CONN 256 | 99a2bec | 142,490 | 19 | 102,784 / 108,608 | 22,460 | −962.6 | 49 (8) | 10 | not placed | | |
 | bmj_conn | N_CONN 256 | 99a2bec | 100,927 | 12 | 83,200 / 98,304 | 17,587 | +675.2 | 21 (4) | 10 | placement stopped | | |
-| bmj_timer | N_CONN 256 | 99a2bec | 56,403 | 72 | 370,688 / 589,824 | 27,185 | −127,834.8 | 7 (5) | 673 | not placed | | |
+| bmj_timer | N_CONN 256 | 99a2bec | 56,403 | 72 | 370,688 / 589,824 | 27,185 | −127,834.8 | 7 (5) | 673 | +42.9 | 27 (9) | 43 |
 | bmj_rx_tcp | full | 99a2bec | 82,171 | 0 | 0 / 0 | 11,561 | −2,649.2 | 94 (11) | 10 | not placed | | |
 
 The early slack of `bmj_timer` is that of one unbuffered net, from
 `u_wheel.sweeping_r` through two gates to the write mask pins of the
-wheel-head tiles (fanout 673), and says nothing of its logic depth.
+wheel-head tiles (fanout 673), which the repair removes.
 
 ### Verification
 
@@ -355,8 +355,9 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    399.0 ps after the repair, and `bmj_dma` meets it before placement
    (+29.9 ps) but has no buffered figure, because its placement ran past
    the 40-minute limit of that run. On 99a2bec, eight of the nine units
-   without figures were synthesized at the sizes in the table and not
-   placed, and `bmj_tx_build` was not run. The budget allows one 32-bit add or one
+   without figures were synthesized at the sizes in the table, only
+   `bmj_timer` was placed (+42.9 ps after the repair), and `bmj_tx_build`
+   was not run. The budget allows one 32-bit add or one
    16x16 multiply per stage, with RAM reads registered on both sides.
    `syn/budget.sh` puts both through the same flow between registers: the
    add takes 10 cells and 586 ps to the capturing register after the
@@ -381,7 +382,7 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    | `bmj_rx_place` | `i_offer` to the read enable of a `u_ring` tile, before placement | 13 (2) | +142.8 | over one add, read enable not registered |
    | `bmj_exc` | `_50220_` to `o_wr_req` (1348fca), after the repair | 14 (4) | +663.1 | within one add |
    | `bmj_ctx` | `i_tmr_event` to `o_tx_ready`, before placement | 10 (3) | +790.6 | within one add |
-   | `bmj_timer` | `u_wheel.sweeping_r` to the write masks of the `u_head_ram` tiles, before placement | 7 (5) | −127,834.8 | within one add, an unbuffered net of fanout 673 |
+   | `bmj_timer` | `u_pend_ram` row register through its read mux to the read address of a `u_head_ram` tile, after the repair | 27 (9) | +42.9 | over one add, neither read registered between the RAMs |
    | `bmj_host` | `i_exc_cpl` to `o_conn_cpl_ready`, with no register between, before placement | 12 (5) | +651.3 | within one add |
 
    The paths to pipeline are these. In `bmj_rx_tcp`, the event input
@@ -398,8 +399,12 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    found on 1348fca and was not measured again. In `bmj_rx_place`, the read
    enable and address of `u_ring` (a `bmj_ram_1r1w` without `OUT_REG`)
    come from `i_offer` through 11 logic cells, so the read is not
-   registered on its input side. The timer's early figure is a single
-   unbuffered net, and only placement can tell its logic depth.
+   registered on its input side. In `bmj_timer`, the read data of `u_pend_ram`
+   (no `OUT_REG`) goes through 18 logic cells into the read address of
+   `u_head_ram`, so it meets the clock by 42.9 ps only and breaks the rule
+   that RAM reads are registered on both sides. Its figure before placement
+   (−127,834.8 ps) is one unbuffered net of fanout 673 into the write masks
+   of the wheel-head tiles.
 
    On 1348fca, the worst path of `bmj_rx_parse` (+249.5 ps after the
    repair, 26 cells) runs from the option length register of the third

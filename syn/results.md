@@ -31,14 +31,14 @@ five worst after the repair.
 | bmj_tx_build | full | ? | not run | | | | | | | | | | |
 | bmj_tx_sched | reduced (N_CONN 256) | 771cfe3 | synthesized, placement not run | 142,490 | 19 | 102,784 / 108,608 | 22,460 | -962.6 | 49 (8) | 10 | not placed | | |
 | bmj_conn | reduced (N_CONN 256) | 771cfe3 | placement not finished | 100,927 | 12 | 83,200 / 98,304 | 17,587 | 675.2 | 21 (4) | 10 | not placed | | |
-| bmj_timer | reduced (N_CONN 256) | 771cfe3 | synthesized, placement not run | 56,403 | 72 | 370,688 / 589,824 | 27,185 | -127834.8 | 7 (5) | 673 | not placed | | |
+| bmj_timer | reduced (N_CONN 256) | 771cfe3 | done | 56,403 | 72 | 370,688 / 589,824 | 27,185 | -127834.8 | 7 (5) | 673 | 42.9 | 27 (9) | 43 |
 | bmj_rx_tcp | full | 771cfe3 | synthesized, placement not run | 82,171 | 0 | 0 / 0 | 11,561 | -2649.2 | 94 (11) | 10 | not placed | | |
 
 Revisions of the synthesized runs: 771cfe3.
 
 Sum of the synthesized unit rows (8 of 14 units): 272 macros, 188,535 square micrometres.
 Reduced runs in the sum: bmj_lookup, bmj_rx_place, bmj_ctx, bmj_host, bmj_tx_sched, bmj_conn, bmj_timer.
-Synthesized but not placed: bmj_lookup, bmj_rx_place, bmj_ctx, bmj_host, bmj_tx_sched, bmj_conn, bmj_timer, bmj_rx_tcp.
+Synthesized but not placed: bmj_lookup, bmj_rx_place, bmj_ctx, bmj_host, bmj_tx_sched, bmj_conn, bmj_rx_tcp.
 Not in the sum, for want of a synthesized run: bmj_stats, bmj_rx_parse, bmj_exc, bmj_dma, bmj_tx_compute, bmj_tx_build.
 
 ## bmj_lookup, reduced (N_CONN 256)
@@ -96,6 +96,11 @@ Macros: 72 fakeregfile_128x64.
 | Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
 |---|---|---|---|---|---|
 | early | -127834.8 | 7 (5) | 673 | u_wheel.sweeping_r$_SDFF_PN1_ | u_wheel.u_ram.u_head_ram.g_tiles.g_row[0].g_column[0].g_128x64.u_tile |
+| buffered | 42.9 | 27 (9) | 43 | u_pend_ram.g_tiles.rd_rows_r[1]$_DFFE_PP_ | u_wheel.u_ram.u_head_ram.g_tiles.g_row[26].g_column[0].g_128x64.u_tile |
+| buffered | 45.0 | 27 (9) | 43 | u_pend_ram.g_tiles.rd_rows_r[1]$_DFFE_PP_ | u_wheel.u_ram.u_head_ram.g_tiles.g_row[1].g_column[0].g_128x64.u_tile |
+| buffered | 47.0 | 28 (13) | 9 | u_wheel.u_ram.u_head_ram.g_tiles.rd_rows_r[11]$_DFFE_PP_ | u_wheel.u_ram.u_head_ram.g_tiles.g_row[11].g_column[0].g_128x64.u_tile |
+| buffered | 47.5 | 28 (13) | 9 | u_wheel.u_ram.u_head_ram.g_tiles.rd_rows_r[11]$_DFFE_PP_ | u_wheel.u_ram.u_head_ram.g_tiles.g_row[11].g_column[0].g_128x64.u_tile |
+| buffered | 49.5 | 27 (9) | 43 | u_pend_ram.g_tiles.rd_rows_r[1]$_DFFE_PP_ | u_wheel.u_ram.u_head_ram.g_tiles.g_row[25].g_column[0].g_128x64.u_tile |
 
 ## bmj_rx_tcp, full
 
