@@ -195,7 +195,10 @@ ABC (129,000 gates in), so it was run at 256. `bmj_tx_build` was not run,
 for want of time, and holds 40,320 bits of flop arrays at any size.
 `syn/same_logic.sh` finds the logic of these units at 99a2bec unchanged at
 f8fe1a6 (per-area packages and the scheduler's apply stage split out), at
-the sizes run, so their rows hold for that revision too. The `bmj_stats`
+the sizes run, so their rows hold for that revision too. At d5fd994 the
+logic of `bmj_lookup`, `bmj_rx_place`, `bmj_ctx`, `bmj_host` and
+`bmj_timer` is still unchanged, and that of `bmj_tx_sched`, `bmj_conn` and
+`bmj_rx_tcp` has changed, so their rows hold up to f8fe1a6 only. The `bmj_stats`
 and `bmj_dma` rows are from 1348fca, and their logic is unchanged at
 99a2bec. The `bmj_rx_parse`, `bmj_exc` and `bmj_tx_compute` rows are from
 1348fca as well, but their logic changed by 99a2bec, and they were not run
