@@ -187,9 +187,9 @@ of the nine units that had no figures were synthesized on 99a2bec, whose RTL and
 flow inputs are those of 771cfe3 (the revision `syn/results.md` records),
 at reduced sizes with the large build's 256-bit data paths. Only `bmj_timer`
 was placed afterwards (`SYNTH_RESUME=1`, 29 of the 30 minutes allowed). Synthesis alone took 3 to 16 minutes per unit with the machine at a
-load average of 10 to 27, and the one placement tried (`bmj_conn`) was
-stopped after 10 minutes, 6 of them in macro placement, to leave time for
-the others.
+load average of 10 to 27. The first placement tried, `bmj_conn` at
+100,927 cells, was stopped after 10 minutes, 6 of them in macro placement,
+to leave time for the other units' synthesis.
 `bmj_lookup` at 1,024 connections ran past a 15-minute synthesis limit in
 ABC (129,000 gates in), so it was run at 256. `bmj_tx_build` was not run,
 for want of time, and holds 40,320 bits of flop arrays at any size.
