@@ -23,15 +23,26 @@ def read_stat(path):
 
 
 def read_rams(path):
-    """Bits stored in arrays over 4,096 bits, and how many of them sit in flops."""
+    """Bits stored in arrays over 4,096 bits, how many of them sit in flops, tiles, and arrays under half full."""
     stored = 0
     in_flops = 0
-    for found in re.finditer(r"^ram \S+ (\d+) x (\d+) bits, (\d+) tiles.*?(flops)?$", path.read_text(), re.M):
-        bits = int(found.group(1)) * int(found.group(2))
+    tiles = 0
+    sparse = []
+    for line in path.read_text().splitlines():
+        found = re.match(r"^ram (\S+) (\d+) x (\d+) bits, (\d+) tiles of (\d+) x (\d+)(.*)$", line)
+        if not found:
+            raise ValueError(f"{path.name}: unparsed line: {line}")
+        bits = int(found.group(2)) * int(found.group(3))
         stored += bits
-        if found.group(4):
+        if found.group(7).endswith("flops"):
             in_flops += bits
-    return stored, in_flops
+            continue
+        count = int(found.group(4))
+        tiles += count
+        fill = bits / (count * int(found.group(5)) * int(found.group(6)))
+        if fill < 0.5:
+            sparse.append(f"{found.group(1)} ({fill:.2f})")
+    return stored, in_flops, tiles, sparse
 
 
 def read_timing(path):
@@ -63,11 +74,14 @@ def main():
     details = []
     failed = []
     revisions = set()
-    totals = {"macros": 0, "area": 0.0, "units": [], "reduced": []}
+    totals = {"macros": 0, "area": 0.0, "units": [], "reduced": [], "synthesized": []}
     for unit in units:
         runs = [out / unit]
         if (out / f"{unit}.reduced").exists():
             runs.append(out / f"{unit}.reduced")
+            # A unit sized down from the start has no full-size row
+            if not (out / unit).exists():
+                runs = runs[1:]
         for work in runs:
             status = "not run"
             if (work / "status").exists():
@@ -79,62 +93,81 @@ def main():
             size = f"reduced ({params})" if params else "full"
             if (work / "note").exists():
                 size += ", " + (work / "note").read_text().strip()
+
+            # Synthesis figures stand whenever synthesis and its timing finished
             try:
-                if status != "done":
-                    raise ValueError(status)
                 cells, area, macros = read_stat(work / "reports/asap7" / unit / "base/synth_stat.txt")
-                stored, in_flops = read_rams(work / "rams.txt")
-                early, _ = read_timing(work / "timing.rpt")
-                late, paths = read_timing(work / "timing_placed.rpt")
+                stored, in_flops, tiles, sparse = read_rams(work / "rams.txt")
+                early, early_paths = read_timing(work / "timing.rpt")
             except (ValueError, OSError) as error:
-                verdict = status if status in ("not run", "not finished") else f"failed: {error}"
-                # Synthesis figures still stand when only placement failed
-                early_row = "| | | | | | | |"
-                try:
-                    cells, area, macros = read_stat(work / "reports/asap7" / unit / "base/synth_stat.txt")
-                    early, _ = read_timing(work / "timing.rpt")
-                    early_row = f"| {sum(macros.values()):,} | | {area:,.0f} | {early:.1f} | | | |"
-                    verdict += f", {cells:,} cells"
-                except (ValueError, OSError):
-                    pass
-                summary.append(f"| {unit} | {size} | {revision} | {verdict} {early_row}")
+                verdict = status if status in ("not run", "not finished") else f"failed: {status}, {error}"
+                summary.append(f"| {unit} | {size} | {revision} | {verdict} |" + " |" * 10)
                 failed.append(unit)
                 continue
+            late = None
+            paths = []
+            if status == "done":
+                try:
+                    late, paths = read_timing(work / "timing_placed.rpt")
+                except (ValueError, OSError) as error:
+                    status = f"failed: {error}"
+            elif status == "not finished":
+                status = "placement not finished"
+
             revisions.add(revision)
             if work.name == unit or unit not in totals["units"]:
                 if work.name != unit:
                     totals["reduced"].append(unit)
+                if late is None:
+                    totals["synthesized"].append(unit)
                 totals["units"].append(unit)
                 totals["macros"] += sum(macros.values())
                 totals["area"] += area
             macro_bits = sum(TILE_BITS[name] * count for name, count in macros.items())
-            fill = f"{stored - in_flops:,} / {macro_bits:,}" if macro_bits else f"{stored - in_flops:,} / 0"
+            fill = f"{stored - in_flops:,} / {macro_bits:,}"
             if in_flops:
                 fill += f" (+{in_flops:,} in flops)"
-            _, depth, buffers, fanout, start, end = paths[0]
-            summary.append(f"| {unit} | {size} | {revision} | {cells:,} | {sum(macros.values()):,} | {fill} | "
-                           f"{area:,.0f} | {early:.1f} | {late:.1f} | {depth} ({buffers}) | {fanout} |")
+            if tiles != sum(macros.values()):
+                fill += f", {tiles:,} tiles listed"
+            if sparse:
+                fill += ", under half full: " + ", ".join(sparse)
+            _, early_depth, early_buffers, early_fanout, _, _ = early_paths[0]
+            row = (f"| {unit} | {size} | {revision} | {status} | {cells:,} | {sum(macros.values()):,} | {fill} | "
+                   f"{area:,.0f} | {early:.1f} | {early_depth} ({early_buffers}) | {early_fanout} |")
+            if late is None:
+                row += " not placed | | |"
+                failed.append(unit)
+            else:
+                _, depth, buffers, fanout, _, _ = paths[0]
+                row += f" {late:.1f} | {depth} ({buffers}) | {fanout} |"
+                if late < 0:
+                    failed.append(unit)
+            if early < 0 and unit not in failed:
+                failed.append(unit)
+            summary.append(row)
             macro_text = ", ".join(f"{count} {name}" for name, count in sorted(macros.items())) or "none"
             details.append(f"\n## {unit}, {size}\n\nMacros: {macro_text}.\n")
-            details.append("| Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |")
-            details.append("|---|---|---|---|---|")
+            details.append("| Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |")
+            details.append("|---|---|---|---|---|---|")
+            for slack, depth, buffers, fanout, start, end in early_paths[:1]:
+                details.append(f"| early | {slack:.1f} | {depth} ({buffers}) | {fanout} | {start} | {end} |")
             for slack, depth, buffers, fanout, start, end in paths[:PATHS_PER_UNIT]:
-                details.append(f"| {slack:.1f} | {depth} ({buffers}) | {fanout} | {start} | {end} |")
-            if late < 0:
-                failed.append(unit)
+                details.append(f"| buffered | {slack:.1f} | {depth} ({buffers}) | {fanout} | {start} | {end} |")
 
     missing = [unit for unit in units if unit not in totals["units"]]
     revision_text = ", ".join(sorted(revisions)) or "none"
     block = [
-        f"Revisions of the finished runs: {revision_text}.",
+        f"Revisions of the synthesized runs: {revision_text}.",
         "",
-        f"Sum of the finished unit rows ({len(totals['units'])} of {len(units)} units): "
+        f"Sum of the synthesized unit rows ({len(totals['units'])} of {len(units)} units): "
         f"{totals['macros']:,} macros, {totals['area']:,.0f} square micrometres.",
     ]
     if totals["reduced"]:
         block.append("Reduced runs in the sum: " + ", ".join(totals["reduced"]) + ".")
+    if totals["synthesized"]:
+        block.append("Synthesized but not placed: " + ", ".join(totals["synthesized"]) + ".")
     if missing:
-        block.append("Not in the sum, for want of a finished run: " + ", ".join(missing) + ".")
+        block.append("Not in the sum, for want of a synthesized run: " + ", ".join(missing) + ".")
     lines = [
         "# Synthesis and placement results, large build, ASAP7",
         "",
@@ -146,13 +179,18 @@ def main():
         "buffered slack after floorplan, global placement and the resizer's repair,",
         "with placement parasitics. Cells include the fakeregfile macros, area is",
         "in square micrometres and counts the macros. Bits are those stored in",
-        "arrays over 4,096 bits against the bits of the tiles holding them. The",
-        "worst path's cells count every cell from the launching register or tile",
-        "to the endpoint, with buffers and inverters in parentheses.",
+        "arrays over 4,096 bits against the bits of the tiles holding them, and",
+        "any tiled array under half full is named. A worst path's cells count",
+        "every cell from the launching register, tile or input to the endpoint,",
+        "with buffers and inverters in parentheses, and its fanout is the largest",
+        "on the path. Revision is the last commit of the RTL or of a file that",
+        "sets the results. A unit run with SYNTH_PLACE=0 has synthesis figures",
+        "only. Each unit's section gives the worst path before placement and the",
+        "five worst after the repair.",
         "",
-        "| Unit | Size | Revision | Cells | Macros | Bits / tile bits | Area | Early slack (ps) "
-        "| Buffered slack (ps) | Worst path cells | Worst path fanout |",
-        "|---|---|---|---|---|---|---|---|---|---|---|",
+        "| Unit | Size | Revision | Status | Cells | Macros | Bits / tile bits | Area | Early slack (ps) "
+        "| Early path cells | Early path fanout | Buffered slack (ps) | Buffered path cells | Buffered path fanout |",
+        "|---|---|---|---|---|---|---|---|---|---|---|---|---|---|",
         *summary,
         "",
         *block,
