@@ -62,10 +62,10 @@ class test_tw_reuse_fast extends bmj_reuse_test;
     bit found = 0;
     if (s.flags != TCP_RST || s.payload_len() != 0)
       add_error($sformatf("RST for an old segment with flags 0x%02x and %0d bytes: %s", s.flags, s.payload_len(),
-                                 s.describe()));
+                          s.describe()));
     if (s.ttl != 64 || s.tos != 0)
       add_error($sformatf("RST for an old segment with TTL %0d and traffic class 0x%02x, a stateless one has 64 and 0",
-                                 s.ttl, s.tos));
+                          s.ttl, s.tos));
     foreach (old_acks[i])
       if (old_acks[i] == s.seq) begin
         old_acks.delete(i);
@@ -172,7 +172,7 @@ class test_tw_reuse_fast extends bmj_reuse_test;
                         MIN_RATE));
     if (int'(o.blk_iss - nxt_old) <= 0)
       add_error($sformatf("%s: SYN-ACK ISS %0d is not above the old SND.NXT %0d (%0d below it)", c.name, o.blk_iss,
-                                 nxt_old, nxt_old - o.blk_iss));
+                          nxt_old, nxt_old - o.blk_iss));
 
     // answers to the old segments: RSTs from the listener, or the SYN-ACK or an ACK once the insert is done
     env.wait_cycles(4000);
@@ -200,7 +200,7 @@ class test_tw_reuse_fast extends bmj_reuse_test;
     // with timestamps the old TSval fails PAWS first, which an ACK answers
     if (!ts && o.syns == syns0)
       add_error($sformatf("%s: old segment in SYN_RCVD answered by %0d ACKs, the SYN-ACK is due", c.name,
-                                 o.acks_before_open - acks0));
+                          o.acks_before_open - acks0));
 
     // the held RSTs reach the new peer, which has the SYN-ACK
     challenges = 0;
