@@ -138,7 +138,7 @@ with their reason in `dv/known_issues.txt` and below.
 | deficit round robin, 24 connections, 200 to 1,448-byte segments | fair | bytes per connection 140,026 to 141,520 | `make test` (tx_sched_basic) |
 | throughput, 1,024 connections, 1,448-byte payloads, 1 µs host reads, over 400,000 cycles | 100 Gb/s each way | receive 100.000 Gb/s on the wire (94.136 Gb/s payload), transmit 93.817 Gb/s on the wire (83.002 Gb/s payload) | `make test` (throughput) |
 | 64-byte ACKs received | 148.8 Mpps, none dropped | 148.81 Mpps, none dropped | `make test` (throughput) |
-| pacing at the scheduler and gate, 18 paced connections at 0.2 to 60 Gb/s beside unpaced, control and raw traffic, about 92% of the link | within 16 ns, rate within 0.1% | every paced start 0 to 4 ns after its departure, worst long-run rate error 0.083% (0.034% in tx_sched_pace_late_base); the top-level pacing tests are listed below | `make test` (tx_sched_pace, tx_sched_pace_late_base) |
+| pacing at the scheduler and gate, 18 paced connections at 0.2 to 60 Gb/s beside unpaced, control and raw traffic, about 92% of the link | within 16 ns, rate within 0.1% | every paced start 0 to 4 ns after its departure, worst long-run rate error 0.035%; the top-level pacing tests are listed below | `make test` (tx_sched_pace, tx_sched_pace_late_base) |
 | status registers after 3,000 offloaded connections open and close, then 10 µs idle | `FREE_CONN` reads the connection count and the others read 0 | `FREE_CONN` 1,024, the others 0 | `make test` (offload_recycle) |
 | clock | 480 MHz in ASAP7 | after the repair, met by `bmj_stats`, `bmj_rx_parse` and `bmj_exc` and missed by `bmj_tx_compute` on 1348fca; before placement on 99a2bec, missed by `bmj_rx_tcp` at full size, by `bmj_tx_sched` at 256 connections, and by `bmj_timer` at 256 connections on one unbuffered net; after the repair on 99a2bec, met by `bmj_timer` (+42.9 ps), the only unit placed (table below) | `make synth` |
 
@@ -267,7 +267,7 @@ reassembled streams. The testbench was checked against a behavioural stand-in fo
 Failing tests are listed with their reason in `dv/known_issues.txt`, and
 `make test` reports them apart from its count.
 
-1. Transmit reaches 93.845 Gb/s on the wire (83.057 Gb/s payload) in
+1. Transmit reaches 93.817 Gb/s on the wire (83.002 Gb/s payload) in
    `throughput` against the 100 Gb/s target, while receive reaches 100.000
    Gb/s and 148.81 Mpps of pure ACKs with none dropped. Every frame books its
    exact wire time and the gate starts a ready unpaced segment as soon as it
@@ -348,28 +348,21 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    top 8 bits of alpha, so the window it leaves is at most cwnd / 512 plus 8
    bytes larger than the exact cut. Data segments carry the SACK blocks of
    their build time, which can be older than the newest pure ACK's.
-7. Pacing: `pace_64`, `pace_idle`, `pace_q3`, `pace_r1` and `pace_starve`
-   pass. In `pace_q1` and `pace_q2` a paced segment leaves 122.5 ns and 16.5
-   ns after its ideal departure with no paced frame in between, where 16 ns
-   are allowed, in `pace_q4` a first paced segment leaves 174.9 ns later than
-   the paced frames of the start-up collision explain, and in `pace_1024` a
-   connection has too few on-time segments for its rate to be measured
-   (details in `dv/known_issues.txt`). In `pace_q1` the host reads take longer
-   than `PACE_LEAD` leaves for them, so paced segments and the unpaced
-   segments queued ahead of them in the one data queue are built after their
-   booked starts. By reasoning, and not traced: a control or raw booking made
-   again still lies behind every booking already made, so a late control
-   segment can hold the control queue for up to the paced lead. A grant whose
-   TX event turns it into a frame of the other queue (a FIN on a control
-   grant, a pure ACK on a data grant) keeps the kind of its booking, so the
-   data gate treats those bookings the wrong way round. Lane ACKs and RSTs are
-   not booked and can delay a paced segment by up to the 8 ns lane allowance.
-   The pacing rate counts payload plus 90 bytes per segment, so IPv6 or
-   no-timestamp connections are paced about 1.3% off. A forward step of the
-   time input past the 33 µs calendar stops paced connections until the walk
-   catches up, and after a backward step paced bookings made before it can
-   hold every grant. The 64-entry queue of congestion results is sized by
-   reasoning, with an assertion.
+7. Pacing: the top-level pacing tests no longer stall or starve raw frames,
+   but only `pace_idle` and `pace_q3` pass. `pace_64`, `pace_q1`, `pace_q4`
+   and `pace_1024` see paced segments later than the frames before them
+   explain, and so does `pace_q2` once it receives at line rate without
+   loss, while `pace_r1` and `pace_starve` give the unpaced connection under
+   half its share (details in `dv/known_issues.txt`). A paced segment that
+   gave its booking up is booked again but keeps its place in the data queue,
+   so the segments behind it can miss their bookings too, by reasoning. Lane
+   ACKs and RSTs are not booked and can delay a paced segment by up to the
+   8 ns lane allowance. The pacing rate counts payload plus 90 bytes per
+   segment, so IPv6 or no-timestamp connections are paced about 1.3% off. A
+   forward step of the time input past the 33 µs calendar stops paced
+   connections until the walk catches up, and after a backward step paced
+   bookings made before it can hold every grant. The 64-entry queue of
+   congestion results is sized by reasoning, with an assertion.
 8. Timing: the `make synth` figures come from two revisions and, for most
    units, from before placement only (synthesis table). On 1348fca,
    `bmj_stats`, `bmj_rx_parse` and `bmj_exc` meet 2,083 ps after the
@@ -460,7 +453,7 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    read data unknown while its enable is low. Three shallow `bmj_tx_build`
    arrays (40,320 bits) are in flops, because no tile shape is half full at
    16 words or fewer.
-9. Past the 600-line split guideline are `bmj_top.sv` (1,008 lines of
+9. Past the 600-line split guideline are `bmj_top.sv` (1,010 lines of
    logic), which is port wiring and stays whole.
 10. Mutants M39 and M30 are waived, the two waivers the table allows
     (`dv/mutants/mutants.tsv` gives each reason). M39 cannot change the
