@@ -235,9 +235,9 @@ wheel-head tiles (fanout 673), which the repair removes.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint.vlt` and in the files | clean |
 | `make elab` | Yosys with `read_slang`, whole design, both builds | no latch, loop, undriven or multiply driven net |
-| `make test` | 72 unit tests, 91 top-level tests (three of them constrained-random soak runs with passive opens) and 24 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | 179 pass; 8 fail and are listed known issues (`throughput` and the pacing tests `pace_64`, `pace_q1`, `pace_q2`, `pace_q4`, `pace_r1`, `pace_starve`, `pace_1024`). After the pacing fixes that followed, `pace_64`, `pace_r1` and `pace_starve` pass in `dv/run_tests.sh` with the other pacing tests, `throughput`, `smoke_ipv4`, `raw_order`, `raw_interleave` and the `tx_sched`, `tx_gate` and `tx_build` unit tests, and the whole of `make test` was not rerun |
+| `make test` | 74 unit tests, 95 top-level tests (three of them constrained-random soak runs with passive opens) and 24 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | 185 pass; 8 fail and are listed known issues (`throughput` and the pacing tests `pace_64`, `pace_q1`, `pace_q2`, `pace_q4`, `pace_r1`, `pace_starve`, `pace_1024`) |
 | `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | 27 killed, 1 proved equivalent by eqy (M26), 2 waived (M30, M39, known issue 10) |
-| `.ci/run` | installs the tools, ccache among them, and runs `make ci` on a clean clone, printing each stage's and the whole run's wall time | on 8 cores, lint and elab took 336 s beside the tests, `make test` 1,431 s and `make mutants` 229 s, 27.7 minutes in all, and the run failed in `make mutants` on two rows whose lines had moved and on M26's eqy partitioning; after those fixes `make mutants` passed alone on a clean clone in 492 s with an empty compiler cache (27 killed, M26 proved in 83 s). One run limited to 2 cores with `taskset` passed in 8,141 s (135.7 minutes) on an earlier revision while the other six cores, and for its first 70 minutes its own two as well, ran other work, so the time on an idle 2-core machine is not known |
+| `.ci/run` | installs the tools, ccache among them, and runs `make ci` on a clean clone, printing each stage's and the whole run's wall time, the longest tests and builds with their processor seconds, and the free disk at the start and end | limited to 6 cores with `taskset` on this revision, lint and elab took 308 s beside the tests, `make test` 1,654 s (processor seconds: tests 5,136, builds 3,643) and `make mutants` 342 s (27 killed, M26 proved in 113 s), 1,996 s (33.3 minutes) in all, and the build folder ended at about 1.2 GB. Limited to 2 cores with `taskset`, with no other work on those cores, on 92fb48a (before the connection-setup fixes and the split of `bmj_conn`, with two unit tests fewer): 5,476 s (91.3 minutes), of which lint and elab 441 s beside the tests, `make test` 4,725 s and `make mutants` 751 s |
 | `make soak` | the soak test on eight more seeds at 1,000,000 cycles and 800 connections | not run in CI and not run on this revision |
 | `make model` | rumur: context pipeline (385,952 states), connection states from the open to TIME_WAIT and its reopening by a second incarnation of the peer, against a lossy, reordering peer (5,138,240 states), retransmission and close against that peer (711,081 states) | no error found in any model; on this revision with the machine at a load average of about 18, retransmission passed in 34 s, and connection states and the unchanged context pipeline ran past the 300-s limit (connection states took 241 s on two cores at lower load) |
 | `make formal` | SymbiYosys: FIFO order, arbiter fairness and CAM proved unbounded, context pipeline to depth 30, timer release to depth 12 | not rerun on this revision; not in CI |
@@ -355,7 +355,16 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    loss, while `pace_r1` and `pace_starve` give the unpaced connection under
    half its share (details in `dv/known_issues.txt`). A paced segment that
    gave its booking up is booked again but keeps its place in the data queue,
-   so the segments behind it can miss their bookings too, by reasoning. Lane
+   so the segments behind it can miss their bookings in turn, which a trace
+   of `pace_q1` showed. The same traces showed three more faults, not fixed
+   here: the booking stage's late test subtracts the wrong way round (ideal
+   minus end minus 140 ns), so a paced grant up to 140 ns ahead counts as
+   late and loses its precedence; control and unpaced grants can book past
+   the paced lead; and a raw frame waiting for its booking holds every early
+   data segment. Fixes for all four made `pace_64`, `pace_r1` and
+   `pace_starve` pass, but with them `cc_lossy_dctcp_nosack` sent new data
+   1,047 bytes past its congestion bound, which was not analysed, so they
+   are not in this revision. Lane
    ACKs and RSTs are not booked and can delay a paced segment by up to the
    8 ns lane allowance. The pacing rate counts payload plus 90 bytes per
    segment, so IPv6 or no-timestamp connections are paced about 1.3% off. A
