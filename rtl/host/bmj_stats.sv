@@ -86,28 +86,24 @@ module bmj_stats
     end
   end
 
-  // Read: select in one cycle, add the pending carry in the next
+  // Read: select and add the pending carry into a register
   logic [31:0] rd_low_r;
   logic [31:0] rd_high_r;
-  logic rd_carry_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_low_r   <= '0;
-      rd_high_r  <= '0;
-      rd_carry_r <= 1'b0;
+      rd_low_r  <= '0;
+      rd_high_r <= '0;
     end else if (int'(i_rd_idx) < N_STATS) begin
-      rd_low_r   <= low_r[i_rd_idx];
-      rd_high_r  <= high_r[i_rd_idx];
-      rd_carry_r <= carry_r[i_rd_idx];
+      rd_low_r  <= low_r[i_rd_idx];
+      rd_high_r <= high_r[i_rd_idx] + 32'(carry_r[i_rd_idx]);
     end else begin
-      rd_low_r   <= '0;
-      rd_high_r  <= '0;
-      rd_carry_r <= 1'b0;
+      rd_low_r  <= '0;
+      rd_high_r <= '0;
     end
   end
 
-  assign o_rd_value = {rd_high_r + 32'(rd_carry_r), rd_low_r};
+  assign o_rd_value = {rd_high_r, rd_low_r};
 
   // Checks
 `ifndef SYNTHESIS
