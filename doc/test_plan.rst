@@ -441,6 +441,19 @@ defines them, and three in a row that no received segment explains
 (out-of-order, old, trimmed or unacceptable data, a RST or a probe) fail the
 test as a spurious fast retransmit.
 
+Tests that wait out long TCP timers skip the idle stretches. In
+``rto_backoff``, ``persist_backoff``, ``zero_window``, ``keepalive`` and the
+wait for the RTO in the ``rto_spurious`` tests, once the ports and links have
+been quiet for 2,000 cycles, the testbench steps the time input forward to
+30 µs before the earliest deadline armed in ``bmj_timer``, by at most 1 s at a
+time. Timers keep their deadlines across a forward step, and the 30 µs give
+the microsecond count and the timer walk time to catch up, so every timer
+still fires on time and the timer checker still holds it to 2 µs. A step
+never passes an armed deadline, and these tests measure their intervals on
+the time input, so a timer filed late or not at all still fails them. The
+stand-in has no timer checker, so ``tb_ref_zero_window`` runs at the real
+rate.
+
 The ``tb_ref_*`` entries run the same tests on the behavioural stand-in in
 ``dv/tb/bmj_ref_model.svh``, which checks the testbench itself. The stand-in
 has no SACK and drops out-of-order data, so ``reorder_burst_sack`` has no

@@ -39,6 +39,20 @@ class bmj_env;
   int delack_us = 1000;
   int time_wait_us = 20;
 
+  // idle time skipping, off while skip_max_us is 0
+  longint skip_max_us;
+  int skip_margin_us = 30;
+  int skip_quiet_cycles = 2000;
+  longint skip_quiet_from;
+  longint skips;
+  longint skipped_us;
+  longint skip_timer_events;
+  bit skip_allowed = 1;
+  bit trace_timers;
+  int unsigned traced_deadline[int];
+  longint base_log_cycle[$];
+  longint base_log_value[$];
+
   // pcap files
   int pcap_rx = -1;
   int pcap_tx = -1;
@@ -78,6 +92,8 @@ class bmj_env;
     line_gbps = data_w >= 256 ? 100 : 25;
     void'($value$plusargs("mem_mb=%d", mb));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    if ($test$plusargs("no_time_skip")) skip_allowed = 0;
+    trace_timers = $test$plusargs("trace_timers");
     mem = new(mb);
     mem.vif = axi;
     mem.beat_bytes = beat_bytes;
@@ -195,6 +211,10 @@ class bmj_env;
       report_stall();
       tb_fail($sformatf("watchdog: test still running after %0d cycles", max_cycles));
     end
+    if (!in_reset && skip_max_us > 0 && skip_allowed) skip_idle_time();
+    else skip_quiet_from = cycle;
+    if (trace_timers) trace_timer_arms();
+    log_time_base();
     time_ns = time_base + cycle * 25 / 12;
     misc.time_ns <= time_ns;
     misc.rst_n <= rst_next;
@@ -219,6 +239,74 @@ class bmj_env;
     host.tick();
     peer.tick();
     mac_rx.tick(0, reset_released >= 0 && cycle > reset_released + 1);
+  endfunction
+
+  // Steps the time input forward while the ports, the links and the timer have been quiet for
+  // skip_quiet_cycles, to skip_margin_us before the earliest armed timer. Timers keep their deadlines across a
+  // forward step, and the margin leaves the divider and the wheel's walk time to catch up, so every timer still
+  // fires on time. An expiry counts as activity, because the frame it sends leaves some cycles later.
+  function void skip_idle_time();
+    longint nearest = -1;
+    longint step_us;
+    longint timer_events = timer_watch == null ? 0 :
+        timer_watch.arms + timer_watch.cancels + timer_watch.fired + timer_watch.fired_stale + timer_watch.barriers;
+    if (timer_events != skip_timer_events) begin
+      skip_timer_events = timer_events;
+      skip_quiet_from = cycle;
+      return;
+    end
+    if (mac_tx.vif.tvalid || mac_rx.vif.tvalid || mem.vif.arvalid || mem.vif.awvalid || mem.vif.wvalid ||
+        mem.vif.rvalid || mem.vif.bvalid || lite.vif.awvalid || lite.vif.wvalid || lite.vif.arvalid ||
+        lite.vif.bvalid || lite.vif.rvalid || misc.irq_valid || link_in.moving() || link_out.moving()) begin
+      skip_quiet_from = cycle;
+      return;
+    end
+    if (cycle - skip_quiet_from < skip_quiet_cycles) return;
+    if (timer_watch == null || !timer_watch.now_valid) return;
+    foreach (timer_watch.pending[k]) begin
+      longint left = timer_watch.us_diff(timer_watch.pending[k].deadline_us, timer_watch.now_us);
+      if (nearest < 0 || left < nearest) nearest = left;
+    end
+    foreach (timer_watch.stale[k])
+      foreach (timer_watch.stale[k][i]) begin
+        longint left = timer_watch.us_diff(timer_watch.stale[k][i].deadline_us, timer_watch.now_us);
+        if (nearest < 0 || left < nearest) nearest = left;
+      end
+    if (nearest < 0) return;
+    step_us = nearest - skip_margin_us;
+    if (step_us > skip_max_us) step_us = skip_max_us;
+    if (step_us < 2) return;
+    time_base += step_us * 1000;
+    if (trace_timers) tb_note($sformatf("time input stepped forward %0d us", step_us));
+    skips++;
+    skipped_us += step_us;
+    skip_quiet_from = cycle;
+  endfunction
+
+  // One line for each timer arm seen, with its deadline from now
+  function void trace_timer_arms();
+    if (timer_watch == null) return;
+    foreach (timer_watch.pending[k])
+      if (!traced_deadline.exists(k) || traced_deadline[k] != timer_watch.pending[k].deadline_us) begin
+        traced_deadline[k] = timer_watch.pending[k].deadline_us;
+        tb_note($sformatf("%s armed, due in %0d us", timer_watch.rec_name(k),
+                          timer_watch.us_diff(timer_watch.pending[k].deadline_us, timer_watch.now_us)));
+      end
+  endfunction
+
+  function void log_time_base();
+    if (base_log_value.size() > 0 && base_log_value[$] == time_base) return;
+    base_log_cycle.push_back(cycle);
+    base_log_value.push_back(time_base);
+  endfunction
+
+  // The time input at cycle at, in cycles since the first logged base, so that intervals measured with it
+  // include the time skipped
+  function longint time_in_cycles(longint at);
+    int i = base_log_cycle.size() - 1;
+    if (i < 0) return at;
+    while (i > 0 && base_log_cycle[i] > at) i--;
+    return at + (base_log_value[i] - base_log_value[0]) * 12 / 25;
   endfunction
 
   function void report_stall();
@@ -413,6 +501,7 @@ class bmj_env;
   task final_checks(bit clean);
     longint data_segs, pure_acks, probes, rtx;
     wait_quiet(400);
+    if (skips > 0) tb_note($sformatf("time input stepped forward %0d times in idle stretches, %0d us in all", skips, skipped_us));
     data_segs = peer.total_data_segs;
     pure_acks = peer.total_pure_acks;
     probes = peer.total_probes;

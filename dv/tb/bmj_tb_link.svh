@@ -109,6 +109,12 @@ class bmj_link;
     return q.pop_front();
   endfunction
 
+  // A frame on its way, held frames aside
+  function bit moving();
+    foreach (q[i]) if (q[i].due != HELD) return 1;
+    return 0;
+  endfunction
+
   function int pending();
     return q.size();
   endfunction

@@ -409,13 +409,14 @@ class bmj_peer;
     end else if (!fin) begin
       if (off == c.d_ack_max - 1 && c.d_ack_max > 0 || off == -1 && c.d_ack_max == 0) begin
         probe = 1;
-        if (c.b_last_probe >= 0 && env.probe_min_gap > 0 && f.first_cycle - c.b_last_probe < env.probe_min_gap)
-          tb_fail($sformatf("%s: window probes %0d cycles apart, the minimum RTO is %0d cycles", c.name,
-                            f.first_cycle - c.b_last_probe, env.probe_min_gap));
+        if (c.b_last_probe >= 0 && env.probe_min_gap > 0 &&
+            env.time_in_cycles(f.first_cycle) - env.time_in_cycles(c.b_last_probe) < env.probe_min_gap)
+          tb_fail($sformatf("%s: window probes %0d cycles of time apart, the minimum RTO is %0d cycles", c.name,
+                            env.time_in_cycles(f.first_cycle) - env.time_in_cycles(c.b_last_probe), env.probe_min_gap));
         if (c.d_zero_since >= 0 && c.b_last_probe < 0 && env.probe_min_gap > 0 &&
-            f.first_cycle - c.d_zero_since < env.probe_min_gap)
-          tb_fail($sformatf("%s: first window probe %0d cycles after the window closed", c.name,
-                            f.first_cycle - c.d_zero_since));
+            env.time_in_cycles(f.first_cycle) - env.time_in_cycles(c.d_zero_since) < env.probe_min_gap)
+          tb_fail($sformatf("%s: first window probe %0d cycles of time after the window closed", c.name,
+                            env.time_in_cycles(f.first_cycle) - env.time_in_cycles(c.d_zero_since)));
         c.b_last_probe = f.first_cycle;
         c.b_probes++;
         total_probes++;

@@ -976,22 +976,27 @@ class test_zero_window extends bmj_test;
     traffic(c, 1448 * 80, 4000);
     list.push_back(c);
     install(c);
-    start = cycle;
+    start = env.time_in_cycles(cycle);
     while (c.b_probes < 2) begin
+      longint now;
       env.wait_cycles(256);
-      if (zero_at < 0 && c.d_zero_since >= 0) zero_at = c.d_zero_since;
-      if (c.b_probes == 1 && first < 0) first = c.b_last_probe;
-      if (zero_at >= 0 && first < 0 && cycle - zero_at > first_limit)
-        tb_fail($sformatf("no window probe %0d cycles after the window closed, at most %0d expected", cycle - zero_at,
+      now = env.time_in_cycles(cycle);
+      if (zero_at < 0 && c.d_zero_since >= 0) begin
+        zero_at = env.time_in_cycles(c.d_zero_since);
+        env.skip_max_us = 1000000;
+      end
+      if (c.b_probes == 1 && first < 0) first = env.time_in_cycles(c.b_last_probe);
+      if (zero_at >= 0 && first < 0 && now - zero_at > first_limit)
+        tb_fail($sformatf("no window probe %0d cycles of time after the window closed, at most %0d expected", now - zero_at,
                           first_limit));
-      if (first >= 0 && cycle - first > 2 * (first - zero_at) + slack)
-        tb_fail($sformatf("no second window probe %0d cycles after the first, which came %0d cycles after the window closed",
-                          cycle - first, first - zero_at));
-      if (cycle - start > 8500000) tb_fail($sformatf("%0d window probes in 8,500,000 cycles", c.b_probes));
+      if (first >= 0 && now - first > 2 * (first - zero_at) + slack)
+        tb_fail($sformatf("no second window probe %0d cycles of time after the first, which came %0d after the window closed",
+                          now - first, first - zero_at));
+      if (now - start > 8500000) tb_fail($sformatf("%0d window probes in 8,500,000 cycles of time", c.b_probes));
     end
-    if (first < 0) first = c.b_last_probe;
+    if (first < 0) first = env.time_in_cycles(c.b_last_probe);
     gap1 = first - zero_at;
-    gap2 = c.b_last_probe - first;
+    gap2 = env.time_in_cycles(c.b_last_probe) - first;
     tb_note($sformatf("window probes %0d and %0d cycles apart (%0d and %0d us)", gap1, gap2, gap1 / 480, gap2 / 480));
     if (gap1 < unit - tick || gap1 > first_limit)
       tb_fail($sformatf("first window probe %0d cycles after the window closed, expected %0d to %0d", gap1, unit - tick,
@@ -999,6 +1004,7 @@ class test_zero_window extends bmj_test;
     if (gap2 < 2 * gap1 - slack || gap2 > 2 * gap1 + slack)
       tb_fail($sformatf("second window probe %0d cycles after the first, expected twice %0d within %0d", gap2, gap1, slack));
     if (c.b_nxt_max > c.p_adv_right) tb_fail("data sent past the closed window");
+    env.skip_max_us = 0;
     c.p_zero_window = 0;
     c.p_ack_pending = 1;
     env.wait_done(list, "data after the window opened");

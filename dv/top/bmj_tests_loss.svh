@@ -445,7 +445,7 @@ class test_rto_backoff extends bmj_test;
     longint cap = 300 * 480;
     longint slack = 20 * 480;
     longint rtx_cycles[$];
-    longint una, cut, last, last_new, first_gap, sent_max, g1, g2;
+    longint una, cut, last, last_at, last_new, first_gap, sent_max, g1, g2;
     int seen;
     env.host.n_qp_used = 1;
     env.rto_min_us = 20;
@@ -463,9 +463,11 @@ class test_rto_backoff extends bmj_test;
 
     // everything the block sends from here on is lost, and the peer has nothing to answer
     env.link_out.drop_ppm = 1000000;
+    env.skip_max_us = 1000000;
     seen = 0;
     sent_max = 0;
     last = cycle;
+    last_at = env.time_in_cycles(cycle);
     while (rtx_cycles.size() < 3) begin
       int count_before = rtx_cycles.size();
       env.wait_cycles(16);
@@ -478,8 +480,10 @@ class test_rto_backoff extends bmj_test;
           if (off != c.d_ack_max || len > c.seg_limit())
             tb_fail($sformatf("%s: retransmission of %0d bytes at offset %0d, SND.UNA is %0d", c.name, len, off, c.d_ack_max));
           // The timer restarts at each ACK of new data (RFC 6298 section 5.3), not when data leaves
-          if (rtx_cycles.size() == 0) first_gap = f.first_cycle - env.peer.cc.state_of(c).last_rx;
-          rtx_cycles.push_back(f.first_cycle);
+          if (rtx_cycles.size() == 0)
+            first_gap = env.time_in_cycles(f.first_cycle) - env.time_in_cycles(env.peer.cc.state_of(c).last_rx);
+          rtx_cycles.push_back(env.time_in_cycles(f.first_cycle));
+          last = f.first_cycle;
         end else if (f.first_cycle >= last && rtx_cycles.size() > 0) begin
           tb_fail($sformatf("%s: segment at offset %0d after an RTO with no ACK since; cwnd must be one SMSS", c.name, off));
         end
@@ -491,10 +495,10 @@ class test_rto_backoff extends bmj_test;
       seen = c.b_frames.size();
       // The first timeout has armed the second with twice its RTO, so the new limit shows at the third
       if (count_before == 0 && rtx_cycles.size() > 0) env.lite.write(REG_RTO_MAX, 300);
-      if (rtx_cycles.size() > 0) last = rtx_cycles[rtx_cycles.size()-1];
-      if (cycle - last > 10 * unit + slack)
-        tb_fail($sformatf("%s: %0d retransmission timeouts, none in the last %0d cycles", c.name, rtx_cycles.size(),
-                          cycle - last));
+      if (rtx_cycles.size() > 0) last_at = rtx_cycles[rtx_cycles.size()-1];
+      if (env.time_in_cycles(cycle) - last_at > 10 * unit + slack)
+        tb_fail($sformatf("%s: %0d retransmission timeouts, none in the last %0d cycles of time", c.name, rtx_cycles.size(),
+                          env.time_in_cycles(cycle) - last_at));
     end
     g1 = rtx_cycles[1] - rtx_cycles[0];
     g2 = rtx_cycles[2] - rtx_cycles[1];
@@ -510,6 +514,7 @@ class test_rto_backoff extends bmj_test;
 
     // the link heals and the block sends again in order from SND.UNA up to what it had sent
     env.link_out.drop_ppm = 0;
+    env.skip_max_us = 0;
     cut = c.b_frames.size();
     una = c.d_ack_max;
     env.wait_done(list, "data after the timeouts");
@@ -560,18 +565,23 @@ class test_persist_backoff extends bmj_test;
     traffic(c, 1448 * 40, 0);
     list.push_back(c);
     install(c);
-    start = cycle;
+    start = env.time_in_cycles(cycle);
     seen = 0;
     zero_at = -1;
     while (probes.size() < 4) begin
       int count_before = probes.size();
       env.wait_cycles(16);
-      if (zero_at < 0 && c.d_zero_since >= 0) zero_at = c.d_zero_since;
-      for (int k = seen; k < c.b_frames.size(); k++) if (c.b_frames[k].probe) probes.push_back(c.b_frames[k].first_cycle);
+      if (zero_at < 0 && c.d_zero_since >= 0) begin
+        zero_at = env.time_in_cycles(c.d_zero_since);
+        env.skip_max_us = 1000000;
+      end
+      for (int k = seen; k < c.b_frames.size(); k++)
+        if (c.b_frames[k].probe) probes.push_back(env.time_in_cycles(c.b_frames[k].first_cycle));
       seen = c.b_frames.size();
       // The first probe has armed the second interval already, so the new limit shows from the third
       if (count_before == 0 && probes.size() > 0) env.lite.write(REG_RTO_MAX, 300);
-      if (cycle - start > 2000000) tb_fail($sformatf("%s: %0d window probes in 2,000,000 cycles", c.name, probes.size()));
+      if (env.time_in_cycles(cycle) - start > 2000000)
+        tb_fail($sformatf("%s: %0d window probes in 2,000,000 cycles of time", c.name, probes.size()));
     end
     g0 = probes[0] - zero_at;
     g1 = probes[1] - probes[0];
@@ -588,6 +598,7 @@ class test_persist_backoff extends bmj_test;
         tb_fail($sformatf("%s: window probe %0d came %0d cycles after the one before, expected RTO_MAX (%0d)", c.name, k,
                           probes[k] - probes[k-1], cap));
     if (c.b_nxt_max > c.p_adv_right) tb_fail("data sent past the closed window");
+    env.skip_max_us = 0;
     c.p_zero_window = 0;
     c.p_ack_pending = 1;
     env.wait_done(list, "data after the window opened");
@@ -847,7 +858,7 @@ class test_keepalive extends bmj_test;
     forever begin
       for (int k = from; k < c.b_frames.size(); k++)
         if (c.b_frames[k].probe) begin
-          longint at = c.b_frames[k].first_cycle;
+          longint at = env.time_in_cycles(c.b_frames[k].first_cycle);
           from = k + 1;
           tb_note($sformatf("%s: %s %0d cycles from its due time", c.name, what, at - due));
           if (at < due - 480 || at > due + late)
@@ -856,7 +867,8 @@ class test_keepalive extends bmj_test;
           return;
         end
       env.wait_cycles(16);
-      if (cycle > due + late + 480) tb_fail($sformatf("%s: no %s by cycle %0d, due at %0d", c.name, what, cycle, due));
+      if (env.time_in_cycles(cycle) > due + late + 480)
+        tb_fail($sformatf("%s: no %s by cycle %0d of time, due at %0d", c.name, what, env.time_in_cycles(cycle), due));
     end
   endtask
 
@@ -882,13 +894,14 @@ class test_keepalive extends bmj_test;
     list.push_back(c);
     install(c);
     env.wait_done(list, "data");
+    env.skip_max_us = 1000000;
     st = env.peer.cc.state_of(c);
 
     // answered probes, each KEEPALIVE after the last segment from the peer
     from = c.b_frames.size();
     for (int i = 0; i < 2; i++) begin
       longint answered = st.last_rx;
-      next_probe(c, from, answered + idle, $sformatf("answered keepalive probe %0d", i));
+      next_probe(c, from, env.time_in_cycles(answered) + idle, $sformatf("answered keepalive probe %0d", i));
       start = cycle;
       while (st.last_rx == answered) begin
         env.wait_cycles(16);
@@ -903,10 +916,10 @@ class test_keepalive extends bmj_test;
     c.aborting = 1;
     c.exempt = 1;
     c.expect_close_status = ST_TIMEOUT;
-    due = st.last_rx + idle;
+    due = env.time_in_cycles(st.last_rx) + idle;
     for (int i = 0; i < retries; i++) begin
       next_probe(c, from, due, $sformatf("unanswered keepalive probe %0d", i));
-      due = c.b_frames[from-1].first_cycle + interval;
+      due = env.time_in_cycles(c.b_frames[from-1].first_cycle) + interval;
     end
     start = cycle;
     forever begin
@@ -915,9 +928,13 @@ class test_keepalive extends bmj_test;
       end
       if (c.closed) break;
       env.wait_cycles(16);
-      if (cycle > due + 40000) tb_fail($sformatf("%s: not closed 40,000 cycles after the last keepalive interval ran out", c.name));
+      if (env.time_in_cycles(cycle) > due + 40000)
+        tb_fail($sformatf("%s: not closed 40,000 cycles of time after the last keepalive interval ran out", c.name));
     end
-    if (cycle < due - 480) tb_fail($sformatf("%s: closed at cycle %0d, before the last interval ran out at %0d", c.name, cycle, due));
+    if (env.time_in_cycles(cycle) < due - 480)
+      tb_fail($sformatf("%s: closed at cycle %0d of time, before the last interval ran out at %0d", c.name,
+                        env.time_in_cycles(cycle), due));
+    env.skip_max_us = 0;
     env.check_stat(20, timeouts_before + 1, "connections closed because retries ran out");
     env.final_checks(0);
   endtask

@@ -277,7 +277,7 @@ class test_rto_spurious extends bmj_conn_test;
     bmj_conn c;
     bmj_conn list[$];
     bit ts = mode != 2;
-    longint smss, una0, flight_end, start, rtx_at, cwnd, rtx_rec, undo_cwnd, rto_bound, una;
+    longint smss, una0, flight_end, start, start_at, rtx_at, cwnd, rtx_rec, undo_cwnd, rto_bound, una;
     longint rtx_before_ack = -1;
     int unsigned orig_tsval_max, rtx_tsval;
     int frames0, steps0;
@@ -324,12 +324,17 @@ class test_rto_spurious extends bmj_conn_test;
       if (c.b_frames[k].seg.payload_len() > 0) orig_tsval_max = c.b_frames[k].seg.tsval;
     tb_note($sformatf("%s: flight %0d..%0d sent, last original TSval %0d", c.name, una0, flight_end, orig_tsval_max));
 
-    // the RTO sends SND.UNA again
+    // the RTO sends SND.UNA again. The time input skips the idle wait for it, and nothing after it, because the
+    // held ACKs must reach the block well before the doubled RTO.
     start = cycle;
+    start_at = env.time_in_cycles(cycle);
+    env.skip_max_us = 1000000;
     while (env.peer.total_rtx_segs == 0) begin
       env.wait_cycles(16);
-      if (cycle - start > 3000 * 480 + 40000) tb_fail($sformatf("%s: no RTO %0d cycles after the flight", c.name, cycle - start));
+      if (env.time_in_cycles(cycle) - start_at > 3000 * 480 + 40000)
+        tb_fail($sformatf("%s: no RTO %0d cycles of time after the flight", c.name, env.time_in_cycles(cycle) - start_at));
     end
+    env.skip_max_us = 0;
     begin
       bmj_frame f;
       longint off;
@@ -342,9 +347,9 @@ class test_rto_spurious extends bmj_conn_test;
       if (off != una0 || f.seg.payload_len() > smss)
         tb_fail($sformatf("%s: first retransmission of %0d bytes at %0d, SND.UNA is %0d", c.name, f.seg.payload_len(), off, una0));
       rtx_tsval = f.seg.tsval;
-      rtx_at = f.first_cycle;
+      rtx_at = env.time_in_cycles(f.first_cycle);
     end
-    tb_note($sformatf("%s: RTO %0d cycles after the flight, retransmission TSval %0d", c.name, rtx_at - start, rtx_tsval));
+    tb_note($sformatf("%s: RTO %0d cycles after the flight, retransmission TSval %0d", c.name, rtx_at - start_at, rtx_tsval));
     if (ts && int'(rtx_tsval - orig_tsval_max) <= 0)
       tb_fail($sformatf("%s: retransmission TSval %0d in the unit of the original flight (%0d)", c.name, rtx_tsval,
                         orig_tsval_max));
