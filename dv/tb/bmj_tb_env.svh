@@ -246,7 +246,8 @@ class bmj_env;
   // forward step, and the margin leaves the divider and the wheel's walk time to catch up, so every timer still
   // fires on time. An expiry counts as activity, because the frame it sends leaves some cycles later.
   function void skip_idle_time();
-    longint nearest = -1;
+    bit found = 0;
+    longint nearest = 0;
     longint step_us;
     longint timer_events = timer_watch == null ? 0 :
         timer_watch.arms + timer_watch.cancels + timer_watch.fired + timer_watch.fired_stale + timer_watch.barriers;
@@ -265,14 +266,18 @@ class bmj_env;
     if (timer_watch == null || !timer_watch.now_valid) return;
     foreach (timer_watch.pending[k]) begin
       longint left = timer_watch.us_diff(timer_watch.pending[k].deadline_us, timer_watch.now_us);
-      if (nearest < 0 || left < nearest) nearest = left;
+      if (!found || left < nearest) nearest = left;
+      found = 1;
     end
+    // A replaced arm may still fire from the release stage until a little past its deadline, and one that has
+    // not fired by a margin after it never will
     foreach (timer_watch.stale[k])
       foreach (timer_watch.stale[k][i]) begin
         longint left = timer_watch.us_diff(timer_watch.stale[k][i].deadline_us, timer_watch.now_us);
-        if (nearest < 0 || left < nearest) nearest = left;
+        if (left > -skip_margin_us && (!found || left < nearest)) nearest = left;
+        if (left > -skip_margin_us) found = 1;
       end
-    if (nearest < 0) return;
+    if (!found) return;
     step_us = nearest - skip_margin_us;
     if (step_us > skip_max_us) step_us = skip_max_us;
     if (step_us < 2) return;
