@@ -65,13 +65,16 @@ formal:
 SOAK_SEEDS ?= 101 102 103 104 105 106 107 108
 SOAK_CYCLES ?= 1000000
 SOAK_CONNS ?= 800
+SOAK_BULK ?= 3
+SOAK_BULK_BYTES ?= 1048576
 
 .PHONY: soak
 soak:
 	@BUILD_DIR=$(BUILD_DIR)/soak dv/run_tests.sh '^soak_1 '
 	@failed=0; for s in $(SOAK_SEEDS); do d=$(BUILD_DIR)/soak/seed_$$s; mkdir -p $$d; \
 	  (cd $$d && ../obj/bmj_tb_top_dv_top_tb_large.f/sim +verilator+seed+$$s +test=soak \
-	  +soak_cycles=$(SOAK_CYCLES) +soak_conns=$(SOAK_CONNS) +soak_passive=1 >sim.log 2>&1); \
+	  +soak_cycles=$(SOAK_CYCLES) +soak_conns=$(SOAK_CONNS) +soak_bulk=$(SOAK_BULK) +soak_bulk_bytes=$(SOAK_BULK_BYTES) \
+	  +soak_passive=1 >sim.log 2>&1); \
 	  if grep -q "TEST PASSED" $$d/sim.log; then echo "PASS soak seed $$s"; \
 	  else echo "FAIL soak seed $$s (see $$d/sim.log)"; failed=$$((failed + 1)); fi; \
 	done; [ $$failed -eq 0 ]

@@ -358,17 +358,24 @@ Top-level tests
        leave byte for byte in submission order, and their ``RAW_SEND``
        completions come on ``RAW_QP`` in the same order
    * - ``soak_1``, ``soak_2``, ``soak_3``
-     - constrained-random soak on three seeds of about 300,000 cycles: 240
-       connections, at most 64 at a time, opened by ``OFFLOAD`` or
+     - constrained-random soak on three seeds. Three bulk connections open
+       first and carry 1 MB to 1.125 MB each way (``+soak_bulk=3``,
+       ``+soak_bulk_bytes=1048576``), with a largest send of 4,096 to
+       16,384 bytes, buffers of at least 1,024 bytes and peer segments of at least
+       536 bytes. Beside them, new connections start for 300,000 cycles, up
+       to 240 in all and 64 at a time, opened by ``OFFLOAD`` or
        ``CONNECT`` and by a SYN on a listener (``+soak_passive=1``), each
        with its own family, options, algorithm, stream sizes up to
        24,000 bytes each way, send and buffer sizes and alignments, and end
        (host ``CLOSE``, the peer's FIN, host ``ABORT`` or the peer's RST at
-       ``RCV.NXT``), with ``CONN_STATS`` reads and aborts in mid-stream. The
+       ``RCV.NXT``), with ``CONN_STATS`` reads and aborts in mid-stream of
+       the small connections. The bulk connections end the same ways once
+       their streams are done. The
        link drops, duplicates, reorders, corrupts and delays both ways at
        drawn rates, host memory has a drawn latency with reordering across
        IDs, and the transmit MAC back-pressures. Every check of the
-       testbench runs, and every connection must close. ``make soak`` runs
+       testbench runs, and every connection must close, with a close or
+       bulk progress at least every 120,000 cycles. ``make soak`` runs
        more seeds for longer, outside ``make test``
    * - ``initial_cwnd_mss``, ``initial_cwnd_mss_no_jumbo``
      - 17 opens at once, nine by ``CONNECT`` and eight on listeners of

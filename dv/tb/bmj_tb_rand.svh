@@ -72,26 +72,30 @@ class bmj_rand_xfer;
   rand int seg_min;
   rand int seg_max;
   int max_bytes = 24000;
+  int min_bytes = 0;
+  int min_send = 1;
+  int min_post = 1;
+  int min_seg = 1;
   int send_lens[$];
   int send_aligns[$];
 
   constraint c_bytes {
-    tx_bytes inside {[0 : max_bytes]};
-    rx_bytes inside {[0 : max_bytes]};
+    tx_bytes inside {[min_bytes : max_bytes]};
+    rx_bytes inside {[min_bytes : max_bytes]};
     tx_bytes + rx_bytes > 0;
   }
   constraint c_send {
-    send_max inside {[1 : 16384]};
+    send_max inside {[min_send : 16384]};
     send_align inside {[-1 : 63]};
   }
   constraint c_post {
-    post_min inside {[1 : 4096]};
+    post_min inside {[min_post : 4096]};
     post_max inside {[1 : 16384]};
     post_min <= post_max;
     post_align inside {[-1 : 63]};
   }
   constraint c_seg {
-    seg_min inside {[1 : 1460]};
+    seg_min inside {[min_seg : 1460]};
     seg_max inside {[1 : 1460]};
     seg_min <= seg_max;
   }

@@ -9,6 +9,7 @@ class bmj_soak_conn;
   longint rst_sent = -1;
   longint syn_sent = -1;
   bit closing_started;
+  bit bulk;
 endclass
 
 class test_soak extends bmj_conn_test;
@@ -20,6 +21,8 @@ class test_soak extends bmj_conn_test;
   localparam int SYN_REPEAT_CYCLES = 24000;
 
   int n_conns = 240;
+  int n_bulk = 0;
+  int bulk_bytes = 1048576;
   int width = 64;
   longint open_cycles = 250000;
   longint stall_cycles = 120000;
@@ -31,19 +34,31 @@ class test_soak extends bmj_conn_test;
   int ended_by[4];
   int aborted_mid;
   int stats_read;
+  longint small_bytes;
+  string bulk_lines[$];
 
   function new(bmj_env env, string name);
     super.new(env, name);
   endfunction
 
   // Offload, CONNECT or a SYN on a listener, with the drawn options and stream sizes
-  function void open_one();
+  function void open_one(bit bulk = 0);
     bmj_soak_conn s = new();
     bmj_rand_xfer x = new();
     bmj_conn c;
     s.setup = new();
     s.setup.passive_allowed = passive;
+    s.bulk = bulk;
     if (!s.setup.randomize()) tb_fail("connection draw failed");
+    // A bulk stream takes sends, buffers and peer segments of useful size, so that its megabytes take
+    // hundreds of commands and not hundreds of thousands
+    if (bulk) begin
+      x.min_bytes = bulk_bytes;
+      x.max_bytes = bulk_bytes + bulk_bytes / 8;
+      x.min_send = 4096;
+      x.min_post = 1024;
+      x.min_seg = 536;
+    end
     if (!x.randomize()) tb_fail("transfer draw failed");
     c = env.new_conn(s.setup.passive ? 0 : s.setup.qp, s.setup.ipv6, s.setup.ts, s.setup.sack);
     s.conn = c;
@@ -73,12 +88,23 @@ class test_soak extends bmj_conn_test;
     endcase
     active.push_back(s);
     started++;
+    if (bulk) begin
+      string how = "a SYN on a listener";
+      if (s.setup.open_kind() == OPEN_OFFLOAD) how = "OFFLOAD";
+      if (s.setup.open_kind() == OPEN_CONNECT) how = "CONNECT";
+      bulk_lines.push_back($sformatf("%s: %0d bytes to the peer, %0d from it, opened by %s", c.name, x.tx_bytes, x.rx_bytes,
+                                     how));
+    end else begin
+      small_bytes += x.tx_bytes + x.rx_bytes;
+    end
   endfunction
 
-  function bmj_soak_conn pick_live(int pick);
+  // Bulk connections are never aborted in mid-stream, so that they carry their whole streams
+  function bmj_soak_conn pick_live(int pick, bit small_only = 0);
     bmj_soak_conn live[$];
     foreach (active[i])
-      if (active[i].conn.live && !active[i].closing_started && !active[i].conn.aborting) live.push_back(active[i]);
+      if (active[i].conn.live && !active[i].closing_started && !active[i].conn.aborting && !(small_only && active[i].bulk))
+        live.push_back(active[i]);
     if (live.size() == 0) return null;
     return live[pick % live.size()];
   endfunction
@@ -140,6 +166,13 @@ class test_soak extends bmj_conn_test;
     return closed;
   endfunction
 
+  // Stream bytes delivered so far on the open bulk connections
+  function longint bulk_moved();
+    longint sum = 0;
+    foreach (active[i]) if (active[i].bulk) sum += active[i].conn.p_rcv.front + active[i].conn.rx_edge;
+    return sum;
+  endfunction
+
   task step(bmj_rand_step st);
     case (st.kind)
       STEP_OPEN:
@@ -153,7 +186,7 @@ class test_soak extends bmj_conn_test;
         end
       end
       STEP_ABORT: begin
-        bmj_soak_conn s = pick_live(st.pick);
+        bmj_soak_conn s = pick_live(st.pick, 1);
         if (s != null) begin
           s.closing_started = 1;
           s.setup.close_kind = ABORT_HOST;
@@ -171,9 +204,11 @@ class test_soak extends bmj_conn_test;
     bmj_rand_link link_draw = new();
     bmj_rand_host host_draw = new();
     bmj_rand_step st = new();
-    longint last_close;
+    longint last_close, last_moved, moved = -1;
     int p = 0;
     void'($value$plusargs("soak_conns=%d", n_conns));
+    void'($value$plusargs("soak_bulk=%d", n_bulk));
+    void'($value$plusargs("soak_bulk_bytes=%d", bulk_bytes));
     void'($value$plusargs("soak_width=%d", width));
     void'($value$plusargs("soak_cycles=%d", open_cycles));
     if ($value$plusargs("soak_passive=%d", p)) passive = p != 0;
@@ -202,13 +237,20 @@ class test_soak extends bmj_conn_test;
       listen_ok(0, 1, PASSIVE_PORT6, PASSIVE_BACKLOG, 1, 1, 0, 4, 1460, 1);
     end
 
+    for (int i = 0; i < n_bulk; i++) open_one(1);
     last_close = cycle;
+    last_moved = cycle;
     while (finished < started || (started < n_conns && cycle < open_cycles)) begin
       if (!st.randomize()) tb_fail("step draw failed");
       step(st);
       env.wait_cycles(st.wait_cycles);
       if (advance() > 0 || active.size() == 0) last_close = cycle;
-      if (cycle - last_close > stall_cycles) begin
+      // The bulk streams can outlast every other connection, so their progress also counts
+      if (bulk_moved() != moved) begin
+        moved = bulk_moved();
+        last_moved = cycle;
+      end
+      if (cycle - last_close > stall_cycles && cycle - last_moved > stall_cycles) begin
         env.report_stall();
         foreach (active[k])
           if (k < 8)
@@ -223,6 +265,10 @@ class test_soak extends bmj_conn_test;
                        "host ABORT %0d, peer RST %0d, ABORT mid-stream %0d, %0d CONN_STATS"}, started,
                       opened_by[OPEN_OFFLOAD], opened_by[OPEN_CONNECT], opened_by[OPEN_PASSIVE], ended_by[CLOSE_HOST],
                       ended_by[CLOSE_PEER], ended_by[ABORT_HOST], ended_by[RESET_PEER], aborted_mid, stats_read));
+    foreach (bulk_lines[i]) tb_note({"soak bulk ", bulk_lines[i]});
+    tb_note($sformatf({"soak: %0d bytes in the other %0d connections, %0d data segments from the block, %0d frames to the ",
+                       "block and %0d from it, last close at cycle %0d"}, small_bytes, started - n_bulk,
+                      env.peer.total_data_segs, env.rx_frames, env.tx_frames, cycle));
     tb_note($sformatf("link in: %0d dropped, %0d duplicated, %0d reordered, %0d corrupted, %0d MAC errors",
                       env.link_in.dropped, env.link_in.duplicated, env.link_in.reordered, env.link_in.corrupted,
                       env.link_in.mac_errors));

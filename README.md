@@ -102,9 +102,10 @@ connection and opens a new one on the listener (`tw_reuse_*`). Thousands of conn
 and every context ID returns to the free list (`offload_recycle`,
 `conn_recycle`). NewReno, CUBIC and DCTCP connections recover from loss with
 and without SACK (`cc_lossy_*`) and reduce their window on ECE (`ecn_*`).
-A constrained-random soak test opens a few hundred connections by `OFFLOAD`,
-`CONNECT` and passive open with random sends, posted buffers, closes and aborts over a link
-with every impairment (`soak_1` to `soak_3`). The tests that fail are listed
+A constrained-random soak test runs three bulk connections of 1 MB or more
+each way beside about 170 others that open by `OFFLOAD`, `CONNECT` and passive
+open, send and close or abort, with random sends and posted buffers, over a
+link with every impairment (`soak_1` to `soak_3`). The tests that fail are listed
 with their reason in `dv/known_issues.txt` and below.
 
 ### Features
@@ -233,7 +234,7 @@ or input to the endpoint, with buffers and inverters in parentheses.
 | `make test` | 77 unit tests, 104 top-level tests (three of them constrained-random soak runs with passive opens) and 24 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | 199 pass; 6 fail and are listed known issues (`throughput` and the pacing tests `pace_q1`, `pace_q2`, `pace_q4`, `pace_1024` and `pace_jumbo`) |
 | `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | 27 killed, 1 proved equivalent by eqy (M26), 2 waived (M30, M39, known issue 10) |
 | `.ci/run` | installs the tools, ccache among them, and runs `make ci` on a clean clone, printing each stage's and the whole run's wall time, the longest tests and builds with their processor seconds, and the free disk at the start and end | on 8 cores on 74dd96c, with a placement of `bmj_lookup` on four of them for the first 20 minutes, lint and elab took 275 s beside the tests, `make test` 1,436 s (199 passed, 6 listed known issues failed; processor seconds: tests 5,030, builds 3,469) and `make mutants` 305 s (27 killed, M26 proved in 68 s), 1,741 s (29.0 minutes) in all, and the build folder ended at about 1.7 GB. Limited to 2 cores with `taskset`, with no other work on those cores, on 92fb48a (before the connection-setup fixes and the split of `bmj_conn`, with two unit tests fewer): 5,476 s (91.3 minutes), of which lint and elab 441 s beside the tests, `make test` 4,725 s and `make mutants` 751 s |
-| `make soak` | the soak test on eight more seeds at 1,000,000 cycles and 800 connections | not run in CI; on 3a0e2fb, before this release's RTL changes, all eight seeds passed with 410 to 800 connections opened, and it was not run on this revision |
+| `make soak` | the soak test on eight more seeds at 1,000,000 cycles and 800 connections, three of them bulk connections of 1 MB or more each way | not run in CI; on 3a0e2fb, before this release's RTL changes and without bulk connections, all eight seeds passed with 410 to 800 connections opened, and it was not run on this revision or with bulk connections |
 | `make model` | rumur: context pipeline (385,952 states), connection states from the open to TIME_WAIT and its reopening by a second incarnation of the peer, against a lossy, reordering peer (5,138,240 states), retransmission and close against that peer (711,081 states) | no error found in any model; on this revision with the machine at a load average of about 18, retransmission passed in 34 s, and connection states and the unchanged context pipeline ran past the 300-s limit (connection states took 241 s on two cores at lower load) |
 | `make formal` | SymbiYosys: FIFO order, arbiter fairness and CAM proved unbounded, context pipeline to depth 30, timer release to depth 12 | not rerun on this revision; not in CI |
 

@@ -171,13 +171,24 @@ ACK it carried and sends it as a pure ACK once it has nothing else to send.
 
 The soak test (`+test=soak`, entries `soak_1` to `soak_3`) takes
 `+soak_conns=N` (240), `+soak_width=N` (connections open at once, 64),
-`+soak_cycles=N` (cycles in which new connections start, 250,000) and
+`+soak_cycles=N` (cycles in which new connections start, 250,000),
+`+soak_bulk=N` (bulk connections opened first, 0), `+soak_bulk_bytes=N`
+(the least each bulk stream carries each way, 1,048,576) and
 `+soak_passive=1`, which adds passive opens on two listeners. The `soak_1` to
-`soak_3` entries set it. CONNECT and OFFLOAD draw their congestion algorithm
+`soak_3` entries run 300,000 cycles with three bulk connections and passive
+opens. Bulk connections are never aborted in mid-stream. CONNECT and OFFLOAD draw their congestion algorithm
 alike, and passive connections take NewReno from their listeners. Each run draws its link and
 host profile and every connection with `randomize()`, so the seed decides the
 whole run. `make soak` runs it on more seeds with longer runs, outside
 `make test`.
+
+A test that waits out long TCP timers sets `skip_max_us` in the environment
+for the wait. Once the ports, the links and the timer checker have seen
+nothing for 2,000 cycles, the time input then steps forward to 30 µs before
+the earliest deadline armed in `bmj_timer`. `env.time_in_cycles(c)` gives the
+time input at cycle `c` in cycles, so intervals measured with it include the
+steps. `+no_time_skip` turns the steps off, and `+trace_timers` prints every
+timer arm and step.
 
 The `tb_ref_*` entries build the same tests against `bmj_ref_model` instead
 of the RTL. They check the testbench, not the block.
