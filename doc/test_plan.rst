@@ -358,17 +358,24 @@ Top-level tests
        leave byte for byte in submission order, and their ``RAW_SEND``
        completions come on ``RAW_QP`` in the same order
    * - ``soak_1``, ``soak_2``, ``soak_3``
-     - constrained-random soak on three seeds of about 300,000 cycles: 240
-       connections, at most 64 at a time, opened by ``OFFLOAD`` or
+     - constrained-random soak on three seeds. Three bulk connections open
+       first and carry 1 MB to 1.125 MB each way (``+soak_bulk=3``,
+       ``+soak_bulk_bytes=1048576``), with a largest send of 4,096 to
+       16,384 bytes, buffers of at least 1,024 bytes and peer segments of at least
+       536 bytes. Beside them, new connections start for 300,000 cycles, up
+       to 240 in all and 64 at a time, opened by ``OFFLOAD`` or
        ``CONNECT`` and by a SYN on a listener (``+soak_passive=1``), each
        with its own family, options, algorithm, stream sizes up to
        24,000 bytes each way, send and buffer sizes and alignments, and end
        (host ``CLOSE``, the peer's FIN, host ``ABORT`` or the peer's RST at
-       ``RCV.NXT``), with ``CONN_STATS`` reads and aborts in mid-stream. The
+       ``RCV.NXT``), with ``CONN_STATS`` reads and aborts in mid-stream of
+       the small connections. The bulk connections end the same ways once
+       their streams are done. The
        link drops, duplicates, reorders, corrupts and delays both ways at
        drawn rates, host memory has a drawn latency with reordering across
        IDs, and the transmit MAC back-pressures. Every check of the
-       testbench runs, and every connection must close. ``make soak`` runs
+       testbench runs, and every connection must close, with a close or
+       bulk progress at least every 120,000 cycles. ``make soak`` runs
        more seeds for longer, outside ``make test``
    * - ``initial_cwnd_mss``, ``initial_cwnd_mss_no_jumbo``
      - 17 opens at once, nine by ``CONNECT`` and eight on listeners of
@@ -440,6 +447,19 @@ before the frame started. The peer also counts duplicate ACKs as RFC 5681
 defines them, and three in a row that no received segment explains
 (out-of-order, old, trimmed or unacceptable data, a RST or a probe) fail the
 test as a spurious fast retransmit.
+
+Tests that wait out long TCP timers skip the idle stretches. In
+``rto_backoff``, ``persist_backoff``, ``zero_window``, ``keepalive`` and the
+wait for the RTO in the ``rto_spurious`` tests, once the ports and links have
+been quiet for 2,000 cycles, the testbench steps the time input forward to
+30 µs before the earliest deadline armed in ``bmj_timer``, by at most 1 s at a
+time. Timers keep their deadlines across a forward step, and the 30 µs give
+the microsecond count and the timer walk time to catch up, so every timer
+still fires on time and the timer checker still holds it to 2 µs. A step
+never passes an armed deadline, and these tests measure their intervals on
+the time input, so a timer filed late or not at all still fails them. The
+stand-in has no timer checker, so ``tb_ref_zero_window`` runs at the real
+rate.
 
 The ``tb_ref_*`` entries run the same tests on the behavioural stand-in in
 ``dv/tb/bmj_ref_model.svh``, which checks the testbench itself. The stand-in
