@@ -124,19 +124,23 @@ Top-level tests
    * - ``pace_64``
      - 64 paced connections with random rates summing to 50 Gb/s, raw frames
        every 1,500 to 3,000 cycles, and a transmit MAC that takes frames at
-       line rate. The ideal departure of each segment is the earliest start
-       of the connection's segments less the paced wire time before it.
-       Each segment must start within 16 ns (plus one cycle) of it, or later
-       only by the booked wire time of other frames that started since: a
-       paced frame from 160 ns before the ideal departure, another frame
-       from ``PACE_LEAD`` earlier, because it can leave ahead of its
-       booking. Starts are the MAC model's wire times, which carry the
-       fraction of a cycle from one frame to the next as a MAC with a
-       deficit idle count does. Each connection's rate must be
-       within 0.1% of its pacing
-       interval, measured between the first and the last of its segments
-       that left within 16 ns plus a cycle of the ideal departure, which
-       must be at least a quarter of its segments apart
+       line rate. A frame's wire bytes are its length plus 24 (FCS, preamble
+       and gap). The ideal departure of each segment is the earliest start
+       of the connection's segments less the paced wire time of its frames
+       before it. Each segment must start within 16 ns of it, or later only
+       by the wire time of other connections' paced frames that started
+       since, from 160 ns before the ideal departure (and further back by
+       however much a frame's wire time exceeds 1,538 bytes). Control, raw
+       and unpaced frames, from ``PACE_LEAD`` earlier because they can leave
+       ahead of their booking, explain a late start only when global counter
+       25, read every 64 cycles through the register port, moved within
+       ``PACE_LEAD`` plus 1,024 ns before it. Starts are the MAC model's wire
+       times, which carry the fraction of a cycle from one frame to the next
+       as a MAC with a deficit idle count does. Each connection's rate from
+       its first to its last departure must be within 0.1% of its pacing
+       interval, and those departures must lie at least 16 µs apart at that
+       rate, so that 0.1% of the span exceeds the start tolerance. A
+       connection with fewer than two departures, or a shorter span, fails
    * - ``pace_starve``
      - eight paced connections at 15 Gb/s each (120 Gb/s), two unpaced
        connections with data both ways and raw frames: each raw frame must

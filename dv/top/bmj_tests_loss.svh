@@ -11,6 +11,11 @@ function automatic real start_ns(bmj_frame f);
   return f.wire_start_ns >= 0.0 ? f.wire_start_ns : cycle_ns(f.first_cycle);
 endfunction
 
+// Wire bytes of a frame: the frame padded to 60 bytes, its FCS, preamble and inter-frame gap
+function automatic int wire_bytes(bmj_frame f);
+  return (f.data.size() < 60 ? 60 : f.data.size()) + 24;
+endfunction
+
 // Lossy link in both directions with one congestion algorithm, SACK on or off
 class test_cc_lossy extends bmj_test;
   int algo;
@@ -75,40 +80,61 @@ class test_cc_lossy extends bmj_test;
   endtask
 endclass
 
+// Global counter of the times the wait bound for control, raw and unpaced requests began to hold paced grants back
+localparam int STAT_PACE_BOUND = 25;
+
 // Paced connections with raw frames, each paced segment checked against its departure and its rate
 class test_pace extends bmj_test;
+  localparam int POLL_GAP = 64;
+  localparam real RATE_SPAN_MIN_NS = 16000.0;
+  localparam int FAIL_LINES = 20;
+
   int n_conn = 64;
   real load_gbps = 50.0;
   int span_us = 400;
   bit with_raw = 1;
   int raw_gap = 3000;
-  real pace_lead = 1200.0;
+  // PACE_LEAD in ns, written when set_lead is on and otherwise read back after bring-up
+  int unsigned pace_lead = 1200;
+  bit set_lead;
   // Unpaced bulk connections beside the paced ones, peer data towards the
-  // paced connections (one lane ACK per segment), host read latency in cycles,
-  // and whether only other paced frames may explain a late paced start
+  // paced connections (one lane ACK per segment) and host read latency in cycles
   int n_bulk = 0;
   longint peer_bytes = 0;
   int rd_lat_max = 0;
-  bit only_paced_explain = 0;
   // MSS of the unpaced bulk above 1,460 (jumbo segments); every other bulk connection is then IPv6
   int bulk_mss = 0;
+  // Every n-th paced connection at MSS 9,000, and every n-th one IPv6 without timestamps (0 for none)
+  int paced_jumbo_every = 0;
+  int paced_plain6_every = 0;
   // Segments each paced connection must send, and the spread of their rates
   int min_segments = 8;
   real weight_spread = 1.0;
   real worst_rate;
+  real worst_raw_rate;
   bmj_cmd raws[$];
   bit raw_run;
+  // Moves of counter 25, each from the poll before it to the end of the poll that saw it
+  bit poll_run;
+  bit poll_done;
+  int polls;
+  longint unsigned bound_total;
+  longint bound_lo[$];
+  longint bound_hi[$];
+  int bound_explained;
+  string failures[$];
 
   function new(bmj_env env, string name, int n_conn);
     super.new(env, name);
     this.n_conn = n_conn;
     // At 1,024 connections and 90 Gb/s each runs at about 88 Mb/s, one
-    // segment in 140 us. Three segments span enough time for the 0.1% rate
-    // check, and rates within 10% of each other keep the slowest in 320 us.
+    // segment in 140 us. Most departures collide, and seven segments in
+    // 960 us give each connection a chance of two on time. Rates within 10%
+    // of each other keep the slowest in that time.
     if (n_conn > 64) begin
       load_gbps = 90.0;
-      span_us = 320;
-      min_segments = 3;
+      span_us = 960;
+      min_segments = 6;
       weight_spread = 0.2;
     end
   endfunction
@@ -121,87 +147,155 @@ class test_pace extends bmj_test;
     end
   endtask
 
-  // Booked wire time of a frame, as the scheduler books it: a raw frame its
-  // length, a data segment its payload plus 90 bytes, and a control segment
-  // 142 bytes. A lane frame takes its own wire time, which is at most that.
-  function real booked_ns(bmj_frame f, bmj_conn c);
-    int len = f.seg == null ? 0 : f.seg.payload_len();
-    if (f.seg == null) return real'(f.data.size() + 24) * 0.08;
-    if (len > 0) return real'(len + 90 > 1538 ? 1538 : len + 90) * 0.08;
-    return 142 * 0.08;
+  // Only the low half is read, so no STAT_HI capture is left for another reader
+  task poll_bound();
+    int unsigned last, value;
+    longint polled = cycle;
+    env.lite.read(REG_STAT_LO + 8 * STAT_PACE_BOUND, last);
+    while (poll_run) begin
+      longint issued;
+      env.wait_cycles(POLL_GAP);
+      issued = cycle;
+      env.lite.read(REG_STAT_LO + 8 * STAT_PACE_BOUND, value);
+      polls++;
+      if (value != last) begin
+        bound_lo.push_back(polled);
+        bound_hi.push_back(cycle);
+        bound_total += value - last;
+      end
+      last = value;
+      polled = issued;
+    end
+    poll_done = 1;
+  endtask
+
+  // The bound explains a late start only when counter 25 moved within PACE_LEAD plus 1,024 ns before it,
+  // the time a control or unpaced booking made when it fired takes to reach the wire plus the bound itself
+  function bit bound_near(real start);
+    foreach (bound_lo[i])
+      if (cycle_ns(bound_hi[i]) >= start - real'(pace_lead) - 1024.0 && cycle_ns(bound_lo[i]) <= start) return 1;
+    return 0;
   endfunction
 
-  // Checks every paced connection's segments; returns the worst unexplained lateness in ns
+  // Every segment books the wire time of the frame it sends, and so does a raw frame
+  function real booked_ns(bmj_frame f);
+    return real'(wire_bytes(f)) * 0.08;
+  endfunction
+
+  function void pace_fail(string msg);
+    if (failures.size() < FAIL_LINES) tb_note({"pacing: ", msg});
+    failures.push_back(msg);
+  endfunction
+
+  // Checks every paced connection's segments; returns the worst lateness beyond what paced bookings explain
   function real check_paced(bmj_conn list[$], bmj_frame others[$]);
     real worst = 0.0;
+    real reach_max = 0.0;
+    foreach (others[j])
+      if (booked_ns(others[j]) - 123.04 > reach_max) reach_max = booked_ns(others[j]) - 123.04;
     foreach (list[i]) begin
       bmj_conn c = list[i];
       real step = real'(longint'(c.pace_ps) * 67109 / 1024) / 65536.0;
       real offs[$];
       real starts[$];
       longint firsts[$];
+      int wires[$];
       real sum = 0.0;
       real dmin = 1.0e30;
-      real span, ideal_span, err;
+      int n;
       foreach (c.b_frames[k]) begin
         bmj_frame f = c.b_frames[k];
-        int len = f.seg.payload_len();
-        if (len == 0) continue;
+        if (f.seg.payload_len() == 0) continue;
         offs.push_back(sum);
         starts.push_back(start_ns(f));
         firsts.push_back(f.first_cycle);
-        sum += real'(len + 90) * step;
+        wires.push_back(wire_bytes(f));
+        sum += real'(wire_bytes(f)) * step;
       end
-      if (starts.size() < min_segments) tb_fail($sformatf("%s: only %0d paced segments", c.name, starts.size()));
+      n = starts.size();
+      if (n < min_segments) pace_fail($sformatf("%s: only %0d paced segments", c.name, n));
       foreach (starts[k]) if (starts[k] - offs[k] < dmin) dmin = starts[k] - offs[k];
+
+      // Each start against its ideal departure and the frames that started since
       foreach (starts[k]) begin
         real late = starts[k] - offs[k] - dmin;
         real ideal = dmin + offs[k];
-        real allowed = 16.0;
+        real by_paced = 16.0;
+        real by_all = 16.0;
         int lo = 0, hi = others.size();
-        // Every other frame that started between the ideal departure and this one can have pushed it back
         string near = "";
-        // Unpaced, control and raw frames can leave up to PACE_LEAD ahead of their booking
         while (lo < hi) begin
           int mid = (lo + hi) / 2;
-          if (start_ns(others[mid]) < ideal - 160.0 - pace_lead) lo = mid + 1;
+          if (start_ns(others[mid]) < ideal - 160.0 - reach_max - real'(pace_lead)) lo = mid + 1;
           else hi = mid;
         end
         for (int j = lo; j < others.size() && start_ns(others[j]) < starts[k]; j++) begin
-          bit paced = others[j].seg != null && others[j].seg.payload_len() > 0 && others[j].conn != null &&
-                      others[j].conn.pace_ps != 0;
-          if (others[j].conn == c && others[j].seg != null && others[j].seg.payload_len() > 0) continue;
-          if (only_paced_explain && !paced) continue;
-          if (paced && start_ns(others[j]) < ideal - 160.0) continue;
-          allowed += booked_ns(others[j], others[j].conn);
-          near = {near, $sformatf(" %s at %.1f ns", others[j].seg == null ? "raw" : others[j].conn.name,
-                                  start_ns(others[j]) - ideal)};
+          bmj_frame o = others[j];
+          bit paced = o.seg != null && o.seg.payload_len() > 0 && o.conn != null && o.conn.pace_ps != 0;
+          real booked = booked_ns(o);
+          // A frame that starts 160 ns before the ideal departure can still push it, and a jumbo frame from
+          // further back. Control, raw and unpaced frames can leave up to PACE_LEAD ahead of their booking.
+          real reach = 160.0 + (booked > 123.04 ? booked - 123.04 : 0.0) + (paced ? 0.0 : real'(pace_lead));
+          if (o.conn == c && o.seg != null && o.seg.payload_len() > 0) continue;
+          if (start_ns(o) < ideal - reach) continue;
+          by_all += booked;
+          if (paced) by_paced += booked;
+          begin
+            string who = "raw";
+            if (o.seg != null) who = paced ? o.conn.name : {o.conn.name, " (not paced)"};
+            near = {near, $sformatf(" %s at %.1f ns", who, start_ns(o) - ideal)};
+          end
         end
-        if (late - allowed > worst) worst = late - allowed;
-        if (late > allowed)
-          tb_fail($sformatf("%s: paced segment %0d left %.1f ns after its ideal departure (cycle %0d), at most %.1f explained by frames booked before it (frames since, relative to the ideal departure:%s)",
-                            c.name, k, late, firsts[k], allowed, near));
+        if (late > by_paced && late <= by_all && bound_near(starts[k])) begin
+          bound_explained++;
+          continue;
+        end
+        if (late - by_paced > worst) worst = late - by_paced;
+        if (late > by_paced) begin
+          string bound = "still";
+          if (bound_near(starts[k])) bound = "moved before it";
+          pace_fail($sformatf("%s: paced segment %0d left %.1f ns after its ideal departure (cycle %0d), at most %.1f explained by paced frames booked before it, %.1f by every frame, counter 25 %s (frames since, relative to the ideal departure:%s)",
+                              c.name, k, late, firsts[k], by_paced, by_all, bound, near));
+        end
       end
-      // The rate runs between the first and the last segment that left on time, because a segment that
-      // waited for another frame's booking does not delay the ones after it
+
+      // The long-run rate runs from the first to the last departure that left on time. A departure that
+      // paced bookings held back cannot anchor it, because the connection may then catch up by up to
+      // 1,024 ns of frames, which is more than 0.1% of any span shorter than about 1 ms.
       begin
         int first_ok = -1, last_ok = -1;
+        longint bytes = 0;
+        real span, ideal_span, err, raw_err;
         foreach (starts[k])
           if (starts[k] - offs[k] - dmin <= 16.0 + NS_PER_CYCLE) begin
             if (first_ok < 0) first_ok = k;
             last_ok = k;
           end
-        // Connections that start together collide for a while, so the first segments can all be late
-        if (first_ok < 0 || last_ok - first_ok < (starts.size() < 8 ? 1 : starts.size() / 4))
-          tb_fail($sformatf("%s: only segments %0d to %0d of %0d left on time", c.name, first_ok, last_ok, starts.size()));
+        if (first_ok < 0 || last_ok == first_ok) begin
+          pace_fail($sformatf("%s: only %0d of its %0d departures on time, too few to measure its rate", c.name,
+                              first_ok < 0 ? 0 : 1, n));
+          continue;
+        end
+        for (int k = first_ok; k < last_ok; k++) bytes += wires[k];
         span = starts[last_ok] - starts[first_ok];
-        ideal_span = (offs[last_ok] - offs[first_ok]) * real'(c.pace_ps) / 1000.0 / step;
+        ideal_span = real'(bytes) * real'(c.pace_ps) / 1000.0;
+        // Span of 16 us at least, so that 0.1% of it exceeds the 16 ns start tolerance
+        if (ideal_span < RATE_SPAN_MIN_NS || (n >= 8 && last_ok - first_ok < n / 4)) begin
+          pace_fail($sformatf("%s: departures %0d to %0d of %0d left on time, %.1f us apart at its rate, too few to measure it to 0.1%%",
+                              c.name, first_ok, last_ok, n, ideal_span / 1000.0));
+          continue;
+        end
+        err = (span - ideal_span) / ideal_span;
+        if (err > worst_rate || -err > worst_rate) worst_rate = err > 0 ? err : -err;
+        if (err > 0.001 || err < -0.001)
+          pace_fail($sformatf("%s: paced rate off by %.4f%% between on-time departures %0d and %0d of %0d (%.1f ns against %.1f ns)",
+                              c.name, 100.0 * err, first_ok, last_ok, n, span, ideal_span));
+        // From the very first departure to the last, for the log only
+        bytes = 0;
+        for (int k = 0; k < n - 1; k++) bytes += wires[k];
+        raw_err = (starts[n-1] - starts[0]) / (real'(bytes) * real'(c.pace_ps) / 1000.0) - 1.0;
+        if (raw_err > worst_raw_rate || -raw_err > worst_raw_rate) worst_raw_rate = raw_err > 0 ? raw_err : -raw_err;
       end
-      err = (span - ideal_span) / ideal_span;
-      if (err > worst_rate || -err > worst_rate) worst_rate = err > 0 ? err : -err;
-      if (err > 0.001 || err < -0.001)
-        tb_fail($sformatf("%s: paced rate off by %.4f%% over %0d segments (%.1f ns against %.1f ns)", c.name, 100.0 * err,
-                          starts.size(), span, ideal_span));
     end
     return worst;
   endfunction
@@ -214,6 +308,7 @@ class test_pace extends bmj_test;
     real wsum = 0.0;
     longint start;
     real worst;
+    int jumbo_paced = 0, plain6_paced = 0;
     env.host.n_qp_used = 2;
     env.host.raw_qp = 0;
     env.max_cycles = 400000 + longint'(span_us) * 960;
@@ -227,22 +322,35 @@ class test_pace extends bmj_test;
     if (peer_bytes > 0) env.mem.ready_pct = 100;
     env.bring_up();
     env.lite.write(REG_RAW_QP, 0);
+    if (set_lead) env.lite.write(REG_PACE_LEAD, pace_lead);
+    else env.lite.read(REG_PACE_LEAD, pace_lead);
+    tb_note($sformatf("PACE_LEAD %0d ns%s", pace_lead, set_lead ? ", written by the test" : ""));
     for (int i = 0; i < n_conn; i++) begin
       weights.push_back(1.0 - weight_spread / 2.0 + weight_spread * real'($urandom % 1000) / 1000.0);
       wsum += weights[i];
     end
     for (int i = 0; i < n_conn; i++) begin
-      bmj_conn c = env.new_conn(i % 2, 0, 1, i % 2 == 0);
+      bit plain6 = paced_plain6_every > 0 && i % paced_plain6_every == paced_plain6_every - 1;
+      bmj_conn c = env.new_conn(i % 2, plain6, !plain6, i % 2 == 0);
       real gbps = load_gbps * weights[i] / wsum;
       longint bytes = longint'(gbps * real'(span_us) / 8.0 * 1000.0);
+      int seg;
       c.pace_ps = int'(8000.0 / gbps);
-      // Whole segments in one send, so every segment is 1,448 bytes but the last
-      bytes = (bytes / 1448 + 1) * 1448;
+      if (paced_jumbo_every > 0 && i % paced_jumbo_every == 0) begin
+        c.mss = 9000;
+        jumbo_paced++;
+      end
+      if (plain6) plain6_paced++;
+      // Whole segments in one send, so every segment is full but the last
+      seg = c.mss - (c.ts ? 12 : 0);
+      bytes = (bytes / seg + 1) * seg;
       c.send_min = int'(bytes);
       c.send_max = int'(bytes);
       traffic(c, bytes, peer_bytes);
       list.push_back(c);
     end
+    if (jumbo_paced + plain6_paced > 0)
+      tb_note($sformatf("%0d paced connections at MSS 9,000, %0d IPv6 without timestamps", jumbo_paced, plain6_paced));
     for (int i = 0; i < n_bulk; i++) begin
       bmj_conn c = env.new_conn(i % 2, bulk_mss > 0 && i % 2 == 1, 1, 1);
       if (bulk_mss > 1460) c.mss = bulk_mss;
@@ -253,6 +361,10 @@ class test_pace extends bmj_test;
       traffic(c, longint'(span_us) * 1000 * 5, 0);
       bulk.push_back(c);
     end
+    poll_run = 1;
+    fork
+      poll_bound();
+    join_none
     install_all(list);
     install_all(bulk);
     raw_run = with_raw;
@@ -272,6 +384,11 @@ class test_pace extends bmj_test;
         env.wait_cycles(16);
         if (cycle - start > 20000) tb_fail($sformatf("raw frame %0d of %0d never left", i, raws.size()));
       end
+    poll_run = 0;
+    while (!poll_done) env.wait_cycles(16);
+    tb_note($sformatf("counter 25 read %0d times, %0d firings of the wait bound in %0d moves", polls, bound_total,
+                      bound_lo.size()));
+    if (polls < 100) tb_fail($sformatf("counter 25 read only %0d times during the paced traffic", polls));
     foreach (list[i]) foreach (list[i].b_frames[k]) others.push_back(list[i].b_frames[k]);
     foreach (bulk[i]) foreach (bulk[i].b_frames[k]) others.push_back(bulk[i].b_frames[k]);
     foreach (raws[i]) begin
@@ -293,9 +410,17 @@ class test_pace extends bmj_test;
                         jumbo, longest));
       if (bulk_mss > 1460 && jumbo == 0) tb_fail("the unpaced bulk sent no jumbo frame");
     end
+    if (jumbo_paced > 0) begin
+      int jumbo = 0;
+      foreach (list[i]) foreach (list[i].b_frames[k]) if (list[i].b_frames[k].data.size() > 1514) jumbo++;
+      tb_note($sformatf("%0d paced frames longer than 1,514 bytes", jumbo));
+      if (jumbo == 0) tb_fail("the paced connections at MSS 9,000 sent no jumbo frame");
+    end
     worst = check_paced(list, others);
-    tb_note($sformatf("%0d paced connections, %0d raw frames, worst lateness beyond the allowance %.1f ns, worst rate error %.4f%%",
-                      n_conn, raws.size(), worst, 100.0 * worst_rate));
+    tb_note($sformatf("%0d paced connections, %0d raw frames, worst lateness beyond the paced allowance %.1f ns, %0d late starts explained by the wait bound, worst rate error %.4f%% (%.4f%% from the very first departure)",
+                      n_conn, raws.size(), worst, bound_explained, 100.0 * worst_rate, 100.0 * worst_raw_rate));
+    if (failures.size() > 0)
+      tb_fail($sformatf("%s (%0d pacing failures in all)", failures[0], failures.size()));
     env.final_checks(n_bulk == 0);
   endtask
 endclass
@@ -417,7 +542,7 @@ class test_pace_idle extends bmj_test;
         real gap, need;
         if (p.seg.payload_len() == 0) continue;
         gap = start_ns(f) - start_ns(p);
-        need = real'(p.seg.payload_len() + 90) * step;
+        need = real'(wire_bytes(p)) * step;
         if (gap < need - 16.0 - NS_PER_CYCLE)
           tb_fail($sformatf("%s: segment %0d after the idle period %.1f ns after the one before, its interval is %.1f ns",
                             c.name, k, gap, need));
