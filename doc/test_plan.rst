@@ -136,11 +136,15 @@ Top-level tests
        25, read every 64 cycles through the register port, moved within
        ``PACE_LEAD`` plus 1,024 ns before it. Starts are the MAC model's wire
        times, which carry the fraction of a cycle from one frame to the next
-       as a MAC with a deficit idle count does. Each connection's rate from
-       its first to its last departure must be within 0.1% of its pacing
-       interval, and those departures must lie at least 16 µs apart at that
-       rate, so that 0.1% of the span exceeds the start tolerance. A
-       connection with fewer than two departures, or a shorter span, fails
+       as a MAC with a deficit idle count does. Each connection's rate must
+       be within 0.1% of its pacing interval, measured from the least late
+       departure among the first third of its segments to the least late
+       among the last third. A departure held back by paced bookings cannot
+       anchor the rate, because the connection can then catch up by up to
+       1,024 ns of frames. The two must lie at least 16 µs apart at the
+       connection's rate, so that 0.1% of the span exceeds the start
+       tolerance. A connection with fewer than three segments, or a shorter
+       span, fails
    * - ``pace_starve``
      - eight paced connections at 15 Gb/s each (120 Gb/s), two unpaced
        connections with data both ways and raw frames: each raw frame must
@@ -152,14 +156,16 @@ Top-level tests
        before it, less 16 ns and one cycle
    * - ``pace_1024``
      - as ``pace_64`` with 1,024 connections summing to 90 Gb/s, at rates
-       within 10% of each other, over 320 µs, so each sends three segments,
-       which span about 280 µs and resolve the 0.1% rate check to about
-       0.013%
+       within 10% of each other, over 960 µs, so each sends six to eight
+       segments. Most departures collide at this load, and the least late
+       in each third of a connection's segments anchors its rate
    * - ``pace_q1``
      - review case Q1: 16 paced connections summing to 40 Gb/s, four unpaced
-       bulk connections, raw frames and host reads of up to 600 cycles, so
-       payload fetches complete out of order. Checked as ``pace_64``, except
-       that only other paced frames may explain a late start
+       bulk connections, raw frames and host reads of up to 600 cycles
+       (1,250 ns), so payload fetches complete out of order. The test sets
+       ``PACE_LEAD`` to 2,033 ns, the slowest read plus the 783 ns that the
+       former reset value of 1,200 ns left for the build beyond reads of up
+       to 200 cycles. Checked as ``pace_64``
    * - ``pace_q2``
      - review case Q2: as ``pace_q1`` with the usual read latency and no raw
        frames, while the peer sends 347,520 bytes to every paced connection with
@@ -173,6 +179,17 @@ Top-level tests
    * - ``pace_q4``
      - review case Q4: as ``pace_q2`` with paced connections summing to
        20 Gb/s and no peer data
+   * - ``pace_jumbo``
+     - 16 paced connections summing to 30 Gb/s beside four unpaced bulk
+       connections at MSS 9,000, every other one IPv6, so unpaced frames of
+       up to 9,074 bytes sit between paced ones. Checked as ``pace_64``
+   * - ``pace_jumbo_paced``, ``pace_jumbo_paced_bulk``
+     - twelve paced connections summing to 30 Gb/s over 400 µs, every third
+       at MSS 9,000 and every fourth IPv6 without timestamps, beside four
+       unpaced bulk connections at MSS 1,460 or, in the second test, at MSS
+       9,000. Checked as ``pace_64``, so every connection is paced and
+       measured by the wire bytes of its own frames, and at least one paced
+       frame must be longer than 1,514 bytes
    * - ``pace_r1``
      - review case R1: eight paced connections at 12.5 Gb/s (100 Gb/s), two
        unpaced connections with data both ways and raw frames, checked as

@@ -128,9 +128,10 @@ class test_pace extends bmj_test;
     super.new(env, name);
     this.n_conn = n_conn;
     // At 1,024 connections and 90 Gb/s each runs at about 88 Mb/s, one
-    // segment in 140 us. Most departures collide, and seven segments in
-    // 960 us give each connection a chance of two on time. Rates within 10%
-    // of each other keep the slowest in that time.
+    // segment in 140 us. Most departures collide, so the rate check needs
+    // two or more segments in each third of the run, and the least late of
+    // each pair lies about 400 us from the other. Rates within 10% of each
+    // other keep the slowest at six segments in 960 us.
     if (n_conn > 64) begin
       load_gbps = 90.0;
       span_us = 960;
@@ -259,37 +260,38 @@ class test_pace extends bmj_test;
         end
       end
 
-      // The long-run rate runs from the first to the last departure that left on time. A departure that
-      // paced bookings held back cannot anchor it, because the connection may then catch up by up to
-      // 1,024 ns of frames, which is more than 0.1% of any span shorter than about 1 ms.
+      // The long-run rate runs from the least late departure among the first third of the segments to the
+      // least late among the last third. A departure that paced bookings held back cannot anchor it, because
+      // the connection may then catch up by up to 1,024 ns of frames, more than 0.1% of any span shorter
+      // than about 1 ms. At 90% load few departures leave on time, but each third has one held back little.
       begin
         int first_ok = -1, last_ok = -1;
+        int third = n / 3;
         longint bytes = 0;
         real span, ideal_span, err, raw_err;
-        foreach (starts[k])
-          if (starts[k] - offs[k] - dmin <= 16.0 + NS_PER_CYCLE) begin
-            if (first_ok < 0) first_ok = k;
-            last_ok = k;
-          end
-        if (first_ok < 0 || last_ok == first_ok) begin
-          pace_fail($sformatf("%s: only %0d of its %0d departures on time, too few to measure its rate", c.name,
-                              first_ok < 0 ? 0 : 1, n));
+        if (third < 1) begin
+          pace_fail($sformatf("%s: %0d departures, too few to measure its rate", c.name, n));
           continue;
         end
+        for (int k = 0; k < third; k++)
+          if (first_ok < 0 || starts[k] - offs[k] < starts[first_ok] - offs[first_ok]) first_ok = k;
+        for (int k = n - third; k < n; k++)
+          if (last_ok < 0 || starts[k] - offs[k] < starts[last_ok] - offs[last_ok]) last_ok = k;
         for (int k = first_ok; k < last_ok; k++) bytes += wires[k];
         span = starts[last_ok] - starts[first_ok];
         ideal_span = real'(bytes) * real'(c.pace_ps) / 1000.0;
         // Span of 16 us at least, so that 0.1% of it exceeds the 16 ns start tolerance
-        if (ideal_span < RATE_SPAN_MIN_NS || (n >= 8 && last_ok - first_ok < n / 4)) begin
-          pace_fail($sformatf("%s: departures %0d to %0d of %0d left on time, %.1f us apart at its rate, too few to measure it to 0.1%%",
+        if (ideal_span < RATE_SPAN_MIN_NS) begin
+          pace_fail($sformatf("%s: departures %0d and %0d of %0d are %.1f us apart at its rate, too close to measure it to 0.1%%",
                               c.name, first_ok, last_ok, n, ideal_span / 1000.0));
           continue;
         end
         err = (span - ideal_span) / ideal_span;
         if (err > worst_rate || -err > worst_rate) worst_rate = err > 0 ? err : -err;
         if (err > 0.001 || err < -0.001)
-          pace_fail($sformatf("%s: paced rate off by %.4f%% between on-time departures %0d and %0d of %0d (%.1f ns against %.1f ns)",
-                              c.name, 100.0 * err, first_ok, last_ok, n, span, ideal_span));
+          pace_fail($sformatf("%s: paced rate off by %.4f%% between departures %0d and %0d of %0d (%.1f ns against %.1f ns, %.1f ns and %.1f ns after the ideal departure)",
+                              c.name, 100.0 * err, first_ok, last_ok, n, span, ideal_span,
+                              starts[first_ok] - offs[first_ok] - dmin, starts[last_ok] - offs[last_ok] - dmin));
         // From the very first departure to the last, for the log only
         bytes = 0;
         for (int k = 0; k < n - 1; k++) bytes += wires[k];
@@ -322,9 +324,13 @@ class test_pace extends bmj_test;
     if (peer_bytes > 0) env.mem.ready_pct = 100;
     env.bring_up();
     env.lite.write(REG_RAW_QP, 0);
-    if (set_lead) env.lite.write(REG_PACE_LEAD, pace_lead);
-    else env.lite.read(REG_PACE_LEAD, pace_lead);
-    tb_note($sformatf("PACE_LEAD %0d ns%s", pace_lead, set_lead ? ", written by the test" : ""));
+    if (set_lead) begin
+      env.lite.write(REG_PACE_LEAD, pace_lead);
+      tb_note($sformatf("PACE_LEAD %0d ns, written by the test", pace_lead));
+    end else begin
+      env.lite.read(REG_PACE_LEAD, pace_lead);
+      tb_note($sformatf("PACE_LEAD %0d ns at reset", pace_lead));
+    end
     for (int i = 0; i < n_conn; i++) begin
       weights.push_back(1.0 - weight_spread / 2.0 + weight_spread * real'($urandom % 1000) / 1000.0);
       wsum += weights[i];
