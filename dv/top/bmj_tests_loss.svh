@@ -123,6 +123,9 @@ class test_pace extends bmj_test;
   longint bound_hi[$];
   int bound_explained;
   string failures[$];
+  int late_fails;
+  int rate_fails;
+  int unmeasured;
 
   function new(bmj_env env, string name, int n_conn);
     super.new(env, name);
@@ -183,8 +186,9 @@ class test_pace extends bmj_test;
     return real'(wire_bytes(f)) * 0.08;
   endfunction
 
-  function void pace_fail(string msg);
-    if (failures.size() < FAIL_LINES) tb_note({"pacing: ", msg});
+  // Late starts are logged up to FAIL_LINES, every connection's rate failure in full
+  function void pace_fail(string msg, bit late = 0);
+    if (!late || late_fails <= FAIL_LINES) tb_note({"pacing: ", msg});
     failures.push_back(msg);
   endfunction
 
@@ -254,9 +258,10 @@ class test_pace extends bmj_test;
         if (late - by_paced > worst) worst = late - by_paced;
         if (late > by_paced) begin
           string bound = "still";
+          late_fails++;
           if (bound_near(starts[k])) bound = "moved before it";
           pace_fail($sformatf("%s: paced segment %0d left %.1f ns after its ideal departure (cycle %0d), at most %.1f explained by paced frames booked before it, %.1f by every frame, counter 25 %s (frames since, relative to the ideal departure:%s)",
-                              c.name, k, late, firsts[k], by_paced, by_all, bound, near));
+                              c.name, k, late, firsts[k], by_paced, by_all, bound, near), 1);
         end
       end
 
@@ -270,6 +275,7 @@ class test_pace extends bmj_test;
         longint bytes = 0;
         real span, ideal_span, err, raw_err;
         if (third < 1) begin
+          unmeasured++;
           pace_fail($sformatf("%s: %0d departures, too few to measure its rate", c.name, n));
           continue;
         end
@@ -282,12 +288,14 @@ class test_pace extends bmj_test;
         ideal_span = real'(bytes) * real'(c.pace_ps) / 1000.0;
         // Span of 16 us at least, so that 0.1% of it exceeds the 16 ns start tolerance
         if (ideal_span < RATE_SPAN_MIN_NS) begin
+          unmeasured++;
           pace_fail($sformatf("%s: departures %0d and %0d of %0d are %.1f us apart at its rate, too close to measure it to 0.1%%",
                               c.name, first_ok, last_ok, n, ideal_span / 1000.0));
           continue;
         end
         err = (span - ideal_span) / ideal_span;
         if (err > worst_rate || -err > worst_rate) worst_rate = err > 0 ? err : -err;
+        if (err > 0.001 || err < -0.001) rate_fails++;
         if (err > 0.001 || err < -0.001)
           pace_fail($sformatf("%s: paced rate off by %.4f%% between departures %0d and %0d of %0d (%.1f ns against %.1f ns, %.1f ns and %.1f ns after the ideal departure)",
                               c.name, 100.0 * err, first_ok, last_ok, n, span, ideal_span,
@@ -426,7 +434,8 @@ class test_pace extends bmj_test;
     tb_note($sformatf("%0d paced connections, %0d raw frames, worst lateness beyond the paced allowance %.1f ns, %0d late starts explained by the wait bound, worst rate error %.4f%% (%.4f%% from the very first departure)",
                       n_conn, raws.size(), worst, bound_explained, 100.0 * worst_rate, 100.0 * worst_raw_rate));
     if (failures.size() > 0)
-      tb_fail($sformatf("%s (%0d pacing failures in all)", failures[0], failures.size()));
+      tb_fail($sformatf("%s (%0d pacing failures in all: %0d late starts, %0d rates off, %0d connections unmeasured)",
+                        failures[0], failures.size(), late_fails, rate_fails, unmeasured));
     env.final_checks(n_bulk == 0);
   endtask
 endclass
