@@ -131,10 +131,10 @@ class test_pace extends bmj_test;
     super.new(env, name);
     this.n_conn = n_conn;
     // At 1,024 connections and 90 Gb/s each runs at about 88 Mb/s, one
-    // segment in 140 us. Most departures collide, so the rate check needs
-    // two or more segments in each third of the run, and the least late of
-    // each pair lies about 400 us from the other. Rates within 10% of each
-    // other keep the slowest at six segments in 960 us.
+    // segment in 140 us. Most departures collide, so the rate check takes
+    // the least late of the first two or three segments and of the last two
+    // or three, some 600 us apart. Rates within 10% of each other keep the
+    // slowest at six segments in 960 us.
     if (n_conn > 64) begin
       load_gbps = 90.0;
       span_us = 960;
