@@ -106,5 +106,24 @@ synth:
 	done
 	@syn/report.py $(BUILD_DIR)/synth $(SYNTH_UNITS)
 
+# Layout to the routed chip, one unit at a time. PNR_SIZES gives a unit's
+# reduced size (unit:PARAM=VALUE,PARAM=VALUE) and PNR_WRAP a command each
+# run is wrapped in, such as a job-slot lock, with PNR_PAUSE seconds between
+# two units so that the lock can be taken by others.
+PNR_UNITS ?= bmj_stats bmj_exc bmj_rx_parse bmj_dma bmj_host bmj_rx_place
+PNR_SIZES ?= bmj_dma:N_RTAG=16,N_WBURST=32 bmj_host:N_QP=4,N_CONN=256 bmj_rx_place:N_CONN=64,N_QP=4
+PNR_WRAP ?=
+PNR_PAUSE ?= 0
+
+.PHONY: pnr
+pnr:
+	@mkdir -p $(BUILD_DIR)/pnr
+	@first=1; for unit in $(PNR_UNITS); do \
+	  [ $$first = 1 ] || sleep $(PNR_PAUSE); first=0; \
+	  params=$$(printf '%s\n' $(PNR_SIZES) | sed -n "s/^$$unit://p" | tr ',=' '  '); \
+	  $(PNR_WRAP) syn/pnr.sh $$unit $(BUILD_DIR)/pnr "$$params" || true; \
+	done
+	@syn/pnr_report.py $(BUILD_DIR)/pnr $(PNR_UNITS)
+
 clean:
 	rm -rf $(BUILD_DIR)

@@ -49,6 +49,12 @@ export GPL_ROUTABILITY_DRIVEN = 0
 # report ran past the one-hour placement limit after its repair had ended.
 export SKIP_REPORT_METRICS = 1
 
+# Layout runs to the routed chip (syn/pnr.sh), where global placement also
+# spreads cells against routing congestion
+ifeq ($(BMJ_LAYOUT),1)
+export GPL_ROUTABILITY_DRIVEN = 1
+endif
+
 # Die size
 ifeq ($(BMJ_UNIT),bmj_tx_compute)
 # The transmit compute has 7,707 IO pins and 3,214 um2 of cells. The pin

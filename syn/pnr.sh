@@ -1,0 +1,67 @@
+#!/usr/bin/env bash
+# Lays out one unit with the stock ORFS flow, from synthesis to the routed chip
+set -uo pipefail
+unit=$1
+out=$2
+params=${3:-}
+root=$(cd "$(dirname "$0")/.." && pwd)
+: "${FLOW_HOME:?FLOW_HOME must point at the ORFS flow directory}"
+limit_gb=${PNR_LIMIT_GB:-16}
+minutes=${PNR_MINUTES:-180}
+
+# A run past the limit fails in its own process instead of starving the machine
+ulimit -v $((limit_gb * 1024 * 1024))
+export MALLOC_ARENA_MAX=2
+export NUM_CORES=${NUM_CORES:-2}
+
+# A reduced run keeps its own directory beside the full-size one
+name=$unit
+if [[ -n $params ]]; then
+  name=$unit.reduced
+fi
+mkdir -p "$out/$name"
+work=$(cd "$out/$name" && pwd)
+rm -rf "$work/status" "$work/results" "$work/objects" "$work/logs" "$work/reports" "$work/layout.rpt"
+printf '%s\n' "$params" >"$work/params"
+
+# The revision is the last commit of the RTL or of a file that sets the results
+inputs=(rtl syn/config.mk syn/constraint.sdc syn/pnr.sh syn/pnr_sta.tcl)
+revision=$(git -C "$root" log -1 --format=%h -- "${inputs[@]}")
+if [[ -n $(git -C "$root" status --porcelain -- "${inputs[@]}") ]]; then
+  revision="$revision with uncommitted changes"
+fi
+echo "$revision" >"$work/revision"
+
+flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" BMJ_ROOT="$root"
+  BMJ_UNIT="$unit" BMJ_PARAMS="$params" BMJ_LAYOUT=1 WORK_HOME="$work")
+logs=$work/logs/asap7/$unit/base
+
+# Full flow
+start=$(date +%s)
+timeout "${minutes}m" "${flow[@]}" finish >"$work/flow.log" 2>&1
+code=$?
+echo $((($(date +%s) - start) / 60)) >"$work/minutes"
+if ((code != 0)); then
+  reason="exit $code"
+  if ((code == 124)); then
+    reason="time-out after $minutes minutes"
+  elif grep -q -i -E "bad_alloc|out of memory|cannot allocate|memory exhausted" "$work/flow.log" "$logs"/*.log 2>/dev/null; then
+    reason="memory limit of $limit_gb GB"
+  fi
+  last=$(ls -t "$logs" 2>/dev/null | head -1)
+  echo "failed in ${last%%.*}, $reason" >"$work/status"
+  echo "FAIL $name, ${last%%.*}, $reason (see $work/flow.log)"
+  exit 1
+fi
+
+# Routed figures at every corner
+timeout 20m "${flow[@]}" run RUN_SCRIPT="$root/syn/pnr_sta.tcl" RUN_LOG_NAME_STEM=7_bmj_sta \
+  BMJ_LAYOUT_STAGE=6_final BMJ_LAYOUT_REPORT="$work/layout.rpt" >"$work/sta.log" 2>&1
+if (($? != 0)) || [[ ! -s $work/layout.rpt ]]; then
+  echo "routed, corner timing failed" >"$work/status"
+  echo "FAIL $name, corner timing (see $work/sta.log)"
+  exit 1
+fi
+
+echo done >"$work/status"
+echo "done $name"
