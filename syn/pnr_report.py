@@ -53,7 +53,7 @@ def read_drc(path):
 def unit_row(out, unit):
     runs = [run for run in (out / unit, out / f"{unit}.reduced") if (run / "status").exists()]
     if not runs:
-        return None, f"| {unit} | | | not run | | | | | | | | | | |"
+        return None, f"| {unit} | | | not run | | | | | | | | | | | |"
     run = max(runs, key=lambda path: (path / "status").stat().st_mtime)
     status = (run / "status").read_text().strip()
     revision = (run / "revision").read_text().strip()
@@ -61,9 +61,12 @@ def unit_row(out, unit):
     size = "full" if not params else params
     minutes = (run / "minutes").read_text().strip()
     if status != "done":
-        return False, f"| {unit} | {size} | {revision} | {status} after {minutes} min | | | | | | | | | | |"
+        return False, f"| {unit} | {size} | {revision} | {status} after {minutes} min | | | | | | | | | | | |"
     figures = read_layout(run / "layout.rpt")
     drc = read_drc(run / "reports" / "asap7" / unit / "base" / "5_route_drc.rpt")
+    reset = re.search(r"^outputs unknown after reset: (\d+) of (\d+)$", (run / "gate_reset.log").read_text(), re.M)
+    if not reset:
+        raise ValueError(f"{run / 'gate_reset.log'}: no reset result")
     nets = int(figures["nets"][0])
     routed = nets - int(figures["unrouted"][0])
     slacks = [float(figures[f"{kind} {corner}"][0]) for kind in ("setup", "hold") for corner in CORNERS]
@@ -73,7 +76,8 @@ def unit_row(out, unit):
         f"| {unit} | {size} | {revision} | {'met' if met else 'not met'} in {minutes} min "
         f"| {routed:,} / {nets:,} | {drc} | {' | '.join(cells)} "
         f"| {0.8 * PERIOD_PS - float(figures['output'][0]):.0f} "
-        f"| {int(figures['cells'][0]):,} | {figures['macros'][0]} | {int(figures['area'][0]):,} |"
+        f"| {int(figures['cells'][0]):,} | {figures['macros'][0]} | {int(figures['area'][0]):,} "
+        f"| {reset.group(1)} of {reset.group(2)} |"
     )
 
 
@@ -105,11 +109,14 @@ def main():
         "with the macros and without fill, taps and end caps. The output arrival",
         "is that of the latest output at the slow corner, which the unit reading",
         f"it assumes by {0.2 * PERIOD_PS:.0f} ps. Revision is the last commit of",
-        "the RTL or of a file that sets the results.",
+        "the RTL or of a file that sets the results. The routed netlist is also",
+        "taken through reset in Icarus by syn/gate_reset.py, from all flops at X",
+        "and every input at 0, and the last column counts the outputs still",
+        "unknown afterwards.",
         "",
         "| Unit | Size | Revision | Status | Routed nets | Router DRC | Setup WC | Setup BC "
-        "| Hold WC | Hold BC | Output arrival (ps) | Cells | Macros | Area |",
-        "|---|---|---|---|---|---|---|---|---|---|---|---|---|---|",
+        "| Hold WC | Hold BC | Output arrival (ps) | Cells | Macros | Area | Outputs unknown after reset |",
+        "|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|",
     ] + rows
     Path(__file__).with_name("layout.md").write_text("\n".join(text) + "\n")
     print("\n".join(rows))
