@@ -17,5 +17,5 @@ set_input_delay -min [expr {$clk_period * 0.05}] -clock core_clock $data_inputs
 # A fifth of the cycle for the wire and first gates of the unit after
 set_output_delay -max [expr {$clk_period * 0.20}] -clock core_clock [all_outputs]
 
-# The unit after times its own hold against its input minimum
-set_output_delay -min 0 -clock core_clock [all_outputs]
+# The unit after takes its inputs as steady for a twentieth of the cycle
+set_output_delay -min [expr {-$clk_period * 0.05}] -clock core_clock [all_outputs]
