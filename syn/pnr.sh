@@ -63,10 +63,11 @@ if (($? != 0)) || [[ ! -s $work/layout.rpt ]]; then
   exit 1
 fi
 
-# Reset of the routed netlist from all-X flops, at gate level in Icarus
+# Reset of the routed netlist from all-X flops, at gate level in Icarus. The
+# platform's macro models do not compile there, so the repository's are used.
 models=$FLOW_HOME/platforms/asap7/verilog
 "$root/syn/gate_reset.py" "$unit" "$work/results/asap7/$unit/base/6_final.v" "$work/gate_reset" \
-  "$models"/stdcell/asap7sc7p5t_*_RVT_TT_*.v "$models"/fakeregfile_*.v >"$work/gate_reset.log" 2>&1
+  "$models"/stdcell/asap7sc7p5t_*_RVT_TT_*.v "$root"/rtl/common/macros/fakeregfile_*.sv >"$work/gate_reset.log" 2>&1
 
 echo done >"$work/status"
 echo "done $name"
