@@ -41,12 +41,18 @@ def read_layout(path):
     return figures
 
 
-def read_drc(path):
-    """Violations left by the detailed router, one entry per violation."""
-    text = path.read_text()
+def read_drc(report, log):
+    """Violations left by the detailed router, one entry per violation, which
+    must agree with the count of its last iteration."""
+    text = report.read_text()
     count = len(re.findall(r"^violation type:", text, re.M))
     if text.strip() and count == 0:
-        raise ValueError(f"{path}: no violation entry parsed")
+        raise ValueError(f"{report}: no violation entry parsed")
+    counts = re.findall(r"Number of violations = (\d+)\.", log.read_text())
+    if not counts:
+        raise ValueError(f"{log}: no violation count")
+    if int(counts[-1]) != count:
+        raise ValueError(f"{report}: {count} entries against {counts[-1]} in {log.name}")
     return count
 
 
@@ -60,10 +66,14 @@ def unit_row(out, unit):
     params = (run / "params").read_text().strip()
     size = "full" if not params else params
     minutes = (run / "minutes").read_text().strip()
+    note = ""
+    if (run / "note").exists():
+        note = f", {(run / 'note').read_text().strip()}"
     if status != "done":
         return False, f"| {unit} | {size} | {revision} | {status} after {minutes} min | | | | | | | | | | | |"
     figures = read_layout(run / "layout.rpt")
-    drc = read_drc(run / "reports" / "asap7" / unit / "base" / "5_route_drc.rpt")
+    drc = read_drc(run / "reports" / "asap7" / unit / "base" / "5_route_drc.rpt",
+                   run / "logs" / "asap7" / unit / "base" / "5_2_route.log")
     reset = re.search(r"^outputs unknown after reset: (\d+) of (\d+)$", (run / "gate_reset.log").read_text(), re.M)
     if not reset:
         raise ValueError(f"{run / 'gate_reset.log'}: no reset result")
@@ -73,7 +83,7 @@ def unit_row(out, unit):
     met = routed == nets and drc == 0 and min(slacks) >= 0
     cells = [f"{float(value):+.1f}" for value in slacks]
     return met, (
-        f"| {unit} | {size} | {revision} | {'met' if met else 'not met'} in {minutes} min "
+        f"| {unit} | {size} | {revision} | {'met' if met else 'not met'} in {minutes} min{note} "
         f"| {routed:,} / {nets:,} | {drc} | {' | '.join(cells)} "
         f"| {0.8 * PERIOD_PS - float(figures['output'][0]):.0f} "
         f"| {int(figures['cells'][0]):,} | {figures['macros'][0]} | {int(figures['area'][0]):,} "
@@ -91,6 +101,7 @@ def main():
             met, row = unit_row(out, unit)
         except (OSError, ValueError) as error:
             print(f"FAIL {unit}: {error}")
+            rows.append(f"| {unit} | | | reports not read | | | | | | | | | | | |")
             failed += 1
             continue
         rows.append(row)
