@@ -224,6 +224,72 @@ or input to the endpoint, with buffers and inverters in parentheses.
 | bmj_timer | N_CONN 256 | 99a2bec | changed | 56,403 | 72 | 370,688 / 589,824 | 27,185 | −127,834.8 | 7 (5) | +42.9 | 27 (9) | 43 |
 | bmj_tx_build | N_CONN 256 | 887881f | | synthesis stopped at the 7 GB limit after 27.5 minutes | | | | | | | | |
 
+### Layout
+
+`make pnr` takes each unit of `PNR_UNITS` through the whole stock ORFS flow
+on ASAP7 to the routed and filled chip (`syn/pnr.sh`), from the same
+`syn/config.mk` and `syn/constraint.sdc` as `make synth`. A layout run sets
+`BMJ_LAYOUT`, which makes global placement routability driven as well as
+timing driven. Each run is limited to 16 GB of memory (`PNR_LIMIT_GB`) and
+180 minutes (`PNR_MINUTES`), and a unit named in `PNR_SIZES` runs at the
+reduced size given there. `PNR_WRAP` is a command that each unit's run is
+wrapped in, such as a job-slot lock, and `PNR_PAUSE` is a wait in seconds
+between two units.
+
+After the flow, `syn/pnr_sta.tcl` times the routed unit on the extracted
+parasitics at the slow (WC, SS) and fast (BC, FF) corners with propagated
+clocks, and counts the nets of two or more pins that have no wire.
+`syn/gate_reset.py` then takes the routed netlist through reset in Icarus,
+with every flop starting at X and every input at 0, and counts the outputs
+still unknown four cycles after reset is released. `syn/pnr_report.py`
+writes `syn/layout.md` from these reports and the detailed router's, and
+fails on a missing report or a line it cannot parse. A unit meets the
+layout when every net is routed, the detailed router leaves no violation,
+and no setup or hold slack is negative at either corner.
+
+The rows below are copied from `syn/layout.md`, which is generated, and
+only runs that finished are given. Slack is in ps and area in µm², with
+the macros and without fill, taps and end caps.
+
+| Unit | Size | Revision | Status | Routed nets | Router DRC | Setup WC | Setup BC | Hold WC | Hold BC | Output arrival (ps) | Cells | Macros | Area | Outputs unknown after reset |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| bmj_stats | full | e04df28 | met in 32 min, run by the flow's finish target outside make pnr, timed afterwards | 20,106 / 20,106 | 0 | +538.2 | +1123.5 | +45.7 | +37.8 | 1128 | 20,118 | 0 | 2,969 | 0 of 1 |
+
+The output arrival is that of the latest output at the slow corner. The
+unit reading it is timed as if it arrived by 417 ps (0.20 T), so a unit
+output past that is covered by neither run, and the pairing of the port
+budgets holds only for outputs launched from a register. In `bmj_stats`
+the latest is `o_rd_value[63]`, the upper half of the 64-bit counter read,
+which adds the low half's carry after the register, at 1,128 ps. The input
+minimum of 0.05 T stands for the clock latency and clock-to-output of the
+unit before, and every output is held at least that long (output minimum
+−0.05 T). The `bmj_stats` layout ran before that output minimum was set.
+Timed again with it, its earliest output changes 153 ps after the edge at
+the fast corner, 48.8 ps past the 104 ps required. The `fakeregfile`
+macros have one timing library, so they are timed the same at both
+corners.
+
+Units without a routed figure:
+
+- `bmj_exc` (full size) and `bmj_rx_parse` (full size) were queued for
+  the layout on this revision and had not finished.
+- `bmj_dma` (93,510 cells at full size), `bmj_host` (113,920 at 16 queue
+  pairs and 1,024 connections) and `bmj_rx_place` (108,620 at 256
+  connections) are past what a 16 GB layout holds. The detailed router
+  peaked at 6.5 GB on the 20,118 cells of `bmj_stats`, so about 50,000
+  cells fit. The smaller array depths in `PNR_SIZES` are first choices for
+  them and were not run.
+- `bmj_tx_compute`, `bmj_rx_tcp`, `bmj_tx_sched`, `bmj_timer`,
+  `bmj_lookup`, `bmj_conn`, `bmj_ctx` and `bmj_tx_build` were not laid
+  out, because they either miss the clock after the repair or have no
+  placed figure on this release's logic (table above).
+
+A gate-level run of the whole block's synthesized netlist through a
+top-level test was not done, and the block was not synthesized as one
+netlist. The build host runs one synthesis or layout at a time, and that
+time went to the unit layouts, so the reset check on each routed unit is
+the only gate-level simulation.
+
 ### Verification
 
 | check | what runs | status |
@@ -237,7 +303,8 @@ or input to the endpoint, with buffers and inverters in parentheses.
 | `make model` | rumur: context pipeline (385,952 states), connection states from the open to TIME_WAIT and its reopening by a second incarnation of the peer, against a lossy, reordering peer (5,138,240 states), retransmission and close against that peer (711,081 states) | no error found in any model; on this revision with the machine at a load average of about 18, retransmission passed in 34 s, and connection states and the unchanged context pipeline ran past the 300-s limit (connection states took 241 s on two cores at lower load) |
 | `make formal` | SymbiYosys: FIFO order, arbiter fairness and CAM proved unbounded, context pipeline to depth 30, timer release to depth 12 | not rerun on this revision; not in CI |
 
-Coverage is not collected yet, and `make pnr` does not exist yet.
+Coverage is not collected yet. `make pnr` lays units out to the routed chip
+(Layout, above).
 
 The top-level testbench (`dv/tb`) is class-based SystemVerilog: a MAC model
 at wire timing that writes pcap files, an AXI4 host memory with random
