@@ -56,10 +56,24 @@ def read_drc(report, log):
     return count
 
 
+def read_hold_buffers(logs):
+    """Hold buffers inserted by the repairs after clock tree synthesis and
+    after global routing."""
+    total = 0
+    for name in ("4_1_cts.log", "5_1_grt.log"):
+        text = (logs / name).read_text()
+        inserted = re.findall(r"Inserted (\d+) hold buffers", text)
+        if inserted:
+            total += sum(int(count) for count in inserted)
+        elif "No hold violations found" not in text:
+            raise ValueError(f"{logs / name}: no hold repair result")
+    return total
+
+
 def unit_row(out, unit):
     runs = [run for run in (out / unit, out / f"{unit}.reduced") if (run / "status").exists()]
     if not runs:
-        return None, f"| {unit} | | | not run | | | | | | | | | | | |"
+        return None, f"| {unit} | | | not run | | | | | | | | | | | | |"
     run = max(runs, key=lambda path: (path / "status").stat().st_mtime)
     status = (run / "status").read_text().strip()
     revision = (run / "revision").read_text().strip()
@@ -70,13 +84,14 @@ def unit_row(out, unit):
     if (run / "note").exists():
         note = f", {(run / 'note').read_text().strip()}"
     if status != "done":
-        return False, f"| {unit} | {size} | {revision} | {status} after {minutes} min | | | | | | | | | | | |"
+        return False, f"| {unit} | {size} | {revision} | {status} after {minutes} min | | | | | | | | | | | | |"
     figures = read_layout(run / "layout.rpt")
     drc = read_drc(run / "reports" / "asap7" / unit / "base" / "5_route_drc.rpt",
                    run / "logs" / "asap7" / unit / "base" / "5_2_route.log")
     reset = re.search(r"^outputs unknown after reset: (\d+) of (\d+)$", (run / "gate_reset.log").read_text(), re.M)
     if not reset:
         raise ValueError(f"{run / 'gate_reset.log'}: no reset result")
+    hold_buffers = read_hold_buffers(run / "logs" / "asap7" / unit / "base")
     nets = int(figures["nets"][0])
     routed = nets - int(figures["unrouted"][0])
     slacks = [float(figures[f"{kind} {corner}"][0]) for kind in ("setup", "hold") for corner in CORNERS]
@@ -86,7 +101,7 @@ def unit_row(out, unit):
         f"| {unit} | {size} | {revision} | {'met' if met else 'not met'} in {minutes} min{note} "
         f"| {routed:,} / {nets:,} | {drc} | {' | '.join(cells)} "
         f"| {0.8 * PERIOD_PS - float(figures['output'][0]):.0f} "
-        f"| {int(figures['cells'][0]):,} | {figures['macros'][0]} | {int(figures['area'][0]):,} "
+        f"| {int(figures['cells'][0]):,} | {hold_buffers:,} | {figures['macros'][0]} | {int(figures['area'][0]):,} "
         f"| {reset.group(1)} of {reset.group(2)} |"
     )
 
@@ -101,7 +116,7 @@ def main():
             met, row = unit_row(out, unit)
         except (OSError, ValueError) as error:
             print(f"FAIL {unit}: {error}")
-            rows.append(f"| {unit} | | | reports not read | | | | | | | | | | | |")
+            rows.append(f"| {unit} | | | reports not read | | | | | | | | | | | | |")
             failed += 1
             continue
         rows.append(row)
@@ -120,14 +135,16 @@ def main():
         "with the macros and without fill, taps and end caps. The output arrival",
         "is that of the latest output at the slow corner, which the unit reading",
         f"it assumes by {0.2 * PERIOD_PS:.0f} ps. Revision is the last commit of",
-        "the RTL or of a file that sets the results. The routed netlist is also",
+        "the RTL or of a file that sets the results. Hold buffers are those the",
+        "repairs after clock tree synthesis and global routing inserted. The routed netlist is also",
         "taken through reset in Icarus by syn/gate_reset.py, from all flops at X",
         "and every input at 0, and the last column counts the outputs still",
         "unknown afterwards.",
         "",
         "| Unit | Size | Revision | Status | Routed nets | Router DRC | Setup WC | Setup BC "
-        "| Hold WC | Hold BC | Output arrival (ps) | Cells | Macros | Area | Outputs unknown after reset |",
-        "|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|",
+        "| Hold WC | Hold BC | Output arrival (ps) | Cells | Hold buffers | Macros | Area "
+        "| Outputs unknown after reset |",
+        "|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|",
     ] + rows
     Path(__file__).with_name("layout.md").write_text("\n".join(text) + "\n")
     print("\n".join(rows))

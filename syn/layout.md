@@ -10,11 +10,12 @@ and a 2083 ps clock. Slack is in ps, area in square micrometres
 with the macros and without fill, taps and end caps. The output arrival
 is that of the latest output at the slow corner, which the unit reading
 it assumes by 417 ps. Revision is the last commit of
-the RTL or of a file that sets the results. The routed netlist is also
+the RTL or of a file that sets the results. Hold buffers are those the
+repairs after clock tree synthesis and global routing inserted. The routed netlist is also
 taken through reset in Icarus by syn/gate_reset.py, from all flops at X
 and every input at 0, and the last column counts the outputs still
 unknown afterwards.
 
-| Unit | Size | Revision | Status | Routed nets | Router DRC | Setup WC | Setup BC | Hold WC | Hold BC | Output arrival (ps) | Cells | Macros | Area | Outputs unknown after reset |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| bmj_stats | full | e04df28 | met in 32 min, run by the flow's finish target outside make pnr, timed afterwards | 20,106 / 20,106 | 0 | +538.2 | +1123.5 | +45.7 | +37.8 | 1128 | 20,118 | 0 | 2,969 | 0 of 1 |
+| Unit | Size | Revision | Status | Routed nets | Router DRC | Setup WC | Setup BC | Hold WC | Hold BC | Output arrival (ps) | Cells | Hold buffers | Macros | Area | Outputs unknown after reset |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| bmj_stats | full | e04df28 | met in 32 min, run by the flow's finish target outside make pnr, timed afterwards | 20,106 / 20,106 | 0 | +538.2 | +1123.5 | +45.7 | +37.8 | 1128 | 20,118 | 210 | 0 | 2,969 | 0 of 1 |
