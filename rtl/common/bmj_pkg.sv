@@ -608,6 +608,7 @@ package bmj_pkg;
     STAT_RTO_SPURIOUS = 6'd22,
     STAT_TIME_WAIT_REUSE = 6'd23,
     STAT_RX_DROP_NO_CONTEXT = 6'd24,
+    STAT_PACE_STARVE = 6'd25,
     STAT_EXC_ARP = 6'd33,
     STAT_EXC_ICMP = 6'd34,
     STAT_EXC_NON_TCP = 6'd35,

@@ -358,8 +358,17 @@ module bmj_top
 
   assign queues_ok = place_space_ok && timer_space_ok && sched_space_ok && host_space_ok;
 
+  // Scheduler events
+  logic sched_starve_event;
+  logic [N_STATS-1:0] sched_stat_inc;
+
+  always_comb begin
+    sched_stat_inc = '0;
+    sched_stat_inc[STAT_PACE_STARVE] = sched_starve_event;
+  end
+
   assign stat_inc = parse_stat_inc | build_stat_inc | exc_stat_inc | conn_stat_inc |
-      setup_stat_inc;
+      setup_stat_inc | sched_stat_inc;
 
   // CONN_STATS enters the pipeline only with a record place waiting for it
   assign conn_host_valid = host_ev_valid && ((host_ev.op != OP_CONN_STATS) || stats_room);
@@ -741,7 +750,8 @@ module bmj_top
       .i_barrier_valid(barrier_valid),
       .i_barrier      (barrier_req),
       .o_barrier_ack  (barrier_ack.tx_sched),
-      .o_used         (sched_used)
+      .o_used         (sched_used),
+      .o_starve_event (sched_starve_event)
   );
 
   bmj_tx_build #(

@@ -54,7 +54,8 @@ module bmj_tx_sched
     input logic i_barrier_valid,
     input barrier_req_t i_barrier,
     output logic o_barrier_ack,
-    output logic [USED_W-1:0] o_used
+    output logic [USED_W-1:0] o_used,
+    output logic o_starve_event
 );
 
   localparam int ID_W = width_of(N_CONN);
@@ -602,7 +603,10 @@ module bmj_tx_sched
       .i_now_ns     (now_r),
       .i_now_lead_ns(now_lead_r),
       .i_now_paced_ns(now_paced_r),
-      .i_other_waiting(ctrl_head_valid || data_head_valid),
+      .i_ctrl_listed(ctrl_head_valid),
+      .i_data_listed(data_head_valid),
+      .i_ctrl_pop   (ctrl_pop),
+      .i_data_pop   (data_pop),
 
       .i_req_valid  (grant_push),
       .i_req        (grant_req),
@@ -631,7 +635,8 @@ module bmj_tx_sched
       .o_prot_valid (o_prot_resv_valid),
       .o_prot_ns    (o_prot_resv_ns),
       .o_ctrl_raw_valid(o_ctrl_raw_resv_valid),
-      .o_ctrl_raw_ns(o_ctrl_raw_resv_ns)
+      .o_ctrl_raw_ns(o_ctrl_raw_resv_ns),
+      .o_starve_event(o_starve_event)
   );
 
   // List entries, control, data and calendar together

@@ -19,7 +19,10 @@ module bmj_tx_sched_resv
     input pace_ns_t i_now_ns,
     input pace_ns_t i_now_lead_ns,
     input pace_ns_t i_now_paced_ns,
-    input logic i_other_waiting,
+    input logic i_ctrl_listed,
+    input logic i_data_listed,
+    input logic i_ctrl_pop,
+    input logic i_data_pop,
     input logic i_req_valid,
     input grant_req_t i_req,
     output logic o_req_ready,
@@ -47,7 +50,8 @@ module bmj_tx_sched_resv
     output logic o_prot_valid,
     output pace_ns_t o_prot_ns,
     output logic o_ctrl_raw_valid,
-    output pace_ns_t o_ctrl_raw_ns
+    output pace_ns_t o_ctrl_raw_ns,
+    output logic o_starve_event
 );
 
   localparam int REQ_W = $bits(grant_req_t);
@@ -58,6 +62,8 @@ module bmj_tx_sched_resv
   // A started frame names its booking by the low bits of its start, which
   // bookings at least 5 ns long keep unique across the ring
   localparam int MATCH_W = 20;
+  // Waits are kept to 2^24 ns, far past the bound
+  localparam int WAIT_W = 24;
 
   // Grants waiting for a booking, paced ones apart and earliest first
   logic [REQ_W-1:0] head_bits;
@@ -145,8 +151,6 @@ module bmj_tx_sched_resv
   logic within_lead_r;
   logic within_paced_r;
   logic booked_last_r;
-  logic paced_turn_r;
-  logic raw_first;
   logic free_to_book;
 
   // Where an unpaced frame would start now, and how far a waiting paced
@@ -156,20 +160,21 @@ module bmj_tx_sched_resv
   pace_t paced_gap;
   logic paced_ahead;
   logic [31:0] other_wire;
-  logic paced_due;
-  logic paced_go;
-  logic raw_first_cand;
+  logic paced_ready;
+  logic head_ctrl;
+  logic head_open;
+  logic raw_open;
 
   assign lead_past_end = {i_now_lead_ns, PACE_FRAC_W'(0)} - res_end_r;
   assign horizon = lead_past_end[PACE_T_W-1] ? res_end_r : {i_now_lead_ns, PACE_FRAC_W'(0)};
   assign paced_gap = paced.ideal - horizon;
   assign paced_ahead = !paced_gap[PACE_T_W-1] && (paced_gap != '0);
 
-  // A paced grant ahead of the horizon books once the next other frame would
-  // not fit before it. One behind the horizon takes turns with the others,
-  // within the lead.
+  // Wire time of the frame that would book next if the paced grant did not
   always_comb begin
-    if (raw_first_cand) begin
+    if (head_valid && head_ctrl) begin
+      other_wire = 32'(head.wire_bytes) * 32'(WIRE_Q16_PER_BYTE);
+    end else if (raw_req_r) begin
       other_wire = raw_wire_r[31:0];
     end else if (head_valid) begin
       other_wire = 32'(head.wire_bytes) * 32'(WIRE_Q16_PER_BYTE);
@@ -178,81 +183,145 @@ module bmj_tx_sched_resv
     end
   end
 
+  // A paced grant ahead of the horizon is ready once the next other frame
+  // would not fit before it. One at or behind the horizon is ready at once,
+  // as long as the wire is booked no more than the paced lead ahead.
+  assign paced_ready = paced_valid && (paced_ahead ?
+      paced_gap < pace_t'(other_wire) + (pace_t'(PACE_GAP_GUARD_NS) << PACE_FRAC_W) :
+      within_paced_r && !booked_last_r);
+
   // Control and unpaced grants book only while the wire is booked no more
   // than the lead and the pop margin ahead, as at their pop. A paced booking
   // made while one of them was on its way moves the end up to a frame past
   // the paced departures the calendar is about to release, and the grant
-  // would otherwise land on one of them.
-  logic head_open;
-
+  // would otherwise land on one of them. Raw frames and frames booked again
+  // book up to the paced lead ahead, because a control segment booked again
+  // holds up the control queue.
+  assign head_ctrl = head.grant.kind == GRANT_CTRL;
   assign head_open = head_valid && within_lead_r && !booked_last_r;
+  assign raw_open = raw_req_r && within_paced_r && !booked_last_r;
 
-  // Starvation of the others. The wait runs from the first cycle a control,
-  // raw or unpaced request waits, or from the last booking of one of them,
-  // and the flag is registered a cycle ahead of the booking choice.
-  logic other_wait;
-  logic booked_other;
-  pace_ns_t wait_start_r;
-  pace_ns_t waited_r;
+  // Wait bound of the others. Waits are measured on a clock that runs only
+  // while the grant output is free, because a full builder holds every grant
+  // alike and that time is not owed by paced bookings. A raw request, the
+  // control list, the unpaced data list and the head grant each keep the
+  // time their wait began. A popped grant takes the start of its list with
+  // it, and the data list starts again at each pop, so unpaced data gets a
+  // grant per bound. The control list keeps its start until it empties, so
+  // every control connection listed behind an old one goes as old.
+  pace_ns_t prev_now_r;
+  pace_ns_t now_step;
+  logic [WAIT_W-1:0] held_r;
+  logic [WAIT_W-1:0] raw_since_r;
+  logic [WAIT_W-1:0] ctrl_since_r;
+  logic [WAIT_W-1:0] data_since_r;
+  logic [WAIT_W-1:0] head_since_r;
+  logic [WAIT_W-1:0] pop_since_r[2];
+  logic [1:0] pop_valid_r;
   logic starve_r;
+  logic starve_counted_r;
 
-  assign other_wait   = raw_req_r || head_valid || i_other_waiting;
-  assign booked_other = book_valid_r && (book_raw_r || book_grant_r.kind != GRANT_PACED);
+  assign now_step = i_now_ns - prev_now_r;
+
+  always_ff @(posedge i_clk) begin
+    prev_now_r <= i_now_ns;
+  end
+
+  function automatic logic waited_out(input logic [WAIT_W-1:0] since);
+    logic [WAIT_W-1:0] waited;
+    waited = held_r - since;
+    return waited >= WAIT_W'(PACE_STARVE_NS);
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wait_start_r <= '0;
-      waited_r <= '0;
-      starve_r <= 1'b0;
-    end else if (!other_wait || booked_other) begin
-      wait_start_r <= i_now_ns;
-      waited_r <= '0;
-      starve_r <= 1'b0;
+      held_r <= '0;
+      pop_valid_r <= '0;
     end else begin
-      waited_r <= i_now_ns - wait_start_r;
-      starve_r <= !waited_r[PACE_NS_W-1] && (waited_r >= pace_ns_t'(PACE_STARVE_NS));
+      if (out_free) begin
+        held_r <= held_r + ((now_step >= pace_ns_t'(PACE_STARVE_NS)) ? WAIT_W'(PACE_STARVE_NS) :
+            WAIT_W'(now_step));
+      end
+      pop_valid_r <= {pop_valid_r[0], i_ctrl_pop || i_data_pop};
     end
   end
 
-  // A paced grant far behind its ideal departure takes turns with raw frames
-  // and with control and unpaced grants, within the lead, so paced load above
-  // the line rate cannot starve them. While no other grant waits, such a grant
-  // may book up to the paced lead ahead.
-  pace_t late_margin;
-  logic paced_late;
+  always_ff @(posedge i_clk) begin
+    if (i_raw_valid) begin
+      raw_since_r <= held_r;
+    end
+    if (!i_ctrl_listed) begin
+      ctrl_since_r <= held_r;
+    end
+    if (!i_data_listed || i_data_pop) begin
+      data_since_r <= held_r;
+    end
+    if (i_ctrl_pop || i_data_pop) begin
+      pop_since_r[0] <= i_ctrl_pop ? ctrl_since_r : data_since_r;
+    end
+    pop_since_r[1] <= pop_since_r[0];
+    if (i_req_valid && !req_paced) begin
+      head_since_r <= pop_since_r[1];
+    end
+  end
 
-  // While the others starve, a paced grant is booked like a late one, and
-  // one that had its turn also waits for the others to reach the booking. A
-  // pop of control or unpaced data only goes while the wire is booked within
-  // the lead and no grant waits here, so the paced grant must not take that
-  // window first.
-  assign late_margin = paced.ideal - res_end_r + (pace_t'(PACE_LATE_NS) << PACE_FRAC_W);
-  assign paced_late = late_margin[PACE_T_W-1] || starve_r;
-  assign paced_due = paced_valid && (paced_late ?
-      ((within_lead_r || (within_paced_r && !i_other_waiting && !head_valid)) && !booked_last_r &&
-       (paced_turn_r || (!starve_r && !raw_first_cand && !head_open))) :
-      (!paced_ahead ||
-       paced_gap < pace_t'(other_wire) + (pace_t'(PACE_GAP_GUARD_NS) << PACE_FRAC_W)));
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      starve_r <= 1'b0;
+    end else begin
+      starve_r <= (raw_req_r && waited_out(raw_since_r)) ||
+          (i_ctrl_listed && waited_out(ctrl_since_r)) ||
+          (i_data_listed && waited_out(data_since_r)) ||
+          (head_valid && waited_out(head_since_r)) ||
+          (pop_valid_r[0] && waited_out(pop_since_r[0])) ||
+          (pop_valid_r[1] && waited_out(pop_since_r[1]));
+    end
+  end
 
-  // A raw frame or a frame booked again goes after control grants and before
-  // data, and only while the wire is booked no more than the paced lead ahead.
-  // A control segment booked again holds up the control queue, so it must not
-  // wait for paced bookings to fall back to the unpaced lead.
+  // Counted once per wait, at the first cycle the bound holds a ready paced
+  // grant back
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      starve_counted_r <= 1'b0;
+      o_starve_event <= 1'b0;
+    end else begin
+      o_starve_event <= starve_r && paced_ready && !starve_counted_r;
+      if (!starve_r) begin
+        starve_counted_r <= 1'b0;
+      end else if (paced_ready) begin
+        starve_counted_r <= 1'b1;
+      end
+    end
+  end
+
+  // Booking choice, the first row that holds:
+  //
+  //   paced due        a paced grant is ready and the others do not starve
+  //   starvation       the others starve, so the paced grant waits below them
+  //   control          the head grant is control and the wire is open
+  //   raw or rebooked  a raw frame or a frame booked again waits
+  //   unpaced          the head grant is unpaced data and the wire is open
+  //
+  // A grant books only while the grant output is free. A frame booked again
+  // holds a segment slot, and the builder takes no grant while its slots are
+  // full, so the raw row also books ahead of a paced grant that cannot leave.
+  // Otherwise they would wait for each other for ever.
+  logic paced_due;
+  logic row_control;
+  logic row_raw;
+  logic row_unpaced;
+
   assign ring_room = int'(ring_count_r) < RING_DEPTH - 1;
   assign free_to_book = !book_valid_r && ring_room;
-  // A frame booked again holds a segment slot, and the builder takes no grant
-  // while its slots are full, so a grant that cannot leave never holds a raw
-  // frame or a frame booked again back. Otherwise they would wait for each
-  // other for ever.
   assign out_free = !o_grant_valid || i_grant_ready;
-  assign raw_first_cand = raw_req_r && within_paced_r && !booked_last_r &&
-      !(head_valid && head.grant.kind == GRANT_CTRL && out_free);
-  assign paced_go = paced_due && out_free;
-  assign raw_first = raw_first_cand && !paced_go;
-  assign take_raw = raw_first && free_to_book;
+  assign paced_due = paced_ready && !starve_r;
+  assign row_control = !paced_due && head_open && head_ctrl && out_free;
+  assign row_raw = (!paced_due || !out_free) && raw_open && !(head_valid && head_ctrl && out_free);
+  assign row_unpaced = !paced_due && head_open && !head_ctrl && out_free && !raw_open;
 
-  assign take_paced = paced_due && free_to_book && out_free;
-  assign take = head_open && !paced_due && free_to_book && out_free && !raw_first;
+  assign take_paced = free_to_book && paced_due && out_free;
+  assign take_raw = free_to_book && row_raw;
+  assign take = free_to_book && (row_control || row_unpaced);
 
   // Control and unpaced data book no sooner than a lead ahead, the time their
   // segment takes to build. A frame waiting at the mux books just far enough
@@ -267,9 +336,9 @@ module bmj_tx_sched_resv
   assign ideal_past_floor = paced.ideal - paced_floor;
 
   always_comb begin
-    if (paced_go) begin
+    if (paced_due && out_free) begin
       floor_q = ideal_past_floor[PACE_T_W-1] ? paced_floor : paced.ideal;
-    end else if (raw_first) begin
+    end else if (row_raw) begin
       floor_q = {i_now_ns + pace_ns_t'(PACE_REBOOK_AHEAD_NS), PACE_FRAC_W'(0)};
     end else begin
       floor_q = {i_now_lead_ns, PACE_FRAC_W'(0)};
@@ -302,16 +371,6 @@ module bmj_tx_sched_resv
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      paced_turn_r <= 1'b0;
-    end else if (take_paced && paced_late) begin
-      paced_turn_r <= 1'b0;
-    end else if (take_raw || take) begin
-      paced_turn_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
       book_valid_r <= 1'b0;
     end else begin
       book_valid_r <= take || take_raw || take_paced;
@@ -323,7 +382,7 @@ module bmj_tx_sched_resv
       book_raw_r <= take_raw;
       book_grant_r <= take_paced ? paced.grant : head.grant;
       book_depart_r <= depart;
-      book_wire_r <= paced_go ? paced_wire : (raw_first ? raw_wire_r : head_wire);
+      book_wire_r <= take_paced ? paced_wire : (take_raw ? raw_wire_r : head_wire);
     end
   end
 
@@ -599,16 +658,8 @@ module bmj_tx_sched_resv
   assign depart_past_end = book_depart_r - res_end_r;
 
   pace_ns_t book_end_past_now;
-  pace_ns_t prev_now_r;
-  pace_ns_t time_step;
 
   assign book_end_past_now = book_end[PACE_T_W-1:PACE_FRAC_W] - i_now_ns;
-
-  always_ff @(posedge i_clk) begin
-    prev_now_r <= i_now_ns;
-  end
-
-  assign time_step = i_now_ns - prev_now_r;
 
   a_req_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> o_req_ready);
@@ -627,20 +678,21 @@ module bmj_tx_sched_resv
   a_bookings_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (book_valid_r && !lane_valid_r && !$past(lane_valid_r)) |-> !depart_past_end[PACE_T_W-1]);
-  // While the others starve, paced and other bookings alternate, and one
-  // that can book does so within STARVE_HOLD_CYCLES of the flag (about 1 us)
+  // While the others starve, no paced grant books, and one of them that can
+  // book does so within STARVE_HOLD_CYCLES of the flag (about 1 us)
   localparam int STARVE_HOLD_CYCLES = 480;
 
-  a_starve_turns :
+  a_starve_holds_paced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_paced |-> !starve_r);
+  a_one_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (take_paced && starve_r) |=>
-      !(take_paced && starve_r) until_with (take || take_raw || !other_wait));
+      $onehot0({paced_due && out_free, row_control, row_raw, row_unpaced}));
   a_starve_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      not ((starve_r && out_free && ring_room) [* STARVE_HOLD_CYCLES]));
+      not ((starve_r && out_free && ring_room && !take && !take_raw) [* STARVE_HOLD_CYCLES]));
   a_booking_near_now :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (book_valid_r && time_step < pace_ns_t'(16)) |->
+      (book_valid_r && now_step < pace_ns_t'(16)) |->
       (book_end_past_now < pace_ns_t'(END_AHEAD_MAX_NS)));
 `endif
 

@@ -54,6 +54,8 @@ module tb_tx_pace;
   logic [15:0] raw_len;
   logic raw_ready;
   logic [39:0] raw_depart;
+  logic starve_event;
+  int starve_events;
 
   bmj_tx_sched #(
       .N_CONN(N_CONN)
@@ -87,7 +89,8 @@ module tb_tx_pace;
       .o_raw_book_depart_ns(raw_depart),
       .i_barrier_valid  (1'b0),
       .i_barrier        ('0),
-      .o_barrier_ack    (barrier_ack)
+      .o_barrier_ack    (barrier_ack),
+      .o_starve_event   (starve_event)
   );
 
   // One gate per queue head of the mux: the earliest paced segment, and the
@@ -849,6 +852,10 @@ module tb_tx_pace;
     if (anchors != 2) fail($sformatf("expected 2 anchors, saw %0d", anchors));
   endtask
 
+  always @(posedge clk) begin
+    if (rst_n && starve_event) starve_events <= starve_events + 1;
+  end
+
   initial begin
     rst_n = 1'b0;
     cfg = '0;
@@ -896,6 +903,7 @@ module tb_tx_pace;
     ctrl_starts = 0;
     paced_starts = 0;
     ctrl_worst_ns = 0;
+    starve_events = 0;
     for (int c = 0; c < N_CONN; c++) conns[c] = '{default: 0};
     paced_eval_valid = 0;
     other_eval_valid = 0;
@@ -916,6 +924,8 @@ module tb_tx_pace;
       default: fail("unknown phase");
     endcase
 
+    $display("%s: wait bound for control, raw and unpaced requests fired %0d times", phase,
+             starve_events);
     $display("TEST PASSED");
     $finish;
   end

@@ -1,6 +1,7 @@
 // Directed testbench of the wire-time bookings: the kind of a booking whose
-// frame goes to the other queue, the latest booking taken back, and control
-// and raw frames beside paced load at the line rate
+// frame goes to the other queue, the latest booking taken back, the order of
+// the booking choice, and control and raw frames beside paced load at the
+// line rate
 module tb_tx_resv;
   import bmj_pkg::*;
   import bmj_tx_sched_pkg::*;
@@ -47,6 +48,9 @@ module tb_tx_resv;
   logic other_waiting;
   logic open;
   logic [$clog2(PACE_GRANT_DEPTH+1)-1:0] paced_count;
+  logic starve_event;
+  logic ctrl_pop;
+  int starve_events;
   logic unused;
 
   bmj_tx_sched_resv dut (
@@ -55,7 +59,10 @@ module tb_tx_resv;
       .i_now_ns       (time_ns[PACE_NS_W-1:0]),
       .i_now_lead_ns  (time_ns[PACE_NS_W-1:0] + PACE_NS_W'(LEAD_NS)),
       .i_now_paced_ns (time_ns[PACE_NS_W-1:0] + PACE_NS_W'(PACED_LEAD_NS)),
-      .i_other_waiting(other_waiting),
+      .i_ctrl_listed  (other_waiting),
+      .i_data_listed  (1'b0),
+      .i_ctrl_pop     (ctrl_pop),
+      .i_data_pop     (1'b0),
       .i_req_valid    (req_valid),
       .i_req          (req),
       .o_req_ready    (),
@@ -83,7 +90,8 @@ module tb_tx_resv;
       .o_prot_valid   (prot_valid),
       .o_prot_ns      (prot_ns),
       .o_ctrl_raw_valid(ctrl_raw_valid),
-      .o_ctrl_raw_ns  (ctrl_raw_ns)
+      .o_ctrl_raw_ns  (ctrl_raw_ns),
+      .o_starve_event (starve_event)
   );
 
   // The data gate of the mux, which leaves room for control and raw bookings only
@@ -118,6 +126,10 @@ module tb_tx_resv;
   always #1 clk = ~clk;
 
   always @(posedge clk) begin
+    if (rst_n && starve_event) starve_events <= starve_events + 1;
+  end
+
+  always @(posedge clk) begin
     time_ps <= time_ps + CYCLE_PS;
     time_ns <= 64'((time_ps + CYCLE_PS) / 1000);
   end
@@ -131,10 +143,19 @@ module tb_tx_resv;
     return longint'(time_ns);
   endfunction
 
+  // Every control or unpaced grant comes from a list pop two cycles ahead
+  task automatic pop_list();
+    @(negedge clk);
+    ctrl_pop = 1'b1;
+    @(negedge clk);
+    ctrl_pop = 1'b0;
+  endtask
+
   // One grant of the given kind and wire bytes; returns its booked start
   task automatic book(input int conn, input grant_kind_e kind, input int bytes,
                       output longint depart);
     int waited;
+    if (kind != GRANT_PACED) pop_list();
     @(negedge clk);
     req_valid = 1'b1;
     req = '0;
@@ -308,6 +329,54 @@ module tb_tx_resv;
     $display("frames started on time or behind the latest booking give nothing back");
   endtask
 
+  // Bookings in the order of the choice. Four paced grants far behind their
+  // ideal departures, a raw frame and an unpaced grant all wait. The paced
+  // grants book first, however late, then the raw frame, then the unpaced
+  // grant, with no turns between them.
+  string order_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && grant_valid) order_seen <= {order_seen, (grant.kind == GRANT_PACED) ? "P" :
+                                             (grant.kind == GRANT_CTRL) ? "C" : "D"};
+    else if (rst_n && raw_ready) order_seen <= {order_seen, "R"};
+  end
+
+  task automatic case_order();
+    longint ideal_ns;
+    order_seen = "";
+    ideal_ns = now_ns() - 2000;
+    for (int k = 0; k < 4; k++) begin
+      @(negedge clk);
+      req_valid = 1'b1;
+      req = '0;
+      req.grant.conn = conn_id_t'(10 + k);
+      req.grant.kind = GRANT_PACED;
+      req.ideal = pace_t'((ideal_ns + 10 * k) <<< 16);
+      req.wire_bytes = PACE_BYTES_W'(FULL_WIRE);
+    end
+    @(negedge clk);
+    req_valid = 1'b0;
+    ctrl_pop = 1'b1;
+    @(negedge clk);
+    ctrl_pop = 1'b0;
+    @(negedge clk);
+    req_valid = 1'b1;
+    req = '0;
+    req.grant.conn = conn_id_t'(20);
+    req.grant.kind = GRANT_DATA;
+    req.wire_bytes = PACE_BYTES_W'(FULL_WIRE);
+    raw_valid = 1'b1;
+    raw_len = 16'd1000;
+    @(negedge clk);
+    req_valid = 1'b0;
+    raw_valid = 1'b0;
+    wait_until(now_ns() + 3000);
+    $display("booking order %s", order_seen);
+    if (order_seen != "PPPPRD")
+      fail($sformatf("bookings in the order %s, expected PPPPRD", order_seen));
+    if (starve_events != 0) fail($sformatf("wait bound fired %0d times without starvation", starve_events));
+  endtask
+
   // Eight paced connections at 640 ps per byte (41,943 in Q16), 1,538 bytes a
   // frame, released as the calendar does once the ideal departure is the
   // paced lead away. Together they ask for a frame every 123.04 ns, exactly
@@ -365,12 +434,16 @@ module tb_tx_resv;
   end
 
   // The scheduler's front pops a listed control connection only while the
-  // bookings are open, and its grant reaches the bookings a few cycles later
+  // bookings are open, and its grant reaches the bookings a few cycles later.
+  // The pop in flight still counts as waiting.
   always @(negedge clk) begin
     if (rst_n && other_waiting && open) begin
-      repeat (3) @(negedge clk);
-      ctrl_ask = 1'b1;
+      ctrl_pop = 1'b1;
+      @(negedge clk);
+      ctrl_pop = 1'b0;
       other_waiting = 1'b0;
+      repeat (2) @(negedge clk);
+      ctrl_ask = 1'b1;
     end
   end
 
@@ -381,9 +454,10 @@ module tb_tx_resv;
   task automatic ask_ctrl(output longint booked);
     longint asked;
     ctrl_booked_ns = -1;
+    asked = now_ns();
+    pop_list();
     @(negedge clk);
     ctrl_ask = 1'b1;
-    asked = now_ns();
     while (ctrl_booked_ns < 0) begin
       @(negedge clk);
       if (now_ns() - asked > 10 * OTHERS_BOUND_NS) fail("control grant never booked beside paced load");
@@ -432,8 +506,13 @@ module tb_tx_resv;
     @(negedge clk);
     raw_valid = 1'b1;
     raw_len = 16'd200;
-    ctrl_ask = 1'b1;
+    ctrl_pop = 1'b1;
     asked = now_ns();
+    @(negedge clk);
+    raw_valid = 1'b0;
+    ctrl_pop = 1'b0;
+    @(negedge clk);
+    ctrl_ask = 1'b1;
     @(negedge clk);
     raw_valid = 1'b0;
     raw_at = -1;
@@ -466,12 +545,15 @@ module tb_tx_resv;
     $display("listed control connection booked %0d ns after it was listed", ctrl_booked_ns - asked);
     expect_paced_flowing("at the end");
     paced_on = 1'b0;
-    $display("%0d paced bookings beside the others", paced_grants);
+    $display("%0d paced bookings beside the others, wait bound fired %0d times", paced_grants,
+             starve_events);
+    if (starve_events == 0) fail("others booked beside paced load at the line rate without the wait bound");
   endtask
 
   initial begin
     rst_n = 1'b0;
     other_waiting = 1'b0;
+    ctrl_pop = 1'b0;
     paced_on = 1'b0;
     ctrl_ask = 1'b0;
     time_ps = 64'd5_000_000_000;
@@ -488,6 +570,7 @@ module tb_tx_resv;
     raw_len = '0;
     started_valid = 1'b0;
     started_ns = '0;
+    starve_events = 0;
     repeat (8) @(posedge clk);
     rst_n = 1'b1;
     repeat (8) @(posedge clk);
@@ -497,7 +580,10 @@ module tb_tx_resv;
     if (test_case == "kind") case_kind();
     else if (test_case == "return") case_return();
     else if (test_case == "starve") case_starve();
+    else if (test_case == "order") case_order();
     else fail($sformatf("unknown case %s", test_case));
+    if (test_case != "starve" && starve_events != 0)
+      fail($sformatf("wait bound fired %0d times with nothing starved", starve_events));
     $display("TEST PASSED (full frame %0d ns)", full_ns);
     $finish;
   end

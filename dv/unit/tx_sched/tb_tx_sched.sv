@@ -63,7 +63,8 @@ module tb_tx_sched;
       .o_raw_book_depart_ns(),
       .i_barrier_valid  (barrier_valid),
       .i_barrier        (barrier),
-      .o_barrier_ack    (barrier_ack)
+      .o_barrier_ack    (barrier_ack),
+      .o_starve_event   ()
   );
 
   initial clk = 1'b0;
