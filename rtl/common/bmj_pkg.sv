@@ -401,6 +401,13 @@ package bmj_pkg;
     ctrl_bits_t ctrl;
     logic pace_en;
     logic [23:0] pace_ps_per_byte;
+    // Wire bytes beyond the payload (header, FCS, preamble and gap) and the
+    // payload of a full data segment, and of the segment transmit feedback
+    // reports
+    logic [7:0] frame_extra;
+    logic [13:0] frame_payload;
+    logic [7:0] seg_extra;
+    logic [15:0] seg_len;
   } sched_msg_t;
 
   // Send-ring retire notice: latest snd_una per connection

@@ -84,6 +84,21 @@ module bmj_tx_compute
       32'(17'h1_0000 - 17'(TS_OPTION_BYTES)) : -32'(TS_OPTION_BYTES);
   assign eff_mss = {16'd0, mss} + mss_adjust;
 
+  // Wire bytes of a data segment beyond its payload and options (Ethernet,
+  // VLAN tag, IP, TCP, FCS, preamble and gap), and the payload of a full one,
+  // for the scheduler's bookings. An allocation takes them from the offload
+  // parameters, because the template still holds the old connection.
+  logic [7:0] hdr_wire;
+  logic [13:0] offload_payload;
+  logic frame_vlan;
+  logic frame_v6;
+
+  assign frame_vlan = alloc ? i_x_ev.host.offload.vlan_present : i_x_tmpl.vlan_present;
+  assign frame_v6 = alloc ? i_x_ev.host.offload.tuple.v6 : i_x_tmpl.v6;
+  assign hdr_wire = 8'(14 + 20 + 20 + 24) + (frame_vlan ? 8'd4 : 8'd0) + (frame_v6 ? 8'd20 : 8'd0);
+  assign offload_payload = i_x_ev.host.offload.mss[13:0] -
+      (i_x_ev.host.offload.ts_ok ? 14'(TS_OPTION_BYTES) : 14'd0);
+
   // A segment carries the SACK blocks of the receive side, as the receive
   // compute lays them out, and its payload gives up their room (RFC 6691
   // section 2) so that the frame still fits its slot
@@ -299,6 +314,9 @@ module bmj_tx_compute
   } sizing_t;
 
   sizing_t x2_size_r;
+  logic [7:0] x2_hdr_wire_r;
+  logic x2_frame_ts_r;
+  logic [13:0] x2_frame_payload_r;
   txs_t x2_txs_in_r;
   logic x2_ev_rx_r;
   logic x2_init_r;
@@ -375,6 +393,9 @@ module bmj_tx_compute
     x2_conn_r <= i_x_ev.conn;
     x2_inc_r  <= alloc ? i_x_tmpl.inc + 1'b1 : i_x_ev.inc;
     x2_tmpl_r <= i_x_tmpl;
+    x2_hdr_wire_r <= hdr_wire;
+    x2_frame_ts_r <= alloc ? i_x_ev.host.offload.ts_ok : i_x_tmpl.ts_ok;
+    x2_frame_payload_r <= alloc ? offload_payload : eff_mss[13:0];
     if (alloc) begin
       x2_tmpl_r.pace_en <= i_x_ev.host.offload.pace_en;
       x2_tmpl_r.pace_ps_per_byte <= i_x_ev.host.offload.pace_ps_per_byte;
@@ -673,6 +694,25 @@ module bmj_tx_compute
     end
   end
 
+  // Options of the segment built, as the builder lays them out
+  logic [2:0] seg_sack;
+  logic [7:0] seg_opt_bytes;
+  logic seg_ts;
+
+  assign seg_ts = i_rx2tx.ts_ok && !x2_flags.rst;
+
+  always_comb begin
+    seg_sack = i_rx2tx.sack_count;
+    if (seg_ts && seg_sack > 3'd3) begin
+      seg_sack = 3'd3;
+    end
+    if (seg_sack > 3'(SACK_BLOCKS)) begin
+      seg_sack = 3'(SACK_BLOCKS);
+    end
+    seg_opt_bytes = (seg_ts ? 8'(TS_OPTION_BYTES) : 8'd0) +
+        ((seg_sack != '0) ? 8'd4 + {2'd0, seg_sack, 3'd0} : 8'd0);
+  end
+
   always_ff @(posedge i_clk) begin
     o_w_txs <= w_txs_nxt;
 
@@ -725,6 +765,10 @@ module bmj_tx_compute
     o_sched.ctrl <= x2_init_r ? '0 : x2_built;
     o_sched.pace_en <= x2_tmpl_r.pace_en;
     o_sched.pace_ps_per_byte <= x2_tmpl_r.pace_ps_per_byte;
+    o_sched.frame_extra <= x2_hdr_wire_r + (x2_frame_ts_r ? 8'(TS_OPTION_BYTES) : 8'd0);
+    o_sched.frame_payload <= x2_frame_payload_r;
+    o_sched.seg_extra <= x2_hdr_wire_r + seg_opt_bytes;
+    o_sched.seg_len <= x2_len;
   end
 
   // W outputs; a squashed receive event sends nothing

@@ -288,7 +288,7 @@ module bmj_tx_sched
   always_ff @(posedge i_clk) begin
     s1_src_r  <= s0_src;
     s1_msg_r  <= s0_msg;
-    s1_msg_wire_r <= s0_msg.snd_nxt[PACE_BYTES_W-1:0] + PACE_BYTES_W'(PACE_OVERHEAD_BYTES);
+    s1_msg_wire_r <= s0_msg.seg_len + PACE_BYTES_W'(s0_msg.seg_extra);
     s1_conn_r <= s0_conn;
   end
 
@@ -566,8 +566,9 @@ module bmj_tx_sched
   end
 
   // Grants, booked on the wire on their way out. A data grant books its
-  // sendable bytes up to a full frame, and a retransmission a full frame.
-  // Paced and unpaced grants book alike.
+  // sendable bytes up to the connection's full segment, and a retransmission
+  // a full segment, each with the connection's own header. Paced and unpaced
+  // grants book alike.
   logic grant_push;
   logic grant_req_ready;
   seq_t s2_to_end;
@@ -578,10 +579,10 @@ module bmj_tx_sched
   assign s2_to_end = s2_entry_r.queued_end - s2_entry_r.snd_nxt;
   assign s2_to_limit = s2_entry_r.snd_limit - s2_entry_r.snd_nxt;
   assign s2_sendable = (s2_to_end < s2_to_limit) ? s2_to_end : s2_to_limit;
-  assign s2_data_wire = (s2_entry_r.rtx_pending || !s2_data_avail ||
-                         s2_sendable >= seq_t'(PACE_MAX_PAYLOAD)) ?
-      PACE_BYTES_W'(PACE_FULL_WIRE_BYTES) :
-      s2_sendable[PACE_BYTES_W-1:0] + PACE_BYTES_W'(PACE_OVERHEAD_BYTES);
+  assign s2_data_wire = ((s2_entry_r.rtx_pending || !s2_data_avail ||
+                          s2_sendable >= seq_t'(s2_entry_r.frame_payload)) ?
+      PACE_BYTES_W'(s2_entry_r.frame_payload) : s2_sendable[PACE_BYTES_W-1:0]) +
+      PACE_BYTES_W'(s2_entry_r.frame_extra);
 
   always_comb begin
     grant_req = '0;

@@ -3,8 +3,9 @@
 // We apply one operation to the forwarded entry: a scheduler message, a
 // calendar release or the close barrier. Transmit feedback also yields the
 // charge of the grant it ends and the wire bytes of that grant's pacing step,
-// which S1b multiplies by the rate, and we measure the ideal departure against
-// now for the S2 decision.
+// which S1b multiplies by the rate, and brings the connection's frame size
+// for its next bookings. We measure the ideal departure against now for the
+// S2 decision.
 module bmj_tx_sched_apply
   import bmj_pkg::*;
   import bmj_tx_sched_pkg::*;
@@ -53,19 +54,9 @@ module bmj_tx_sched_apply
     end
   end
 
-  // Pacing step of a charged grant: its payload plus the fixed frame overhead,
-  // or a full frame for a retransmission. The message brings its next sequence
-  // with the overhead already added, so the low bits take one subtract.
-  logic [PACE_BYTES_W-1:0] wire_sum;
-
-  assign wire_sum = i_msg_wire - i_cur.snd_nxt[PACE_BYTES_W-1:0];
-
-  always_comb begin
-    wire_bytes = PACE_BYTES_W'(PACE_FULL_WIRE_BYTES);
-    if (!advance[31] && advance != '0 && advance[31:PACE_BYTES_W] == '0) begin
-      wire_bytes = wire_sum;
-    end
-  end
+  // Pacing step of a charged grant: the wire bytes of the frame it built,
+  // summed from the feedback's payload and header on the way into S1
+  assign wire_bytes = i_msg_wire;
 
   assign o_step_valid = o_charge != '0 && i_cur.pace_en;
   assign o_step_bytes = wire_bytes;
@@ -103,6 +94,8 @@ module bmj_tx_sched_apply
         o_new.pace_rate = rate_scaled[PACE_PS_SHIFT+:PACE_RATE_W];
         o_new.pace_ideal = {i_now_paced_ns, PACE_FRAC_W'(0)};
         o_new.pace_idle = 1'b1;
+        o_new.frame_extra = i_msg.frame_extra;
+        o_new.frame_payload = i_msg.frame_payload;
         o_new.in_ctrl_list = i_cur.in_ctrl_list;
         o_new.in_data_list = i_cur.in_data_list;
         o_new.in_cal = i_cur.in_cal;
@@ -158,6 +151,8 @@ module bmj_tx_sched_apply
           if (!advance[31]) begin
             o_new.snd_nxt = i_msg.snd_nxt;
           end
+          o_new.frame_extra = i_msg.frame_extra;
+          o_new.frame_payload = i_msg.frame_payload;
           o_new.in_flight = 1'b0;
           o_new.ctrl.ack = i_cur.ctrl.ack && !i_msg.ctrl.ack;
           o_new.ctrl.wnd_update = i_cur.ctrl.wnd_update && !i_msg.ctrl.wnd_update;

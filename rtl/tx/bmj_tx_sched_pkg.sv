@@ -16,13 +16,14 @@ package bmj_tx_sched_pkg;
   localparam int PACE_PS_TO_Q16 = 67109;
   localparam int PACE_PS_SHIFT = 10;
 
-  // Bytes on the wire beyond the TCP payload: Ethernet, IPv4, TCP with
-  // timestamps, FCS, preamble and gap
-  localparam int PACE_OVERHEAD_BYTES = 90;
+  // Data segments book and pace their own frame, from the header length and
+  // MSS of their connection. A standard frame (1,514 bytes and 24 of FCS,
+  // preamble and gap) stands for a control or unpaced frame not yet granted.
   localparam int PACE_FULL_WIRE_BYTES = 1538;
   localparam int PACE_CTRL_WIRE_BYTES = 142;
   localparam int WIRE_EXTRA_BYTES = 24;
-  localparam int PACE_MAX_PAYLOAD = PACE_FULL_WIRE_BYTES - PACE_OVERHEAD_BYTES;
+  localparam int FRAME_EXTRA_W = 8;
+  localparam int FRAME_PAYLOAD_W = 14;
 
   // Wire time at 100 Gb/s is 0.08 ns per byte, 5,243 in Q16 (rounded up)
   localparam int WIRE_Q16_PER_BYTE = 5243;
@@ -36,21 +37,14 @@ package bmj_tx_sched_pkg;
   // frame plus this guard would no longer fit before its ideal departure
   localparam int PACE_GAP_GUARD_NS = 16;
 
-  // A paced grant takes turns with the others only once its ideal departure
-  // lies this far behind the booked end, a longest frame and the guard. One
-  // that a single frame bumped keeps its precedence over unpaced and raw
-  // frames, so a collision of two paced departures does not let an unpaced
-  // frame in between.
-  localparam int PACE_LATE_NS = 140;
-
   // Pops continue while the booked end is at most this far past now plus the
   // unpaced lead, which covers the pop-to-booking latency and keeps bookings
   // back to back
   localparam int PACE_OPEN_AHEAD_NS = 32;
 
-  // A control, raw or unpaced request that has waited this long since the
-  // last booking of one of them makes paced grants book like late ones, so
-  // paced load at the line rate or above cannot starve the others
+  // A control, raw or unpaced request that has waited this long books ahead
+  // of paced grants, so paced load at the line rate or above cannot starve
+  // the others
   localparam int PACE_STARVE_NS = 1024;
 
   // A paced connection's ideal departure is kept no further behind now plus
@@ -96,6 +90,8 @@ package bmj_tx_sched_pkg;
     logic pace_idle;
     logic in_cal;
     logic pace_due;
+    logic [FRAME_EXTRA_W-1:0] frame_extra;
+    logic [FRAME_PAYLOAD_W-1:0] frame_payload;
   } entry_t;
 
   typedef enum logic [2:0] {

@@ -6,7 +6,7 @@ module tb_tx_pace;
   localparam int LEAD_NS = 1200;
   localparam int MSS = 1448;
   localparam int HDR_BYTES = 66;
-  localparam int OVERHEAD = 90;
+  localparam int WIRE_EXTRA = 24;
   localparam int FULL_WIRE = 1538;
   localparam int CTRL_WIRE = 142;
   localparam int CTRL_FRAME = 66;
@@ -184,6 +184,9 @@ module tb_tx_pace;
     longint wire_bytes_between;
     int starts;
     longint prev_depart_ns;
+    // Frame header (Ethernet, VLAN tag, IP, TCP with options) and payload of a full segment
+    int hdr;
+    int mss;
   } conn_t;
 
   conn_t conns[N_CONN];
@@ -274,7 +277,19 @@ module tb_tx_pace;
     m.op = op;
     m.conn = conn_id_t'(c);
     m.inc = conns[c].inc;
+    m.frame_extra = 8'(conns[c].hdr + WIRE_EXTRA);
+    m.frame_payload = 14'(conns[c].mss);
+    m.seg_extra = 8'(conns[c].hdr + WIRE_EXTRA);
     return m;
+  endfunction
+
+  // Wire bytes of a data segment and of a full one
+  function automatic int seg_wire(input int c, input int payload);
+    return payload + conns[c].hdr + WIRE_EXTRA;
+  endfunction
+
+  function automatic int full_wire(input int c);
+    return seg_wire(c, conns[c].mss);
   endfunction
 
   function automatic int sendable(input int c);
@@ -292,8 +307,14 @@ module tb_tx_pace;
   endfunction
 
   task automatic open_conn(input int c, input int ps_per_byte);
+    open_frame_conn(c, ps_per_byte, HDR_BYTES, MSS);
+  endtask
+
+  task automatic open_frame_conn(input int c, input int ps_per_byte, input int hdr, input int mss);
     sched_msg_t m;
     conns[c] = '{default: 0};
+    conns[c].hdr = hdr;
+    conns[c].mss = mss;
     conns[c].live = 1;
     conns[c].inc = conns[c].inc + 1'b1;
     conns[c].snd_nxt = 32'h1000 * c;
@@ -409,6 +430,10 @@ module tb_tx_pace;
       if (exact) begin
         paced_checked++;
         depart_q16 = (conns[c].ideal_lo_q16 > res_end_q16) ? conns[c].ideal_lo_q16 : res_end_q16;
+        // A departure at an ideal time known to within the interval leaves
+        // the end as uncertain
+        if (conns[c].ideal_lo_q16 > res_end_q16 && conns[c].ideal_hi_q16 != conns[c].ideal_lo_q16)
+          end_fuzzy = 1;
         if (conns[c].ideal_lo_q16 < res_end_q16) begin
           bumped++;
           if (((res_end_q16 - conns[c].ideal_lo_q16) >>> 16) > worst_bump_ns)
@@ -445,10 +470,10 @@ module tb_tx_pace;
         fail($sformatf("connection %0d departures %0d and %0d closer than its rate", c,
                        conns[c].prev_depart_ns, g.depart_ns));
       conns[c].prev_depart_ns = longint'(g.depart_ns);
-      bytes = (sendable(c) >= MSS) ? FULL_WIRE : sendable(c) + OVERHEAD;
+      bytes = (sendable(c) >= conns[c].mss) ? full_wire(c) : seg_wire(c, sendable(c));
     end else begin
       if (g.kind == GRANT_CTRL) bytes = CTRL_WIRE;
-      else bytes = (sendable(c) >= MSS) ? FULL_WIRE : sendable(c) + OVERHEAD;
+      else bytes = (sendable(c) >= conns[c].mss) ? full_wire(c) : seg_wire(c, sendable(c));
       if (longint'(g.depart_ns) == floor_ns || (end_fuzzy && longint'(g.depart_ns) == floor_ns + 1)) begin
         depart_q16 = (longint'(g.depart_ns) == floor_ns) ? res_end_q16 : longint'(g.depart_ns) <<< 16;
       end else begin
@@ -529,17 +554,18 @@ module tb_tx_pace;
       m.snd_nxt = conns[c].snd_nxt;
     end else begin
       seg = sendable(c);
-      if (seg > MSS) seg = MSS;
+      if (seg > conns[c].mss) seg = conns[c].mss;
       if (seg == 0) begin
         m.op = SM_INELIGIBLE;
       end else begin
         conns[c].snd_nxt = conns[c].snd_nxt + seq_t'(seg);
         if (g.kind == GRANT_PACED) begin
-          conns[c].ideal_lo_q16 += longint'(seg + OVERHEAD) * conns[c].rate_q16;
-          conns[c].ideal_hi_q16 += longint'(seg + OVERHEAD) * conns[c].rate_q16;
+          conns[c].ideal_lo_q16 += longint'(seg_wire(c, seg)) * conns[c].rate_q16;
+          conns[c].ideal_hi_q16 += longint'(seg_wire(c, seg)) * conns[c].rate_q16;
           s.paced = 1;
         end
-        s.frame_len = seg + HDR_BYTES;
+        s.frame_len = seg + conns[c].hdr;
+        m.seg_len = 16'(seg);
         s.ready_ns = now_ns() + 300 + $urandom_range(0, 500);
       end
       m.snd_nxt = conns[c].snd_nxt;
@@ -583,7 +609,7 @@ module tb_tx_pace;
       // bookings of the connections that all start together
       if (start_ns >= rate_from_ns) begin
         if (conns[c].starts == 0) conns[c].first_start_ns = start_ns;
-        else conns[c].wire_bytes_between += longint'(s.frame_len - HDR_BYTES + OVERHEAD);
+        else conns[c].wire_bytes_between += longint'(s.frame_len + WIRE_EXTRA);
         conns[c].last_start_ns = start_ns;
         conns[c].starts++;
       end
@@ -774,6 +800,43 @@ module tb_tx_pace;
     check_rates(0, ps.size() - 1);
   endtask
 
+  // Connections of their own frame sizes, paced beside unpaced bulk. Each
+  // must book and be paced by its own frames: IPv6 with timestamps (86-byte
+  // header), IPv4 with a VLAN tag and no timestamps (58), IPv6 with a VLAN
+  // tag (90), and IPv4 at MSS 1,448 or, with jumbo set, at 8,948, beside
+  // unpaced bulk of the same MSS.
+  task automatic phase_frames(input bit jumbo);
+    int c;
+    int big_mss;
+    big_mss = jumbo ? 8948 : 1448;
+    open_frame_conn(0, 1000, 86, 1428);
+    open_frame_conn(1, 1000, 58, 1460);
+    open_frame_conn(2, 400, 66, big_mss);
+    open_frame_conn(3, 800, 90, 1424);
+    open_frame_conn(20, 0, 66, big_mss);
+    settle();
+    rate_from_ns = 64'h7FFF_FFFF_FFFF;
+    for (int k = 0; k < 4; k++) begin
+      queue_data(k, 100_000_000);
+      wait_ns($urandom_range(100, 3000));
+    end
+    rate_from_ns = now_ns() + RATE_SKIP_NS;
+    // Unpaced bulk at about 23 or 36 Gb/s, and an ACK request about every 2 us
+    for (int step = 0; step < 200; step++) begin
+      queue_data(20, jumbo ? 8948 : 4 * 1448);
+      raw_q.push_back($urandom_range(60, 1514));
+      c = int'($urandom_range(0, 3));
+      request_ack(c);
+      wait_ns(2000);
+    end
+    $display("%s: %0d paced departures checked against the model, %0d anchors, %0d bumped", phase,
+             paced_checked, anchors, bumped);
+    $display("%s: %0d paced, %0d unpaced and %0d control starts, worst paced start %0d ns after departure",
+             phase, paced_starts, unpaced_starts, ctrl_starts, worst_late_ns);
+    if (unpaced_starts < 100) fail("unpaced bulk did not reach the wire");
+    check_rates(0, 3);
+  endtask
+
   // R1: paced load above line rate must not starve control or unpaced data
   // A blocked grant output, as when the builder's slots are full, must not
   // hold raw frames back, because the frames that would free the slots may be
@@ -921,6 +984,8 @@ module tb_tx_pace;
       "r1": phase_r1();
       "r5": phase_r5();
       "hold": phase_hold();
+      "frames": phase_frames(1'b0);
+      "jumbo": phase_frames(1'b1);
       default: fail("unknown phase");
     endcase
 

@@ -127,6 +127,9 @@ module tb_tx_sched;
     m.op = op;
     m.conn = conn_id_t'(c);
     m.inc = model[c].inc;
+    m.frame_extra = 8'd90;
+    m.frame_payload = 14'(model[c].mss);
+    m.seg_extra = 8'd90;
     return m;
   endfunction
 
