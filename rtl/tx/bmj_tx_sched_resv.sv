@@ -164,6 +164,8 @@ module bmj_tx_sched_resv
   logic head_ctrl;
   logic head_open;
   logic raw_open;
+  logic other_window;
+  logic starve_r;
 
   assign lead_past_end = {i_now_lead_ns, PACE_FRAC_W'(0)} - res_end_r;
   assign horizon = lead_past_end[PACE_T_W-1] ? res_end_r : {i_now_lead_ns, PACE_FRAC_W'(0)};
@@ -191,14 +193,15 @@ module bmj_tx_sched_resv
       within_paced_r && !booked_last_r);
 
   // Control and unpaced grants book only while the wire is booked no more
-  // than the lead and the pop margin ahead, as at their pop. A paced booking
+  // than the lead and the pop margin ahead, as at their pop, or while they
+  // starve no more than the paced lead ahead. A paced booking
   // made while one of them was on its way moves the end up to a frame past
   // the paced departures the calendar is about to release, and the grant
   // would otherwise land on one of them. Raw frames and frames booked again
   // book up to the paced lead ahead, because a control segment booked again
   // holds up the control queue.
   assign head_ctrl = head.grant.kind == GRANT_CTRL;
-  assign head_open = head_valid && within_lead_r && !booked_last_r;
+  assign head_open = head_valid && other_window && !booked_last_r;
   assign raw_open = raw_req_r && within_paced_r && !booked_last_r;
 
   // Wait bound of the others. Waits are measured on a clock that runs only
@@ -218,7 +221,6 @@ module bmj_tx_sched_resv
   logic [WAIT_W-1:0] head_since_r;
   logic [WAIT_W-1:0] pop_since_r[2];
   logic [1:0] pop_valid_r;
-  logic starve_r;
   logic starve_counted_r;
 
   assign now_step = i_now_ns - prev_now_r;
@@ -525,7 +527,8 @@ module bmj_tx_sched_resv
     end
   end
 
-  assign o_open = within_lead_r && !booked_last_r && !book_valid_r && !head_valid;
+  assign other_window = within_lead_r || (starve_r && within_paced_r);
+  assign o_open = other_window && !booked_last_r && !book_valid_r && !head_valid;
 
   // Bookings not yet started, in start order
   pace_ns_t ring_start_r[RING_DEPTH];
