@@ -498,7 +498,13 @@ Pacing
 
 Every grant, raw frame and frame booked again takes the port for exactly its
 wire time (frame, FCS, preamble and gap) from a single end pointer, so the
-bookings follow one another in start order. Control and unpaced grants book
+bookings follow one another in start order. A data grant books its own
+frame: the scheduler table keeps each connection's header length and full
+segment payload, which the transmit compute sends with ``SM_INIT`` (from the
+offload parameters) and with every grant's feedback (from the template). The
+feedback also carries the payload and header length of the segment it built,
+and that frame's wire length is the pacing step, formed in one add on the
+way into S1. Control and unpaced grants book
 at the later of now plus ``PACE_LEAD`` and that end, and only while the end
 is no more than ``PACE_LEAD`` plus 32 ns ahead, as at their pop. A paced
 booking made while such a grant was on its way from the pop can move the end
@@ -507,23 +513,29 @@ on the departure of a paced connection that the calendar was about to
 release. A paced connection is released by the calendar when its ideal
 departure is the paced lead (``PACE_LEAD`` plus 192 ns) away, goes to a list
 of its own that takes turns with the data round, and its grant waits in
-``bmj_tx_sched_resv`` until the next control or unpaced frame would no longer
-fit before its ideal departure with 16 ns to spare. It then books at the
-later of its ideal departure, the end and now plus ``PACE_LEAD``. The 192 ns exceed a longest frame, a calendar
-slot and the 32 ns pop margin, so an unpaced booking never lands on a paced
-departure whose connection the calendar has not released yet (review case
-Q4). A paced grant more than a longest frame and 16 ns (140 ns) behind its
-ideal departure books like the others and takes turns with raw frames and
-with control and unpaced grants, so paced load above line rate cannot starve
-them (R1). At exactly the line rate no paced grant falls that far behind, so
-the reservation block also times the wait of control, raw and unpaced
-requests since the last booking of one of them. Past 1,024 ns (``starve_r``,
-registered a cycle ahead of the booking choice) every paced grant books like
-a late one, and one that had the last turn waits for the others to book.
-Connections that start together collide in their first segments,
-and once those are 140 ns behind, unpaced frames come in between them. One that a single frame bumped still books ahead of unpaced and
-raw frames, because otherwise an unpaced frame could slip in behind a
-collision of two paced departures.
+``bmj_tx_sched_resv`` until the next control, raw or unpaced frame would no
+longer fit before its ideal departure with 16 ns to spare. It then books at
+the later of its ideal departure, the end and now plus ``PACE_LEAD``. The 192
+ns exceed a standard frame, a calendar slot and the 32 ns pop margin, so an
+unpaced booking of a standard frame never lands on a paced departure whose
+connection the calendar has not released yet (review case Q4).
+
+The booking choice is a priority order of five rows (paced due, starvation,
+control, raw or rebooked, unpaced), written in ``bmj_tx_sched_resv`` as one
+named condition per row and given as a table in the specification. A paced
+grant goes first however late it is. The others are protected by a wait
+bound only. Each of them keeps the time it began to wait, on a clock
+(``held_r``) that stops while the grant output holds a grant the builder has
+not taken, because a full builder holds every grant alike. A raw request
+starts its wait at its booking request, the control list when it stops
+being empty, and the unpaced list when it stops being empty and at each of
+its pops. A popped grant carries its list's start to the head, two cycles
+later, so the wait is not restarted by the pop latency. Once any wait passes
+1,024 ns, ``starve_r`` (registered a cycle ahead of the choice) holds paced
+grants back, and control and unpaced grants may pop and book up to the paced
+lead ahead, so the others get in about 1 µs after they begin to wait. The
+first cycle of each stretch of ``starve_r`` in which a paced grant is ready
+pulses ``o_starve_event``, which counts in global counter 25.
 
 The paced grants waiting for their booking sit in eight flop slots of
 ``bmj_tx_sched_paced``, and the one with the earliest ideal departure books
@@ -586,13 +598,12 @@ frame can sit at the mux for up to the paced lead waiting for its booking,
 and the data queue must be able to use the time in front of it.
 
 Because grants are booked, paced load cannot crowd out control, raw or
-unpaced data (review case R1). They get their share through the control
-class, the raw booking and the turns at the pops and bookings.
+unpaced data (review case R1). Beside paced load at the line rate or above
+they get in through the wait bound, about 1 µs after they begin to wait.
 
 A paced connection's ideal departure is nanoseconds with 16 fractional bits.
-When a grant comes back charged, the ideal time advances by the payload plus
-90 bytes times the rate, whatever the connection's own header length, and
-the connection is filed in the calendar by its new ideal time. The calendar
+When a grant comes back charged, the ideal time advances by the wire length
+of the frame it built times the rate, and the connection is filed in the calendar by its new ideal time. The calendar
 is a ring of 2,048 slots of 16 ns (about 33 µs). Each slot is the head of a
 singly linked list of connection IDs, kept in two copies of a slot-head RAM
 (one for inserts, one for the walk), a link RAM indexed by connection, and a

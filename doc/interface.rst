@@ -407,7 +407,10 @@ captured half. Counters that are reserved read 0.
    * - 24
      - SYN segments dropped because no context ID or no pending allocation
        entry was free
-   * - 25 to 32
+   * - 25
+     - times the wait bound for control, raw and unpaced requests began to
+       hold paced grants back (see Pacing)
+   * - 26 to 32
      - reserved
    * - 32 + r, r = 1 to 11
      - exception frames of reason code r (see Frames that the block does not
@@ -1588,61 +1591,103 @@ segments gets a computed departure, which is the later of its ideal
 departure and the end of the wire time already booked. The ideal departure
 advances by the segment's wire length times the pacing interval, with the
 fraction carried, so a segment that had to wait does not delay the ones after
-it. The wire length counted here is the payload plus 90 bytes (Ethernet, IPv4,
-TCP with timestamps, FCS, preamble and gap), whatever the connection's real
-header length. The interval is converted to nanoseconds per byte with 16
-fractional bits as interval × 67,109 / 1,024, rounded down.
+it. The wire length is that of the frame the segment went out in: its
+payload, its header (Ethernet, VLAN tag, IPv4 or IPv6, TCP with its options)
+and 24 bytes of FCS, preamble and gap. The interval is converted to
+nanoseconds per byte with 16 fractional bits as interval × 67,109 / 1,024,
+rounded down.
 
 Every frame the scheduler grants, and every raw frame, books wire time at
 0.08 ns per byte for the frame, its FCS, preamble and inter-frame gap (24
-bytes beyond the frame), with no slack. A data segment books its sendable
-bytes plus 90, up to 1,538, paced or not, and a control segment books 142
-bytes. A raw frame books its length from its submission entry plus 24 when it
-reaches the head of the raw queue. Bookings follow one another in start
+bytes beyond the frame), with no slack. A data segment, paced or not,
+books its sendable bytes up to a full segment of its connection (the MSS
+less the timestamp option when timestamps are on, up to 9,000 bytes) and
+the connection's own header with timestamps and no SACK option. A
+retransmission books a full segment. The header length and MSS are taken
+from the offload parameters when the connection is set up and from its
+template at every grant after, so the first data segment of a connection
+opened with ``CONNECT`` books the header length and MSS its template held
+when the SYN was sent. A control segment books 142 bytes. A raw frame books
+its length from its submission entry plus 24 when it reaches the head of the
+raw queue. Bookings follow one another in start
 order. When the frame of the latest booking starts while the wire time booked
 before it still ends at least 256 ns ahead, that booking is taken back, and
 the booked wire time ends where it ended before it. A raw frame booked behind
 every other booking and then sent early in a gap therefore does not push the
 next paced departure back. Control and unpaced data start no sooner than
 the current time plus ``PACE_LEAD``, and raw frames and frames booked again no
-sooner than the current time plus 32 ns. The scheduler stops granting control and unpaced
-data while the wire is booked more than ``PACE_LEAD`` plus 32 ns ahead, and a
-control or unpaced grant already on its way waits for the same before it
-books. It takes raw frames and frames booked again while the wire is booked
+sooner than the current time plus 32 ns. The scheduler stops granting
+control and unpaced data while the wire is booked more than ``PACE_LEAD``
+plus 32 ns ahead (the paced lead while they starve, see below), and a control
+or unpaced grant already on its way waits for the same before it books. It takes raw frames and frames booked again while the wire is booked
 no more than the paced lead ahead.
 
 A paced connection waits in the calendar until its ideal departure is the
 paced lead away, which is ``PACE_LEAD`` plus 192 ns, and its grant then waits
-until the next control or unpaced frame would no longer end 16 ns before its
-ideal departure. It starts at the later of its ideal departure and the end of
+until the next control, raw or unpaced frame would no longer end 16 ns before
+its ideal departure. It starts at the later of its ideal departure and the end of
 the wire time already booked, which is its computed departure (``depart_ns``),
 but no sooner than the current time plus ``PACE_LEAD``, the time its segment
 takes to build. Paced grants waiting for their booking book in the order of
 their ideal departures, so a connection that fell behind goes ahead of those
 that did not.
-The paced lead exceeds ``PACE_LEAD`` by more than a longest frame (123 ns), a
-calendar slot (16 ns) and the 32 ns above, so a control or unpaced booking
-never takes the wire at a paced departure. A paced grant whose ideal
-departure lies more than 140 ns (a longest frame and 16 ns) behind the end of
-the booked wire time is booked like an unpaced one and takes turns with raw
-frames and with control and unpaced grants, and released paced connections
-take turns with the data round.
+The paced lead exceeds ``PACE_LEAD`` by more than a standard frame (123
+ns), a calendar slot (16 ns) and the 32 ns above, so a control or unpaced
+booking of up to 1,538 bytes never takes the wire at a paced departure. A
+longer unpaced frame can, and that paced departure then waits for it.
 
-When the paced rates add up to exactly the line rate, the paced departures
-interleave without falling behind, and paced bookings alone keep the wire
-booked beyond the unpaced lead. A second rule therefore bounds the wait of
-the others. The scheduler times how long control, raw and unpaced requests
-have been waiting, from the moment one begins to wait with none waiting
-before it, and starts the count again whenever one of them is booked. Once
-the count passes 1,024 ns, every paced grant is booked like one more than
-140 ns behind, and a paced grant that had the last turn waits until a
-control, raw or unpaced grant is booked. While the builder takes grants, a
-control, raw or unpaced request is therefore booked within 2 µs of the start
-of its wait or of the previous booking of one of them. The booked end lies
-at most about a frame past the paced lead, so it falls back to the unpaced
-lead in about 300 ns, and at most one paced frame goes in between. Control segments go first, then raw frames and frames booked
-again, then unpaced data. Paced departures pay for this with the frames
-booked in between, which only happens after the others have waited 1,024 ns.
+Paced traffic carries the block's timing promise and the others carry none,
+so a paced grant books ahead of control, raw and unpaced requests however
+far behind its ideal departure it lies. The only exception is the wait
+bound. Each waiting request keeps the time it began to wait: a raw frame
+from its booking request, a control or unpaced grant from the time its list
+last began to wait. The control list begins to wait when it stops being
+empty, and the unpaced data list when it stops being empty and again at
+each of its grants, so unpaced data gets at least one grant per bound. Time
+in which the builder takes no grant is not counted. Once one of these waits
+passes 1,024 ns, paced grants wait, and the others book in their own order
+up to the paced lead ahead. Each firing of the bound that holds a paced
+grant back counts once in global counter 25, so a test can tell a paced
+departure delayed by the bound from one delayed by anything else.
+
+Every booking is made by the first row of this table whose condition holds.
+Bookings are at least two cycles apart, and none is made while the grant
+output holds a grant the builder has not taken, except in the raw row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - condition
+     - books
+   * - paced due
+     - a paced grant waits and no request has passed the wait bound, and
+       either its ideal departure lies at or behind the later of the booked
+       end and now plus ``PACE_LEAD`` while the wire is booked no more than
+       the paced lead ahead, or the next other frame plus 16 ns would no
+       longer fit before it
+     - the paced grant with the earliest ideal departure
+   * - starvation
+     - a control, raw or unpaced request has waited 1,024 ns
+     - nothing paced; the rows below book
+   * - control
+     - the head grant is control and the wire is booked no more than
+       ``PACE_LEAD`` plus 32 ns ahead (the paced lead when starving)
+     - the control grant
+   * - raw or rebooked
+     - a raw frame or a frame booked again waits and the wire is booked no
+       more than the paced lead ahead, and no control grant waits (the paced
+       and control rows are passed over while the builder takes no grant)
+     - the raw frame or frame booked again
+   * - unpaced
+     - the head grant is unpaced data and the wire is booked no more than
+       ``PACE_LEAD`` plus 32 ns ahead (the paced lead when starving)
+     - the unpaced grant
+
+When the paced rates add up to the line rate or more, the others therefore
+book about 1 µs after they begin to wait, and paced departures pay for that
+with the frames booked in between. Control segments go first, then raw
+frames and frames booked again, then unpaced data.
 
 At every grant, a paced connection's ideal departure is raised to at least
 the current time plus the paced lead minus 1,024 ns, so a connection that fell
