@@ -144,9 +144,10 @@ not checked against inserts in flight allocates a second context.
      - Paced rates summing to the line rate leave no gap between
        reservations, so ACKs, control segments and unpaced data starve.
      - high
-     - Control, raw and unpaced frames take bookings too, control first, and
-       paced grants more than 140 ns late take turns with raw frames and
-       with control and unpaced grants (Q8).
+     - Control, raw and unpaced frames take bookings too, control first.
+       Paced grants book ahead of them however late, until one of them has
+       waited 1,024 ns, and each such firing of the wait bound counts in
+       global counter 25.
      - unit ``tx_sched_pace_r1`` (120 Gb/s of paced load with raw frames);
        top-level ``pace_r1`` and ``pace_starve`` send every raw frame within
        20 µs, and their unpaced connections reach 17.98 and 18.16 Gb/s

@@ -181,7 +181,20 @@ Top-level tests
      - unit test of the bookings with eight paced grants at exactly the line
        rate: raw frames and control grants, apart and together, must be
        booked within 2 µs of their request or of the booking before them,
-       and control goes first
+       and control goes first, and the wait bound must have fired (counter 25's event)
+   * - ``tx_sched_order``
+     - unit test of the booking choice: four paced grants 2 µs behind their
+       ideal departures, a raw frame and an unpaced grant wait together, and
+       the bookings must go in the order of the table in the specification
+       (the four paced grants, then the raw frame, then the unpaced grant)
+       with no firing of the wait bound
+   * - ``tx_sched_pace_frames``, ``tx_sched_pace_jumbo``
+     - pacing unit test with connections of their own frames (IPv6 with
+       timestamps, IPv4 with a VLAN tag and no timestamps, IPv6 with a VLAN
+       tag, and MSS 1,448 or 8,948 beside unpaced bulk of the same MSS): every
+       booking must match the testbench's model from the frame lengths, every
+       paced start must be within 16 ns of its departure and every long-run
+       rate within 0.1%, measured on the frames' own wire lengths
    * - ``reset_mid_traffic``, ``reset_mid_traffic_seed2``
      - reset in mid-traffic, a register access in the first cycle after it,
        then a new offload
