@@ -29,10 +29,9 @@ package bmj_tx_sched_pkg;
   localparam int WIRE_Q16_PER_BYTE = 5243;
 
   // Paced connections are released and booked this much further ahead than
-  // control and unpaced data, more than a longest frame (9,102 bytes of wire,
-  // 728 ns) plus a calendar slot and the pop margin, so an unpaced booking
-  // never sits on a paced departure
-  localparam int PACE_PACED_EXTRA_NS = 800;
+  // control and unpaced data, more than a longest frame plus a calendar slot
+  // and the pop margin, so an unpaced booking never sits on a paced departure
+  localparam int PACE_PACED_EXTRA_NS = 192;
 
   // A paced grant ahead of the unpaced horizon is booked once the next other
   // frame plus this guard would no longer fit before its ideal departure
@@ -49,9 +48,8 @@ package bmj_tx_sched_pkg;
   localparam int PACE_STARVE_NS = 1024;
 
   // A paced connection's ideal departure is kept no further behind now plus
-  // the unpaced lead than 1,024 ns, about eight standard frames, at every
-  // grant. The floor is taken from the paced lead.
-  localparam int PACE_CREDIT_NS = 1024 + PACE_PACED_EXTRA_NS;
+  // the paced lead than this, about eight frames, at every grant
+  localparam int PACE_CREDIT_NS = 1024;
 
   // Paced grants waiting for their booking
   localparam int PACE_GRANT_DEPTH = 8;

@@ -14,8 +14,8 @@ module tb_tx_pace;
   localparam longint PS_TO_Q16 = 67109;
   localparam int CYCLE_PS = 2083;
   localparam int ANCHOR_WINDOW_NS = 200;
-  localparam int PACED_LEAD_NS = LEAD_NS + 800;
-  localparam int CREDIT_NS = 1024 + 800;
+  localparam int PACED_LEAD_NS = LEAD_NS + 192;
+  localparam int CREDIT_NS = 1024;
   // How long before the grant shows the scheduler may have read the time. A
   // paced grant waits for its booking up to the difference of the two leads.
   localparam int GRANT_LAG_NS = 4096;

@@ -8,7 +8,7 @@ module tb_tx_resv;
 
   localparam int CYCLE_PS = 2083;
   localparam int LEAD_NS = 1200;
-  localparam int PACED_LEAD_NS = LEAD_NS + 800;
+  localparam int PACED_LEAD_NS = LEAD_NS + 192;
   // Mux timing of the data gate, as in bmj_tx_build_out_pick
   localparam int SEG_LOOK_NS = 15;
   localparam longint WIRE_Q16_PER_BYTE = 5243;
