@@ -138,8 +138,6 @@ module bmj_tx_sched_resv
 
   // Departure
   pace_t res_end_r;
-  pace_t floor_q;
-  pace_t depart;
   logic book_valid_r;
   grant_t book_grant_r;
   pace_t book_depart_r;
@@ -325,31 +323,14 @@ module bmj_tx_sched_resv
   assign take_raw = free_to_book && row_raw;
   assign take = free_to_book && (row_control || row_unpaced);
 
-  // Control and unpaced data book no sooner than a lead ahead, the time their
-  // segment takes to build. A frame waiting at the mux books just far enough
-  // ahead for the mux to see its booking before it starts.
-  // A paced grant behind its ideal departure books no sooner than the lead
-  // either, because its segment needs that long to build. Its ideal departure
-  // is not moved, so it still catches up on the bookings after.
-  pace_t paced_floor;
-  pace_t ideal_past_floor;
-
-  assign paced_floor = {i_now_lead_ns, PACE_FRAC_W'(0)};
-  assign ideal_past_floor = paced.ideal - paced_floor;
-
-  always_comb begin
-    if (paced_due && out_free) begin
-      floor_q = ideal_past_floor[PACE_T_W-1] ? paced_floor : paced.ideal;
-    end else if (row_raw) begin
-      floor_q = {i_now_ns + pace_ns_t'(PACE_REBOOK_AHEAD_NS), PACE_FRAC_W'(0)};
-    end else begin
-      floor_q = {i_now_lead_ns, PACE_FRAC_W'(0)};
-    end
-  end
-
   // Times wrap at 2^40 ns, so the later of two is taken from the sign of
   // their difference
-  pace_t floor_past_end;
+  function automatic pace_t later(input pace_t a, input pace_t b);
+    pace_t a_past_b;
+    a_past_b = a - b;
+    return a_past_b[PACE_T_W-1] ? b : a;
+  endfunction
+
   pace_ns_t end_past_now;
   logic end_stale;
 
@@ -361,8 +342,24 @@ module bmj_tx_sched_resv
   pace_t end_now;
 
   assign end_now = end_stale ? {i_now_ns, PACE_FRAC_W'(0)} : res_end_r;
-  assign floor_past_end = floor_q - end_now;
-  assign depart = floor_past_end[PACE_T_W-1] ? end_now : floor_q;
+
+  // Departures of the three kinds, worked out beside the choice so that the
+  // choice only selects one. Control and unpaced data book no sooner than a
+  // lead ahead, the time their segment takes to build, and so does a paced
+  // grant behind its ideal departure. Its ideal departure is not moved, so it
+  // still catches up on the bookings after. A frame waiting at the mux books
+  // just far enough ahead for the mux to see its booking before it starts.
+  pace_t lead_floor;
+  pace_t raw_floor;
+  pace_t depart_paced;
+  pace_t depart_raw;
+  pace_t depart_lead;
+
+  assign lead_floor = {i_now_lead_ns, PACE_FRAC_W'(0)};
+  assign raw_floor = {i_now_ns + pace_ns_t'(PACE_REBOOK_AHEAD_NS), PACE_FRAC_W'(0)};
+  assign depart_paced = later(later(paced.ideal, lead_floor), end_now);
+  assign depart_raw = later(raw_floor, end_now);
+  assign depart_lead = later(lead_floor, end_now);
 
   // Wire times of the candidates, worked out beside the choice
   pace_t paced_wire;
@@ -383,7 +380,7 @@ module bmj_tx_sched_resv
     if (take || take_raw || take_paced) begin
       book_raw_r <= take_raw;
       book_grant_r <= take_paced ? paced.grant : head.grant;
-      book_depart_r <= depart;
+      book_depart_r <= take_paced ? depart_paced : (take_raw ? depart_raw : depart_lead);
       book_wire_r <= take_paced ? paced_wire : (take_raw ? raw_wire_r : head_wire);
     end
   end
