@@ -537,6 +537,11 @@ lead ahead, so the others get in about 1 µs after they begin to wait. The
 first cycle of each stretch of ``starve_r`` in which a paced grant is ready
 pulses ``o_starve_event``, which counts in global counter 25.
 
+The departures of the three kinds of booking (a paced grant, a raw frame or
+frame booked again, and a control or unpaced grant) are each formed as the
+later of their floor and the end beside the choice, so the choice only
+selects one into ``book_depart_r`` and no subtract follows it.
+
 The paced grants waiting for their booking sit in eight flop slots of
 ``bmj_tx_sched_paced``, and the one with the earliest ideal departure books
 first. A tree of seven compares over the low 24 bits of the ideal
