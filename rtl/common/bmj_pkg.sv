@@ -401,6 +401,13 @@ package bmj_pkg;
     ctrl_bits_t ctrl;
     logic pace_en;
     logic [23:0] pace_ps_per_byte;
+    // Wire bytes beyond the payload (header, FCS, preamble and gap) and the
+    // payload of a full data segment, and of the segment transmit feedback
+    // reports
+    logic [7:0] frame_extra;
+    logic [13:0] frame_payload;
+    logic [7:0] seg_extra;
+    logic [15:0] seg_len;
   } sched_msg_t;
 
   // Send-ring retire notice: latest snd_una per connection
@@ -608,6 +615,7 @@ package bmj_pkg;
     STAT_RTO_SPURIOUS = 6'd22,
     STAT_TIME_WAIT_REUSE = 6'd23,
     STAT_RX_DROP_NO_CONTEXT = 6'd24,
+    STAT_PACE_STARVE = 6'd25,
     STAT_EXC_ARP = 6'd33,
     STAT_EXC_ICMP = 6'd34,
     STAT_EXC_NON_TCP = 6'd35,

@@ -54,7 +54,8 @@ module bmj_tx_sched
     input logic i_barrier_valid,
     input barrier_req_t i_barrier,
     output logic o_barrier_ack,
-    output logic [USED_W-1:0] o_used
+    output logic [USED_W-1:0] o_used,
+    output logic o_starve_event
 );
 
   localparam int ID_W = width_of(N_CONN);
@@ -287,7 +288,7 @@ module bmj_tx_sched
   always_ff @(posedge i_clk) begin
     s1_src_r  <= s0_src;
     s1_msg_r  <= s0_msg;
-    s1_msg_wire_r <= s0_msg.snd_nxt[PACE_BYTES_W-1:0] + PACE_BYTES_W'(PACE_OVERHEAD_BYTES);
+    s1_msg_wire_r <= s0_msg.seg_len + PACE_BYTES_W'(s0_msg.seg_extra);
     s1_conn_r <= s0_conn;
   end
 
@@ -565,8 +566,9 @@ module bmj_tx_sched
   end
 
   // Grants, booked on the wire on their way out. A data grant books its
-  // sendable bytes up to a full frame, and a retransmission a full frame.
-  // Paced and unpaced grants book alike.
+  // sendable bytes up to the connection's full segment, and a retransmission
+  // a full segment, each with the connection's own header. Paced and unpaced
+  // grants book alike.
   logic grant_push;
   logic grant_req_ready;
   seq_t s2_to_end;
@@ -577,10 +579,10 @@ module bmj_tx_sched
   assign s2_to_end = s2_entry_r.queued_end - s2_entry_r.snd_nxt;
   assign s2_to_limit = s2_entry_r.snd_limit - s2_entry_r.snd_nxt;
   assign s2_sendable = (s2_to_end < s2_to_limit) ? s2_to_end : s2_to_limit;
-  assign s2_data_wire = (s2_entry_r.rtx_pending || !s2_data_avail ||
-                         s2_sendable >= seq_t'(PACE_MAX_PAYLOAD)) ?
-      PACE_BYTES_W'(PACE_FULL_WIRE_BYTES) :
-      s2_sendable[PACE_BYTES_W-1:0] + PACE_BYTES_W'(PACE_OVERHEAD_BYTES);
+  assign s2_data_wire = ((s2_entry_r.rtx_pending || !s2_data_avail ||
+                          s2_sendable >= seq_t'(s2_entry_r.frame_payload)) ?
+      PACE_BYTES_W'(s2_entry_r.frame_payload) : s2_sendable[PACE_BYTES_W-1:0]) +
+      PACE_BYTES_W'(s2_entry_r.frame_extra);
 
   always_comb begin
     grant_req = '0;
@@ -602,7 +604,10 @@ module bmj_tx_sched
       .i_now_ns     (now_r),
       .i_now_lead_ns(now_lead_r),
       .i_now_paced_ns(now_paced_r),
-      .i_other_waiting(ctrl_head_valid || data_head_valid),
+      .i_ctrl_listed(ctrl_head_valid),
+      .i_data_listed(data_head_valid),
+      .i_ctrl_pop   (ctrl_pop),
+      .i_data_pop   (data_pop),
 
       .i_req_valid  (grant_push),
       .i_req        (grant_req),
@@ -631,7 +636,8 @@ module bmj_tx_sched
       .o_prot_valid (o_prot_resv_valid),
       .o_prot_ns    (o_prot_resv_ns),
       .o_ctrl_raw_valid(o_ctrl_raw_resv_valid),
-      .o_ctrl_raw_ns(o_ctrl_raw_resv_ns)
+      .o_ctrl_raw_ns(o_ctrl_raw_resv_ns),
+      .o_starve_event(o_starve_event)
   );
 
   // List entries, control, data and calendar together

@@ -63,7 +63,8 @@ module tb_tx_sched;
       .o_raw_book_depart_ns(),
       .i_barrier_valid  (barrier_valid),
       .i_barrier        (barrier),
-      .o_barrier_ack    (barrier_ack)
+      .o_barrier_ack    (barrier_ack),
+      .o_starve_event   ()
   );
 
   initial clk = 1'b0;
@@ -126,6 +127,9 @@ module tb_tx_sched;
     m.op = op;
     m.conn = conn_id_t'(c);
     m.inc = model[c].inc;
+    m.frame_extra = 8'd90;
+    m.frame_payload = 14'(model[c].mss);
+    m.seg_extra = 8'd90;
     return m;
   endfunction
 
