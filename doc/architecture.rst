@@ -1461,8 +1461,15 @@ address being written and an eighth hit its neighbour, which shares the
 tile word when entries are packed. The unit tests of ``bmj_conn``,
 ``bmj_tx_sched`` and ``bmj_rx_place`` (large build) also run on the macro
 models (``conn_alloc_release_macros``, ``tx_sched_basic_macros`` and
-``rx_place_random_large_macros``), and so does the timer's
-(``timer_unit_macros``). The timer's testbench looks into the wheel's slot
+``rx_place_random_large_macros``). The timer's testbench has a scenario for
+the macro models (``timer_unit_macros``) that arms and fires every record and
+drives rearms, cancels, barriers, second release copies and cascades out of
+levels 1 and 2, checked against its own model as in ``timer_unit``. Monitors
+bound to every tile and wrapper fail the run unless each tile is written and
+read, each lane of a packed array is written and read, and each packed array
+sees a masked write beside a read of the same word. The slot heads past
+level 2 (addresses 7,168 and up) are never read, so their four tiles only
+need the reset sweep's writes. The testbench looks into the wheel's slot
 lists through copies of the head and next-link RAMs that it keeps from their
 write ports, so the look works on both builds.
 

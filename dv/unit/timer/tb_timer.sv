@@ -80,7 +80,8 @@ module tb_timer;
         fail($sformatf("count %0d ahead of the time input's %0d us", now_us, newest));
       end
       if (now_us - oldest > newest - oldest) begin
-        fail($sformatf("count %0d behind the time input's %0d us of 4 cycles earlier", now_us, oldest));
+        fail($sformatf(
+             "count %0d behind the time input's %0d us of 4 cycles earlier", now_us, oldest));
       end
     end
   end
@@ -163,13 +164,15 @@ module tb_timer;
         fail($sformatf("record %0d fired without ever being armed", rec));
       end else begin
         stale_total++;
-        if (check_superseded && superseded_ns.exists(stale_key(rec, exp.gen, exp.deadline_us)) &&
-            (superseded_ns[stale_key(
-            rec, exp.gen, exp.deadline_us
-        )] < t0_ns + (longint'(exp.deadline_us) - 3) * 1000)) begin
+        if (check_superseded && superseded_ns.exists(
+                stale_key(rec, exp.gen, exp.deadline_us)
+            ) && (superseded_ns[stale_key(
+                rec, exp.gen, exp.deadline_us
+            )] < t0_ns + (longint'(exp.deadline_us) - 3) * 1000)) begin
           superseded_fires++;
           $display("record %0d fired on deadline %0d superseded %0d ns before it was due", rec,
-                   exp.deadline_us, t0_ns + longint'(exp.deadline_us) * 1000 - superseded_ns[stale_key(
+                   exp.deadline_us,
+                   t0_ns + longint'(exp.deadline_us) * 1000 - superseded_ns[stale_key(
                    rec, exp.gen, exp.deadline_us)]);
         end
       end
@@ -500,9 +503,9 @@ module tb_timer;
   task automatic barrier_close(input int conn);
     longint start;
     int acks_before;
-    acks_before = acks_seen;
+    acks_before  = acks_seen;
     barrier.conn = conn_id_t'(conn);
-    barrier.inc = conn_inc[conn];
+    barrier.inc  = conn_inc[conn];
     barrier_valid <= 1'b1;
     start = cycle;
     @(posedge clk);
@@ -514,8 +517,8 @@ module tb_timer;
     while (acks_seen == acks_before) begin
       @(posedge clk);
       if (cycle - start > BARRIER_BOUND) begin
-        fail($sformatf("barrier of connection %0d not acknowledged within %0d cycles", conn,
-                       BARRIER_BOUND));
+        fail($sformatf(
+             "barrier of connection %0d not acknowledged within %0d cycles", conn, BARRIER_BOUND));
       end
     end
     if (cycle - start > max_barrier_cycles) begin
@@ -620,7 +623,7 @@ module tb_timer;
       for (int e = 0; e < 32; e++) begin
         int conn;
         int rto_us;
-        conn = $urandom_range(0, STORM_CONN - 1);
+        conn   = $urandom_range(0, STORM_CONN - 1);
         rto_us = conn[0] ? $urandom_range(4500, 6000) : $urandom_range(1000, 1900);
         arm(2 * conn, now_us + TICK_W'(rto_us), $urandom_range(0, 999));
         if (delack_armed[conn]) begin
@@ -646,8 +649,8 @@ module tb_timer;
       model[2*(7100+c)+1].barred = 1'b0;
     end
     check_superseded = 1'b0;
-    $display("command storm: %0d events, %0d commands filed, worst %0d cycles against %0d",
-             events, filed_commands - commands_before, max_file_cycles, FILE_BOUND);
+    $display("command storm: %0d events, %0d commands filed, worst %0d cycles against %0d", events,
+             filed_commands - commands_before, max_file_cycles, FILE_BOUND);
     $display("command storm: worst %0d cycles for records in the walk window, %0d over bound",
              max_file_cycles_walk, file_over_bound);
     $display("command storm: worst lateness %0d ns, %0d fired on a superseded deadline",
@@ -714,7 +717,7 @@ module tb_timer;
     if (previous_worst > max_barrier_cycles) begin
       max_barrier_cycles = previous_worst;
     end
-    model[2*CONN].barred   = 1'b0;
+    model[2*CONN].barred = 1'b0;
     model[2*CONN+1].barred = 1'b0;
 
     // Reused ID: SYN retry of 1 s, checked for lateness at full speed
@@ -757,7 +760,8 @@ module tb_timer;
     check_all_fired("after a cascade");
     repeat (20) @(posedge clk);
     if (dut.o_used != 0) begin
-      fail($sformatf("o_used reads %0d after every record re-filed by a cascade fired", dut.o_used));
+      fail($sformatf("o_used reads %0d after every record re-filed by a cascade fired", dut.o_used
+           ));
     end
   endtask
 
@@ -773,11 +777,16 @@ module tb_timer;
     while (int'(now_us - dut.u_wheel.u_scan.walk_next_r) > 1 || dut.u_release.rel_tick_r != now_us) begin
       @(posedge clk);
       if (cycle - start > 1000) begin
-        fail($sformatf("the walk (%0d) and the release stage (%0d) did not reach the count %0d after an empty jump",
-                       dut.u_wheel.u_scan.walk_next_r, dut.u_release.rel_tick_r, now_us));
+        fail($sformatf(
+             "the walk (%0d) and the release stage (%0d) did not reach the count %0d after an empty jump",
+             dut.u_wheel.u_scan.walk_next_r,
+             dut.u_release.rel_tick_r,
+             now_us
+             ));
       end
     end
-    $display("jump of 2,000 s with the wheel empty: the walk reached the count after %0d cycles", cycle - start);
+    $display("jump of 2,000 s with the wheel empty: the walk reached the count after %0d cycles",
+             cycle - start);
     for (int i = 0; i < 20; i++) begin
       arm(14000 + i, now_us + TICK_W'($urandom_range(2, 3000)), $urandom_range(0, 999));
     end
@@ -792,13 +801,14 @@ module tb_timer;
     logic [TICK_W-1:0] first_us;
     for (int i = 0; i < 40; i++) begin
       arm(14100 + i, now_us + TICK_W'($urandom_range(10, 900_000)), $urandom_range(0, 999));
-      arm(14200 + i, now_us + TICK_W'($urandom_range(1_100_000, 3_000_000)), $urandom_range(0, 999));
+      arm(14200 + i, now_us + TICK_W'($urandom_range(1_100_000, 3_000_000)), $urandom_range(0, 999
+          ));
     end
     for (int i = 0; i < 10; i++) begin
       arm(14300 + i, now_us + TICK_W'($urandom_range(990_000, 1_010_000)), $urandom_range(0, 999));
     end
     check_late = 1'b0;
-    first_us = now_us;
+    first_us   = now_us;
     jump_time(64'd1_000_000_000_000);
     start = cycle;
     repeat (80) @(posedge clk);
@@ -808,10 +818,13 @@ module tb_timer;
     while (int'(now_us - dut.u_wheel.u_scan.walk_next_r) > 1) begin
       @(posedge clk);
       if (cycle - start > 2_000_000) begin
-        fail($sformatf("the walk at %0d did not reach the count %0d", dut.u_wheel.u_scan.walk_next_r, now_us));
+        fail($sformatf(
+             "the walk at %0d did not reach the count %0d", dut.u_wheel.u_scan.walk_next_r, now_us
+             ));
       end
     end
-    $display("jump of 1 s with 90 records armed: the walk reached the count after %0d cycles", cycle - start);
+    $display("jump of 1 s with 90 records armed: the walk reached the count after %0d cycles",
+             cycle - start);
     wait_us(3);
     check_all_fired("after a 1 s jump");
     check_late = 1'b1;
@@ -832,25 +845,314 @@ module tb_timer;
     check_late = 1'b1;
   endtask
 
-  initial begin
-    cmd = '0;
-    barrier = '0;
-    foreach (model[i]) begin
-      model[i].gen = '0;
+  // Tile scenario for the macro build: every bank and lane of each tiled RAM
+  // written and read, with the expiries checked as in the other phases
+  bit check_tiles = 1'b0;
+
+`ifdef BMJ_RAM_MACROS
+  bind fakeregfile_128x64 tb_tile_cover #(
+      .ADDR_W(7),
+      .WIDTH (64)
+  ) u_tile_cover (
+      .i_clk    (wclk),
+      .i_rd_en  (ren_in),
+      .i_rd_addr(raddr_in),
+      .i_wr_en  (wen_in),
+      .i_wr_addr(waddr_in),
+      .i_wr_mask(wmask_in)
+  );
+
+  bind fakeregfile_64x64 tb_tile_cover #(
+      .ADDR_W(6),
+      .WIDTH (64)
+  ) u_tile_cover (
+      .i_clk    (wclk),
+      .i_rd_en  (ren_in),
+      .i_rd_addr(raddr_in),
+      .i_wr_en  (wen_in),
+      .i_wr_addr(waddr_in),
+      .i_wr_mask(wmask_in)
+  );
+
+  bind fakeregfile_32x46 tb_tile_cover #(
+      .ADDR_W(5),
+      .WIDTH (46)
+  ) u_tile_cover (
+      .i_clk    (wclk),
+      .i_rd_en  (ren_in),
+      .i_rd_addr(raddr_in),
+      .i_wr_en  (wen_in),
+      .i_wr_addr(waddr_in),
+      .i_wr_mask(wmask_in)
+  );
+
+  bind bmj_ram_1r1w tb_ram_port_cover #(
+      .WIDTH (WIDTH),
+      .ADDR_W(ADDR_W)
+  ) u_port_cover (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_wr_en),
+      .i_wr_addr(i_wr_addr),
+      .i_rd_en  (i_rd_en),
+      .i_rd_addr(i_rd_addr)
+  );
+
+  function automatic bit masked_seen(input string ram);
+    foreach (tb_tile_cover_pkg::tiles[i]) begin
+      if (tb_tile_cover_pkg::tiles[i].ram == {"tb_timer.dut.", ram} &&
+          tb_tile_cover_pkg::tiles[i].masked_collision) begin
+        return 1'b1;
+      end
     end
-    foreach (conn_inc[i]) begin
-      conn_inc[i] = 8'(i * 7);
+    return 1'b0;
+  endfunction
+
+  function automatic int tile_gaps();
+    // Slot heads past level 2 (addresses 7,168 and up) are never used
+    tb_tile_cover_pkg::read_exempt_from["tb_timer.dut.u_wheel.u_ram.u_head_ram"] = 28;
+    return tb_tile_cover_pkg::check();
+  endfunction
+`else
+  function automatic bit masked_seen(input string ram);
+    return 1'b0;
+  endfunction
+
+  function automatic int tile_gaps();
+    $display("tile coverage needs the macro build (BMJ_RAM_MACROS)");
+    return 1;
+  endfunction
+`endif
+
+  // Every record armed in order, about 128 due per microsecond. The second
+  // record of a connection is due up to 3 us after the first, so that some
+  // pops meet the link write of their sibling's entry.
+  task automatic tiles_every_record();
+    logic [TICK_W-1:0] base;
+    base = now_us + 40;
+    for (int rec = 0; rec < N_REC; rec++) begin
+      arm(rec, base + TICK_W'(rec / 128 + rec % 2 * $urandom_range(0, 3)), $urandom_range(0, 999));
     end
+    wait_us(int'(base - now_us) + N_REC / 128 + 8);
+    check_all_fired("every record");
+  endtask
+
+  // Random arms, rearms and cancels over the whole record range
+  task automatic tiles_random();
+    for (int i = 0; i < 3000; i++) begin
+      int rec;
+      int action;
+      rec = $urandom_range(0, N_REC - 1);
+      action = $urandom_range(0, 9);
+      if (action < 6) begin
+        arm(rec, now_us + TICK_W'($urandom_range(1, 120)), $urandom_range(0, 999));
+      end else if (action < 8) begin
+        cancel(rec);
+      end else begin
+        arm(rec, now_us + TICK_W'($urandom_range(0, 2)), $urandom_range(0, 999));
+      end
+      repeat ($urandom_range(0, 6)) @(posedge clk);
+    end
+    wait_us(125);
+    check_all_fired("random over every record");
+  endtask
+
+  // Level-1 deadlines cascaded into level 0 and fired, with the whole of
+  // level 0 walked, at a fast time input
+  task automatic tiles_cascade();
+    logic [TICK_W-1:0] deadline[64];
+    int level1 = 0;
+    for (int i = 0; i < 64; i++) begin
+      deadline[i] = now_us + TICK_W'($urandom_range(2100, 4000));
+      arm(9000 + i, deadline[i], $urandom_range(0, 999));
+    end
+    repeat (200) @(posedge clk);
+    for (int i = 0; i < 64; i++) begin
+      level1 += int'(slot_holds({2'b10, deadline[i][21:11]}, 9000 + i));
+    end
+    $display("tiles: %0d of 64 records filed in level 1", level1);
+    if (level1 == 0) begin
+      fail("no record filed in level 1 for the cascade");
+    end
+    check_late = 1'b0;
+    step_ps = 200_000;
+    wait_us(4200);
+    step_ps = PS_PER_CYCLE;
+    wait_us(5);
+    check_late = 1'b1;
+    check_all_fired("cascade");
+  endtask
+
+  // One arm into each eighth of level 1, each then rearmed to fire soon
+  task automatic tiles_level1();
+    for (int k = 0; k < 8; k++) begin
+      logic [TICK_W-1:0] deadline;
+      deadline = {now_us[31:22], 3'(k), 19'h40000};
+      if (deadline - now_us >= 32'h8000_0000) begin
+        deadline += 32'h40_0000;
+      end
+      arm(9100 + k, deadline, 0);
+    end
+    wait_us(2);
+    for (int k = 0; k < 8; k++) begin
+      arm(9100 + k, now_us + TICK_W'(5 + k), $urandom_range(0, 999));
+    end
+    wait_us(20);
+    check_all_fired("level 1");
+  endtask
+
+  // Level-2 slots of both halves of the count that the count can reach,
+  // each rearmed to fire soon
+  task automatic tiles_level2();
+    for (int k = 0; k < 2; k++) begin
+      arm(9200 + k, now_us + 32'h0080_0000 + TICK_W'(k) * 32'h4000_0000, 0);
+    end
+    wait_us(2);
+    for (int k = 0; k < 2; k++) begin
+      arm(9200 + k, now_us + TICK_W'(4 + k), $urandom_range(0, 999));
+    end
+    wait_us(10);
+    check_all_fired("level 2");
+  endtask
+
+  // A level-2 slot cascaded into level 1 as the walk starts the last
+  // revolution of the level-2 slot before it, then rearmed and cancelled
+  task automatic tiles_level2_cascade();
+    logic [TICK_W-1:0] deadline[8];
+    jump_time(longint'(32'h40_0000 - {10'd0, now_us[21:0]} - 2448) * 1_000_000);
+    repeat (200) @(posedge clk);
+    for (int i = 0; i < 8; i++) begin
+      deadline[i] = now_us + 32'h40_0000 + TICK_W'(1000 + 10 * i);
+      arm(9300 + i, deadline[i], 0);
+    end
+    repeat (200) @(posedge clk);
+    for (int i = 0; i < 8; i++) begin
+      if (!slot_holds({3'b110, deadline[i][31:22]}, 9300 + i)) begin
+        fail($sformatf("record %0d not filed in level 2", 9300 + i));
+      end
+    end
+    check_late = 1'b0;
+    step_ps = 200_000;
+    wait_us(600);
+    step_ps = PS_PER_CYCLE;
+    check_late = 1'b1;
+    for (int i = 0; i < 8; i++) begin
+      if (!slot_holds({2'b10, deadline[i][21:11]}, 9300 + i)) begin
+        fail($sformatf("record %0d not cascaded from level 2 into level 1", 9300 + i));
+      end
+    end
+    for (int i = 0; i < 4; i++) begin
+      arm(9300 + i, now_us + TICK_W'(3 + i), $urandom_range(0, 999));
+      cancel(9304 + i);
+    end
+    wait_us(10);
+    check_all_fired("level 2 cascade");
+  endtask
+
+  // A second copy in the release stage, with more records linked behind it in
+  // its bin, for an even and an odd record
+  task automatic tiles_second_copy();
+    logic [TICK_W-1:0] tick;
+    for (int round = 0; round < 4; round++) begin
+      int rec;
+      rec = 9400 + round;
+      wait_us(1);
+      tick = now_us;
+      while (dut.u_wheel.u_scan.walk_next_r != tick + 2) begin
+        @(posedge clk);
+      end
+      arm(rec, tick + 2, 999);
+      wait_us(1);
+      while (dut.u_wheel.u_scan.walk_next_r != tick + 3) begin
+        @(posedge clk);
+      end
+      arm(rec, tick + 2, 990);
+      repeat (30) @(posedge clk);
+      for (int i = 0; i < 6; i++) begin
+        arm(9410 + 8 * round + i, tick + 2, 990);
+      end
+      wait_us(4);
+    end
+    check_all_fired("second copy");
+  endtask
+
+  // Barriers on the connection whose record the release stage pops, while a
+  // bin of 256 records drains, so that the barrier write meets the next pop's
+  // read of the same barrier word
+  task automatic tiles_barriers();
+    for (int round = 0; round < 4 && !masked_seen("u_release.u_out.u_bar_ram"); round++) begin
+      int first_conn;
+      first_conn = 5000 + 128 * round;
+      for (int i = 0; i < 256; i++) begin
+        arm(2 * first_conn + i, now_us + 4, 500);
+      end
+      for (int b = 0; b < 8; b++) begin
+        int conn;
+        do begin
+          @(posedge clk);
+          conn = int'(dut.u_release.pop_rec) / 4;
+        end while (!(dut.u_release.pop_valid && conn >= first_conn && conn < first_conn + 128));
+        barrier_close(conn);
+      end
+      wait_us(4);
+      check_all_fired("barriers while popping");
+      for (int c = first_conn; c < first_conn + 128; c++) begin
+        model[2*c].barred   = 1'b0;
+        model[2*c+1].barred = 1'b0;
+      end
+    end
+  endtask
+
+  // Arms on one half of a mark RAM word while the walk flips the marks of the
+  // other half, spread through a slot of 288 records
+  task automatic tiles_marks();
+    for (int round = 0; round < 4 && !masked_seen("u_wheel.u_ram.u_mark_ram"); round++) begin
+      int word;
+      logic [TICK_W-1:0] due;
+      word = 11008 + 64 * round;
+      due  = now_us + 6;
+      for (int i = 0; i < 32; i++) begin
+        arm(word + i, due, $urandom_range(0, 999));
+        for (int j = 0; j < 8; j++) begin
+          arm(12000 + 256 * round + 8 * i + j, due, $urandom_range(0, 999));
+        end
+      end
+      while (!dut.u_wheel.walk_got) begin
+        @(posedge clk);
+      end
+      for (int i = 0; i < 320; i++) begin
+        arm(word + 32 + i % 32, now_us + 50, $urandom_range(0, 999));
+      end
+      wait_us(55);
+      check_all_fired("marks");
+    end
+  endtask
+
+  task automatic phase_tiles();
+    tiles_every_record();
+    tiles_random();
+    tiles_barriers();
+    tiles_marks();
+    tiles_second_copy();
+    tiles_cascade();
+    tiles_level1();
+    tiles_level2();
+
+    // The two upper level-2 quarters after a reset and an empty jump of 2^31 us
     do_reset();
+    jump_time(64'd2_147_483_648_000_000);
+    repeat (200) @(posedge clk);
+    tiles_level2();
+    tiles_level2_cascade();
+    check_tiles = 1'b1;
+  endtask
+
+  task automatic phase_all();
     phase_random();
     phase_rearm_race();
     phase_two_copies();
     phase_head_wait();
-    // The tile-model run leaves the figures to the plain run, which is five times faster
-    if (!$test$plusargs("no_figures")) begin
-      phase_figure_256();
-      phase_figure_8192();
-    end
+    phase_figure_256();
+    phase_figure_8192();
     phase_barrier();
     phase_barrier_waiting();
     phase_command_storm();
@@ -869,7 +1171,28 @@ module tb_timer;
     phase_jump_empty();
     phase_jump_armed();
     phase_long_range();
+  endtask
 
+  initial begin
+    cmd = '0;
+    barrier = '0;
+    foreach (model[i]) begin
+      model[i].gen = '0;
+    end
+    foreach (conn_inc[i]) begin
+      conn_inc[i] = 8'(i * 7);
+    end
+    do_reset();
+    if ($test$plusargs("tiles")) begin
+      watchdog_cycles = 3_000_000;
+      phase_tiles();
+    end else begin
+      phase_all();
+    end
+
+    if (check_tiles && tile_gaps() != 0) begin
+      fail("tiled RAMs not fully exercised");
+    end
     if (fired_total == 0) begin
       fail("nothing fired");
     end

@@ -452,11 +452,23 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
      third option cycle's length register through the malformed-option
      check and the field select into the segment register.
 
-   The tile mapping is exercised by `ram_macros` and by runs of the timer, connection, scheduler and large
-   receive placement unit tests on the macro models. The timer's run
-   (`timer_unit_macros`) used to fail an assertion of its release stage. Its
-   seed reached two timer races, which the plain-array build shows on the
-   same seed, and both are fixed.
+   The tile mapping is exercised by `ram_macros` and by runs of the connection, scheduler and large
+   receive placement unit tests on the macro models. The timer's run on the
+   macro models (`timer_unit_macros`) is a scenario of its own, because a
+   cycle of the timer costs about eight times as much on the tiles. Every
+   record is armed and fires, with random rearms and cancels, barriers during
+   a burst of expiries, second release copies, and cascades out of levels 1
+   and 2, and the expiries are checked against the testbench's model as in
+   `timer_unit`. Monitors bound to the tiles and to the wrapper fail the run
+   unless every one of the timer's 1,288 tiles in 24 arrays is written and
+   read, every lane of a packed array is written and read, and every packed
+   array meets a masked write beside a read of the same word. The four tiles
+   of slot heads past level 2 are never read by the design and are exempt.
+   A copy of the wrapper whose packed writes also write the top lane of the
+   word fails the run with 8,150 timers missing. Copies of the tile model
+   that return the new word on a collision, or drop the read data while the
+   read enable is low, still pass it, so the timer does not rely on either
+   assumption below, and `ram_macros` fails on both.
    The platform does not confirm the models' two assumptions (old word when
    one address is read and written in a cycle, read data held while the read
    enable is low). The `fakeregfile` Liberty views give the read data an
