@@ -6,3 +6,5 @@ dv/unit/ram/tb_tile_cover_pkg.sv
 dv/unit/ram/tb_tile_cover.sv
 dv/unit/ram/tb_ram_port_cover.sv
 -f dv/unit/timer/tb_timer.f
+// The tile run is short, so its larger model keeps the runner's -O1
+--MAKEFLAGS OPT_FAST=-O1

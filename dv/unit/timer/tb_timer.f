@@ -1,3 +1,6 @@
+// The model code at -O2 runs timer_unit in about a sixth less time than at
+// -O1 (44 against 52 processor seconds)
+--MAKEFLAGS OPT_FAST=-O2
 rtl/common/bmj_pkg.sv
 rtl/common/bmj_ram_1r1w.sv
 rtl/common/bmj_fifo.sv

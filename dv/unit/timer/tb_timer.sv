@@ -832,10 +832,11 @@ module tb_timer;
     check_all_fired("20 ms after a 1 s jump");
   endtask
 
-  // Deadlines in levels 1 and 2, with the time input running fast
+  // Deadlines in levels 1 and 2, with the time input running at 0.5 us a
+  // cycle, below the 1 us at which the count leaves its tracking mode
   task automatic phase_long_range();
     check_late = 1'b0;
-    step_ps = 200_000;
+    step_ps = 500_000;
     for (int i = 0; i < 200; i++) begin
       arm(12000 + i, now_us + TICK_W'($urandom_range(3000, 4_400_000)), $urandom_range(0, 999));
     end
