@@ -467,8 +467,8 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    A copy of the wrapper whose packed writes also write the top lane of the
    word fails the run with 8,150 timers missing. Copies of the tile model
    that return the new word on a collision, or drop the read data while the
-   read enable is low, still pass it, so the timer does not rely on either
-   assumption below, and `ram_macros` fails on both.
+   read enable is low, still pass it, so this run does not test the two
+   assumptions below. `ram_macros` fails on both copies.
    The platform does not confirm the models' two assumptions (old word when
    one address is read and written in a cycle, read data held while the read
    enable is low). The `fakeregfile` Liberty views give the read data an
