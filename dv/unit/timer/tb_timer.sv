@@ -1103,6 +1103,27 @@ module tb_timer;
     end
   endtask
 
+  // One bin of first records due at the start of a tick, and their siblings
+  // armed in reverse order into a bin 1 to 3 ticks later, whose walk runs
+  // while the first bin is popped. The two orders cross, so an append behind
+  // a sibling meets the pop of its partner.
+  task automatic tiles_sibling_links();
+    for (int round = 0; round < 8 && !masked_seen("u_release.u_next_ram"); round++) begin
+      logic [TICK_W-1:0] due;
+      int first;
+      first = 13100 + 256 * round;
+      due   = now_us + 6;
+      for (int conn = 0; conn < 128; conn++) begin
+        arm(first + 2 * conn, due, 0);
+      end
+      for (int conn = 127; conn >= 0; conn--) begin
+        arm(first + 2 * conn + 1, due + TICK_W'(1 + round % 3), 100 * round);
+      end
+      wait_us(10);
+      check_all_fired("sibling links");
+    end
+  endtask
+
   // Arms on one half of a mark RAM word while the walk flips the marks of the
   // other half, spread through a slot of 288 records
   task automatic tiles_marks();
@@ -1133,6 +1154,7 @@ module tb_timer;
     tiles_random();
     tiles_barriers();
     tiles_marks();
+    tiles_sibling_links();
     tiles_second_copy();
     tiles_cascade();
     tiles_level1();
