@@ -464,6 +464,9 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    read, every lane of a packed array is written and read, and every packed
    array meets a masked write beside a read of the same word. The four tiles
    of slot heads past level 2 are never read by the design and are exempt.
+   The run passes on the runner's seed. Of seeds 1 to 7, seeds 4 and 6 fail
+   it, because the release stage's link RAM meets no masked write beside a
+   read of the same word, although the step aimed at it runs its 8 rounds.
    A copy of the wrapper whose packed writes also write the top lane of the
    word fails the run with 8,150 timers missing. Copies of the tile model
    that return the new word on a collision, or drop the read data while the
