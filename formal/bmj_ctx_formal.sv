@@ -1,4 +1,4 @@
-// Formal harness for bmj_ctx: connection spacing, newest bank value and write gating
+// Formal harness for bmj_ctx: connection spacing, newest bank value, write gating and port waits
 module bmj_ctx_formal
   import bmj_pkg::*;
   import bmj_ctx_pkg::*;
@@ -222,6 +222,39 @@ module bmj_ctx_formal
     commit_addr_r <= {commit_addr_r[1:0], w_addr_r};
   end
 
+  // Port waits
+  // A receive event waits only while its connection is in R1 or R2. The
+  // transmit and host ports share the round robin slot, so each waits at most
+  // one grant of the other while it keeps requesting.
+  localparam int TX = 0;
+  localparam int HOST = 1;
+
+  logic [2:0] rx_wait_r;
+  logic [1:0] tx_wait_r;
+  logic [1:0] host_wait_r;
+  logic rr_idle;
+
+  assign rr_idle = (u_ctx.rr_req != '0) && !u_ctx.rx_go && !u_ctx.cc_go && !u_ctx.tmr_go &&
+      !u_ctx.rr_go;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !u_ctx.rxq_valid || u_ctx.rx_go || !u_ctx.live_r) begin
+      rx_wait_r <= '0;
+    end else if (rx_wait_r != '1) begin
+      rx_wait_r <= rx_wait_r + 1'b1;
+    end
+    if (!i_rst_n || !u_ctx.rr_req[TX] || tx_ready) begin
+      tx_wait_r <= '0;
+    end else if (host_ready && tx_wait_r != '1) begin
+      tx_wait_r <= tx_wait_r + 1'b1;
+    end
+    if (!i_rst_n || !u_ctx.rr_req[HOST] || host_ready) begin
+      host_wait_r <= '0;
+    end else if (tx_ready && host_wait_r != '1) begin
+      host_wait_r <= host_wait_r + 1'b1;
+    end
+  end
+
   // Environment
   logic init_r = 1'b1;
 
@@ -270,6 +303,21 @@ module bmj_ctx_formal
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (u_ctx.txs_wr == (commit && txs_we)) && (!u_ctx.txs_wr || (u_ctx.wr_addr == w_addr_r)));
 
+  f_rx_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(rx_wait_r) <= 2);
+  f_tx_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(tx_wait_r) <= 1);
+  f_host_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(host_wait_r) <= 1);
+  f_rr_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rr_idle);
+
+  c_rx_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) int'(rx_wait_r) == 2 && u_ctx.rx_go);
+  c_tx_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) tx_wait_r == 2'd1 && tx_ready);
+  c_host_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) host_wait_r == 2'd1 && host_ready);
   c_fwd_w :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       x1_conn && commit_hist_r[0] && (commit_addr_r[0] == x1_addr));
@@ -313,6 +361,18 @@ module bmj_ctx_formal
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       commit |-> ({u_ctx.tmpl_wr, u_ctx.rxs_wr, u_ctx.cong_wr, u_ctx.txs_wr} ==
                   {tmpl_we, rxs_we, cong_we, txs_we}));
+  a_rx_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (u_ctx.live_r && u_ctx.rxq_valid && int'(rx_wait_r) == 2) |-> u_ctx.rx_go);
+  a_tx_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (u_ctx.rr_req[TX] && tx_wait_r == 2'd1) |-> !host_ready);
+  a_host_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (u_ctx.rr_req[HOST] && host_wait_r == 2'd1) |-> !tx_ready);
+  a_rr_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (u_ctx.rr_req != '0 && !u_ctx.rx_go && !u_ctx.cc_go && !u_ctx.tmr_go) |-> u_ctx.rr_go);
 `endif
 
 endmodule
