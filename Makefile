@@ -8,22 +8,32 @@ SHELL := /bin/bash
 export JOBS
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
-.PHONY: ci lint test elab model mutants clean
+.PHONY: ci lint test elab model mutants coverage coverage-report formal clean
 
-# Every stage prints its wall time. Lint and elab run beside the tests, whose
-# first minutes leave cores free, and their log follows the tests' log. Mutants
-# start only when both have passed.
+# Line, branch and covergroup counts in the test builds (make ci sets 1)
+COVERAGE ?= 0
+export COVERAGE
+
+# Every stage prints its wall time. Lint, elab and formal run beside the tests,
+# whose first minutes leave cores free, and their logs follow the tests' log.
+# The tests count coverage, and the report reads their data. Mutants start
+# only when all of these have passed, and build with the same options so that
+# they find the test builds' C++ in the compiler cache.
 stage = start=$$(date +%s); $(2); status=$$?; echo "stage $(1): $$(($$(date +%s) - start)) s"; exit $$status
 
 ci:
 	@mkdir -p $(BUILD_DIR)
 	@($(call stage,lint and elab,$(MAKE) --no-print-directory -k -j $(JOBS) -O lint elab >$(BUILD_DIR)/checks.log 2>&1)) & \
 	checks=$$!; \
-	($(call stage,test,$(MAKE) --no-print-directory test)); test_status=$$?; \
+	($(call stage,formal,$(MAKE) --no-print-directory formal >$(BUILD_DIR)/formal.log 2>&1)) & \
+	formal=$$!; \
+	($(call stage,test,$(MAKE) --no-print-directory test COVERAGE=1)); test_status=$$?; \
+	($(call stage,coverage,$(MAKE) --no-print-directory coverage-report)); coverage_status=$$?; \
 	wait $$checks; checks_status=$$?; \
-	cat $(BUILD_DIR)/checks.log; \
-	[ $$checks_status -eq 0 ] && [ $$test_status -eq 0 ]
-	@$(call stage,mutants,$(MAKE) --no-print-directory mutants)
+	wait $$formal; formal_status=$$?; \
+	cat $(BUILD_DIR)/checks.log $(BUILD_DIR)/formal.log; \
+	[ $$checks_status -eq 0 ] && [ $$test_status -eq 0 ] && [ $$coverage_status -eq 0 ] && [ $$formal_status -eq 0 ]
+	@$(call stage,mutants,$(MAKE) --no-print-directory mutants COVERAGE=1)
 
 # Each build's Verilator lint, slang and Yosys elaboration are separate jobs
 lint: $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
@@ -46,6 +56,15 @@ elab-%:
 test:
 	@BUILD_DIR=$(BUILD_DIR)/test dv/run_tests.sh $(FILTER)
 
+# The tests again with coverage, then the report. A unit below the target is
+# listed in the report; missing or unreadable data fails.
+coverage:
+	@BUILD_DIR=$(BUILD_DIR)/test COVERAGE=1 dv/run_tests.sh $(FILTER); status=$$?; \
+	$(MAKE) --no-print-directory coverage-report && exit $$status
+
+coverage-report:
+	@dv/coverage/report.py $(BUILD_DIR)/test $(BUILD_DIR)/coverage
+
 model:
 	@model/run.sh $(BUILD_DIR)/model
 
@@ -57,7 +76,6 @@ mutants:
 	wait $$equiv; equiv_status=$$?; cat $(BUILD_DIR)/equiv.log; \
 	[ $$status -eq 0 ] && [ $$equiv_status -eq 0 ]
 
-.PHONY: formal
 formal:
 	@BUILD_DIR=$(BUILD_DIR)/formal formal/run.sh $(FILTER)
 

@@ -11,7 +11,8 @@
 # in the build folder's test_seconds.txt or else in dv/test_seconds.txt, so the
 # builds start in the order of the longest test that needs them. With
 # BUILD_ONLY=1 nothing runs, and with RUN_ONLY=1 the tests run on the builds
-# already there.
+# already there. With COVERAGE=1 the builds also count RTL lines, branches and
+# covergroups, and every test leaves its coverage.dat in its own folder.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
@@ -52,9 +53,13 @@ build_one() {
   # within a tenth of its speed; a file list can set its own OPT_FAST after it.
   # The processor seconds of the build and its compiles go to cpu
   local TIMEFORMAT='%U %S'
+  local coverage=()
+  if [ "${COVERAGE:-0}" = 1 ]; then
+    coverage=(--coverage-line --coverage-user dv/coverage/coverage.vlt)
+  fi
   if { time verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       -O2 --x-assign unique --x-initial unique --MAKEFLAGS OPT_FAST=-O1 \
-      --top-module "$top" -f "$flist" -Mdir "$dir" -o sim >"$dir/build.log" 2>&1; } 2>"$dir/cpu"; then
+      "${coverage[@]}" --top-module "$top" -f "$flist" -Mdir "$dir" -o sim >"$dir/build.log" 2>&1; } 2>"$dir/cpu"; then
     # Keep only the binary, because the generated C++ and objects of every
     # build and mutant copy together overran the disk of a CI machine
     find "$dir" -mindepth 1 ! -name sim ! -name build.log ! -name cpu -delete
@@ -74,7 +79,7 @@ run_one() {
   local obj="$build/obj/$key"
   local dir="$build/$name"
   mkdir -p "$dir"
-  rm -f "$dir/seconds" "$dir/verdict" "$dir/cpu"
+  rm -f "$dir/seconds" "$dir/verdict" "$dir/cpu" "$dir/coverage.dat"
   if [ "$(cat "$obj/status" 2>/dev/null)" != ok ]; then
     echo "FAIL $name (build, see $obj/build.log)"
     return
@@ -165,6 +170,9 @@ while read -r name _; do
   grep -q "^[A-Z]* $name\( \|$\)" <<<"$results" || results+=$'\n'"FAIL $name (no result)"
 done <<<"$lines"
 results=$(grep . <<<"$results")
+
+# Tests of this run, for the coverage report
+awk '{print $1}' <<<"$lines" >"$build/last_run.txt"
 
 # Seconds per test and per build, kept for the next run's order
 for name in $(awk '{print $1}' <<<"$lines"); do
