@@ -104,6 +104,12 @@ module bmj_fifo_formal #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !ready |-> (int'(count) == DEPTH));
   a_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (held != '0) |-> valid);
+  a_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (int'(count) != DEPTH) |-> ready);
+  a_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid |-> (count != '0));
+  a_not_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (count != '0) |-> valid);
 `endif
 
 endmodule

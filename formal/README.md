@@ -9,9 +9,11 @@ expression, which is what Yosys reads through `read_slang`. The `a_` form is the
 same property as concurrent SVA with implications, for Verilator only, and sits
 under `ifndef SYNTHESIS`. Simulation runs both.
 
-`make formal` runs every `formal/*.sby` and then the fault runs of
-`formal/faults.tsv`. It fails on any failed, undecided or timed-out task. A
-regex (`make formal FILTER=ctx`) restricts the run to matching names.
+`make formal` runs every `formal/*.sby` and the fault runs of
+`formal/faults.tsv`, two sby runs at a time (`FORMAL_JOBS`), and `make ci` runs
+it beside the tests. It fails on any failed, undecided or timed-out task. A
+regex (`make formal FILTER=ctx`) restricts the run to matching names. The sby
+work folders go under the build folder (`build/formal`).
 The random simulations of the harnesses are part of `make test` through
 `dv/unit/formal/tests.txt`.
 
@@ -24,6 +26,7 @@ The random simulations of the harnesses are part of `make test` through
 | `bmj_ctx` | N_CONN 4, 4 data bits per bank | smtbmc bitwuzla | bounded, depth 30 |
 | `bmj_timer_release` | N_REC 4 | smtbmc bitwuzla | bounded, depth 12 |
 | `bmj_lookup_cam` | DEPTH 4, 3 key bits | abc pdr | unbounded |
+| `bmj_conn_free` | N_CONN 4 | abc pdr | unbounded |
 
 The depth of a bounded proof is the number of cycles from reset, reset cycle
 included.
@@ -51,6 +54,12 @@ included.
 | `bmj_lookup_cam_formal.f_lookup`, `f_engine` | a held key is found with its owner (and index), and a key not held misses |
 | `bmj_lookup_cam_formal.f_one_match` | at most one entry matches a key |
 | `bmj_lookup_cam_formal.f_free` | `o_full` and `o_free_index` point at a free entry |
+| `bmj_ctx_formal.f_rx_wait` | a receive event at the head of its queue is taken within two cycles of waiting |
+| `bmj_ctx_formal.f_tx_wait`, `f_host_wait` | a transmit or host event that keeps requesting waits at most one grant of the other port |
+| `bmj_ctx_formal.f_rr_busy` | the round robin slot is never left idle while the transmit or host port requests it |
+| `bmj_conn_free_formal.f_unique` | the head of the free list is never an ID that is handed out |
+| `bmj_conn_free_formal.f_conserve` | after the sweep, IDs in the list plus IDs handed out equal N_CONN |
+| `bmj_conn_free_formal.f_in_range` | the head is always below N_CONN |
 
 ## Harness notes
 
@@ -76,6 +85,16 @@ the release position back as the microsecond count, so the move of an empty
 release stage to the count after a time step is outside the proof. Note that `bmj_timer_release` does not elaborate
 below N_REC = 4.
 
+The free list harness pops only a valid head after the sweep, and returns only
+IDs that it holds, as `bmj_conn` does. Together, `f_unique` and `f_conserve`
+mean that nothing is lost or duplicated, because a duplicate in the list would
+leave an ID missing and be handed out twice once both copies reach the head.
+
+The port waits of the context pipeline hold under any input. Receive events
+have the highest priority, so the congestion results, the timer and the round
+robin of the transmit and host ports wait behind a stream of receive events
+without a bound, which is intended.
+
 The CAM harness assumes what the lookup engine guarantees: a write goes to a
 free entry with a key the table does not hold, a clear goes to a held entry, and
 the two never come together. Keys are three bits wide, which gives more distinct
@@ -88,6 +107,11 @@ It has no proof. After reset the wheel sweeps 8,192 head words before it takes
 a command, and the head RAM keeps that size at any `N_CONN`, so a bounded proof
 would need a depth above 8,192. A proof needs the wheel geometry made a
 parameter first.
+
+The DMA read tags and the receive frame slots have free lists too, and neither
+has a proof yet. The tag list sits inside `bmj_dma_rd` with its reorder RAM and
+AXI channels, and the slot mask inside `bmj_rx_parse` with the header parse
+that decides drops, so each needs a harness of that whole module.
 
 ## Fault runs
 
