@@ -9,5 +9,6 @@ dv/tb/bmj_tb_if.sv
 dv/tb/bmj_tb_pkg.sv
 dv/tb/bmj_axi_checker.sv
 dv/tb/bmj_tb_timer_check.sv
+dv/coverage/bmj_cover.sv
 dv/tb/bmj_tb_top.sv
 dv/tb/bmj_pcap.cpp
