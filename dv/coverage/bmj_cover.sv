@@ -2,6 +2,9 @@
 //
 // These modules only sample. The report reads their bins from coverage.dat,
 // because get_coverage() returns 0 in this Verilator and binsof is ignored.
+// Each module registers what it samples and the covergroups sample on the
+// falling edge, because sampling ports of the bound instance on the rising
+// edge mixed values of two cycles in this Verilator.
 
 // Host commands into the pipeline
 module bmj_cover_host_disp
@@ -14,8 +17,16 @@ module bmj_cover_host_disp
     input host_event_t i_ev
 );
 
-  covergroup cg_command @(posedge i_clk iff (i_rst_n && i_valid && i_ready));
-    cp_op: coverpoint i_ev.op {
+  logic take_r;
+  opcode_e op_r;
+
+  always_ff @(posedge i_clk) begin
+    take_r <= i_rst_n && i_valid && i_ready;
+    op_r <= i_ev.op;
+  end
+
+  covergroup cg_command @(negedge i_clk iff take_r);
+    cp_op: coverpoint op_r {
       bins listen = {OP_LISTEN};
       bins connect = {OP_CONNECT};
       bins offload = {OP_OFFLOAD};
@@ -62,8 +73,16 @@ module bmj_cover_host_cpl
     end
   end
 
-  covergroup cg_completion @(posedge i_clk iff (i_rst_n && take));
-    cp_kind: coverpoint cpl.kind {
+  logic take_r;
+  cpl_req_t cpl_r;
+
+  always_ff @(posedge i_clk) begin
+    take_r <= i_rst_n && take;
+    cpl_r <= cpl;
+  end
+
+  covergroup cg_completion @(negedge i_clk iff take_r);
+    cp_kind: coverpoint cpl_r.kind {
       bins cmd = {CQ_CMD};
       bins send = {CQ_SEND};
       bins recv = {CQ_RECV};
@@ -71,7 +90,7 @@ module bmj_cover_host_cpl
       bins raw_send = {CQ_RAW_SEND};
       bins raw_recv = {CQ_RAW_RECV};
     }
-    cp_status: coverpoint cpl.status {
+    cp_status: coverpoint cpl_r.status {
       bins ok = {ST_OK};
       bins unknown_conn = {ST_UNKNOWN_CONN};
       bins wrong_state = {ST_WRONG_STATE};
@@ -105,8 +124,16 @@ module bmj_cover_exc
     input exc_notice_t i_exc
 );
 
-  covergroup cg_exception @(posedge i_clk iff (i_rst_n && i_valid));
-    cp_reason: coverpoint i_exc.reason {
+  logic take_r;
+  exc_reason_e reason_r;
+
+  always_ff @(posedge i_clk) begin
+    take_r <= i_rst_n && i_valid;
+    reason_r <= i_exc.reason;
+  end
+
+  covergroup cg_exception @(negedge i_clk iff take_r);
+    cp_reason: coverpoint reason_r {
       bins arp = {EXC_ARP};
       bins icmp = {EXC_ICMP};
       bins non_tcp = {EXC_NON_TCP};
@@ -138,20 +165,34 @@ module bmj_cover_timer
     input tmr_event_t i_exp
 );
 
-  covergroup cg_timer_cmd @(posedge i_clk iff (i_rst_n && i_cmd_valid));
-    cp_op: coverpoint i_cmd.op {
+  logic cmd_r;
+  tmr_op_e op_r;
+  tmr_which_e which_r;
+  logic fire_r;
+  tmr_which_e fire_which_r;
+
+  always_ff @(posedge i_clk) begin
+    cmd_r <= i_rst_n && i_cmd_valid;
+    op_r <= i_cmd.op;
+    which_r <= i_cmd.which;
+    fire_r <= i_rst_n && i_exp_valid && i_exp_ready;
+    fire_which_r <= i_exp.which;
+  end
+
+  covergroup cg_timer_cmd @(negedge i_clk iff cmd_r);
+    cp_op: coverpoint op_r {
       bins arm = {TMR_ARM};
       bins cancel = {TMR_CANCEL};
     }
-    cp_which: coverpoint i_cmd.which {
+    cp_which: coverpoint which_r {
       bins proto = {TMR_PROTO};
       bins delack = {TMR_DELACK};
     }
     x_op_which: cross cp_op, cp_which;
   endgroup
 
-  covergroup cg_timer_fire @(posedge i_clk iff (i_rst_n && i_exp_valid && i_exp_ready));
-    cp_which: coverpoint i_exp.which {
+  covergroup cg_timer_fire @(negedge i_clk iff fire_r);
+    cp_which: coverpoint fire_which_r {
       bins proto = {TMR_PROTO};
       bins delack = {TMR_DELACK};
     }
@@ -178,17 +219,20 @@ module bmj_cover_conn_state
   // The state read in X1 reaches W two cycles later with its event
   tcp_state_e x2_state_r;
   tcp_state_e w_state_r;
-  logic [7:0] move;
+  logic write_r;
+  tcp_state_e state_r;
+  logic [7:0] move_r;
 
   always_ff @(posedge i_clk) begin
     x2_state_r <= i_x_rxs.state;
-    w_state_r  <= x2_state_r;
+    w_state_r <= x2_state_r;
+    write_r <= i_rst_n && i_write;
+    state_r <= i_w_rxs.state;
+    move_r <= {4'(w_state_r), 4'(i_w_rxs.state)};
   end
 
-  assign move = {4'(w_state_r), 4'(i_w_rxs.state)};
-
-  covergroup cg_conn_state @(posedge i_clk iff (i_rst_n && i_write));
-    cp_state: coverpoint i_w_rxs.state {
+  covergroup cg_conn_state @(negedge i_clk iff write_r);
+    cp_state: coverpoint state_r {
       bins closed = {TCP_CLOSED};
       bins syn_sent = {TCP_SYN_SENT};
       bins syn_rcvd = {TCP_SYN_RCVD};
@@ -200,7 +244,7 @@ module bmj_cover_conn_state
       bins last_ack = {TCP_LAST_ACK};
       bins time_wait = {TCP_TIME_WAIT};
     }
-    cp_move: coverpoint move {
+    cp_move: coverpoint move_r {
       bins closed_syn_sent = {8'h02};
       bins closed_syn_rcvd = {8'h03};
       bins closed_established = {8'h04};
@@ -240,13 +284,25 @@ module bmj_cover_regs
     input logic [LITE_ADDR_W-1:0] i_araddr
 );
 
-  covergroup cg_reg_write @(posedge i_clk iff (i_rst_n && i_aw_fire));
-    cp_global: coverpoint i_awaddr {
+  logic aw_r;
+  logic [LITE_ADDR_W-1:0] awaddr_r;
+  logic ar_r;
+  logic [LITE_ADDR_W-1:0] araddr_r;
+
+  always_ff @(posedge i_clk) begin
+    aw_r <= i_rst_n && i_aw_fire;
+    awaddr_r <= i_awaddr;
+    ar_r <= i_rst_n && i_ar_fire;
+    araddr_r <= i_araddr;
+  end
+
+  covergroup cg_reg_write @(negedge i_clk iff aw_r);
+    cp_global: coverpoint awaddr_r {
       bins ctrl = {16'h0008};
       bins mac_lo = {16'h0010};
       bins mac_hi = {16'h0014};
       bins ipv4 = {16'h0018};
-      bins ipv6[4] = {16'h0020, 16'h0024, 16'h0028, 16'h002C};
+      bins ipv6[] = {16'h0020, 16'h0024, 16'h0028, 16'h002C};
       bins rto_min = {16'h0030};
       bins rto_max = {16'h0034};
       bins delack = {16'h0038};
@@ -259,7 +315,7 @@ module bmj_cover_regs
       bins isn_key = {16'h0054};
       bins keepalive_intvl = {16'h0058};
     }
-    cp_queue_pair: coverpoint i_awaddr[5:2] iff (i_awaddr[15:12] == 4'h1) {
+    cp_queue_pair: coverpoint awaddr_r[5:2] iff (awaddr_r[15:12] == 4'h1) {
       bins sq_base_lo = {4'd0};
       bins sq_base_hi = {4'd1};
       bins sq_size = {4'd2};
@@ -275,8 +331,8 @@ module bmj_cover_regs
     }
   endgroup
 
-  covergroup cg_reg_read @(posedge i_clk iff (i_rst_n && i_ar_fire));
-    cp_global: coverpoint i_araddr {
+  covergroup cg_reg_read @(negedge i_clk iff ar_r);
+    cp_global: coverpoint araddr_r {
       bins id = {16'h0000};
       bins build = {16'h0004};
       bins ctrl = {16'h0008};
@@ -284,7 +340,7 @@ module bmj_cover_regs
       bins mac_lo = {16'h0010};
       bins mac_hi = {16'h0014};
       bins ipv4 = {16'h0018};
-      bins ipv6[4] = {16'h0020, 16'h0024, 16'h0028, 16'h002C};
+      bins ipv6[] = {16'h0020, 16'h0024, 16'h0028, 16'h002C};
       bins rto_min = {16'h0030};
       bins rto_max = {16'h0034};
       bins delack = {16'h0038};
@@ -302,7 +358,7 @@ module bmj_cover_regs
       bins sched_used = {16'h006C};
       bins busy = {16'h0070};
     }
-    cp_queue_pair: coverpoint i_araddr[5:2] iff (i_araddr[15:12] == 4'h1) {
+    cp_queue_pair: coverpoint araddr_r[5:2] iff (araddr_r[15:12] == 4'h1) {
       bins sq_base_lo = {4'd0};
       bins sq_base_hi = {4'd1};
       bins sq_size = {4'd2};
