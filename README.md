@@ -55,20 +55,32 @@ The small build is selected by top-level parameters alone (`rtl/bmj_small.f`).
 `.ci/run` installs what it needs and runs `make ci`, which is the test command.
 
 ```
-make ci        # lint, elab, test and mutants
+make ci        # lint, elab, test, coverage, formal and mutants
 make lint      # Verilator -Wall and slang on both builds
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
 make test      # every unit and top-level test on fixed seeds
+make coverage  # the tests with line, branch and covergroup coverage, and the report
+make formal    # SymbiYosys proofs and their fault runs
 make mutants   # one-line mutants against their unit tests, and eqy for the equivalent ones
 make model     # rumur models (outside CI)
-make formal    # SymbiYosys proofs (outside CI)
 make synth     # ORFS synthesis, placement and slow-corner timing, unit by unit (outside CI)
 make soak      # constrained-random soak on more seeds and longer runs (outside CI)
 ```
 
-`make ci` runs lint and elab beside the tests and prints each stage's wall
-time, the longest twenty tests, builds and mutant rows, and the processor
-seconds of the tests and of the builds. `JOBS` sets the parallelism (all cores
+`make ci` runs lint, elab and formal beside the tests and prints each stage's
+wall time, the longest twenty tests, builds and mutant rows, and the processor
+seconds of the tests and of the builds. In `make ci` the tests are built with
+Verilator's line and branch coverage and the covergroups (`COVERAGE=1`), every
+test writes its `coverage.dat`, and `dv/coverage/report.py` merges them into
+`build/coverage/report.txt`. The report gives each unit's share of RTL lines and
+branches hit against a target of 90%, the points left out with their reasons
+(`dv/coverage/exclude.tsv`), the points missed by every unit below the target,
+and every covergroup bin hit or not. A unit below the target is listed and does
+not fail CI, while a passing test without coverage data, a file that does not
+parse or a missing cover point does. A failing test stops before it writes its
+data, so it is named in the report and adds nothing to the figures. The
+mutants are built with the same options so that they find the tests' C++ in the
+compiler cache. `JOBS` sets the parallelism (all cores
 by default), and every build shares a compiler cache in `build/ccache` when
 ccache is installed. A mutant's baseline is the test stage's result when that
 stage passed the test on the same tree, so it is not built or run again.
@@ -235,9 +247,10 @@ or input to the endpoint, with buffers and inverters in parentheses.
 | `.ci/run` | installs the tools, ccache among them, and runs `make ci` on a clean clone, printing each stage's and the whole run's wall time, the longest tests and builds with their processor seconds, and the free disk at the start and end | on 8 cores on 74dd96c, with a placement of `bmj_lookup` on four of them for the first 20 minutes, lint and elab took 275 s beside the tests, `make test` 1,436 s (199 passed, 6 listed known issues failed; processor seconds: tests 5,030, builds 3,469) and `make mutants` 305 s (27 killed, M26 proved in 68 s), 1,741 s (29.0 minutes) in all, and the build folder ended at about 1.7 GB. Limited to 2 cores with `taskset`, with no other work on those cores, on 92fb48a (before the connection-setup fixes and the split of `bmj_conn`, with two unit tests fewer): 5,476 s (91.3 minutes), of which lint and elab 441 s beside the tests, `make test` 4,725 s and `make mutants` 751 s |
 | `make soak` | the soak test on eight more seeds at 1,000,000 cycles and 800 connections | not run in CI; on 3a0e2fb, before this release's RTL changes, all eight seeds passed with 410 to 800 connections opened, and it was not run on this revision |
 | `make model` | rumur: context pipeline (385,952 states), connection states from the open to TIME_WAIT and its reopening by a second incarnation of the peer, against a lossy, reordering peer (5,138,240 states), retransmission and close against that peer (711,081 states) | no error found in any model; on this revision with the machine at a load average of about 18, retransmission passed in 34 s, and connection states and the unchanged context pipeline ran past the 300-s limit (connection states took 241 s on two cores at lower load) |
-| `make formal` | SymbiYosys: FIFO order, arbiter fairness and CAM proved unbounded, context pipeline to depth 30, timer release to depth 12 | not rerun on this revision; not in CI |
+| `make coverage` | Verilator line and branch coverage of `rtl/` and the covergroups of `dv/coverage/bmj_cover.sv`, collected by the test runs of `make ci` and merged by `dv/coverage/report.py` | COVERAGE_STATUS |
+| `make formal` | SymbiYosys: FIFO order, arbiter fairness, CAM and the context ID free list proved unbounded, context pipeline with its port waits to depth 30, timer release to depth 12, DMA read tags to depth 18, and 33 fault runs that must fail (`formal/README.md`) | on 2fb30f5 all 14 tasks and 33 fault runs passed in 963 s with two sby runs at a time and the machine at a load average of about 17; the longest task is the context pipeline's bmc (about 7 minutes of that). Before the DMA tag check, the run took 158 s at a load average of about 9, and 988 s beside the tests of a `make ci` at a load average of 18 to 24 |
 
-Coverage is not collected yet, and `make pnr` does not exist yet.
+`make pnr` does not exist yet.
 
 The top-level testbench (`dv/tb`) is class-based SystemVerilog: a MAC model
 at wire timing that writes pcap files, an AXI4 host memory with random

@@ -27,6 +27,7 @@ The random simulations of the harnesses are part of `make test` through
 | `bmj_timer_release` | N_REC 4 | smtbmc bitwuzla | bounded, depth 12 |
 | `bmj_lookup_cam` | DEPTH 4, 3 key bits | abc pdr | unbounded |
 | `bmj_conn_free` | N_CONN 4 | abc pdr | unbounded |
+| `bmj_dma_rd` read tags | N_RTAG 2, N_RDQ 2, DATA_W 256 | smtbmc bitwuzla | bounded, depth 18 |
 
 The depth of a bounded proof is the number of cycles from reset, reset cycle
 included.
@@ -60,6 +61,10 @@ included.
 | `bmj_conn_free_formal.f_unique` | the head of the free list is never an ID that is handed out |
 | `bmj_conn_free_formal.f_conserve` | after the sweep, IDs in the list plus IDs handed out equal N_CONN |
 | `bmj_conn_free_formal.f_in_range` | the head is always below N_CONN |
+| `bmj_dma_tag_formal.f_unique` | a read tag taken from the free list is never one still out |
+| `bmj_dma_tag_formal.f_conserve` | once the list is filled, free tags plus tags out equal N_RTAG |
+| `bmj_dma_tag_formal.f_id_idle` | an ARID is never issued while read beats of that ID are still owed |
+| `bmj_dma_tag_formal.f_id_range` | an ARID is always below N_RTAG |
 
 ## Harness notes
 
@@ -108,10 +113,17 @@ a command, and the head RAM keeps that size at any `N_CONN`, so a bounded proof
 would need a depth above 8,192. A proof needs the wheel geometry made a
 parameter first.
 
-The DMA read tags and the receive frame slots have free lists too, and neither
-has a proof yet. The tag list sits inside `bmj_dma_rd` with its reorder RAM and
-AXI channels, and the slot mask inside `bmj_rx_parse` with the header parse
-that decides drops, so each needs a harness of that whole module.
+The read tag harness instantiates the whole of `bmj_dma_rd` and plays the
+memory, which returns the beats it owes for any ID in any order with an OKAY
+response. Clients ask for 1 to 48 bytes in the last 64 bytes of the first
+4 KB page, so bursts split at the page boundary, and hold a request until it is
+taken. A tag counts as out from its pop until the registered clear puts it
+back. A second issue of a tag is first reachable at step 11, so the depth of
+18 leaves seven cycles of reuse. An abc pdr run at N_RTAG 4 had not converged
+after about 2.5 minutes and was stopped, and bitwuzla at N_RTAG 4 needed about
+3 minutes for step 18 alone. The receive frame slots have a free mask in
+`bmj_rx_parse` beside the header parse that decides drops, and it has no
+proof.
 
 ## Fault runs
 
