@@ -2,11 +2,11 @@
 module bmj_dma_tag_formal
   import bmj_pkg::*;
 #(
-    parameter  int DATA_W = 256,
-    parameter  int N_RTAG = 2,
-    parameter  int N_RDQ  = 2,
-    localparam int KEEP_W = DATA_W / 8,
-    localparam int TAG_W  = width_of(N_RTAG),
+    parameter  int DATA_W  = 256,
+    parameter  int N_RTAG  = 2,
+    parameter  int N_RDQ   = 2,
+    localparam int KEEP_W  = DATA_W / 8,
+    localparam int TAG_W   = width_of(N_RTAG),
     localparam int COUNT_W = $clog2(N_RTAG + 1)
 ) (
     input logic                     i_clk,
@@ -71,8 +71,8 @@ module bmj_dma_tag_formal
   logic r_fire;
 
   assign ar_fire = arvalid && i_m_arready;
-  assign r_fire = i_m_rvalid && rready;
-  assign rlast = (owed_r[i_m_rid] == 9'd1);
+  assign r_fire  = i_m_rvalid && rready;
+  assign rlast   = (owed_r[i_m_rid] == 9'd1);
 
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < N_RTAG; t++) begin
@@ -87,7 +87,7 @@ module bmj_dma_tag_formal
   end
 
   // Tags taken from the free list and not yet back
-  logic [N_RTAG-1:0] out_r;
+  logic [ N_RTAG-1:0] out_r;
   logic [COUNT_W-1:0] out_count;
 
   always_ff @(posedge i_clk) begin

@@ -6,7 +6,7 @@
 // falling edge, because sampling ports of the bound instance on the rising
 // edge mixed values of two cycles in this Verilator.
 
-// Host commands into the pipeline
+// Host commands into the pipeline, and SEND into the send ring
 module bmj_cover_host_disp
   import bmj_pkg::*;
 (
@@ -14,15 +14,17 @@ module bmj_cover_host_disp
     input logic i_rst_n,
     input logic i_valid,
     input logic i_ready,
-    input host_event_t i_ev
+    input host_event_t i_ev,
+    input logic i_send_valid,
+    input logic i_send_ready
 );
 
   logic take_r;
   opcode_e op_r;
 
   always_ff @(posedge i_clk) begin
-    take_r <= i_rst_n && i_valid && i_ready;
-    op_r <= i_ev.op;
+    take_r <= i_rst_n && ((i_valid && i_ready) || (i_send_valid && i_send_ready));
+    op_r   <= (i_send_valid && i_send_ready) ? OP_SEND : i_ev.op;
   end
 
   covergroup cg_command @(negedge i_clk iff take_r);
@@ -64,11 +66,11 @@ module bmj_cover_host_cpl
 
   always_comb begin
     take = i_rx_valid;
-    cpl = i_rx;
+    cpl  = i_rx;
     for (int s = N_SRC - 1; s >= 0; s--) begin
       if (i_src_valid[s] && i_src_ready[s]) begin
         take = 1'b1;
-        cpl = i_src[s];
+        cpl  = i_src[s];
       end
     end
   end
@@ -78,7 +80,7 @@ module bmj_cover_host_cpl
 
   always_ff @(posedge i_clk) begin
     take_r <= i_rst_n && take;
-    cpl_r <= cpl;
+    cpl_r  <= cpl;
   end
 
   covergroup cg_completion @(negedge i_clk iff take_r);
@@ -128,7 +130,7 @@ module bmj_cover_exc
   exc_reason_e reason_r;
 
   always_ff @(posedge i_clk) begin
-    take_r <= i_rst_n && i_valid;
+    take_r   <= i_rst_n && i_valid;
     reason_r <= i_exc.reason;
   end
 
@@ -180,25 +182,16 @@ module bmj_cover_timer
   end
 
   covergroup cg_timer_cmd @(negedge i_clk iff cmd_r);
-    cp_op: coverpoint op_r {
-      bins arm = {TMR_ARM};
-      bins cancel = {TMR_CANCEL};
-    }
-    cp_which: coverpoint which_r {
-      bins proto = {TMR_PROTO};
-      bins delack = {TMR_DELACK};
-    }
+    cp_op: coverpoint op_r {bins arm = {TMR_ARM}; bins cancel = {TMR_CANCEL};}
+    cp_which: coverpoint which_r {bins proto = {TMR_PROTO}; bins delack = {TMR_DELACK};}
     x_op_which: cross cp_op, cp_which;
   endgroup
 
   covergroup cg_timer_fire @(negedge i_clk iff fire_r);
-    cp_which: coverpoint fire_which_r {
-      bins proto = {TMR_PROTO};
-      bins delack = {TMR_DELACK};
-    }
+    cp_which: coverpoint fire_which_r {bins proto = {TMR_PROTO}; bins delack = {TMR_DELACK};}
   endgroup
 
-  cg_timer_cmd u_timer_cmd = new;
+  cg_timer_cmd  u_timer_cmd = new;
   cg_timer_fire u_timer_fire = new;
 
 endmodule
@@ -378,7 +371,7 @@ module bmj_cover_regs
   endgroup
 
   cg_reg_write u_reg_write = new;
-  cg_reg_read u_reg_read = new;
+  cg_reg_read  u_reg_read = new;
 
 endmodule
 
@@ -388,7 +381,9 @@ bind bmj_host_disp bmj_cover_host_disp u_cover_host_disp (
     .i_rst_n(i_rst_n),
     .i_valid(o_ev_valid),
     .i_ready(i_ev_ready),
-    .i_ev   (o_ev)
+    .i_ev   (o_ev),
+    .i_send_valid(o_send_valid),
+    .i_send_ready(i_send_ready)
 );
 
 bind bmj_host_cpl bmj_cover_host_cpl #(

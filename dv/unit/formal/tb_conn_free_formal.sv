@@ -38,7 +38,8 @@ module tb_conn_free_formal;
       give_id <= ID_W'($urandom_range(N_CONN - 1));
     end
     if (pops < 10000 || returns < 10000 || empty_cycles < 1000) begin
-      $fatal(1, "weak stimulus: %0d pops, %0d returns, %0d empty cycles", pops, returns, empty_cycles);
+      $fatal(1, "weak stimulus: %0d pops, %0d returns, %0d empty cycles", pops, returns,
+             empty_cycles);
     end
     $display("%0d pops, %0d returns, %0d empty cycles", pops, returns, empty_cycles);
     $display("TEST PASSED");

@@ -59,11 +59,11 @@ module tb_dma_tag_formal;
       for (int q = 0; q < N_RDQ; q++) begin
         if (!rd_valid[q] || taken_r[q]) begin
           rd_valid[q] <= ($urandom_range(99) < 40);
-          rd_req[q] <= any_req();
+          rd_req[q]   <= any_req();
         end
       end
       arready <= ($urandom_range(99) < 60);
-      rvalid <= 1'b0;
+      rvalid  <= 1'b0;
       if ($urandom_range(99) < ((cycle / 4000) % 2 == 0 ? 80 : 20)) begin
         int start;
         start = $urandom_range(N_RTAG - 1);

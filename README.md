@@ -247,7 +247,7 @@ or input to the endpoint, with buffers and inverters in parentheses.
 | `.ci/run` | installs the tools, ccache among them, and runs `make ci` on a clean clone, printing each stage's and the whole run's wall time, the longest tests and builds with their processor seconds, and the free disk at the start and end | on 8 cores on 74dd96c, with a placement of `bmj_lookup` on four of them for the first 20 minutes, lint and elab took 275 s beside the tests, `make test` 1,436 s (199 passed, 6 listed known issues failed; processor seconds: tests 5,030, builds 3,469) and `make mutants` 305 s (27 killed, M26 proved in 68 s), 1,741 s (29.0 minutes) in all, and the build folder ended at about 1.7 GB. Limited to 2 cores with `taskset`, with no other work on those cores, on 92fb48a (before the connection-setup fixes and the split of `bmj_conn`, with two unit tests fewer): 5,476 s (91.3 minutes), of which lint and elab 441 s beside the tests, `make test` 4,725 s and `make mutants` 751 s |
 | `make soak` | the soak test on eight more seeds at 1,000,000 cycles and 800 connections | not run in CI; on 3a0e2fb, before this release's RTL changes, all eight seeds passed with 410 to 800 connections opened, and it was not run on this revision |
 | `make model` | rumur: context pipeline (385,952 states), connection states from the open to TIME_WAIT and its reopening by a second incarnation of the peer, against a lossy, reordering peer (5,138,240 states), retransmission and close against that peer (711,081 states) | no error found in any model; on this revision with the machine at a load average of about 18, retransmission passed in 34 s, and connection states and the unchanged context pipeline ran past the 300-s limit (connection states took 241 s on two cores at lower load) |
-| `make coverage` | Verilator line and branch coverage of `rtl/` and the covergroups of `dv/coverage/bmj_cover.sv`, collected by the test runs of `make ci` and merged by `dv/coverage/report.py` | the whole suite with coverage ran once, in the `make ci` described below; on d94ff8a a subset of 24 top-level tests on both builds (connection setup and close, RSTs, raw frames, exceptions, counters, SYN flood, loss, ECN, keepalive) gave 12 of 17 units at or above 90% of lines and branches and 5 below (`cc`, `common`, `host`, `rx_tcp`, `tx_sched`, known issue 20), and 50 of 155 covergroup bins not hit. Building with coverage cost 6% more processor time for the `tb_large` build and about 35% for two unit builds, and 17 to 19% more for the runs of `counters`, `timer_unit` and `rx_place_dma_error_large`, measured without the compiler cache at a load average of about 7 to 20; a second set of builds for coverage would have cost more than the whole test stage's builds again |
+| `make coverage` | Verilator line and branch coverage of `rtl/` and the covergroups of `dv/coverage/bmj_cover.sv`, collected by the test runs of `make ci` and merged by `dv/coverage/report.py` | the whole suite with coverage ran once, in the `make ci` described below; on d94ff8a a subset of 24 top-level tests on both builds (connection setup and close, RSTs, raw frames, exceptions, counters, SYN flood, loss, ECN, keepalive) gave 12 of 17 units at or above 90% of lines and branches and 5 below (`cc`, `common`, `host`, `rx_tcp`, `tx_sched`, known issue 20), and 50 of 155 covergroup bins not hit (the `SEND` bin since sampled where `SEND` goes). Building with coverage cost 6% more processor time for the `tb_large` build and about 35% for two unit builds, and 17 to 19% more for the runs of `counters`, `timer_unit` and `rx_place_dma_error_large`, measured without the compiler cache at a load average of about 7 to 20; a second set of builds for coverage would have cost more than the whole test stage's builds again |
 | `make formal` | SymbiYosys: FIFO order, arbiter fairness, CAM and the context ID free list proved unbounded, context pipeline with its port waits to depth 30, timer release to depth 12, DMA read tags to depth 18, and 33 fault runs that must fail (`formal/README.md`) | on 2fb30f5 all 14 tasks and 33 fault runs passed in 963 s with two sby runs at a time and the machine at a load average of about 17; the longest task is the context pipeline's bmc (about 7 minutes of that). Before the DMA tag check, the run took 158 s at a load average of about 7 to 10, and 988 s beside the tests of a `make ci` at a load average of 18 to 24 |
 
 `make pnr` does not exist yet.
@@ -634,7 +634,7 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
     states and their moves, and register reads and writes. The test plan's
     cover points for congestion phases, pacing, DMA splits and lookup paths
     have no covergroup yet. On the subset these bins were not hit, and why
-    was not analysed: the `SEND` command, nine completion
+    was not analysed: nine completion
     status codes (`WRONG_STATE`, `NO_CONTEXT`, `TUPLE_IN_USE`,
     `LISTEN_FULL`, `BAD_OPCODE`, `DMA_ERROR`, `ADDR_IN_USE`,
     `NOT_LISTENING`, `LOOKUP_FULL`), every delayed-ACK timer bin, the state
@@ -642,4 +642,8 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
     `FIN_WAIT_1`, the `PACE_LEAD` write, and most register reads other than
     the status registers. Before d94ff8a the covergroups sampled ports of the
     bound instance on the rising edge and counted values of two different
-    cycles, so bins from runs before that revision are not valid.
+    cycles, so bins from runs before that revision are not valid. The
+    `SEND` bin was not hit on the subset either, because `SEND` leaves
+    dispatch for the send ring and never enters the pipeline where the
+    command covergroup sampled. The covergroup now samples the send ring's
+    handshake too, and that change was only linted, not run.
