@@ -31,7 +31,7 @@ def unit_of(path):
     for prefix, unit in UNITS:
         if name.startswith(prefix):
             return unit
-    return None
+    return os.path.basename(os.path.dirname(path))
 
 
 def parse(path):

@@ -247,7 +247,7 @@ or input to the endpoint, with buffers and inverters in parentheses.
 | `.ci/run` | installs the tools, ccache among them, and runs `make ci` on a clean clone, printing each stage's and the whole run's wall time, the longest tests and builds with their processor seconds, and the free disk at the start and end | on 8 cores on 74dd96c, with a placement of `bmj_lookup` on four of them for the first 20 minutes, lint and elab took 275 s beside the tests, `make test` 1,436 s (199 passed, 6 listed known issues failed; processor seconds: tests 5,030, builds 3,469) and `make mutants` 305 s (27 killed, M26 proved in 68 s), 1,741 s (29.0 minutes) in all, and the build folder ended at about 1.7 GB. Limited to 2 cores with `taskset`, with no other work on those cores, on 92fb48a (before the connection-setup fixes and the split of `bmj_conn`, with two unit tests fewer): 5,476 s (91.3 minutes), of which lint and elab 441 s beside the tests, `make test` 4,725 s and `make mutants` 751 s |
 | `make soak` | the soak test on eight more seeds at 1,000,000 cycles and 800 connections | not run in CI; on 3a0e2fb, before this release's RTL changes, all eight seeds passed with 410 to 800 connections opened, and it was not run on this revision |
 | `make model` | rumur: context pipeline (385,952 states), connection states from the open to TIME_WAIT and its reopening by a second incarnation of the peer, against a lossy, reordering peer (5,138,240 states), retransmission and close against that peer (711,081 states) | no error found in any model; on this revision with the machine at a load average of about 18, retransmission passed in 34 s, and connection states and the unchanged context pipeline ran past the 300-s limit (connection states took 241 s on two cores at lower load) |
-| `make coverage` | Verilator line and branch coverage of `rtl/` and the covergroups of `dv/coverage/bmj_cover.sv`, collected by the test runs of `make ci` and merged by `dv/coverage/report.py` | the whole suite with coverage ran once, in the `make ci` described below; on d94ff8a a subset of 24 top-level tests on both builds (connection setup and close, RSTs, raw frames, exceptions, counters, SYN flood, loss, ECN, keepalive) gave 12 of 17 units at or above 90% of lines and branches and 5 below (`cc`, `common`, `host`, `rx_tcp`, `tx_sched`, known issue 20), and 50 of 155 covergroup bins not hit (the `SEND` bin since sampled where `SEND` goes). Building with coverage cost 6% more processor time for the `tb_large` build and about 35% for two unit builds, and 17 to 19% more for the runs of `counters`, `timer_unit` and `rx_place_dma_error_large`, measured without the compiler cache at a load average of about 7 to 20; a second set of builds for coverage would have cost more than the whole test stage's builds again |
+| `make coverage` | Verilator line and branch coverage of `rtl/` and the covergroups of `dv/coverage/bmj_cover.sv`, collected by the test runs of `make ci` and merged by `dv/coverage/report.py` | in the `make ci` run on 9c52cd3 below, 198 runs left data (the 8 failing tests stop before writing theirs), and with the two elaboration-time function groups of `dv/coverage/exclude.tsv` left out every unit met 90% of line and branch points (lowest `host`, 96.7% of 239 line points, and `rx_tcp`, 96.8% of 278 branch points); Verilator counts a straight block of statements as one line point. That run's covergroup bins are not valid (known issue 20). On d94ff8a a subset of 24 top-level tests left 50 of 155 bins not hit. Building with coverage cost 6% more processor time for the `tb_large` build and about 35% for two unit builds, and 17 to 19% more for the runs of `counters`, `timer_unit` and `rx_place_dma_error_large`, measured without the compiler cache at a load average of about 7 to 20, so coverage is collected in the test stage rather than by a second set of builds |
 | `make formal` | SymbiYosys: FIFO order, arbiter fairness, CAM and the context ID free list proved unbounded, context pipeline with its port waits to depth 30, timer release to depth 12, DMA read tags to depth 18, and 33 fault runs that must fail (`formal/README.md`) | on 2fb30f5 all 14 tasks and 33 fault runs passed in 963 s with two sby runs at a time and the machine at a load average of about 17; the longest task is the context pipeline's bmc (about 7 minutes of that). Before the DMA tag check, the run took 158 s at a load average of about 7 to 10, and 988 s beside the tests of a `make ci` at a load average of 18 to 24 |
 
 `make pnr` does not exist yet.
@@ -622,28 +622,25 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
     counts slots written again while a read of them is still out, but that
     count only prints, because such a read cannot be told from a harmless
     read past `SQ_TAIL`.
-20. Coverage misses the 90% target of lines and branches in some units. On
-    the subset of 24 top-level tests of the verification table, `cc` (92.0%
-    of lines, 89.0% of branches), `common` (66.7%, 88.2%), `host` (84.1%,
-    88.8%), `rx_tcp` (85.5%, 85.6%) and `tx_sched` (95.0%, 89.6%) fall
-    short, and `build/coverage/report.txt` lists their missed points. The
-    figures of the whole suite were not gathered with the final covergroups,
-    and no missed point was analysed, so `dv/coverage/exclude.tsv` holds no
-    exclusion yet. The covergroups cover host commands, completion kinds and
-    status codes, exception reasons, timer arms, cancels and expiries, TCP
-    states and their moves, and register reads and writes. The test plan's
-    cover points for congestion phases, pacing, DMA splits and lookup paths
-    have no covergroup yet. On the subset these bins were not hit, and why
-    was not analysed: nine completion
-    status codes (`WRONG_STATE`, `NO_CONTEXT`, `TUPLE_IN_USE`,
-    `LISTEN_FULL`, `BAD_OPCODE`, `DMA_ERROR`, `ADDR_IN_USE`,
-    `NOT_LISTENING`, `LOOKUP_FULL`), every delayed-ACK timer bin, the state
-    `FIN_WAIT_2` with its two moves and the move from `SYN_RCVD` to
-    `FIN_WAIT_1`, the `PACE_LEAD` write, and most register reads other than
-    the status registers. Before d94ff8a the covergroups sampled ports of the
-    bound instance on the rising edge and counted values of two different
-    cycles, so bins from runs before that revision are not valid. The
-    `SEND` bin was not hit on the subset either, because `SEND` leaves
-    dispatch for the send ring and never enters the pipeline where the
-    command covergroup sampled. The covergroup now samples the send ring's
-    handshake too, and that change was only linted, not run.
+20. Coverage bins of the test plan are only partly in place and partly hit.
+    The whole suite met the 90% target of line and branch points in every
+    unit in the `make ci` run on 9c52cd3, and `build/coverage/report.txt`
+    lists the points missed. The covergroups cover host commands, completion
+    kinds and status codes, exception reasons, timer arms, cancels and
+    expiries, TCP states and their moves, and register reads and writes. The
+    test plan's cover points for congestion phases, pacing, DMA splits and
+    lookup paths have no covergroup yet. Before d94ff8a the covergroups
+    sampled ports of the bound instance on the rising edge and counted values
+    of two different cycles, so the bins of that `make ci` run are not valid,
+    and the whole suite has not been run with the fixed covergroups. On a
+    subset of 24 top-level tests with them, these bins were not hit, and why
+    was not analysed: nine completion status codes (`WRONG_STATE`,
+    `NO_CONTEXT`, `TUPLE_IN_USE`, `LISTEN_FULL`, `BAD_OPCODE`, `DMA_ERROR`,
+    `ADDR_IN_USE`, `NOT_LISTENING`, `LOOKUP_FULL`), every delayed-ACK timer
+    bin, the state `FIN_WAIT_2` with its two moves and the move from
+    `SYN_RCVD` to `FIN_WAIT_1`, the `PACE_LEAD` write, and most register
+    reads other than the status registers. The `SEND` bin was not hit there
+    either, because `SEND` leaves dispatch for the send ring and never enters
+    the pipeline where the command covergroup sampled. The covergroup now
+    samples the send ring's handshake too, and that change was only linted,
+    not run.
