@@ -243,11 +243,11 @@ or input to the endpoint, with buffers and inverters in parentheses.
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint.vlt` and in the files | clean |
 | `make elab` | Yosys with `read_slang`, whole design, both builds | no latch, loop, undriven or multiply driven net |
 | `make test` | 77 unit tests, 104 top-level tests (three of them constrained-random soak runs with passive opens) and 24 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | 199 pass; 6 fail and are listed known issues (`throughput` and the pacing tests `pace_q1`, `pace_q2`, `pace_q4`, `pace_1024` and `pace_jumbo`) |
-| `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | 27 killed, 1 proved equivalent by eqy (M26), 2 waived (M30, M39, known issue 10) |
+| `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | 27 killed, 1 proved equivalent by eqy (M26), 2 waived (M30, M39, known issue 10); not rerun since `make ci` builds the mutants with coverage like the tests |
 | `.ci/run` | installs the tools, ccache among them, and runs `make ci` on a clean clone, printing each stage's and the whole run's wall time, the longest tests and builds with their processor seconds, and the free disk at the start and end | on 8 cores on 74dd96c, with a placement of `bmj_lookup` on four of them for the first 20 minutes, lint and elab took 275 s beside the tests, `make test` 1,436 s (199 passed, 6 listed known issues failed; processor seconds: tests 5,030, builds 3,469) and `make mutants` 305 s (27 killed, M26 proved in 68 s), 1,741 s (29.0 minutes) in all, and the build folder ended at about 1.7 GB. Limited to 2 cores with `taskset`, with no other work on those cores, on 92fb48a (before the connection-setup fixes and the split of `bmj_conn`, with two unit tests fewer): 5,476 s (91.3 minutes), of which lint and elab 441 s beside the tests, `make test` 4,725 s and `make mutants` 751 s |
 | `make soak` | the soak test on eight more seeds at 1,000,000 cycles and 800 connections | not run in CI; on 3a0e2fb, before this release's RTL changes, all eight seeds passed with 410 to 800 connections opened, and it was not run on this revision |
 | `make model` | rumur: context pipeline (385,952 states), connection states from the open to TIME_WAIT and its reopening by a second incarnation of the peer, against a lossy, reordering peer (5,138,240 states), retransmission and close against that peer (711,081 states) | no error found in any model; on this revision with the machine at a load average of about 18, retransmission passed in 34 s, and connection states and the unchanged context pipeline ran past the 300-s limit (connection states took 241 s on two cores at lower load) |
-| `make coverage` | Verilator line and branch coverage of `rtl/` and the covergroups of `dv/coverage/bmj_cover.sv`, collected by the test runs of `make ci` and merged by `dv/coverage/report.py` | in the `make ci` run on 9c52cd3 below, 198 runs left data (the 8 failing tests stop before writing theirs), and with the two elaboration-time function groups of `dv/coverage/exclude.tsv` left out every unit met 90% of line and branch points (lowest `host`, 96.7% of 239 line points, and `rx_tcp`, 96.8% of 278 branch points); Verilator counts a straight block of statements as one line point. That run's covergroup bins are not valid (known issue 20). On d94ff8a a subset of 24 top-level tests left 50 of 155 bins not hit. Building with coverage cost 6% more processor time for the `tb_large` build and about 35% for two unit builds, and 17 to 19% more for the runs of `counters`, `timer_unit` and `rx_place_dma_error_large`, measured without the compiler cache at a load average of about 7 to 20, so coverage is collected in the test stage rather than by a second set of builds |
+| `make coverage` | Verilator line and branch coverage of `rtl/` and the covergroups of `dv/coverage/bmj_cover.sv`, collected by the test runs of `make ci` and merged by `dv/coverage/report.py` | in one `make ci` run on 9c52cd3 with JOBS=4 and the machine at a load average of 6.5 to 25.5 (mean 17), 198 runs left data (the 8 failing tests stop before writing theirs), and with the two elaboration-time function groups of `dv/coverage/exclude.tsv` left out every unit met 90% of line and branch points (lowest `host`, 96.7% of 239 line points, and `rx_tcp`, 96.8% of 278 branch points); Verilator counts a straight block of statements as one line point. That run's covergroup bins are not valid (known issue 20). On d94ff8a a subset of 24 top-level tests left 50 of 155 bins not hit. Building with coverage cost 6% more processor time for the `tb_large` build and about 35% for two unit builds, and 17 to 19% more for the runs of `counters`, `timer_unit` and `rx_place_dma_error_large`, measured without the compiler cache at a load average of about 7 to 20, so coverage is collected in the test stage rather than by a second set of builds |
 | `make formal` | SymbiYosys: FIFO order, arbiter fairness, CAM and the context ID free list proved unbounded, context pipeline with its port waits to depth 30, timer release to depth 12, DMA read tags to depth 18, and 33 fault runs that must fail (`formal/README.md`) | on 2fb30f5 all 14 tasks and 33 fault runs passed in 963 s with two sby runs at a time and the machine at a load average of about 17; the longest task is the context pipeline's bmc (about 7 minutes of that). Before the DMA tag check, the run took 158 s at a load average of about 7 to 10, and 988 s beside the tests of a `make ci` at a load average of 18 to 24 |
 
 `make pnr` does not exist yet.
@@ -644,3 +644,12 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
     the pipeline where the command covergroup sampled. The covergroup now
     samples the send ring's handshake too, and that change was only linted,
     not run.
+21. Built with coverage, as `make ci` builds it, `conn_alloc_release_macros`
+    draws a different random stream and fails its own check that CONNECT was
+    exercised (15 SYN requests against a bound of 16), while the build
+    without coverage draws 17 and passes. It is listed in
+    `dv/known_issues.txt`. In the same `make ci` run, `timer_unit_macros`
+    reached the 1,800-s test time-out with the machine at a load average
+    near 20. It took 1,029 s on an idle 8-core machine without coverage, and
+    coverage adds about 17% to a test's run time, so it keeps about a third
+    of the time-out in hand on a machine of its own.
