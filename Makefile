@@ -54,12 +54,12 @@ elab-%:
 	@syn/elab.sh $* $(BUILD_DIR)/elab
 
 test:
-	@BUILD_DIR=$(BUILD_DIR)/test dv/run_tests.sh $(FILTER)
+	@BUILD_DIR=$(BUILD_DIR)/test dv/run_tests.sh '$(FILTER)'
 
 # The tests again with coverage, then the report. A unit below the target is
 # listed in the report; missing or unreadable data fails.
 coverage:
-	@BUILD_DIR=$(BUILD_DIR)/test COVERAGE=1 dv/run_tests.sh $(FILTER); status=$$?; \
+	@BUILD_DIR=$(BUILD_DIR)/test COVERAGE=1 dv/run_tests.sh '$(FILTER)'; status=$$?; \
 	$(MAKE) --no-print-directory coverage-report && exit $$status
 
 coverage-report:

@@ -733,8 +733,9 @@ module tb_conn;
       if (conn_busy.size() != 0) fail($sformatf("%0d IDs never released", conn_busy.size()));
       next_cookie = 2000 + round * 100;
       allocated   = 0;
+      // Two CONNECTs to an OFFLOAD, so that every seed sends more SYN requests than IDs
       for (int i = 0; i < N_CONN; i++) begin
-        if ($urandom_range(0, 1) == 0) begin
+        if (i % 3 == 0) begin
           queue_offload($urandom_range(0, 5) == 0);
         end else begin
           queue_alloc(1'b1, ($urandom_range(0, 5) != 0) ? INS_OK :

@@ -726,12 +726,3 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
     the pipeline where the command covergroup sampled. The covergroup now
     samples the send ring's handshake too, and that change was only linted,
     not run.
-21. Built with coverage, as `make ci` builds it, `conn_alloc_release_macros`
-    draws a different random stream and fails its own check that CONNECT was
-    exercised (15 SYN requests against a bound of 16), while the build
-    without coverage draws 17 and passes. It is listed in
-    `dv/known_issues.txt`. In the same `make ci` run, `timer_unit_macros`
-    reached the 1,800-s test time-out with the machine at a load average
-    near 20. It took 1,029 s on an idle 8-core machine without coverage, and
-    coverage adds about 17% to a test's run time, so it keeps about a third
-    of the time-out in hand on a machine of its own.
