@@ -1,8 +1,9 @@
 // Congestion control and retransmission timeout for one event in X2
 //
 // The receive compute classifies the event in X1 and hands the registered
-// decision here in X2. We run the RFC 6298 estimator with shifts only, and
-// NewReno with byte counting, CUBIC or DCTCP on the congestion bank. Anything
+// decision here in X2, with the RFC 6298 estimator already formed in X1
+// (rtt_estimate). We form the RTO, and run NewReno with byte counting, CUBIC
+// or DCTCP on the congestion bank. Anything
 // that needs a multiply chain or a divide (CUBIC K and targets, DCTCP alpha) is
 // raised as a request flag in the bank write, computed by bmj_cc_side, and
 // applied here when its result comes back with a later event. The DCTCP cut
@@ -11,9 +12,7 @@ module bmj_cc
   import bmj_pkg::*;
   import bmj_ctx_pkg::*;
   import bmj_cc_pkg::*;
-#(
-    localparam int RTT_W = 20
-) (
+(
     input cfg_t i_cfg,
     input cong_t i_cong,
     input logic [15:0] i_mss,
@@ -31,7 +30,7 @@ module bmj_cc
     input logic i_rto_undo = 1'b0,
     input logic [31:0] i_flight,
     input logic i_rtt_valid,
-    input logic [RTT_W-1:0] i_rtt_us,
+    input rtt_est_t i_rtt_est,
     // Defaults keep instances that predate CUBIC and DCTCP on NewReno behaviour
     input logic [TICK_W-1:0] i_now_us = '0,
     input logic i_ece = 1'b0,
@@ -46,7 +45,7 @@ module bmj_cc
     output logic [31:0] o_loss_ssthresh
 );
 
-  localparam int RTO_W = 24;
+  localparam int RTO_W = RTO_US_W;
   localparam logic [RTO_W-1:0] RTO_INIT_US = 24'd1_000_000;
   localparam logic [RTO_W-1:0] CLOCK_GRANULE_US = 24'd1024;
   localparam int INIT_WINDOW_SEGS = 10;
@@ -61,7 +60,6 @@ module bmj_cc
   logic [32:0] bytes_total;
   logic in_slow_start;
 
-  logic [RTO_W-1:0] srtt;
   logic [RTO_W-1:0] srtt8_nxt;
   logic [RTO_W-1:0] rttvar4_nxt;
   logic [RTO_W:0] rto_raw;
@@ -107,36 +105,15 @@ module bmj_cc
   assign bytes_total = {1'b0, i_cong.bytes_acked} + {1'b0, i_acked};
   assign in_slow_start = i_cong.cwnd < i_cong.ssthresh;
 
-  // RTT estimator. The error, both signs of it and the sums that take it are
-  // formed side by side, and the clamp compares are sums of their own, so the
-  // RTO has two carry chains behind the registers instead of six.
-  logic [  RTO_W:0] rtt_error;
-  logic [RTO_W-1:0] srtt8_sum;
-  logic [RTO_W-1:0] rttvar_rise;
-  logic [RTO_W-1:0] rttvar_fall;
-  logic [RTO_W-1:0] rttvar_keep;
+  // RTO from the estimator formed in X1. The clamp compares are sums of their
+  // own, so the RTO takes one carry chain behind the registers.
   logic [RTO_W-1:0] rto_var;
   logic [RTO_W-4:0] rto_srtt;
   logic [RTO_W+1:0] rto_over;
   logic [RTO_W+1:0] rto_under;
 
-  assign srtt = {3'd0, i_cong.srtt_us8[RTO_W-1:3]};
-  assign rtt_error = {{(RTO_W - RTT_W + 1) {1'b0}}, i_rtt_us} - {1'b0, srtt};
-  assign rttvar_keep = i_cong.rttvar_us4 - (i_cong.rttvar_us4 >> 2);
-  assign srtt8_sum = i_cong.srtt_us8 + {{(RTO_W - RTT_W) {1'b0}}, i_rtt_us} - srtt;
-  assign rttvar_rise = rttvar_keep + {{(RTO_W - RTT_W) {1'b0}}, i_rtt_us} - srtt;
-  assign rttvar_fall = rttvar_keep + srtt - {{(RTO_W - RTT_W) {1'b0}}, i_rtt_us};
-
-  always_comb begin
-    if (!i_cong.rtt_valid) begin
-      srtt8_nxt   = {1'b0, i_rtt_us, 3'd0};
-      rttvar4_nxt = {3'd0, i_rtt_us, 1'b0};
-    end else begin
-      srtt8_nxt = srtt8_sum;
-      rttvar4_nxt = (rttvar_fall & {RTO_W{rtt_error[RTO_W]}}) |
-          (rttvar_rise & {RTO_W{!rtt_error[RTO_W]}});
-    end
-  end
+  assign srtt8_nxt = i_rtt_est.srtt_us8;
+  assign rttvar4_nxt = i_rtt_est.rttvar_us4;
 
   // The compare with the clock granule is against a constant
   assign rto_var = (rttvar4_nxt > CLOCK_GRANULE_US) ? rttvar4_nxt : CLOCK_GRANULE_US;

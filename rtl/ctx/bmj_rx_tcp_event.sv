@@ -54,7 +54,6 @@ module bmj_rx_tcp_event
     input logic i_recover_reached,
     input logic [SACK_BLOCKS-1:0] i_sacked_valid,
     input seq_range_t [SACK_BLOCKS-1:0] i_sacked,
-    input logic [RTT_W-1:0] i_rtt_us,
     input logic [23:0] i_rto_backoff,
     input logic [TICK_W-1:0] i_persist_interval,
     input logic i_challenge_room,
@@ -110,7 +109,6 @@ module bmj_rx_tcp_event
     cc_base = '0;
     cc_base.acked = i_acked;
     cc_base.flight = i_snd_nxt - snd_una;
-    cc_base.rtt_us = i_rtt_us;
     cc_base.ece = seg.flags.ece && i_x_tmpl.ecn_ok;
     cc_base.result_valid = i_live && i_x_ev.kind == EV_CC;
     cc_base.result = i_x_ev.cc;

@@ -35,7 +35,6 @@ package bmj_rx_tcp_pkg;
     logic rtt_valid;
     logic [31:0] acked;
     logic [31:0] flight;
-    logic [RTT_W-1:0] rtt_us;
     logic ece;
     logic result_valid;
     cc_result_t result;

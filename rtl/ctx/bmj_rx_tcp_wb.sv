@@ -36,6 +36,7 @@ module bmj_rx_tcp_wb
     input logic [15:0] i_mss,
     input cc_algo_e i_algo,
     input cc_req_t i_cc,
+    input logic [RTT_W-1:0] i_rtt_us,
     input logic i_ack_hold,
     input logic i_place_valid,
     input place_cmd_t i_place,
@@ -133,12 +134,19 @@ module bmj_rx_tcp_wb
   logic x2_edge_update_r;
   logic [3:0] x2_rcv_ws_r;
   logic x2_ring_init_r;
+  bmj_cc_pkg::rtt_est_t rtt_est;
+  bmj_cc_pkg::rtt_est_t x2_rtt_est_r;
 
   // DCTCP cut of this event's cwnd, formed in X1 for X2
   bmj_cc_dctcp_cut u_dctcp_cut (
       .i_cwnd  (i_cong.cwnd),
       .i_alpha (i_cong.dctcp_alpha),
       .o_window(dctcp_window)
+  );
+
+  // RTT estimator on this event's sample, formed in X1 so that X2 forms only the RTO
+  assign rtt_est = bmj_cc_pkg::rtt_estimate(
+      i_cong.srtt_us8, i_cong.rttvar_us4, i_cong.rtt_valid, i_rtt_us
   );
 
   always_ff @(posedge i_clk) begin
@@ -206,6 +214,7 @@ module bmj_rx_tcp_wb
     x2_ack_hold_r <= i_ack_hold;
     x2_old_version_r <= i_old_rxs.ack_version;
     x2_dctcp_window_r <= dctcp_window;
+    x2_rtt_est_r <= rtt_est;
     x2_edge_update_r <= i_edge_update;
     x2_rcv_ws_r <= i_rcv_ws;
     x2_ring_init_r <= i_ring_init;
@@ -276,7 +285,7 @@ module bmj_rx_tcp_wb
       .i_rto_undo      (x2_cc_r.rto_undo),
       .i_flight        (x2_cc_r.flight),
       .i_rtt_valid     (x2_cc_r.rtt_valid),
-      .i_rtt_us        (x2_cc_r.rtt_us),
+      .i_rtt_est       (x2_rtt_est_r),
       .i_now_us        (i_now_us),
       .i_ece           (x2_cc_r.ece),
       .i_dctcp_window  (x2_dctcp_window_r),

@@ -40,7 +40,13 @@ module tb_cc;
   logic [31:0] flight;
   logic rtt_valid;
   logic [RTT_W-1:0] rtt_us;
+  bmj_cc_pkg::rtt_est_t rtt_est;
   logic changed;
+
+  // The receive compute forms the estimate in X1 from the same bank value
+  assign rtt_est = bmj_cc_pkg::rtt_estimate(
+      cong_in.srtt_us8, cong_in.rttvar_us4, cong_in.rtt_valid, rtt_us
+  );
 
   bmj_cc u_cc (
       .i_cfg           (cfg),
@@ -57,7 +63,7 @@ module tb_cc;
       .i_timeout       (timeout),
       .i_flight        (flight),
       .i_rtt_valid     (rtt_valid),
-      .i_rtt_us        (rtt_us),
+      .i_rtt_est       (rtt_est),
       .o_cong          (cong_out),
       .o_changed       (changed)
   );

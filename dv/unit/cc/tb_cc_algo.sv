@@ -37,6 +37,7 @@ module tb_cc_algo;
   logic [31:0] flight;
   logic rtt_valid;
   logic [RTT_W-1:0] rtt_us;
+  bmj_cc_pkg::rtt_est_t rtt_est;
   logic [TICK_W-1:0] now_us;
   logic ece;
   logic result_valid;
@@ -62,6 +63,11 @@ module tb_cc_algo;
       .o_window(check_window)
   );
 
+  // The receive compute forms the estimate in X1 from the same bank value
+  assign rtt_est = bmj_cc_pkg::rtt_estimate(
+      cong_in.srtt_us8, cong_in.rttvar_us4, cong_in.rtt_valid, rtt_us
+  );
+
   bmj_cc u_cc (
       .i_cfg           (cfg),
       .i_cong          (cong_in),
@@ -77,7 +83,7 @@ module tb_cc_algo;
       .i_timeout       (timeout),
       .i_flight        (flight),
       .i_rtt_valid     (rtt_valid),
-      .i_rtt_us        (rtt_us),
+      .i_rtt_est       (rtt_est),
       .i_now_us        (now_us),
       .i_ece           (ece),
       .i_dctcp_window  (dctcp_window),
