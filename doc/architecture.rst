@@ -150,8 +150,13 @@ need no bank. ``bmj_ctx`` forms them from R2 into F (``rx_pre_t``: the
 sequence length, the data end, the last sequence number, ``SEG.SEQ`` + 1,
 the data end + 1, the ACK of a reset answer, and the order and overlap of
 the SACK blocks), and they travel with the event, so the receive compute
-starts X1 from registers. A unit testbench that stands in for ``bmj_ctx``
-fills them with the same function, ``rx_pre_of``.
+starts X1 from registers. The compares of the segment with the banks are
+formed in F, from the forwarded banks, by ``rx_pre_bank``. They cover the
+ACK against ``SND.UNA``, ``SND.NXT``, the recovery point and our FIN, the
+window update rule, the first and last sequence numbers against the receive
+window and ``RCV.NXT``, the ``TSval`` against ``TS.Recent``, and the data end
+against the posted edge. A unit testbench that stands in for ``bmj_ctx`` fills them with
+the same two functions, ``rx_pre_of`` and ``rx_pre_bank``.
 
 Nothing stalls after A. A receive event never waits for queue space, because
 every queue it can feed has room for the worst case by construction or keeps
@@ -215,9 +220,12 @@ of the ACK. For example, with cwnd at 20,000 bytes and alpha at 0.75 (bits
 less than cwnd / 512.
 
 The RTO update of RFC 6298 would put six carry chains behind each other in
-X2. ``bmj_cc`` forms the error, the new SRTT and both signs of the new RTTVAR
-side by side, and the compares of the clamp are sums of their own, so the
-RTO takes two chains. The send limit (``SND.UNA`` plus the smaller of the
+X2. The receive compute forms the new SRTT and RTTVAR in X1 instead
+(``rtt_estimate`` in ``bmj_cc_pkg``), since the sample and the bank are both
+known there. Each outcome is one sum of the bank fields and the sample, and
+the sign of the error picks the RTTVAR step, so X1 has the sample's chain and
+one more. ``bmj_cc`` takes the two values registered, and the RTO and the
+compares of its clamp are sums of their own, so X2 has one chain for it. The send limit (``SND.UNA`` plus the smaller of the
 window and cwnd with its limited-transmit extra) is likewise formed as the
 two ends and their compare from cwnd at once.
 
@@ -344,7 +352,7 @@ The peer may already have sent up to that older edge, so the acceptance test
 takes segments that start less than one unit past the right edge, as the
 interface specification gives it. ``bmj_ctx`` forms this compare in F from the
 forwarded receive state and template, beside the segment's own sums
-(``rx_pre_edge``), so X1 only adds a registered bit to its acceptance.
+(``rx_pre_bank``), so X1 only adds a registered bit to its acceptance.
 
 ``bmj_tx_build`` keeps the newest ACK state of every connection that has a
 frame waiting anywhere on the transmit side, in a table of 48 entries that is

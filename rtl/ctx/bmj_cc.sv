@@ -156,6 +156,17 @@ module bmj_cc
   assign undo_cwnd = undo_over[33] ? i_flight : undo_capped[31:0];
   assign pipe_prev = (i_flight > i_cong.ssthresh) ? i_flight : i_cong.ssthresh;
 
+  // Whether base + 17/32 MSS, wrapped at 32 bits as the sum itself is, lies
+  // above the other value
+  function automatic logic step_above(input logic [31:0] base, input logic [15:0] smss,
+                                      input logic [31:0] other);
+    logic [33:0] total;
+    logic [33:0] over;
+    total = {2'b0, base} + {18'd0, smss[15:1]} + {23'd0, smss[15:5]};
+    over  = {2'b0, base} + {18'd0, smss[15:1]} + {23'd0, smss[15:5]} - {2'b0, other} - 34'd1;
+    return total[32] ? (over[33:32] == 2'b01) : !over[33];
+  endfunction
+
   // CUBIC epoch and Reno-friendly estimate
   logic [31:0] now_tick;
   logic epoch_start;
@@ -191,8 +202,18 @@ module bmj_cc
   assign west_step = west_base + {16'd0, i_mss[15:1]} + {21'd0, i_mss[15:5]};
   assign west_nxt = est_wrap ? west_step : west_base;
   assign est_nxt = est_wrap ? est_over[31:0] : est_total[31:0];
-  assign reno_friendly = i_cong.cubic_cnt_valid &&
-      (est_wrap ? i_cong.cubic_wnow < west_step : i_cong.cubic_wnow < west_base);
+
+  // The compares with the grown W_est are sums of their own beside it
+  logic step_above_wnow;
+  logic step_above_cwnd;
+  logic west_nxt_above_wnow;
+  logic west_nxt_above_cwnd;
+
+  assign step_above_wnow = step_above(west_base, i_mss, i_cong.cubic_wnow);
+  assign step_above_cwnd = step_above(west_base, i_mss, i_cong.cwnd);
+  assign west_nxt_above_wnow = est_wrap ? step_above_wnow : west_base > i_cong.cubic_wnow;
+  assign west_nxt_above_cwnd = est_wrap ? step_above_cwnd : west_base > i_cong.cwnd;
+  assign reno_friendly = i_cong.cubic_cnt_valid && west_nxt_above_wnow;
 
   // Growth credit toward the target, less one growth count
   logic [33:0] credit_left;
@@ -292,7 +313,7 @@ module bmj_cc
           end
 
           if (reno_friendly) begin
-            if (west_nxt > i_cong.cwnd) begin
+            if (west_nxt_above_cwnd) begin
               cong_base.cwnd = west_nxt;
             end
             cong_base.bytes_acked = '0;

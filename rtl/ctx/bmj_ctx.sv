@@ -385,23 +385,11 @@ module bmj_ctx
 
   assign squash_nxt = x2_r.valid && (x2_r.kind == EV_RX) && !verdict_ok_r[x2_r.slot];
 
-  // Segment start against the forwarded right edge, so that the acceptance
-  // in X1 starts from registers
-  rx_pre_t f_pre_edge;
-  logic x1_edge_ack_ok_r;
-  logic x1_edge_data_ok_r;
+  // Segment against the forwarded banks, so that the receive compute starts
+  // X1 from registers
+  rx_pre_t f_pre_bank;
 
-  assign f_pre_edge = rx_pre_edge(f_ev_r.pre, f_ev_r.rx.seg.seq, f_rxs, f_tmpl.rcv_wscale);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      x1_edge_ack_ok_r  <= 1'b0;
-      x1_edge_data_ok_r <= 1'b0;
-    end else begin
-      x1_edge_ack_ok_r  <= f_pre_edge.edge_ack_ok;
-      x1_edge_data_ok_r <= f_pre_edge.edge_data_ok;
-    end
-  end
+  assign f_pre_bank = rx_pre_bank(f_ev_r.pre, f_ev_r.rx.seg, f_rxs, f_txs, f_tmpl.rcv_wscale);
 
   // Pipeline control
   always_ff @(posedge i_clk) begin
@@ -441,6 +429,7 @@ module bmj_ctx
     f_ev_r.pre <= rx_pre_of(r2_ev_r.rx.seg);
     x1_has_conn_r <= f_has_conn_r;
     x1_ev_r <= f_ev_r;
+    x1_ev_r.pre <= f_pre_bank;
     x1_tmpl_r <= f_tmpl;
     x1_rxs_r <= f_rxs;
     x1_cong_r <= f_cong;
@@ -458,11 +447,7 @@ module bmj_ctx
 
   // Outputs
   assign o_x_valid = x1_valid_r;
-  always_comb begin
-    o_x_ev = x1_ev_r;
-    o_x_ev.pre.edge_ack_ok = x1_edge_ack_ok_r;
-    o_x_ev.pre.edge_data_ok = x1_edge_data_ok_r;
-  end
+  assign o_x_ev = x1_ev_r;
   assign o_x_tmpl = x1_tmpl_r;
   assign o_x_rxs = x1_rxs_r;
   assign o_x_cong = x1_cong_r;

@@ -228,6 +228,19 @@ package bmj_ctx_pkg;
     logic [SACK_BLOCKS-1:0][SACK_BLOCKS-1:0] block_overlap;
     logic edge_ack_ok;
     logic edge_data_ok;
+    logic ack_new;
+    logic ack_beyond;
+    logic recover_reached;
+    logic wnd_update_ok;
+    logic fin_acked;
+    logic wnd_zero;
+    logic seq_in_wnd;
+    logic last_in_wnd;
+    logic seq_to_nxt;
+    logic tsval_old;
+    logic seq_to_acked;
+    logic end_below_posted;
+    logic nxt_below_end;
   } rx_pre_t;
 
   // Only the sequence, length, flag and SACK fields of the segment are used
@@ -244,6 +257,19 @@ package bmj_ctx_pkg;
         {31'd0, seg.flags.fin};
     pre.edge_ack_ok = 1'b0;
     pre.edge_data_ok = 1'b0;
+    pre.ack_new = 1'b0;
+    pre.ack_beyond = 1'b0;
+    pre.recover_reached = 1'b0;
+    pre.wnd_update_ok = 1'b0;
+    pre.fin_acked = 1'b0;
+    pre.wnd_zero = 1'b0;
+    pre.seq_in_wnd = 1'b0;
+    pre.last_in_wnd = 1'b0;
+    pre.seq_to_nxt = 1'b0;
+    pre.tsval_old = 1'b0;
+    pre.seq_to_acked = 1'b0;
+    pre.end_below_posted = 1'b0;
+    pre.nxt_below_end = 1'b0;
     for (int k = 0; k < SACK_BLOCKS; k++) begin
       pre.block_ordered[k] = k < int'(seg.opts.sack_count) &&
           seq_lt(seg.opts.sack[k].left, seg.opts.sack[k].right);
@@ -256,24 +282,51 @@ package bmj_ctx_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Segment start against the right edge, formed in F from the forwarded
-  // receive state. The rounded-down window field can pull the edge back by
+  // Compares of the segment with the connection's banks, formed in F from the
+  // forwarded banks, so that the receive compute starts X1 from their
+  // registers. The rounded-down window field can pull the right edge back by
   // less than one scale unit, below what the peer may already have sent, so a
   // start less than one unit past the edge still counts as inside the window.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic rx_pre_t rx_pre_edge(input rx_pre_t pre, input seq_t seq, input rxs_t rxs,
-                                          input logic [3:0] rcv_wscale);
+  function automatic rx_pre_t rx_pre_bank(input rx_pre_t pre, input rx_seg_t seg, input rxs_t rxs,
+                                          input txs_t txs, input logic [3:0] rcv_wscale);
     rx_pre_t out;
     logic [3:0] scale;
     logic [31:0] unit_mask;
     seq_t offset;
+    logic nxt_below_data;
+    logic nxt_below_posted;
     scale = wscale_limit(rcv_wscale);
     unit_mask = (32'd1 << scale) - 1'b1;
-    offset = seq - rxs.rcv_edge;
+    offset = seg.seq - rxs.rcv_edge;
     out = pre;
     out.edge_ack_ok = (offset & ~unit_mask) == '0;
     out.edge_data_ok = out.edge_ack_ok && (offset & unit_mask) != unit_mask &&
-        seq_lt(seq, rxs.posted_edge);
+        seq_lt(seg.seq, rxs.posted_edge);
+
+    // ACK field
+    out.ack_new = seq_lt(rxs.snd_una, seg.ack);
+    out.ack_beyond = seq_lt(txs.snd_nxt, seg.ack);
+    out.recover_reached = !seq_lt(seg.ack, rxs.recover);
+    out.fin_acked = txs.fin_sent && seq_lt(txs.fin_seq, seg.ack);
+
+    // Window update rule of RFC 9293 section 3.10.7.4
+    out.wnd_update_ok = seq_le(rxs.snd_una, seg.ack) &&
+        (seq_lt(rxs.snd_wl1, seg.seq) || (rxs.snd_wl1 == seg.seq && seq_le(rxs.snd_wl2, seg.ack)));
+
+    // Receive window and TS.Recent
+    out.wnd_zero = seq_le(rxs.rcv_edge, rxs.rcv_nxt);
+    out.seq_in_wnd = seq_le(rxs.rcv_nxt, seg.seq) && seq_lt(seg.seq, rxs.rcv_edge);
+    out.last_in_wnd = seq_le(rxs.rcv_nxt, pre.seg_last) && seq_lt(pre.seg_last, rxs.rcv_edge);
+    out.seq_to_nxt = seq_le(seg.seq, rxs.rcv_nxt);
+    out.tsval_old = seq_lt(seg.opts.tsval, rxs.ts_recent);
+    out.seq_to_acked = seq_le(seg.seq, txs.last_ack_sent);
+
+    // Placement end, the smaller of the data end and the posted edge
+    nxt_below_data = seq_lt(rxs.rcv_nxt, pre.data_end);
+    nxt_below_posted = seq_lt(rxs.rcv_nxt, rxs.posted_edge);
+    out.end_below_posted = seq_lt(pre.data_end, rxs.posted_edge);
+    out.nxt_below_end = out.end_below_posted ? nxt_below_data : nxt_below_posted;
     return out;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -165,7 +165,6 @@ module bmj_rx_tcp
       .i_pre            (i_x_ev.pre),
       .i_rxs            (i_x_rxs),
       .i_ts_ok          (i_x_tmpl.ts_ok),
-      .i_last_ack_sent  (i_x_txs.last_ack_sent),
       .o_data_end       (data_end),
       .o_seq_in_wnd     (seq_in_wnd),
       .o_acceptable     (acceptable),

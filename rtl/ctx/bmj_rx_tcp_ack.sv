@@ -39,24 +39,18 @@ module bmj_rx_tcp_ack
   assign snd_una = i_rxs.snd_una;
   assign snd_nxt = i_txs.snd_nxt;
   assign o_acked = i_seg.ack - snd_una;
-  assign o_ack_beyond = seq_lt(snd_nxt, i_seg.ack);
-  assign o_ack_new = seq_lt(snd_una, i_seg.ack);
+  assign o_ack_beyond = i_pre.ack_beyond;
+  assign o_ack_new = i_pre.ack_new;
   assign o_ack_all = i_seg.ack == snd_nxt;
   assign o_wnd_scaled = {16'd0, i_seg.wnd} << i_snd_ws;
 
-  // Window update rule of RFC 9293 section 3.10.7.4
-  assign o_wnd_update_ok = seq_le(
-      snd_una, i_seg.ack
-  ) && (seq_lt(
-      i_rxs.snd_wl1, i_seg.seq
-  ) || (i_rxs.snd_wl1 == i_seg.seq && seq_le(
-      i_rxs.snd_wl2, i_seg.ack
-  )));
+  // Window update rule of RFC 9293 section 3.10.7.4, formed in F
+  assign o_wnd_update_ok = i_pre.wnd_update_ok;
 
   assign o_dup_candidate = i_seg.ack == snd_una && i_seg.payload_len == '0 && !i_seg.flags.fin &&
       o_wnd_scaled == i_rxs.snd_wnd && snd_una != snd_nxt;
-  assign o_fin_acked = i_txs.fin_sent && seq_lt(i_txs.fin_seq, i_seg.ack);
-  assign o_recover_reached = !seq_lt(i_seg.ack, i_rxs.recover);
+  assign o_fin_acked = i_pre.fin_acked;
+  assign o_recover_reached = i_pre.recover_reached;
 
   // Blocks of this ACK and the ranges already held
   logic [SACK_BLOCKS-1:0] block_ok;

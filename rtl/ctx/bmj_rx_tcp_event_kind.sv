@@ -162,6 +162,15 @@ module bmj_rx_tcp_event_kind
       seg.opts.tsecr != '0 && seq_lt(seg.opts.tsecr, i_x_rxs.rto_tsval) &&
       !(seg.flags.ece && i_x_tmpl.ecn_ok);
 
+  // SND.UNA at SND.NXT and a zero send window after this ACK, from the ACK's
+  // own compares rather than from the new state. The scaled window is zero
+  // exactly when the field is.
+  logic una_at_nxt;
+  logic peer_wnd_zero;
+
+  assign una_at_nxt = i_ack_new ? i_ack_all : i_x_rxs.snd_una == i_snd_nxt;
+  assign peer_wnd_zero = i_wnd_update_ok ? seg.wnd == '0 : i_x_rxs.snd_wnd == '0;
+
   always_comb begin
     logic proceed;
     logic data_taken;
@@ -353,10 +362,10 @@ module bmj_rx_tcp_event_kind
         end
 
         // Zero window with nothing in flight: persist; an open window ends it
-        if (o_rxs.snd_wnd == '0) begin
+        if (peer_wnd_zero) begin
           if (is_sending(
                   i_x_rxs.state
-              ) && o_rxs.snd_una == i_snd_nxt &&
+              ) && una_at_nxt &&
                   !(i_x_rxs.ptimer_armed && i_x_rxs.ptimer_kind == PT_PERSIST)) begin
             o_arm_persist = 1'b1;
           end
@@ -447,7 +456,7 @@ module bmj_rx_tcp_event_kind
       // An idle connection with no other protocol timer runs the keepalive
       if (proceed && keepalive_on && keepalive_state(
               o_rxs.state
-          ) && o_rxs.snd_una == i_snd_nxt && !o_arm_rtx && !o_arm_persist &&
+          ) && una_at_nxt && !o_arm_rtx && !o_arm_persist &&
               (o_cancel_proto || !i_x_rxs.ptimer_armed)) begin
         o_arm_keepalive = 1'b1;
         o_cancel_proto  = 1'b0;

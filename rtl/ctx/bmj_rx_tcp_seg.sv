@@ -16,7 +16,6 @@ module bmj_rx_tcp_seg
     input rx_pre_t i_pre,
     input rxs_t i_rxs,
     input logic i_ts_ok,
-    input seq_t i_last_ack_sent,
     output seq_t o_data_end,
     output logic o_seq_in_wnd,
     output logic o_acceptable,
@@ -36,26 +35,30 @@ module bmj_rx_tcp_seg
     output seq_range_t [OOO_RANGES-1:0] o_ooo
 );
 
-  function automatic seq_t seq_min(input seq_t a, input seq_t b);
-    return seq_lt(a, b) ? a : b;
+  // Picks with masks, because synthesis folds a mux of two compares or sums
+  // with a shared operand into one behind the select
+  function automatic logic pick_bit(input logic first, input logic a, input logic b);
+    return (first && a) || (!first && b);
+  endfunction
+
+  function automatic seq_t pick_seq(input logic first, input seq_t a, input seq_t b);
+    return ({32{first}} & a) | ({32{!first}} & b);
   endfunction
 
   // Segment arithmetic
   seq_t seg_len;
-  seq_t seg_last;
   logic wnd_zero;
   logic last_in_wnd;
 
   assign seg_len = i_pre.seg_len;
   assign o_data_end = i_pre.data_end;
-  assign seg_last = i_pre.seg_last;
-  assign wnd_zero = seq_le(i_rxs.rcv_edge, i_rxs.rcv_nxt);
-  assign o_seq_in_wnd = seq_le(i_rxs.rcv_nxt, i_seg.seq) && seq_lt(i_seg.seq, i_rxs.rcv_edge);
-  assign last_in_wnd = seq_le(i_rxs.rcv_nxt, seg_last) && seq_lt(seg_last, i_rxs.rcv_edge);
+  assign wnd_zero = i_pre.wnd_zero;
+  assign o_seq_in_wnd = i_pre.seq_in_wnd;
+  assign last_in_wnd = i_pre.last_in_wnd;
 
   // Acceptance test of RFC 9293 section 3.10.7.4, with the older edge of a
-  // window field rounded down taken as the right edge. bmj_ctx forms the two
-  // edge compares in F. A zero-length segment at the edge itself is taken as
+  // window field rounded down taken as the right edge. bmj_ctx forms the
+  // window compares in F. A zero-length segment at the edge itself is taken as
   // well, as Linux does, because a peer that has filled the window over a
   // hole sends its ACKs there.
   always_comb begin
@@ -71,14 +74,8 @@ module bmj_rx_tcp_seg
   assign o_zero_wnd_ack_ok = wnd_zero && i_seg.seq == i_rxs.rcv_nxt;
 
   // PAWS and TS.Recent (RFC 7323 sections 4.3 and 5.3)
-  assign o_paws_fail = i_ts_ok && i_seg.opts.ts_present && !i_seg.flags.rst && seq_lt(
-      i_seg.opts.tsval, i_rxs.ts_recent
-  );
-  assign o_ts_update = i_ts_ok && i_seg.opts.ts_present && !seq_lt(
-      i_seg.opts.tsval, i_rxs.ts_recent
-  ) && seq_le(
-      i_seg.seq, i_last_ack_sent
-  );
+  assign o_paws_fail = i_ts_ok && i_seg.opts.ts_present && !i_seg.flags.rst && i_pre.tsval_old;
+  assign o_ts_update = i_ts_ok && i_seg.opts.ts_present && !i_pre.tsval_old && i_pre.seq_to_acked;
 
   // Placement bounds
   seq_t place_end;
@@ -86,10 +83,26 @@ module bmj_rx_tcp_seg
   logic has_data;
   logic ooo_candidate;
 
-  assign place_end = seq_min(o_data_end, i_rxs.posted_edge);
+  // The placement end is the smaller of the data end and the posted edge.
+  // Every compare and difference with it is formed against both candidates
+  // and picked, so none of them waits for the pick.
+  logic end_below_posted;
+  logic nxt_below_end;
+  seq_t len_from_nxt;
+  seq_t len_from_seq;
+
+  assign end_below_posted = i_pre.end_below_posted;
+  assign place_end = end_below_posted ? o_data_end : i_rxs.posted_edge;
+  assign len_from_seq = pick_seq(
+      end_below_posted, o_data_end - i_seg.seq, i_rxs.posted_edge - i_seg.seq
+  );
+  assign len_from_nxt = pick_seq(
+      end_below_posted, o_data_end - i_rxs.rcv_nxt, i_rxs.posted_edge - i_rxs.rcv_nxt
+  );
   assign trim_front = i_rxs.rcv_nxt - i_seg.seq;
   assign has_data = i_seg.payload_len != '0;
-  assign o_in_order = seq_le(i_seg.seq, i_rxs.rcv_nxt) && seq_lt(i_rxs.rcv_nxt, place_end);
+  assign nxt_below_end = i_pre.nxt_below_end;
+  assign o_in_order = i_pre.seq_to_nxt && nxt_below_end;
   assign ooo_candidate = has_data && seq_lt(
       i_rxs.rcv_nxt, i_seg.seq
   ) && seq_lt(
@@ -116,6 +129,12 @@ module bmj_rx_tcp_seg
   // out-of-order segment places only its bytes outside the one held range it
   // overlaps, and is not taken when that would leave two pieces or it
   // overlaps two ranges.
+  logic [OOO_RANGES-1:0] left_below_data;
+  logic [OOO_RANGES-1:0] left_below_posted;
+  logic [OOO_RANGES-1:0] left_below_end;
+  logic [OOO_RANGES-1:0] data_within;
+  logic [OOO_RANGES-1:0] posted_within;
+  logic [OOO_RANGES-1:0] end_within;
   logic [OOO_RANGES-1:0] overlaps;
   logic [OOO_RANGES-1:0] covers;
   logic [OOO_RANGES-1:0] starts_in;
@@ -129,10 +148,15 @@ module bmj_rx_tcp_seg
 
   always_comb begin
     for (int i = 0; i < OOO_RANGES; i++) begin
-      overlaps[i] = i_rxs.ooo_valid[i] && seq_lt(i_rxs.ooo[i].left, place_end) &&
+      left_below_data[i] = seq_lt(i_rxs.ooo[i].left, o_data_end);
+      left_below_posted[i] = seq_lt(i_rxs.ooo[i].left, i_rxs.posted_edge);
+      left_below_end[i] = pick_bit(end_below_posted, left_below_data[i], left_below_posted[i]);
+      data_within[i] = seq_le(o_data_end, i_rxs.ooo[i].right);
+      posted_within[i] = seq_le(i_rxs.posted_edge, i_rxs.ooo[i].right);
+      end_within[i] = pick_bit(end_below_posted, data_within[i], posted_within[i]);
+      overlaps[i] = i_rxs.ooo_valid[i] && left_below_end[i] &&
           seq_lt(i_seg.seq, i_rxs.ooo[i].right);
-      covers[i] = i_rxs.ooo_valid[i] && seq_le(i_rxs.ooo[i].left, i_seg.seq) &&
-          seq_le(place_end, i_rxs.ooo[i].right);
+      covers[i] = i_rxs.ooo_valid[i] && seq_le(i_rxs.ooo[i].left, i_seg.seq) && end_within[i];
       starts_in[i] = i_rxs.ooo_valid[i] && seq_le(i_rxs.ooo[i].left, i_seg.seq) &&
           seq_lt(i_seg.seq, i_rxs.ooo[i].right);
     end
@@ -152,12 +176,35 @@ module bmj_rx_tcp_seg
     end
   end
 
+  // Pieces beside each held range, formed before the lowest one is known
+  logic [OOO_RANGES-1:0][15:0] tail_len;
+  logic [OOO_RANGES-1:0][10:0] tail_off;
+  logic [OOO_RANGES-1:0][15:0] head_len;
+  logic [15:0] lowest_tail_len;
+  logic [10:0] lowest_tail_off;
+  logic [15:0] lowest_head_len;
+
+  always_comb begin
+    lowest_tail_len = '0;
+    lowest_tail_off = '0;
+    lowest_head_len = '0;
+    for (int i = 0; i < OOO_RANGES; i++) begin
+      tail_len[i] = 16'(pick_seq(end_below_posted, o_data_end - i_rxs.ooo[i].right,
+                                 i_rxs.posted_edge - i_rxs.ooo[i].right));
+      tail_off[i] = i_seg.payload_off + 11'(i_rxs.ooo[i].right - i_seg.seq);
+      head_len[i] = 16'(i_rxs.ooo[i].left - i_seg.seq);
+      lowest_tail_len = lowest_tail_len | (tail_len[i] & {16{lowest[i]}});
+      lowest_tail_off = lowest_tail_off | (tail_off[i] & {11{lowest[i]}});
+      lowest_head_len = lowest_head_len | (head_len[i] & {16{lowest[i]}});
+    end
+  end
+
   assign held_overlap = overlaps != '0;
   assign held_inside = covers != '0;
   assign single_overlap = held_overlap && ((overlaps & (overlaps - 1'b1)) == '0);
   assign new_tail = single_overlap && !held_inside && ((overlaps & starts_in) != '0);
   assign new_head = single_overlap && ((overlaps & starts_in) == '0) &&
-      seq_le(place_end, lowest_range.right);
+      ((lowest & end_within) != '0);
 
   // In-order data: RCV.NXT jumps over a range the segment reaches
   logic jump;
@@ -229,19 +276,19 @@ module bmj_rx_tcp_seg
     o_frame_off = i_seg.payload_off;
     o_rcv_nxt   = i_rxs.rcv_nxt;
     if (o_in_order) begin
-      o_place_len = 16'(place_end - i_rxs.rcv_nxt);
+      o_place_len = 16'(len_from_nxt);
       o_frame_off = i_seg.payload_off + trim_front[10:0];
       o_rcv_nxt   = jump ? jump_to : place_end;
     end else if (o_ooo_take && new_tail) begin
       o_place_seq = lowest_range.right;
-      o_place_len = 16'(place_end - lowest_range.right);
-      o_frame_off = i_seg.payload_off + 11'(lowest_range.right - i_seg.seq);
+      o_place_len = lowest_tail_len;
+      o_frame_off = lowest_tail_off;
     end else if (o_ooo_take && new_head) begin
       o_place_seq = i_seg.seq;
-      o_place_len = 16'(lowest_range.left - i_seg.seq);
+      o_place_len = lowest_head_len;
     end else if (o_ooo_take && !held_inside) begin
       o_place_seq = i_seg.seq;
-      o_place_len = 16'(place_end - i_seg.seq);
+      o_place_len = 16'(len_from_seq);
     end
   end
 

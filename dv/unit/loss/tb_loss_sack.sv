@@ -41,11 +41,16 @@ module tb_loss_sack;
   sack_sum_t sum;
   logic una_lost;
 
+  // The segment sums and bank compares that bmj_ctx forms on the way to X1
+  rx_pre_t pre;
+
+  assign pre = rx_pre_bank(rx_pre_of(seg), seg, rxs, txs, 4'd0);
+
   bmj_rx_tcp_ack u_ack (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_seg            (seg),
-      .i_pre            (rx_pre_of(seg)),
+      .i_pre            (pre),
       .i_rxs            (rxs),
       .i_txs            (txs),
       .i_snd_ws         (4'd0),

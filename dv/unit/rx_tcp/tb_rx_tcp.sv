@@ -243,13 +243,13 @@ module tb_rx_tcp;
     end
   endtask
 
-  // The segment sums and edge compares that bmj_ctx forms on the way to X1
+  // The segment sums and bank compares that bmj_ctx forms on the way to X1
   function automatic pipe_ev_t with_pre(input pipe_ev_t ev);
     pipe_ev_t p;
     int c;
     c = int'(ev.conn);
     p = ev;
-    p.pre = rx_pre_edge(rx_pre_of(ev.rx.seg), ev.rx.seg.seq, m_rxs[c], m_tmpl[c].rcv_wscale);
+    p.pre = rx_pre_bank(rx_pre_of(ev.rx.seg), ev.rx.seg, m_rxs[c], m_txs[c], m_tmpl[c].rcv_wscale);
     return p;
   endfunction
 
