@@ -225,7 +225,15 @@ X2. The receive compute forms the new SRTT and RTTVAR in X1 instead
 known there. Each outcome is one sum of the bank fields and the sample, and
 the sign of the error picks the RTTVAR step, so X1 has the sample's chain and
 one more. ``bmj_cc`` takes the two values registered, and the RTO and the
-compares of its clamp are sums of their own, so X2 has one chain for it. The send limit (``SND.UNA`` plus the smaller of the
+compares of its clamp are sums of their own, so X2 has one chain for it.
+
+The same pattern keeps other compares off the end of a sum or a pick. The
+placement end of a segment is the smaller of its data end and the posted
+edge. ``RCV.NXT`` is compared with both candidates in F, and
+``bmj_rx_tcp_seg`` compares every held range with both and forms the placed
+lengths beside every held range, so the pick of the end and of the lowest
+overlapped range only selects among finished results. In CUBIC, the compares of the grown W_est with cwnd and
+W_cubic are sums of their own beside the growth. The send limit (``SND.UNA`` plus the smaller of the
 window and cwnd with its limited-transmit extra) is likewise formed as the
 two ends and their compare from cwnd at once.
 
