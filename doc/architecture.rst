@@ -153,7 +153,7 @@ the SACK blocks), and they travel with the event, so the receive compute
 starts X1 from registers. The compares of the segment with the banks are
 formed in F, from the forwarded banks, by ``rx_pre_bank``. They cover the
 ACK against ``SND.UNA``, ``SND.NXT``, the recovery point and our FIN, the
-window update rule, the first and last sequence numbers against the receive
+scaled window field against ``SND.WND``, the window update rule, the first and last sequence numbers against the receive
 window and ``RCV.NXT``, the ``TSval`` against ``TS.Recent``, and the data end
 against the posted edge. A unit testbench that stands in for ``bmj_ctx`` fills them with
 the same two functions, ``rx_pre_of`` and ``rx_pre_bank``.

@@ -389,7 +389,7 @@ module bmj_ctx
   // X1 from registers
   rx_pre_t f_pre_bank;
 
-  assign f_pre_bank = rx_pre_bank(f_ev_r.pre, f_ev_r.rx.seg, f_rxs, f_txs, f_tmpl.rcv_wscale);
+  assign f_pre_bank = rx_pre_bank(f_ev_r.pre, f_ev_r.rx.seg, f_tmpl, f_rxs, f_txs);
 
   // Pipeline control
   always_ff @(posedge i_clk) begin

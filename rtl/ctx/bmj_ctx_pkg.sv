@@ -231,6 +231,7 @@ package bmj_ctx_pkg;
     logic ack_new;
     logic ack_beyond;
     logic recover_reached;
+    logic wnd_same;
     logic wnd_update_ok;
     logic fin_acked;
     logic wnd_zero;
@@ -260,6 +261,7 @@ package bmj_ctx_pkg;
     pre.ack_new = 1'b0;
     pre.ack_beyond = 1'b0;
     pre.recover_reached = 1'b0;
+    pre.wnd_same = 1'b0;
     pre.wnd_update_ok = 1'b0;
     pre.fin_acked = 1'b0;
     pre.wnd_zero = 1'b0;
@@ -288,15 +290,15 @@ package bmj_ctx_pkg;
   // less than one scale unit, below what the peer may already have sent, so a
   // start less than one unit past the edge still counts as inside the window.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic rx_pre_t rx_pre_bank(input rx_pre_t pre, input rx_seg_t seg, input rxs_t rxs,
-                                          input txs_t txs, input logic [3:0] rcv_wscale);
+  function automatic rx_pre_t rx_pre_bank(input rx_pre_t pre, input rx_seg_t seg, input tmpl_t tmpl,
+                                          input rxs_t rxs, input txs_t txs);
     rx_pre_t out;
     logic [3:0] scale;
     logic [31:0] unit_mask;
     seq_t offset;
     logic nxt_below_data;
     logic nxt_below_posted;
-    scale = wscale_limit(rcv_wscale);
+    scale = wscale_limit(tmpl.rcv_wscale);
     unit_mask = (32'd1 << scale) - 1'b1;
     offset = seg.seq - rxs.rcv_edge;
     out = pre;
@@ -308,6 +310,7 @@ package bmj_ctx_pkg;
     out.ack_new = seq_lt(rxs.snd_una, seg.ack);
     out.ack_beyond = seq_lt(txs.snd_nxt, seg.ack);
     out.recover_reached = !seq_lt(seg.ack, rxs.recover);
+    out.wnd_same = ({16'd0, seg.wnd} << wscale_limit(tmpl.snd_wscale)) == rxs.snd_wnd;
     out.fin_acked = txs.fin_sent && seq_lt(txs.fin_seq, seg.ack);
 
     // Window update rule of RFC 9293 section 3.10.7.4

@@ -48,7 +48,7 @@ module bmj_rx_tcp_ack
   assign o_wnd_update_ok = i_pre.wnd_update_ok;
 
   assign o_dup_candidate = i_seg.ack == snd_una && i_seg.payload_len == '0 && !i_seg.flags.fin &&
-      o_wnd_scaled == i_rxs.snd_wnd && snd_una != snd_nxt;
+      i_pre.wnd_same && snd_una != snd_nxt;
   assign o_fin_acked = i_pre.fin_acked;
   assign o_recover_reached = i_pre.recover_reached;
 

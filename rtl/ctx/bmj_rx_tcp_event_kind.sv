@@ -356,7 +356,7 @@ module bmj_rx_tcp_event_kind
           o_rxs.snd_wnd = i_wnd_scaled;
           o_rxs.snd_wl1 = seg.seq;
           o_rxs.snd_wl2 = seg.ack;
-          if (i_wnd_scaled != i_x_rxs.snd_wnd) begin
+          if (!i_x_ev.pre.wnd_same) begin
             o_sched_valid = 1'b1;
           end
         end
@@ -365,8 +365,7 @@ module bmj_rx_tcp_event_kind
         if (peer_wnd_zero) begin
           if (is_sending(
                   i_x_rxs.state
-              ) && una_at_nxt &&
-                  !(i_x_rxs.ptimer_armed && i_x_rxs.ptimer_kind == PT_PERSIST)) begin
+              ) && una_at_nxt && !(i_x_rxs.ptimer_armed && i_x_rxs.ptimer_kind == PT_PERSIST)) begin
             o_arm_persist = 1'b1;
           end
         end else begin

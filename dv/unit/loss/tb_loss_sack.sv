@@ -44,7 +44,7 @@ module tb_loss_sack;
   // The segment sums and bank compares that bmj_ctx forms on the way to X1
   rx_pre_t pre;
 
-  assign pre = rx_pre_bank(rx_pre_of(seg), seg, rxs, txs, 4'd0);
+  assign pre = rx_pre_bank(rx_pre_of(seg), seg, '0, rxs, txs);
 
   bmj_rx_tcp_ack u_ack (
       .i_clk            (clk),

@@ -249,7 +249,7 @@ module tb_rx_tcp;
     int c;
     c = int'(ev.conn);
     p = ev;
-    p.pre = rx_pre_bank(rx_pre_of(ev.rx.seg), ev.rx.seg, m_rxs[c], m_txs[c], m_tmpl[c].rcv_wscale);
+    p.pre = rx_pre_bank(rx_pre_of(ev.rx.seg), ev.rx.seg, m_tmpl[c], m_rxs[c], m_txs[c]);
     return p;
   endfunction
 
