@@ -400,12 +400,16 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    −2,649.2 ps before placement on 99a2bec. With the release's logic
    (4a3e17b, after the handshake-ACK and right-edge fixes) it is −750.2 ps
    and 53 cells before placement, and it was not placed. The event's own sums and SACK
-   compares are now formed in F, the window in X2, and the SACK loss sums
-   are masked operand trees with one carry chain each. The deepest paths
-   left, by a quick mapping outside the flow, are the RTO update with two
-   carry chains in X2, the X1 decision of one sum and wide select logic,
-   and the DCTCP cut in X1. Splitting them needs the RTT sample formed in
-   X1 or another stage, and neither is done. The budget allows one 32-bit
+   compares are formed in F, the window in X2, and the SACK loss sums
+   are masked operand trees with one carry chain each. Since then the
+   segment's compares with the banks are formed in F as well, the RTT
+   estimator in X1 so that X2 forms only the RTO, and the placement end's
+   compares and lengths and the CUBIC W_est compares against both of their
+   candidates, so the picks only select. The unit has not been through the
+   flow or a quick mapping with these changes, so it has no figure on this
+   revision. The pipeline was not lengthened, because an extra X stage
+   moves the transmit compute's X2, where it takes the receive results, and
+   the in-flight reserves of the queues that events fill from W. The budget allows one 32-bit
    add or one 16x16 multiply per stage, with RAM reads registered on both
    sides. `syn/budget.sh` puts both through the same flow between
    registers: the add takes 10 cells and 586 ps after the repair, and the
