@@ -242,7 +242,7 @@ Global registers
    * - 0x003C
      - ``PACE_LEAD``
      - RW
-     - 1,200
+     - 1,800
      - [15:0] pacing fetch lead in nanoseconds
    * - 0x0040
      - ``TIME_WAIT``
@@ -1631,6 +1631,13 @@ but no sooner than the current time plus ``PACE_LEAD``, the time its segment
 takes to build. Paced grants waiting for their booking book in the order of
 their ideal departures, so a connection that fell behind goes ahead of those
 that did not.
+The reset value of ``PACE_LEAD`` (1,800 ns) covers host reads of up to
+1 µs and the build of the longest segment in the large build. We take the
+build as the fetch of a 9,000-byte payload at 32 bytes a cycle (282 cycles,
+588 ns) plus about 100 cycles (208 ns) for the grant, the header build and
+the checksum patch, which gives 1,796 ns, rounded up. A driver whose host
+memory can take longer to answer a read raises it by the difference.
+
 The paced lead exceeds ``PACE_LEAD`` by more than a standard frame (123
 ns), a calendar slot (16 ns) and the 32 ns above, so a control or unpaced
 booking of up to 1,538 bytes never takes the wire at a paced departure. A

@@ -163,9 +163,9 @@ Top-level tests
      - review case Q1: 16 paced connections summing to 40 Gb/s, four unpaced
        bulk connections, raw frames and host reads of up to 600 cycles
        (1,250 ns), so payload fetches complete out of order. The test sets
-       ``PACE_LEAD`` to 2,033 ns, the slowest read plus the 783 ns that the
-       former reset value of 1,200 ns left for the build beyond reads of up
-       to 200 cycles. Checked as ``pace_64``
+       ``PACE_LEAD`` to 2,050 ns, the slowest read plus the 800 ns that the
+       reset value of 1,800 ns allows for the build beyond reads of 1 µs.
+       Checked as ``pace_64``
    * - ``pace_q2``
      - review case Q2: as ``pace_q1`` with the usual read latency and no raw
        frames, while the peer sends 347,520 bytes to every paced connection with

@@ -241,7 +241,7 @@ class bmj_ref_model;
     rto_min = 200000;
     rto_max = 16000000;
     delack = 1000;
-    pace_lead = 1200;
+    pace_lead = 1800;
     time_wait = 60000000;
     keepalive = 0;
     retry = 32'h396F;

@@ -2071,7 +2071,7 @@ class test_reset_first_access extends bmj_test;
     int unsigned regs[$] = '{REG_CTRL, REG_MAC_LO, REG_MAC_HI, REG_IPV4, REG_IPV6_0, REG_IPV6_0 + 4, REG_IPV6_0 + 8,
                              REG_IPV6_0 + 12, REG_RTO_MIN, REG_RTO_MAX, REG_DELACK, REG_PACE_LEAD, REG_TIME_WAIT,
                              REG_KEEPALIVE, REG_RETRY, REG_RAW_QP};
-    int unsigned values[$] = '{0, 0, 0, 0, 0, 0, 0, 0, rto_min, 16000000, 1000, 1200, 60000000, 0, 32'h396F, 0};
+    int unsigned values[$] = '{0, 0, 0, 0, 0, 0, 0, 0, rto_min, 16000000, 1000, 1800, 60000000, 0, 32'h396F, 0};
     foreach (regs[i]) env.reg_check(regs[i], values[i], $sformatf("register 0x%04x after reset", regs[i]));
     for (int i = 0; i < 13; i++) begin
       longint unsigned v;

@@ -95,7 +95,7 @@ class test_pace extends bmj_test;
   bit with_raw = 1;
   int raw_gap = 3000;
   // PACE_LEAD in ns, written when set_lead is on and otherwise read back after bring-up
-  int unsigned pace_lead = 1200;
+  int unsigned pace_lead = 1800;
   bit set_lead;
   // Unpaced bulk connections beside the paced ones, peer data towards the
   // paced connections (one lane ACK per segment) and host read latency in cycles

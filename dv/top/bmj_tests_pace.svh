@@ -1,8 +1,8 @@
 // Directed pacing tests of the design review cases Q1 to Q4 and R1
 
-// Q1: payload reads that complete out of order, up to 1,250 ns, ahead of paced bookings. PACE_LEAD is
-// raised as a driver would for such memory: the slowest read plus the 783 ns that the old reset value
-// (1,200 ns) left for the build beyond the usual reads of up to 200 cycles.
+// Q1: payload reads that complete out of order, up to 1,250 ns, ahead of paced bookings. The reads are
+// slower than the 1 us that PACE_LEAD covers at reset, so the test raises it as a driver would for such
+// memory, to the slowest read plus the 800 ns that the reset value allows for the build.
 class test_pace_q1 extends test_pace;
   function new(bmj_env env, string name);
     super.new(env, name, 16);
@@ -11,7 +11,7 @@ class test_pace_q1 extends test_pace;
     n_bulk = 4;
     rd_lat_max = 600;
     set_lead = 1;
-    pace_lead = int'(cycle_ns(rd_lat_max) + 1200.0 - cycle_ns(200));
+    pace_lead = int'(cycle_ns(rd_lat_max) + 1800.0 - 1000.0);
   endfunction
 endclass
 

@@ -109,7 +109,7 @@ module bmj_host_regs
       rto_min: 24'd200_000,
       rto_max: 24'd16_000_000,
       delack: 24'd1_000,
-      pace_lead: 16'd1_200,
+      pace_lead: 16'd1_800,
       time_wait: 32'd60_000_000,
       keepalive: '0,
       keepalive_intvl: 32'd75_000_000,

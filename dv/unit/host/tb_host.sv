@@ -1214,7 +1214,7 @@ module tb_host
     expect_reg(R_RTO_MIN, 200000);
     expect_reg(R_RTO_MAX, 16000000);
     expect_reg(R_DELACK, 1000);
-    expect_reg(R_PACE_LEAD, 1200);
+    expect_reg(R_PACE_LEAD, 1800);
     expect_reg(R_TIME_WAIT, 60000000);
     expect_reg(R_KEEPALIVE, 0);
     expect_reg(R_RETRY, 32'h396F);
@@ -1259,7 +1259,7 @@ module tb_host
         "cfg retry fields");
     check(
         cfg.keepalive_us == 32'hDEADBEEF && cfg.raw_qp == 3 && cfg.delack_us == 1000 &&
-          cfg.pace_lead_ns == 1200 && cfg.time_wait_us == 60000000,
+          cfg.pace_lead_ns == 1800 && cfg.time_wait_us == 60000000,
         "cfg timers");
     check(cfg.syn_rto_us == 24'd3000 && cfg.isn_key == 32'h0123_8967, "cfg SYN timeout and ISN key");
     check(!cfg.enable, "cfg enable before CTRL write");
