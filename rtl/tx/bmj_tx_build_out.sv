@@ -180,11 +180,18 @@ module bmj_tx_build_out
   assign idle = state_r == ST_IDLE;
   assign raw_end = state_r == ST_RAW && advance && i_raw_valid && i_raw_last;
 
-  // The stage opens near the end of a streaming frame, but not on its last
-  // beat, which frees a slot that a dropped pick would also free
+  // The stage opens near the end of a streaming frame, but not on the last
+  // beat of a segment, which frees a slot that a dropped pick would also free.
+  // Behind a short lane frame it opens while the lane header loads, because
+  // the frame streams for fewer beats than the stage takes to load and patch.
+  logic lane_loading;
+
   assign beats_left = last_beat_r - beat_r;
-  assign stage_window = state_r == ST_STREAM && stage_r == STG_EMPTY && !early_wait_r &&
-      (beats_left <= BEAT_W'(STAGE_BEATS)) && !(advance && beat_r == last_beat_r);
+  assign lane_loading = state_r == ST_LOAD && kind_r == KIND_LANE && !info_r.patch &&
+      (last_beat_of(frame_len_r) <= BEAT_W'(STAGE_BEATS));
+  assign stage_window = stage_r == STG_EMPTY && !early_wait_r &&
+      ((state_r == ST_STREAM && (beats_left <= BEAT_W'(STAGE_BEATS)) &&
+      !(advance && beat_r == last_beat_r && kind_r == KIND_SEG)) || lane_loading);
 
   logic early_lane;
   logic lane_ok;
@@ -470,6 +477,8 @@ module bmj_tx_build_out
                 state_r <= ST_STREAM;
               end else if (early_lane) begin
                 state_r <= ST_LOAD;
+              end else if (stage_pick) begin
+                state_r <= ST_STAGE;
               end else begin
                 state_r <= ST_IDLE;
               end
