@@ -1631,6 +1631,7 @@ but no sooner than the current time plus ``PACE_LEAD``, the time its segment
 takes to build. Paced grants waiting for their booking book in the order of
 their ideal departures, so a connection that fell behind goes ahead of those
 that did not.
+
 The reset value of ``PACE_LEAD`` (1,800 ns) covers host reads of up to
 1 µs and the build of the longest segment in the large build. We take the
 build as the fetch of a 9,000-byte payload at 32 bytes a cycle (282 cycles,
