@@ -99,16 +99,21 @@ module bmj_tx_build_hdr
       end
       opt_len = 12;
     end
+    // SACK behind the timestamps or first, at one of two fixed offsets
     if (sack_blocks != '0) begin
-      opt_nxt[8*opt_len+:8] = OPT_NOP;
-      opt_nxt[8*(opt_len+1)+:8] = OPT_NOP;
-      opt_nxt[8*(opt_len+2)+:8] = OPT_SACK;
-      opt_nxt[8*(opt_len+3)+:8] = 8'd2 + 8'd8 * 8'(sack_blocks);
-      for (int k = 0; k < SACK_BLOCKS; k++) begin
-        if (k < int'(sack_blocks)) begin
-          for (int b = 0; b < 4; b++) begin
-            opt_nxt[8*(opt_len+4+8*k+b)+:8] = i_req.sack[k].left[8*(3-b)+:8];
-            opt_nxt[8*(opt_len+8+8*k+b)+:8] = i_req.sack[k].right[8*(3-b)+:8];
+      for (int at = 0; at <= 12; at += 12) begin
+        if ((at == 12) == i_req.ts_present) begin
+          opt_nxt[8*at+:8] = OPT_NOP;
+          opt_nxt[8*(at+1)+:8] = OPT_NOP;
+          opt_nxt[8*(at+2)+:8] = OPT_SACK;
+          opt_nxt[8*(at+3)+:8] = 8'd2 + 8'd8 * 8'(sack_blocks);
+          for (int k = 0; k < SACK_BLOCKS; k++) begin
+            if (k < int'(sack_blocks) && at + 12 + 8 * k <= OPT_BYTES) begin
+              for (int b = 0; b < 4; b++) begin
+                opt_nxt[8*(at+4+8*k+b)+:8] = i_req.sack[k].left[8*(3-b)+:8];
+                opt_nxt[8*(at+8+8*k+b)+:8] = i_req.sack[k].right[8*(3-b)+:8];
+              end
+            end
           end
         end
       end
@@ -323,11 +328,13 @@ module bmj_tx_build_hdr
   end
 
   // S4: fold, insert the IPv4 checksum and place the headers
+  localparam int LAYOUTS = 4;
+
   logic [L3_BYTES*8-1:0] l3_final;
+  logic [LAYOUTS-1:0][HDR_BYTES*8-1:0] layout_hdr;
   logic [HDR_BYTES*8-1:0] hdr_nxt;
+  logic [HDR_LEN_W-1:0] l4_off;
   logic [15:0] ip_csum;
-  int l3_off;
-  int l4_off;
 
   assign ip_csum = ~fold24(s3_ip_total_r);
 
@@ -337,21 +344,28 @@ module bmj_tx_build_hdr
       l3_final[80+:8] = ip_csum[15:8];
       l3_final[88+:8] = ip_csum[7:0];
     end
-    l3_off = s3_vlan_r ? 18 : 14;
-    l4_off = l3_off + (s3_v6_r ? 40 : 20);
-    hdr_nxt = '0;
-    hdr_nxt[0+:L2_BYTES*8] = s3_l2_r;
-    for (int b = 0; b < L3_BYTES; b++) begin
-      if (s3_v6_r || b < 20) begin
-        hdr_nxt[8*(l3_off+b)+:8] = l3_final[8*b+:8];
-      end
-    end
-    for (int b = 0; b < L4_BYTES; b++) begin
-      if (l4_off + b < HDR_BYTES) begin
-        hdr_nxt[8*(l4_off+b)+:8] = s3_l4_r[8*b+:8];
-      end
+  end
+
+  // The VLAN tag and the IP version give four fixed layouts. Each is wired
+  // at constant offsets and one is picked, which keeps the placement a 4:1
+  // mux per header bit instead of a shifter.
+  for (genvar layout = 0; layout < LAYOUTS; layout++) begin : g_layout
+    localparam bit VLAN = layout >= 2;
+    localparam bit V6 = (layout & 1) != 0;
+    localparam int L3_OFF = VLAN ? 18 : 14;
+    localparam int L3_LEN = V6 ? 40 : 20;
+    localparam int L4_OFF = L3_OFF + L3_LEN;
+
+    always_comb begin
+      layout_hdr[layout] = '0;
+      layout_hdr[layout][0+:L2_BYTES*8] = s3_l2_r;
+      layout_hdr[layout][8*L3_OFF+:8*L3_LEN] = l3_final[0+:8*L3_LEN];
+      layout_hdr[layout][8*L4_OFF+:8*L4_BYTES] = s3_l4_r;
     end
   end
+
+  assign hdr_nxt = layout_hdr[{s3_vlan_r, s3_v6_r}];
+  assign l4_off  = HDR_LEN_W'((s3_vlan_r ? 18 : 14) + (s3_v6_r ? 40 : 20));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -364,8 +378,8 @@ module bmj_tx_build_hdr
   always_ff @(posedge i_clk) begin
     o_tag <= s3_tag_r;
     o_hdr <= hdr_nxt;
-    o_tcp_off <= HDR_LEN_W'(l4_off);
-    o_hdr_len <= HDR_LEN_W'(l4_off) + s3_l4_len_r;
+    o_tcp_off <= l4_off;
+    o_hdr_len <= l4_off + s3_l4_len_r;
     o_tcp_sum <= fold24(s3_tcp_total_r);
   end
 
