@@ -76,35 +76,33 @@ package bmj_tx_build_pkg;
       input syn_opts_t o, input logic ts_present, input logic [31:0] tsval,
       input logic [31:0] tsecr);
     logic [SYN_OPT_BYTES*8-1:0] b;
-    int at;
+    logic [31:0] ws;
     b = '0;
     b[0+:8] = 8'd2;
     b[8+:8] = 8'd4;
     b[16+:8] = o.mss[15:8];
     b[24+:8] = o.mss[7:0];
-    at = 4;
+    ws = {4'd0, o.wscale, 8'd3, 8'd3, 8'd1};
+    // Window scale at a fixed byte behind whatever precedes it
     if (ts_present) begin
-      b[8*at+:8] = o.sack_ok ? 8'd4 : 8'd1;
-      b[8*(at+1)+:8] = o.sack_ok ? 8'd2 : 8'd1;
-      b[8*(at+2)+:8] = 8'd8;
-      b[8*(at+3)+:8] = 8'd10;
+      b[32+:8] = o.sack_ok ? 8'd4 : 8'd1;
+      b[40+:8] = o.sack_ok ? 8'd2 : 8'd1;
+      b[48+:8] = 8'd8;
+      b[56+:8] = 8'd10;
       for (int k = 0; k < 4; k++) begin
-        b[8*(at+4+k)+:8] = tsval[8*(3-k)+:8];
-        b[8*(at+8+k)+:8] = tsecr[8*(3-k)+:8];
+        b[8*(8+k)+:8]  = tsval[8*(3-k)+:8];
+        b[8*(12+k)+:8] = tsecr[8*(3-k)+:8];
       end
-      at = at + 12;
+      if (o.ws_present) begin
+        b[8*16+:32] = ws;
+      end
     end else if (o.sack_ok) begin
-      b[8*at+:8] = 8'd1;
-      b[8*(at+1)+:8] = 8'd1;
-      b[8*(at+2)+:8] = 8'd4;
-      b[8*(at+3)+:8] = 8'd2;
-      at = at + 4;
-    end
-    if (o.ws_present) begin
-      b[8*at+:8] = 8'd1;
-      b[8*(at+1)+:8] = 8'd3;
-      b[8*(at+2)+:8] = 8'd3;
-      b[8*(at+3)+:8] = {4'd0, o.wscale};
+      b[32+:32] = {8'd2, 8'd4, 8'd1, 8'd1};
+      if (o.ws_present) begin
+        b[8*8+:32] = ws;
+      end
+    end else if (o.ws_present) begin
+      b[8*4+:32] = ws;
     end
     return b;
   endfunction
