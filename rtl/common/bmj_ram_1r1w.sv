@@ -119,10 +119,11 @@ module bmj_ram_1r1w #(
     localparam int COLUMN_BLOCKS = (COLUMNS + BLOCK_COLUMNS - 1) / BLOCK_COLUMNS;
     localparam int DATA_GROUPS = (ROWS + DATA_ROWS - 1) / DATA_ROWS;
 
+    // The lanes are constant and unread when entries are not packed, and a
+    // packed array without the input stage takes neither padded word
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [PAD_WIDTH-1:0] wr_data_pad;
     logic [PAD_WIDTH-1:0] wr_mask_pad;
-    // The lanes are constant and unread when entries are not packed
-    /* verilator lint_off UNUSEDSIGNAL */
     logic [LANE_W-1:0] wr_lane;
     logic [LANE_W-1:0] rd_lane;
     logic [LANE_W-1:0] read_lane;
@@ -142,7 +143,10 @@ module bmj_ram_1r1w #(
     logic [TILE_ADDR_W-1:0] tile_wr_addr[ROW_BLOCKS][COLUMN_BLOCKS];
     logic [TILE_ADDR_W-1:0] tile_rd_addr[ROW_BLOCKS][COLUMN_BLOCKS];
     logic [PAD_WIDTH-1:0] tile_wr_data[DATA_GROUPS];
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [PAD_WIDTH-1:0] tile_wr_mask[DATA_GROUPS];
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [PAD_WIDTH-1:0] row_wr_mask[ROWS];
     logic [PAD_WIDTH-1:0] row_data[ROWS];
     logic [PAD_WIDTH-1:0] rd_data_pad;
 
@@ -285,9 +289,49 @@ module bmj_ram_1r1w #(
         end
       end
 
+      // A packed array gives each group of rows and each lane its own copy of
+      // the write data, cleared unless that lane of the group is written, so
+      // no data net drives the pins of the whole grid.
       for (genvar group = 0; group < DATA_GROUPS; group++) begin : g_data_group
-        assign tile_wr_data[group] = wr_data_pad;
+        if (PACK > 1) begin : g_gated
+          localparam int FIRST = group * DATA_ROWS;
+          localparam int LAST = ((FIRST + DATA_ROWS) < ROWS) ? (FIRST + DATA_ROWS - 1) : (ROWS - 1);
+          logic group_wr;
+
+          assign group_wr = wr_rows[LAST:FIRST] != '0;
+
+          for (genvar lane = 0; lane < PACK; lane++) begin : g_lane
+            assign tile_wr_data[group][lane*WIDTH+:WIDTH] =
+                i_wr_data & {WIDTH{group_wr && (wr_lane == LANE_W'(lane))}};
+          end
+
+          if (PAD_WIDTH > PACK * WIDTH) begin : g_pad
+            assign tile_wr_data[group][PAD_WIDTH-1:PACK*WIDTH] = '0;
+          end
+        end else begin : g_shared
+          assign tile_wr_data[group] = wr_data_pad;
+        end
         assign tile_wr_mask[group] = wr_mask_pad;
+      end
+    end
+
+    // Without the input stage, a packed array gates each row's lane mask with
+    // that row's write enable. The mask pins then hang on one gate per row and
+    // lane instead of on one lane select for the whole grid, whose load before
+    // placement was hundreds of tile pins.
+    for (genvar row = 0; row < ROWS; row++) begin : g_row_mask
+      if (STAGED || (PACK == 1)) begin : g_group
+        assign row_wr_mask[row] = tile_wr_mask[row/DATA_ROWS];
+      end else begin : g_gated
+        for (genvar lane = 0; lane < PACK; lane++) begin : g_lane
+          assign row_wr_mask[row][lane*WIDTH+:WIDTH] = {
+            WIDTH{wr_rows[row] && (wr_lane == LANE_W'(lane))}
+          };
+        end
+
+        if (PAD_WIDTH > PACK * WIDTH) begin : g_pad
+          assign row_wr_mask[row][PAD_WIDTH-1:PACK*WIDTH] = '0;
+        end
       end
     end
 
@@ -316,7 +360,7 @@ module bmj_ram_1r1w #(
               .wen_in   (tile_wr_en[row][BLOCK]),
               .waddr_in (tile_wr_addr[ROW_BLOCK][BLOCK]),
               .wdata_in (tile_wr_data[DATA_GROUP][LSB+:TILE_WIDTH]),
-              .wmask_in (tile_wr_mask[DATA_GROUP][LSB+:TILE_WIDTH])
+              .wmask_in (row_wr_mask[row][LSB+:TILE_WIDTH])
           );
         end else if (TILE_DEPTH == 64) begin : g_64x64
           fakeregfile_64x64 u_tile (
@@ -328,7 +372,7 @@ module bmj_ram_1r1w #(
               .wen_in   (tile_wr_en[row][BLOCK]),
               .waddr_in (tile_wr_addr[ROW_BLOCK][BLOCK]),
               .wdata_in (tile_wr_data[DATA_GROUP][LSB+:TILE_WIDTH]),
-              .wmask_in (tile_wr_mask[DATA_GROUP][LSB+:TILE_WIDTH])
+              .wmask_in (row_wr_mask[row][LSB+:TILE_WIDTH])
           );
         end else begin : g_32x46
           fakeregfile_32x46 u_tile (
@@ -340,7 +384,7 @@ module bmj_ram_1r1w #(
               .wen_in   (tile_wr_en[row][BLOCK]),
               .waddr_in (tile_wr_addr[ROW_BLOCK][BLOCK]),
               .wdata_in (tile_wr_data[DATA_GROUP][LSB+:TILE_WIDTH]),
-              .wmask_in (tile_wr_mask[DATA_GROUP][LSB+:TILE_WIDTH])
+              .wmask_in (row_wr_mask[row][LSB+:TILE_WIDTH])
           );
         end
       end
