@@ -452,6 +452,36 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
      third option cycle's length register through the malformed-option
      check and the field select into the segment register.
 
+   The timer's −127,834.8 ps before placement is a load, not a logic depth.
+   `syn/synth.sh` stopped after synthesis (`SYNTH_PLACE=0`) on 98b6422, whose
+   timer logic is the release's, gives −127,791.1 ps on the same 7 cells:
+   from `u_wheel.sweeping_r` through the write address's lane bit of
+   `u_wheel.u_ram.u_head_ram` (8,192 slot heads of 21 bits, two to a tile
+   word) to one AOI21 and one inverter that drive the write masks of all 32
+   tiles, 672 pins. Synthesis leaves that net unbuffered, and the repair
+   after placement buffers it. With those pins left out
+   of the same netlist's timing, the next path is −988.3 ps and 22 cells, the
+   head read through the slot decision into the head write, whose last gate
+   drives each data bit's 64 tile pins, and then −223.6 ps from
+   `u_wheel.a_replay_r` into `u_wheel.b_addr_r`. `bmj_ram_1r1w` now forms the
+   write mask of a packed array without the input stage per tile row, from
+   the row's write enable, and gives each group of 16 rows and each lane its
+   own copy of the write data, cleared unless that lane is written there. The
+   mask nets then drive 21 pins each and the data nets 16. This has not been
+   through the flow yet.
+
+   The out-of-memory stop of `bmj_tx_build` is most likely its header
+   builder, which wrote header bytes at computed offsets. Read as the flow
+   reads it (`read_slang`, `proc`), each of the builder's two instances held
+   140 shifters and 140 shift selects of 1,024 bits with 32-bit amounts, for
+   the variable-offset writes of the network and TCP headers and of the SACK
+   option. The builder now wires the four layouts (VLAN tag or not, IPv4 or
+   IPv6) and the two SACK positions at constant offsets and selects one, and
+   the SYN options are written at fixed bytes for each option set. No shift
+   cell is left in the unit after `proc`. The unit has not been through the
+   flow at this revision, and its run should use 256 connections, because
+   the send rings alone take 2,048 tiles at full size.
+
    The tile mapping is exercised by `ram_macros` and by runs of the timer, connection, scheduler and large
    receive placement unit tests on the macro models. The timer's run
    (`timer_unit_macros`) used to fail an assertion of its release stage. Its
