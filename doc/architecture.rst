@@ -1358,8 +1358,13 @@ addresses and the row enables are registered once per block of 4 x 4 tiles,
 and the write data and mask once per 16 tile rows, and a copy loads only
 when its rows are accessed. Reads and writes both reach the tiles one cycle
 late, so the latency and the collision rule are those of the behavioural
-array, and no address or data net drives more than one block. The tiles are
-selected by ``BMJ_RAM_MACROS``, which only the ORFS configuration defines.
+array, and no address or data net drives more than one block. Without
+``OUT_REG``, a narrow array forms its write mask per tile row from that row's
+write enable, and its write data per 16 rows and entry, cleared unless that
+entry of those rows is written. Otherwise one lane select would drive the mask
+pins of every tile, which synthesis leaves unbuffered (672 pins on the timer's
+slot heads). The tiles are selected by ``BMJ_RAM_MACROS``, which only the ORFS
+configuration defines.
 
 The arrays of the large build over 4,096 bits are listed below, with the
 tiles of the earlier mapping by depth alone (before) and of the packed
