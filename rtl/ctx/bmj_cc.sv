@@ -157,7 +157,8 @@ module bmj_cc
   assign pipe_prev = (i_flight > i_cong.ssthresh) ? i_flight : i_cong.ssthresh;
 
   // Whether base + 17/32 MSS, wrapped at 32 bits as the sum itself is, lies
-  // above the other value
+  // above the other value. Only the carries of the two sums are read.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic step_above(input logic [31:0] base, input logic [15:0] smss,
                                       input logic [31:0] other);
     logic [33:0] total;
@@ -166,6 +167,7 @@ module bmj_cc
     over  = {2'b0, base} + {18'd0, smss[15:1]} + {23'd0, smss[15:5]} - {2'b0, other} - 34'd1;
     return total[32] ? (over[33:32] == 2'b01) : !over[33];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // CUBIC epoch and Reno-friendly estimate
   logic [31:0] now_tick;
