@@ -425,8 +425,12 @@ module bmj_tx_sched_resv
   pace_ns_t prev_end_ahead;
   logic prev_end_far_r;
 
+  // A lane frame booked behind the latest booking can leave the end before it
+  // later than the current end, so no wire time is handed back in a cycle
+  // that books, or the new booking would start before the end
   assign prev_end_ahead = prev_end_r[PACE_T_W-1:PACE_FRAC_W] - i_now_ns;
-  assign release_last   = last_hit_r && last_open_r && !book_valid_r && prev_end_far_r;
+  assign release_last = last_hit_r && last_open_r && !book_valid_r && prev_end_far_r &&
+      !(take || take_raw || take_paced);
 
   // Registered, so it is a cycle old and the margin covers that
   always_ff @(posedge i_clk) begin
