@@ -64,6 +64,7 @@ make formal    # SymbiYosys proofs and their fault runs
 make mutants   # one-line mutants against their unit tests, and eqy for the equivalent ones
 make model     # rumur models (outside CI)
 make synth     # ORFS synthesis, placement and slow-corner timing, unit by unit (outside CI)
+make pnr       # ORFS layout to the routed chip, timed at both corners, unit by unit (outside CI)
 make soak      # constrained-random soak on more seeds and longer runs (outside CI)
 ```
 
@@ -149,9 +150,10 @@ with their reason in `dv/known_issues.txt` and below.
 | DMA reads of 1,448 bytes at 1 µs latency, large build | about 100 Gb/s needed | 115.3 Gb/s | `make test` (dma_perf_large) |
 | DMA reads of 1,448 bytes at 1 µs latency, small build | 25 Gb/s needed | 27.4 Gb/s | `make test` (dma_perf_small) |
 | deficit round robin, 24 connections, 200 to 1,448-byte segments | fair | bytes per connection 140,026 to 141,520 | `make test` (tx_sched_basic) |
-| throughput, 1,024 connections, 1,448-byte payloads, 1 µs host reads, over 400,000 cycles | 100 Gb/s each way | receive 100.000 Gb/s on the wire (94.136 Gb/s payload), transmit 99.991 Gb/s on the wire (88.757 Gb/s payload) | `make test` (throughput) |
+| throughput, 1,024 connections, 1,448-byte payloads, 1 µs host reads, over 400,000 cycles | 100 Gb/s each way | receive 100.000 Gb/s on the wire (94.150 Gb/s payload), transmit 99.993 Gb/s on the wire (89.896 Gb/s payload) | `make test` (throughput) |
 | 64-byte ACKs received | 148.8 Mpps, none dropped | 148.81 Mpps, none dropped | `make test` (throughput) |
-| pacing at the scheduler and gate, 18 paced connections at 0.2 to 60 Gb/s beside unpaced, control and raw traffic, about 92% of the link | within 16 ns, rate within 0.1% | every paced start 0 to 4 ns after its departure, worst long-run rate error 0.035%; the top-level pacing tests are listed below | `make test` (tx_sched_pace, tx_sched_pace_late_base) |
+| pacing at the scheduler and gate, 18 paced connections at 0.2 to 60 Gb/s beside unpaced, control and raw traffic, about 92% of the link | within 16 ns, rate within 0.1% | every paced start 0 to 4 ns after its departure, worst long-run rate error 0.034%; the top-level pacing tests are listed below | `make test` (tx_sched_pace, tx_sched_pace_late_base) |
+| pacing of IPv6, VLAN and no-timestamp connections, each charged its own frame, at the scheduler | within 16 ns, rate within 0.1% | every paced start 0 to 3 ns after its departure, worst long-run rate error 0.029% | `make test` (tx_sched_pace_frames) |
 | status registers after 3,000 offloaded connections open and close, then 10 µs idle | `FREE_CONN` reads the connection count and the others read 0 | `FREE_CONN` 1,024, the others 0 | `make test` (offload_recycle) |
 | clock | 480 MHz in ASAP7 | after the repair, met with the release's logic by `bmj_stats`, `bmj_exc`, `bmj_rx_parse`, `bmj_dma` (+76.2 ps), `bmj_host` at 16 queue pairs and 1,024 connections (+491.7 ps) and `bmj_rx_place` at 256 connections (+196.9 ps); missed on earlier logic by `bmj_rx_tcp` (−852.2 ps, 51 cells) and by `bmj_tx_sched` at 256 connections (−180.1 ps, 47 cells); `bmj_tx_build` did not synthesize, and the other units have no placed figure on the release's logic (table below, known issue 8) | `make synth` |
 
@@ -342,7 +344,7 @@ reassembled streams. The testbench was checked against a behavioural stand-in fo
 Failing tests are listed with their reason in `dv/known_issues.txt`, and
 `make test` reports them apart from its count.
 
-1. Transmit reaches 99.991 Gb/s on the wire (88.757 Gb/s payload) in
+1. Transmit reaches 99.993 Gb/s on the wire (89.896 Gb/s payload) in
    `throughput` against the 100 Gb/s target, while receive reaches 100.000
    Gb/s and 148.81 Mpps of pure ACKs with none dropped. A trace of every
    idle cycle of the transmit wire over the measured window found what held
@@ -358,8 +360,10 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    reasoning, the rest cannot be made up: grants book exactly their wire
    time (0.08 ns a byte, rounded up to 5,243 in Q16), so the scheduler hands
    out at most the line rate, and wire time lost to a late fetch is never
-   booked again. How unpaced data could catch up after such a gap without
-   moving paced bookings was not worked out.
+   booked again. Letting a built unpaced segment of another connection take
+   over the booking of a late unpaced head, keeping each connection's own
+   segments in order, would recover that time, and it is not built, because
+   the order of the data queue is kept in the transmit builder.
 2. A full completion ring holds back only its own queue pair's `RECV` and
    `SEND` completions (`completion_ring_full`). `CMD` completions from
    dispatch, `STATE` entries, raw completions and `CONN_STATS` completions
@@ -433,41 +437,54 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    bytes larger than the exact cut. Data segments carry the SACK blocks of
    their build time, which can be older than the newest pure ACK's.
 7. Pacing: `pace_64`, `pace_idle`, `pace_q3`, `pace_r1`, `pace_r1_starve_627`
-   and `pace_starve` pass. `pace_64` had sent a paced segment 67.6 ns late behind a raw
-   frame that was booked behind every other booking and then sent early in
-   a gap, because the raw booking's wire time stayed in the booked end. The
-   latest booking is now taken back when its frame starts while the end
-   before it lies at least 256 ns ahead. An earlier booking whose frame
-   starts early still leaves its wire time booked. A booking now takes the
-   kind of the queue its frame goes to, so a pure ACK of a data grant holds a
-   control booking. The transmit compute builds no FIN on a control grant,
-   so the other direction is reached only by the unit tests. At seed 12
-   (`pace_r1_starve_627`) the eight paced connections of `pace_r1`
-   interleaved at exactly the line rate, none fell 140 ns behind, and raw
-   frames, control and unpaced data waited about 80 µs. A control, raw or
-   unpaced request that has waited 1,024 ns since the last booking of one of
-   them now makes paced grants book like late ones until one of them books
-   (unit test `tx_sched_starve`). `pace_q1`,
-   `pace_q2`, `pace_q4` and `pace_1024` still see paced segments later than
-   the frames before them explain (details in `dv/known_issues.txt`). The
-   host reads of `pace_q1` take up to 1,250 ns, longer than the 1,200 ns of
-   `PACE_LEAD` at reset, which the specification defines as the time a
-   segment takes to build, so that test is not expected to pass until it
-   raises the lead. In `pace_q2` a lane frame picked while the wire is busy
-   holds the mux until the MAC takes it, and the segment after it leaves
-   about 10 ns after the lane frame ends, a gap that is neither booked nor
-   in the lane allowance. In `pace_q4` unpaced bookings take turns with
-   paced grants far behind, as specified, which the test does not allow for.
-   A control segment late for its booking is still booked again behind every
-   booking already made, up to the paced lead ahead. None of the traced
-   failures involved it. Lane ACKs and RSTs are not booked and can delay a
-   paced segment by up to the 8 ns lane allowance. The pacing rate counts
-   payload plus 90 bytes per segment, so IPv6 or no-timestamp connections
-   are paced about 1.3% off. A forward step of the time input past the
+   and `pace_starve` pass. A paced grant books ahead of control, raw and
+   unpaced requests however late it is. Those book ahead of it only once
+   one of them has waited 1,024 ns, and global counter 25 counts each time
+   that bound holds paced grants back. Every data segment is booked and
+   paced for its own frame, from the connection's header length and MSS
+   (`tx_sched_pace_frames`). `PACE_LEAD` resets to 1,800 ns, which covers
+   host reads of up to 1 µs and the build of a 9,000-byte segment on the
+   large build. On the small build the fetch of a 9,000-byte segment alone
+   takes about 2,344 ns, so the reset value does not cover it there. The
+   top-level checks charge each frame its own wire bytes, count a late
+   start as explained by paced frames booked before it, or by the wait
+   bound only when counter 25 moved within `PACE_LEAD` plus 1,024 ns before
+   it, and measure each connection's rate from the least late departure of
+   its first third of segments to the least late of its last third, at
+   least 16 µs apart. Measured from the very first departure the rates are
+   up to 0.66% off, because the first segments collide and a connection
+   may catch up by 1,024 ns. Under these checks `pace_q1`, `pace_q2`,
+   `pace_q4`, `pace_1024`, `pace_jumbo`, `pace_jumbo_paced` and
+   `pace_jumbo_paced_bulk` fail (`dv/known_issues.txt`). In most of the
+   late starts logged, an unpaced frame started shortly before the paced
+   departure and ran into it (in `pace_q4`, conn 18's frame started
+   104.4 ns before conn 5's ideal departure, which left 18.7 ns late, 2.7 ns
+   past what paced frames explain), so the gate or the bookings let an
+   unpaced frame overlap a paced booking. That was not traced further. In
+   `pace_q2` two lane ACKs behind a paced frame can take a little more than
+   the 8 ns lane allowance, because the mux checks each against its own
+   estimate of the free wire, which leaves out the lane frame picked just
+   before. A lane frame picked during the second-to-last beat of a segment
+   still leaves one idle cycle before the segment behind it. A change that
+   closed that cycle lowered `throughput` to 99.990 Gb/s and was not kept.
+   `pace_1024` at 90 Gb/s of paced load has 586 rates off by more than
+   0.1% and 111 late starts, and how much of that comes from the load was
+   not analysed. `tx_sched_pace_jumbo` fails because the testbench's booking
+   model puts the booked end 1 ns before the scheduler's, and which of the
+   two is off was not found. A connection opened with `CONNECT` books its
+   first data segment with the header length and MSS its template held at
+   the SYN, a short segment with SACK blocks is booked up to 36 bytes
+   short, and the control list keeps the start of its wait until it
+   empties, so a backlog of control connections drains ahead of paced
+   grants. At high paced load the wait bound fires often (133 times in
+   `tx_sched_pace`). A control segment late for its booking is still booked
+   again behind every booking already made, up to the paced lead ahead.
+   Lane ACKs and RSTs are not booked and can delay a paced segment by up to
+   the 8 ns lane allowance. A forward step of the time input past the
    33 µs calendar stops paced connections until the walk catches up, and
    after a backward step paced bookings made before it can hold every
-   grant. The 64-entry queue of
-   congestion results is sized by reasoning, with an assertion.
+   grant. The 64-entry queue of congestion results is sized by reasoning,
+   with an assertion.
 8. Timing: after the repair, `bmj_stats` (+719.6 ps), `bmj_exc` (+640.6)
    and `bmj_rx_parse` (+304.3) meet 2,083 ps with the release's logic, and
    `bmj_tx_compute` met it (+12.3) on 015a97b, before this release's small
@@ -670,21 +687,13 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
     specification says, so a peer that uses an MSS above 1,460 from our SYN
     loses its segments. No upper bound is specified for the peer MSS of
     `OFFLOAD` or the MSS of `LISTEN`, and above 9,000 a segment would overrun
-    its slot (an assertion stops the simulation). The scheduler's wire-time
-    constants assume a longest frame of 1,538 bytes, so an unpaced jumbo
-    frame can be booked short and delay a paced departure. `pace_jumbo`
-    fails on it: beside four unpaced connections at MSS 9,000 (frames up to
-    9,074 bytes, because the testbench sends no VLAN tag), conn 0's second
-    paced segment leaves 11.5 to 13.2 µs after its ideal departure behind
-    an unbroken run of jumbo frames at three seeds, with at most 2.7 µs
-    explained by their bookings. The same load with the bulk at MSS 1,460
-    (`+bulk_mss=1460`) passes at the same seeds. Booking every data segment
-    for its own wire time, with paced connections released 800 ns past the
-    unpaced lead once a jumbo frame has been seen, brought that case down to
-    a segment 458.5 ns late with 385.1 ns explained, but together with the
-    wait bound for control, raw and unpaced requests beside paced load its
-    assertion `a_starve_bound` failed at cycle 39,449 of `pace_jumbo`, so
-    that change is not in this release.
+    its slot (an assertion stops the simulation). Every data segment is now
+    booked for its own frame, so a jumbo frame books its 726 ns of wire.
+    Beside unpaced jumbo bulk, paced segments still leave up to about 650 ns
+    later than the paced frames before them explain (`pace_jumbo`,
+    `pace_jumbo_paced_bulk`, known issue 7). Releasing paced connections
+    800 ns past the unpaced lead made `pace_jumbo` worse (a segment 1,299.5 ns
+    late against 320.7 ns), so the release stays 192 ns past it.
 18. Found with other seeds than the fixed ones of `make test`:
     the advertised right edge moves back by less than one window-scale unit
     when the window field is rounded down, and the block refused the pure
