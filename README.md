@@ -155,7 +155,7 @@ with their reason in `dv/known_issues.txt` and below.
 | pacing at the scheduler and gate, 18 paced connections at 0.2 to 60 Gb/s beside unpaced, control and raw traffic, about 92% of the link | within 16 ns, rate within 0.1% | every paced start 0 to 4 ns after its departure, worst long-run rate error 0.034%; the top-level pacing tests are listed below | `make test` (tx_sched_pace, tx_sched_pace_late_base) |
 | pacing of IPv6, VLAN and no-timestamp connections, each charged its own frame, at the scheduler | within 16 ns, rate within 0.1% | every paced start 0 to 3 ns after its departure, worst long-run rate error 0.029% | `make test` (tx_sched_pace_frames) |
 | status registers after 3,000 offloaded connections open and close, then 10 µs idle | `FREE_CONN` reads the connection count and the others read 0 | `FREE_CONN` 1,024, the others 0 | `make test` (offload_recycle) |
-| clock | 480 MHz in ASAP7 | after the repair, met with the release's logic by `bmj_stats`, `bmj_exc`, `bmj_rx_parse`, `bmj_dma` (+76.2 ps), `bmj_host` at 16 queue pairs and 1,024 connections (+491.7 ps) and `bmj_rx_place` at 256 connections (+196.9 ps); missed on earlier logic by `bmj_rx_tcp` (−852.2 ps, 51 cells) and by `bmj_tx_sched` at 256 connections (−180.1 ps, 47 cells); `bmj_tx_build` did not synthesize, and the other units have no placed figure on the release's logic (table below, known issue 8) | `make synth` |
+| clock | 480 MHz in ASAP7 | after the repair, met with the release's logic by `bmj_exc`, `bmj_rx_parse`, `bmj_dma` (+76.2 ps) and `bmj_rx_place` at 256 connections (+196.9 ps), and on logic changed since by `bmj_stats` and `bmj_host` at 16 queue pairs and 1,024 connections (+491.7 ps); missed with the release's logic by `bmj_rx_tcp` (−730.4 ps, 50 cells) and on earlier logic by `bmj_tx_sched` at 256 connections (−180.1 ps, 47 cells); the other units have no placed figure on the release's logic (table below, known issue 8). Routed with no negative slack at either corner: `bmj_stats`; `bmj_exc` misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
 
 `make synth` runs each unit of the large build alone under a memory limit
 (7 GB, or `SYNTH_LIMIT_GB`): the stock ORFS synthesis, then the floorplan,
@@ -223,16 +223,15 @@ or input to the endpoint, with buffers and inverters in parentheses.
 
 | unit | size | revision | logic at the release | cells | macros | bits / tile bits | area (µm²) | slack before placement (ps) | worst path cells before placement | slack after repair (ps) | worst path cells after repair | largest fanout after repair |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| bmj_stats | full | 2677713 | unchanged | 20,202 | 0 | 0 / 0 | 2,896 | +840.5 | 15 (0) | +719.6 | 16 (1) | 6 |
+| bmj_stats | full | 2677713 | changed (the pending carry of a counter read is added before the read register) | 20,202 | 0 | 0 / 0 | 2,896 | +840.5 | 15 (0) | +719.6 | 16 (1) | 6 |
 | bmj_exc | full | 2677713 | unchanged | 31,993 | 4 | 32,768 / 32,768 | 5,568 | +994.6 | 17 (7) | +640.6 | 14 (4) | 62 |
 | bmj_rx_parse | full | 2677713 | unchanged | 39,331 | 64 | 524,288 / 524,288 | 23,639 | +632.9 | 23 (1) | +304.3 | 26 (5) | 64 |
 | bmj_tx_compute | full | 015a97b | changed (TSval clock and booking kind) | 26,027 | 0 | 0 / 0 | 3,544 | +464.0 | 25 (5) | +12.3 | 23 (4) | 41 |
-| bmj_rx_tcp | full | ac7db46 | changed (handshake ACK and right edge) | 86,876 | 0 | 0 / 0 | 12,084 | −545.0 | 51 (13) | −852.2 | 51 (8) | 14 |
-| bmj_rx_tcp | full | 4a3e17b | changed (right edge, microsecond count) | 85,792 | 0 | 0 / 0 | 11,998 | −750.2 | 53 (10) | not placed | | |
+| bmj_rx_tcp | full | 32e65f2 | unchanged | 86,338 | 0 | 0 / 0 | 12,051 | −706.7 | 49 (6) | −730.4 | 50 (7) | 7 |
 | bmj_tx_sched | N_CONN 256 | 4a3e17b | changed (booking kind, take-back and wait bound) | 145,356 | 19 | 102,784 / 108,608 | 22,868 | −78.7 | 46 (7) | −180.1 | 47 (10) | 23 |
 | bmj_dma | full | a628944 | unchanged | 93,510 | 20 | 131,584 / 163,840 | 17,933 | +29.9 | 28 (11) | +76.2 | 26 (9) | 53 |
 | bmj_lookup | N_CONN 256 | 28b98f0 | unchanged | 162,284 | 20 | 159,232 / 163,840 | 29,890 | +1,313.5 | 16 (5) | placement stopped in global placement to free the machine for the last test run | | |
-| bmj_host | N_QP 16, N_CONN 1024 | a628944 | unchanged | 113,920 | 14 | 109,312 / 114,688 | 19,116 | +677.3 | 13 (5) | +491.7 | 19 (4) | 55 |
+| bmj_host | N_QP 16, N_CONN 1024 | a628944 | changed (`PACE_LEAD` reset value) | 113,920 | 14 | 109,312 / 114,688 | 19,116 | +677.3 | 13 (5) | +491.7 | 19 (4) | 55 |
 | bmj_conn | N_CONN 256 | 99a2bec | changed | 100,927 | 12 | 83,200 / 98,304 | 17,587 | +675.2 | 21 (4) | not placed | | |
 | bmj_ctx | N_CONN 256 | 99a2bec | changed | 69,498 | 98 | 646,784 / 668,416 | 35,558 | +790.6 | 10 (3) | stopped in the metrics report | | |
 | bmj_rx_place | N_CONN 256 | 28b98f0 | unchanged | 108,620 | 37 | 294,656 / 303,104 | 25,415 | −962.6 | 20 (5) | +196.9 | 23 (9) | 56 |
@@ -502,9 +501,14 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    segment's compares with the banks are formed in F as well, the RTT
    estimator in X1 so that X2 forms only the RTO, and the placement end's
    compares and lengths and the CUBIC W_est compares against both of their
-   candidates, so the picks only select. The unit has not been through the
-   flow or a quick mapping with these changes, so it has no figure on this
-   revision. The pipeline was not lengthened, because an extra X stage
+   candidates, so the picks only select. With these changes (`make synth`
+   on 32e65f2, whose logic of the unit is the release's) it misses by
+   730.4 ps after the repair, 50 cells (7 buffers and inverters) from the X2
+   receive state through a compare chain to the output `o_rx2tx`, which
+   the transmit compute reads in its own X2, and by 622.1 ps from the input
+   `i_x_txs` into the X2 receive state. Before placement it is −706.7 ps on
+   49 cells. Registering `o_rx2tx` would move the transmit compute's X2 by
+   a cycle, and that was not tried. The pipeline was not lengthened, because an extra X stage
    moves the transmit compute's X2, where it takes the receive results, and
    the in-flight reserves of the queues that events fill from W. The budget allows one 32-bit
    add or one 16x16 multiply per stage, with RAM reads registered on both
