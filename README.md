@@ -265,7 +265,16 @@ minimum of 0.05 T stands for the clock latency and clock-to-output of the
 unit before, and every output is held at least that long (output minimum
 −0.05 T). The `bmj_stats` layout ran before that output minimum was set.
 Timed again with it, its earliest output changes 153 ps after the edge at
-the fast corner, 48.8 ps past the 104 ps required. The `fakeregfile`
+the fast corner, 48.8 ps past the 104 ps required.
+
+The input minimum is taken from the ideal clock edge, while a unit's own
+clock tree delays its registers by much more (178 to 328 ps in `bmj_exc`
+after clock tree synthesis). Every input written straight into a register
+therefore gets hold buffers, 4,728 of them in `bmj_exc` after clock tree
+synthesis and 109 more after global routing, against 210 in `bmj_stats`.
+With one clock tree balanced across the block, the unit before launches
+as late as our own registers are clocked, so most of these buffers come
+from the budget and not from the design. The `fakeregfile`
 macros have one timing library, so they are timed the same at both
 corners.
 
