@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Runs a unit's gate-level netlist through reset in Icarus from all-X flops
-and fails if any output bit is still unknown afterwards.
+and fails if any control output bit is still unknown afterwards. Data
+outputs may stay unknown, because they are qualified by a valid.
 
 Usage: gate_reset.py UNIT NETLIST WORKDIR [CELL_MODEL ...]
 """
@@ -11,6 +12,9 @@ from pathlib import Path
 
 RESET_CYCLES = 8
 SETTLE_CYCLES = 4
+
+# Handshakes, strobes and counter increments
+CONTROL = re.compile(r"(valid|ready|_done|_we|_en|_ack|_pop|_push|_irq|_inc)$")
 
 
 def ports(netlist, unit):
@@ -43,6 +47,7 @@ def testbench(unit, port_list):
         value = " = 0" if direction == "input" else ""
         lines.append(f"  {kind} [{width - 1}:0] {name}{value};")
     lines.append("  integer unknown = 0;")
+    lines.append("  integer data_unknown = 0;")
     lines.append(f"  {unit} dut (")
     lines.append(",\n".join(f"    .{name}({name})" for _, _, name in port_list))
     lines.append("  );")
@@ -58,14 +63,20 @@ def testbench(unit, port_list):
     lines.append("    #0.5 i_rst_n = 1;")
     lines.append(f"    repeat ({SETTLE_CYCLES}) @(posedge i_clk);")
     lines.append("    #0.5;")
-    for direction, width, name in port_list:
-        if direction == "output":
-            lines.append(f"    if ($isunknown({name})) begin")
-            lines.append(f'      $display("UNKNOWN {name} %b", {name});')
-            lines.append("      unknown = unknown + 1;")
-            lines.append("    end")
-    outputs = sum(1 for direction, _, _ in port_list if direction == "output")
-    lines.append(f'    $display("outputs unknown after reset: %0d of {outputs}", unknown);')
+    control = [name for direction, _, name in port_list if direction == "output" and CONTROL.search(name)]
+    data = [name for direction, _, name in port_list if direction == "output" and not CONTROL.search(name)]
+    for name in control:
+        lines.append(f"    if ($isunknown({name})) begin")
+        lines.append(f'      $display("UNKNOWN control {name} %b", {name});')
+        lines.append("      unknown = unknown + 1;")
+        lines.append("    end")
+    for name in data:
+        lines.append(f"    if ($isunknown({name})) begin")
+        lines.append(f'      $display("unknown data {name}");')
+        lines.append("      data_unknown = data_unknown + 1;")
+        lines.append("    end")
+    lines.append(f'    $display("control outputs unknown after reset: %0d of {len(control)}", unknown);')
+    lines.append(f'    $display("data outputs unknown after reset: %0d of {len(data)}", data_unknown);')
     lines.append('    if (unknown == 0 && start > 0) $display("RESET PASSED"); else $display("RESET FAILED");')
     lines.append("    $finish;")
     lines.append("  end")

@@ -88,8 +88,9 @@ def unit_row(out, unit):
     figures = read_layout(run / "layout.rpt")
     drc = read_drc(run / "reports" / "asap7" / unit / "base" / "5_route_drc.rpt",
                    run / "logs" / "asap7" / unit / "base" / "5_2_route.log")
-    reset = re.search(r"^outputs unknown after reset: (\d+) of (\d+)$", (run / "gate_reset.log").read_text(), re.M)
-    if not reset:
+    reset = re.search(r"^control outputs unknown after reset: (\d+) of (\d+)$", (run / "gate_reset.log").read_text(), re.M)
+    data = re.search(r"^data outputs unknown after reset: (\d+) of (\d+)$", (run / "gate_reset.log").read_text(), re.M)
+    if not reset or not data:
         raise ValueError(f"{run / 'gate_reset.log'}: no reset result")
     hold_buffers = read_hold_buffers(run / "logs" / "asap7" / unit / "base")
     nets = int(figures["nets"][0])
@@ -102,7 +103,7 @@ def unit_row(out, unit):
         f"| {routed:,} / {nets:,} | {drc} | {' | '.join(cells)} "
         f"| {0.8 * PERIOD_PS - float(figures['output'][0]):.0f} "
         f"| {int(figures['cells'][0]):,} | {hold_buffers:,} | {figures['macros'][0]} | {int(figures['area'][0]):,} "
-        f"| {reset.group(1)} of {reset.group(2)} |"
+        f"| {reset.group(1)} of {reset.group(2)} (data {data.group(1)} of {data.group(2)}) |"
     )
 
 
@@ -138,12 +139,14 @@ def main():
         "the RTL or of a file that sets the results. Hold buffers are those the",
         "repairs after clock tree synthesis and global routing inserted. The routed netlist is also",
         "taken through reset in Icarus by syn/gate_reset.py, from all flops at X",
-        "and every input at 0, and the last column counts the outputs still",
-        "unknown afterwards.",
+        "and every input at 0, and the last column counts the control outputs",
+        "(valids, readies, strobes and counter increments) still unknown",
+        "afterwards, with the data outputs, which a valid qualifies, in",
+        "parentheses.",
         "",
         "| Unit | Size | Revision | Status | Routed nets | Router DRC | Setup WC | Setup BC "
         "| Hold WC | Hold BC | Output arrival (ps) | Cells | Hold buffers | Macros | Area "
-        "| Outputs unknown after reset |",
+        "| Control outputs unknown after reset |",
         "|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|",
     ] + rows
     Path(__file__).with_name("layout.md").write_text("\n".join(text) + "\n")

@@ -13,9 +13,11 @@ it assumes by 417 ps. Revision is the last commit of
 the RTL or of a file that sets the results. Hold buffers are those the
 repairs after clock tree synthesis and global routing inserted. The routed netlist is also
 taken through reset in Icarus by syn/gate_reset.py, from all flops at X
-and every input at 0, and the last column counts the outputs still
-unknown afterwards.
+and every input at 0, and the last column counts the control outputs
+(valids, readies, strobes and counter increments) still unknown
+afterwards, with the data outputs, which a valid qualifies, in
+parentheses.
 
-| Unit | Size | Revision | Status | Routed nets | Router DRC | Setup WC | Setup BC | Hold WC | Hold BC | Output arrival (ps) | Cells | Hold buffers | Macros | Area | Outputs unknown after reset |
+| Unit | Size | Revision | Status | Routed nets | Router DRC | Setup WC | Setup BC | Hold WC | Hold BC | Output arrival (ps) | Cells | Hold buffers | Macros | Area | Control outputs unknown after reset |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| bmj_stats | full | e04df28 | met in 32 min, run by the flow's finish target outside make pnr, timed afterwards | 20,106 / 20,106 | 0 | +538.2 | +1123.5 | +45.7 | +37.8 | 1128 | 20,118 | 210 | 0 | 2,969 | 0 of 1 |
+| bmj_stats | full | e04df28 | met in 32 min, run by the flow's finish target outside make pnr, timed afterwards | 20,106 / 20,106 | 0 | +538.2 | +1123.5 | +45.7 | +37.8 | 1128 | 20,118 | 210 | 0 | 2,969 | 0 of 0 (data 0 of 1) |
