@@ -241,7 +241,9 @@ parasitics at the slow (WC, SS) and fast (BC, FF) corners with propagated
 clocks, and counts the nets of two or more pins that have no wire.
 `syn/gate_reset.py` then takes the routed netlist through reset in Icarus,
 with every flop starting at X and every input at 0, and counts the outputs
-still unknown four cycles after reset is released. `syn/pnr_report.py`
+still unknown four cycles after reset is released. It fails on an unknown
+control output (a valid, ready, strobe or counter increment), while data
+outputs, which a valid qualifies, may stay unknown. `syn/pnr_report.py`
 writes `syn/layout.md` from these reports and the detailed router's, and
 fails on a missing report or a line it cannot parse. A unit meets the
 layout when every net is routed, the detailed router leaves no violation,
@@ -251,9 +253,9 @@ The rows below are copied from `syn/layout.md`, which is generated, and
 only runs that finished are given. Slack is in ps and area in µm², with
 the macros and without fill, taps and end caps.
 
-| Unit | Size | Revision | Status | Routed nets | Router DRC | Setup WC | Setup BC | Hold WC | Hold BC | Output arrival (ps) | Cells | Macros | Area | Outputs unknown after reset |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| bmj_stats | full | e04df28 | met in 32 min, run by the flow's finish target outside make pnr, timed afterwards | 20,106 / 20,106 | 0 | +538.2 | +1123.5 | +45.7 | +37.8 | 1128 | 20,118 | 0 | 2,969 | 0 of 1 |
+| Unit | Size | Revision | Status | Routed nets | Router DRC | Setup WC | Setup BC | Hold WC | Hold BC | Output arrival (ps) | Cells | Hold buffers | Macros | Area | Control outputs unknown after reset |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| bmj_stats | full | e04df28 | met in 32 min, run by the flow's finish target outside make pnr, timed afterwards | 20,106 / 20,106 | 0 | +538.2 | +1123.5 | +45.7 | +37.8 | 1128 | 20,118 | 210 | 0 | 2,969 | 0 of 0 (data 0 of 1) |
 
 The output arrival is that of the latest output at the slow corner. The
 unit reading it is timed as if it arrived by 417 ps (0.20 T), so a unit
