@@ -4,10 +4,14 @@ set stage $::env(BMJ_LAYOUT_STAGE)
 load_design $stage.odb $stage.sdc
 set_propagated_clock [all_clocks]
 
-# Extracted parasitics after the route, placement estimates on an earlier stage
+# Extracted parasitics after the route, estimates on an earlier stage
 if {$stage == "6_final"} {
   read_spef $::env(RESULTS_DIR)/6_final.spef
   set parasitics extracted
+} elseif {$stage == "5_1_grt"} {
+  source $::env(PLATFORM_DIR)/setRC.tcl
+  estimate_parasitics -global_routing
+  set parasitics "global routing estimate"
 } else {
   source $::env(PLATFORM_DIR)/setRC.tcl
   estimate_parasitics -placement

@@ -282,8 +282,14 @@ corners.
 
 Units without a routed figure:
 
-- `bmj_exc` (full size) and `bmj_rx_parse` (full size) were queued for
-  the layout on this revision and had not finished.
+- `bmj_exc` (full size, 917a6fb) was in detailed routing when these
+  figures were taken, on its first run. After global routing, timed by
+  `syn/pnr_sta.tcl` on global routing estimates, its 36,401 cells (4
+  macros) had setup slack of +325.9 ps (WC) and +982.8 ps (BC) and hold
+  slack of +23.6 ps (WC) and +0.1 ps (BC). Its latest output
+  (`o_wr_req[289]`) arrives at 1,340 ps.
+- `bmj_rx_parse` (full size) is queued behind `bmj_exc` and has not
+  started.
 - `bmj_dma` (93,510 cells at full size), `bmj_host` (113,920 at 16 queue
   pairs and 1,024 connections) and `bmj_rx_place` (108,620 at 256
   connections) are past what a 16 GB layout holds. The detailed router
