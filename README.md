@@ -293,7 +293,8 @@ Units without a routed figure:
 - `bmj_dma` (93,510 cells at full size), `bmj_host` (113,920 at 16 queue
   pairs and 1,024 connections) and `bmj_rx_place` (108,620 at 256
   connections) are past what a 16 GB layout holds. The detailed router
-  peaked at 6.5 GB on the 20,118 cells of `bmj_stats`, so about 50,000
+  took 6.5 GB at its peak on the 20,118 cells of `bmj_stats` and 10.9 GB
+  in its first two iterations on the 36,401 of `bmj_exc`, so about 50,000
   cells fit. The smaller array depths in `PNR_SIZES` are first choices for
   them and were not run.
 - `bmj_tx_compute`, `bmj_rx_tcp`, `bmj_tx_sched`, `bmj_timer`,
