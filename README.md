@@ -283,7 +283,9 @@ corners.
 Units without a routed figure:
 
 - `bmj_exc` (full size, 917a6fb) was in detailed routing when these
-  figures were taken, on its first run. After global routing, timed by
+  figures were taken, on its first run, with 278 violations left after
+  the third of up to 64 iterations (6,839 after the first). After global
+  routing, timed by
   `syn/pnr_sta.tcl` on global routing estimates, its 36,401 cells (4
   macros) had setup slack of +325.9 ps (WC) and +982.8 ps (BC) and hold
   slack of +23.6 ps (WC) and +0.1 ps (BC). Its latest output
