@@ -256,6 +256,7 @@ the macros and without fill, taps and end caps.
 | Unit | Size | Revision | Status | Routed nets | Router DRC | Setup WC | Setup BC | Hold WC | Hold BC | Output arrival (ps) | Cells | Hold buffers | Macros | Area | Control outputs unknown after reset |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | bmj_stats | full | e04df28 | met in 32 min, run by the flow's finish target outside make pnr, timed afterwards | 20,106 / 20,106 | 0 | +538.2 | +1123.5 | +45.7 | +37.8 | 1128 | 20,118 | 210 | 0 | 2,969 | 0 of 0 (data 0 of 1) |
+| bmj_exc | full | 917a6fb | not met in 80 min | 36,939 / 36,939 | 0 | +381.3 | +1053.2 | +42.0 | -2.2 | 1285 | 36,401 | 4,837 | 4 | 6,076 | 0 of 8 (data 8 of 8) |
 
 The output arrival is that of the latest output at the slow corner. The
 unit reading it is timed as if it arrived by 417 ps (0.20 T), so a unit
@@ -282,16 +283,13 @@ corners.
 
 Units without a routed figure:
 
-- `bmj_exc` (full size, 917a6fb) was in detailed routing when these
-  figures were taken, on its first run, with 278 violations left after
-  the third of up to 64 iterations (6,839 after the first). After global
-  routing, timed by
-  `syn/pnr_sta.tcl` on global routing estimates, its 36,401 cells (4
-  macros) had setup slack of +325.9 ps (WC) and +982.8 ps (BC) and hold
-  slack of +23.6 ps (WC) and +0.1 ps (BC). Its latest output
-  (`o_wr_req[289]`) arrives at 1,340 ps.
-- `bmj_rx_parse` (full size) is queued behind `bmj_exc` and has not
-  started.
+- `bmj_exc` (full size, 917a6fb) routed every net with no router
+  violation, and missed hold at the fast corner by 2.2 ps at a macro's
+  write address (`u_tx_buf` tile, `waddr_in[3]`). The macro library is
+  the same at both corners, so the flow's hold repair at the slow corner
+  does not see it. It was not run a second time.
+- `bmj_rx_parse` (full size) started after `bmj_exc` and had not
+  finished.
 - `bmj_dma` (93,510 cells at full size), `bmj_host` (113,920 at 16 queue
   pairs and 1,024 connections) and `bmj_rx_place` (108,620 at 256
   connections) are past what a 16 GB layout holds. The detailed router

@@ -21,3 +21,4 @@ parentheses.
 | Unit | Size | Revision | Status | Routed nets | Router DRC | Setup WC | Setup BC | Hold WC | Hold BC | Output arrival (ps) | Cells | Hold buffers | Macros | Area | Control outputs unknown after reset |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | bmj_stats | full | e04df28 | met in 32 min, run by the flow's finish target outside make pnr, timed afterwards | 20,106 / 20,106 | 0 | +538.2 | +1123.5 | +45.7 | +37.8 | 1128 | 20,118 | 210 | 0 | 2,969 | 0 of 0 (data 0 of 1) |
+| bmj_exc | full | 917a6fb | not met in 80 min | 36,939 / 36,939 | 0 | +381.3 | +1053.2 | +42.0 | -2.2 | 1285 | 36,401 | 4,837 | 4 | 6,076 | 0 of 8 (data 8 of 8) |
