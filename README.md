@@ -285,9 +285,10 @@ Units without a routed figure:
 
 - `bmj_exc` (full size, 917a6fb) routed every net with no router
   violation, and missed hold at the fast corner by 2.2 ps at a macro's
-  write address (`u_tx_buf` tile, `waddr_in[3]`). The macro library is
-  the same at both corners, so the flow's hold repair at the slow corner
-  does not see it. It was not run a second time.
+  write address (`u_tx_buf` tile, `waddr_in[3]`). After global routing
+  the worst hold slack there was +0.1 ps on estimated parasitics, and the
+  flow repairs no timing after the detailed route. It was not run a
+  second time.
 - `bmj_rx_parse` (full size) started after `bmj_exc` and had not
   finished.
 - `bmj_dma` (93,510 cells at full size), `bmj_host` (113,920 at 16 queue
