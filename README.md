@@ -255,7 +255,9 @@ parasitics at the slow (WC, SS) and fast (BC, FF) corners with propagated
 clocks, and counts the nets of two or more pins that have no wire.
 `syn/gate_reset.py` then takes the routed netlist through reset in Icarus,
 with every flop starting at X and every input at 0, and counts the outputs
-still unknown four cycles after reset is released. `syn/pnr_report.py`
+still unknown four cycles after reset is released. It fails on an unknown
+control output (a valid, ready, strobe or counter increment), while data
+outputs, which a valid qualifies, may stay unknown. `syn/pnr_report.py`
 writes `syn/layout.md` from these reports and the detailed router's, and
 fails on a missing report or a line it cannot parse. A unit meets the
 layout when every net is routed, the detailed router leaves no violation,
@@ -265,9 +267,10 @@ The rows below are copied from `syn/layout.md`, which is generated, and
 only runs that finished are given. Slack is in ps and area in µm², with
 the macros and without fill, taps and end caps.
 
-| Unit | Size | Revision | Status | Routed nets | Router DRC | Setup WC | Setup BC | Hold WC | Hold BC | Output arrival (ps) | Cells | Macros | Area | Outputs unknown after reset |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| bmj_stats | full | e04df28 | met in 32 min, run by the flow's finish target outside make pnr, timed afterwards | 20,106 / 20,106 | 0 | +538.2 | +1123.5 | +45.7 | +37.8 | 1128 | 20,118 | 0 | 2,969 | 0 of 1 |
+| Unit | Size | Revision | Status | Routed nets | Router DRC | Setup WC | Setup BC | Hold WC | Hold BC | Output arrival (ps) | Cells | Hold buffers | Macros | Area | Control outputs unknown after reset |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| bmj_stats | full | e04df28 | met in 32 min, run by the flow's finish target outside make pnr, timed afterwards | 20,106 / 20,106 | 0 | +538.2 | +1123.5 | +45.7 | +37.8 | 1128 | 20,118 | 210 | 0 | 2,969 | 0 of 0 (data 0 of 1) |
+| bmj_exc | full | 917a6fb | not met in 80 min | 36,939 / 36,939 | 0 | +381.3 | +1053.2 | +42.0 | -2.2 | 1285 | 36,401 | 4,837 | 4 | 6,076 | 0 of 8 (data 8 of 8) |
 
 The output arrival is that of the latest output at the slow corner. The
 unit reading it is timed as if it arrived by 417 ps (0.20 T), so a unit
@@ -279,18 +282,34 @@ minimum of 0.05 T stands for the clock latency and clock-to-output of the
 unit before, and every output is held at least that long (output minimum
 −0.05 T). The `bmj_stats` layout ran before that output minimum was set.
 Timed again with it, its earliest output changes 153 ps after the edge at
-the fast corner, 48.8 ps past the 104 ps required. The `fakeregfile`
+the fast corner, 48.8 ps past the 104 ps required.
+
+The input minimum is taken from the ideal clock edge, while a unit's own
+clock tree delays its registers by much more (178 to 328 ps in `bmj_exc`
+after clock tree synthesis). Every input written straight into a register
+therefore gets hold buffers, 4,728 of them in `bmj_exc` after clock tree
+synthesis and 109 more after global routing, against 210 in `bmj_stats`.
+With one clock tree balanced across the block, the unit before launches
+as late as our own registers are clocked, so most of these buffers come
+from the budget and not from the design. The `fakeregfile`
 macros have one timing library, so they are timed the same at both
 corners.
 
 Units without a routed figure:
 
-- `bmj_exc` (full size) and `bmj_rx_parse` (full size) were queued for
-  the layout on this revision and had not finished.
+- `bmj_exc` (full size, 917a6fb) routed every net with no router
+  violation, and missed hold at the fast corner by 2.2 ps at a macro's
+  write address (`u_tx_buf` tile, `waddr_in[3]`). After global routing
+  the worst hold slack there was +0.1 ps on estimated parasitics, and the
+  flow repairs no timing after the detailed route. It was not run a
+  second time.
+- `bmj_rx_parse` (full size) started after `bmj_exc` and had not
+  finished.
 - `bmj_dma` (93,510 cells at full size), `bmj_host` (113,920 at 16 queue
   pairs and 1,024 connections) and `bmj_rx_place` (108,620 at 256
   connections) are past what a 16 GB layout holds. The detailed router
-  peaked at 6.5 GB on the 20,118 cells of `bmj_stats`, so about 50,000
+  took 6.5 GB at its peak on the 20,118 cells of `bmj_stats` and 10.9 GB
+  in its first two iterations on the 36,401 of `bmj_exc`, so about 50,000
   cells fit. The smaller array depths in `PNR_SIZES` are first choices for
   them and were not run.
 - `bmj_tx_compute`, `bmj_rx_tcp`, `bmj_tx_sched`, `bmj_timer`,
