@@ -276,8 +276,11 @@ The output arrival is that of the latest output at the slow corner. The
 unit reading it is timed as if it arrived by 417 ps (0.20 T), so a unit
 output past that is covered by neither run, and the pairing of the port
 budgets holds only for outputs launched from a register. In `bmj_stats`
-the latest is `o_rd_value[63]`, the upper half of the 64-bit counter read,
-which adds the low half's carry after the register, at 1,128 ps. The input
+the latest was `o_rd_value[63]`, the upper half of the 64-bit counter
+read, which added the low half's carry after the register, at 1,128 ps.
+The carry is now added before the read register, and that change has not
+been laid out. In `bmj_exc` the latest is `o_wr_req`, the DMA write
+request, at 1,285 ps, which was not changed. The input
 minimum of 0.05 T stands for the clock latency and clock-to-output of the
 unit before, and every output is held at least that long (output minimum
 −0.05 T). The `bmj_stats` layout ran before that output minimum was set.
@@ -303,8 +306,8 @@ Units without a routed figure:
   the worst hold slack there was +0.1 ps on estimated parasitics, and the
   flow repairs no timing after the detailed route. It was not run a
   second time.
-- `bmj_rx_parse` (full size) started after `bmj_exc` and had not
-  finished.
+- `bmj_rx_parse` (full size) started after `bmj_exc` and was stopped
+  unfinished to free the machine for synthesis and the test runs.
 - `bmj_dma` (93,510 cells at full size), `bmj_host` (113,920 at 16 queue
   pairs and 1,024 connections) and `bmj_rx_place` (108,620 at 256
   connections) are past what a 16 GB layout holds. The detailed router
