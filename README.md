@@ -774,24 +774,18 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
     count only prints, because such a read cannot be told from a harmless
     read past `SQ_TAIL`.
 20. Coverage bins of the test plan are only partly in place and partly hit.
-    The whole suite met the 90% target of line and branch points in every
-    unit in the `make ci` run on 9c52cd3, and `build/coverage/report.txt`
-    lists the points missed. The covergroups cover host commands, completion
-    kinds and status codes, exception reasons, timer arms, cancels and
-    expiries, TCP states and their moves, and register reads and writes. The
-    test plan's cover points for congestion phases, pacing, DMA splits and
-    lookup paths have no covergroup yet. Before d94ff8a the covergroups
-    sampled ports of the bound instance on the rising edge and counted values
-    of two different cycles, so the bins of that `make ci` run are not valid,
-    and the whole suite has not been run with the fixed covergroups. On a
-    subset of 24 top-level tests with them, these bins were not hit, and why
-    was not analysed: nine completion status codes (`WRONG_STATE`,
-    `NO_CONTEXT`, `TUPLE_IN_USE`, `LISTEN_FULL`, `BAD_OPCODE`, `DMA_ERROR`,
-    `ADDR_IN_USE`, `NOT_LISTENING`, `LOOKUP_FULL`), every delayed-ACK timer
-    bin, the state `FIN_WAIT_2` with its two moves and the move from
-    `SYN_RCVD` to `FIN_WAIT_1`, the `PACE_LEAD` write, and most register
-    reads other than the status registers. The `SEND` bin was not hit there
-    either, because `SEND` leaves dispatch for the send ring and never enters
-    the pipeline where the command covergroup sampled. The covergroup now
-    samples the send ring's handshake too, and that change was only linted,
-    not run.
+    Every unit meets 90% of its line and branch points in `make ci`, and
+    `build/coverage/report.txt` lists the points missed. The covergroups
+    (`dv/coverage/bmj_cover.sv`) cover host commands, completion kinds and
+    status codes, exception reasons, timer arms, cancels and expiries, TCP
+    states and their moves, and register reads and writes. The test plan's
+    cover points for congestion phases, pacing, DMA splits and lookup paths
+    have no covergroup yet. In the `make ci` run given under Verification,
+    29 of the bins were not hit, and why was not analysed: eight completion
+    status codes (`WRONG_STATE`, `TUPLE_IN_USE`, `LISTEN_FULL`,
+    `BAD_OPCODE`, `DMA_ERROR`, `ADDR_IN_USE`, `NOT_LISTENING`,
+    `LOOKUP_FULL`), the cancel of a delayed-ACK timer, the state
+    `FIN_WAIT_2` with its two moves and the move from `SYN_RCVD` to
+    `FIN_WAIT_1`, reads of `ISN_KEY`, `KEEPALIVE_INTVL` and `SYN_RTO`, and
+    reads of 13 queue-pair registers. Some of the status codes are reached
+    by unit tests, which the covergroups do not sample.
