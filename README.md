@@ -236,7 +236,7 @@ or input to the endpoint, with buffers and inverters in parentheses.
 | bmj_ctx | N_CONN 256 | 99a2bec | changed | 69,498 | 98 | 646,784 / 668,416 | 35,558 | +790.6 | 10 (3) | stopped in the metrics report | | |
 | bmj_rx_place | N_CONN 256 | 28b98f0 | unchanged | 108,620 | 37 | 294,656 / 303,104 | 25,415 | −962.6 | 20 (5) | +196.9 | 23 (9) | 56 |
 | bmj_timer | N_CONN 256 | 99a2bec | changed | 56,403 | 72 | 370,688 / 589,824 | 27,185 | −127,834.8 | 7 (5) | +42.9 | 27 (9) | 43 |
-| bmj_tx_build | N_CONN 256 | 887881f | | synthesis stopped at the 7 GB limit after 27.5 minutes | | | | | | | | |
+| bmj_tx_build | N_CONN 256 | 59bd7a4 | unchanged | 657,043 | 208 | | 147,155 | synthesis stopped at the 40-minute limit as it wrote the netlist | | | | |
 
 ### Layout
 
@@ -332,13 +332,13 @@ the only gate-level simulation.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint.vlt` and in the files | clean |
 | `make elab` | Yosys with `read_slang`, whole design, both builds | no latch, loop, undriven or multiply driven net |
-| `make test` | 77 unit tests, 104 top-level tests (three of them constrained-random soak runs with passive opens) and 24 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | 199 pass; 6 fail and are listed known issues (`throughput` and the pacing tests `pace_q1`, `pace_q2`, `pace_q4`, `pace_1024` and `pace_jumbo`) |
-| `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | 27 killed, 1 proved equivalent by eqy (M26), 2 waived (M30, M39, known issue 10); not rerun since `make ci` builds the mutants with coverage like the tests |
-| `.ci/run` | installs the tools, ccache among them, and runs `make ci` on a clean clone, printing each stage's and the whole run's wall time, the longest tests and builds with their processor seconds, and the free disk at the start and end | on 8 cores on 74dd96c, with a placement of `bmj_lookup` on four of them for the first 20 minutes, lint and elab took 275 s beside the tests, `make test` 1,436 s (199 passed, 6 listed known issues failed; processor seconds: tests 5,030, builds 3,469) and `make mutants` 305 s (27 killed, M26 proved in 68 s), 1,741 s (29.0 minutes) in all, and the build folder ended at about 1.7 GB. Limited to 2 cores with `taskset`, with no other work on those cores, on 92fb48a (before the connection-setup fixes and the split of `bmj_conn`, with two unit tests fewer): 5,476 s (91.3 minutes), of which lint and elab 441 s beside the tests, `make test` 4,725 s and `make mutants` 751 s |
+| `make test` | 82 unit tests, 106 top-level tests (three of them constrained-random soak runs with bulk connections and passive opens) and 24 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | 203 pass; 9 fail and are listed known issues (`throughput`, the top-level pacing tests `pace_q1`, `pace_q2`, `pace_q4`, `pace_1024`, `pace_jumbo`, `pace_jumbo_paced` and `pace_jumbo_paced_bulk`, and the scheduler's unit test `tx_sched_pace_jumbo`). The longest test took 146 processor seconds (`soak_2`) in the 8-core `.ci/run` below. The runner stops a test after 1,800 s of wall time (`TEST_TIMEOUT`) and counts it as failed |
+| `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | 27 killed, 1 proved equivalent by eqy (M26), 2 waived (M30, M39, known issue 10) in the 8-core `.ci/run` below, with the mutants built with coverage like the tests |
+| `.ci/run` | installs the tools, ccache among them, and runs `make ci` on a clean clone, printing each stage's and the whole run's wall time, the longest tests and builds with their processor seconds, and the free disk at the start and end | passed on 8 cores on 986242f in 1,051 s (17.5 minutes), with a synthesis of `bmj_tx_build` on one or two of the cores throughout: lint and elab 113 s and formal 347 s beside the tests, `make test` 809 s (203 passed, 9 listed known issues failed; processor seconds: tests 2,230, builds 2,338), the coverage report 3 s and `make mutants` 239 s. The build folder ended at 2.1 GB. CI_2CORE |
 | `make soak` | the soak test on eight more seeds at 1,000,000 cycles and 800 connections, three of them bulk connections of 1 MB or more each way | not run in CI; on 3a0e2fb, before this release's RTL changes and without bulk connections, all eight seeds passed with 410 to 800 connections opened, and it was not run on this revision or with bulk connections |
 | `make model` | rumur: context pipeline (385,952 states), connection states from the open to TIME_WAIT and its reopening by a second incarnation of the peer, against a lossy, reordering peer (5,138,240 states), retransmission and close against that peer (711,081 states) | no error found in any model; on this revision with the machine at a load average of about 18, retransmission passed in 34 s, and connection states and the unchanged context pipeline ran past the 300-s limit (connection states took 241 s on two cores at lower load) |
-| `make coverage` | Verilator line and branch coverage of `rtl/` and the covergroups of `dv/coverage/bmj_cover.sv`, collected by the test runs of `make ci` and merged by `dv/coverage/report.py` | in one `make ci` run on 9c52cd3 with JOBS=4 and the machine at a load average of 6.5 to 25.5 (mean 17), 198 runs left data (the 8 failing tests stop before writing theirs), and with the two elaboration-time function groups of `dv/coverage/exclude.tsv` left out every unit met 90% of line and branch points (lowest `host`, 96.7% of 239 line points, and `rx_tcp`, 96.8% of 278 branch points); Verilator counts a straight block of statements as one line point. That run's covergroup bins are not valid (known issue 20). On d94ff8a a subset of 24 top-level tests left 50 of 155 bins not hit. Building with coverage cost 6% more processor time for the `tb_large` build and about 35% for two unit builds, and 17 to 19% more for the runs of `counters`, `timer_unit` and `rx_place_dma_error_large`, measured without the compiler cache at a load average of about 7 to 20, so coverage is collected in the test stage rather than by a second set of builds |
-| `make formal` | SymbiYosys: FIFO order, arbiter fairness, CAM and the context ID free list proved unbounded, context pipeline with its port waits to depth 30, timer release to depth 12, DMA read tags to depth 18, and 33 fault runs that must fail (`formal/README.md`) | on 2fb30f5 all 14 tasks and 33 fault runs passed in 963 s with two sby runs at a time and the machine at a load average of about 17; the longest task is the context pipeline's bmc (about 7 minutes of that). Before the DMA tag check, the run took 158 s at a load average of about 7 to 10, and 988 s beside the tests of a `make ci` at a load average of 18 to 24 |
+| `make coverage` | Verilator line and branch coverage of `rtl/` and the covergroups of `dv/coverage/bmj_cover.sv`, collected by the test runs of `make ci` and merged by `dv/coverage/report.py` | in the 8-core `.ci/run` on 986242f, 203 runs left data (the 9 failing tests stop before writing theirs), and with the two elaboration-time function groups of `dv/coverage/exclude.tsv` left out every unit met 90% of its line and branch points (lowest `rx_tcp`, 95.9% of 169 line points and 96.8% of 282 branch points); Verilator counts a straight block of statements as one line point. 29 covergroup bins were not hit (known issue 20). Building with coverage cost 6% more processor time for the `tb_large` build and about 35% for two unit builds, and 17 to 19% more for the runs of `counters`, `timer_unit` and `rx_place_dma_error_large`, measured without the compiler cache at a load average of about 7 to 20, so coverage is collected in the test stage rather than by a second set of builds |
+| `make formal` | SymbiYosys: FIFO order, arbiter fairness, CAM and the context ID free list proved unbounded, context pipeline with its port waits to depth 30, timer release to depth 12, DMA read tags to depth 18, and 33 fault runs that must fail (`formal/README.md`) | all 14 tasks and 33 fault runs passed in 347 s beside the tests of the 8-core `.ci/run` on 986242f, two sby runs at a time; the frame-slot free list of the receive parser has no proof |
 
 `make pnr` lays units out to the routed chip (Layout, above).
 
@@ -506,10 +506,11 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    after a backward step paced bookings made before it can hold every
    grant. The 64-entry queue of congestion results is sized by reasoning,
    with an assertion.
-8. Timing: after the repair, `bmj_stats` (+719.6 ps), `bmj_exc` (+640.6)
-   and `bmj_rx_parse` (+304.3) meet 2,083 ps with the release's logic, and
-   `bmj_tx_compute` met it (+12.3) on 015a97b, before this release's small
-   changes to it (synthesis table). `bmj_tx_compute` missed by 399.0 ps
+8. Timing: after the repair, `bmj_exc` (+640.6 ps) and `bmj_rx_parse`
+   (+304.3) meet 2,083 ps with the release's logic, `bmj_stats` met it
+   (+719.6) before its counter read took the carry into the read register,
+   and `bmj_tx_compute` met it (+12.3) on 015a97b, before the per-frame
+   booking fields and the booking kind were added to it (synthesis table). `bmj_tx_compute` missed by 399.0 ps
    on 1348fca; its X1 now places the hole against both frontier candidates
    at once and leaves the pipe terms as carry-save words, and X2 sizes the
    segment from parallel compares of its bounds. `bmj_rx_tcp` misses by
@@ -549,16 +550,15 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    plan and a booking cycle made `pace_64` send a segment 59.8 ns late and
    was taken back out.
 
-   `bmj_dma` (+76.2 ps, 26 cells), `bmj_host` at 16 queue pairs and 1,024
-   connections (+491.7 ps, 19 cells) and `bmj_rx_place` at 256 connections
+   `bmj_dma` (+76.2 ps, 26 cells) and `bmj_rx_place` at 256 connections
    (+196.9 ps, 23 cells) meet the clock after the repair with the release's
-   logic. `bmj_rx_place` missed by 962.6 ps before placement, which the
-   repair's buffering removes. `bmj_tx_build` did not synthesize in two
-   attempts (a time-out, then the memory limit), so it has no figure.
-   `bmj_rx_tcp`, `bmj_tx_sched`, `bmj_tx_compute`, `bmj_timer` and
-   `bmj_tx_build` changed their logic in this release (the microsecond count
-   of the time input, the right edge, the booking rules and the segment
-   stage of the transmit mux) and were not run again. In `bmj_rx_place` an
+   logic, and `bmj_host` at 16 queue pairs and 1,024 connections met it
+   (+491.7 ps, 19 cells) before the reset value of `PACE_LEAD` changed.
+   `bmj_rx_place` missed by 962.6 ps before placement, which the repair's
+   buffering removes. `bmj_tx_sched`, `bmj_tx_compute` and `bmj_timer`
+   changed their logic in this release (the booking rules and per-frame
+   bookings, and the tile wrapper's per-row write mask) and have no figure
+   on it. In `bmj_rx_place` an
    offer is now taken into a register first, so `i_offer` no longer reaches
    the ring's read enable and address, and `bmj_dma`'s worst path is its
    delivery step, whose loop is left whole because splitting it delays every
@@ -605,9 +605,15 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    option. The builder now wires the four layouts (VLAN tag or not, IPv4 or
    IPv6) and the two SACK positions at constant offsets and selects one, and
    the SYN options are written at fixed bytes for each option set. No shift
-   cell is left in the unit after `proc`. The unit has not been through the
-   flow at this revision, and its run should use 256 connections, because
-   the send rings alone take 2,048 tiles at full size.
+   cell is left in the unit after `proc`. With that change (`make synth`
+   at 256 connections on 59bd7a4) Yosys no longer runs out of memory (2.3 GB
+   at its peak) and maps the unit to 657,043 cells in 147,155 µm², 208 tiles
+   among them, but ABC's mapping alone took 1,706 s and the run reached the
+   40-minute synthesis limit as Yosys wrote the netlist, so it has no timing
+   figure. 105,693 of the cells are flip-flops, mostly the segment table and
+   the three shallow arrays kept in flops, and they and the 29 field writes
+   into the segment table are where the unit must shrink. At full size the
+   send rings alone take 2,048 tiles.
 
    The tile mapping is exercised by `ram_macros` and by runs of the connection, scheduler and large
    receive placement unit tests on the macro models. The timer's run on the
