@@ -610,10 +610,10 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    at its peak) and maps the unit to 657,043 cells in 147,155 µm², 208 tiles
    among them, but ABC's mapping alone took 1,706 s and the run reached the
    40-minute synthesis limit as Yosys wrote the netlist, so it has no timing
-   figure. 105,693 of the cells are flip-flops, mostly the segment table and
-   the three shallow arrays kept in flops, and they and the 29 field writes
-   into the segment table are where the unit must shrink. At full size the
-   send rings alone take 2,048 tiles.
+   figure. 105,693 of the cells are flip-flops, and which arrays hold them
+   was not broken down. The three shallow arrays kept in flops hold 40,320
+   bits, and the segment table takes 29 indexed field writes. At full size
+   the send rings alone take 2,048 tiles.
 
    The tile mapping is exercised by `ram_macros` and by runs of the connection, scheduler and large
    receive placement unit tests on the macro models. The timer's run on the
