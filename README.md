@@ -451,7 +451,7 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    that ACK's own sample. Two X stages of the recovery take more than
    one carry chain, and the DCTCP cut adds a tree of eight adds to X1 of the
    receive compute. Before placement on 99a2bec (`make synth`), a path of
-   94 cells runs into the receive compute's X2 registers (issue 8), but
+   94 cells runs into the receive compute's X2 registers (known issue 8), but
    which of these the path crosses was not traced. CUBIC uses a
    reduction factor of 179/256 (0.7 in RFC 9438), and the DCTCP cut uses the
    top 8 bits of alpha, so the window it leaves is at most cwnd / 512 plus 8
