@@ -155,7 +155,7 @@ with their reason in `dv/known_issues.txt` and below.
 | pacing at the scheduler and gate, 18 paced connections at 0.2 to 60 Gb/s beside unpaced, control and raw traffic, about 92% of the link | within 16 ns, rate within 0.1% | every paced start 0 to 4 ns after its departure, worst long-run rate error 0.034%; the top-level pacing tests are listed below | `make test` (tx_sched_pace, tx_sched_pace_late_base) |
 | pacing of IPv6, VLAN and no-timestamp connections, each charged its own frame, at the scheduler | within 16 ns, rate within 0.1% | every paced start 0 to 3 ns after its departure, worst long-run rate error 0.029% | `make test` (tx_sched_pace_frames) |
 | status registers after 3,000 offloaded connections open and close, then 10 µs idle | `FREE_CONN` reads the connection count and the others read 0 | `FREE_CONN` 1,024, the others 0 | `make test` (offload_recycle) |
-| clock | 480 MHz in ASAP7 | after the repair, met with the release's logic by `bmj_exc`, `bmj_rx_parse`, `bmj_dma` (+76.2 ps) and `bmj_rx_place` at 256 connections (+196.9 ps), and on logic changed since by `bmj_stats` and `bmj_host` at 16 queue pairs and 1,024 connections (+491.7 ps); missed with the release's logic by `bmj_rx_tcp` (−730.4 ps, 50 cells) and on earlier logic by `bmj_tx_sched` at 256 connections (−180.1 ps, 47 cells); the other units have no placed figure on the release's logic (table below, known issue 8). Routed with no negative slack at either corner: `bmj_stats`; `bmj_exc` misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
+| clock | 480 MHz in ASAP7 | after the repair, met with the release's logic by `bmj_exc`, `bmj_rx_parse`, `bmj_dma` (+76.2 ps) and `bmj_rx_place` at 256 connections (+196.9 ps), and on logic changed since by `bmj_stats` and `bmj_host` at 16 queue pairs and 1,024 connections (+491.7 ps); missed with the release's logic by `bmj_rx_tcp` (−730.4 ps, 50 cells) and by `bmj_tx_sched` at 256 connections (−477.0 ps, 49 cells); the other units have no placed figure on the release's logic (table below, known issue 8). Routed with no negative slack at either corner: `bmj_stats`; `bmj_exc` misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
 
 `make synth` runs each unit of the large build alone under a memory limit
 (7 GB, or `SYNTH_LIMIT_GB`): the stock ORFS synthesis, then the floorplan,
@@ -228,7 +228,7 @@ or input to the endpoint, with buffers and inverters in parentheses.
 | bmj_rx_parse | full | 2677713 | unchanged | 39,331 | 64 | 524,288 / 524,288 | 23,639 | +632.9 | 23 (1) | +304.3 | 26 (5) | 64 |
 | bmj_tx_compute | full | 015a97b | changed (TSval clock and booking kind) | 26,027 | 0 | 0 / 0 | 3,544 | +464.0 | 25 (5) | +12.3 | 23 (4) | 41 |
 | bmj_rx_tcp | full | 32e65f2 | unchanged | 86,338 | 0 | 0 / 0 | 12,051 | −706.7 | 49 (6) | −730.4 | 50 (7) | 7 |
-| bmj_tx_sched | N_CONN 256 | 4a3e17b | changed (booking kind, take-back and wait bound) | 145,356 | 19 | 102,784 / 108,608 | 22,868 | −78.7 | 46 (7) | −180.1 | 47 (10) | 23 |
+| bmj_tx_sched | N_CONN 256 | 7a8d1ca | unchanged | 158,386 | 21 | 111,360 / 111,552 | 24,673 | −295.2 | 49 (4) | −477.0 | 49 (4) | 29 |
 | bmj_dma | full | a628944 | unchanged | 93,510 | 20 | 131,584 / 163,840 | 17,933 | +29.9 | 28 (11) | +76.2 | 26 (9) | 53 |
 | bmj_lookup | N_CONN 256 | 28b98f0 | unchanged | 162,284 | 20 | 159,232 / 163,840 | 29,890 | +1,313.5 | 16 (5) | placement stopped in global placement to free the machine for the last test run | | |
 | bmj_host | N_QP 16, N_CONN 1024 | a628944 | changed (`PACE_LEAD` reset value) | 113,920 | 14 | 109,312 / 114,688 | 19,116 | +677.3 | 13 (5) | +491.7 | 19 (4) | 55 |
@@ -545,8 +545,12 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    99a2bec, where the raw booking ran from `i_raw_book_len` straight to
    `o_raw_book_depart_ns`. The raw booking request is now registered and
    answered a cycle after it books, and transmit feedback has an S1b stage
-   for its pacing-step multiply. The booking decision (the paced choice to
-   the departure time) is what is left. A split of the booking stage into a
+   for its pacing-step multiply. With the per-frame bookings, the booking
+   choice as one priority order and the departures formed beside it, it
+   misses by 477.0 ps after the repair (`make synth` at 256 connections on
+   7a8d1ca, the release's logic of the unit), 49 cells from an unnamed
+   register into the booked end `u_resv.res_end_r`, and by 295.2 ps
+   before placement, so these changes made the path deeper. A split of the booking stage into a
    plan and a booking cycle made `pace_64` send a segment 59.8 ns late and
    was taken back out.
 
