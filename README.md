@@ -155,7 +155,7 @@ with their reason in `dv/known_issues.txt` and below.
 | pacing at the scheduler and gate, 18 paced connections at 0.2 to 60 Gb/s beside unpaced, control and raw traffic, about 92% of the link | within 16 ns, rate within 0.1% | every paced start 0 to 4 ns after its departure, worst long-run rate error 0.034%; the top-level pacing tests are listed below | `make test` (tx_sched_pace, tx_sched_pace_late_base) |
 | pacing of IPv6, VLAN and no-timestamp connections, each charged its own frame, at the scheduler | within 16 ns, rate within 0.1% | every paced start 0 to 3 ns after its departure, worst long-run rate error 0.029% | `make test` (tx_sched_pace_frames) |
 | status registers after 3,000 offloaded connections open and close, then 10 µs idle | `FREE_CONN` reads the connection count and the others read 0 | `FREE_CONN` 1,024, the others 0 | `make test` (offload_recycle) |
-| clock | 480 MHz in ASAP7 | after the repair, met with the release's logic by `bmj_exc`, `bmj_rx_parse`, `bmj_dma` (+76.2 ps) and `bmj_rx_place` at 256 connections (+196.9 ps), and on logic changed since by `bmj_stats` and `bmj_host` at 16 queue pairs and 1,024 connections (+491.7 ps); missed with the release's logic by `bmj_rx_tcp` (−730.4 ps, 50 cells) and by `bmj_tx_sched` at 256 connections (−477.0 ps, 49 cells); the other units have no placed figure on the release's logic (table below, known issue 8). Routed with no negative slack at either corner: `bmj_stats`; `bmj_exc` misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
+| clock | 480 MHz in ASAP7 | after the repair, met with the release's logic by `bmj_exc`, `bmj_rx_parse`, `bmj_dma` (+76.2 ps), `bmj_rx_place` at 256 connections (+196.9 ps) and `bmj_timer` at 256 connections (+141.3 ps), and on logic changed since by `bmj_stats` and `bmj_host` at 16 queue pairs and 1,024 connections (+491.7 ps); missed with the release's logic by `bmj_rx_tcp` (−730.4 ps, 50 cells) and by `bmj_tx_sched` at 256 connections (−477.0 ps, 49 cells); the other units have no placed figure on the release's logic (table below, known issue 8). Routed with no negative slack at either corner: `bmj_stats`; `bmj_exc` misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
 
 `make synth` runs each unit of the large build alone under a memory limit
 (7 GB, or `SYNTH_LIMIT_GB`): the stock ORFS synthesis, then the floorplan,
@@ -235,7 +235,7 @@ or input to the endpoint, with buffers and inverters in parentheses.
 | bmj_conn | N_CONN 256 | 99a2bec | changed | 100,927 | 12 | 83,200 / 98,304 | 17,587 | +675.2 | 21 (4) | not placed | | |
 | bmj_ctx | N_CONN 256 | 99a2bec | changed | 69,498 | 98 | 646,784 / 668,416 | 35,558 | +790.6 | 10 (3) | stopped in the metrics report | | |
 | bmj_rx_place | N_CONN 256 | 28b98f0 | unchanged | 108,620 | 37 | 294,656 / 303,104 | 25,415 | −962.6 | 20 (5) | +196.9 | 23 (9) | 56 |
-| bmj_timer | N_CONN 256 | 99a2bec | changed | 56,403 | 72 | 370,688 / 589,824 | 27,185 | −127,834.8 | 7 (5) | +42.9 | 27 (9) | 43 |
+| bmj_timer | N_CONN 256 | 7a8d1ca | unchanged | 60,711 | 72 | 370,688 / 589,824 | 27,822 | −199.4 | 22 (6) | +141.3 | 26 (8) | 41 |
 | bmj_tx_build | N_CONN 256 | 59bd7a4 | unchanged | 657,043 | 208 | | 147,155 | synthesis stopped at the 40-minute limit as it wrote the netlist | | | | |
 
 ### Layout
@@ -559,10 +559,8 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    logic, and `bmj_host` at 16 queue pairs and 1,024 connections met it
    (+491.7 ps, 19 cells) before the reset value of `PACE_LEAD` changed.
    `bmj_rx_place` missed by 962.6 ps before placement, which the repair's
-   buffering removes. `bmj_tx_sched`, `bmj_tx_compute` and `bmj_timer`
-   changed their logic in this release (the booking rules and per-frame
-   bookings, and the tile wrapper's per-row write mask) and have no figure
-   on it. In `bmj_rx_place` an
+   buffering removes. `bmj_tx_compute` changed its logic in this release
+   (the per-frame booking fields) and has no figure on it. In `bmj_rx_place` an
    offer is now taken into a register first, so `i_offer` no longer reaches
    the ring's read enable and address, and `bmj_dma`'s worst path is its
    delivery step, whose loop is left whole because splitting it delays every
@@ -598,8 +596,11 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    write mask of a packed array without the input stage per tile row, from
    the row's write enable, and gives each group of 16 rows and each lane its
    own copy of the write data, cleared unless that lane is written there. The
-   mask nets then drive 21 pins each and the data nets 16. This has not been
-   through the flow yet.
+   mask nets then drive 21 pins each and the data nets 16. With it
+   (`make synth` at 256 connections on 7a8d1ca) the timer is at −199.4 ps
+   before placement, 22 cells from `u_wheel.a_replay_r` into
+   `u_wheel.b_addr_r`, and meets the clock after the repair (+141.3 ps,
+   26 cells into a head RAM tile).
 
    The out-of-memory stop of `bmj_tx_build` is most likely its header
    builder, which wrote header bytes at computed offsets. Read as the flow
