@@ -567,8 +567,8 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    delivery step by a cycle. `bmj_conn` and `bmj_ctx` have never been
    placed, and the placement of `bmj_lookup` on 28b98f0 was stopped in
    global placement to free the machine for the last test run. Their rows are from
-   earlier revisions. These changes answer the paths found on 99a2bec and have not
-   been through the flow:
+   earlier revisions. These changes answer the paths found on 99a2bec, and
+   of them only the timer's have been through the flow since (below):
    - `bmj_timer`: the pending command is read as its record reaches the
      queue head and is taken from a register, so `u_pend_ram` no longer
      feeds the `u_head_ram` read address in the same cycle. The record's
