@@ -155,7 +155,7 @@ with their reason in `dv/known_issues.txt` and below.
 | pacing at the scheduler and gate, 18 paced connections at 0.2 to 60 Gb/s beside unpaced, control and raw traffic, about 92% of the link | within 16 ns, rate within 0.1% | every paced start 0 to 4 ns after its departure, worst long-run rate error 0.034%; the top-level pacing tests are listed below | `make test` (tx_sched_pace, tx_sched_pace_late_base) |
 | pacing of IPv6, VLAN and no-timestamp connections, each charged its own frame, at the scheduler | within 16 ns, rate within 0.1% | every paced start 0 to 3 ns after its departure, worst long-run rate error 0.029% | `make test` (tx_sched_pace_frames) |
 | status registers after 3,000 offloaded connections open and close, then 10 µs idle | `FREE_CONN` reads the connection count and the others read 0 | `FREE_CONN` 1,024, the others 0 | `make test` (offload_recycle) |
-| clock | 480 MHz in ASAP7 | after the repair, met with the release's logic by `bmj_exc`, `bmj_rx_parse`, `bmj_dma` (+76.2 ps), `bmj_rx_place` at 256 connections (+196.9 ps) and `bmj_timer` at 256 connections (+141.3 ps), and on logic changed since by `bmj_stats` and `bmj_host` at 16 queue pairs and 1,024 connections (+491.7 ps); missed with the release's logic by `bmj_rx_tcp` (−730.4 ps, 50 cells) and by `bmj_tx_sched` at 256 connections (−477.0 ps, 49 cells); the other units have no placed figure on the release's logic (table below, known issue 8). Routed with no negative slack at either corner: `bmj_stats`; `bmj_exc` misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
+| clock | 480 MHz in ASAP7 | after the repair, met with the release's logic by `bmj_exc`, `bmj_rx_parse`, `bmj_dma` (+76.2 ps), `bmj_rx_place` at 256 connections (+196.9 ps) `bmj_timer` at 256 connections (+141.3 ps) and `bmj_tx_compute` (+39.8 ps), and on logic changed since by `bmj_stats` and `bmj_host` at 16 queue pairs and 1,024 connections (+491.7 ps); missed with the release's logic by `bmj_rx_tcp` (−730.4 ps, 50 cells) and by `bmj_tx_sched` at 256 connections (−477.0 ps, 49 cells); the other units have no placed figure on the release's logic (table below, known issue 8). Routed with no negative slack at either corner: `bmj_stats`; `bmj_exc` misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
 
 `make synth` runs each unit of the large build alone under a memory limit
 (7 GB, or `SYNTH_LIMIT_GB`): the stock ORFS synthesis, then the floorplan,
@@ -226,7 +226,7 @@ or input to the endpoint, with buffers and inverters in parentheses.
 | bmj_stats | full | 2677713 | changed (the pending carry of a counter read is added before the read register) | 20,202 | 0 | 0 / 0 | 2,896 | +840.5 | 15 (0) | +719.6 | 16 (1) | 6 |
 | bmj_exc | full | 2677713 | unchanged | 31,993 | 4 | 32,768 / 32,768 | 5,568 | +994.6 | 17 (7) | +640.6 | 14 (4) | 62 |
 | bmj_rx_parse | full | 2677713 | unchanged | 39,331 | 64 | 524,288 / 524,288 | 23,639 | +632.9 | 23 (1) | +304.3 | 26 (5) | 64 |
-| bmj_tx_compute | full | 015a97b | changed (TSval clock and booking kind) | 26,027 | 0 | 0 / 0 | 3,544 | +464.0 | 25 (5) | +12.3 | 23 (4) | 41 |
+| bmj_tx_compute | full | 7a8d1ca | unchanged | 25,313 | 0 | 0 / 0 | 3,465 | +304.3 | 29 (3) | +39.8 | 29 (5) | 16 |
 | bmj_rx_tcp | full | 32e65f2 | unchanged | 86,338 | 0 | 0 / 0 | 12,051 | −706.7 | 49 (6) | −730.4 | 50 (7) | 7 |
 | bmj_tx_sched | N_CONN 256 | 7a8d1ca | unchanged | 158,386 | 21 | 111,360 / 111,552 | 24,673 | −295.2 | 49 (4) | −477.0 | 49 (4) | 29 |
 | bmj_dma | full | a628944 | unchanged | 93,510 | 20 | 131,584 / 163,840 | 17,933 | +29.9 | 28 (11) | +76.2 | 26 (9) | 53 |
@@ -509,8 +509,8 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
 8. Timing: after the repair, `bmj_exc` (+640.6 ps) and `bmj_rx_parse`
    (+304.3) meet 2,083 ps with the release's logic, `bmj_stats` met it
    (+719.6) before its counter read took the carry into the read register,
-   and `bmj_tx_compute` met it (+12.3) on 015a97b, before the per-frame
-   booking fields and the booking kind were added to it (synthesis table). `bmj_tx_compute` missed by 399.0 ps
+   and `bmj_tx_compute` meets it (+39.8) with the per-frame booking fields
+   (synthesis table). `bmj_tx_compute` missed by 399.0 ps
    on 1348fca; its X1 now places the hole against both frontier candidates
    at once and leaves the pipe terms as carry-save words, and X2 sizes the
    segment from parallel compares of its bounds. `bmj_rx_tcp` misses by
@@ -559,8 +559,8 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    logic, and `bmj_host` at 16 queue pairs and 1,024 connections met it
    (+491.7 ps, 19 cells) before the reset value of `PACE_LEAD` changed.
    `bmj_rx_place` missed by 962.6 ps before placement, which the repair's
-   buffering removes. `bmj_tx_compute` changed its logic in this release
-   (the per-frame booking fields) and has no figure on it. In `bmj_rx_place` an
+   buffering removes. `bmj_tx_compute` meets it with the release's logic
+   (+39.8 ps after the repair, 29 cells, on 7a8d1ca). In `bmj_rx_place` an
    offer is now taken into a register first, so `i_offer` no longer reaches
    the ring's read enable and address, and `bmj_dma`'s worst path is its
    delivery step, whose loop is left whole because splitting it delays every
