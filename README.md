@@ -334,7 +334,7 @@ the only gate-level simulation.
 | `make elab` | Yosys with `read_slang`, whole design, both builds | no latch, loop, undriven or multiply driven net |
 | `make test` | 82 unit tests, 106 top-level tests (three of them constrained-random soak runs with bulk connections and passive opens) and 24 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | 203 pass; 9 fail and are listed known issues (`throughput`, the top-level pacing tests `pace_q1`, `pace_q2`, `pace_q4`, `pace_1024`, `pace_jumbo`, `pace_jumbo_paced` and `pace_jumbo_paced_bulk`, and the scheduler's unit test `tx_sched_pace_jumbo`). The longest test took 146 processor seconds (`soak_2`) in the 8-core `.ci/run` below. The runner stops a test after 1,800 s of wall time (`TEST_TIMEOUT`) and counts it as failed |
 | `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | 27 killed, 1 proved equivalent by eqy (M26), 2 waived (M30, M39, known issue 10) in the 8-core `.ci/run` below, with the mutants built with coverage like the tests |
-| `.ci/run` | installs the tools, ccache among them, and runs `make ci` on a clean clone, printing each stage's and the whole run's wall time, the longest tests and builds with their processor seconds, and the free disk at the start and end | passed on 8 cores on 986242f in 1,051 s (17.5 minutes), with a synthesis of `bmj_tx_build` on one or two of the cores throughout: lint and elab 113 s and formal 347 s beside the tests, `make test` 809 s (203 passed, 9 listed known issues failed; processor seconds: tests 2,230, builds 2,338), the coverage report 3 s and `make mutants` 239 s. The build folder ended at 2.1 GB. CI_2CORE |
+| `.ci/run` | installs the tools, ccache among them, and runs `make ci` on a clean clone, printing each stage's and the whole run's wall time, the longest tests and builds with their processor seconds, and the free disk at the start and end | passed on 8 cores on 986242f in 1,051 s (17.5 minutes), with a synthesis of `bmj_tx_build` on one or two of the cores throughout: lint and elab 113 s and formal 347 s beside the tests, `make test` 809 s (203 passed, 9 listed known issues failed; processor seconds: tests 2,230, builds 2,338), the coverage report 3 s and `make mutants` 239 s. The build folder ended at 2.1 GB. Limited to 2 cores with `taskset` on a clean clone of the same revision, with a synthesis on other cores for part of it, it passed in 2,989 s (49.8 minutes): lint and elab 281 s and formal 526 s beside the tests, `make test` 2,600 s (203 passed, 9 listed known issues failed; processor seconds: tests 2,113, builds 2,007), the coverage report 3 s and `make mutants` 386 s |
 | `make soak` | the soak test on eight more seeds at 1,000,000 cycles and 800 connections, three of them bulk connections of 1 MB or more each way | not run in CI; on 3a0e2fb, before this release's RTL changes and without bulk connections, all eight seeds passed with 410 to 800 connections opened, and it was not run on this revision or with bulk connections |
 | `make model` | rumur: context pipeline (385,952 states), connection states from the open to TIME_WAIT and its reopening by a second incarnation of the peer, against a lossy, reordering peer (5,138,240 states), retransmission and close against that peer (711,081 states) | no error found in any model; on this revision with the machine at a load average of about 18, retransmission passed in 34 s, and connection states and the unchanged context pipeline ran past the 300-s limit (connection states took 241 s on two cores at lower load) |
 | `make coverage` | Verilator line and branch coverage of `rtl/` and the covergroups of `dv/coverage/bmj_cover.sv`, collected by the test runs of `make ci` and merged by `dv/coverage/report.py` | in the 8-core `.ci/run` on 986242f, 203 runs left data (the 9 failing tests stop before writing theirs), and with the two elaboration-time function groups of `dv/coverage/exclude.tsv` left out every unit met 90% of its line and branch points (lowest `rx_tcp`, 95.9% of 169 line points and 96.8% of 282 branch points); Verilator counts a straight block of statements as one line point. 29 covergroup bins were not hit (known issue 20). Building with coverage cost 6% more processor time for the `tb_large` build and about 35% for two unit builds, and 17 to 19% more for the runs of `counters`, `timer_unit` and `rx_place_dma_error_large`, measured without the compiler cache at a load average of about 7 to 20, so coverage is collected in the test stage rather than by a second set of builds |
