@@ -19,3 +19,16 @@ set_output_delay -max [expr {$clk_period * 0.20}] -clock core_clock [all_outputs
 
 # The unit after takes its inputs as steady for a twentieth of the cycle
 set_output_delay -min [expr {-$clk_period * 0.05}] -clock core_clock [all_outputs]
+
+# Before the clock tree the skew is not seen, so setup keeps 150 ps for it
+# (the routed bmj_exc spread its clock latency from 178 to 328 ps) and 20 ps
+# for jitter. Routed timing propagates the clocks and keeps the jitter alone.
+set clk_jitter 20
+set clk_skew 150
+set_clock_uncertainty -setup [expr {$clk_skew + $clk_jitter}] [get_clocks core_clock]
+set_clock_uncertainty -hold $clk_jitter [get_clocks core_clock]
+
+# Every input comes from a small buffer of the unit before, and every output
+# drives about four gate inputs of the unit after (0.5 fF each)
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]

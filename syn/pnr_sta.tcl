@@ -4,6 +4,10 @@ set stage $::env(BMJ_LAYOUT_STAGE)
 load_design $stage.odb $stage.sdc
 set_propagated_clock [all_clocks]
 
+# The propagated clocks carry the real skew, so setup keeps the SDC's 20 ps
+# of jitter alone
+set_clock_uncertainty -setup 20 [get_clocks core_clock]
+
 # Extracted parasitics after the route, estimates on an earlier stage
 if {$stage == "6_final"} {
   read_spef $::env(RESULTS_DIR)/6_final.spef

@@ -17,9 +17,6 @@ read_sdc $::env(BMJ_ROOT)/syn/constraint.sdc
 source $platform/setRC.tcl
 estimate_parasitics -placement
 
-# Reset has no tree before clock tree synthesis, so data pins are timed alone
-set_false_path -from [get_ports i_rst_n]
-
 set report $work/timing_placed.rpt
 report_checks -path_delay max -group_path_count 50 -endpoint_path_count 1 \
   -fields {fanout} -digits 1 > $report

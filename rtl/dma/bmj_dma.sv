@@ -6,7 +6,7 @@ module bmj_dma
     parameter int N_RTAG = 64,
     parameter int N_WBURST = 128,
     parameter int N_RDQ = 3,
-    parameter int N_WRQ = 3,
+    parameter int N_WRQ = 4,
     parameter int FB_ADDR_W = 11,
     localparam int TAG_USED_W = $clog2(N_RTAG + 1),
     localparam int BURSTS_USED_W = $clog2(N_WBURST + 1)

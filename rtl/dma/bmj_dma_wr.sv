@@ -12,7 +12,7 @@ module bmj_dma_wr
 #(
     parameter int DATA_W = 256,
     parameter int N_WBURST = 128,
-    parameter int N_WRQ = 3,
+    parameter int N_WRQ = 4,
     parameter int FB_ADDR_W = 11,
     localparam int KEEP_W = DATA_W / 8,
     localparam int OUTSTANDING_W = $clog2(N_WBURST + 1)
