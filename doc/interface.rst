@@ -583,7 +583,8 @@ the first four bytes of its field). Every entry starts with the same header.
    * - 0x09
      - ``RAW_POST_RECV``
      - 16 to 23: buffer address; 24 to 25: buffer length (at least 1,522)
-     - ``RAW_RECV`` when a frame has been written into it
+     - ``RAW_RECV`` when a frame has been written into it, or at once with
+       ``RING_FULL`` and both values 0 while 16 raw buffers are posted
    * - 0x0A
      - ``UNLISTEN``
      - 16: [0] IPv6; 18 to 19: local port; 32 to 47: local IP address, all
@@ -944,7 +945,8 @@ written yet.
      - the command is not allowed in the connection's state
    * - 0x03
      - ``RING_FULL``
-     - the connection already has ``N_RING`` sends or posted buffers
+     - the connection already has ``N_RING`` sends or posted buffers, or 16
+       raw buffers are posted
    * - 0x04
      - ``NO_CONTEXT``
      - every context ID is in use
@@ -998,6 +1000,8 @@ is reported as done exactly once. ``RECV``
 reports may be coalesced, so one entry can cover several segments and
 buffers. When a connection is aborted or reset, its outstanding sends and
 buffers complete with ``ABORTED`` before its ``STATE`` entry with value 0 = 2.
+The ``STATE`` entry with value 0 = 1 follows the ``RECV`` entry that reports
+every byte before the FIN.
 The ``RECV`` entry with ``ABORTED`` counts in value 1 every buffer posted on
 the connection, because all of them are done once it is written. The closing
 ``STATE`` entry gives the reason in its status: ``OK`` after ``CLOSE`` or
