@@ -2880,6 +2880,8 @@ endclass
 `include "bmj_tests_reuse.svh"
 `include "bmj_tests_state.svh"
 `include "bmj_tests_exact.svh"
+`include "bmj_tests_close.svh"
+`include "bmj_tests_frames.svh"
 
 class bmj_test_factory;
   static function bmj_test create(bmj_env env);
@@ -2906,6 +2908,14 @@ class bmj_test_factory;
     end
     begin
       bmj_test t = exact_test(env, name);
+      if (t != null) return t;
+    end
+    begin
+      bmj_test t = close_test(env, name);
+      if (t != null) return t;
+    end
+    begin
+      bmj_test t = frames_test(env, name);
       if (t != null) return t;
     end
     case (name)
