@@ -1519,8 +1519,10 @@ the unit at the slow corner with placement parasitics, so fanout is buffered
 and what remains is logic depth. A unit that fails at full size is run again
 with 1,024 connections and the large build's 256-bit paths.
 
-``bmj_ram_1rw`` has no user and no mapping. In the ORFS flow an instance of
-more than 4,096 bits stops elaboration with an error.
+``bmj_ram_1rw`` has no user and no mapping. A read returns the addressed
+word after the edge that takes the address; a write or an idle cycle leaves
+the output unchanged. In the ORFS flow an instance of more than 4,096 bits
+stops elaboration with an error.
 
 Budgets
 -------

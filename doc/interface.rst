@@ -129,7 +129,10 @@ An ``SLVERR`` or ``DECERR`` response is handled by the transfer it belongs to:
      - the queue pair enters its error state (``QP_STATUS.ERROR``) and its
        interrupt is raised
    * - transmit payload
-     - the send completes with ``DMA_ERROR``
+     - the segment is not sent and is read again when it is retransmitted;
+       the send completes with ``DMA_ERROR`` once every byte is acknowledged,
+       and a connection whose reads keep failing ends on its retries
+       (``TIMEOUT``)
    * - receive payload
      - a receive completion with ``DMA_ERROR`` is written
    * - raw frame
@@ -168,7 +171,8 @@ Registers
 
 Registers are 32 bits wide at 4-byte aligned offsets. A write with any
 ``wstrb`` bit clear is ignored for the bytes whose bit is clear. Reads of
-unused offsets return 0 and writes to them are ignored. Every access answers
+unused offsets return 0 and writes to them are ignored. Bits outside a
+register's fields read 0 and ignore writes. Every access answers
 ``OKAY``. The subordinate accepts one write and one read at a time. If a write
 and a read arrive in the same cycle, the write is performed first.
 
@@ -223,7 +227,7 @@ Global registers
      - ``IPV6_0`` to ``IPV6_3``
      - RW
      - 0
-     - local IPv6 address, ``IPV6_0`` holds its first four bytes
+     - local IPv6 address, ``IPV6_0`` holds its first four bytes, the first in [31:24] as in ``IPV4``
    * - 0x0030
      - ``RTO_MIN``
      - RW
@@ -370,9 +374,11 @@ captured half. Counters that are reserved read 0.
    * - 8
      - frames transmitted
    * - 9
-     - data segments transmitted
+     - data segments transmitted (segments with payload, retransmissions
+       included; a FIN without data counts in neither 9 nor 10)
    * - 10
-     - pure ACK segments transmitted
+     - pure ACK segments transmitted (every segment without data, SYN, FIN or
+       RST)
    * - 11
      - retransmitted segments (data or a FIN below ``SND.NXT`` sent again)
    * - 12
@@ -439,69 +445,85 @@ Queue pair q has its registers at 0x1000 + 0x40 q.
    * - offset
      - name
      - access
+     - reset
      - contents
    * - 0x00
      - ``SQ_BASE_LO``
      - RW
+     - 0
      - submission ring base [31:0], 64-byte aligned
    * - 0x04
      - ``SQ_BASE_HI``
      - RW
+     - 0
      - submission ring base [63:32]
    * - 0x08
      - ``SQ_SIZE``
      - RW
+     - 0
      - [4:0] log2 of the number of entries (1 to 16); 0 disables the queue pair
    * - 0x0C
      - ``SQ_TAIL``
      - RW
+     - 0
      - doorbell: index of the next entry the host will write
    * - 0x10
      - ``SQ_HEAD``
      - RO
+     - 0
      - index of the first entry the block has not finished with; entries
        before it are read and dispatched, and the host may reuse them
    * - 0x14
      - ``CQ_BASE_LO``
      - RW
+     - 0
      - completion ring base [31:0], 32-byte aligned
    * - 0x18
      - ``CQ_BASE_HI``
      - RW
+     - 0
      - completion ring base [63:32]
    * - 0x1C
      - ``CQ_SIZE``
      - RW
+     - 0
      - [4:0] log2 of the number of entries (1 to 16)
    * - 0x20
      - ``CQ_HEAD``
      - RW
+     - 0
      - doorbell: index of the next entry the host will read
    * - 0x24
      - ``CQ_TAIL``
      - RO
+     - 0
      - index of the next entry the block will write
    * - 0x28
      - ``IRQ_VECTOR``
      - RW
+     - 0
      - [10:0] interrupt vector of this queue pair
    * - 0x2C
      - ``COAL_COUNT``
      - RW
+     - 0
      - [15:0] completions that raise an interrupt (0 and 1 both mean every
        completion)
    * - 0x30
      - ``COAL_TIME``
      - RW
+     - 0
      - [23:0] microseconds after the first unsignalled completion that raise an
        interrupt (0 turns the timer off)
    * - 0x34
      - ``IRQ_ARM``
      - WO
+     - 0
      - writing 1 to bit 0 arms one interrupt message
    * - 0x38
      - ``QP_STATUS``
      - RW1C
+     - 0
      - [0] ``ERROR``: an AXI error on a ring access; writing 1 clears it
        and resumes the queue pair
 
@@ -650,9 +672,10 @@ as is a 0x83 entry that follows no first entry.
 ``CONNECT`` opens a connection actively. Its two entries (opcodes 0x02 and
 0x83) are fetched and paired as those of ``OFFLOAD``, and keep the ``OFFLOAD``
 layout with the differences below. The block allocates a context in
-``SYN_SENT``, inserts the tuple into the lookup, and completes the command
-with ``CMD`` and the new handle once the insert is done. Only then does the
-SYN leave, so the SYN-ACK always finds the connection.
+``SYN_SENT`` and inserts the tuple into the lookup. Only then, once the insert
+is done, does the SYN leave, so the SYN-ACK always finds the connection. The
+command completes with ``CMD`` and the new handle once the insert is done, and
+the SYN may leave before the ``CMD`` entry is written.
 
 .. list-table::
    :header-rows: 1
@@ -728,7 +751,8 @@ because the receive sequence space is not known before.
      - receive window scale above 14, or MSS below 536 or above 9,000
      - ``BAD_PARAM``
    * - ``CONNECT``, ``OFFLOAD``
-     - no free context ID
+     - no free context ID (a context released by a failed command may still
+       be in use for the next command)
      - ``NO_CONTEXT``
    * - ``CONNECT``, ``OFFLOAD``
      - a connection with the same 4-tuple exists
@@ -773,7 +797,7 @@ modulo 2\ :sup:`32` is at least 65,536 and below 2\ :sup:`31`, where
 ``SND.NXT`` is the old connection's, and otherwise takes ``SND.NXT`` +
 65,536 modulo 2\ :sup:`32`. It answers
 the SYN's options with the listener's settings: MSS with the send MSS (the
-smaller of the listener's MSS and the SYN's), window scale with the listener's receive scale when the SYN has one, SACK
+smaller of the listener's MSS and the SYN's), window scale with the listener's receive scale when the SYN has one and either scale is not 0, SACK
 permitted and timestamps when both the SYN and the listener have them, and
 ECE alone when the listener has ECN and the SYN has ECE and CWR. Its window
 field is 0, as in the SYN of ``CONNECT``, and the send MSS and the options
@@ -854,7 +878,8 @@ entry.
    * - 36 to 39
      - duplicate ACKs received (acceptable segments without data, FIN, SYN
        or RST that acknowledge exactly ``SND.UNA``, leave the send window
-       unchanged and arrive while data is outstanding)
+       unchanged and arrive while ``SND.NXT`` is above ``SND.UNA``;
+       ``SND.NXT`` moves when a segment is granted)
    * - 40 to 43
      - smoothed RTT in microseconds, rounded down (0 before the first
        sample)
@@ -990,7 +1015,9 @@ full, bad length) completes at once with kind ``SEND`` and its status. A
 completes at once with ``RING_FULL``, and one for a handle with no live
 connection with ``UNKNOWN_CONN``. A ``CLOSE`` marks the end of the queued
 data and takes no ring entry, so it is accepted with ``N_RING`` sends queued.
-Sends of one connection complete in the order they were submitted. Posted buffers
+Sends of one connection complete in the order they were submitted. A
+``SEND`` or ``RAW_SEND`` completion returns its buffer to the host, and the
+block reads it no more. Posted buffers
 of a connection are laid end to end in sequence space in posting order, so
 the host finds its completed buffers from value 1 and the data in them from
 value 0 of ``RECV``. A ``POST_RECV`` buffer is inside the posted edge
@@ -1100,7 +1127,8 @@ and rules are specific to it.
        segment's own ACK number, window and SACK blocks, in the order the
        segments were received. It is not sent when a frame that already left
        carried the same or a newer ACK state. A duplicate ACK is not sent when
-       a frame with a higher ACK number already left.
+       a frame with a higher ACK number already left. A delayed ACK leaves at
+       its expiry even when a frame already carried its ACK state.
    * - required replies
      - The reply to an unacceptable or old segment, to a window probe or a
        keepalive probe, and a challenge ACK within the RFC 5961 rate limit are
@@ -1153,11 +1181,14 @@ and rules are specific to it.
      - RFC 6298 with RTT samples from timestamp echoes and a clock
        granularity G of 1,024 µs (one ``TSval`` unit), so RTO is at least
        SRTT + 1,024 µs, then limited to ``RTO_MIN`` and ``RTO_MAX``. RTO is
-       1 s until the first sample. Persist probes use the same RTO with
+       1 s until the first sample, limited to ``RTO_MIN`` and ``RTO_MAX``
+       likewise. The timer starts when a segment is granted, up to
+       ``PACE_LEAD`` before it leaves. Persist probes use the same RTO with
        exponential backoff.
    * - timers
-     - No timer fires before it is due, and none fires more than 1 µs late
-       while at most 256 expire in one microsecond, except after a forward
+     - No timer fires before it is due, and none fires more than 1 µs late,
+       with the time input following real time at the rated clock, while at
+       most 256 expire in one microsecond, except after a forward
        step of the time input (see Time input). Every timer command is
        filed within 128 cycles of arriving at up to two commands per receive
        event at 148.8 Mpps, and the timer acknowledges a close barrier within
@@ -1262,9 +1293,9 @@ any recovery ends, the recovery point becomes ``SND.NXT`` and the frontier
 goes back to ``SND.UNA``. Everything from ``SND.UNA`` to the recovery point is
 then sent again in order as cwnd opens in slow start, before new data,
 except ranges that ACKs after the RTO report as SACKed again. ACKs below the
-recovery point start no fast recovery. ``RETRY[3:0]``
-expiries in a row without an ACK of new data close the connection without
-sending anything, and the host gets the ``STATE`` entry with status
+recovery point start no fast recovery. After ``RETRY[3:0]`` retransmissions
+in a row without an ACK of new data, the next expiry closes the connection
+without sending anything, and the host gets the ``STATE`` entry with status
 ``TIMEOUT``. RTT
 samples come only from timestamp echoes, so a retransmission never gives a
 wrong sample.
@@ -1574,7 +1605,8 @@ section 3.10.7.4, PAWS included) in a synchronized state and carries data.
        frames of the connection carry its state rather than a newer one.
    * - reaction to ECE, NewReno and CUBIC
      - The first ACK of new data with ECE outside recovery reduces cwnd as a
-       loss would (ssthresh by the connection's rule, cwnd set to ssthresh),
+       loss would (ssthresh by the connection's rule from the flight before that
+       ACK, cwnd set to ssthresh),
        at most once per window of data: the next reduction needs an ECE ACK
        that acknowledges data sent after the previous one (RFC 3168 section
        6.1.2). The start of a fast recovery and an RTO count as reductions
@@ -1768,7 +1800,7 @@ counted in counter 2 and never seen by the host when any of these holds:
 * it is IPv4 and shorter than the Ethernet header plus the IPv4 header
   (at least 20 bytes), or IPv6 and shorter than the Ethernet header plus 40
 * it is TCP with a valid IP header and shorter than the Ethernet, IP and TCP
-  headers together
+  headers together (the TCP header at its data offset)
 
 Frames that pass go either to a connection, as a TCP segment for the local
 addresses, or to the raw receive queue with a reason code. The first rule

@@ -400,9 +400,8 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    connection's closing `STATE` entry waits for the transmit builder's
    completion queue to empty.
 4. The passive ISS is a pair of CRC-32C values of the tuple combined with
-   `ISN_KEY`, which is linear, not the pseudorandom function of RFC 6528. A
-   SYN-ACK leaves out window scale when the SYN offered scale 0 and the
-   listener's is 0. Repeated SYNs inside the insert window get one more
+   `ISN_KEY`, which is linear, not the pseudorandom function of RFC 6528.
+   Repeated SYNs inside the insert window get one more
    SYN-ACK, however many there are, and the passive SYN-ACK waits 128 cycles
    after the insert, a guard sized by reasoning. A SYN that reopens a
    `TIME_WAIT` connection, or finds its tuple's connection closed but not yet
