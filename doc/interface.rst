@@ -876,10 +876,10 @@ entry.
    * - 32 to 35
      - retransmitted segments (data or a FIN below ``SND.NXT`` sent again)
    * - 36 to 39
-     - duplicate ACKs received (acceptable segments without data, FIN, SYN
+     - duplicate ACKs received: acceptable segments without data, FIN, SYN
        or RST that acknowledge exactly ``SND.UNA``, leave the send window
-       unchanged and arrive while ``SND.NXT`` is above ``SND.UNA``;
-       ``SND.NXT`` moves when a segment is granted)
+       unchanged and arrive while ``SND.NXT`` is above ``SND.UNA``
+       (``SND.NXT`` moves when a segment is granted)
    * - 40 to 43
      - smoothed RTT in microseconds, rounded down (0 before the first
        sample)
