@@ -342,7 +342,8 @@ package bmj_pkg;
     offload_t offload;
   } host_event_t;
 
-  // Placement command from W: len zero only frees the frame slot
+  // Placement command from W: len zero only frees the frame slot. rcv_nxt is
+  // the in-order edge of the data, and fin marks a FIN taken at that edge.
   typedef struct packed {
     conn_id_t conn;
     inc_t inc;
@@ -352,6 +353,7 @@ package bmj_pkg;
     logic [15:0] len;
     seq_t rcv_nxt;
     qp_id_t qp;
+    logic fin;
   } place_cmd_t;
 
   // Posted receive buffer, appended to the connection's receive ring at W.

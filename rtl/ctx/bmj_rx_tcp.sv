@@ -652,6 +652,19 @@ module bmj_rx_tcp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_x_valid && i_x_ev.kind == EV_RX) |-> ##2 o_place_valid);
 
+  // The event that takes a FIN marks its placement, whose edge is the FIN's
+  // own sequence number
+  a_fin_placed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_x_valid && ev_rx && place_nxt.fin) |->
+      (rxs_we_nxt && rxs_nxt.fin_rcvd && !i_x_rxs.fin_rcvd &&
+       place_nxt.rcv_nxt == rxs_nxt.fin_seq && place_nxt.rcv_nxt + 32'd1 == rxs_nxt.rcv_nxt));
+
+  a_fin_taken_placed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_x_valid && ev_rx && rxs_we_nxt && rxs_nxt.fin_rcvd && !i_x_rxs.fin_rcvd) |->
+      place_nxt.fin);
+
   a_ooo_above_rcv_nxt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_x_valid && rxs_we_nxt && rxs_nxt.ooo_valid[0]) |->

@@ -158,7 +158,6 @@ module bmj_rx_tcp_event
   logic kind_arm_rtx;
   logic kind_rearm_rto;
   logic kind_arm_persist;
-  logic kind_arm_fin_report;
   logic kind_arm_keepalive;
   logic [TICK_W-1:0] kind_keepalive_interval;
   logic kind_cancel_proto;
@@ -239,7 +238,6 @@ module bmj_rx_tcp_event
       .o_arm_rtx           (kind_arm_rtx),
       .o_rearm_rto         (kind_rearm_rto),
       .o_arm_persist       (kind_arm_persist),
-      .o_arm_fin_report    (kind_arm_fin_report),
       .o_arm_keepalive     (kind_arm_keepalive),
       .o_keepalive_interval(kind_keepalive_interval),
       .o_cancel_proto      (kind_cancel_proto),
@@ -259,7 +257,6 @@ module bmj_rx_tcp_event
     logic rearm_rto;
     logic arm_persist;
     logic arm_syn;
-    logic arm_fin_report;
     logic cancel_proto;
     logic new_epoch;
     logic [1:0] owed_nxt;
@@ -309,7 +306,6 @@ module bmj_rx_tcp_event
     rearm_rto = 1'b0;
     arm_persist = 1'b0;
     arm_syn = 1'b0;
-    arm_fin_report = 1'b0;
     arm_keepalive = 1'b0;
     keepalive_interval = i_cfg.keepalive_us;
     cancel_proto = 1'b0;
@@ -419,7 +415,6 @@ module bmj_rx_tcp_event
       arm_rtx = kind_arm_rtx;
       rearm_rto = kind_rearm_rto;
       arm_persist = kind_arm_persist;
-      arm_fin_report = kind_arm_fin_report;
       arm_keepalive = kind_arm_keepalive;
       keepalive_interval = kind_keepalive_interval;
       cancel_proto = kind_cancel_proto;
@@ -509,14 +504,6 @@ module bmj_rx_tcp_event
           o_rxs.dtimer_gen = o_tmr.cmd.gen;
         end
       end
-    end else if (arm_fin_report && !o_tmr.valid) begin
-      // The SYN timer is left armed. Its expiry finds nothing outstanding, or a
-      // newer arm whose generation drops it.
-      o_tmr.valid = 1'b1;
-      o_tmr.cmd.which = TMR_DELACK;
-      o_tmr.cmd.gen = i_x_rxs.dtimer_gen + 1'b1;
-      o_tmr.interval_us = '0;
-      o_rxs.dtimer_gen = o_tmr.cmd.gen;
     end else if (cancel_proto && !o_tmr.valid) begin
       o_rxs.ptimer_armed = 1'b0;
       o_rxs.ptimer_kind = PT_NONE;
@@ -537,8 +524,7 @@ module bmj_rx_tcp_event
 
     if (o_ack_now || o_dupack) begin
       o_rxs.ack_owed = OWED_NONE;
-      o_rxs.dtimer_armed = (i_x_rxs.dtimer_armed && delack_wanted) ||
-          (arm_fin_report && o_tmr.cmd.which == TMR_DELACK);
+      o_rxs.dtimer_armed = i_x_rxs.dtimer_armed && delack_wanted;
     end
 
     o_tmr.cmd.inc = o_msg_inc;

@@ -82,7 +82,6 @@ module bmj_rx_tcp_event_kind
     output logic o_arm_rtx,
     output logic o_rearm_rto,
     output logic o_arm_persist,
-    output logic o_arm_fin_report,
     output logic o_arm_keepalive,
     output logic [TICK_W-1:0] o_keepalive_interval,
     output logic o_cancel_proto,
@@ -92,7 +91,6 @@ module bmj_rx_tcp_event_kind
     output logic [3:0] o_retries
 );
 
-  localparam logic [31:0] CQ_VALUE_PEER_FIN = 32'd1;
   localparam logic [31:0] CQ_VALUE_CLOSED = 32'd2;
 
   // Event fields
@@ -176,6 +174,7 @@ module bmj_rx_tcp_event_kind
     logic data_taken;
     logic fin_take;
     logic full_size;
+    seq_t data_edge;
 
     o_rxs = i_x_rxs;
     o_rxs_we = 1'b0;
@@ -208,12 +207,12 @@ module bmj_rx_tcp_event_kind
     o_arm_rtx = 1'b0;
     o_rearm_rto = 1'b0;
     o_arm_persist = 1'b0;
-    o_arm_fin_report = 1'b0;
     o_arm_keepalive = 1'b0;
     o_keepalive_interval = i_cfg.keepalive_us;
     o_cancel_proto = 1'b0;
     data_taken = 1'b0;
     fin_take = 1'b0;
+    data_edge = i_x_rxs.rcv_nxt;
     o_new_epoch = 1'b0;
     full_size = seg.payload_len >= i_eff_mss;
     o_ack_owed = OWED_SMALL;
@@ -392,8 +391,7 @@ module bmj_rx_tcp_event_kind
         // Data, in order or held out of order inside the posted space
         if (is_receiving(i_x_rxs.state)) begin
           data_taken = i_in_order;
-          fin_take = seg.flags.fin && !i_x_rxs.fin_rcvd && i_fin_fits &&
-              !(i_hs.establish && (o_arm_rtx || o_arm_persist));
+          fin_take = seg.flags.fin && !i_x_rxs.fin_rcvd && i_fin_fits;
           o_place.seq = i_place_seq;
           o_place.len = i_place_len;
           o_place.frame_off = i_frame_off;
@@ -401,13 +399,14 @@ module bmj_rx_tcp_event_kind
             o_rxs.ooo_valid = i_ooo_valid;
             o_rxs.ooo = i_ooo;
           end
+          if (data_taken) begin
+            data_edge = i_data_rcv_nxt;
+          end
           if (fin_take) begin
             o_rxs.rcv_nxt = i_x_ev.pre.fin_next;
             o_rxs.fin_rcvd = 1'b1;
             o_rxs.fin_seq = i_data_end;
             o_rxs.ooo_valid = '0;
-            o_cpl_valid = 1'b1;
-            o_cpl.value0 = CQ_VALUE_PEER_FIN;
             unique case (i_x_rxs.state)
               TCP_ESTABLISHED: o_rxs.state = TCP_CLOSE_WAIT;
               TCP_FIN_WAIT_1: begin
@@ -439,17 +438,15 @@ module bmj_rx_tcp_event_kind
         end
       end
 
-      o_place.rcv_nxt = o_rxs.rcv_nxt;
+      // The placement reports the data up to the FIN's own sequence number,
+      // and then the FIN itself with STATE 1 once that RECV entry is written
+      o_place.rcv_nxt = data_edge;
+      o_place.fin = fin_take;
 
-      // Handshake completed by this ACK. An event writes one completion, so
-      // the report of a FIN on the same ACK waits for a delayed-ACK expiry.
+      // Handshake completed by this ACK
       if (i_hs.establish) begin
         o_cpl_valid = 1'b1;
         o_cpl = i_hs.cpl;
-        if (fin_take) begin
-          o_rxs.fin_report_owed = 1'b1;
-          o_arm_fin_report = 1'b1;
-        end
       end
 
       // An idle connection with no other protocol timer runs the keepalive
@@ -555,11 +552,6 @@ module bmj_rx_tcp_event_kind
         o_rxs_we = 1'b1;
         o_rxs.dtimer_armed = 1'b0;
         o_rxs.ack_owed = OWED_NONE;
-        if (i_x_rxs.fin_report_owed) begin
-          o_rxs.fin_report_owed = 1'b0;
-          o_cpl_valid = 1'b1;
-          o_cpl.value0 = CQ_VALUE_PEER_FIN;
-        end
         if (i_x_rxs.ack_owed != OWED_NONE && is_synchronized(i_x_rxs.state)) begin
           o_sched_valid = 1'b1;
           o_sched_op = SM_CTRL;

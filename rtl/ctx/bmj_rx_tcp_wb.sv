@@ -466,6 +466,7 @@ module bmj_rx_tcp_wb
     o_place = w_place_r;
     if (!w_keep) begin
       o_place.len = '0;
+      o_place.fin = 1'b0;
     end
   end
 

@@ -7,7 +7,8 @@
 // updates, barriers and completion reads go through one read-modify-write
 // pipeline with a same-connection hold and one write forwarded. Placements only
 // read the word, are cut into one DMA write per buffer, and report their
-// in-order edge once the response of their last write has come back.
+// in-order edge once the response of their last write has come back. A FIN's
+// STATE entry is written after the RECV entry of the data before it.
 module bmj_rx_place
   import bmj_pkg::*;
   import bmj_rx_place_pkg::*;
@@ -74,6 +75,7 @@ module bmj_rx_place
     logic pend_abort;
     logic [CNT_W-1:0] abort_count;
     rbuf_t [N_RING-1:0] ring;
+    logic pend_fin;
   } ring_t;
 
   localparam int RING_W = $bits(ring_t);
@@ -504,6 +506,7 @@ module bmj_rx_place
 
   // Placement writes
   logic wr_issue;
+  logic rec_push;
 
   bmj_rx_place_wr #(
       .N_RING     (N_RING),
@@ -524,6 +527,7 @@ module bmj_rx_place
       .i_wrr        (i_wrr),
       .i_src_valid  (i_src_valid),
       .i_src_user   (i_src_user),
+      .o_rec_push   (rec_push),
       .o_edge_valid (edge_push),
       .i_edge_ready (edge_in_ready),
       .o_edge       (edge_in),
@@ -544,6 +548,8 @@ module bmj_rx_place
       .i_post_done    (s2_valid_r && (s2_op_r == RING_POST)),
       .i_wr_issue     (wr_issue),
       .i_wrr_valid    (i_wrr_valid),
+      .i_rec_push     (rec_push),
+      .i_rec_pop      (edge_push),
       .o_op_valid     (bar_op_valid),
       .o_reporting    (bar_reporting),
       .o_conn         (bar_conn),

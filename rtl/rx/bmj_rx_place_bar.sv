@@ -2,8 +2,9 @@
 //
 // A barrier first lets every placement and post that arrived before it leave
 // the ring pipeline, then waits for the write responses of the pieces issued
-// so far. Only then does it run its own ring operation, which drops the
-// remaining buffers, and it is acknowledged once their report has been taken.
+// so far and for their edge records to reach the edge queue. Only then does it
+// run its own ring operation, which drops the remaining buffers, and it is
+// acknowledged once their report has been taken.
 module bmj_rx_place_bar
   import bmj_pkg::*;
 (
@@ -20,6 +21,8 @@ module bmj_rx_place_bar
     input logic i_post_done,
     input logic i_wr_issue,
     input logic i_wrr_valid,
+    input logic i_rec_push,
+    input logic i_rec_pop,
 
     output logic     o_op_valid,
     output logic     o_reporting,
@@ -52,6 +55,13 @@ module bmj_rx_place_bar
   logic [15:0] pieces_issued_r;
   logic [15:0] pieces_done_r;
   logic [15:0] pieces_target_r;
+  logic [7:0] recs_pushed_r;
+  logic [7:0] recs_popped_r;
+  logic [7:0] recs_target_r;
+  logic pieces_met_r;
+  logic recs_met_r;
+  logic pieces_met;
+  logic recs_met;
   logic [7:0] place_target_r;
   logic [7:0] post_target_r;
   logic place_drained_r;
@@ -78,6 +88,24 @@ module bmj_rx_place_bar
     end
   end
 
+  // The last records pop after the last responses, while pieces of a later
+  // placement can still be answered, so these two matches are remembered too
+  assign pieces_met = pieces_met_r || (pieces_done_r == pieces_target_r);
+  assign recs_met = recs_met_r || (recs_popped_r == recs_target_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pieces_met_r <= 1'b0;
+      recs_met_r   <= 1'b0;
+    end else if (state_r == BAR_WRITES) begin
+      pieces_met_r <= pieces_met;
+      recs_met_r   <= recs_met;
+    end else begin
+      pieces_met_r <= 1'b0;
+      recs_met_r   <= 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       place_in_cnt_r  <= '0;
@@ -86,6 +114,8 @@ module bmj_rx_place_bar
       post_out_cnt_r  <= '0;
       pieces_issued_r <= '0;
       pieces_done_r   <= '0;
+      recs_pushed_r   <= '0;
+      recs_popped_r   <= '0;
     end else begin
       place_in_cnt_r  <= place_in_cnt_r + 8'(i_place_valid);
       place_out_cnt_r <= place_out_cnt_r + 8'(i_place_done);
@@ -93,6 +123,8 @@ module bmj_rx_place_bar
       post_out_cnt_r  <= post_out_cnt_r + 8'(i_post_done);
       pieces_issued_r <= pieces_issued_r + 16'(i_wr_issue);
       pieces_done_r   <= pieces_done_r + 16'(i_wrr_valid);
+      recs_pushed_r   <= recs_pushed_r + 8'(i_rec_push);
+      recs_popped_r   <= recs_popped_r + 8'(i_rec_pop);
     end
   end
 
@@ -115,7 +147,7 @@ module bmj_rx_place_bar
           end
         end
         BAR_WRITES: begin
-          if (pieces_done_r == pieces_target_r) begin
+          if (pieces_met && recs_met) begin
             state_r <= BAR_OP;
           end
         end
@@ -159,6 +191,7 @@ module bmj_rx_place_bar
     end
     if (state_r == BAR_DRAIN) begin
       pieces_target_r <= pieces_issued_r + 16'(i_wr_issue);
+      recs_target_r <= recs_pushed_r + 8'(i_rec_push);
     end
   end
 

@@ -16,13 +16,15 @@ package bmj_rx_place_pkg;
     logic [10:0] fb_off;
   } piece_t;
 
-  // Completion state a placement leaves behind until its last write response
+  // Completion state a placement leaves behind until its last write response.
+  // fin marks the placement of a FIN taken at rcv_nxt.
   typedef struct packed {
     conn_id_t conn;
     inc_t inc;
     qp_id_t qp;
     seq_t rcv_nxt;
     logic err;
+    logic fin;
   } edge_t;
 
   // Ring pipeline operations

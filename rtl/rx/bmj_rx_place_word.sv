@@ -34,6 +34,7 @@ module bmj_rx_place_word
 
   localparam int IDX_W = width_of(N_RING);
   localparam int CNT_W = $clog2(N_RING + 1);
+  localparam logic [31:0] STATE_PEER_FIN = 32'd1;
 
   logic [IDX_W-1:0] tail;
   logic [CNT_W-1:0] done_count;
@@ -44,7 +45,7 @@ module bmj_rx_place_word
 
   assign tail = i_word.head + IDX_W'(i_word.count);
   assign match = i_word.live && (i_word.inc == i_inc);
-  assign listed = i_word.pend_ok || i_word.pend_abort;
+  assign listed = i_word.pend_ok || i_word.pend_fin || i_word.pend_abort;
   assign qp_held = i_qp_full[i_word.qp[$clog2(N_QP)-1:0]];
   assign full = (int'(i_word.count) + int'(i_word.reserved) >= N_RING);
 
@@ -86,6 +87,10 @@ module bmj_rx_place_word
             if ((done_count != '0) || (i_edge.rcv_nxt != i_word.in_order) ||
                 i_edge.err) begin
               o_word.pend_ok = 1'b1;
+              o_idq_push = !listed;
+            end
+            if (i_edge.fin) begin
+              o_word.pend_fin = 1'b1;
               o_idq_push = !listed;
             end
           end
@@ -136,11 +141,13 @@ module bmj_rx_place_word
               o_idq_push = !listed;
             end
           end
-          o_bar_exec_wait = o_word.pend_ok || o_word.pend_abort;
+          o_bar_exec_wait = o_word.pend_ok || o_word.pend_fin || o_word.pend_abort;
         end
 
         // A queue pair with a full store goes to the back of the list with its
-        // pending state kept, so it never blocks the output for the others
+        // pending state kept, so it never blocks the output for the others.
+        // The RECV entry goes first, then the FIN's STATE entry, then the
+        // ABORTED entry, each on its own pass through the list.
         RING_CPL: begin
           o_write = !qp_held;
           if (qp_held) begin
@@ -151,6 +158,13 @@ module bmj_rx_place_word
             o_cpl.value1 = i_word.done;
             o_word.pend_ok = 1'b0;
             o_word.err = 1'b0;
+            o_idq_push = i_word.pend_fin || i_word.pend_abort;
+          end else if (i_word.pend_fin) begin
+            o_cpl_load = 1'b1;
+            o_cpl.kind = CQ_STATE;
+            o_cpl.status = ST_OK;
+            o_cpl.value0 = STATE_PEER_FIN;
+            o_word.pend_fin = 1'b0;
             o_idq_push = i_word.pend_abort;
           end else if (i_word.pend_abort) begin
             o_cpl_load = 1'b1;
@@ -160,7 +174,7 @@ module bmj_rx_place_word
             o_word.abort_count = '0;
           end
           o_bar_report_done = !qp_held && i_bar_reporting && (i_conn == i_bar_conn) &&
-              !o_word.pend_ok && !o_word.pend_abort;
+              !o_word.pend_ok && !o_word.pend_fin && !o_word.pend_abort;
         end
 
         default: begin

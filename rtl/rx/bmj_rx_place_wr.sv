@@ -5,7 +5,8 @@
 // read the last piece out of the frame buffer. The connection and in-order
 // edge wait in a record queue until the response of the last write, which
 // hands the edge back to the ring. A placement with no piece frees its slot at
-// once.
+// once, and a FIN without a piece still queues its record, which passes as
+// soon as the records ahead of it have.
 module bmj_rx_place_wr
   import bmj_pkg::*;
   import bmj_rx_place_pkg::*;
@@ -32,6 +33,7 @@ module bmj_rx_place_wr
     input  logic         i_src_valid,
     input  logic [  7:0] i_src_user,
 
+    output logic              o_rec_push,
     output logic              o_edge_valid,
     input  logic              i_edge_ready,
     output edge_t             o_edge,
@@ -105,7 +107,8 @@ module bmj_rx_place_wr
 
   assign wr_load = !o_wr_valid || i_wr_ready;
   assign wr_issue = split_q_valid && (unsent != '0) && wr_load && (rec_ready || !pick_last);
-  assign free_by_cmd = split_q_valid && (unsent == '0) && !free_by_src;
+  assign free_by_cmd = split_q_valid && (unsent == '0) && !free_by_src &&
+      (rec_ready || !split_head.cmd.fin);
   assign split_q_pop = (wr_issue && pick_last) || free_by_cmd;
   assign o_split_pop = split_q_pop;
   assign o_wr_issue = wr_issue;
@@ -142,11 +145,18 @@ module bmj_rx_place_wr
 
   // Edge records from the last piece to the last response. The DMA queue
   // answers in order, so the records and the error of the frame in progress
-  // need no slot index.
-  edge_t rec_in;
-  edge_t rec_head;
+  // need no slot index. A bare record has no write and waits for no response.
+  typedef struct packed {
+    logic  bare;
+    edge_t record;
+  } rec_t;
+
+  rec_t rec_in;
+  rec_t rec_head;
+  logic rec_push;
   logic rec_valid;
   logic rec_pop;
+  logic done_pop;
   logic done_in_ready;
   logic done_valid;
   logic done_err;
@@ -156,19 +166,24 @@ module bmj_rx_place_wr
 
   always_comb begin
     rec_in = '0;
-    rec_in.conn = split_head.cmd.conn;
-    rec_in.inc = split_head.cmd.inc;
-    rec_in.qp = split_head.cmd.qp;
-    rec_in.rcv_nxt = split_head.cmd.rcv_nxt;
+    rec_in.bare = (unsent == '0);
+    rec_in.record.conn = split_head.cmd.conn;
+    rec_in.record.inc = split_head.cmd.inc;
+    rec_in.record.qp = split_head.cmd.qp;
+    rec_in.record.rcv_nxt = split_head.cmd.rcv_nxt;
+    rec_in.record.fin = split_head.cmd.fin;
   end
 
+  assign rec_push = (wr_issue && pick_last) || (free_by_cmd && split_head.cmd.fin);
+  assign o_rec_push = rec_push;
+
   bmj_fifo #(
-      .WIDTH($bits(edge_t)),
+      .WIDTH($bits(rec_t)),
       .DEPTH(REC_DEPTH)
   ) u_rec_q (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(wr_issue && pick_last),
+      .i_valid(rec_push),
       .o_ready(rec_ready),
       .i_data (rec_in),
       .o_valid(rec_valid),
@@ -199,17 +214,18 @@ module bmj_rx_place_wr
       .o_ready(done_in_ready),
       .i_data (resp_err),
       .o_valid(done_valid),
-      .i_ready(rec_pop),
+      .i_ready(done_pop),
       .o_data (done_err),
       .o_count()
   );
 
-  assign rec_pop = done_valid && i_edge_ready;
+  assign rec_pop = rec_valid && (rec_head.bare || done_valid) && i_edge_ready;
+  assign done_pop = rec_pop && !rec_head.bare;
   assign o_edge_valid = rec_pop;
 
   always_comb begin
-    o_edge = rec_head;
-    o_edge.err = done_err;
+    o_edge = rec_head.record;
+    o_edge.err = !rec_head.bare && done_err;
   end
 
   // Frame slot frees, at the last source read or at once without a piece
@@ -241,6 +257,8 @@ module bmj_rx_place_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) resp_last |-> done_in_ready);
   a_done_has_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid |-> rec_valid);
+  a_rec_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_push |-> rec_ready);
   a_piece_len :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_valid |-> (o_wr_req.len != '0));
 `endif

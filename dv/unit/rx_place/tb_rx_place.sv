@@ -149,6 +149,15 @@ module tb_rx_place
   int unsigned err_reports[NC];
   longint unsigned host_ptr;
 
+  // FIN model: a FIN is placed at fin_at once every byte below it is placed
+  // in order, and its STATE entry must follow the RECV entry that reaches it
+  bit fin_sent[NC];
+  bit fin_reported[NC];
+  logic [31:0] fin_at[NC];
+  logic [31:0] placed_top[NC];
+  bit bar_done[NC];
+  int unsigned fin_count;
+
   // Frame slots
   bit slot_busy[N_RX_SLOT];
   int slot_conn[N_RX_SLOT];
@@ -282,6 +291,9 @@ module tb_rx_place
       end
       if (barrier_ack) begin
         if (!bar_wait) fail("barrier ack without a barrier");
+        if (fin_sent[bar_conn] && !fin_reported[bar_conn]) begin
+          fail("barrier acknowledged before the FIN's STATE entry was taken");
+        end
         // The closing STATE entry follows the ack, so the report must be out first
         if ((aborts_expected[bar_conn] != 0) && (aborts_seen[bar_conn] == 0)) begin
           fail("barrier acknowledged before its ABORTED report was taken");
@@ -295,12 +307,31 @@ module tb_rx_place
         if (cpl.cookie != 0) fail("completion cookie not 0");
         if (cpl.kind == CQ_CMD) begin
           fail("command completion from placement");
+        end else if (cpl.kind == CQ_STATE) begin
+          if (c < 0) fail("STATE entry for an unknown connection");
+          if (cpl.inc != conn_inc[c]) fail("STATE entry incarnation");
+          if (cpl.qp != qp_of(c)) fail("STATE entry queue pair");
+          if ((cpl.status != ST_OK) || (cpl.value0 != 1) || (cpl.value1 != 0)) begin
+            fail($sformatf("STATE entry status 0x%02x values %0d %0d, expected a peer close",
+                           cpl.status, cpl.value0, cpl.value1));
+          end
+          if (!fin_sent[c]) fail("peer close reported without a FIN");
+          if (fin_reported[c]) fail("FIN reported twice");
+          if (edge_reported[c] != fin_at[c]) begin
+            fail($sformatf("FIN at %0d reported while the RECV edge is at %0d", fin_at[c],
+                           edge_reported[c]));
+          end
+          fin_reported[c] = 1'b1;
         end else begin
           if (cpl.kind != CQ_RECV) fail("unexpected completion kind");
           if (c < 0) fail("completion for an unknown connection");
           if (cpl.inc != conn_inc[c]) fail("completion incarnation");
           if (cpl.qp != qp_of(c)) fail("completion queue pair");
+          if ((cpl.status != ST_ABORTED) && fin_reported[c]) begin
+            fail("RECV entry after the FIN's STATE entry");
+          end
           if (cpl.status == ST_ABORTED) begin
+            if (fin_sent[c] && !fin_reported[c]) fail("ABORTED entry ahead of the FIN's STATE entry");
             if (!bar_wait || (bar_conn != c)) fail("abort outside a barrier");
             // value 1 stays cumulative: every buffer ever filled is done once this is written
             if (aborts_expected[c] == 0) fail("abort report with no buffer outstanding");
@@ -452,7 +483,8 @@ module tb_rx_place
     posted[c]++;
   endtask
 
-  task automatic place_cmd(input int c, input logic [31:0] seq, input int unsigned len);
+  task automatic place_cmd(input int c, input logic [31:0] seq, input int unsigned len,
+                           input bit fin = 1'b0);
     int s;
     int unsigned off;
     @(negedge clk);
@@ -471,6 +503,13 @@ module tb_rx_place
     slot_reads[s] = 0;
     for (int i = 0; i < int'(len); i++) got[c][seq+i] = 1'b1;
     while (got[c].exists(rcv_nxt[c])) rcv_nxt[c]++;
+    if (seq_lt(placed_top[c], seq + len)) placed_top[c] = seq + len;
+    if (fin) begin
+      if (rcv_nxt[c] != seq + len) fail("stimulus: FIN placed above a hole or below held data");
+      fin_sent[c] = 1'b1;
+      fin_at[c] = rcv_nxt[c];
+      fin_count++;
+    end
     place.conn <= conn_id_t'(conn_id[c]);
     place.inc <= conn_inc[c];
     place.slot <= SLOT_W'(s);
@@ -479,20 +518,37 @@ module tb_rx_place
     place.len <= 16'(len);
     place.rcv_nxt <= rcv_nxt[c];
     place.qp <= qp_of(c);
+    place.fin <= fin;
     place_valid <= 1'b1;
     if ($test$plusargs("trace"))
       $display(
-          "%0d place slot %0d conn %0d seq %0d len %0d rcv_nxt %0d",
+          "%0d place slot %0d conn %0d seq %0d len %0d rcv_nxt %0d fin %0d",
           cycle,
           s,
           c,
           seq,
           len,
-          rcv_nxt[c]
+          rcv_nxt[c],
+          fin
       );
     @(posedge clk);
     place_valid <= 1'b0;
     @(posedge clk);
+  endtask
+
+  // Bytes placed above the in-order edge
+  function automatic bit held_above(input int c);
+    return seq_lt(rcv_nxt[c], placed_top[c]);
+  endfunction
+
+  // A FIN with up to one segment of data at the in-order edge, or alone
+  task automatic place_fin(input int c);
+    int unsigned len;
+    int unsigned room;
+    room = posted_edge[c] - rcv_nxt[c];
+    len  = ($urandom % 3 == 0) ? 0 : 1 + $urandom % 1460;
+    if (len > room) len = room;
+    place_cmd(c, rcv_nxt[c], len, 1'b1);
   endtask
 
   initial begin
@@ -516,6 +572,10 @@ module tb_rx_place
       posted_edge[c] = 32'hFFFF_0000 + 32'($urandom % 60000);
       rcv_nxt[c] = posted_edge[c];
       edge_reported[c] = posted_edge[c];
+      placed_top[c] = posted_edge[c];
+      fin_sent[c] = 1'b0;
+      fin_reported[c] = 1'b0;
+      bar_done[c] = 1'b0;
     end
     for (int i = 0; i < N_RX_SLOT; i++) slot_busy[i] = 1'b0;
     repeat (5) @(posedge clk);
@@ -611,12 +671,20 @@ module tb_rx_place
             qp_full[QP] <= 1'b0;
           end
           c = $urandom % NC;
+          if (fin_sent[c]) continue;
+          // Connections 0 and 2 take a FIN in the second half, at the first
+          // draw that finds nothing held above the in-order edge
+          if (((c == 0) || (c == 2)) && (n >= int'(n_segs) / 2) && !held_above(c)) begin
+            place_fin(c);
+            continue;
+          end
           if ($urandom % 10 == 0) begin
             place_cmd(c, rcv_nxt[c], 0);
             continue;
           end
           seq = rcv_nxt[c];
-          if ($urandom % 5 == 0) seq += $urandom % 3000;
+          // Connection 1 stays in order for the FIN that meets a barrier below
+          if (($urandom % 5 == 0) && (c != 1)) seq += $urandom % 3000;
           if (!seq_lt(seq, posted_edge[c])) seq = rcv_nxt[c];
           room = posted_edge[c] - seq;
           if (room == 0) begin
@@ -636,6 +704,34 @@ module tb_rx_place
           if ((posted[c] - done_reported[c] < N_RING) && ($urandom % 3 == 0)) begin
             post(c, 1 + $urandom % 5000);
           end
+        end
+
+        // A FIN whose writes are still out meets a barrier, as a reset right
+        // behind the FIN does. Its STATE entry comes before the ack, and the
+        // buffers left above the FIN are reported as aborted after it.
+        if (!fin_sent[1]) begin
+          if (held_above(1)) fail("stimulus: connection 1 holds data out of order");
+          if ((posted_edge[1] == rcv_nxt[1]) && (posted[1] - done_reported[1] < N_RING)) begin
+            post(1, 1 + $urandom % 3000);
+          end
+          place_fin(1);
+          aborts_expected[1] = 0;
+          foreach (bufs[1][k]) if (!seq_le(bufs[1][k].start + bufs[1][k].len, rcv_nxt[1])) aborts_expected[1]++;
+          bar_wait = 1'b1;
+          bar_conn = 1;
+          bar_acked = 1'b0;
+          @(negedge clk);
+          barrier.conn  <= conn_id_t'(conn_id[1]);
+          barrier.inc   <= conn_inc[1];
+          barrier_valid <= 1'b1;
+          @(posedge clk);
+          barrier_valid <= 1'b0;
+          while (!bar_acked) @(posedge clk);
+          if (!fin_reported[1]) fail("FIN behind a barrier never reported");
+          if ((aborts_expected[1] != 0) && (aborts_seen[1] != 1)) fail("no abort completion");
+          if (edge_reported[1] != rcv_nxt[1]) fail("edge of the FIN's data not reported before the barrier");
+          bar_wait = 1'b0;
+          bar_done[1] = 1'b1;
         end
 
         // Drain, then check the image and close every connection
@@ -660,8 +756,11 @@ module tb_rx_place
         if ((refusals_seen != 2) || (unknown_seen != 2)) fail("refusals missing");
         for (int c = 0; c < NC; c++) begin
           if ((err_responses[c] != 0) && (err_reports[c] == 0)) fail("DMA error never reported");
+          if (fin_sent[c] != fin_reported[c]) fail($sformatf("FIN of connection %0d never reported", c));
         end
+        if (!fin_sent[0] || !fin_sent[1] || !fin_sent[2]) fail("stimulus: a FIN was not placed");
         for (int c = 0; c < NC; c++) begin
+          if (bar_done[c]) continue;
           // A reservation whose event never filled it is dropped by the barrier uncounted
           if ((c == NC - 1) && (posted[c] - done_reported[c] < N_RING)) begin
             status_e status;
@@ -688,8 +787,8 @@ module tb_rx_place
           bar_wait = 1'b0;
           repeat (5) @(posedge clk);
         end
-        $display("segments %0d, completions %0d (%0d with DMA_ERROR), %0d host bytes placed",
-                 n_segs, cpl_count, err_cpl_count, hmem.size());
+        $display("segments %0d, completions %0d (%0d with DMA_ERROR), %0d FINs, %0d host bytes placed",
+                 n_segs, cpl_count, err_cpl_count, fin_count, hmem.size());
         $display("TEST PASSED");
         $finish;
       end

@@ -2087,7 +2087,98 @@ module tb_rx_tcp;
     check_eq(m_rxs[12].state, TCP_CLOSE_WAIT, "FIN taken");
     check_eq(m_rxs[12].rcv_nxt, n + 1001, "FIN takes one sequence number");
     check(r.ack_v && r.ack.ack == n + 1001 && r.ack.wnd == 16'd0, "FIN acknowledged, window 0");
-    check(r.cpl_v, "peer close reported");
+    check(r.place_v && r.place.fin && r.place.len == 0, "FIN handed to the placement");
+    check_eq(r.place.rcv_nxt, seq_t'(n + 1000), "edge at the FIN's own sequence number");
+    check(!r.cpl_v, "the placement reports the FIN");
+  endtask
+
+  // A FIN taken hands the placement its own sequence number as the edge, and
+  // the placement writes its STATE entry, so the receive compute writes none.
+  // Expected edges are the data ends worked out here.
+  task automatic check_fin_placed(input int conn, input seq_t fin_at, input int len);
+    check(r.place_v && r.place.fin, "FIN handed to the placement");
+    check_eq(r.place.len, len, "bytes placed");
+    check_eq(r.place.rcv_nxt, fin_at, "edge at the FIN's own sequence number");
+    check(!r.cpl_v, "no completion from the receive compute");
+    check_eq(m_rxs[conn].rcv_nxt, seq_t'(fin_at + 1), "FIN takes one sequence number");
+    check(m_rxs[conn].fin_rcvd && m_rxs[conn].fin_seq == fin_at, "FIN recorded");
+    check(r.ack_v && r.ack.ack == seq_t'(fin_at + 1), "FIN acknowledged at once");
+  endtask
+
+  task automatic scenario_fin_place();
+    seq_t u;
+    seq_t n;
+    seq_t iss;
+    seq_t irs;
+    u = 32'h1000_0000;
+    n = 32'hFFFF_FE00;
+
+    step = "600 bytes and FIN";
+    run(ev_offload(1, 2, u, n, 5000, 32'd10, 0, 0, 1'b0));
+    run(ev_host(1, OP_POST_RECV, 1000));
+    run(ev_seg(1, n, u, F_FIN_ACK, 5000, 600, 1'b1, 20, 0));
+    check_eq(m_rxs[1].state, TCP_CLOSE_WAIT, "CLOSE_WAIT");
+    check_eq(r.place.seq, n, "placed from RCV.NXT");
+    check_fin_placed(1, seq_t'(n + 600), 600);
+
+    step = "999 bytes and FIN in a 1000-byte buffer";
+    run(ev_offload(2, 2, u, n, 5000, 32'd10, 0, 0, 1'b0));
+    run(ev_host(2, OP_POST_RECV, 1000));
+    run(ev_seg(2, n, u, F_FIN_ACK, 5000, 999, 1'b1, 20, 0));
+    check_fin_placed(2, seq_t'(n + 999), 999);
+
+    step = "FIN alone after the data";
+    run(ev_offload(3, 2, u, n, 5000, 32'd10, 0, 0, 1'b0));
+    run(ev_host(3, OP_POST_RECV, 4000));
+    run(ev_seg(3, n, u, F_ACK, 5000, 1400, 1'b1, 20, 0));
+    check(r.place_v && r.place.len == 1400 && !r.place.fin, "data placed without a FIN");
+    check_eq(r.place.rcv_nxt, seq_t'(n + 1400), "edge at the data end");
+    run(ev_seg(3, n + 1400, u, F_FIN_ACK, 5000, 0, 1'b1, 21, 0));
+    check_fin_placed(3, seq_t'(n + 1400), 0);
+
+    step = "FIN on the segment that fills a hole";
+    run(ev_offload(4, 2, u, n, 5000, 32'd10, 0, 0, 1'b0));
+    run(ev_host(4, OP_POST_RECV, 4000));
+    run(ev_seg(4, n + 1000, u, F_ACK, 5000, 500, 1'b1, 20, 0));
+    check(r.place_v && r.place.len == 500 && !r.place.fin, "held out of order");
+    check_eq(r.place.rcv_nxt, n, "edge stays at RCV.NXT");
+    run(ev_seg(4, n, u, F_FIN_ACK, 5000, 1500, 1'b1, 21, 0));
+    check_eq(m_rxs[4].ooo_valid, 0, "held range closed");
+    check_eq(r.place.seq, n, "placed whole from RCV.NXT");
+    check_fin_placed(4, seq_t'(n + 1500), 1500);
+
+    step = "squashed FIN";
+    run(ev_offload(6, 2, u, n, 5000, 32'd10, 0, 0, 1'b0));
+    run(ev_host(6, OP_POST_RECV, 1000));
+    run(ev_seg(6, n, u, F_FIN_ACK, 5000, 100, 1'b1, 20, 0), 1'b0, 1'b1);
+    check(r.place_v && r.place.len == 0 && !r.place.fin, "only the slot is freed");
+    check(!r.cpl_v && m_rxs[6].state == TCP_ESTABLISHED && !m_rxs[6].fin_rcvd, "FIN not taken");
+    run(ev_seg(6, n, u, F_FIN_ACK, 5000, 100, 1'b1, 20, 0));
+    check_fin_placed(6, seq_t'(n + 100), 100);
+
+    // The FIN on the ACK that completes SYN_RCVD: its event writes the STATE
+    // entry with value 0 = 3, the placement the one with value 0 = 1, and the
+    // relabelled SYN timer is cancelled as after any ACK of everything sent
+    step = "FIN on the ACK that completes the handshake";
+    cfg.syn_rto_us = 24'(SYN_RTO);
+    cfg.syn_retries = 4'd2;
+    iss = 32'h0001_2000;
+    irs = 32'h4000_0000;
+    open_active(8, iss, 2, 1'b1, 1'b0, 1'b0);
+    run(ev_synack(8, irs, 0, F_SYN, 4000, 1, 1300, 1, 1, 0, 1, 55));
+    check_eq(m_rxs[8].state, TCP_SYN_RCVD, "SYN_RCVD");
+    run(ev_tx(8, iss + 1, 1'b0, GRANT_CTRL, '{syn: 1'b1, default: 1'b0}));
+    check(r.seg_v && r.seg.flags == '{syn: 1'b1, ack: 1'b1, default: 1'b0}, "SYN-ACK");
+    check(m_rxs[8].ptimer_armed, "SYN-ACK timer armed");
+    run(ev_seg(8, irs + 1, iss + 1, F_FIN_ACK, 4000, 0, 1'b1, 59, 0));
+    check_eq(m_rxs[8].state, TCP_CLOSE_WAIT, "established and closed by the peer");
+    check(r.cpl_v && r.cpl.kind == CQ_STATE && r.cpl.value0 == 3, "established reported");
+    check(r.place_v && r.place.fin && r.place.len == 0, "FIN handed to the placement");
+    check_eq(r.place.rcv_nxt, seq_t'(irs + 1), "edge at the FIN's own sequence number");
+    check_eq(m_rxs[8].rcv_nxt, seq_t'(irs + 2), "FIN takes one sequence number");
+    check(r.ack_v && r.ack.ack == seq_t'(irs + 2), "FIN acknowledged at once");
+    check(r.tmr_v && r.tmr.op == TMR_CANCEL && r.tmr.which == TMR_PROTO, "SYN-ACK timer cancelled");
+    check(!m_rxs[8].ptimer_armed && !m_rxs[8].dtimer_armed, "no timer left armed");
   endtask
 
   // Small buffers into a closed window with scale 7, one unit being 128 bytes
@@ -2167,6 +2258,7 @@ module tb_rx_tcp;
         "dctcp": scenario_dctcp();
         "cubic": scenario_cubic();
         "fin_edge": scenario_fin_edge();
+        "fin_place": scenario_fin_place();
         "connect": scenario_connect();
         "rto_undo": scenario_rto_undo();
         "sack_entry": scenario_sack_entry();
@@ -2440,7 +2532,9 @@ module tb_rx_tcp;
     check_eq(m_rxs[5].state, TCP_CLOSE_WAIT, "CLOSE_WAIT");
     rn = rn + 1;
     check_eq(m_rxs[5].rcv_nxt, rn, "FIN takes one sequence number");
-    check(r.cpl_v && r.cpl.kind == CQ_STATE && r.cpl.value0 == 1, "peer closed");
+    check(r.place_v && r.place.fin && r.place.len == 0, "FIN handed to the placement");
+    check_eq(r.place.rcv_nxt, seq_t'(rn - 1), "edge at the FIN's own sequence number");
+    check(!r.cpl_v, "the placement reports the FIN");
     check(r.ack_v && r.ack.ack == rn, "FIN acknowledged at once");
 
     step = "close from CLOSE_WAIT";
