@@ -305,6 +305,22 @@ freed on that report for the last piece. A slot is then held through the
 pipeline and the DMA queue rather than for the memory's write latency. The connection and edge of each frame wait in a
 queue until its last write response, which also brings back any write error.
 
+A FIN takes a sequence number but no byte, so the receive compute hands the
+placement the FIN's own sequence number as the edge and marks the command.
+The ``STATE`` entry with value 0 = 1 is written by the placement rather than
+by the receive compute, because only the placement knows when the data below
+the FIN has been reported. The FIN's record reaches the ring behind the
+records of every frame before it, and a FIN without data queues a bare
+record that waits for no write response. The ring word then holds a pending
+FIN beside the pending ``RECV`` report, and the completion pass writes the
+``RECV`` entry first and the ``STATE`` entry on the connection's next pass
+through the pending list. For example, 600 bytes with a FIN at sequence
+number S give a ``RECV`` entry with value 0 = S + 600 and then the ``STATE``
+entry, so a host that ends the stream on that entry has every byte. The
+close barrier waits for the edge records as well as the write responses, and
+for a pending FIN as for the other reports, so the FIN's ``STATE`` entry is
+also ahead of the ``ABORTED`` entry and of the closing ``STATE`` entry.
+
 The ring is the one place that decides whether a ``POST_RECV`` is taken, in
 the same way as ``bmj_tx_build`` decides for sends. The allocating event opens
 the ring from W with the incarnation, the queue pair and ``RCV.NXT``. Dispatch
@@ -915,9 +931,9 @@ again at ``RCV.NXT`` and sends the limit to ``bmj_tx_sched``. The ACK that
 answers it is built in the same event, and takes its timestamp option from
 the template as that event writes it. An ACK that completes a ``SYN_RCVD``
 handshake is only marked by ``bmj_rx_tcp_state``, and the event goes on as in
-``ESTABLISHED``, so data on it is taken at once. A FIN on it is taken too.
-One event writes one completion, so the FIN's report waits for a
-delayed-ACK expiry armed for the current microsecond. A ``POST_RECV``
+``ESTABLISHED``, so data on it is taken at once. A FIN on it is taken too,
+and the placement reports it as any other FIN, after the ``STATE`` entry
+with value 0 = 3 that the event itself writes. A ``POST_RECV``
 refused in ``SYN_SENT`` or ``SYN_RCVD`` opens the receive ring again, which
 drops the reservation its buffer took, because the ring holds no buffer yet.
 

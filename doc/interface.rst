@@ -783,7 +783,7 @@ count of the SYN, and a passive connection whose retries run out is released
 without a report. The ACK that acknowledges ISS + 1 makes the connection
 ``ESTABLISHED``, and data on that ACK is taken as on any later segment. A
 FIN on it is taken too, and its ``STATE`` entry with value 0 = 1 follows the
-one with value 0 = 3 within 2 µs.
+one with value 0 = 3.
 ``UNLISTEN`` removes the listener with exactly that
 family, address and port (a wildcard is removed only by a wildcard), and the
 connections it has accepted stay. Both commands complete with ``CMD`` on
