@@ -61,6 +61,9 @@ class bmj_qp;
   bit in_error;
   bit lenient;
   bmj_region cq_region;
+  // every completion entry in ring order, kept while keep_entries is set
+  bit keep_entries;
+  bytes_t entries[$];
 
   function int sq_size();
     return 1 << sq_log;
@@ -103,6 +106,7 @@ class bmj_host;
   longint raw_tx_on_raw_qp;
   bmj_cmd raw_tx_left[$];
   bmj_cmd raw_tx_completed[$];
+  bmj_cmd raw_rx_completed[$];
   longint opened;
   longint closed_reports;
   int listeners;
@@ -317,22 +321,26 @@ class bmj_host;
     return k;
   endfunction
 
-  // Raw receive buffer; its RAW_RECV completion goes to the RAW_QP ring
-  function bmj_cmd raw_post(int qp, int len);
+  // Raw receive buffer; its RAW_RECV completion goes to the RAW_QP ring. A post that the test expects to be
+  // refused (RING_FULL) owns no memory, so a write into it fails.
+  function bmj_cmd raw_post(int qp, int len, int exp_status = ST_OK);
     bmj_cmd k = new_cmd(null, OP_RAW_POST_RECV, qp);
     bmj_region r = new();
     bytes_t e = entry(OP_RAW_POST_RECV, 0, k.cookie);
     k.raw = new();
     k.raw.len = len;
     k.raw.addr = mem.alloc(len, 64);
-    r.lo = k.raw.addr;
-    r.hi = k.raw.addr + len;
-    r.kind = REGION_RAW;
-    r.qp = qp;
-    mem.add_region(r);
+    k.exp_status = exp_status;
+    if (exp_status == ST_OK) begin
+      r.lo = k.raw.addr;
+      r.hi = k.raw.addr + len;
+      r.kind = REGION_RAW;
+      r.qp = qp;
+      mem.add_region(r);
+      raw_posted++;
+    end
     put_le(e, 16, k.raw.addr, 8);
     put_le(e, 24, len, 2);
-    raw_posted++;
     submit(qp, e);
     return k;
   endfunction
@@ -414,8 +422,19 @@ class bmj_host;
       bit found = 0;
       if (kind != CQ_RAW_RECV) tb_fail($sformatf("RAW_POST_RECV completed with kind %0d, entry %s", kind, entry_hex(e)));
       if (q.index != raw_qp) tb_fail($sformatf("RAW_RECV written to QP %0d, RAW_QP is %0d", q.index, raw_qp));
-      if (status != ST_OK) tb_fail($sformatf("RAW_RECV with status 0x%02x, entry %s", status, entry_hex(e)));
+      if (status != k.exp_status)
+        tb_fail($sformatf("RAW_RECV with status 0x%02x, expected 0x%02x, entry %s", status, k.exp_status, entry_hex(e)));
+      if (status != ST_OK) begin
+        if (v0 != 0 || v1 != 0) tb_fail($sformatf("refused RAW_POST_RECV completed with values %0d and %0d", v0, v1));
+        k.done = 1;
+        k.status = status;
+        k.done_cycle = cycle;
+        k.done_qp = q.index;
+        cmds.delete(k.cookie);
+        return;
+      end
       raw_posted--;
+      raw_rx_completed.push_back(k);
       raw_rx_done++;
       n = int'(v0) < k.raw.len ? int'(v0) : k.raw.len;
       foreach (raw_rx_expect[i]) begin
@@ -575,6 +594,7 @@ class bmj_host;
     bmj_cmd k;
     bmj_conn c;
     completions++;
+    if (q.keep_entries) q.entries.push_back(e);
     if (kind == CQ_RECV || kind == CQ_STATE) begin
       if (cookie != 0) tb_fail($sformatf("QP %0d %s completion with cookie 0x%0h", q.index, kind == CQ_RECV ? "RECV" : "STATE", cookie));
       c = conn_of_handle(handle);

@@ -737,6 +737,8 @@ class bmj_opener;
     end
     if (o.simultaneous) begin
       if (!o.peer_syn_sent) send_syn(o);
+      // With hold_ack the peer keeps its SYN-ACK back, so the block stays in SYN_RCVD
+      if (o.hold_ack) return 1;
       env.link_in.push(syn_frame(o, TCP_SYN | TCP_ACK | ((o.peer_ecn && o.blk_ecn) ? 8'h40 : 8'h00), o.blk_iss + 1,
                                  o.blk_ts ? o.blk_syn_tsval : 0));
       o.syns_answered++;
