@@ -314,9 +314,10 @@ records of every frame before it, and a FIN without data queues a bare
 record that waits for no write response. The ring word then holds a pending
 FIN beside the pending ``RECV`` report, and the completion pass writes the
 ``RECV`` entry first and the ``STATE`` entry on the connection's next pass
-through the pending list. For example, 600 bytes with a FIN at sequence
-number S give a ``RECV`` entry with value 0 = S + 600 and then the ``STATE``
-entry, so a host that ends the stream on that entry has every byte. The
+through the pending list. For example, 600 bytes from sequence number S
+with a FIN give a ``RECV`` entry with value 0 = S + 600, the FIN's own
+sequence number, and then the ``STATE`` entry, so a host that ends the
+stream on that entry has every byte. The
 close barrier waits for the edge records as well as the write responses, and
 for a pending FIN as for the other reports, so the FIN's ``STATE`` entry is
 also ahead of the ``ABORTED`` entry and of the closing ``STATE`` entry.
