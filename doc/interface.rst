@@ -983,7 +983,7 @@ written yet.
      - the listen table is full
    * - 0x07
      - ``ABORTED``
-     - the connection was aborted or reset before this completed
+     - the connection was closed, aborted or reset before this completed
    * - 0x08
      - ``BAD_OPCODE``
      - the opcode is not defined
@@ -1026,7 +1026,8 @@ arrives after the host has seen that completion finds the buffer. A buffer
 is reported as done exactly once. ``RECV``
 reports may be coalesced, so one entry can cover several segments and
 buffers. When a connection is aborted or reset, its outstanding sends and
-buffers complete with ``ABORTED`` before its ``STATE`` entry with value 0 = 2.
+buffers complete with ``ABORTED`` before its ``STATE`` entry with value 0 = 2,
+and so do the buffers still posted when it closes.
 The ``STATE`` entry with value 0 = 1 follows the ``RECV`` entry that reports
 every byte before the FIN.
 The ``RECV`` entry with ``ABORTED`` counts in value 1 every buffer posted on

@@ -676,7 +676,7 @@ class bmj_host;
   function void recv_report(bmj_conn c, int status, int unsigned v0, int unsigned v1);
     longint front = seq_to_off(c.rx_edge, c.peer_isn, v0);
     int done_expect = 0;
-    if (status != ST_OK && !(c.aborting && status == ST_ABORTED))
+    if (status != ST_OK && !((c.aborting || c.closing) && status == ST_ABORTED))
       tb_fail($sformatf("%s: RECV with status 0x%02x", c.name, status));
     if (front < c.rx_edge) tb_fail($sformatf("%s: RECV edge went back from %0d to %0d", c.name, c.rx_edge, front));
     if (front > c.d_data.front) tb_fail($sformatf("%s: RECV edge %0d beyond the bytes delivered in order (%0d)", c.name, front, c.d_data.front));
@@ -719,7 +719,7 @@ class bmj_host;
         tb_fail($sformatf("%s: closing STATE completion with status 0x%02x, expected 0x%02x", c.name, status,
                           c.expect_close_status));
       closed_reports++;
-      if (c.aborting && c.bufs_done != c.posts_all.size())
+      if (c.bufs_done != c.posts_all.size())
         tb_fail($sformatf("%s: closed reported with %0d of %0d buffers completed", c.name, c.bufs_done, c.posts_all.size()));
       c.closed = 1;
       c.live = 0;
