@@ -85,6 +85,8 @@ class bmj_host;
   int reap_per_tick = 8;
   int irq_deadline = 3000;
   bit split_offload;
+  // An OFFLOAD that completes with another status than expected is left to the test, which reads it from the command
+  bit offload_status_free;
   longint completions;
   longint delayed_due[$];
   int delayed_qp[$];
@@ -599,7 +601,7 @@ class bmj_host;
       if (e[2] != k.opcode)
         tb_fail($sformatf("CMD completion opcode 0x%02x for a 0x%02x command, entry %s", e[2], k.opcode, entry_hex(e)));
       if (v0 != 0 || v1 != 0) tb_fail("CMD completion with non-zero values");
-      if (status != k.exp_status)
+      if (status != k.exp_status && !(k.opcode == OP_OFFLOAD && offload_status_free))
         tb_fail($sformatf("%s: command 0x%02x completed with status 0x%02x, expected 0x%02x, entry %s", c.name, k.opcode,
                           status, k.exp_status, entry_hex(e)));
       if (k.opcode == OP_CONNECT && env.peer.opener != null) begin

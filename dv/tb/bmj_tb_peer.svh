@@ -36,6 +36,10 @@ class bmj_peer;
   longint total_probes;
   longint total_rtx_segs;
 
+  // A SACK block at or below the frame's own ACK number reads as a D-SACK (RFC 2883), which the block never sends,
+  // so every block must start above the ACK. Off unless a test or +check_sack_above turns it on.
+  bit check_sack_above = $test$plusargs("check_sack_above");
+
   // TSval of the block's frames against the time input, off unless a test turns it on
   bit check_tsval;
   longint tsval_lag_ns = 5000;
@@ -500,6 +504,9 @@ class bmj_peer;
       longint l = seq_to_off(a, c.peer_isn, s.sack_left[k]);
       longint r = seq_to_off(a, c.peer_isn, s.sack_right[k]);
       if (r <= l || l <= a && r > a) tb_fail($sformatf("%s: malformed SACK block %0d..%0d with ACK %0d", c.name, l, r, a));
+      if (check_sack_above && l <= a)
+        tb_fail($sformatf("%s: SACK block %0d %0d..%0d at or below the frame's ACK %0d, %0d bytes of payload: %s", c.name, k,
+                          l, r, a, len, s.describe()));
       if (l > a && !c.d_data.covers(l, r))
         tb_fail($sformatf("%s: SACK block %0d..%0d covers data not delivered", c.name, l, r));
     end
