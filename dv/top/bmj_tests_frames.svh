@@ -196,15 +196,18 @@ class test_challenge_burst extends bmj_test;
       for (int k = 0; k < expect_total; k++) if (k % n_conns == i) want++;
       got_total += got;
       tb_note($sformatf("%s: %0d challenge ACKs, %0d expected", c.name, got, want));
-      if (got != want) errors.push_back($sformatf("%s: %0d challenge ACKs, %0d expected", c.name, got, want));
+      if (got != want || got_total != expect_total)
+        errors.push_back($sformatf("%s: %0d challenge ACKs, %0d expected", c.name, got, want));
       for (int k = c.b_pure_ack_offs.size() - got; k < c.b_pure_ack_offs.size(); k++)
         if (c.b_pure_ack_offs[k] != 0)
           errors.push_back($sformatf("%s: challenge ACK with ACK %0d, RCV.NXT is 0", c.name, c.b_pure_ack_offs[k]));
     end
-    if (got_total != expect_total || errors.size() > 0)
+    if (got_total != expect_total || errors.size() > 0) begin
+      string how = "at wire spacing";
+      if (bunched) how = "back to back";
       tb_fail($sformatf("%0d RSTs %s drew %0d challenge ACKs, the limit of %0d a window allows %0d (%0d errors, the first: %s)",
-                        n_rsts, bunched ? "back to back" : "at wire spacing", got_total, LIMIT, expect_total,
-                        errors.size(), errors.size() > 0 ? errors[0] : "none"));
+                        n_rsts, how, got_total, LIMIT, expect_total, errors.size(), errors[0]));
+    end
 
     // the connections still carry data
     foreach (list[i]) begin
@@ -342,7 +345,8 @@ endclass
 // order, the MAC holds i_tx_tready low for 3,000 cycles, and meanwhile the block builds frames with that SACK block
 // and the peer fills the hole. With data the frames are the host's segments (bytes 1,000 to 1,999 held). Without
 // it the frame is the window update of a POST_RECV that finds less than a segment free (700 to 999 held in a
-// 1,440-byte buffer).
+// 1,440-byte buffer), queued behind the duplicate ACK of the held bytes sent again. The frame on the bus when the
+// hold begins has started to leave, so its fields stand, and only the frames behind it show the patch.
 class test_sack_stale extends bmj_test;
   localparam int HOLD_CYCLES = 3000;
   bit control;
@@ -395,6 +399,8 @@ class test_sack_stale extends bmj_test;
     env.mac_tx.ready_pct = 0;
     held = cycle;
     if (control) begin
+      f = peer_frame(env, c, peer_segment(c, lo, int'(top - lo)));
+      env.wait_cycles(200);
       void'(env.host.post(c, 30000, 0));
     end else begin
       void'(env.host.send(c, 8000, 0));
@@ -627,9 +633,9 @@ class test_pace_beside extends test_pace;
       plain.push_back(c);
       all.push_back(c);
     end
-    tb_note($sformatf("PACE_LEAD %0d ns; %0d paced connections, %.2f Gb/s of paced payload frames on a %0d Gb/s line, beside %0d unpaced%s",
+    tb_note($sformatf("PACE_LEAD %0d ns; %0d paced connections, %.2f Gb/s of paced frames on a %0d Gb/s line, beside %0d unpaced %s",
                       pace_lead, paced.size(), paced_gbps, env.line_gbps, plain.size(),
-                      offer_gbps > 0.0 ? $sformatf(" offered %.1f Gb/s each", offer_gbps) : " with backlogs"));
+                      offer_gbps > 0.0 ? $sformatf("offered %.1f Gb/s each", offer_gbps) : "with backlogs"));
     poll_run = 1;
     fork
       poll_samples();
@@ -665,9 +671,11 @@ class test_pace_beside extends test_pace;
     foreach (all[i]) begin
       int n;
       longint bytes;
+      string kind = "unpaced";
+      if (all[i].pace_ps != 0) kind = "paced";
       bytes = window_bytes(all[i], t0, t1, n);
-      tb_note($sformatf("%s (%s): %0d segments, %.2f Gb/s of payload in the window", all[i].name,
-                        all[i].pace_ps != 0 ? "paced" : "unpaced", n, real'(bytes) * 8.0 / (t1 - t0)));
+      tb_note($sformatf("%s (%s): %0d segments, %.2f Gb/s of payload in the window", all[i].name, kind, n,
+                        real'(bytes) * 8.0 / (t1 - t0)));
     end
     tb_note($sformatf("window of %.0f us after %.0f us of warm-up: the wire is busy %.3f%% of it, counter 25 moved %0d times in it",
                       window_us, warm_us, 100.0 * busy, firings(t0, t1)));
