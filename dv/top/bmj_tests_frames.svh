@@ -345,8 +345,8 @@ endclass
 // order, the MAC holds i_tx_tready low for 3,000 cycles, and meanwhile the block builds frames with that SACK block
 // and the peer fills the hole. With data the frames are the host's segments (bytes 1,000 to 1,999 held). Without
 // it the frame is the window update of a POST_RECV that finds less than a segment free (700 to 999 held in a
-// 1,440-byte buffer), queued behind the duplicate ACK of the held bytes sent again. The frame on the bus when the
-// hold begins has started to leave, so its fields stand, and only the frames behind it show the patch.
+// 1,440-byte buffer). A frame already past the patch stages behind the held bus keeps the fields it had, so the
+// update is queued behind the duplicate ACKs of the held bytes sent again four times.
 class test_sack_stale extends bmj_test;
   localparam int HOLD_CYCLES = 3000;
   bit control;
@@ -360,7 +360,7 @@ class test_sack_stale extends bmj_test;
     bmj_conn c;
     bmj_conn list[$];
     bmj_frame f;
-    int first, after_hold, ooo_acks, data_at_top, acks_at_top, updates;
+    int first, after, ooo_acks, data_at_top, acks_at_top, updates;
     longint held, start;
     longint lo = control ? 700 : 1000;
     longint top = control ? 1000 : 2000;
@@ -399,7 +399,7 @@ class test_sack_stale extends bmj_test;
     env.mac_tx.ready_pct = 0;
     held = cycle;
     if (control) begin
-      f = peer_frame(env, c, peer_segment(c, lo, int'(top - lo)));
+      repeat (4) void'(peer_frame(env, c, peer_segment(c, lo, int'(top - lo))));
       env.wait_cycles(200);
       void'(env.host.post(c, 30000, 0));
     end else begin
@@ -409,32 +409,28 @@ class test_sack_stale extends bmj_test;
     env.wait_cycles(1000);
     f = peer_frame(env, c, peer_segment(c, 0, int'(lo)));
     advance_peer(c, top);
-    start = cycle;
-    while (f.last_cycle == 0) begin
-      env.wait_cycles(4);
-      if (cycle - start > 1000) tb_fail("the segment that fills the hole was not taken by the MAC");
-    end
     env.wait_cycles(held + HOLD_CYCLES - longint'(cycle));
-    after_hold = c.b_frames.size();
+    after = c.b_frames.size();
     env.mac_tx.ready_pct = 100;
     idle_wait();
+    if (f.last_cycle == 0) tb_fail("the segment that fills the hole was not taken by the MAC");
 
-    // what left once the MAC took frames again: the peer has checked every block against its frame's ACK
+    // what left after the fill: the peer has checked every block against its frame's ACK
     data_at_top = 0;
     acks_at_top = 0;
     updates = 0;
-    for (int k = after_hold; k < c.b_frames.size(); k++) begin
+    for (int k = after; k < c.b_frames.size(); k++) begin
       bmj_seg a = c.b_frames[k].seg;
       if (seq_to_off(0, c.peer_isn, a.ack) != top) continue;
       if (a.payload_len() > 0) data_at_top++;
       else acks_at_top++;
       if (a.payload_len() == 0 && top + (longint'(a.wnd) << c.rcv_wscale) > top + 1448) updates++;
     end
-    tb_note($sformatf("%s: after the hold %0d data segments and %0d pure ACKs with ACK %0d, %0d of them with the new buffer's window",
+    tb_note($sformatf("%s: after the hold %0d data segments and %0d pure ACKs left with ACK %0d, %0d of them with the new buffer's window",
                       c.name, data_at_top, acks_at_top, top, updates));
     if (!control && data_at_top == 0) tb_fail("test plan: no data segment left with ACK 2000 after the hold");
     if (control && updates == 0) tb_fail("test plan: no pure ACK after the hold advertises the new buffer");
-    c.rx_target = control ? top : 2000;
+    c.rx_target = top;
     c.p_hold = 0;
     env.wait_done(list, "data");
     env.final_checks(1);
