@@ -711,6 +711,7 @@ module bmj_top
   logic [15:0] raw_tx_len;
 
   bmj_tx_sched #(
+      .DATA_W(DATA_W),
       .N_CONN(N_CONN)
   ) u_tx_sched (
       .i_clk          (i_clk),

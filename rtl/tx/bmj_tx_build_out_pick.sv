@@ -11,6 +11,7 @@ module bmj_tx_build_out_pick
   import bmj_pkg::*;
   import bmj_tx_build_pkg::*;
 #(
+    parameter int DATA_W = 256,
     parameter int LANE_W = 3
 ) (
     input logic i_clk,
@@ -66,6 +67,7 @@ module bmj_tx_build_out_pick
   localparam int NS_W = 40;
   localparam int T_W = NS_W + 16;
   localparam int TAG_W = SEG_SLOT_W + 1;
+  localparam int WIRE_Q16 = bmj_tx_sched_pkg::wire_q16_per_byte(DATA_W);
 
   // Time from the gate's verdict to the first beat on the wire, by frame kind.
   // A segment's first beat leaves five cycles after its pick, a lane frame's
@@ -134,8 +136,7 @@ module bmj_tx_build_out_pick
 
   always_ff @(posedge i_clk) begin
     raw_len_r <= i_raw_len;
-    raw_wire  <= 32'(i_raw_len + 16'(bmj_tx_sched_pkg::WIRE_EXTRA_BYTES)) *
-        32'(bmj_tx_sched_pkg::WIRE_Q16_PER_BYTE);
+    raw_wire  <= 32'(i_raw_len + 16'(bmj_tx_sched_pkg::WIRE_EXTRA_BYTES)) * 32'(WIRE_Q16);
   end
 
   assign ctrl_cand = i_ctrl_ready && !i_info_ctrl.drop;

@@ -12,6 +12,7 @@ module bmj_tx_sched
   import bmj_pkg::*;
   import bmj_tx_sched_pkg::*;
 #(
+    parameter  int DATA_W = 256,
     parameter  int N_CONN = 8192,
     parameter  int QUANTUM_BYTES = 1514,
     parameter  int CAL_SLOTS = 2048,
@@ -68,6 +69,7 @@ module bmj_tx_sched
   // 40-bit difference to wrap, and is raised like one in the past.
   localparam int IDLE_AHEAD_MAX_NS = 1 << 26;
   localparam int ENTRY_W = $bits(entry_t);
+  localparam int PACED_EXTRA_NS = pace_paced_extra_ns(DATA_W);
 
   // Time, and the leads of unpaced and paced bookings
   pace_ns_t now_r;
@@ -79,7 +81,7 @@ module bmj_tx_sched
     now_r <= i_time_ns[PACE_NS_W-1:0];
     now_lead_r <= i_time_ns[PACE_NS_W-1:0] + PACE_NS_W'(i_cfg.pace_lead_ns);
     now_paced_r <= i_time_ns[PACE_NS_W-1:0] + PACE_NS_W'(i_cfg.pace_lead_ns) +
-        PACE_NS_W'(PACE_PACED_EXTRA_NS);
+        PACE_NS_W'(PACED_EXTRA_NS);
     credit_floor_r <= now_paced_r - PACE_NS_W'(PACE_CREDIT_NS);
   end
 
@@ -90,6 +92,7 @@ module bmj_tx_sched
   logic [ID_W-1:0] ctrl_head_id;
   logic data_head_valid;
   logic [ID_W-1:0] data_head_id;
+  logic data_waiting;
   logic cal_head_valid;
   logic [ID_W-1:0] cal_head_id;
   logic resv_open;
@@ -199,6 +202,7 @@ module bmj_tx_sched
       .o_paced_head_id   (paced_head_id),
       .o_data_head_valid (data_head_valid),
       .o_data_head_id    (data_head_id),
+      .o_data_waiting    (data_waiting),
       .o_round           (round_r)
   );
 
@@ -597,6 +601,7 @@ module bmj_tx_sched
   assign grant_push = s2_grant_ctrl || s2_grant_data;
 
   bmj_tx_sched_resv #(
+      .DATA_W     (DATA_W),
       .GRANT_DEPTH(GRANT_DEPTH)
   ) u_resv (
       .i_clk        (i_clk),
@@ -606,6 +611,7 @@ module bmj_tx_sched
       .i_now_paced_ns(now_paced_r),
       .i_ctrl_listed(ctrl_head_valid),
       .i_data_listed(data_head_valid),
+      .i_data_waiting(data_waiting),
       .i_ctrl_pop   (ctrl_pop),
       .i_data_pop   (data_pop),
 

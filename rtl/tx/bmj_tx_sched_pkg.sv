@@ -25,13 +25,23 @@ package bmj_tx_sched_pkg;
   localparam int FRAME_EXTRA_W = 8;
   localparam int FRAME_PAYLOAD_W = 14;
 
-  // Wire time at 100 Gb/s is 0.08 ns per byte, 5,243 in Q16 (rounded up)
+  // Wire time per byte in Q16 ns, rounded up. The large build (256-bit data)
+  // drives a 100 Gb/s line at 0.08 ns a byte and the small build (64-bit) a
+  // 25 Gb/s line at 0.32 ns a byte.
   localparam int WIRE_Q16_PER_BYTE = 5243;
+  localparam int WIRE_Q16_PER_BYTE_SMALL = 20972;
+
+  function automatic int wire_q16_per_byte(input int data_w);
+    return (data_w >= 256) ? WIRE_Q16_PER_BYTE : WIRE_Q16_PER_BYTE_SMALL;
+  endfunction
 
   // Paced connections are released and booked this much further ahead than
-  // control and unpaced data, more than a longest frame plus a calendar slot
+  // control and unpaced data, more than a standard frame plus a calendar slot
   // and the pop margin, so an unpaced booking never sits on a paced departure
-  localparam int PACE_PACED_EXTRA_NS = 192;
+  // (123 ns of frame on the large build, 492 ns on the small one)
+  function automatic int pace_paced_extra_ns(input int data_w);
+    return (data_w >= 256) ? 192 : 576;
+  endfunction
 
   // A paced grant ahead of the unpaced horizon is booked once the next other
   // frame plus this guard would no longer fit before its ideal departure
@@ -62,8 +72,10 @@ package bmj_tx_sched_pkg;
 
   // The latest booking's wire time is handed back when its frame starts while
   // the end it was booked behind is at least this far ahead, more than the
-  // pick latency and a longest frame
-  localparam int PACE_RETURN_AHEAD_NS = 256;
+  // pick latency and a standard frame
+  function automatic int pace_return_ahead_ns(input int data_w);
+    return (data_w >= 256) ? 256 : 640;
+  endfunction
 
   typedef logic [PACE_T_W-1:0] pace_t;
   typedef logic [PACE_NS_W-1:0] pace_ns_t;

@@ -10,6 +10,7 @@ module bmj_tx_sched_resv
   import bmj_pkg::*;
   import bmj_tx_sched_pkg::*;
 #(
+    parameter  int DATA_W        = 256,
     parameter  int GRANT_DEPTH   = 4,
     parameter  int RING_DEPTH    = 32,
     localparam int GRANT_COUNT_W = $clog2(GRANT_DEPTH + 1)
@@ -21,6 +22,7 @@ module bmj_tx_sched_resv
     input pace_ns_t i_now_paced_ns,
     input logic i_ctrl_listed,
     input logic i_data_listed,
+    input logic i_data_waiting,
     input logic i_ctrl_pop,
     input logic i_data_pop,
     input logic i_req_valid,
@@ -64,6 +66,8 @@ module bmj_tx_sched_resv
   localparam int MATCH_W = 20;
   // Waits are kept to 2^24 ns, far past the bound
   localparam int WAIT_W = 24;
+  localparam int WIRE_Q16 = wire_q16_per_byte(DATA_W);
+  localparam int RETURN_AHEAD_NS = pace_return_ahead_ns(DATA_W);
 
   // Grants waiting for a booking, paced ones apart and earliest first
   logic [REQ_W-1:0] head_bits;
@@ -132,7 +136,7 @@ module bmj_tx_sched_resv
 
   always_ff @(posedge i_clk) begin
     if (i_raw_valid) begin
-      raw_wire_r <= pace_t'(32'(i_raw_len + 16'(WIRE_EXTRA_BYTES)) * 32'(WIRE_Q16_PER_BYTE));
+      raw_wire_r <= pace_t'(32'(i_raw_len + 16'(WIRE_EXTRA_BYTES)) * 32'(WIRE_Q16));
     end
   end
 
@@ -173,21 +177,53 @@ module bmj_tx_sched_resv
   // Wire time of the frame that would book next if the paced grant did not
   always_comb begin
     if (head_valid && head_ctrl) begin
-      other_wire = 32'(head.wire_bytes) * 32'(WIRE_Q16_PER_BYTE);
+      other_wire = 32'(head.wire_bytes) * 32'(WIRE_Q16);
     end else if (raw_req_r) begin
       other_wire = raw_wire_r[31:0];
     end else if (head_valid) begin
-      other_wire = 32'(head.wire_bytes) * 32'(WIRE_Q16_PER_BYTE);
+      other_wire = 32'(head.wire_bytes) * 32'(WIRE_Q16);
     end else begin
-      other_wire = 32'(PACE_FULL_WIRE_BYTES) * 32'(WIRE_Q16_PER_BYTE);
+      other_wire = 32'(PACE_FULL_WIRE_BYTES) * 32'(WIRE_Q16);
     end
   end
 
+  // Own spacing. When only unpaced data has booked since the latest paced
+  // booking and the waiting grant is of that same connection, the gap in front
+  // of it is what its own rate leaves free. A connection paced above about
+  // half the line leaves gaps no frame fits in, so unpaced data of up to a
+  // standard frame books into them anyway, and the paced segment leaves at
+  // most that frame late. Its ideal departure is not moved, so it catches up.
+  logic own_run_r;
+  conn_id_t own_conn_r;
+  logic own_spacing;
+  logic [1:0] data_pop_r;
+  logic unpaced_next;
+  logic paced_yield;
+
+  // Unpaced data counts as next while any connection waits in either round,
+  // because the next round opens only once the grants of the running one are
+  // back. A popped data grant reaches the head three cycles after its pop.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      data_pop_r <= '0;
+    end else begin
+      data_pop_r <= {data_pop_r[0], i_data_pop};
+    end
+  end
+
+  assign own_spacing = own_run_r && (paced.grant.conn == own_conn_r);
+  assign unpaced_next = !raw_req_r && (head_valid ?
+      (!head_ctrl && (head.wire_bytes <= PACE_BYTES_W'(PACE_FULL_WIRE_BYTES))) :
+      ((i_data_waiting || (data_pop_r != '0)) && !i_ctrl_listed));
+  assign paced_yield = own_spacing && unpaced_next;
+
   // A paced grant ahead of the horizon is ready once the next other frame
-  // would not fit before it. One at or behind the horizon is ready at once,
-  // as long as the wire is booked no more than the paced lead ahead.
+  // would not fit before it, unless it yields its own spacing. One at or
+  // behind the horizon is ready at once, as long as the wire is booked no
+  // more than the paced lead ahead.
   assign paced_ready = paced_valid && (paced_ahead ?
-      paced_gap < pace_t'(other_wire) + (pace_t'(PACE_GAP_GUARD_NS) << PACE_FRAC_W) :
+      (paced_gap < pace_t'(other_wire) + (pace_t'(PACE_GAP_GUARD_NS) << PACE_FRAC_W)) &&
+      !paced_yield :
       within_paced_r && !booked_last_r);
 
   // Control and unpaced grants book only while the wire is booked no more
@@ -310,9 +346,10 @@ module bmj_tx_sched_resv
   logic row_control;
   logic row_raw;
   logic row_unpaced;
+  logic release_last;
 
   assign ring_room = int'(ring_count_r) < RING_DEPTH - 1;
-  assign free_to_book = !book_valid_r && ring_room;
+  assign free_to_book = !book_valid_r && ring_room && !release_last;
   assign out_free = !o_grant_valid || i_grant_ready;
   assign paced_due = paced_ready && !starve_r;
   assign row_control = !paced_due && head_open && head_ctrl && out_free;
@@ -322,6 +359,22 @@ module bmj_tx_sched_resv
   assign take_paced = free_to_book && paced_due && out_free;
   assign take_raw = free_to_book && row_raw;
   assign take = free_to_book && (row_control || row_unpaced);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      own_run_r <= 1'b0;
+    end else if (take_paced) begin
+      own_run_r <= 1'b1;
+    end else if (take_raw || (take && head_ctrl)) begin
+      own_run_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take_paced) begin
+      own_conn_r <= paced.grant.conn;
+    end
+  end
 
   // Times wrap at 2^40 ns, so the later of two is taken from the sign of
   // their difference
@@ -365,8 +418,8 @@ module bmj_tx_sched_resv
   pace_t paced_wire;
   pace_t head_wire;
 
-  assign paced_wire = pace_t'(32'(paced.wire_bytes) * 32'(WIRE_Q16_PER_BYTE));
-  assign head_wire = pace_t'(32'(head.wire_bytes) * 32'(WIRE_Q16_PER_BYTE));
+  assign paced_wire = pace_t'(32'(paced.wire_bytes) * 32'(WIRE_Q16));
+  assign head_wire = pace_t'(32'(head.wire_bytes) * 32'(WIRE_Q16));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -402,7 +455,7 @@ module bmj_tx_sched_resv
   end
 
   always_ff @(posedge i_clk) begin
-    lane_wire_r <= pace_t'(32'(i_lane_len + 16'(WIRE_EXTRA_BYTES)) * 32'(WIRE_Q16_PER_BYTE));
+    lane_wire_r <= pace_t'(32'(i_lane_len + 16'(WIRE_EXTRA_BYTES)) * 32'(WIRE_Q16));
   end
 
   // Booking
@@ -421,21 +474,20 @@ module bmj_tx_sched_resv
   logic [MATCH_W-1:0] last_start_r;
   pace_t prev_end_r;
   logic last_hit_r;
-  logic release_last;
   pace_ns_t prev_end_ahead;
   logic prev_end_far_r;
 
   // A lane frame booked behind the latest booking can leave the end before it
-  // later than the current end, so no wire time is handed back in a cycle
-  // that books, or the new booking would start before the end
+  // later than the current end, so nothing books in a cycle that hands wire
+  // time back, or the new booking would start before the end. The booking
+  // waits a cycle instead, which keeps the choice out of the end's path.
   assign prev_end_ahead = prev_end_r[PACE_T_W-1:PACE_FRAC_W] - i_now_ns;
-  assign release_last = last_hit_r && last_open_r && !book_valid_r && prev_end_far_r &&
-      !(take || take_raw || take_paced);
+  assign release_last   = last_hit_r && last_open_r && !book_valid_r && prev_end_far_r;
 
   // Registered, so it is a cycle old and the margin covers that
   always_ff @(posedge i_clk) begin
     prev_end_far_r <= !prev_end_ahead[PACE_NS_W-1] &&
-        (prev_end_ahead >= pace_ns_t'(PACE_RETURN_AHEAD_NS));
+        (prev_end_ahead >= pace_ns_t'(RETURN_AHEAD_NS));
   end
 
   always_ff @(posedge i_clk) begin

@@ -28,6 +28,7 @@ module bmj_tx_sched_round
     output logic [ID_W-1:0] o_paced_head_id,
     output logic o_data_head_valid,
     output logic [ID_W-1:0] o_data_head_id,
+    output logic o_data_waiting,
     output logic o_round
 );
 
@@ -92,6 +93,7 @@ module bmj_tx_sched_round
        (round_flight_r[round_r] == '0));
   assign o_data_head_id = data_from_next ? round_head_id[!round_r] : round_head_id[round_r];
   assign o_round = round_r;
+  assign o_data_waiting = round_head_valid[0] || round_head_valid[1];
 
   always_comb begin
     round_pop = '0;

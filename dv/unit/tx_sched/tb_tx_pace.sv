@@ -1,5 +1,7 @@
 // Pacing testbench of bmj_tx_sched and bmj_tx_gate with a wire model and a booking model
-module tb_tx_pace;
+module tb_tx_pace #(
+    parameter int DATA_W = 256
+);
   import bmj_pkg::*;
 
   localparam int N_CONN = 64;
@@ -10,11 +12,16 @@ module tb_tx_pace;
   localparam int FULL_WIRE = 1538;
   localparam int CTRL_WIRE = 142;
   localparam int CTRL_FRAME = 66;
-  localparam longint WIRE_Q16_PER_BYTE = 5243;
+  // The large build's line runs at 100 Gb/s (0.08 ns a byte) and the small
+  // build's at 25 Gb/s (0.32 ns a byte)
+  localparam bit LARGE = DATA_W >= 256;
+  localparam longint WIRE_Q16_PER_BYTE = LARGE ? 5243 : 20972;
+  localparam longint WIRE_PS_PER_BYTE = LARGE ? 80 : 320;
+  localparam int RETURN_AHEAD_NS = LARGE ? 256 : 640;
   localparam longint PS_TO_Q16 = 67109;
   localparam int CYCLE_PS = 2083;
   localparam int ANCHOR_WINDOW_NS = 200;
-  localparam int PACED_LEAD_NS = LEAD_NS + 192;
+  localparam int PACED_LEAD_NS = LEAD_NS + (LARGE ? 192 : 576);
   localparam int CREDIT_NS = 1024;
   // How long before the grant shows the scheduler may have read the time. A
   // paced grant waits for its booking up to the difference of the two leads.
@@ -58,6 +65,7 @@ module tb_tx_pace;
   int starve_events;
 
   bmj_tx_sched #(
+      .DATA_W(DATA_W),
       .N_CONN(N_CONN)
   ) dut (
       .i_clk            (clk),
@@ -122,7 +130,7 @@ module tb_tx_pace;
       .i_wire_free    (wire_free_q16),
       .i_cand_valid   (paced_cand_valid),
       .i_cand_tag     (paced_cand_tag),
-      .i_cand_wire_q16(32'((paced_cand_len + 16'd24) * 32'd5243)),
+      .i_cand_wire_q16(32'(longint'(paced_cand_len + 16'd24) * WIRE_Q16_PER_BYTE)),
       .i_cand_lane    (1'b0),
       .i_cand_paced   (1'b1),
       .i_cand_start_ns(paced_cand_depart),
@@ -145,7 +153,7 @@ module tb_tx_pace;
       .i_wire_free    (wire_free_q16),
       .i_cand_valid   (other_cand_valid),
       .i_cand_tag     (other_cand_tag),
-      .i_cand_wire_q16(32'((other_cand_len + 16'd24) * 32'd5243)),
+      .i_cand_wire_q16(32'(longint'(other_cand_len + 16'd24) * WIRE_Q16_PER_BYTE)),
       .i_cand_lane    (1'b0),
       .i_cand_paced   (1'b0),
       .i_cand_start_ns(other_cand_depart),
@@ -261,6 +269,14 @@ module tb_tx_pace;
   int paced_starts;
   int ctrl_worst_ns;
   string phase;
+  // Paced-beside-bulk window: every paced start with its wire bytes, and the
+  // wire time of every frame started in it
+  longint bulk_from_ns = 64'h7FFF_FFFF_FFFF;
+  longint bulk_to_ns = 64'h7FFF_FFFF_FFFF;
+  longint bulk_busy_ps;
+  longint bulk_unpaced_bytes;
+  longint bulk_start_ns[N_CONN][$];
+  int bulk_wire[N_CONN][$];
 
   task automatic fail(input string what);
     $display("TEST FAILED: %s (time %0d ns)", what, time_ns);
@@ -590,14 +606,23 @@ module tb_tx_pace;
     started_valid <= 1'b1;
     started_ns <= 40'(s.depart_ns);
     // The latest booking's wire time may come back when its frame starts well
-    // before the end it was booked behind (PACE_RETURN_AHEAD_NS, 256 ns, less
-    // the cycles the scheduler sees the start later)
-    if (s.depart_ns == last_depart_ns && (prev_end_q16 >>> 16) - now_ns() >= 248 &&
+    // before the end it was booked behind (256 ns, or 640 ns on the small
+    // build, less the cycles the scheduler sees the start later)
+    if (s.depart_ns == last_depart_ns && (prev_end_q16 >>> 16) - now_ns() >= RETURN_AHEAD_NS - 8 &&
         prev_end_q16 < res_end_q16)
       return_open = 1;
     start_ps = (longint'(time_ps) > wire_free_ps) ? longint'(time_ps) : wire_free_ps;
     start_ns = start_ps / 1000;
-    wire_free_ps = start_ps + longint'(s.frame_len + 24) * 80;
+    wire_free_ps = start_ps + longint'(s.frame_len + 24) * WIRE_PS_PER_BYTE;
+    if (start_ns >= bulk_from_ns && start_ns < bulk_to_ns) begin
+      bulk_busy_ps += longint'(s.frame_len + 24) * WIRE_PS_PER_BYTE;
+      if (s.paced) begin
+        bulk_start_ns[c].push_back(start_ns);
+        bulk_wire[c].push_back(s.frame_len + WIRE_EXTRA);
+      end else if (!s.ctrl && !s.raw) begin
+        bulk_unpaced_bytes += longint'(s.frame_len + 24);
+      end
+    end
     if (s.paced && !s.held) begin
       late = start_ns - s.depart_ns;
       if (late < 0) fail($sformatf("paced segment of %0d started %0d ns early", c, -late));
@@ -897,6 +922,114 @@ module tb_tx_pace;
     if (raw_starts < 95) fail("raw frames starved by paced load");
   endtask
 
+  // Paced connections beside unpaced bulk, every connection backlogged. Below
+  // the line rate, each paced connection keeps its long-run rate, leaves at
+  // most a standard frame after its ideal departure, and the unpaced data
+  // takes the rest of the line. Above it, the others get in through the wait
+  // bound. The rate runs from the least late start of the first third to the
+  // least late of the last third, as a connection that left late catches up.
+  task automatic phase_bulk();
+    int paced_n;
+    int paced_ps;
+    int unpaced_n;
+    int span_us;
+    real line_gbps;
+    real paced_gbps;
+    real busy;
+    real unpaced_gbps;
+    real late_max_ns;
+    real worst_err;
+    real worst_late;
+    if (!$value$plusargs("paced_n=%d", paced_n)) paced_n = 1;
+    if (!$value$plusargs("paced_ps=%d", paced_ps)) paced_ps = 133;
+    if (!$value$plusargs("unpaced_n=%d", unpaced_n)) unpaced_n = 1;
+    if (!$value$plusargs("span_us=%d", span_us)) span_us = 100;
+    line_gbps = 8000.0 / real'(WIRE_PS_PER_BYTE);
+    paced_gbps = real'(paced_n) * 8000.0 / real'(paced_ps);
+    late_max_ns = real'(FULL_WIRE * WIRE_PS_PER_BYTE) / 1000.0 + 16.0;
+    for (int c = 0; c < paced_n; c++) open_conn(c, paced_ps);
+    for (int c = 0; c < unpaced_n; c++) open_conn(20 + c, 0);
+    settle();
+    for (int c = 0; c < paced_n; c++) begin
+      queue_data(c, 100_000_000);
+      wait_ns($urandom_range(100, 300));
+    end
+    for (int c = 0; c < unpaced_n; c++) queue_data(20 + c, 100_000_000);
+    wait_ns(15_000);
+    bulk_from_ns = now_ns();
+    bulk_to_ns = now_ns() + longint'(span_us) * 1000;
+    wait_ns(longint'(span_us) * 1000 + 2000);
+    busy = real'(bulk_busy_ps) / (real'(bulk_to_ns - bulk_from_ns) * 1000.0);
+    unpaced_gbps = real'(bulk_unpaced_bytes) * 8.0 / real'(bulk_to_ns - bulk_from_ns);
+    $display("%s: %0d paced at %0d ps a byte (%.2f Gb/s in all) and %0d unpaced on a %.0f Gb/s line",
+             phase, paced_n, paced_ps, paced_gbps, unpaced_n, line_gbps);
+    $display("%s: line %.3f%% used, unpaced %.2f Gb/s, wait bound fired %0d times", phase,
+             100.0 * busy, unpaced_gbps, starve_events);
+    if (busy < 0.99) fail($sformatf("line only %.3f%% used beside an unpaced backlog", 100.0 * busy));
+    if (paced_gbps >= line_gbps) begin
+      if (starve_events == 0) fail("paced load past the line rate, and the wait bound never fired");
+      if (unpaced_gbps * 2048.0 < real'(FULL_WIRE - 24) * 8.0)
+        fail($sformatf("unpaced data at %.2f Gb/s, less than a frame per two wait bounds", unpaced_gbps));
+      return;
+    end
+    if (unpaced_gbps < 0.99 * line_gbps - paced_gbps)
+      fail($sformatf("unpaced data at %.2f Gb/s beside %.2f Gb/s paced on a %.0f Gb/s line", unpaced_gbps,
+                     paced_gbps, line_gbps));
+    worst_err = 0.0;
+    worst_late = 0.0;
+    for (int c = 0; c < paced_n; c++) begin
+      real offs[$];
+      real sum;
+      real dmin;
+      real span;
+      real ideal_span;
+      real err;
+      int n;
+      int third;
+      int first_ok;
+      int last_ok;
+      longint bytes;
+      n = bulk_start_ns[c].size();
+      if (n < 30) fail($sformatf("connection %0d sent only %0d paced segments", c, n));
+      sum = 0.0;
+      dmin = 1.0e30;
+      foreach (bulk_start_ns[c][k]) begin
+        offs.push_back(sum);
+        if (real'(bulk_start_ns[c][k]) - sum < dmin) dmin = real'(bulk_start_ns[c][k]) - sum;
+        sum += real'(bulk_wire[c][k]) * real'(paced_ps) / 1000.0;
+      end
+      foreach (bulk_start_ns[c][k]) begin
+        real late;
+        late = real'(bulk_start_ns[c][k]) - offs[k] - dmin;
+        if (late > worst_late) worst_late = late;
+        if (late > late_max_ns)
+          fail($sformatf("connection %0d segment %0d left %.1f ns after its ideal departure, past a standard frame",
+                         c, k, late));
+      end
+      third = n / 3;
+      first_ok = 0;
+      last_ok = n - third;
+      for (int k = 0; k < third; k++)
+        if (real'(bulk_start_ns[c][k]) - offs[k] < real'(bulk_start_ns[c][first_ok]) - offs[first_ok])
+          first_ok = k;
+      for (int k = n - third; k < n; k++)
+        if (real'(bulk_start_ns[c][k]) - offs[k] < real'(bulk_start_ns[c][last_ok]) - offs[last_ok])
+          last_ok = k;
+      bytes = 0;
+      for (int k = first_ok; k < last_ok; k++) bytes += longint'(bulk_wire[c][k]);
+      span = real'(bulk_start_ns[c][last_ok] - bulk_start_ns[c][first_ok]);
+      ideal_span = real'(bytes) * real'(paced_ps) / 1000.0;
+      err = (span - ideal_span) / ideal_span;
+      if (err < 0.0) err = -err;
+      if (err > worst_err) worst_err = err;
+      if (err > 0.001)
+        fail($sformatf("connection %0d rate off by %f%% (%0.0f ns against %0.0f ns)", c, err * 100.0, span,
+                       ideal_span));
+    end
+    $display("%s: worst long-run rate error %f%%, worst paced start %.1f ns after its ideal departure",
+             phase, worst_err * 100.0, worst_late);
+  endtask
+
   // R5: a paced connection idle for a long time must not burst
   task automatic phase_r5();
     longint kick;
@@ -967,6 +1100,8 @@ module tb_tx_pace;
     paced_starts = 0;
     ctrl_worst_ns = 0;
     starve_events = 0;
+    bulk_busy_ps = 0;
+    bulk_unpaced_bytes = 0;
     for (int c = 0; c < N_CONN; c++) conns[c] = '{default: 0};
     paced_eval_valid = 0;
     other_eval_valid = 0;
@@ -986,6 +1121,7 @@ module tb_tx_pace;
       "hold": phase_hold();
       "frames": phase_frames(1'b0);
       "jumbo": phase_frames(1'b1);
+      "bulk": phase_bulk();
       default: fail("unknown phase");
     endcase
 

@@ -61,6 +61,7 @@ module tb_tx_resv;
       .i_now_paced_ns (time_ns[PACE_NS_W-1:0] + PACE_NS_W'(PACED_LEAD_NS)),
       .i_ctrl_listed  (other_waiting),
       .i_data_listed  (1'b0),
+      .i_data_waiting (1'b0),
       .i_ctrl_pop     (ctrl_pop),
       .i_data_pop     (1'b0),
       .i_req_valid    (req_valid),
