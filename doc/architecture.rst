@@ -514,7 +514,12 @@ Pacing
 
 Every grant, raw frame and frame booked again takes the port for exactly its
 wire time (frame, FCS, preamble and gap) from a single end pointer, so the
-bookings follow one another in start order. A data grant books its own
+bookings follow one another in start order. The wire time per byte and the
+other figures of the line rate are functions of ``DATA_W`` in
+``bmj_tx_sched_pkg`` (``wire_q16_per_byte``, ``pace_paced_extra_ns`` and
+``pace_return_ahead_ns``), and ``bmj_top`` hands ``DATA_W`` to the scheduler,
+so the small build books at 25 Gb/s and the large one at 100 Gb/s. The mux
+works out a raw frame's wire time from the same function. A data grant books its own
 frame: the scheduler table keeps each connection's header length and full
 segment payload, which the transmit compute sends with ``SM_INIT`` (from the
 offload parameters) and with every grant's feedback (from the template). The
@@ -527,14 +532,47 @@ booking made while such a grant was on its way from the pop can move the end
 up to a frame further, and without that wait the grant would book behind it
 on the departure of a paced connection that the calendar was about to
 release. A paced connection is released by the calendar when its ideal
-departure is the paced lead (``PACE_LEAD`` plus 192 ns) away, goes to a list
+departure is the paced lead (``PACE_LEAD`` plus 192 ns on the large build,
+576 ns on the small one) away, goes to a list
 of its own that takes turns with the data round, and its grant waits in
 ``bmj_tx_sched_resv`` until the next control, raw or unpaced frame would no
 longer fit before its ideal departure with 16 ns to spare. It then books at
-the later of its ideal departure, the end and now plus ``PACE_LEAD``. The 192
-ns exceed a standard frame, a calendar slot and the 32 ns pop margin, so an
-unpaced booking of a standard frame never lands on a paced departure whose
-connection the calendar has not released yet (review case Q4).
+the later of its ideal departure, the end and now plus ``PACE_LEAD``. The
+extra 192 ns (576 ns) exceed a standard frame, a calendar slot and the 32 ns
+pop margin, so an unpaced booking of a standard frame never lands on a paced
+departure whose connection the calendar has not released yet (review case Q4).
+
+A connection paced above about half the line leaves gaps between its own
+frames that no standard frame fits in, and by the rule above its next grant
+would book at once and leave each gap idle, so unpaced data would get in only
+through the wait bound (review case R1). The grant therefore yields its own
+spacing. ``bmj_tx_sched_resv`` keeps the connection of the latest paced
+booking (``own_conn_r``) and whether only unpaced data has booked since
+(``own_run_r``, cleared by a control or raw booking). When the waiting paced
+grant is of that connection and unpaced data is next, it is not counted
+ready, and the unpaced grant books across its ideal departure. Unpaced data
+is next when no raw request or control connection waits and either the head
+grant is unpaced data of at most a standard frame, or no grant is at the head
+and a data connection is listed in either round (``o_data_waiting`` of
+``bmj_tx_sched_round``) or was popped in the last two cycles. Either round
+counts, because the next round opens only once every grant of the running one
+is back, and with two unpaced connections the yield would otherwise miss the
+gap left after both have booked (``tx_sched_bulk_30``). Once the unpaced booking has moved the end past the ideal
+departure, the paced grant is due at once and books ahead of the next unpaced
+one, so a segment is delayed by at most that one frame. Its ideal departure
+is left alone, so the connection catches up. Beside one unpaced backlog, a
+60 Gb/s connection then sends three segments for every two unpaced frames
+and the line is full (``tx_sched_bulk_60``). Gaps in which a frame fits are
+filled as before. With many paced connections the latest paced booking is
+seldom of the connection that waits next, so the yield is rare there.
+
+The compare of the two connection IDs runs beside the subtract and compare
+of the gap, and the yield adds one gate to the readiness of the paced grant.
+To pay for that, the hand-back of the latest booking's wire time no longer
+waits on the booking choice. No booking is made in a cycle that hands wire
+time back, and the booking waits a cycle instead, so the choice no longer
+feeds the booked end (``res_end_r``) through the hand-back. This was not
+put through ``make synth``.
 
 The booking choice is a priority order of five rows (paced due, starvation,
 control, raw or rebooked, unpaced), written in ``bmj_tx_sched_resv`` as one

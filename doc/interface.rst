@@ -1602,8 +1602,10 @@ nanoseconds per byte with 16 fractional bits as interval × 67,109 / 1,024,
 rounded down.
 
 Every frame the scheduler grants, and every raw frame, books wire time at
-0.08 ns per byte for the frame, its FCS, preamble and inter-frame gap (24
-bytes beyond the frame), with no slack. A data segment, paced or not,
+the line rate of its build for the frame, its FCS, preamble and inter-frame
+gap (24 bytes beyond the frame), with no slack. The large build drives a
+100 Gb/s line and the small build a 25 Gb/s line, and the figures that
+follow from that are given per build below. A data segment, paced or not,
 books its sendable bytes up to a full segment of its connection (the MSS
 less the timestamp option when timestamps are on, up to 9,000 bytes) and
 the connection's own header with timestamps and no SACK option. A
@@ -1615,8 +1617,8 @@ when the SYN was sent. A control segment books 142 bytes. A raw frame books
 its length from its submission entry plus 24 when it reaches the head of the
 raw queue. Bookings follow one another in start
 order. When the frame of the latest booking starts while the wire time booked
-before it still ends at least 256 ns ahead, that booking is taken back, and
-the booked wire time ends where it ended before it. A raw frame booked behind
+before it still ends at least the hand-back distance ahead, that booking is
+taken back, and the booked wire time ends where it ended before it. A raw frame booked behind
 every other booking and then sent early in a gap therefore does not push the
 next paced departure back. Control and unpaced data start no sooner than
 the current time plus ``PACE_LEAD``, and raw frames and frames booked again no
@@ -1627,10 +1629,11 @@ or unpaced grant already on its way waits for the same before it books. It takes
 no more than the paced lead ahead.
 
 A paced connection waits in the calendar until its ideal departure is the
-paced lead away, which is ``PACE_LEAD`` plus 192 ns, and its grant then waits
-until the next control, raw or unpaced frame would no longer end 16 ns before
-its ideal departure. It starts at the later of its ideal departure and the end of
-the wire time already booked, which is its computed departure (``depart_ns``),
+paced lead away, which is ``PACE_LEAD`` plus the paced extra, and its grant
+then waits until the next control, raw or unpaced frame would no longer end
+16 ns before its ideal departure, unless it yields its own spacing (below).
+It starts at the later of its ideal departure and the end of the wire time
+already booked, which is its computed departure (``depart_ns``),
 but no sooner than the current time plus ``PACE_LEAD``, the time its segment
 takes to build. Paced grants waiting for their booking book in the order of
 their ideal departures, so a connection that fell behind goes ahead of those
@@ -1643,10 +1646,59 @@ build as the fetch of a 9,000-byte payload at 32 bytes a cycle (282 cycles,
 the checksum patch, which gives 1,796 ns, rounded up. A driver whose host
 memory can take longer to answer a read raises it by the difference.
 
-The paced lead exceeds ``PACE_LEAD`` by more than a standard frame (123
-ns), a calendar slot (16 ns) and the 32 ns above, so a control or unpaced
-booking of up to 1,538 bytes never takes the wire at a paced departure. A
-longer unpaced frame can, and that paced departure then waits for it.
+The paced extra exceeds a standard frame, a calendar slot (16 ns) and the
+32 ns above, so a control or unpaced booking of up to 1,538 bytes never takes
+the wire at the departure of a paced connection the calendar has not yet
+released. A longer unpaced frame can, and that paced departure then waits
+for it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - large build (100 Gb/s)
+     - small build (25 Gb/s)
+   * - wire time per byte
+     - 0.08 ns, 5,243 in nanoseconds with 16 fractional bits (rounded up)
+     - 0.32 ns, 20,972
+   * - standard frame (1,514 bytes, 1,538 on the wire)
+     - 123 ns
+     - 492 ns
+   * - paced extra, the paced lead less ``PACE_LEAD``
+     - 192 ns
+     - 576 ns
+   * - hand-back distance of the latest booking
+     - 256 ns
+     - 640 ns
+
+A connection paced above about half the line rate leaves gaps between its
+own frames that no standard frame fits in, 81.5 ns at 60 Gb/s on the large
+build. The paced grant then yields its own spacing to unpaced data, so that
+an unpaced backlog can use the line. It yields when all of these hold:
+
+* its ideal departure lies ahead of the later of the booked end and now plus
+  ``PACE_LEAD``, but too close for the next other frame plus 16 ns,
+* the latest booking other than unpaced data is the previous segment of the
+  same connection,
+* no control grant or raw frame waits, and
+* unpaced data waits, either as a connection listed for deficit round robin,
+  or as a grant of at most 1,538 wire bytes on its way to its booking.
+
+The unpaced grant then books at the end as usual, although its frame runs
+past the paced ideal departure. The paced grant is then behind the booked end
+and books at once, ahead of the next unpaced grant. Its segment leaves at
+most one standard frame after its ideal departure, plus the 16 ns of start
+tolerance below, unless the wait bound holds it back as well. Its ideal
+departure is not moved, so the connection catches up on the segments after
+and keeps its long-run rate. For example,
+a connection paced at 133 ps a byte (60 Gb/s) on the large build steps
+204.5 ns a standard frame. Beside one unpaced backlog it leaves its gap of
+81.5 ns to an unpaced frame of 123.0 ns and departs 41.5 ns late. Its next
+gap is 40.0 ns, so the segment after that departs 83.1 ns late, and the one
+after that lies behind the booked end and departs 1.6 ns late. Three paced
+and two unpaced frames take 615.2 ns against three steps of 613.6 ns, so the
+line is full. Beside paced connections whose rates add up to less than the
+line rate, an unpaced backlog therefore takes the rest of the line.
 
 Paced traffic carries the block's timing promise and the others carry none,
 so a paced grant books ahead of control, raw and unpaced requests however
@@ -1677,7 +1729,7 @@ output holds a grant the builder has not taken, except in the raw row.
        either its ideal departure lies at or behind the later of the booked
        end and now plus ``PACE_LEAD`` while the wire is booked no more than
        the paced lead ahead, or the next other frame plus 16 ns would no
-       longer fit before it
+       longer fit before it and the grant does not yield its own spacing
      - the paced grant with the earliest ideal departure
    * - starvation
      - a control, raw or unpaced request has waited 1,024 ns
@@ -1703,7 +1755,8 @@ frames and frames booked again, then unpaced data.
 
 At every grant, a paced connection's ideal departure is raised to at least
 the current time plus the paced lead minus 1,024 ns, so a connection that fell
-behind catches up by at most 1,024 ns of frames (about eight full frames).
+behind catches up by at most 1,024 ns of frames (about eight standard frames
+on the large build and two on the small one).
 Collisions of paced departures on a link loaded to about 90% can put a
 connection several frames behind, and it must catch up within this credit
 for its long-run rate to hold. A connection that becomes
@@ -1752,7 +1805,10 @@ With the link unsaturated, a paced segment must start within 16 ns of its
 computed departure, and its long-run rate must stay within 0.1% of the rate
 set by the pacing interval. The 16 ns are made of the give-up wait (5 ns),
 the lane allowance (8 ns) and the rounding of a start to the clock (one
-cycle, 2.1 ns).
+cycle, 2.1 ns). An unpaced backlog saturates the link. While the paced rates
+add up to less than the line rate, every paced connection must still keep
+its long-run rate, and a paced segment that yielded its own spacing may leave
+up to one standard frame plus 16 ns after its ideal departure.
 
 Frames that the block does not terminate
 ----------------------------------------
