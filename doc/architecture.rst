@@ -518,8 +518,7 @@ bookings follow one another in start order. The wire time per byte and the
 other figures of the line rate are functions of ``DATA_W`` in
 ``bmj_tx_sched_pkg`` (``wire_q16_per_byte``, ``pace_paced_extra_ns`` and
 ``pace_return_ahead_ns``), and ``bmj_top`` hands ``DATA_W`` to the scheduler,
-so the small build books at 25 Gb/s and the large one at 100 Gb/s. The mux
-works out a raw frame's wire time from the same function. A data grant books its own
+so the small build books at 25 Gb/s and the large one at 100 Gb/s. A data grant books its own
 frame: the scheduler table keeps each connection's header length and full
 segment payload, which the transmit compute sends with ``SM_INIT`` (from the
 offload parameters) and with every grant's feedback (from the template). The
