@@ -565,13 +565,16 @@ and the line is full (``tx_sched_bulk_60``). Gaps in which a frame fits are
 filled as before. With many paced connections the latest paced booking is
 seldom of the connection that waits next, so the yield is rare there.
 
-The compare of the two connection IDs runs beside the subtract and compare
-of the gap, and the yield adds one gate to the readiness of the paced grant.
-To pay for that, the hand-back of the latest booking's wire time no longer
-waits on the booking choice. No booking is made in a cycle that hands wire
-time back, and the booking waits a cycle instead, so the choice no longer
-feeds the booked end (``res_end_r``) through the hand-back. This was not
-put through ``make synth``.
+The yield clears the limit the gap is compared with, so it runs beside the
+wire time of the next frame and stays off the path through the gap. That
+path is shorter too, because the gap is formed against the booked end and
+against now plus ``PACE_LEAD`` at once and the choice of the horizon then
+only selects, rather than the gap being subtracted from the chosen horizon.
+The hand-back of the latest booking's wire time no longer waits on the
+booking choice either. No booking is made in a cycle that hands wire time
+back, and the booking waits a cycle instead, so the choice no longer feeds
+the booked end (``res_end_r``). These changes have not been through
+``make synth``.
 
 The booking choice is a priority order of five rows (paced due, starvation,
 control, raw or rebooked, unpaced), written in ``bmj_tx_sched_resv`` as one

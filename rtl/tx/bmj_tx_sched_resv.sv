@@ -155,12 +155,14 @@ module bmj_tx_sched_resv
   logic booked_last_r;
   logic free_to_book;
 
-  // Where an unpaced frame would start now, and how far a waiting paced
-  // grant's ideal departure lies past it
-  pace_t horizon;
+  // Where an unpaced frame would start now (the horizon, the later of the
+  // booked end and now plus the lead), and how far a waiting paced grant's
+  // ideal departure lies past each of the two. The gaps are formed beside
+  // the choice of the horizon, so it only selects.
   pace_t lead_past_end;
-  pace_t paced_gap;
-  logic paced_ahead;
+  logic end_later;
+  pace_t gap_end;
+  pace_t gap_lead;
   logic [31:0] other_wire;
   logic paced_ready;
   logic head_ctrl;
@@ -170,9 +172,9 @@ module bmj_tx_sched_resv
   logic starve_r;
 
   assign lead_past_end = {i_now_lead_ns, PACE_FRAC_W'(0)} - res_end_r;
-  assign horizon = lead_past_end[PACE_T_W-1] ? res_end_r : {i_now_lead_ns, PACE_FRAC_W'(0)};
-  assign paced_gap = paced.ideal - horizon;
-  assign paced_ahead = !paced_gap[PACE_T_W-1] && (paced_gap != '0);
+  assign end_later = lead_past_end[PACE_T_W-1];
+  assign gap_end = paced.ideal - res_end_r;
+  assign gap_lead = paced.ideal - {i_now_lead_ns, PACE_FRAC_W'(0)};
 
   // Wire time of the frame that would book next if the paced grant did not
   always_comb begin
@@ -220,11 +222,22 @@ module bmj_tx_sched_resv
   // A paced grant ahead of the horizon is ready once the next other frame
   // would not fit before it, unless it yields its own spacing. One at or
   // behind the horizon is ready at once, as long as the wire is booked no
-  // more than the paced lead ahead.
-  assign paced_ready = paced_valid && (paced_ahead ?
-      (paced_gap < pace_t'(other_wire) + (pace_t'(PACE_GAP_GUARD_NS) << PACE_FRAC_W)) &&
-      !paced_yield :
-      within_paced_r && !booked_last_r);
+  // more than the paced lead ahead. The yield clears the limit rather than
+  // the result, so it stays off the path through the gap.
+  pace_t gap_limit;
+  logic behind_ready;
+
+  function automatic logic gap_ready(input pace_t gap, input pace_t limit, input logic behind);
+    logic ahead;
+    ahead = !gap[PACE_T_W-1] && (gap != '0);
+    return ahead ? (gap < limit) : behind;
+  endfunction
+
+  assign gap_limit = paced_yield ? '0 :
+      pace_t'(other_wire) + (pace_t'(PACE_GAP_GUARD_NS) << PACE_FRAC_W);
+  assign behind_ready = within_paced_r && !booked_last_r;
+  assign paced_ready = paced_valid && (end_later ? gap_ready(gap_end, gap_limit, behind_ready) :
+      gap_ready(gap_lead, gap_limit, behind_ready));
 
   // Control and unpaced grants book only while the wire is booked no more
   // than the lead and the pop margin ahead, as at their pop, or while they
