@@ -1681,8 +1681,9 @@ an unpaced backlog can use the line. It yields when all of these hold:
 * the latest booking other than unpaced data is the previous segment of the
   same connection,
 * no control grant or raw frame waits, and
-* unpaced data waits, either as a connection listed for deficit round robin,
-  or as a grant of at most 1,538 wire bytes on its way to its booking.
+* unpaced data is next, that is, the grant waiting for its booking is
+  unpaced data of at most 1,538 wire bytes, or no such grant waits and a
+  connection is listed for deficit round robin or has just been popped.
 
 The unpaced grant then books at the end as usual, although its frame runs
 past the paced ideal departure. The paced grant is then behind the booked end
