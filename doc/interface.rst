@@ -1687,11 +1687,16 @@ an unpaced backlog can use the line. It yields when all of these hold:
 
 The unpaced grant then books at the end as usual, although its frame runs
 past the paced ideal departure. The paced grant is then behind the booked end
-and books at once, ahead of the next unpaced grant. Its segment leaves at
-most one standard frame after its ideal departure, plus the 16 ns of start
-tolerance below, unless the wait bound holds it back as well. Its ideal
-departure is not moved, so the connection catches up on the segments after
-and keeps its long-run rate. For example,
+and books at once, ahead of the next unpaced grant. Its computed departure
+is the end of that unpaced frame, at most one standard frame after its ideal
+departure, unless the wait bound holds it back as well. This happens at any
+load, light or saturated, because beside such a connection no standard frame
+reaches the wire in any other way. Only unpaced data is booked between the
+connection's own previous segment and such a segment, so on the wire the
+frames between the two are unpaced segments and lane frames. Its ideal
+departure is
+not moved, so the connection catches up on the segments after and keeps its
+long-run rate. For example,
 a connection paced at 133 ps a byte (60 Gb/s) on the large build steps
 204.5 ns a standard frame. Beside one unpaced backlog it leaves its gap of
 81.5 ns to an unpaced frame of 123.0 ns and departs 41.5 ns late. Its next
@@ -1806,10 +1811,11 @@ With the link unsaturated, a paced segment must start within 16 ns of its
 computed departure, and its long-run rate must stay within 0.1% of the rate
 set by the pacing interval. The 16 ns are made of the give-up wait (5 ns),
 the lane allowance (8 ns) and the rounding of a start to the clock (one
-cycle, 2.1 ns). An unpaced backlog saturates the link. While the paced rates
-add up to less than the line rate, every paced connection must still keep
-its long-run rate, and a paced segment that yielded its own spacing may leave
-up to one standard frame plus 16 ns after its ideal departure.
+cycle, 2.1 ns). A segment that yielded its own spacing is held to its
+computed departure like any other, so it starts at most one standard frame
+plus 16 ns after its ideal departure. An unpaced backlog saturates the link,
+and while the paced rates add up to less than the line rate, every paced
+connection must still keep its long-run rate beside it.
 
 Frames that the block does not terminate
 ----------------------------------------
