@@ -869,7 +869,12 @@ each confirm that they hold nothing for it.
 The closing ``STATE`` entry is written by ``bmj_conn`` at the end of the
 barrier, not by the receive compute at W. The barrier is where
 ``bmj_tx_build`` and ``bmj_rx_place`` complete the remaining sends and buffers
-with ``ABORTED``, so writing the entry after it keeps them ahead of it. The
+with ``ABORTED``, so writing the entry after it keeps them ahead of it. In
+``bmj_tx_build`` the barrier also drops every frame of the connection still
+in the segment store except a RST. Only an ``ABORT`` or a keepalive timeout
+puts a RST there, in the event that closes the connection, so that RST must
+still leave. It carries its own header and no reference to the ACK state
+table. The
 receive compute still decides the entry's status (``OK``, ``RESET`` or
 ``TIMEOUT``) and hands it over with the release, and a host ``ABORT`` owes a
 ``STATE`` entry with status ``OK`` after its ``CMD`` completion. A silent abort

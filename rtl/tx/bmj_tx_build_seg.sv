@@ -458,9 +458,11 @@ module bmj_tx_build_seg
         info_r[landed_slot].drop <= 1'b1;
       end
     end
+    // The barrier spares the RST of the abort or keepalive timeout that closed the connection
     if (i_barrier_valid) begin
       for (int i = 0; i < N_SEG_SLOT; i++) begin
-        if (busy_r[i] && info_r[i].conn == i_barrier.conn && info_r[i].inc == i_barrier.inc) begin
+        if (busy_r[i] && info_r[i].conn == i_barrier.conn && info_r[i].inc == i_barrier.inc &&
+            !info_r[i].flags.rst) begin
           info_r[i].drop <= 1'b1;
         end
       end
