@@ -459,7 +459,10 @@ any delayed-ACK debt, so the bytes owed are reported with the new state in
 the same ACK. That ACK goes out with ``hold`` set, so no frame of the
 connection that leaves before it carries a later ECE. The bit changes the
 ACK state like any other field, so it bumps the version and reaches
-``bmj_tx_build`` with the state.
+``bmj_tx_build`` with the state. The transmit compute also copies the bit into
+the flags of every segment it builds except a SYN or SYN-ACK, because a
+segment whose event sends no ACK state, the state being unchanged, makes the
+connection's table entry from its own fields.
 
 As a sender, ``bmj_cc`` cuts cwnd on ECE. NewReno and CUBIC take their loss
 rule, and DCTCP its alpha cut. NewReno and CUBIC keep the flight left at their

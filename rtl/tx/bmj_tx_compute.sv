@@ -723,6 +723,9 @@ module bmj_tx_compute
     o_seg.ack <= i_rx2tx.rcv_nxt;
     o_seg.wnd <= i_rx2tx.wnd;
     o_seg.flags <= x2_flags;
+    // ECE state on every segment but the SYN and SYN-ACK, selected by a
+    // register so that the flag does not wait for the segment decision
+    o_seg.flags.ece <= x2_syn_r ? x2_syn_flags_r.ece : i_rx2tx.ece;
     o_seg.len <= x2_len;
     o_seg.ip_id <= x2_txs.ip_id;
     o_seg.ts_present <= i_rx2tx.ts_ok && !x2_flags.rst;
