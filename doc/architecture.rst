@@ -402,6 +402,15 @@ ACKs as duplicates. Replies that a received segment requires are marked
 keepalive probe, and a challenge ACK. They are never dropped and leave with
 the newest state, like a segment.
 
+A full lane turns an ACK into a control request to ``bmj_tx_sched``. An
+ordinary ACK sets the connection's ACK bit, which merges it with the other
+ACKs waiting there, because the newest state covers them. A required reply
+adds one to a count in the connection's control bits instead (``dupacks``),
+and each control grant takes one from it, so every required reply leaves as
+a control segment of its own, with the newest state. The count is 3 bits wide
+and saturates at 7, so the replies of one connection past 7 waiting there
+merge like ordinary ACKs.
+
 The entry also follows the connection's send edge on the wire, because a
 pure ACK or control segment that overtakes new data waiting for its payload
 must not carry a sequence number past that data. New data of a connection

@@ -4,9 +4,10 @@
 // written whole into a small lane RAM in arrival order. The head ACK asks the
 // output to start exactly OUT_LEAD cycles before stamp + ACK_LATENCY, and an RST
 // asks as soon as it is built. A full lane turns the ACK into a control
-// request to the scheduler, and a full RST queue drops the RST. An ACK keeps
-// its own fields and is dropped at the head once a frame that already left
-// carried its state, except a required reply, which the mux patches instead.
+// request to the scheduler, counted there when it is a required reply, and a
+// full RST queue drops the RST. An ACK keeps its own fields and is dropped at
+// the head once a frame that already left carried its state, except a
+// required reply, which the mux patches instead.
 // A duplicate ACK keeps its ACK number and SACK blocks but takes the window
 // of a newer frame that already left, so the right edge never moves back.
 module bmj_tx_build_lane
@@ -417,7 +418,9 @@ module bmj_tx_build_lane
   assign o_release_valid = ack_overflow && ack_has_entry_r;
   assign o_release_entry = ack_entry_r;
 
-  // Lane full: the ACK becomes a control request
+  // Lane full: the ACK becomes a control request. The scheduler merges
+  // ordinary ACKs into one bit and counts required replies, each of which
+  // must leave as a frame of its own.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_ctrl_valid <= 1'b0;
@@ -431,7 +434,8 @@ module bmj_tx_build_lane
     o_ctrl.op <= SM_CTRL;
     o_ctrl.conn <= ack_r.conn;
     o_ctrl.inc <= ack_r.tmpl.inc;
-    o_ctrl.ctrl.ack <= 1'b1;
+    o_ctrl.ctrl.ack <= !ack_r.required;
+    o_ctrl.ctrl.dupacks[0] <= ack_r.required;
   end
 
   // Checks

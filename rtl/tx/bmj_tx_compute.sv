@@ -621,7 +621,7 @@ module bmj_tx_compute
         x2_ineligible = data_grant;
         if (ctrl_any || !data_grant) begin
           x2_send_ctrl = 1'b1;
-          x2_built.dupacks = (size.ctrl.dupacks != '0) ? 3'd1 : 3'd0;
+          x2_built.dupacks[0] = size.ctrl.dupacks != '0;
           x2_built.syn = size.ctrl.syn && !x2_syn_keep_r;
           if (size.ctrl.rst) begin
             x2_flags.rst = 1'b1;

@@ -28,7 +28,8 @@ module bmj_tx_sched_apply
     output pace_ns_t o_pace_credit
 );
 
-  localparam int DUPACK_MAX = 7;
+  localparam int DUPACK_W = $bits(i_cur.ctrl.dupacks);
+  localparam int DUPACK_MAX = (1 << DUPACK_W) - 1;
 
   seq_t advance;
   logic live;
@@ -112,13 +113,15 @@ module bmj_tx_sched_apply
             end
           end
           SM_CTRL: begin
+            // Control bits merge, and the count keeps one frame for each
+            // required reply that a full ACK lane handed over
             o_new.ctrl.ack = i_cur.ctrl.ack || i_msg.ctrl.ack;
             o_new.ctrl.wnd_update = i_cur.ctrl.wnd_update || i_msg.ctrl.wnd_update;
             o_new.ctrl.probe = i_cur.ctrl.probe || i_msg.ctrl.probe;
             o_new.ctrl.rst = i_cur.ctrl.rst || i_msg.ctrl.rst;
             o_new.ctrl.syn = i_cur.ctrl.syn || i_msg.ctrl.syn;
             if (int'(i_cur.ctrl.dupacks) + int'(i_msg.ctrl.dupacks) > DUPACK_MAX) begin
-              o_new.ctrl.dupacks = 3'(DUPACK_MAX);
+              o_new.ctrl.dupacks = DUPACK_W'(DUPACK_MAX);
             end else begin
               o_new.ctrl.dupacks = i_cur.ctrl.dupacks + i_msg.ctrl.dupacks;
             end
