@@ -411,6 +411,15 @@ a control segment of its own, with the newest state. The count is 3 bits wide
 and saturates at 7, so the replies of one connection past 7 waiting there
 merge like ordinary ACKs.
 
+A patched frame keeps the SACK blocks it was built with. The header builder
+hands the segment store and the lane the lowest left edge of those blocks
+and the checksum change that writes the whole SACK option as ``NOP``
+options. When the new ACK number lies past that edge, the patch writes the
+``NOP`` options and adds the change to its checksum sum, so a block that the
+new ACK number covers never reaches the peer, where it would read as a
+D-SACK (RFC 2883). The frame keeps its length, and the blocks still held are
+reported by the pure ACKs that the receive compute sends when they change.
+
 The entry also follows the connection's send edge on the wire, because a
 pure ACK or control segment that overtakes new data waiting for its payload
 must not carry a sequence number past that data. New data of a connection

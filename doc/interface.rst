@@ -1094,7 +1094,11 @@ and rules are specific to it.
        ACKs, probes, challenge ACKs) carry the connection's newest ACK number,
        window, ``TSecr`` and ECE at the moment they start to leave, so the ACK
        number sent never decreases and the right edge obeys the rule above
-       across every frame of the connection.
+       across every frame of the connection. They keep the SACK blocks of the
+       time they were built. When the new ACK number lies past the left edge
+       of one of those blocks, the frame carries ``NOP`` options in place of
+       its whole SACK option, so no frame leaves with a SACK block at or below
+       its own ACK number.
    * - pure ACKs for received segments
      - An ACK due when a received segment is processed is sent pure with that
        segment's own ACK number, window and SACK blocks, in the order the

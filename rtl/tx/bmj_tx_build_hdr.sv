@@ -4,7 +4,10 @@
 // segment from per-segment fields in four stages, one request per cycle. The
 // IPv4 header checksum is filled in. The TCP checksum field is left zero and
 // the ones'-complement sum of the pseudo-header and TCP header is returned so
-// the caller can add the payload sum and complement it.
+// the caller can add the payload sum and complement it. Beside it we return
+// the lowest left edge of the SACK blocks and the checksum change that turns
+// the SACK option into NOP options, for a departure that finds a block at or
+// below its new ACK number.
 module bmj_tx_build_hdr
   import bmj_pkg::*;
   import bmj_tx_build_pkg::*;
@@ -22,6 +25,8 @@ module bmj_tx_build_hdr
     output logic [HDR_LEN_W-1:0] o_hdr_len,
     output logic [HDR_LEN_W-1:0] o_tcp_off,
     output logic [15:0] o_tcp_sum,
+    output seq_t o_sack_low,
+    output logic [15:0] o_sack_strip,
     output logic [TAG_W-1:0] o_tag
 );
 
@@ -45,9 +50,15 @@ module bmj_tx_build_hdr
   localparam logic [7:0] OPT_SACK = 8'd5;
   localparam logic [7:0] OPT_TS = 8'd8;
   localparam logic [7:0] OPT_TS_LEN = 8'd10;
+  localparam logic [15:0] NOP_PAIR = {OPT_NOP, OPT_NOP};
 
   function automatic logic [15:0] word_at(input logic [L4_BYTES*8-1:0] bytes, input int index);
     return {bytes[16*index+:8], bytes[16*index+8+:8]};
+  endfunction
+
+  // Complemented in 16 bits, before any widening
+  function automatic logic [15:0] word_not(input logic [15:0] word);
+    return ~word;
   endfunction
 
   function automatic logic [15:0] fold24(input logic [TOTAL_W-1:0] sum);
@@ -214,6 +225,15 @@ module bmj_tx_build_hdr
     end
   end
 
+  // SACK blocks as laid out, none on a SYN
+  seq_range_t [SACK_BLOCKS-1:0] s1_sack_r;
+  logic [2:0] s1_sack_n_r;
+
+  always_ff @(posedge i_clk) begin
+    s1_sack_r   <= i_req.sack;
+    s1_sack_n_r <= i_req.flags.syn ? 3'd0 : sack_blocks;
+  end
+
   always_ff @(posedge i_clk) begin
     s1_tag_r <= i_tag;
     s1_l2_r <= l2_nxt;
@@ -286,6 +306,30 @@ module bmj_tx_build_hdr
     s2_ip_part_r <= ip_part_nxt;
   end
 
+  // S2 of the SACK option: a sum of the complemented words per block, and the
+  // lower left edge of each pair
+  logic [SACK_BLOCKS-1:0][17:0] s2_block_sum_r;
+  seq_t [1:0] s2_low_r;
+  logic [2:0] s2_sack_n_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < SACK_BLOCKS; k++) begin
+      s2_block_sum_r[k] <= '0;
+      if (k < int'(s1_sack_n_r)) begin
+        s2_block_sum_r[k] <= 18'(word_not(s1_sack_r[k].left[31:16])) +
+            18'(word_not(s1_sack_r[k].left[15:0])) + 18'(word_not(s1_sack_r[k].right[31:16])) +
+            18'(word_not(s1_sack_r[k].right[15:0]));
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      s2_low_r[p] <= s1_sack_r[2*p].left;
+      if (2 * p + 1 < int'(s1_sack_n_r) && seq_lt(s1_sack_r[2*p+1].left, s1_sack_r[2*p].left)) begin
+        s2_low_r[p] <= s1_sack_r[2*p+1].left;
+      end
+    end
+    s2_sack_n_r <= s1_sack_n_r;
+  end
+
   // S3: totals
   logic s3_valid_r;
   logic [TAG_W-1:0] s3_tag_r;
@@ -325,6 +369,28 @@ module bmj_tx_build_hdr
     s3_tcp_total_r <= tcp_total_nxt;
     s3_ip_total_r <= TOTAL_W'(s2_ip_part_r[0]) + TOTAL_W'(s2_ip_part_r[1]) +
         TOTAL_W'(s2_ip_part_r[2]);
+  end
+
+  // S3 of the SACK option: the checksum change of writing it as NOPs, which
+  // is the sum of its 2 + 4 n words as NOPs and of its words complemented,
+  // and the lowest left edge of the blocks
+  logic [TOTAL_W-1:0] s3_sack_strip_r;
+  seq_t s3_sack_low_r;
+  logic [15:0] sack_head;
+  logic [15:0] sack_nops;
+  logic [15:0] sack_fixed;
+
+  assign sack_head  = {OPT_SACK, 8'd2 + 8'd8 * 8'(s2_sack_n_r)};
+  assign sack_nops  = NOP_PAIR * (16'd2 + 16'd4 * 16'(s2_sack_n_r));
+  assign sack_fixed = csum_add(csum_add(word_not(NOP_PAIR), word_not(sack_head)), sack_nops);
+
+  always_ff @(posedge i_clk) begin
+    s3_sack_strip_r <= TOTAL_W'(s2_block_sum_r[0]) + TOTAL_W'(s2_block_sum_r[1]) +
+        TOTAL_W'(s2_block_sum_r[2]) + TOTAL_W'(s2_block_sum_r[3]) + TOTAL_W'(sack_fixed);
+    s3_sack_low_r <= s2_low_r[0];
+    if (s2_sack_n_r > 3'd2 && seq_lt(s2_low_r[1], s2_low_r[0])) begin
+      s3_sack_low_r <= s2_low_r[1];
+    end
   end
 
   // S4: fold, insert the IPv4 checksum and place the headers
@@ -381,6 +447,8 @@ module bmj_tx_build_hdr
     o_tcp_off <= l4_off;
     o_hdr_len <= l4_off + s3_l4_len_r;
     o_tcp_sum <= fold24(s3_tcp_total_r);
+    o_sack_low <= s3_sack_low_r;
+    o_sack_strip <= fold24(s3_sack_strip_r);
   end
 
 endmodule

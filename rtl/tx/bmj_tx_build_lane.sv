@@ -113,6 +113,9 @@ module bmj_tx_build_lane
   seq_t [N_LANE-1:0] seq_r;
   logic [N_LANE-1:0][31:0] tsval_r;
   logic [N_LANE-1:0] ts_present_r;
+  logic [N_LANE-1:0][2:0] sack_count_r;
+  seq_t [N_LANE-1:0] sack_low_r;
+  logic [N_LANE-1:0][15:0] sack_strip_r;
   logic [LANE_W-1:0] head_r;
   logic [LANE_W-1:0] tail_r;
   logic [COUNT_W-1:0] count_r;
@@ -205,23 +208,27 @@ module bmj_tx_build_lane
   logic [HDR_LEN_W-1:0] built_len;
   logic [HDR_LEN_W-1:0] built_tcp_off;
   logic [15:0] built_sum;
+  seq_t built_sack_low;
+  logic [15:0] built_sack_strip;
   logic [LANE_W-1:0] built_idx;
 
   bmj_tx_build_hdr #(
       .TAG_W(LANE_W)
   ) u_hdr (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_local_mac(i_cfg.local_mac),
-      .i_valid    (build_valid),
-      .i_req      (build_req),
-      .i_tag      (tail_r),
-      .o_valid    (built_valid),
-      .o_hdr      (built_hdr),
-      .o_hdr_len  (built_len),
-      .o_tcp_off  (built_tcp_off),
-      .o_tcp_sum  (built_sum),
-      .o_tag      (built_idx)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_local_mac (i_cfg.local_mac),
+      .i_valid     (build_valid),
+      .i_req       (build_req),
+      .i_tag       (tail_r),
+      .o_valid     (built_valid),
+      .o_hdr       (built_hdr),
+      .o_hdr_len   (built_len),
+      .o_tcp_off   (built_tcp_off),
+      .o_tcp_sum   (built_sum),
+      .o_sack_low  (built_sack_low),
+      .o_sack_strip(built_sack_strip),
+      .o_tag       (built_idx)
   );
 
   // Checksum insert and lane write
@@ -231,6 +238,8 @@ module bmj_tx_build_lane
   logic [HDR_LEN_W-1:0] wr_len_r;
   logic [HDR_LEN_W-1:0] wr_tcp_off_r;
   logic [15:0] wr_sum_r;
+  seq_t wr_sack_low_r;
+  logic [15:0] wr_sack_strip_r;
   logic [HDR_BYTES*8-1:0] with_csum;
   logic [15:0] tcp_csum;
 
@@ -260,6 +269,8 @@ module bmj_tx_build_lane
     wr_len_r <= built_len;
     wr_tcp_off_r <= built_tcp_off;
     wr_sum_r <= built_sum;
+    wr_sack_low_r <= built_sack_low;
+    wr_sack_strip_r <= built_sack_strip;
   end
 
   bmj_ram_1r1w #(
@@ -324,6 +335,7 @@ module bmj_tx_build_lane
       seq_r[tail_r] <= ack_r.seq;
       tsval_r[tail_r] <= ack_r.tsval;
       ts_present_r[tail_r] <= ack_r.ts_present;
+      sack_count_r[tail_r] <= ack_enter ? ack_r.sack_count : 3'd0;
     end
     if (wr_valid_r) begin
       len_r[wr_idx_r] <= wr_len_r;
@@ -331,6 +343,8 @@ module bmj_tx_build_lane
           32'(bmj_tx_sched_pkg::WIRE_Q16_PER_BYTE);
       tcp_off_r[wr_idx_r] <= wr_tcp_off_r;
       sum_r[wr_idx_r] <= wr_sum_r;
+      sack_low_r[wr_idx_r] <= wr_sack_low_r;
+      sack_strip_r[wr_idx_r] <= wr_sack_strip_r;
     end
     if (i_barrier_valid) begin
       for (int i = 0; i < N_LANE; i++) begin
@@ -399,6 +413,9 @@ module bmj_tx_build_lane
     o_head_info.tcp_off = tcp_off_r[head_r];
     o_head_info.hdr_sum = sum_r[head_r];
     o_head_info.ts_present = ts_present_r[head_r];
+    o_head_info.sack_count = sack_count_r[head_r];
+    o_head_info.sack_low = sack_low_r[head_r];
+    o_head_info.sack_strip = sack_strip_r[head_r];
     o_head_info.ack = ack_field_r[head_r];
     o_head_info.wnd = wnd_r[head_r];
     o_head_info.tsecr = tsecr_r[head_r];

@@ -3,7 +3,10 @@
 // A segment, and a required reply from the lane, takes its connection's
 // newest ACK state at its pick. We sum the RFC 1624 updates of the words that
 // change in two registered halves, fold them into the TCP checksum a cycle
-// later, and the mux loads the patched header in its patch state. Lane frames
+// later, and the mux loads the patched header in its patch state. A frame
+// whose new ACK number reaches past the left edge of one of its SACK blocks
+// leaves with its whole SACK option written as NOPs, so that no block at or
+// below the ACK number reaches the peer as a D-SACK (RFC 2883). Lane frames
 // that keep their own ACK fields only move their sequence number, window and
 // TSval, with a checksum taken from the lane's header sum.
 module bmj_tx_build_out_patch
@@ -22,6 +25,7 @@ module bmj_tx_build_out_patch
 );
 
   localparam int PATCH_TERMS = 16;
+  localparam logic [7:0] OPT_NOP = 8'd1;
 
   // Checksum with the ACK patch as an RFC 1624 update of the words it
   // changes. The flags word differs only in its low byte.
@@ -61,7 +65,32 @@ module bmj_tx_build_out_patch
     end
   end
 
-  assign total = 21'(part_a_r) + 21'(part_b_r);
+  // SACK option of the frame as laid out, judged against the new ACK number
+  // in the cycle the halves are summed
+  logic [2:0] sack_laid;
+  logic strip_r;
+  logic [15:0] strip_term;
+  int sack_start;
+  int sack_end;
+
+  always_comb begin
+    sack_laid = i_info.sack_count;
+    if (i_info.ts_present && sack_laid > 3'd3) begin
+      sack_laid = 3'd3;
+    end
+    if (sack_laid > 3'(SACK_BLOCKS)) begin
+      sack_laid = 3'(SACK_BLOCKS);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    strip_r <= i_info.patch && sack_laid != '0 && seq_lt(i_info.sack_low, i_info.fresh.ack);
+  end
+
+  assign strip_term = strip_r ? i_info.sack_strip : '0;
+  assign sack_start = int'(i_info.tcp_off) + 20 + (i_info.ts_present ? 12 : 0);
+  assign sack_end = sack_start + 4 + 8 * int'(sack_laid);
+  assign total = 21'(part_a_r) + 21'(part_b_r) + 21'(strip_term);
   assign total_once = {1'b0, total[15:0]} + 17'(total[20:16]);
   assign total_fold = total_once[15:0] + {15'd0, total_once[16]};
 
@@ -107,6 +136,11 @@ module bmj_tx_build_out_patch
         for (int k = 0; k < 4; k++) begin
           o_hdr_patched[8*(b+k)+:8] = i_info.fresh.tsecr[8*(3-k)+:8];
         end
+      end
+    end
+    for (int b = 0; b < HDR_BYTES; b++) begin
+      if (strip_r && b >= sack_start && b < sack_end) begin
+        o_hdr_patched[8*b+:8] = OPT_NOP;
       end
     end
   end

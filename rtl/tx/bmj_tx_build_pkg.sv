@@ -214,6 +214,8 @@ package bmj_tx_build_pkg;
     logic [15:0] pay_sum;
     logic ts_present;
     logic [2:0] sack_count;
+    seq_t sack_low;
+    logic [15:0] sack_strip;
     seq_t ack;
     logic [15:0] wnd;
     logic [31:0] tsecr;

@@ -136,6 +136,8 @@ module bmj_tx_build_seg
   logic [HDR_LEN_W-1:0] hdr_out_len;
   logic [HDR_LEN_W-1:0] hdr_out_tcp_off;
   logic [15:0] hdr_out_sum;
+  seq_t hdr_out_sack_low;
+  logic [15:0] hdr_out_sack_strip;
   logic [SEG_SLOT_W-1:0] hdr_out_slot;
 
   assign seg_has_payload = (seg_head.len != '0);
@@ -209,18 +211,20 @@ module bmj_tx_build_seg
   bmj_tx_build_hdr #(
       .TAG_W(SEG_SLOT_W)
   ) u_hdr (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_local_mac(i_cfg.local_mac),
-      .i_valid    (seg_pop),
-      .i_req      (hdr_req),
-      .i_tag      (free_slot),
-      .o_valid    (hdr_out_valid),
-      .o_hdr      (hdr_out),
-      .o_hdr_len  (hdr_out_len),
-      .o_tcp_off  (hdr_out_tcp_off),
-      .o_tcp_sum  (hdr_out_sum),
-      .o_tag      (hdr_out_slot)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_local_mac (i_cfg.local_mac),
+      .i_valid     (seg_pop),
+      .i_req       (hdr_req),
+      .i_tag       (free_slot),
+      .o_valid     (hdr_out_valid),
+      .o_hdr       (hdr_out),
+      .o_hdr_len   (hdr_out_len),
+      .o_tcp_off   (hdr_out_tcp_off),
+      .o_tcp_sum   (hdr_out_sum),
+      .o_sack_low  (hdr_out_sack_low),
+      .o_sack_strip(hdr_out_sack_strip),
+      .o_tag       (hdr_out_slot)
   );
 
   assign o_map_valid = seg_head_valid && free_found && seg_has_payload && map_room;
@@ -448,6 +452,8 @@ module bmj_tx_build_seg
       info_r[hdr_out_slot].hdr_len <= hdr_out_len;
       info_r[hdr_out_slot].tcp_off <= hdr_out_tcp_off;
       info_r[hdr_out_slot].hdr_sum <= hdr_out_sum;
+      info_r[hdr_out_slot].sack_low <= hdr_out_sack_low;
+      info_r[hdr_out_slot].sack_strip <= hdr_out_sack_strip;
     end
     if (empty_valid) begin
       info_r[empty_slot].drop <= 1'b1;
