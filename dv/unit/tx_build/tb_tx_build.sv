@@ -272,7 +272,7 @@ module tb_tx_build;
       input tmpl_t t, input seq_t sq, input seq_t ak, input logic [15:0] wnd,
       input tcp_flags_t flags, input logic [15:0] ip_id, input logic ts, input logic [31:0] tsval,
       input logic [31:0] tsecr, input int nsack, input seq_range_t [SACK_BLOCKS-1:0] sack,
-      input bytes_t payload);
+      input bytes_t payload, input bit sack_nops = 0);
     bytes_t f;
     bytes_t tcp;
     bytes_t ip;
@@ -309,7 +309,9 @@ module tb_tx_build;
       put32(tcp, tsval);
       put32(tcp, tsecr);
     end
-    if (nsack > 0 && !flags.syn) begin
+    if (nsack > 0 && !flags.syn && sack_nops) begin
+      for (int k = 0; k < 4 + 8 * nsack; k++) tcp.push_back(8'h01);
+    end else if (nsack > 0 && !flags.syn) begin
       put16(tcp, 16'h0101);
       tcp.push_back(8'd5);
       tcp.push_back(8'(2 + 8 * nsack));
@@ -420,13 +422,23 @@ module tb_tx_build;
     ack_fields_t held_st;
   endclass
 
-  // The IP ECN field is ECT(0) on new data of an ECN connection, else Not-ECT
+  // The IP ECN field is ECT(0) on new data of an ECN connection, else Not-ECT.
+  // A patched frame whose ACK number passed the left edge of one of its SACK
+  // blocks carries NOPs where its SACK option was.
+  function automatic bit sack_passed(frame_recipe r, seq_t ak);
+    int n;
+    n = (r.ts && r.nsack > 3) ? 3 : r.nsack;
+    if (!r.patch || r.flags.syn) return 0;
+    for (int k = 0; k < n; k++) if (seq_lt(r.sack[k].left, ak)) return 1;
+    return 0;
+  endfunction
+
   function automatic bytes_t render(frame_recipe r, ack_fields_t st);
     tmpl_t t;
     t = r.t;
     t.tclass[1:0] = r.ect ? 2'b10 : 2'b00;
     return frame_of(t, r.sq, st.ack, st.wnd, {r.flags[7], st.ece, r.flags[5:0]}, r.ip_id, r.ts,
-                    r.tsval, st.tsecr, r.nsack, r.sack, r.payload);
+                    r.tsval, st.tsecr, r.nsack, r.sack, r.payload, sack_passed(r, st.ack));
   endfunction
 
   // The state a patched frame must carry: with the output never stalled it is
@@ -779,6 +791,17 @@ module tb_tx_build;
     ackst_valid <= 1'b0;
   endtask
 
+  // A change that moves the ACK number to a given value
+  task automatic move_ack(input int c, input seq_t ak);
+    new_state(c);
+    acks_now[c].ack = ak;
+    @(posedge clk);
+    ackst_valid <= 1'b1;
+    ackst <= state_msg(c);
+    @(posedge clk);
+    ackst_valid <= 1'b0;
+  endtask
+
   task automatic expect_frame(input frame_recipe r, input string name);
     expect_q.push_back(render(r, r.own));
     expect_name.push_back(name);
@@ -809,10 +832,12 @@ module tb_tx_build;
     s.new_data = new_data;
     s.at_edge = at_edge;
     s.version = acks_now[c].version;
+    // Held ranges lie above the ACK number, as the receive side keeps them
     for (int k = 0; k < SACK_BLOCKS; k++) begin
-      blocks[k].left  = $urandom();
-      blocks[k].right = $urandom();
+      blocks[k].left  = acks_now[c].ack + seq_t'($urandom_range(1, 1 << 20));
+      blocks[k].right = blocks[k].left + seq_t'($urandom_range(1, 9000));
     end
+    if (use_blocks) blocks = seg_blocks;
     s.sack  = blocks;
     s.paced = paced;
     s.booked = seg_booked;
@@ -843,6 +868,8 @@ module tb_tx_build;
   endtask
 
   seg_cmd_t last_seg;
+  bit use_blocks;
+  seq_range_t [SACK_BLOCKS-1:0] seg_blocks;
 
   // An ACK request with the connection's current state; the ACK reaches the
   // design age + 1 cycles after its stamp
@@ -1797,6 +1824,128 @@ module tb_tx_build;
       step(100);
     end
     $display("hold: a segment leaves with the held state");
+
+    // A patched frame whose new ACK number passes the left edge of one of its
+    // SACK blocks leaves with NOPs in place of the whole option, wherever that
+    // block lies in it. One whose blocks all stay above the new ACK number
+    // keeps them. A required reply from the lane is judged the same way.
+    begin
+      int c;
+      ack_req_t a;
+      seq_t ak;
+      c = 7;
+      ak = acks_now[c].ack;
+      use_blocks = 1;
+      seg_blocks[0] = '{left: ak + 32'd3000, right: ak + 32'd4000};
+      seg_blocks[1] = '{left: ak + 32'd1000, right: ak + 32'd2000};
+      seg_blocks[2] = '{left: ak + 32'd5000, right: ak + 32'd6000};
+      seg_blocks[3] = '{left: ak + 32'd7000, right: ak + 32'd8000};
+      dma_hold = 1;
+      do_seg(c, 32'h1000_0000 + 32'd4000, 300, fl_ack, 1, 3, 0,
+             "segment whose ACK number passes a SACK block");
+      do_seg(c, 32'h1000_0000 + 32'd4300, 300, fl_ack, 1, 1, 0,
+             "segment whose SACK block stays above the ACK number");
+      use_blocks = 0;
+      a = make_ack(c, 1, 5);
+      a.required = 1'b1;
+      a.sack_count = 3'd2;
+      a.sack[0] = '{left: ak + 32'd5000, right: ak + 32'd6000};
+      a.sack[1] = '{left: ak + 32'd1000, right: ak + 32'd2000};
+      issue_ack(a, 0);
+      expect_frame(ack_recipe(c, a), "required reply whose ACK number passes a SACK block");
+      step(3);
+      move_ack(c, ak + 32'd2000);
+      step(20);
+      dma_hold = 0;
+      drain_frames(3000);
+      step(20);
+    end
+    $display("SACK option: NOPs once the ACK number passes one of its blocks");
+
+    // The close barrier drops the connection's frames still in the store, but
+    // not the RST that its abort or keepalive timeout asked for
+    begin
+      int c;
+      tcp_flags_t fl_rst;
+      string want[$];
+      c = 43;
+      tmpl[c] = make_tmpl(0, 0, 1);
+      do_snoop_init(c, 32'h0043_0000);
+      do_send(c, 64'h0000_00E0_0000_0000, 800, 0, ST_OK);
+      raw_gap_pct = 0;
+      tready_pct  = 0;
+      step(2);
+      sent_name.delete();
+      sent_ack.delete();
+      sent_first.delete();
+      queue_raw(1518, "raw frame ahead of the barrier");
+      step(20);
+      do_seg(c, 32'h0043_0000, 800, fl_ack, 1, 0, 0, "segment dropped by the barrier", 1);
+      void'(expect_q.pop_back());
+      void'(expect_name.pop_back());
+      void'(expect_recipe.pop_back());
+      fl_rst = '0;
+      fl_rst.rst = 1'b1;
+      fl_rst.ack = 1'b1;
+      do_seg(c, 32'h0043_0000 + 32'd800, 0, fl_rst, 0, 0, 0, "RST of an abort");
+      step(300);
+      cpl_q.delete();
+      held_barrier(c, tmpl[c].inc, 0);
+      tready_pct = 100;
+      drain_frames(3000);
+      want = '{"raw frame ahead of the barrier", "RST of an abort"};
+      if (sent_name.size() != want.size()) fail($sformatf("%0d frames sent", sent_name.size()));
+      foreach (want[i]) begin
+        if (sent_name[i] != want[i])
+          fail($sformatf("frame %0d around the barrier is %s, expected %s", i, sent_name[i], want[i]));
+      end
+      expect_cpl(c, 0, ST_ABORTED);
+      raw_gap_pct = 25;
+    end
+    $display("barrier: the RST of the close leaves, the other frames are dropped");
+
+    // A full lane hands ACKs to the scheduler as control requests, an ordinary
+    // ACK as the ACK bit, which merges with others, and each required reply as
+    // one count of its own
+    begin
+      int c;
+      int counted;
+      int merged;
+      ack_req_t a;
+      c = 12;
+      raw_gap_pct = 0;
+      tready_pct  = 0;
+      step(2);
+      queue_raw(1518, "raw frame holding the lane");
+      step(20);
+      for (int i = 0; i < 8; i++) send_ack(c, 20, "ACK in a full lane");
+      sched_q.delete();
+      for (int i = 0; i < 3; i++) begin
+        a = make_ack(c, 1, 20);
+        a.required = 1'b1;
+        issue_ack(a, 0);
+      end
+      new_state(c);
+      a = make_ack(c, 0, 20);
+      issue_ack(a, 1);
+      step(10);
+      counted = 0;
+      merged = 0;
+      foreach (sched_q[i]) begin
+        if (sched_q[i].op == SM_CTRL && sched_q[i].conn == conn_id_t'(c)) begin
+          if (sched_q[i].ctrl.dupacks == 3'd1 && !sched_q[i].ctrl.ack) counted++;
+          else if (sched_q[i].ctrl.ack && sched_q[i].ctrl.dupacks == '0) merged++;
+          else fail("control request from a full lane with other bits");
+        end
+      end
+      if (counted != 3 || merged != 1)
+        fail($sformatf("full lane: %0d counted and %0d merged control requests, expected 3 and 1",
+                       counted, merged));
+      tready_pct = 100;
+      drain_frames(3000);
+      raw_gap_pct = 25;
+    end
+    $display("full lane: required replies counted, ordinary ACKs merged");
 
     step(50);
     if (expect_q.size() != 0) fail("frames left unsent");
