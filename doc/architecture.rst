@@ -414,8 +414,8 @@ merge like ordinary ACKs.
 A patched frame keeps the SACK blocks it was built with. The header builder
 hands the segment store and the lane the lowest left edge of those blocks
 and the checksum change that writes the whole SACK option as ``NOP``
-options. When the new ACK number lies past that edge, the patch writes the
-``NOP`` options and adds the change to its checksum sum, so a block that the
+options. When the new ACK number reaches that edge, the patch writes the
+``NOP`` options and adds the change to the checksum, so a block that the
 new ACK number covers never reaches the peer, where it would read as a
 D-SACK (RFC 2883). The frame keeps its length, and the blocks still held are
 reported by the pure ACKs that the receive compute sends when they change.
@@ -895,8 +895,7 @@ with ``ABORTED``, so writing the entry after it keeps them ahead of it. In
 in the segment store except a RST. Only an ``ABORT`` or a keepalive timeout
 puts a RST there, in the event that closes the connection, so that RST must
 still leave. It carries its own header and no reference to the ACK state
-table. The
-receive compute still decides the entry's status (``OK``, ``RESET`` or
+table. The receive compute still decides the entry's status (``OK``, ``RESET`` or
 ``TIMEOUT``) and hands it over with the release, and a host ``ABORT`` owes a
 ``STATE`` entry with status ``OK`` after its ``CMD`` completion. A silent abort
 of a failed insert owes none, because the host never got the handle. We also

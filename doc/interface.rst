@@ -1095,8 +1095,8 @@ and rules are specific to it.
        window, ``TSecr`` and ECE at the moment they start to leave, so the ACK
        number sent never decreases and the right edge obeys the rule above
        across every frame of the connection. They keep the SACK blocks of the
-       time they were built. When the new ACK number lies past the left edge
-       of one of those blocks, the frame carries ``NOP`` options in place of
+       time they were built. When the new ACK number reaches the left edge of
+       one of those blocks, the frame carries ``NOP`` options in place of
        its whole SACK option, so no frame leaves with a SACK block at or below
        its own ACK number.
    * - pure ACKs for received segments

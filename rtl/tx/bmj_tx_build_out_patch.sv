@@ -4,9 +4,9 @@
 // newest ACK state at its pick. We sum the RFC 1624 updates of the words that
 // change in two registered halves, fold them into the TCP checksum a cycle
 // later, and the mux loads the patched header in its patch state. A frame
-// whose new ACK number reaches past the left edge of one of its SACK blocks
-// leaves with its whole SACK option written as NOPs, so that no block at or
-// below the ACK number reaches the peer as a D-SACK (RFC 2883). Lane frames
+// whose new ACK number reaches the left edge of one of its SACK blocks leaves
+// with its whole SACK option written as NOPs, so that no block at or below
+// the ACK number reaches the peer as a D-SACK (RFC 2883). Lane frames
 // that keep their own ACK fields only move their sequence number, window and
 // TSval, with a checksum taken from the lane's header sum.
 module bmj_tx_build_out_patch
@@ -84,7 +84,7 @@ module bmj_tx_build_out_patch
   end
 
   always_ff @(posedge i_clk) begin
-    strip_r <= i_info.patch && sack_laid != '0 && seq_lt(i_info.sack_low, i_info.fresh.ack);
+    strip_r <= i_info.patch && sack_laid != '0 && seq_le(i_info.sack_low, i_info.fresh.ack);
   end
 
   assign strip_term = strip_r ? i_info.sack_strip : '0;

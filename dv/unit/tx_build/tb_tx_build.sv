@@ -423,13 +423,13 @@ module tb_tx_build;
   endclass
 
   // The IP ECN field is ECT(0) on new data of an ECN connection, else Not-ECT.
-  // A patched frame whose ACK number passed the left edge of one of its SACK
+  // A patched frame whose ACK number reached the left edge of one of its SACK
   // blocks carries NOPs where its SACK option was.
   function automatic bit sack_passed(frame_recipe r, seq_t ak);
     int n;
     n = (r.ts && r.nsack > 3) ? 3 : r.nsack;
     if (!r.patch || r.flags.syn) return 0;
-    for (int k = 0; k < n; k++) if (seq_lt(r.sack[k].left, ak)) return 1;
+    for (int k = 0; k < n; k++) if (seq_le(r.sack[k].left, ak)) return 1;
     return 0;
   endfunction
 
@@ -1825,7 +1825,7 @@ module tb_tx_build;
     end
     $display("hold: a segment leaves with the held state");
 
-    // A patched frame whose new ACK number passes the left edge of one of its
+    // A patched frame whose new ACK number reaches the left edge of one of its
     // SACK blocks leaves with NOPs in place of the whole option, wherever that
     // block lies in it. One whose blocks all stay above the new ACK number
     // keeps them. A required reply from the lane is judged the same way.
@@ -1845,6 +1845,9 @@ module tb_tx_build;
              "segment whose ACK number passes a SACK block");
       do_seg(c, 32'h1000_0000 + 32'd4300, 300, fl_ack, 1, 1, 0,
              "segment whose SACK block stays above the ACK number");
+      seg_blocks[0] = '{left: ak + 32'd2000, right: ak + 32'd2500};
+      do_seg(c, 32'h1000_0000 + 32'd4600, 300, fl_ack, 1, 1, 0,
+             "segment whose ACK number reaches a SACK block");
       use_blocks = 0;
       a = make_ack(c, 1, 5);
       a.required = 1'b1;
@@ -1860,7 +1863,7 @@ module tb_tx_build;
       drain_frames(3000);
       step(20);
     end
-    $display("SACK option: NOPs once the ACK number passes one of its blocks");
+    $display("SACK option: NOPs once the ACK number reaches one of its blocks");
 
     // The close barrier drops the connection's frames still in the store, but
     // not the RST that its abort or keepalive timeout asked for
