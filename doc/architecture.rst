@@ -419,6 +419,24 @@ ACKs as duplicates. Replies that a received segment requires are marked
 keepalive probe, and a challenge ACK. They are never dropped and leave with
 the newest state, like a segment.
 
+A full lane turns an ACK into a control request to ``bmj_tx_sched``. An
+ordinary ACK sets the connection's ACK bit, which merges it with the other
+ACKs waiting there, because the newest state covers them. A required reply
+adds one to a count in the connection's control bits instead (``dupacks``),
+and each control grant takes one from it, so every required reply leaves as
+a control segment of its own, with the newest state. The count is 3 bits wide
+and saturates at 7, so the replies of one connection past 7 waiting there
+merge like ordinary ACKs.
+
+A patched frame keeps the SACK blocks it was built with. The header builder
+hands the segment store and the lane the lowest left edge of those blocks
+and the checksum change that writes the whole SACK option as ``NOP``
+options. When the new ACK number reaches that edge, the patch writes the
+``NOP`` options and adds the change to the checksum, so a block that the
+new ACK number covers never reaches the peer, where it would read as a
+D-SACK (RFC 2883). The frame keeps its length, and the blocks still held are
+reported by the pure ACKs that the receive compute sends when they change.
+
 The entry also follows the connection's send edge on the wire, because a
 pure ACK or control segment that overtakes new data waiting for its payload
 must not carry a sequence number past that data. New data of a connection
@@ -476,7 +494,10 @@ any delayed-ACK debt, so the bytes owed are reported with the new state in
 the same ACK. That ACK goes out with ``hold`` set, so no frame of the
 connection that leaves before it carries a later ECE. The bit changes the
 ACK state like any other field, so it bumps the version and reaches
-``bmj_tx_build`` with the state.
+``bmj_tx_build`` with the state. The transmit compute also copies the bit into
+the flags of every segment it builds except a SYN or SYN-ACK, because a
+segment whose event sends no ACK state, the state being unchanged, makes the
+connection's table entry from its own fields.
 
 As a sender, ``bmj_cc`` cuts cwnd on ECE. NewReno and CUBIC take their loss
 rule, and DCTCP its alpha cut. NewReno and CUBIC keep the flight left at their
@@ -926,8 +947,12 @@ each confirm that they hold nothing for it.
 The closing ``STATE`` entry is written by ``bmj_conn`` at the end of the
 barrier, not by the receive compute at W. The barrier is where
 ``bmj_tx_build`` and ``bmj_rx_place`` complete the remaining sends and buffers
-with ``ABORTED``, so writing the entry after it keeps them ahead of it. The
-receive compute still decides the entry's status (``OK``, ``RESET`` or
+with ``ABORTED``, so writing the entry after it keeps them ahead of it. In
+``bmj_tx_build`` the barrier also drops every frame of the connection still
+in the segment store except a RST. Only an ``ABORT`` or a keepalive timeout
+puts a RST there, in the event that closes the connection, so that RST must
+still leave. It carries its own header and no reference to the ACK state
+table. The receive compute still decides the entry's status (``OK``, ``RESET`` or
 ``TIMEOUT``) and hands it over with the release, and a host ``ABORT`` owes a
 ``STATE`` entry with status ``OK`` after its ``CMD`` completion. A silent abort
 of a failed insert owes none, because the host never got the handle. We also
