@@ -268,6 +268,20 @@ cycles after the last beat. The frame is written into one 2 KB slot of the
 receive frame buffer (32 slots), and a frame that finds no free slot is
 dropped at its first beat and counted.
 
+The lookup keeps each connection's 4-tuple in one of four ways of a cuckoo
+hash, or in the 32-entry overflow CAM. Way w is indexed by the CRC-32C of the
+tuple rotated left by w quarters of its 289 bits (0, 72, 144 and 216 bits),
+folded to the index width. A CRC from any seed is one linear map of its input
+plus a constant, so with the seeds alone two tuples that shared an index in
+one way would share it in all four, and no kick could part them. With the
+rotations the index bits of the four ways are linearly independent over the
+address and port bits of an IPv4 tuple on both builds, and N_CONN random
+tuples all go into the ways (``lookup_capacity`` and ``lookup_capacity_large``
+in ``make test``). An insert that finds its four slots taken moves one of
+their keys to another way, up to 16 times, before the homeless key takes a
+CAM entry. Each way rotates by wiring alone, so the hash stays one parity tree
+per index bit.
+
 Every latency on this path is fixed. The parsed segment reaches the lookup
 6 cycles after the last beat, and the receive event leaves the lookup 6
 cycles later, stamped with the cycle of the last beat. The event waits in a

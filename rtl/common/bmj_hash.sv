@@ -1,15 +1,15 @@
-// Lookup hash: CRC-32C of the 4-tuple from a per-way seed, folded to OUT_W bits
+// Tuple hash: CRC-32C from SEED of the tuple rotated left by ROTATE bits, folded to OUT_W bits
 module bmj_hash #(
     parameter int OUT_W = 11,
-    parameter logic [31:0] SEED = 32'hFFFF_FFFF
+    parameter logic [31:0] SEED = 32'hFFFF_FFFF,
+    parameter int ROTATE = 0
 ) (
-    input  bmj_pkg::tuple_t         i_key,
+    input  bmj_pkg::tuple_t             i_key,
     output logic            [OUT_W-1:0] o_hash
 );
 
   localparam logic [31:0] POLY = 32'h1EDC_6F41;
   localparam int KEY_W = $bits(bmj_pkg::tuple_t);
-
   typedef logic [KEY_W-1:0] key_t;
   typedef logic [31:0][KEY_W-1:0] masks_t;
 
@@ -26,7 +26,7 @@ module bmj_hash #(
     masks_t masks;
     logic [31:0] column;
     for (int i = 0; i < KEY_W; i++) begin
-      column = crc_of(key_t'(1) << i, 32'd0);
+      column = crc_of(key_t'(1) << ((i + ROTATE) % KEY_W), 32'd0);
       for (int b = 0; b < 32; b++) begin
         masks[b][i] = column[b];
       end

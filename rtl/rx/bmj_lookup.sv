@@ -39,6 +39,13 @@ module bmj_lookup
   localparam logic [CUCKOO_WAYS-1:0][31:0] WAY_SEEDS = {
     32'h9E37_79B9, 32'h7F4A_7C15, 32'hC2B2_AE35, 32'h2545_F491
   };
+  // A CRC from any seed is one linear map of the key plus a constant, so seeds
+  // alone would give the four ways the same collisions. Each way rotates the key
+  // by its own quarter of the key width first, which gives it a map of its own.
+  localparam int KEY_W = $bits(tuple_t);
+  localparam logic [CUCKOO_WAYS-1:0][15:0] WAY_ROTATES = {
+    16'(3 * KEY_W / 4), 16'(KEY_W / 2), 16'(KEY_W / 4), 16'd0
+  };
 
   typedef struct packed {
     logic valid;
@@ -209,8 +216,9 @@ module bmj_lookup
 
   for (genvar w = 0; w < CUCKOO_WAYS; w++) begin : g_lk_hash
     bmj_hash #(
-        .OUT_W(INDEX_W),
-        .SEED (WAY_SEEDS[w])
+        .OUT_W (INDEX_W),
+        .SEED  (WAY_SEEDS[w]),
+        .ROTATE(int'(WAY_ROTATES[w]))
     ) u_hash (
         .i_key (s1_key_r),
         .o_hash(lk_hash[w])
@@ -386,9 +394,10 @@ module bmj_lookup
 
   // Insert and delete engine
   bmj_lookup_engine #(
-      .INDEX_W   (INDEX_W),
-      .KICK_LIMIT(KICK_LIMIT),
-      .WAY_SEEDS (WAY_SEEDS)
+      .INDEX_W    (INDEX_W),
+      .KICK_LIMIT (KICK_LIMIT),
+      .WAY_SEEDS  (WAY_SEEDS),
+      .WAY_ROTATES(WAY_ROTATES)
   ) u_engine (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),

@@ -11,6 +11,7 @@ module bmj_lookup_engine
     parameter int INDEX_W = 12,
     parameter int KICK_LIMIT = 16,
     parameter logic [CUCKOO_WAYS-1:0][31:0] WAY_SEEDS = '0,
+    parameter logic [CUCKOO_WAYS-1:0][15:0] WAY_ROTATES = '0,
     localparam int CAM_INDEX_W = width_of(CAM_DEPTH),
     localparam int HASH_COUNT_W = $clog2(CUCKOO_WAYS * (1 << INDEX_W) + 1),
     localparam int CAM_COUNT_W = $clog2(CAM_DEPTH + 1)
@@ -132,8 +133,9 @@ module bmj_lookup_engine
   // Candidate slots
   for (genvar w = 0; w < CUCKOO_WAYS; w++) begin : g_hash
     bmj_hash #(
-        .OUT_W(INDEX_W),
-        .SEED (WAY_SEEDS[w])
+        .OUT_W (INDEX_W),
+        .SEED  (WAY_SEEDS[w]),
+        .ROTATE(int'(WAY_ROTATES[w]))
     ) u_hash (
         .i_key (key_r),
         .o_hash(hash[w])
@@ -335,7 +337,7 @@ module bmj_lookup_engine
   // Entries in use. A kick only swaps the key in a slot, and a key that
   // goes to the CAM leaves the stash, not a way.
   logic [HASH_COUNT_W-1:0] hash_count_r;
-  logic [CAM_COUNT_W-1:0] cam_count_r;
+  logic [ CAM_COUNT_W-1:0] cam_count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -348,7 +350,7 @@ module bmj_lookup_engine
   end
 
   assign o_hash_count = hash_count_r;
-  assign o_cam_count  = cam_count_r;
+  assign o_cam_count = cam_count_r;
 
   assign o_key = key_r;
   assign o_stash_valid = stash_valid_r;

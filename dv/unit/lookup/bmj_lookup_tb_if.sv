@@ -29,5 +29,7 @@ interface bmj_lookup_tb_if
   logic stash_valid;
   tuple_t stash_key;
   int sweep_index;
+  int hash_count;
+  int cam_count;
 
 endinterface

@@ -6,6 +6,7 @@ package bmj_lookup_tb_pkg;
   localparam int SEG_W = $bits(rx_seg_t);
   localparam int SEG_WORDS = (SEG_W + 31) / 32;
   localparam int TABLE_LIMIT = CUCKOO_WAYS + CAM_DEPTH;
+  localparam int CAM_SPARE = CAM_DEPTH / 8;
   localparam int SWEEP_BOUND = 20000;
   localparam int LISTEN_SLOTS = 1 << LISTEN_W;
   localparam logic [CUCKOO_WAYS-1:0][31:0] SEEDS = {
@@ -74,6 +75,7 @@ package bmj_lookup_tb_pkg;
     bit listen_valid[LISTEN_SLOTS];
     tuple_t listen_key[LISTEN_SLOTS];
     bit strict_mode;
+    bit must_fit;
 
     // Stimulus state
     key_t universe[$];
@@ -128,13 +130,17 @@ package bmj_lookup_tb_pkg;
       fail($sformatf("cycle %0d: %s", cycle, msg));
     endfunction
 
-    // CRC-32C over the key, most significant bit first, folded to the way index
-    static function int way_hash(key_t key, logic [31:0] seed);
+    // CRC-32C over the rotated key, most significant bit first, folded to the way index
+    static function int way_hash(key_t key, logic [31:0] seed, int rotate);
       logic [31:0] crc;
       logic [31:0] folded;
+      key_t bits;
+      for (int i = 0; i < KEY_W; i++) begin
+        bits[(i+rotate)%KEY_W] = key[i];
+      end
       crc = seed;
       for (int i = KEY_W - 1; i >= 0; i--) begin
-        if (crc[31] ^ key[i]) begin
+        if (crc[31] ^ bits[i]) begin
           crc = {crc[30:0], 1'b0} ^ 32'h1EDC_6F41;
         end else begin
           crc = {crc[30:0], 1'b0};
@@ -145,7 +151,7 @@ package bmj_lookup_tb_pkg;
     endfunction
 
     static function int way_index(key_t key, int way);
-      return way_hash(key, SEEDS[way]);
+      return way_hash(key, SEEDS[way], way * KEY_W / CUCKOO_WAYS);
     endfunction
 
     // Keys
@@ -182,6 +188,23 @@ package bmj_lookup_tb_pkg;
       used[k] = 1'b1;
       universe.push_back(k);
       return k;
+    endfunction
+
+    // IPv4 tuple with every address and port drawn at random
+    function key_t fresh_v4_key();
+      tuple_t t;
+      do begin
+        t = '0;
+        t.remote_ip = {96'd0, rand32()};
+        t.local_ip = {96'd0, rand32()};
+        t.remote_port = 16'(rand32());
+        t.local_port = 16'(rand32());
+      end while (used.exists(
+          key_t'(t)
+      ));
+      used[key_t'(t)] = 1'b1;
+      universe.push_back(key_t'(t));
+      return key_t'(t);
     endfunction
 
     static function rx_seg_t rand_seg(key_t key);
@@ -318,6 +341,8 @@ package bmj_lookup_tb_pkg;
             want_ok = present.size() < TABLE_LIMIT;
             may_ok  = want_ok;
             may_not = !want_ok;
+          end else if (must_fit) begin
+            may_not = 1'b0;
           end else begin
             may_not = may_fail(key);
           end
@@ -751,6 +776,72 @@ package bmj_lookup_tb_pkg;
       drain();
     endtask
 
+    // Rank over GF(2) of the four ways' index bits as functions of the given key bits
+    static function int index_rank(int pos[$]);
+      key_t unit;
+      logic [63:0] v;
+      logic [63:0] basis[64];
+      bit have[64];
+      int rank;
+      rank = 0;
+      foreach (have[b]) have[b] = 1'b0;
+      foreach (pos[j]) begin
+        unit = '0;
+        unit[pos[j]] = 1'b1;
+        v = '0;
+        for (int w = 0; w < CUCKOO_WAYS; w++) begin
+          v = v | (64'(way_index(unit, w) ^ way_index('0, w)) << (w * INDEX_W));
+        end
+        for (int b = 63; b >= 0 && v != '0; b--) begin
+          if (v[b]) begin
+            if (have[b]) begin
+              v = v ^ basis[b];
+            end else begin
+              have[b] = 1'b1;
+              basis[b] = v;
+              rank++;
+              v = '0;
+            end
+          end
+        end
+      end
+      return rank;
+    endfunction
+
+    // N_CONN random tuples into an empty table must all fit, and at half load
+    // with independent ways the kicks place nearly all of them in the ways
+    task capacity_phase();
+      int pos[$];
+      int rank;
+      for (int b = 160; b < 192; b++) pos.push_back(b);
+      for (int b = 0; b < 64; b++) pos.push_back(b);
+      rank = index_rank(pos);
+      $display("index bits of the four ways have rank %0d over the IPv4 address and port bits",
+               rank);
+      if (rank != CUCKOO_WAYS * INDEX_W) error("the four ways' indices are not independent");
+      delete_all();
+      sweep_all();
+      must_fit = 1'b1;
+      for (int i = 0; i < N_CONN; i++) begin
+        insert_key(fresh_v4_key());
+        @(posedge vif.clk);
+      end
+      drain();
+      must_fit = 1'b0;
+      if (present.size() != N_CONN) error($sformatf("%0d keys present after the fill", present.size()));
+      sweep_all();
+      if (vif.hash_count + vif.cam_count != present.size()) begin
+        error($sformatf("%0d hash and %0d CAM entries for %0d keys", vif.hash_count,
+                        vif.cam_count, present.size()));
+      end
+      if (vif.cam_count > CAM_SPARE) begin
+        error($sformatf("%0d random keys left %0d keys in the CAM, at most %0d expected", N_CONN,
+                        vif.cam_count, CAM_SPARE));
+      end
+      $display("%0d random keys: %0d in the ways, %0d in the CAM, %0d kicks", present.size(),
+               vif.hash_count, vif.cam_count, n_kicks);
+    endtask
+
     // Fill the listen table past full, then free some entries again
     task listen_setup();
       for (int i = 0; i < N_LISTEN + 8; i++) listen_cmd(1'b1, $urandom_range(1));
@@ -999,6 +1090,14 @@ package bmj_lookup_tb_pkg;
           sweep_all();
           require(n_stash_hits > 0 && n_cam_hits > 0 && n_inserts_fail > 0, "collisions");
           foreach (n_listen_status[i]) require(n_listen_status[i] > 0, "every listen status");
+        end
+        "capacity": begin
+          capacity_phase();
+          churn(N_CONN, N_CONN);
+          sweep_all();
+          delete_all();
+          sweep_all();
+          require(n_kicks > 0, "kicks");
         end
         default: error($sformatf("unknown test %s", test));
       endcase

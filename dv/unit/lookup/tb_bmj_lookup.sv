@@ -42,6 +42,8 @@ module tb_bmj_lookup;
   assign vif.stash_valid = dut.u_engine.stash_valid_r;
   assign vif.stash_key = dut.u_engine.key_r;
   assign vif.sweep_index = int'(dut.sweep_index_r);
+  assign vif.hash_count = int'(dut.o_hash_count);
+  assign vif.cam_count = int'(dut.o_cam_count);
 
   initial begin
     clk = 1'b0;
