@@ -1287,7 +1287,11 @@ slot, then complete it to the raw queue pair and return the slot. Raw frames
 wait here for their writes, but no more than 8 at a time (a quarter of the
 frame slots), so a slow host cannot starve offloaded connections of slots. A
 notice that finds no buffer or a full queue is dropped on the spot, which
-keeps the receive path free of any wait on the raw queue. Raw transmit frames
+keeps the receive path free of any wait on the raw queue. Posted buffers wait
+in a 16-entry FIFO. Dispatch offers a ``RAW_POST_RECV`` to it for one cycle,
+and when the FIFO is full it writes the ``RING_FULL`` completion itself and
+goes on with the next entry, so dispatch never waits on the raw queue either.
+Raw transmit frames
 are fetched into a two-frame buffer and handed to the transmit mux, which
 serves them after control segments and before data.
 

@@ -1858,7 +1858,14 @@ counter 4 and not acknowledged.
 
 Counter 0 counts every frame at its last beat, dropped ones included.
 Counters 1 and 3 count a frame at its first beat. Counter 5 counts every
-``RAW_RECV`` completion, including those with ``DMA_ERROR``.
+``RAW_RECV`` completion of a frame, including those with ``DMA_ERROR``.
+
+Exception frames take the posted raw buffers in posting order, whichever ring
+posted them. A buffer counts as posted from its ``RAW_POST_RECV`` until an
+exception frame is assigned to it, so up to 16 buffers wait for frames while
+up to 8 more are being written. A ``RAW_POST_RECV`` while 16 are posted takes
+no buffer and completes at once on the ring of ``RAW_QP`` with ``RING_FULL``
+(connection handle 0), and no counter counts it.
 
 An exception frame keeps its receive frame slot until its raw buffer has been
 written. At most 8 of the 32 slots are held this way, so a burst of

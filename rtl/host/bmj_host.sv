@@ -210,6 +210,7 @@ module bmj_host
   bmj_host_disp u_disp (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_raw_qp         (o_cfg.raw_qp),
       .i_chunk_valid    (chunk_valid),
       .i_chunk          (chunk),
       .o_ent_rd_en      (ent_rd_en),

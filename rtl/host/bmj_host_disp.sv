@@ -5,12 +5,16 @@
 // for rx_place's, so only a buffer that has a ring entry becomes an event. An
 // offload or connect whose second entry is not in the chunk is handed back with
 // a rewind, and the fetcher reads both entries again once the tail covers it.
+// A raw post is offered to bmj_exc for one cycle, and one that finds its queue
+// of posted buffers full completes here at once with RING_FULL.
 module bmj_host_disp
   import bmj_pkg::*;
   import bmj_host_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
+
+    input qp_id_t i_raw_qp,
 
     input logic i_chunk_valid,
     input chunk_info_t i_chunk,
@@ -203,6 +207,17 @@ module bmj_host_disp
     return c;
   endfunction
 
+  // Refused raw post, written on RAW_QP's ring like every RAW_RECV completion
+  function automatic cpl_req_t raw_full_cpl(input logic [SQE_W-1:0] e, input qp_id_t qp);
+    cpl_req_t c;
+    c = '0;
+    c.kind = CQ_RAW_RECV;
+    c.status = ST_RING_FULL;
+    c.qp = qp;
+    c.cookie = le64(e, 8);
+    return c;
+  endfunction
+
   // The answer may come in the cycle of the handshake or later
   assign send_answer = i_send_resp_valid &&
       ((state_r == D_SEND_WAIT) || ((state_r == D_SEND) && i_send_ready));
@@ -289,7 +304,7 @@ module bmj_host_disp
           end
         end
         D_RAW_SEND: if (i_raw_send_ready) state_r <= D_NEXT;
-        D_RAW_POST: if (i_raw_post_ready) state_r <= D_NEXT;
+        D_RAW_POST: state_r <= i_raw_post_ready ? D_NEXT : D_CPL;
         D_CPL: if (i_cpl_ready) state_r <= redo_r ? D_DECODE : D_NEXT;
         D_NEXT: begin
           slot_r  <= slot_r + 1'b1;
@@ -340,6 +355,7 @@ module bmj_host_disp
         ))
           OP_SEND: cpl_r <= local_cpl(ent_r, chunk_r.qp, CQ_SEND, ST_BAD_PARAM, '0);
           OP_POST_RECV: cpl_r <= local_cpl(ent_r, chunk_r.qp, CQ_CMD, ST_BAD_PARAM, '0);
+          OP_RAW_POST_RECV: cpl_r <= raw_full_cpl(ent_r, i_raw_qp);
           default: cpl_r <= local_cpl(ent_r, chunk_r.qp, CQ_CMD, ST_BAD_OPCODE, '0);
         endcase
         release_r.rewind <= 1'b1;
@@ -411,6 +427,8 @@ module bmj_host_disp
   a_raw_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_raw_send_valid && !i_raw_send_ready) |=> o_raw_send_valid);
+  a_raw_post_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_raw_post_valid |=> !o_raw_post_valid);
   a_answer_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_send_resp_valid |-> send_answer);
   a_offer_hold :
@@ -419,8 +437,7 @@ module bmj_host_disp
       o_offer
   )));
   a_offer_answer_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_offer_resp_valid |-> offer_answer);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_offer_resp_valid |-> offer_answer);
   a_slot_in_chunk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ent_rd_en |-> (3'(slot_r) < chunk_r.count));

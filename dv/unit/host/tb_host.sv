@@ -365,6 +365,7 @@ module tb_host
   } act_t;
 
   act_t act_q[N_QP][$];
+  localparam int RAW_POST_LIMIT = 16;
   int send_refuse_pct = 20;
   int ready_pct = 70;
   act_t send_pending;
@@ -384,6 +385,9 @@ module tb_host
   int n_offers = 0;
   int n_offers_refused = 0;
   int n_raw = 0;
+  int n_raw_full = 0;
+  int raw_posted = 0;
+  bit raw_consume = 1'b1;
   int n_offload = 0;
   int n_local = 0;
   int n_cqe = 0;
@@ -444,6 +448,16 @@ module tb_host
     c.cookie = le(e, 8, 8);
     c.value0 = v0;
     c.value1 = (kind == CQ_CMD) ? 32'(e[0]) : 32'd0;
+    return c;
+  endfunction
+
+  // Raw post refused because RAW_POST_LIMIT buffers are posted
+  function automatic cpl_req_t raw_full_cpl(input raw_req_t r, input int q);
+    cpl_req_t c = '0;
+    c.kind = CQ_RAW_RECV;
+    c.status = ST_RING_FULL;
+    c.qp = qp_id_t'(q);
+    c.cookie = r.cookie;
     return c;
   endfunction
 
@@ -641,7 +655,9 @@ module tb_host
       ev_ready = ($urandom % 100) < ready_pct;
       send_ready = ($urandom % 100) < ready_pct;
       raw_send_ready = ($urandom % 100) < ready_pct;
-      raw_post_ready = ($urandom % 100) < ready_pct;
+      // Posted raw buffers, taken now and then by exception frames
+      if (raw_consume && raw_posted > 0 && ($urandom % 4) == 0) raw_posted--;
+      raw_post_ready = raw_posted < RAW_POST_LIMIT;
       irq_ready = ($urandom % 100) < ready_pct;
       send_resp_valid = 1'b0;
       send_resp_status = ST_OK;
@@ -754,7 +770,8 @@ module tb_host
         a = take_action(q, A_RAWS, "raw send");
         n_raw++;
       end
-      if (raw_post_valid && raw_post_ready) begin
+      // A raw post is offered once; a refused one completes on RAW_QP's ring
+      if (raw_post_valid) begin
         automatic act_t a;
         automatic int   q = -1;
         for (int i = 0; i < N_QP; i++) begin
@@ -764,7 +781,14 @@ module tb_host
         end
         if (q < 0) fail("unexpected raw post");
         a = take_action(q, A_RAWP, "raw post");
-        n_raw++;
+        if (raw_post_ready) begin
+          raw_posted++;
+          n_raw++;
+        end else begin
+          settle(int'(cfg.raw_qp));
+          push_local(int'(cfg.raw_qp), raw_full_cpl(a.raw, int'(cfg.raw_qp)), 0);
+          n_raw_full++;
+        end
       end
     end
   end
@@ -1420,6 +1444,54 @@ module tb_host
     $display("[%0d] full ring done", cycle);
   endtask
 
+  // Raw posts past the limit with no exception frames: the excess completes at
+  // once, and entries behind the posts and on other rings still dispatch
+  task automatic phase_raw_full();
+    int a = 5;
+    int b = 7;
+    int full0;
+    int raw0;
+    int ev0;
+    entry_t e;
+    while (raw_posted != 0) wait_cycles(1);
+    raw_consume = 1'b0;
+    full0 = n_raw_full;
+    raw0 = n_raw;
+    ev0 = n_ev;
+    for (int i = 0; i < RAW_POST_LIMIT + 4; i++) begin
+      rand_entry(e, OP_RAW_POST_RECV);
+      put_entry(a, e);
+      expect_command(a, e, e, 0);
+    end
+    rand_entry(e, OP_CONN_STATS);
+    put_entry(a, e);
+    expect_command(a, e, e, 0);
+    ring_doorbell(a);
+    wait_cycles(200);
+    rand_entry(e, OP_ABORT);
+    for (int k = 16; k < 64; k++) e[k] = 8'h00;
+    put_entry(b, e);
+    expect_command(b, e, e, 0);
+    ring_doorbell(b);
+    drain("raw posts past the limit", 20000);
+    check(raw_posted == RAW_POST_LIMIT, "raw buffers posted up to the limit");
+    check(n_raw - raw0 == RAW_POST_LIMIT, "raw posts taken");
+    check(n_raw_full - full0 == 4, "raw posts past the limit refused");
+    check(n_ev - ev0 == 2, "entries behind the raw posts");
+    // Buffers taken by frames make room again
+    raw_consume = 1'b1;
+    while (raw_posted > RAW_POST_LIMIT - 4) wait_cycles(1);
+    for (int i = 0; i < 4; i++) begin
+      rand_entry(e, OP_RAW_POST_RECV);
+      put_entry(a, e);
+      expect_command(a, e, e, 0);
+    end
+    ring_doorbell(a);
+    drain("raw posts after room was made");
+    check(n_raw_full - full0 == 4, "raw post refused with room");
+    $display("[%0d] raw posts past the limit done: %0d refused in all", cycle, n_raw_full);
+  endtask
+
   function automatic int irq_count(input int vector);
     int n = 0;
     foreach (irq_log[i]) if (irq_log[i].vector == vector) n++;
@@ -1567,7 +1639,17 @@ module tb_host
     fork
       reaper();
     join_none
+    if ($test$plusargs("raw_full_only")) begin
+      setup_qp(3, 3, 2, 64'h0000_0001_0010_0000, 64'h0000_0002_0010_0000);
+      setup_qp(5, 5, 4, 64'h0000_0001_0040_0000, 64'h0000_0002_0040_0000);
+      setup_qp(7, 4, 3, 64'h0000_0001_0020_0000, 64'h0000_0002_0020_0000);
+      axil_write(R_CTRL, 1);
+      phase_raw_full();
+      $display("TEST PASSED");
+      $finish;
+    end
     phase_traffic();
+    phase_raw_full();
     phase_full_ring();
     phase_interrupts();
     phase_errors();
