@@ -1291,9 +1291,8 @@ keeps the receive path free of any wait on the raw queue. Posted buffers wait
 in a 16-entry FIFO. Dispatch offers a ``RAW_POST_RECV`` to it for one cycle,
 and when the FIFO is full it writes the ``RING_FULL`` completion itself and
 goes on with the next entry, so dispatch never waits on the raw queue either.
-Raw transmit frames
-are fetched into a two-frame buffer and handed to the transmit mux, which
-serves them after control segments and before data.
+Raw transmit frames are fetched into a two-frame buffer and handed to the
+transmit mux, which serves them after control segments and before data.
 
 ``bmj_stats`` keeps 48 counters of 64 bits in flops. Each is split into two
 32-bit halves: the low half adds the cycle's amount and registers its carry,
