@@ -1288,9 +1288,11 @@ wait here for their writes, but no more than 8 at a time (a quarter of the
 frame slots), so a slow host cannot starve offloaded connections of slots. A
 notice that finds no buffer or a full queue is dropped on the spot, which
 keeps the receive path free of any wait on the raw queue. Posted buffers wait
-in a 16-entry FIFO. Dispatch offers a ``RAW_POST_RECV`` to it for one cycle,
-and when the FIFO is full it writes the ``RING_FULL`` completion itself and
-goes on with the next entry, so dispatch never waits on the raw queue either.
+in a 16-entry FIFO. Dispatch looks at the FIFO's room as it decodes a
+``RAW_POST_RECV`` and offers the post only when there is room. Otherwise it
+writes the ``RING_FULL`` completion itself and goes on with the next entry,
+so dispatch never waits on the raw queue either. Only dispatch fills the
+FIFO, so the room it saw is still there when it offers the post.
 Raw transmit frames are fetched into a two-frame buffer and handed to the
 transmit mux, which serves them after control segments and before data.
 

@@ -89,8 +89,8 @@ module bmj_exc
       .o_count(post_count)
   );
 
-  // Ready is low only while POST_DEPTH buffers are posted. Dispatch does not
-  // wait for it and answers such a post with RING_FULL itself.
+  // Ready is low only while POST_DEPTH buffers are posted. Dispatch reads it
+  // as room before it offers a post, and answers a post without room itself.
   assign o_raw_post_ready = post_in_ready && i_rst_n;
   assign post_ready = post_valid;
 

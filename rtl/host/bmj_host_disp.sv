@@ -5,8 +5,8 @@
 // for rx_place's, so only a buffer that has a ring entry becomes an event. An
 // offload or connect whose second entry is not in the chunk is handed back with
 // a rewind, and the fetcher reads both entries again once the tail covers it.
-// A raw post is offered to bmj_exc for one cycle, and one that finds its queue
-// of posted buffers full completes here at once with RING_FULL.
+// A raw post is offered to bmj_exc only while its queue of posted buffers has
+// room, and one that finds it full completes here at once with RING_FULL.
 module bmj_host_disp
   import bmj_pkg::*;
   import bmj_host_pkg::*;
@@ -264,7 +264,7 @@ module bmj_host_disp
             OP_ABORT, OP_LISTEN, OP_UNLISTEN: state_r <= D_EVENT;
             OP_CONN_STATS: state_r <= D_EVENT;
             OP_RAW_SEND: state_r <= D_RAW_SEND;
-            OP_RAW_POST_RECV: state_r <= D_RAW_POST;
+            OP_RAW_POST_RECV: state_r <= i_raw_post_ready ? D_RAW_POST : D_CPL;
             default: state_r <= D_CPL;
           endcase
         end
@@ -304,7 +304,7 @@ module bmj_host_disp
           end
         end
         D_RAW_SEND: if (i_raw_send_ready) state_r <= D_NEXT;
-        D_RAW_POST: state_r <= i_raw_post_ready ? D_NEXT : D_CPL;
+        D_RAW_POST: if (i_raw_post_ready) state_r <= D_NEXT;
         D_CPL: if (i_cpl_ready) state_r <= redo_r ? D_DECODE : D_NEXT;
         D_NEXT: begin
           slot_r  <= slot_r + 1'b1;
@@ -427,8 +427,8 @@ module bmj_host_disp
   a_raw_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_raw_send_valid && !i_raw_send_ready) |=> o_raw_send_valid);
-  a_raw_post_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_raw_post_valid |=> !o_raw_post_valid);
+  a_raw_post_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_raw_post_valid |-> i_raw_post_ready);
   a_answer_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_send_resp_valid |-> send_answer);
   a_offer_hold :

@@ -770,8 +770,20 @@ module tb_host
         a = take_action(q, A_RAWS, "raw send");
         n_raw++;
       end
-      // A raw post is offered once; a refused one completes on RAW_QP's ring
-      if (raw_post_valid) begin
+      // A raw post is decoded in the cycle before its offer, and one that
+      // finds no room then is answered by dispatch on RAW_QP's ring instead
+      if (dut.u_disp.state_r.name() == "D_DECODE" &&
+          dut.u_disp.ent_r[7:0] == OP_RAW_POST_RECV && !raw_post_ready) begin
+        automatic act_t a;
+        automatic int   q = int'(dut.u_disp.chunk_r.qp);
+        automatic int   r = int'(cfg.raw_qp);
+        a = take_action(q, A_RAWP, "raw post without room");
+        settle(r);
+        push_local(r, raw_full_cpl(a.raw, r), 0);
+        n_raw_full++;
+      end
+      if (raw_post_valid && !raw_post_ready) fail("raw post offered without room");
+      if (raw_post_valid && raw_post_ready) begin
         automatic act_t a;
         automatic int   q = -1;
         for (int i = 0; i < N_QP; i++) begin
@@ -781,14 +793,8 @@ module tb_host
         end
         if (q < 0) fail("unexpected raw post");
         a = take_action(q, A_RAWP, "raw post");
-        if (raw_post_ready) begin
-          raw_posted++;
-          n_raw++;
-        end else begin
-          settle(int'(cfg.raw_qp));
-          push_local(int'(cfg.raw_qp), raw_full_cpl(a.raw, int'(cfg.raw_qp)), 0);
-          n_raw_full++;
-        end
+        raw_posted++;
+        n_raw++;
       end
     end
   end
