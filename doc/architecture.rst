@@ -438,8 +438,8 @@ ordinary ACK sets the connection's ACK bit, which merges it with the other
 ACKs waiting there, because the newest state covers them. A required reply
 adds one to a count in the connection's control bits instead (``dupacks``),
 and each control grant takes one from it, so every required reply leaves as
-a control segment of its own, with the newest state. The count is 3 bits wide
-and saturates at 7, so the replies of one connection past 7 waiting there
+a control segment of its own, with the newest state. The count is 7 bits wide
+and saturates at 127, so the replies of one connection past 127 waiting there
 merge like ordinary ACKs.
 
 A patched frame keeps the SACK blocks it was built with. The header builder

@@ -1405,7 +1405,8 @@ at the old ``SND.NXT`` + 1.
    * - ``CLOSE`` in ``SYN_SENT`` or ``SYN_RCVD``
      - The FIN mark is kept and the FIN leaves once the connection is
        established and its data has been sent. ``ABORT`` ends the attempt at
-       once.
+       once, with a RST at ``SND.NXT`` in ``SYN_RCVD`` and silently in
+       ``SYN_SENT``.
    * - segment outside the receive window, a repeated FIN included
      - Answered with an ACK, in every synchronized state. This is how
        ``CLOSE_WAIT``, ``CLOSING``, ``LAST_ACK`` and ``TIME_WAIT`` answer a

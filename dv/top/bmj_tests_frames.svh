@@ -196,7 +196,7 @@ class test_challenge_burst extends bmj_test;
       for (int k = 0; k < expect_total; k++) if (k % n_conns == i) want++;
       got_total += got;
       tb_note($sformatf("%s: %0d challenge ACKs, %0d expected", c.name, got, want));
-      if (got != want || got_total != expect_total)
+      if (got != want)
         errors.push_back($sformatf("%s: %0d challenge ACKs, %0d expected", c.name, got, want));
       for (int k = c.b_pure_ack_offs.size() - got; k < c.b_pure_ack_offs.size(); k++)
         if (c.b_pure_ack_offs[k] != 0)

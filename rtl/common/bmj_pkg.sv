@@ -231,7 +231,7 @@ package bmj_pkg;
     logic probe;
     logic rst;
     logic syn;
-    logic [2:0] dupacks;
+    logic [6:0] dupacks;
   } ctrl_bits_t;
 
   typedef enum logic [1:0] {

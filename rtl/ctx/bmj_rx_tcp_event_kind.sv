@@ -629,7 +629,8 @@ module bmj_rx_tcp_event_kind
             o_rxs_we = 1'b1;
             o_go_closed = 1'b1;
             o_rxs.abort_requested = 1'b1;
-            o_rst_now = !host.silent && is_synchronized(i_x_rxs.state);
+            o_rst_now = !host.silent &&
+                (is_synchronized(i_x_rxs.state) || i_x_rxs.state == TCP_SYN_RCVD);
           end
         end
         default: o_cpl_valid = 1'b0;

@@ -323,6 +323,7 @@ module bmj_tx_build
   logic stat_rst_drop;
 
   bmj_tx_build_lane #(
+      .DATA_W  (DATA_W),
       .OUT_LEAD(OUT_LEAD),
       .N_LANE  (N_LANE)
   ) u_lane (

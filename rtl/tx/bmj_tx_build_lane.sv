@@ -15,6 +15,7 @@ module bmj_tx_build_lane
   import bmj_ctx_pkg::*;
   import bmj_tx_build_pkg::*;
 #(
+    parameter  int DATA_W   = 256,
     parameter  int OUT_LEAD = 3,
     parameter  int N_LANE   = 8,
     localparam int LANE_W   = $clog2(N_LANE)
@@ -340,7 +341,7 @@ module bmj_tx_build_lane
     if (wr_valid_r) begin
       len_r[wr_idx_r] <= wr_len_r;
       wire_r[wr_idx_r] <= 32'(16'(wr_len_r) + 16'(bmj_tx_sched_pkg::WIRE_EXTRA_BYTES)) *
-          32'(bmj_tx_sched_pkg::WIRE_Q16_PER_BYTE);
+          32'(bmj_tx_sched_pkg::wire_q16_per_byte(DATA_W));
       tcp_off_r[wr_idx_r] <= wr_tcp_off_r;
       sum_r[wr_idx_r] <= wr_sum_r;
       sack_low_r[wr_idx_r] <= wr_sack_low_r;

@@ -197,6 +197,7 @@ module bmj_tx_build_out
   logic lane_ok;
 
   bmj_tx_build_out_pick #(
+      .DATA_W(DATA_W),
       .LANE_W(LANE_W)
   ) u_pick (
       .i_clk            (i_clk),

@@ -70,6 +70,7 @@ module bmj_tx_build_seg
 );
 
   localparam int SEG_DEPTH = 16;
+  localparam int WIRE_Q16 = bmj_tx_sched_pkg::wire_q16_per_byte(DATA_W);
   localparam int SEG_RESERVE = 8;
   localparam int SEG_COUNT_W = $clog2(SEG_DEPTH + 1);
   localparam int PIECE_COUNT_W = $clog2(PIECE_DEPTH + 1);
@@ -421,7 +422,7 @@ module bmj_tx_build_seg
 
   always_ff @(posedge i_clk) begin
     if (wire_pend_r) begin
-      info_r[wire_slot_r].wire_q16 <= 32'(wire_bytes_r) * 32'(bmj_tx_sched_pkg::WIRE_Q16_PER_BYTE);
+      info_r[wire_slot_r].wire_q16 <= 32'(wire_bytes_r) * 32'(WIRE_Q16);
     end
     if (seg_pop) begin
       info_r[free_slot] <= '0;
@@ -494,11 +495,13 @@ module bmj_tx_build_seg
   a_wire_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_ctrl_ready && !o_info_ctrl.drop) |->
-      (o_info_ctrl.wire_q16 == (32'(o_info_ctrl.frame_len) + 32'd24) * 32'd5243));
+      (o_info_ctrl.wire_q16 == (32'(o_info_ctrl.frame_len) + 32'(bmj_tx_sched_pkg::WIRE_EXTRA_BYTES)) *
+      32'(WIRE_Q16)));
   a_wire_ready_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_data_ready && !o_info_data.drop) |->
-      (o_info_data.wire_q16 == (32'(o_info_data.frame_len) + 32'd24) * 32'd5243));
+      (o_info_data.wire_q16 == (32'(o_info_data.frame_len) + 32'(bmj_tx_sched_pkg::WIRE_EXTRA_BYTES)) *
+      32'(WIRE_Q16)));
 `endif
 
 endmodule

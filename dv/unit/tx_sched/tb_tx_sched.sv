@@ -7,6 +7,9 @@ module tb_tx_sched;
   localparam int MAX_SEG = 1448;
   localparam int N_ACTIVE = 24;
   localparam int WATCHDOG = 1000000;
+  ctrl_bits_t ctrl_shape;
+  localparam int DUPACK_W = $bits(ctrl_shape.dupacks);
+  localparam int DUPACK_MAX = (1 << DUPACK_W) - 1;
 
   logic clk;
   logic rst_n;
@@ -195,7 +198,7 @@ module tb_tx_sched;
       model[c].ctrl_again.probe |= bits.probe & model[c].ctrl.probe;
       model[c].ctrl_again.rst |= bits.rst & model[c].ctrl.rst;
       model[c].ctrl_again.syn |= bits.syn & model[c].ctrl.syn;
-      model[c].ctrl_again.dupacks = 3'(int'(model[c].ctrl_again.dupacks) + int'(bits.dupacks) > 7 ? 7 :
+      model[c].ctrl_again.dupacks = DUPACK_W'(int'(model[c].ctrl_again.dupacks) + int'(bits.dupacks) > DUPACK_MAX ? DUPACK_MAX :
                                        int'(model[c].ctrl_again.dupacks) + int'(bits.dupacks));
     end
     model[c].ctrl.ack |= bits.ack;
@@ -203,7 +206,7 @@ module tb_tx_sched;
     model[c].ctrl.probe |= bits.probe;
     model[c].ctrl.rst |= bits.rst;
     model[c].ctrl.syn |= bits.syn;
-    model[c].ctrl.dupacks = (int'(model[c].ctrl.dupacks) + int'(bits.dupacks) > 7) ? 3'd7 :
+    model[c].ctrl.dupacks = (int'(model[c].ctrl.dupacks) + int'(bits.dupacks) > DUPACK_MAX) ? DUPACK_W'(DUPACK_MAX) :
         model[c].ctrl.dupacks + bits.dupacks;
     m = base_msg(c, SM_CTRL);
     m.ctrl = bits;
@@ -266,7 +269,7 @@ module tb_tx_sched;
       model[c].ctrl_maybe.probe |= g.ctrl.probe & model[c].ctrl_again.probe;
       model[c].ctrl_maybe.rst |= g.ctrl.rst & model[c].ctrl_again.rst;
       model[c].ctrl_maybe.syn |= g.ctrl.syn & model[c].ctrl_again.syn;
-      model[c].ctrl_maybe.dupacks = 3'(int'(model[c].ctrl_maybe.dupacks) + int'(model[c].ctrl_again.dupacks) > 7 ? 7 :
+      model[c].ctrl_maybe.dupacks = DUPACK_W'(int'(model[c].ctrl_maybe.dupacks) + int'(model[c].ctrl_again.dupacks) > DUPACK_MAX ? DUPACK_MAX :
                                        int'(model[c].ctrl_maybe.dupacks) + int'(model[c].ctrl_again.dupacks));
     end
     model[c].ctrl_again = '0;
