@@ -68,6 +68,11 @@ fi
 models=$FLOW_HOME/platforms/asap7/verilog
 "$root/syn/gate_reset.py" "$unit" "$work/results/asap7/$unit/base/6_final.v" "$work/gate_reset" \
   "$models"/stdcell/asap7sc7p5t_*_RVT_TT_*.v "$root"/rtl/common/macros/fakeregfile_*.sv >"$work/gate_reset.log" 2>&1
+if (($? != 0)); then
+  echo "routed, reset check failed" >"$work/status"
+  echo "FAIL $name, reset check (see $work/gate_reset.log)"
+  exit 1
+fi
 
 echo done >"$work/status"
 echo "done $name"

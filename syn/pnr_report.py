@@ -83,20 +83,23 @@ def unit_row(out, unit):
     note = ""
     if (run / "note").exists():
         note = f", {(run / 'note').read_text().strip()}"
-    if status != "done":
+    if status not in ("done", "routed, reset check failed"):
         return False, f"| {unit} | {size} | {revision} | {status} after {minutes} min | | | | | | | | | | | | |"
     figures = read_layout(run / "layout.rpt")
     drc = read_drc(run / "reports" / "asap7" / unit / "base" / "5_route_drc.rpt",
                    run / "logs" / "asap7" / unit / "base" / "5_2_route.log")
-    reset = re.search(r"^control outputs unknown after reset: (\d+) of (\d+)$", (run / "gate_reset.log").read_text(), re.M)
-    data = re.search(r"^data outputs unknown after reset: (\d+) of (\d+)$", (run / "gate_reset.log").read_text(), re.M)
-    if not reset or not data:
+    reset_log = (run / "gate_reset.log").read_text()
+    reset = re.search(r"^control outputs unknown after reset: (\d+) of (\d+)$", reset_log, re.M)
+    data = re.search(r"^data outputs unknown after reset: (\d+) of (\d+)$", reset_log, re.M)
+    verdict = re.search(r"^RESET (PASSED|FAILED)$", reset_log, re.M)
+    if not reset or not data or not verdict:
         raise ValueError(f"{run / 'gate_reset.log'}: no reset result")
+    reset_met = status == "done" and verdict.group(1) == "PASSED" and reset.group(1) == "0"
     hold_buffers = read_hold_buffers(run / "logs" / "asap7" / unit / "base")
     nets = int(figures["nets"][0])
     routed = nets - int(figures["unrouted"][0])
     slacks = [float(figures[f"{kind} {corner}"][0]) for kind in ("setup", "hold") for corner in CORNERS]
-    met = routed == nets and drc == 0 and min(slacks) >= 0
+    met = routed == nets and drc == 0 and min(slacks) >= 0 and reset_met
     cells = [f"{float(value):+.1f}" for value in slacks]
     return met, (
         f"| {unit} | {size} | {revision} | {'met' if met else 'not met'} in {minutes} min{note} "
@@ -142,7 +145,9 @@ def main():
         "and every input at 0, and the last column counts the control outputs",
         "(valids, readies, strobes and counter increments) still unknown",
         "afterwards, with the data outputs, which a valid qualifies, in",
-        "parentheses.",
+        "parentheses. A unit is met only when every net is routed, the router",
+        "leaves no violation, no slack is negative and no control output is",
+        "unknown after reset.",
         "",
         "| Unit | Size | Revision | Status | Routed nets | Router DRC | Setup WC | Setup BC "
         "| Hold WC | Hold BC | Output arrival (ps) | Cells | Hold buffers | Macros | Area "
