@@ -1026,7 +1026,7 @@ class test_throughput extends bmj_test;
     int n = 1024;
     longint window = 400000;
     longint ack_cycles = 20000;
-    int pace_lead = 2000;
+    int unsigned pace_lead;
     longint unsigned drop0, drop1, frames0, frames1;
     longint sent;
     longint delivered0;
@@ -1043,10 +1043,10 @@ class test_throughput extends bmj_test;
     env.mac_tx.paced = 1;
     env.peer.queue_depth = 3;
     env.bring_up();
-    // Grants are booked at most the fetch lead ahead, so the lead must cover a
-    // payload read at 1 us plus the build, or too few reads are in flight
-    void'($value$plusargs("pace_lead=%d", pace_lead));
-    env.lite.write(REG_PACE_LEAD, pace_lead);
+    // PACE_LEAD is left at reset unless the run gives one
+    if ($value$plusargs("pace_lead=%d", pace_lead)) env.lite.write(REG_PACE_LEAD, pace_lead);
+    env.lite.read(REG_PACE_LEAD, pace_lead);
+    tb_note($sformatf("PACE_LEAD %0d ns", pace_lead));
     for (int i = 0; i < n; i++) begin
       bmj_conn c = env.new_conn(i % env.host.n_qp_used, 0, 1, 1);
       c.send_min = 1448 * 4;
