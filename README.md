@@ -160,8 +160,10 @@ with their reason in `dv/known_issues.txt` and below.
 `make synth` runs each unit of the large build alone under a memory limit
 (7 GB, or `SYNTH_LIMIT_GB`): the stock ORFS synthesis, then the floorplan,
 timing-driven global placement and the resizer's repair, and slow-corner
-timing (SS, 2,083 ps, data pins) before placement and after the repair with
-placement parasitics. A unit named in `SYNTH_SIZES` runs straight at the
+timing (SS, 2,083 ps) before placement and after the repair with
+placement parasitics. The reset is left out of the timing before placement,
+where it has no buffers yet, and is timed after the repair like any other
+input. A unit named in `SYNTH_SIZES` runs straight at the
 size given there. Any other unit whose run fails, or spends more than
 `SYNTH_STEP_MINUTES` (40) in synthesis, is run again with 1,024
 connections and the large build's 256-bit data paths. Placement may take
@@ -171,6 +173,14 @@ is generated from the last run by `syn/report.py` and also lists each
 unit's worst path before placement, its five worst after the repair, and
 any tiled array under half full. The transmit compute's die is sized for
 its 7,707 IO pins rather than from utilization (`syn/config.mk`).
+
+The SDC (`syn/constraint.sdc`) gives the 480 MHz clock, the port budgets
+and the allowances for what a unit timed alone does not see. Before the
+clock tree is built, setup keeps 170 ps of clock uncertainty, 150 ps for
+skew (the routed `bmj_exc` has clock latencies from 178 to 328 ps) and
+20 ps for jitter, and hold keeps 20 ps. Every input is driven by a
+`BUFx2_ASAP7_75t_R` and every output drives 2 fF, about four gate inputs
+of the unit after.
 
 The RAM wrapper fills at least half of every `fakeregfile` tile it uses,
 packing narrow entries into tile words through the write mask
@@ -252,7 +262,8 @@ between two units.
 
 After the flow, `syn/pnr_sta.tcl` times the routed unit on the extracted
 parasitics at the slow (WC, SS) and fast (BC, FF) corners with propagated
-clocks, and counts the nets of two or more pins that have no wire.
+clocks, which carry the real skew, so setup keeps the 20 ps of jitter
+alone. It also counts the nets of two or more pins that have no wire.
 `syn/gate_reset.py` then takes the routed netlist through reset in Icarus,
 with every flop starting at X and every input at 0, and counts the outputs
 still unknown four cycles after reset is released. It fails on an unknown
@@ -261,7 +272,11 @@ outputs, which a valid qualifies, may stay unknown. `syn/pnr_report.py`
 writes `syn/layout.md` from these reports and the detailed router's, and
 fails on a missing report or a line it cannot parse. A unit meets the
 layout when every net is routed, the detailed router leaves no violation,
-and no setup or hold slack is negative at either corner.
+no setup or hold slack is negative at either corner, and no control output
+is unknown after reset. An unknown control output, or a reset check that
+does not run, also fails the unit in `syn/pnr.sh` with the status
+`routed, reset check failed`. The flow's own repairs after clock tree
+synthesis still keep the SDC's 170 ps of setup uncertainty.
 
 The rows below are copied from `syn/layout.md`, which is generated, and
 only runs that finished are given. Slack is in ps and area in µm², with
