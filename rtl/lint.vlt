@@ -132,7 +132,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/bmj_cc.sv" -match "Bits of signal are not u
 // These sums are taken only below cwnd or the growth count, so bit 32 is clear
 lint_off -rule UNUSEDSIGNAL -file "*/bmj_cc.sv" -match "Bits of signal are not used: 'est_total'*"
 lint_off -rule UNUSEDSIGNAL -file "*/bmj_cc.sv" -match "Bits of signal are not used: 'credit_total'*"
-// Byte counts and windows of at most 2^30 leave bit 32 of the remainder clear
+// Bit 32 of the remainder needs the counter and one ACK's bytes (below the 2^30 window) to exceed cwnd or the growth count by 2^32
 lint_off -rule UNUSEDSIGNAL -file "*/bmj_cc.sv" -match "Bits of signal are not used: 'est_over'*"
 lint_off -rule UNUSEDSIGNAL -file "*/bmj_cc.sv" -match "Bits of signal are not used: 'credit_left'*"
 // The remainder of a restoring step is below 1,000 and fits without its top bit
