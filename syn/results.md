@@ -25,14 +25,13 @@ five worst after the repair.
 | bmj_stats | full | 7e5a3e9 | done | 20,506 | 0 | 0 / 0 | 2,906 | 704.6 | 18 (5) | 10 | 287.6 | 18 (6) | 49 |
 | bmj_timer | reduced (N_CONN 256) | 7e5a3e9 | done | 60,711 | 72 | 370,688 / 589,824 | 27,822 | -369.4 | 22 (6) | 33 | 62.6 | 24 (7) | 33 |
 | bmj_dma | full | e6947b8 | done | 100,486 | 20 | 131,584 / 163,840 | 18,906 | -141.5 | 27 (10) | 21 | -31.3 | 26 (9) | 33 |
-| bmj_ctx | reduced (N_CONN 256) | 7e5a3e9 | placement not finished | 75,094 | 98 | 647,040 / 668,416 | 36,186 | 490.1 | 21 (5) | 10 | not placed | | |
-| bmj_conn | full | ? | not run | | | | | | | | | | |
+| bmj_ctx | reduced (N_CONN 256) | 7e5a3e9 | done | 75,094 | 98 | 647,040 / 668,416 | 36,186 | 490.1 | 21 (5) | 10 | 114.9 | 22 (8) | 26 |
+| bmj_conn | reduced (N_CONN 256) | 7e5a3e9 | not finished | | | | | | | | | | |
 
 Revisions of the synthesized runs: 7e5a3e9, e6947b8.
 
 Sum of the synthesized unit rows (5 of 6 units): 254 macros, 109,441 square micrometres.
 Reduced runs in the sum: bmj_timer, bmj_ctx.
-Synthesized but not placed: bmj_ctx.
 Not in the sum, for want of a synthesized run: bmj_conn.
 
 ## bmj_rx_parse, full
@@ -94,3 +93,8 @@ Macros: 78 fakeregfile_128x64, 20 fakeregfile_32x46.
 | Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
 |---|---|---|---|---|---|
 | early | 490.1 | 21 (5) | 10 | i_w_rxs_we | o_x_ev[0]$_DFF_P_ |
+| buffered | 114.9 | 22 (8) | 26 | i_w_rxs_we | o_x_ev[5]$_DFF_P_ |
+| buffered | 147.4 | 20 (5) | 16 | i_w_rxs_we | o_x_ev[14]$_DFF_P_ |
+| buffered | 149.6 | 20 (4) | 15 | i_w_txs_we | o_x_ev[8]$_DFF_P_ |
+| buffered | 161.5 | 20 (5) | 16 | i_w_rxs_we | o_x_ev[15]$_DFF_P_ |
+| buffered | 162.4 | 22 (7) | 26 | i_w_rxs_we | o_x_ev[6]$_DFF_P_ |
