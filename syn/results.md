@@ -26,13 +26,12 @@ five worst after the repair.
 | bmj_timer | reduced (N_CONN 256) | 7e5a3e9 | done | 60,711 | 72 | 370,688 / 589,824 | 27,822 | -369.4 | 22 (6) | 33 | 62.6 | 24 (7) | 33 |
 | bmj_dma | full | e6947b8 | done | 100,486 | 20 | 131,584 / 163,840 | 18,906 | -141.5 | 27 (10) | 21 | -31.3 | 26 (9) | 33 |
 | bmj_ctx | reduced (N_CONN 256) | 7e5a3e9 | done | 75,094 | 98 | 647,040 / 668,416 | 36,186 | 490.1 | 21 (5) | 10 | 114.9 | 22 (8) | 26 |
-| bmj_conn | reduced (N_CONN 256) | 7e5a3e9 | not finished | | | | | | | | | | |
+| bmj_conn | reduced (N_CONN 256) | 7e5a3e9 | done | 102,086 | 12 | 83,200 / 98,304 | 17,694 | 600.5 | 19 (5) | 10 | 187.5 | 20 (7) | 62 |
 
 Revisions of the synthesized runs: 7e5a3e9, e6947b8.
 
-Sum of the synthesized unit rows (5 of 6 units): 254 macros, 109,441 square micrometres.
-Reduced runs in the sum: bmj_timer, bmj_ctx.
-Not in the sum, for want of a synthesized run: bmj_conn.
+Sum of the synthesized unit rows (6 of 6 units): 266 macros, 127,136 square micrometres.
+Reduced runs in the sum: bmj_timer, bmj_ctx, bmj_conn.
 
 ## bmj_rx_parse, full
 
@@ -98,3 +97,16 @@ Macros: 78 fakeregfile_128x64, 20 fakeregfile_32x46.
 | buffered | 149.6 | 20 (4) | 15 | i_w_txs_we | o_x_ev[8]$_DFF_P_ |
 | buffered | 161.5 | 20 (5) | 16 | i_w_rxs_we | o_x_ev[15]$_DFF_P_ |
 | buffered | 162.4 | 22 (7) | 26 | i_w_rxs_we | o_x_ev[6]$_DFF_P_ |
+
+## bmj_conn, reduced (N_CONN 256)
+
+Macros: 12 fakeregfile_128x64.
+
+| Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
+|---|---|---|---|---|---|
+| early | 600.5 | 19 (5) | 10 | i_lookup_resp[24] | u_abort.g_array.mem_r[0][0]$_DFFE_PP_ |
+| buffered | 187.5 | 20 (7) | 62 | u_syn.o_listen_idx[1]$_DFF_P_ | u_pend.pend_cookie_r[7][37]$_DFFE_PP_ |
+| buffered | 192.4 | 20 (7) | 62 | u_syn.o_listen_idx[1]$_DFF_P_ | u_pend.pend_offload_r[7][434]$_DFFE_PP_ |
+| buffered | 192.7 | 20 (6) | 57 | u_syn.o_listen_idx[1]$_DFF_P_ | u_pend.pend_offload_r[3][28]$_DFFE_PP_ |
+| buffered | 192.8 | 20 (7) | 62 | u_syn.o_listen_idx[1]$_DFF_P_ | u_pend.pend_offload_r[7][355]$_DFFE_PP_ |
+| buffered | 193.1 | 20 (7) | 62 | u_syn.o_listen_idx[1]$_DFF_P_ | u_pend.pend_offload_r[7][396]$_DFFE_PP_ |
