@@ -150,10 +150,13 @@ with their reason in `dv/known_issues.txt` and below.
 | DMA reads of 1,448 bytes at 1 µs latency, large build | about 100 Gb/s needed | 115.3 Gb/s | `make test` (dma_perf_large) |
 | DMA reads of 1,448 bytes at 1 µs latency, small build | 25 Gb/s needed | 27.4 Gb/s | `make test` (dma_perf_small) |
 | deficit round robin, 24 connections, 200 to 1,448-byte segments | fair | bytes per connection 140,026 to 141,520 | `make test` (tx_sched_basic) |
-| throughput, 1,024 connections, 1,448-byte payloads, 1 µs host reads, over 400,000 cycles | 100 Gb/s each way | receive 100.000 Gb/s on the wire (94.150 Gb/s payload), transmit 99.993 Gb/s on the wire (89.896 Gb/s payload) | `make test` (throughput) |
+| throughput, 1,024 connections, 1,448-byte payloads, 1 µs host reads, over 400,000 cycles | 100 Gb/s each way | receive 100.000 Gb/s on the wire (94.150 Gb/s payload), transmit 99.991 Gb/s on the wire (88.632 Gb/s payload), `PACE_LEAD` at its reset value | `make test` (throughput) |
 | 64-byte ACKs received | 148.8 Mpps, none dropped | 148.81 Mpps, none dropped | `make test` (throughput) |
 | pacing at the scheduler and gate, 18 paced connections at 0.2 to 60 Gb/s beside unpaced, control and raw traffic, about 92% of the link | within 16 ns, rate within 0.1% | every paced start 0 to 4 ns after its departure, worst long-run rate error 0.034%; the top-level pacing tests are listed below | `make test` (tx_sched_pace, tx_sched_pace_late_base) |
 | pacing of IPv6, VLAN and no-timestamp connections, each charged its own frame, at the scheduler | within 16 ns, rate within 0.1% | every paced start 0 to 3 ns after its departure, worst long-run rate error 0.029% | `make test` (tx_sched_pace_frames) |
+| one paced connection beside unpaced bulk data, 8 MB windows, at the scheduler (large: 60 and 30 Gb/s paced; small: 15 and 7.5 Gb/s paced, and 135% paced over the line) | paced rate within 0.1%, the rest of the line used | line 99.9 to 100.0% used, paced rates within 0.0034%, paced starts at most one standard frame plus 16 ns late; the wait bound fired 282 times over the line | `make test` (tx_sched_bulk_60, _30, _small_15, _small_7, _small_over) |
+| the same at the top level, 60 µs (large) or 90 µs (small) after a warm-up | as above | wire 99.996 to 100.000% busy, paced rates within 0.0625%; over the line counter 25 moved 61 times for 61 unpaced segments | `make test` (pace_beside_60, _30, _15_small, _7_small, pace_over_line_small) |
+| `N_CONN` random IPv4 tuples offloaded | all `OK` | 1,024 on the small build all `OK`; at the lookup, 1,024 and 8,192 all in the hash ways with the CAM empty | `make test` (lookup_random_small, lookup_capacity, lookup_capacity_large) |
 | status registers after 3,000 offloaded connections open and close, then 10 µs idle | `FREE_CONN` reads the connection count and the others read 0 | `FREE_CONN` 1,024, the others 0 | `make test` (offload_recycle) |
 | clock | 480 MHz in ASAP7 | after the repair, met with the release's logic by `bmj_exc`, `bmj_rx_parse`, `bmj_dma` (+76.2 ps), `bmj_rx_place` at 256 connections (+196.9 ps) `bmj_timer` at 256 connections (+141.3 ps) and `bmj_tx_compute` (+39.8 ps), and on logic changed since by `bmj_stats` and `bmj_host` at 16 queue pairs and 1,024 connections (+491.7 ps); missed with the release's logic by `bmj_rx_tcp` (−730.4 ps, 50 cells) and by `bmj_tx_sched` at 256 connections (−477.0 ps, 49 cells); the other units have no placed figure on the release's logic (table below, known issue 8). Routed with no negative slack at either corner: `bmj_stats`; `bmj_exc` misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
 
@@ -211,7 +214,12 @@ commit that moved its TSval clock into a submodule.
 
 The rows below are `make synth`, each with the revision it ran on and
 whether `syn/same_logic.sh` finds the unit's logic of the release the same as
-on that revision. Units were run one at a time,
+on that revision. The rows on 7e5a3e9 and e6947b8 (whose RTL is the same)
+are timed with the SDC described above, and the rows marked "earlier SDC"
+without clock uncertainty, input drive or output load, with the reset left
+out after placement too, so their slack is larger than the current SDC
+gives. The six current rows took 6 to 27 minutes each on four cores. The
+earlier units were run one at a time,
 with two cores, beside the rest of the work at a load average of 9 to 19, and
 took 8 to 42 minutes each from synthesis to the timing after the repair
 (`bmj_tx_sched`, 145,356 cells, 34 minutes). The runs on a628944 and
@@ -226,27 +234,27 @@ minutes in them after its repair and was stopped at the one-hour limit.
 `bmj_rx_tcp` was placed from its synthesis after a failed first attempt,
 whose die was too small for its 10,184 IO pins. The older rows come from
 earlier revisions, and the sizes differ, so the rows do not add up to the
-block. Summed as they stand, with the newer `bmj_rx_tcp` row, the 13
-synthesized rows hold 360 macros in 243,197 µm², and `bmj_tx_build`, whose
+block. Summed as they stand, the 13 synthesized rows hold 362 macros in
+247,313 µm², and `bmj_tx_build`, whose
 segment store alone takes 144 tiles at full size, is not in that sum. Worst path cells count every cell from the launching register, tile
 or input to the endpoint, with buffers and inverters in parentheses.
 
 | unit | size | revision | logic at the release | cells | macros | bits / tile bits | area (µm²) | slack before placement (ps) | worst path cells before placement | slack after repair (ps) | worst path cells after repair | largest fanout after repair |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| bmj_stats | full | 2677713 | changed (the pending carry of a counter read is added before the read register) | 20,202 | 0 | 0 / 0 | 2,896 | +840.5 | 15 (0) | +719.6 | 16 (1) | 6 |
-| bmj_exc | full | 2677713 | unchanged | 31,993 | 4 | 32,768 / 32,768 | 5,568 | +994.6 | 17 (7) | +640.6 | 14 (4) | 62 |
-| bmj_rx_parse | full | 2677713 | unchanged | 39,331 | 64 | 524,288 / 524,288 | 23,639 | +632.9 | 23 (1) | +304.3 | 26 (5) | 64 |
-| bmj_tx_compute | full | 7a8d1ca | unchanged | 25,313 | 0 | 0 / 0 | 3,465 | +304.3 | 29 (3) | +39.8 | 29 (5) | 16 |
-| bmj_rx_tcp | full | 32e65f2 | unchanged | 86,338 | 0 | 0 / 0 | 12,051 | −706.7 | 49 (6) | −730.4 | 50 (7) | 7 |
-| bmj_tx_sched | N_CONN 256 | 7a8d1ca | unchanged | 158,386 | 21 | 111,360 / 111,552 | 24,673 | −295.2 | 49 (4) | −477.0 | 49 (4) | 29 |
-| bmj_dma | full | a628944 | unchanged | 93,510 | 20 | 131,584 / 163,840 | 17,933 | +29.9 | 28 (11) | +76.2 | 26 (9) | 53 |
-| bmj_lookup | N_CONN 256 | 28b98f0 | unchanged | 162,284 | 20 | 159,232 / 163,840 | 29,890 | +1,313.5 | 16 (5) | placement stopped in global placement to free the machine for the last test run | | |
-| bmj_host | N_QP 16, N_CONN 1024 | a628944 | changed (`PACE_LEAD` reset value) | 113,920 | 14 | 109,312 / 114,688 | 19,116 | +677.3 | 13 (5) | +491.7 | 19 (4) | 55 |
-| bmj_conn | N_CONN 256 | 99a2bec | changed | 100,927 | 12 | 83,200 / 98,304 | 17,587 | +675.2 | 21 (4) | not placed | | |
-| bmj_ctx | N_CONN 256 | 99a2bec | changed | 69,498 | 98 | 646,784 / 668,416 | 35,558 | +790.6 | 10 (3) | stopped in the metrics report | | |
-| bmj_rx_place | N_CONN 256 | 28b98f0 | unchanged | 108,620 | 37 | 294,656 / 303,104 | 25,415 | −962.6 | 20 (5) | +196.9 | 23 (9) | 56 |
-| bmj_timer | N_CONN 256 | 7a8d1ca | unchanged | 60,711 | 72 | 370,688 / 589,824 | 27,822 | −199.4 | 22 (6) | +141.3 | 26 (8) | 41 |
-| bmj_tx_build | N_CONN 256 | 59bd7a4 | unchanged | 657,043 | 208 | | 147,155 | synthesis stopped at the 40-minute limit as it wrote the netlist | | | | |
+| bmj_stats | full | 7e5a3e9 | unchanged | 20,506 | 0 | 0 / 0 | 2,906 | +704.6 | 18 (5) | +287.6 | 18 (6) | 49 |
+| bmj_exc | full | 2677713 | unchanged (earlier SDC) | 31,993 | 4 | 32,768 / 32,768 | 5,568 | +994.6 | 17 (7) | +640.6 | 14 (4) | 62 |
+| bmj_rx_parse | full | 7e5a3e9 | unchanged | 39,137 | 64 | 524,288 / 524,288 | 23,621 | +438.0 | 25 (2) | +125.5 | 30 (5) | 22 |
+| bmj_tx_compute | full | 7a8d1ca | changed (ECE state in the segment flags), earlier SDC | 25,313 | 0 | 0 / 0 | 3,465 | +304.3 | 29 (3) | +39.8 | 29 (5) | 16 |
+| bmj_rx_tcp | full | 32e65f2 | changed (the FIN handed to the placement, the RST of `ABORT` in `SYN_RCVD`), earlier SDC | 86,338 | 0 | 0 / 0 | 12,051 | −706.7 | 49 (6) | −730.4 | 50 (7) | 7 |
+| bmj_tx_sched | N_CONN 256 | 7a8d1ca | changed (per-build wire time and paced lead, the paced connection yielding its own spacing, the hand-back off the booking choice, 7-bit reply count), earlier SDC | 158,386 | 21 | 111,360 / 111,552 | 24,673 | −295.2 | 49 (4) | −477.0 | 49 (4) | 29 |
+| bmj_dma | full, 4 write queues | e6947b8 | unchanged | 100,486 | 20 | 131,584 / 163,840 | 18,906 | −141.5 | 27 (10) | −31.3 | 26 (9) | 33 |
+| bmj_lookup | N_CONN 256 | 28b98f0 | changed (a rotation of the tuple per way before the hash), earlier SDC | 162,284 | 20 | 159,232 / 163,840 | 29,890 | +1,313.5 | 16 (5) | placement stopped in global placement to free the machine for the last test run | | |
+| bmj_host | N_QP 16, N_CONN 1024 | a628944 | changed (`PACE_LEAD` reset value, the refusal of a raw post while 16 are posted), earlier SDC | 113,920 | 14 | 109,312 / 114,688 | 19,116 | +677.3 | 13 (5) | +491.7 | 19 (4) | 55 |
+| bmj_conn | N_CONN 256 | 7e5a3e9 | unchanged | 102,086 | 12 | 83,200 / 98,304 | 17,694 | +600.5 | 19 (5) | +187.5 | 20 (7) | 62 |
+| bmj_ctx | N_CONN 256 | 7e5a3e9 | changed (the placement command's FIN bit) | 75,094 | 98 | 647,040 / 668,416 | 36,186 | +490.1 | 21 (5) | +114.9 | 22 (8) | 26 |
+| bmj_rx_place | N_CONN 256 | 28b98f0 | changed (the FIN reported after the data before it), earlier SDC | 108,620 | 37 | 294,656 / 303,104 | 25,415 | −962.6 | 20 (5) | +196.9 | 23 (9) | 56 |
+| bmj_timer | N_CONN 256 | 7e5a3e9 | unchanged | 60,711 | 72 | 370,688 / 589,824 | 27,822 | −369.4 | 22 (6) | +62.6 | 24 (7) | 33 |
+| bmj_tx_build | N_CONN 256 | 59bd7a4 | changed (the RST spared by the close barrier, required replies counted, SACK options past the ACK written as NOPs, per-build wire time) | 657,043 | 208 | | 147,155 | synthesis stopped at the 40-minute limit as it wrote the netlist | | | | |
 
 ### Layout
 
@@ -347,12 +355,12 @@ the only gate-level simulation.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint.vlt` and in the files | clean |
 | `make elab` | Yosys with `read_slang`, whole design, both builds | no latch, loop, undriven or multiply driven net |
-| `make test` | 82 unit tests, 106 top-level tests (three of them constrained-random soak runs with bulk connections and passive opens) and 24 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | 203 pass; 9 fail and are listed known issues (`throughput`, the top-level pacing tests `pace_q1`, `pace_q2`, `pace_q4`, `pace_1024`, `pace_jumbo`, `pace_jumbo_paced` and `pace_jumbo_paced_bulk`, and the scheduler's unit test `tx_sched_pace_jumbo`). The longest test took 146 processor seconds (`soak_2`) in the 8-core `.ci/run` below. The runner stops a test after 1,800 s of wall time (`TEST_TIMEOUT`) and counts it as failed |
-| `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | 27 killed, 1 proved equivalent by eqy (M26), 2 waived (M30, M39, known issue 10) in the 8-core `.ci/run` below, with the mutants built with coverage like the tests |
-| `.ci/run` | installs the tools, ccache among them, and runs `make ci` on a clean clone, printing each stage's and the whole run's wall time, the longest tests and builds with their processor seconds, and the free disk at the start and end | passed on 8 cores on 986242f in 1,051 s (17.5 minutes), with a synthesis of `bmj_tx_build` on one or two of the cores throughout: lint and elab 113 s and formal 347 s beside the tests, `make test` 809 s (203 passed, 9 listed known issues failed; processor seconds: tests 2,230, builds 2,338), the coverage report 3 s and `make mutants` 239 s. The build folder ended at 2.1 GB. Limited to 2 cores with `taskset` on a clean clone of the same revision, with a synthesis on other cores for part of it, it passed in 2,989 s (49.8 minutes): lint and elab 281 s and formal 526 s beside the tests, `make test` 2,600 s (203 passed, 9 listed known issues failed; processor seconds: tests 2,113, builds 2,007), the coverage report 3 s and `make mutants` 386 s |
+| `make test` | 91 unit tests, 135 top-level tests (three of them constrained-random soak runs with bulk connections and passive opens) and 24 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | 240 pass; 10 fail and are listed known issues (`throughput`, the top-level pacing tests `pace_q1`, `pace_q2`, `pace_q4`, `pace_1024`, `pace_jumbo`, `pace_jumbo_paced`, `pace_jumbo_paced_bulk` and `pace_beside_60_light`, and the scheduler's unit test `tx_sched_pace_jumbo`), in the 8-core `.ci/run` below. The runner stops a test after 1,800 s of wall time (`TEST_TIMEOUT`) and counts it as failed |
+| `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | 27 killed, 1 proved equivalent by eqy (M26), 2 waived (M30, M39, known issue 10) in the 8-core `.ci/run` below |
+| `.ci/run` | installs the tools, ccache among them, and runs `make ci` on a clean clone, printing each stage's and the whole run's wall time, the longest tests and builds with their processor seconds, and the free disk at the start and end | passed on 8 cores on a clean clone of 7ad4d36 in 1,545 s (25.8 minutes), with other builds on the machine at the start: lint and elab 285 s and formal 520 s beside the tests, `make test` 1,175 s (240 passed, 10 listed known issues failed), the coverage report 6 s and `make mutants` 364 s. The 2-core run was not repeated on this revision |
 | `make soak` | the soak test on eight more seeds at 1,000,000 cycles and 800 connections, three of them bulk connections of 1 MB or more each way | not run in CI; on 3a0e2fb, before this release's RTL changes and without bulk connections, all eight seeds passed with 410 to 800 connections opened, and it was not run on this revision or with bulk connections |
 | `make model` | rumur: context pipeline (385,952 states), connection states from the open to TIME_WAIT and its reopening by a second incarnation of the peer, against a lossy, reordering peer (5,138,240 states), retransmission and close against that peer (711,081 states) | no error found in any model; on this revision with the machine at a load average of about 18, retransmission passed in 34 s, and connection states and the unchanged context pipeline ran past the 300-s limit (connection states took 241 s on two cores at lower load) |
-| `make coverage` | Verilator line and branch coverage of `rtl/` and the covergroups of `dv/coverage/bmj_cover.sv`, collected by the test runs of `make ci` and merged by `dv/coverage/report.py` | in the 8-core `.ci/run` on 986242f, 203 runs left data (the 9 failing tests stop before writing theirs), and with the two elaboration-time function groups of `dv/coverage/exclude.tsv` left out every unit met 90% of its line and branch points (lowest `rx_tcp`, 95.9% of 169 line points and 96.8% of 282 branch points); Verilator counts a straight block of statements as one line point. 29 covergroup bins were not hit (known issue 20). Building with coverage cost 6% more processor time for the `tb_large` build and about 35% for two unit builds, and 17 to 19% more for the runs of `counters`, `timer_unit` and `rx_place_dma_error_large`, measured without the compiler cache at a load average of about 7 to 20, so coverage is collected in the test stage rather than by a second set of builds |
+| `make coverage` | Verilator line and branch coverage of `rtl/` and the covergroups of `dv/coverage/bmj_cover.sv`, collected by the test runs of `make ci` and merged by `dv/coverage/report.py` | in the 8-core `.ci/run` on 7ad4d36, 240 runs left data (the 10 failing tests stop before writing theirs), and with the two elaboration-time function groups of `dv/coverage/exclude.tsv` left out every unit met 90% of its line and branch points (lowest `rx_tcp`, 95.8% of 168 line points and 96.4% of 280 branch points); Verilator counts a straight block of statements as one line point. Covergroup bins not hit are known issue 20 |
 | `make formal` | SymbiYosys: FIFO order, arbiter fairness, CAM and the context ID free list proved unbounded, context pipeline with its port waits to depth 30, timer release to depth 12, DMA read tags to depth 18, and 33 fault runs that must fail (`formal/README.md`) | all 14 tasks and 33 fault runs passed in 347 s beside the tests of the 8-core `.ci/run` on 986242f, two sby runs at a time; the frame-slot free list of the receive parser has no proof |
 
 `make pnr` lays units out to the routed chip (Layout, above).
@@ -380,8 +388,8 @@ reassembled streams. The testbench was checked against a behavioural stand-in fo
 Failing tests are listed with their reason in `dv/known_issues.txt`, and
 `make test` reports them apart from its count.
 
-1. Transmit reaches 99.993 Gb/s on the wire (89.896 Gb/s payload) in
-   `throughput` against the 100 Gb/s target, while receive reaches 100.000
+1. Transmit reaches 99.991 Gb/s on the wire (88.632 Gb/s payload) in
+   `throughput` at the reset value of `PACE_LEAD` against the 100 Gb/s target, while receive reaches 100.000
    Gb/s and 148.81 Mpps of pure ACKs with none dropped. A trace of every
    idle cycle of the transmit wire over the measured window found what held
    it at 93.722 Gb/s before the segment stage was added to the mux: the wire
@@ -402,7 +410,7 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    the order of the data queue is kept in the transmit builder.
 2. A full completion ring holds back only its own queue pair's `RECV` and
    `SEND` completions (`completion_ring_full`). `CMD` completions from
-   dispatch, `STATE` entries, raw completions and `CONN_STATS` completions
+   dispatch, `STATE` entries other than the FIN's, raw completions and `CONN_STATS` completions
    still wait in their own source while their queue pair's store is full, so
    they can hold up that source's completions for other queue pairs. The
    completion writer takes about 7 cycles an entry. `bmj_exc` frees an
@@ -444,8 +452,6 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    the timestamp rule even for a listener without timestamps.
 5. A `POST_RECV` offered in `SYN_SENT` whose event lands after the SYN-ACK has
    reopened the ring fills a cleared reservation; this race is not tested.
-   The FIN taken on the ACK that completes a passive handshake leaves the
-   relabelled SYN timer armed, and its expiry is harmless by reasoning only.
    The rumur model of connection states covers the passive open's SYN stages
    and the reopening of `TIME_WAIT` by a second incarnation of the peer. It
    passes only with an ISS above the old `SND.NXT` for the reopened
@@ -470,7 +476,9 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    reduction factor of 179/256 (0.7 in RFC 9438), and the DCTCP cut uses the
    top 8 bits of alpha, so the window it leaves is at most cwnd / 512 plus 8
    bytes larger than the exact cut. Data segments carry the SACK blocks of
-   their build time, which can be older than the newest pure ACK's.
+   their build time, or none when the ACK number they leave with reaches
+   one of them, so their blocks can miss a range that the newest pure ACK
+   reports.
 7. Pacing: `pace_64`, `pace_idle`, `pace_q3`, `pace_r1`, `pace_r1_starve_627`
    and `pace_starve` pass. A paced grant books ahead of control, raw and
    unpaced requests however late it is. Those book ahead of it only once
@@ -702,9 +710,13 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
     also counts an `OFFLOAD` that fails with `TUPLE_IN_USE`, which the closed
     counter counts too. A `CONN_STATS` record may or may not include a frame
     that leaves while the command is in flight.
-14. No limit on posted raw buffers is specified. In one run, 64
-    `RAW_POST_RECV` entries posted ahead of `OFFLOAD` entries on the same ring
-    kept those from completing within 400,000 cycles. `ack_interleaved` mixes
+14. A `RAW_POST_RECV` refused while 16 raw buffers are posted writes its
+    `RING_FULL` completion through dispatch's own completion path, so a full
+    and unreaped completion ring of `RAW_QP` still holds dispatch for every
+    queue pair. The host unit testbench predicts a refused post from the
+    dispatcher's decode state, which it reads inside the unit, so that
+    prediction is not independent of the design (the top-level `raw_post_*`
+    tests check the refusal from the ports). `ack_interleaved` mixes
     only connections with one option set, and the specification does not say
     how ACKs of connections with different option sets share the port. ICMP
     errors quoting an offloaded tuple are classified by protocol only, which
@@ -814,3 +826,32 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
     `FIN_WAIT_1`, reads of `ISN_KEY`, `KEEPALIVE_INTVL` and `SYN_RTO`, and
     reads of 13 queue-pair registers. Some of the status codes are reached
     by unit tests, which the covergroups do not sample.
+21. Pacing beside unpaced bulk data: a paced connection yields its own
+    spacing to unpaced data when no frame of up to 1,538 bytes fits in it,
+    so its starts are then up to one standard frame plus 16 ns late while
+    its rate holds. `pace_beside_60_light` (25 Gb/s of unpaced data offered
+    beside 60 Gb/s paced, below the line) fails the 16 ns check for that
+    reason, since no standard frame fits the 81.5 ns gaps of a 60 Gb/s
+    connection. The yield covers one paced connection's own spacing only:
+    in a probe with two connections paced at 40 Gb/s beside one unpaced
+    backlog the line was 90.9% used. Unpaced frames over 1,538 bytes do not
+    yield. On the small build the wait bound and the pacing credit stay at
+    1,024 ns, about two standard frames there, and the segment and lane wire
+    times the transmit builder uses were made per build after the last
+    pacing run, so those runs do not include them.
+22. Found by reasoning and not tested: the slow-start and congestion-avoidance
+    sums of `bmj_cc` are 32 bits with no cap below `ssthresh`'s initial
+    2^32 - 1, so a loss-free connection limited by the peer's window could
+    grow cwnd until it wraps after about 4 GB acknowledged. `ABORT` in
+    `CLOSING`, `LAST_ACK` and `TIME_WAIT` sends a RST, which RFC 9293
+    section 3.10.5 does not ask for. Required replies past the ACK lane are
+    counted up to 127 per connection and merge past that. The DMA unit test
+    runs three write queues, and only the top-level tests run the block's
+    four. The delay of the FIN's `STATE` entry follows the host's write
+    latency of every frame placed before it.
+23. Timing with the current SDC: `bmj_dma` with its four write queues misses
+    the clock after the repair by 31.3 ps (26 cells, into a reorder-buffer
+    tile read address). The other units of the synthesis table marked
+    "earlier SDC" have not been timed with clock uncertainty, input drive
+    and output load, and those whose logic changed have no figure on this
+    release's logic.
