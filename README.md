@@ -158,7 +158,7 @@ with their reason in `dv/known_issues.txt` and below.
 | the same at the top level, 60 µs (large) or 90 µs (small) after a warm-up | as above | wire 99.996 to 100.000% busy, paced rates within 0.0625%; over the line counter 25 moved 61 times for 61 unpaced segments | `make test` (pace_beside_60, _30, _15_small, _7_small, pace_over_line_small) |
 | `N_CONN` random IPv4 tuples offloaded | all `OK` | 1,024 on the small build all `OK`; at the lookup, 1,024 and 8,192 all in the hash ways with the CAM empty | `make test` (lookup_random_small, lookup_capacity, lookup_capacity_large) |
 | status registers after 3,000 offloaded connections open and close, then 10 µs idle | `FREE_CONN` reads the connection count and the others read 0 | `FREE_CONN` 1,024, the others 0 | `make test` (offload_recycle) |
-| clock | 480 MHz in ASAP7 | after the repair, met with the release's logic by `bmj_exc`, `bmj_rx_parse`, `bmj_dma` (+76.2 ps), `bmj_rx_place` at 256 connections (+196.9 ps) `bmj_timer` at 256 connections (+141.3 ps) and `bmj_tx_compute` (+39.8 ps), and on logic changed since by `bmj_stats` and `bmj_host` at 16 queue pairs and 1,024 connections (+491.7 ps); missed with the release's logic by `bmj_rx_tcp` (−730.4 ps, 50 cells) and by `bmj_tx_sched` at 256 connections (−477.0 ps, 49 cells); the other units have no placed figure on the release's logic (table below, known issue 8). Routed with no negative slack at either corner: `bmj_stats`; `bmj_exc` misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
+| clock | 480 MHz in ASAP7 | with the current SDC (clock uncertainty, input drive, output load) and the release's logic, met after the repair by `bmj_rx_parse` (+125.5 ps), `bmj_stats` (+287.6 ps), `bmj_timer` at 256 connections (+62.6 ps) and `bmj_conn` at 256 connections (+187.5 ps), and by `bmj_ctx` at 256 connections (+114.9 ps) on logic changed since by one bit of the placement command; missed by `bmj_dma` with four write queues (−31.3 ps). With the earlier SDC, `bmj_exc` met with the release's logic (+640.6 ps); `bmj_tx_compute`, `bmj_rx_tcp`, `bmj_tx_sched`, `bmj_lookup`, `bmj_host` and `bmj_rx_place` changed logic this release and have no figure on it (table below, known issues 8 and 23). Routed with no negative slack at either corner under the earlier SDC: `bmj_stats`; `bmj_exc` misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
 
 `make synth` runs each unit of the large build alone under a memory limit
 (7 GB, or `SYNTH_LIMIT_GB`): the stock ORFS synthesis, then the floorplan,
@@ -528,8 +528,9 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    after a backward step paced bookings made before it can hold every
    grant. The 64-entry queue of congestion results is sized by reasoning,
    with an assertion.
-8. Timing: after the repair, `bmj_exc` (+640.6 ps) and `bmj_rx_parse`
-   (+304.3) meet 2,083 ps with the release's logic, `bmj_stats` met it
+8. Timing (figures of the earlier SDC unless known issue 23 gives them):
+   after the repair, `bmj_exc` (+640.6 ps) and `bmj_rx_parse`
+   (+304.3) met 2,083 ps, `bmj_stats` met it
    (+719.6) before its counter read took the carry into the read register,
    and `bmj_tx_compute` meets it (+39.8) with the per-frame booking fields
    (synthesis table). `bmj_tx_compute` missed by 399.0 ps
