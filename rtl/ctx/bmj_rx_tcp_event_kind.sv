@@ -629,8 +629,10 @@ module bmj_rx_tcp_event_kind
             o_rxs_we = 1'b1;
             o_go_closed = 1'b1;
             o_rxs.abort_requested = 1'b1;
+            // CLOSING, LAST_ACK and TIME_WAIT close silently (RFC 9293 section 3.10.5)
             o_rst_now = !host.silent &&
-                (is_synchronized(i_x_rxs.state) || i_x_rxs.state == TCP_SYN_RCVD);
+                (i_x_rxs.state inside {TCP_SYN_RCVD, TCP_ESTABLISHED, TCP_FIN_WAIT_1,
+                                       TCP_FIN_WAIT_2, TCP_CLOSE_WAIT});
           end
         end
         default: o_cpl_valid = 1'b0;

@@ -245,7 +245,7 @@ or input to the endpoint, with buffers and inverters in parentheses.
 | bmj_exc | full | 2677713 | unchanged (earlier SDC) | 31,993 | 4 | 32,768 / 32,768 | 5,568 | +994.6 | 17 (7) | +640.6 | 14 (4) | 62 |
 | bmj_rx_parse | full | 7e5a3e9 | unchanged | 39,137 | 64 | 524,288 / 524,288 | 23,621 | +438.0 | 25 (2) | +125.5 | 30 (5) | 22 |
 | bmj_tx_compute | full | 7a8d1ca | changed (ECE state in the segment flags), earlier SDC | 25,313 | 0 | 0 / 0 | 3,465 | +304.3 | 29 (3) | +39.8 | 29 (5) | 16 |
-| bmj_rx_tcp | full | 32e65f2 | changed (the FIN handed to the placement, the RST of `ABORT` in `SYN_RCVD`), earlier SDC | 86,338 | 0 | 0 / 0 | 12,051 | −706.7 | 49 (6) | −730.4 | 50 (7) | 7 |
+| bmj_rx_tcp | full | 32e65f2 | changed (the FIN handed to the placement, the RST of `ABORT` in `SYN_RCVD` and not in `CLOSING`, `LAST_ACK` or `TIME_WAIT`), earlier SDC | 86,338 | 0 | 0 / 0 | 12,051 | −706.7 | 49 (6) | −730.4 | 50 (7) | 7 |
 | bmj_tx_sched | N_CONN 256 | 7a8d1ca | changed (per-build wire time and paced lead, the paced connection yielding its own spacing, the hand-back off the booking choice, 7-bit reply count), earlier SDC | 158,386 | 21 | 111,360 / 111,552 | 24,673 | −295.2 | 49 (4) | −477.0 | 49 (4) | 29 |
 | bmj_dma | full, 4 write queues | e6947b8 | unchanged | 100,486 | 20 | 131,584 / 163,840 | 18,906 | −141.5 | 27 (10) | −31.3 | 26 (9) | 33 |
 | bmj_lookup | N_CONN 256 | 28b98f0 | changed (a rotation of the tuple per way before the hash), earlier SDC | 162,284 | 20 | 159,232 / 163,840 | 29,890 | +1,313.5 | 16 (5) | placement stopped in global placement to free the machine for the last test run | | |
@@ -843,10 +843,9 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
 22. Found by reasoning and not tested: the slow-start and congestion-avoidance
     sums of `bmj_cc` are 32 bits with no cap below `ssthresh`'s initial
     2^32 - 1, so a loss-free connection limited by the peer's window could
-    grow cwnd until it wraps after about 4 GB acknowledged. `ABORT` in
-    `CLOSING`, `LAST_ACK` and `TIME_WAIT` sends a RST, which RFC 9293
-    section 3.10.5 does not ask for. Required replies past the ACK lane are
-    counted up to 127 per connection and merge past that. The DMA unit test
+    grow cwnd until it wraps after about 4 GB acknowledged. Required replies
+    past the ACK lane are counted up to 127 per connection and merge past
+    that. The DMA unit test
     runs three write queues, and only the top-level tests run the block's
     four. The delay of the FIN's `STATE` entry follows the host's write
     latency of every frame placed before it.
