@@ -26,6 +26,7 @@ five worst after the repair.
 | bmj_rx_parse | full | 7e5a3e9 | done | 39,137 | 64 | 524,288 / 524,288 | 23,621 | 438.0 | 25 (2) | 9 | 125.5 | 30 (5) | 22 |
 | bmj_dma | full | e6947b8 | done | 100,486 | 20 | 131,584 / 163,840 | 18,906 | -141.5 | 27 (10) | 21 | -31.3 | 26 (9) | 33 |
 | bmj_tx_compute | full | 4561645 | done | 25,855 | 0 | 0 / 0 | 3,532 | 103.1 | 27 (10) | 10 | -190.3 | 26 (3) | 10 |
+| bmj_lookup | reduced (N_CONN 256) | 4561645 | done | 168,013 | 20 | 159,232 / 163,840 | 30,570 | 1119.8 | 15 (4) | 10 | 402.9 | 11 (9) | 39 |
 | bmj_rx_place | reduced (N_CONN 256) | 4561645 | done | 109,175 | 37 | 295,168 / 303,104 | 25,510 | -547.7 | 22 (4) | 21 | 49.0 | 25 (11) | 57 |
 | bmj_ctx | reduced (N_CONN 256) | 7e5a3e9 | done | 75,094 | 98 | 647,040 / 668,416 | 36,186 | 490.1 | 21 (5) | 10 | 114.9 | 22 (8) | 26 |
 | bmj_timer | reduced (N_CONN 256) | 7e5a3e9 | done | 60,711 | 72 | 370,688 / 589,824 | 27,822 | -369.4 | 22 (6) | 33 | 62.6 | 24 (7) | 33 |
@@ -33,8 +34,8 @@ five worst after the repair.
 
 Revisions of the synthesized runs: 4561645, 7e5a3e9, e6947b8.
 
-Sum of the synthesized unit rows (8 of 8 units): 303 macros, 156,176 square micrometres.
-Reduced runs in the sum: bmj_rx_place, bmj_ctx, bmj_timer, bmj_conn.
+Sum of the synthesized unit rows (9 of 9 units): 323 macros, 186,746 square micrometres.
+Reduced runs in the sum: bmj_lookup, bmj_rx_place, bmj_ctx, bmj_timer, bmj_conn.
 
 ## bmj_stats, full
 
@@ -87,6 +88,19 @@ Macros: none.
 | buffered | -179.2 | 26 (3) | 10 | i_x_txs[233] | size[98]$_DFF_P_ |
 | buffered | -178.8 | 26 (3) | 10 | i_x_txs[233] | size[100]$_DFF_P_ |
 | buffered | -177.4 | 26 (3) | 10 | i_x_txs[233] | size[101]$_DFF_P_ |
+
+## bmj_lookup, reduced (N_CONN 256)
+
+Macros: 20 fakeregfile_128x64.
+
+| Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
+|---|---|---|---|---|---|
+| early | 1119.8 | 15 (4) | 10 | u_listen.free_r[13]$_DFFE_PP_ | u_listen.key_r[1885]$_DFFE_PP_ |
+| buffered | 402.9 | 11 (9) | 39 | i_seg_valid | u_seg_store.g_array.mem_r[2][561]$_DFFE_PP_ |
+| buffered | 403.1 | 11 (9) | 39 | i_seg_valid | u_seg_store.g_array.mem_r[2][562]$_DFFE_PP_ |
+| buffered | 403.3 | 11 (9) | 39 | i_seg_valid | u_seg_store.g_array.mem_r[2][627]$_DFFE_PP_ |
+| buffered | 403.3 | 11 (9) | 39 | i_seg_valid | u_seg_store.g_array.mem_r[2][822]$_DFFE_PP_ |
+| buffered | 403.4 | 11 (9) | 39 | i_seg_valid | u_seg_store.g_array.mem_r[2][688]$_DFFE_PP_ |
 
 ## bmj_rx_place, reduced (N_CONN 256)
 
