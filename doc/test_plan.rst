@@ -657,6 +657,25 @@ submission ring, so none of these tests has a stand-in run.
    * - ``passive_open_syn_repeat``, ``syn_rcvd_repeat``, ``closing_rst``,
        ``simultaneous_open``, ``simultaneous_close``
      - the cases of the same names under Connection state cases
+   * - ``abort_states``, ``abort_states_small``
+     - ``ABORT`` of one connection in each of ``SYN_RCVD``, ``ESTABLISHED``,
+       ``FIN_WAIT_1``, ``FIN_WAIT_2``, ``CLOSE_WAIT``, ``CLOSING``,
+       ``LAST_ACK`` and ``TIME_WAIT``, with ``CONN_STATS`` showing the state
+       first. ``SYN_RCVD`` comes from a simultaneous open whose SYN-ACK the
+       peer holds back, because the host has no handle for a passive
+       connection before it is established. ``CLOSING`` comes from crossing
+       FINs with ours never acknowledged. Each ``ABORT`` must complete with
+       ``CMD`` and ``OK``, then a ``STATE`` entry with value 0 = 2 and
+       ``OK``. In the first five states exactly one RST at ``SND.NXT`` with
+       the connection's TTL and traffic class must leave, and no other
+       frame, and in the last three nothing at all (RFC 9293 section
+       3.10.5). ``RTO_MIN``, ``RTO_MAX``, ``SYN_RTO`` and ``DELACK`` are
+       20 µs and keepalive is off, so every timer that could send a frame
+       falls due within 20 µs of the ``ABORT`` (the end of ``TIME_WAIT``
+       sends nothing). The wire is watched for 60 µs after the
+       closing entry, and a case with a FIN or SYN-ACK outstanding aborts
+       right after a retransmission, so that no copy can cross the
+       ``ABORT``. ``TIME_WAIT`` is 3,000 µs
    * - ``tw_reuse_ts``, ``tw_reuse_seq``, ``tw_reuse_ipv6``
      - a passive connection in ``TIME_WAIT`` and a new SYN on its tuple, new
        by a ``TSval`` above ``TS.Recent`` with a sequence number below

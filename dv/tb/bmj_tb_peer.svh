@@ -52,9 +52,10 @@ class bmj_peer;
   int unsigned stray_rst_seq[$];
 
   // One connection's RSTs, and its segments other than SYN before its handshake, that a test takes aside and
-  // delivers to the peer itself
+  // delivers to the peer itself; with take_all set, every frame of that connection
   bmj_conn taker;
   bmj_frame taken[$];
+  bit take_all;
 
   function void add(bmj_conn c);
     conns.push_back(c);
@@ -340,8 +341,8 @@ class bmj_peer;
     for (int i = 0; i < (c.ipv6 ? 16 : 4); i++)
       if (s.src_ip[i] != c.local_ip[i] || s.dst_ip[i] != c.peer_ip[i])
         tb_fail($sformatf("%s: wrong IP addresses", c.name));
-    if (c == taker && ((s.flags & TCP_RST) || !(s.flags & TCP_SYN) && opener != null && opener.rec(c) != null &&
-                       !opener.rec(c).converted)) begin
+    if (c == taker && (take_all || (s.flags & TCP_RST) ||
+                       !(s.flags & TCP_SYN) && opener != null && opener.rec(c) != null && !opener.rec(c).converted)) begin
       taken.push_back(f);
       return;
     end
