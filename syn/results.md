@@ -31,10 +31,11 @@ five worst after the repair.
 | bmj_ctx | reduced (N_CONN 256) | 7e5a3e9 | done | 75,094 | 98 | 647,040 / 668,416 | 36,186 | 490.1 | 21 (5) | 10 | 114.9 | 22 (8) | 26 |
 | bmj_timer | reduced (N_CONN 256) | 7e5a3e9 | done | 60,711 | 72 | 370,688 / 589,824 | 27,822 | -369.4 | 22 (6) | 33 | 62.6 | 24 (7) | 33 |
 | bmj_conn | reduced (N_CONN 256) | 7e5a3e9 | done | 102,086 | 12 | 83,200 / 98,304 | 17,694 | 600.5 | 19 (5) | 10 | 187.5 | 20 (7) | 62 |
+| bmj_rx_tcp | full | fd18975 | done | 85,787 | 0 | 0 / 0 | 12,041 | -865.5 | 47 (4) | 9 | -1074.7 | 49 (7) | 24 |
 
-Revisions of the synthesized runs: 4561645, 7e5a3e9, e6947b8.
+Revisions of the synthesized runs: 4561645, 7e5a3e9, e6947b8, fd18975.
 
-Sum of the synthesized unit rows (9 of 9 units): 323 macros, 186,746 square micrometres.
+Sum of the synthesized unit rows (10 of 10 units): 323 macros, 198,788 square micrometres.
 Reduced runs in the sum: bmj_lookup, bmj_rx_place, bmj_ctx, bmj_timer, bmj_conn.
 
 ## bmj_stats, full
@@ -153,3 +154,16 @@ Macros: 12 fakeregfile_128x64.
 | buffered | 192.7 | 20 (6) | 57 | u_syn.o_listen_idx[1]$_DFF_P_ | u_pend.pend_offload_r[3][28]$_DFFE_PP_ |
 | buffered | 192.8 | 20 (7) | 62 | u_syn.o_listen_idx[1]$_DFF_P_ | u_pend.pend_offload_r[7][355]$_DFFE_PP_ |
 | buffered | 193.1 | 20 (7) | 62 | u_syn.o_listen_idx[1]$_DFF_P_ | u_pend.pend_offload_r[7][396]$_DFFE_PP_ |
+
+## bmj_rx_tcp, full
+
+Macros: none.
+
+| Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
+|---|---|---|---|---|---|
+| early | -865.5 | 47 (4) | 9 | u_wb.rxs_x2[1099]$_DFF_P_ | o_rx2tx[4] |
+| buffered | -1074.7 | 49 (7) | 24 | i_cfg[114] | u_wb.x2_interval_r[0]$_DFF_P_ |
+| buffered | -1072.7 | 49 (7) | 24 | i_cfg[114] | u_wb.x2_interval_r[12]$_DFF_P_ |
+| buffered | -1071.3 | 49 (7) | 24 | i_cfg[114] | u_wb.x2_interval_r[16]$_DFF_P_ |
+| buffered | -1070.5 | 46 (6) | 34 | i_cfg[114] | u_wb.x2_interval_r[2]$_DFF_P_ |
+| buffered | -1070.2 | 49 (7) | 24 | i_cfg[114] | u_wb.x2_interval_r[4]$_DFF_P_ |
