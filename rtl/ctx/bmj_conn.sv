@@ -17,7 +17,8 @@ module bmj_conn
   import bmj_pkg::*;
   import bmj_conn_pkg::*;
 #(
-    parameter int N_CONN = 8192
+    parameter int N_CONN = 8192,
+    parameter int N_QP   = 64
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -42,6 +43,7 @@ module bmj_conn
     output logic o_rx_cpl_valid,
     output cpl_req_t o_rx_cpl,
     input logic i_tx_cpl_busy,
+    input logic [N_QP-1:0] i_qp_full,
     output logic o_lookup_valid,
     input logic i_lookup_ready,
     output lookup_cmd_t o_lookup_cmd,
@@ -253,7 +255,9 @@ module bmj_conn
   logic refuse;
   logic bad_param;
   logic report_push;
-  closing_t rel_head;
+  release_t rel_head;
+  closing_t rel_report;
+  logic rel_passed;
   logic rel_checking;
   logic rel_want_delete;
   logic rel_want_report;
@@ -272,7 +276,7 @@ module bmj_conn
       .o_listen_push  (listen_push),
       .i_want_report  (rel_want_report),
       .i_tx_cpl_busy  (i_tx_cpl_busy),
-      .i_report       (rel_head),
+      .i_report       (rel_report),
       .o_report_push  (report_push),
       .i_ins_resp     (ins_resp),
       .i_ins_report   (!resp_passive),
@@ -490,10 +494,12 @@ module bmj_conn
   logic del_issue;
 
   bmj_conn_release #(
-      .N_CONN(N_CONN)
+      .N_CONN(N_CONN),
+      .N_QP  (N_QP)
   ) u_release (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_qp_full      (i_qp_full),
       .i_release_valid(i_release_valid),
       .i_closing      (closing),
       .o_head         (rel_head),
@@ -507,7 +513,9 @@ module bmj_conn
       .o_barrier      (o_barrier),
       .i_barrier_ack  (i_barrier_ack),
       .o_want_report  (rel_want_report),
+      .o_report       (rel_report),
       .i_report_push  (report_push),
+      .o_passed       (rel_passed),
       .o_free         (rel_free),
       .o_free_id      (rel_free_id)
   );
@@ -526,7 +534,7 @@ module bmj_conn
       .o_ins_ready   (ins_q_ready),
       .o_ins_count   (ins_q_count),
       .i_want_delete (rel_want_delete),
-      .i_delete      (rel_head.rel),
+      .i_delete      (rel_head),
       .o_delete_issue(del_issue),
       .i_want_listen (listen_want_issue),
       .i_listen_ev   (listen_ev),
@@ -588,13 +596,13 @@ module bmj_conn
       .o_guard_qp        (guard_qp),
       .i_start_pop       (abort_pop && abort_head.start),
       .i_start_index     (abort_head.pend),
-      .i_rel_conn        (rel_head.rel.conn),
+      .i_rel_conn        (rel_head.conn),
       .i_rel_checking    (rel_checking),
       .i_barrier_valid   (o_barrier_valid),
       .o_rel_waiting     (rel_waiting),
       .o_rel_failed      (rel_failed),
       .i_release_valid   (i_release_valid),
-      .i_rel_free        (rel_free),
+      .i_rel_passed      (rel_passed),
       .i_reopen_done     (reopen_done),
       .i_reopen_conn     (i_listen_msg.conn),
       .i_reopen_inc      (i_listen_msg.inc),

@@ -61,7 +61,7 @@ module bmj_conn_pend
     output logic o_rel_waiting,
     output logic o_rel_failed,
     input logic i_release_valid,
-    input logic i_rel_free,
+    input logic i_rel_passed,
     input logic i_reopen_done,
     input conn_id_t i_reopen_conn,
     input inc_t i_reopen_inc,
@@ -182,9 +182,9 @@ module bmj_conn_pend
 
   // Release tickets. A held passive entry takes the count of releases pushed
   // so far, its old connection's among them, and goes on once as many have
-  // been freed.
+  // passed the barrier.
   logic [TICKET_W-1:0] rel_pushed_r;
-  logic [TICKET_W-1:0] rel_freed_r;
+  logic [TICKET_W-1:0] rel_passed_r;
   logic [TICKET_W-1:0] ticket_now;
   logic [  N_PEND-1:0] reopen_match;
   logic [  N_PEND-1:0] ticket_reached;
@@ -196,7 +196,7 @@ module bmj_conn_pend
     for (int i = 0; i < N_PEND; i++) begin
       reopen_match[i] = pend_valid_r[i] && pend_reopen_r[i] &&
           pend_old_conn_r[i] == i_reopen_conn && pend_old_inc_r[i] == i_reopen_inc;
-      ahead = rel_freed_r - pend_ticket_r[i];
+      ahead = rel_passed_r - pend_ticket_r[i];
       ticket_reached[i] = !ahead[TICKET_W-1];
     end
   end
@@ -204,10 +204,10 @@ module bmj_conn_pend
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rel_pushed_r <= '0;
-      rel_freed_r  <= '0;
+      rel_passed_r  <= '0;
     end else begin
       rel_pushed_r <= ticket_now;
-      rel_freed_r  <= rel_freed_r + TICKET_W'(i_rel_free);
+      rel_passed_r  <= rel_passed_r + TICKET_W'(i_rel_passed);
     end
   end
 
@@ -344,7 +344,7 @@ module bmj_conn_pend
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rel_checking |-> $onehot0(rel_match));
   a_tickets_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(TICKET_W'(rel_pushed_r - rel_freed_r)) <= N_CONN);
+      int'(TICKET_W'(rel_pushed_r - rel_passed_r)) <= N_CONN);
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> o_any_free);
 `endif

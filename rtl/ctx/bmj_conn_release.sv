@@ -5,20 +5,26 @@
 // deletes the tuple (a failed insert has none), broadcasts the barrier, and
 // collects the acknowledgements and the delete's answer. A STATE entry owed
 // to the host is pushed only after that, so the ABORTED entries of the
-// connection's sends and buffers are always ahead of it.
+// connection's sends and buffers are always ahead of it. A report whose queue
+// pair has a full completion list moves to the held queue with its ID, and the
+// barrier goes on with the next release. The ID returns to the free list when
+// the report is pushed.
 module bmj_conn_release
   import bmj_pkg::*;
   import bmj_conn_pkg::*;
 #(
     parameter  int N_CONN     = 8192,
+    parameter  int N_QP       = 64,
     localparam int ID_W       = width_of(N_CONN),
-    localparam int ID_COUNT_W = $clog2(N_CONN + 1)
+    localparam int ID_COUNT_W = $clog2(N_CONN + 1),
+    localparam int QPI_W      = width_of(N_QP)
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic [N_QP-1:0] i_qp_full,
     input logic i_release_valid,
     input closing_t i_closing,
-    output closing_t o_head,
+    output release_t o_head,
     input logic i_waiting,
     input logic i_failed,
     output logic o_checking,
@@ -29,7 +35,9 @@ module bmj_conn_release
     output barrier_req_t o_barrier,
     input barrier_t i_barrier_ack,
     output logic o_want_report,
+    output closing_t o_report,
     input logic i_report_push,
+    output logic o_passed,
     output logic o_free,
     output logic [ID_W-1:0] o_free_id
 );
@@ -50,6 +58,11 @@ module bmj_conn_release
   barrier_t acks_r;
   logic deleted_r;
   logic skip_delete_r;
+  closing_t head;
+  logic pop;
+  logic head_full;
+  logic head_want;
+  logic park;
 
   bmj_conn_queue #(
       .WIDTH($bits(closing_t)),
@@ -60,10 +73,77 @@ module bmj_conn_release
       .i_push      (i_release_valid),
       .i_push_data (i_closing),
       .o_head_valid(rel_valid),
-      .o_head      (o_head),
-      .i_pop       (o_free),
+      .o_head      (head),
+      .i_pop       (pop),
       .o_count     (rel_count)
   );
+
+  // Reports held for full queue pairs. The head goes to the back while its
+  // queue pair is full, so one full queue pair never holds another's reports.
+  typedef struct packed {
+    conn_id_t conn;
+    inc_t inc;
+    qp_id_t qp;
+    status_e status;
+  } held_t;
+
+  logic [N_QP-1:0] qp_full_r;
+  logic held_valid;
+  logic held_ready;
+  logic held_full;
+  logic held_want;
+  logic held_pop;
+  logic held_rotate;
+  held_t held_in;
+  held_t held_head;
+  logic [$bits(held_t)-1:0] held_bits;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      qp_full_r <= '0;
+    end else begin
+      qp_full_r <= i_qp_full;
+    end
+  end
+
+  assign head_full = qp_full_r[head.rel.qp[QPI_W-1:0]];
+  assign head_want = (state_r == REL_REPORT) && !head_full;
+  assign park = (state_r == REL_REPORT) && head_full && held_ready;
+
+  assign held_head = held_t'(held_bits);
+  assign held_full = qp_full_r[held_head.qp[QPI_W-1:0]];
+  assign held_rotate = held_valid && held_full && held_ready && !park;
+  // The barrier's own ID return in REL_FREE goes first
+  assign held_want = held_valid && !held_full && !head_want && (state_r != REL_FREE);
+  assign held_pop = held_want && i_report_push;
+
+  always_comb begin
+    held_in = held_head;
+    if (park) begin
+      held_in.conn = head.rel.conn;
+      held_in.inc = head.rel.inc;
+      held_in.qp = head.rel.qp;
+      held_in.status = head.status;
+    end
+  end
+
+  // The queue has a place for every ID, so its count stays open
+  /* verilator lint_off PINCONNECTEMPTY */
+  bmj_fifo #(
+      .WIDTH($bits(held_t)),
+      .DEPTH(N_CONN)
+  ) u_held (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(park || held_rotate),
+      .o_ready(held_ready),
+      .i_data (held_in),
+      .o_valid(held_valid),
+      .i_ready(held_pop || held_rotate),
+      .o_data (held_bits),
+      .o_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_comb begin
     state_nxt = state_r;
@@ -85,11 +165,13 @@ module bmj_conn_release
       end
       REL_COLLECT: begin
         if ((&(acks_r | i_barrier_ack)) && (deleted_r || i_delete_resp)) begin
-          state_nxt = o_head.report ? REL_REPORT : REL_FREE;
+          state_nxt = head.report ? REL_REPORT : REL_FREE;
         end
       end
       REL_REPORT: begin
-        if (i_report_push) begin
+        if (park) begin
+          state_nxt = REL_IDLE;
+        end else if (head_want && i_report_push) begin
           state_nxt = REL_FREE;
         end
       end
@@ -101,13 +183,28 @@ module bmj_conn_release
 
   // The barrier goes out as the check ends; acks may come in that same cycle
   assign o_barrier_valid = (state_r == REL_CHECK) && !i_waiting;
-  assign o_barrier.conn = o_head.rel.conn;
-  assign o_barrier.inc = o_head.rel.inc;
+  assign o_head = head.rel;
+  assign o_barrier.conn = head.rel.conn;
+  assign o_barrier.inc = head.rel.inc;
   assign o_checking = (state_r == REL_CHECK);
   assign o_want_delete = (state_r == REL_DELETE);
-  assign o_want_report = (state_r == REL_REPORT);
-  assign o_free = (state_r == REL_FREE);
-  assign o_free_id = ID_W'(o_head.rel.conn);
+  assign o_want_report = head_want || held_want;
+  assign pop = (state_r == REL_FREE) || park;
+  assign o_passed = pop;
+  assign o_free = (state_r == REL_FREE) || held_pop;
+  assign o_free_id = (state_r == REL_FREE) ? ID_W'(head.rel.conn) : ID_W'(held_head.conn);
+
+  always_comb begin
+    o_report = head;
+    if (!head_want) begin
+      o_report = '0;
+      o_report.rel.conn = held_head.conn;
+      o_report.rel.inc = held_head.inc;
+      o_report.rel.qp = held_head.qp;
+      o_report.report = 1'b1;
+      o_report.status = held_head.status;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -145,7 +242,15 @@ module bmj_conn_release
       (state_r == REL_DELETE || state_r == REL_COLLECT) |-> ((acks_r & i_barrier_ack) == '0));
   a_report_after_barrier :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_report_push |-> (state_r == REL_REPORT && (&acks_r) && deleted_r));
+      (i_report_push && head_want) |-> ((&acks_r) && deleted_r));
+  a_report_wanted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_report_push |-> o_want_report);
+  a_report_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_want_report |-> !qp_full_r[o_report.rel.qp[QPI_W-1:0]]);
+  a_held_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == REL_REPORT && head_full) |-> held_ready);
 `endif
 
 endmodule

@@ -627,7 +627,8 @@ module bmj_top
   );
 
   bmj_conn #(
-      .N_CONN(N_CONN)
+      .N_CONN(N_CONN),
+      .N_QP  (N_QP)
   ) u_conn (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -652,6 +653,7 @@ module bmj_top
       .o_rx_cpl_valid   (host_rx_cpl_valid),
       .o_rx_cpl         (host_rx_cpl),
       .i_tx_cpl_busy    (tx_cpl_valid),
+      .i_qp_full        (host_qp_full),
       .o_lookup_valid   (lookup_cmd_valid),
       .i_lookup_ready   (lookup_cmd_ready),
       .o_lookup_cmd     (lookup_cmd),

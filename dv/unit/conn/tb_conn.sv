@@ -37,6 +37,8 @@ module tb_conn;
   logic cpl_valid;
   logic cpl_ready;
   cpl_req_t cpl;
+  logic [63:0] qp_full;
+  logic [$clog2(N_CONN + 1)-1:0] free_count;
 
   bmj_conn #(
       .N_CONN(N_CONN)
@@ -59,6 +61,7 @@ module tb_conn;
       .o_rx_cpl_valid     (host_rx_cpl_valid),
       .o_rx_cpl           (host_rx_cpl),
       .i_tx_cpl_busy      (tx_cpl_busy),
+      .i_qp_full          (qp_full),
       .o_lookup_valid     (lookup_valid),
       .i_lookup_ready     (lookup_ready),
       .o_lookup_cmd       (lookup_cmd),
@@ -69,7 +72,8 @@ module tb_conn;
       .i_barrier_ack      (barrier_ack),
       .o_cpl_valid        (cpl_valid),
       .i_cpl_ready        (cpl_ready),
-      .o_cpl              (cpl)
+      .o_cpl              (cpl),
+      .o_free_count       (free_count)
   );
 
   typedef struct {
@@ -591,6 +595,7 @@ module tb_conn;
     if (rst_n && cpl_valid && cpl_ready && cpl.kind == CQ_STATE) begin
       exp_report_t r;
       if (!exp_report.exists(int'(cpl.conn))) fail($sformatf("unexpected STATE entry for %0d", cpl.conn));
+      if (qp_full[cpl.qp]) fail($sformatf("STATE entry for %0d on full queue pair %0d", cpl.conn, cpl.qp));
       r = exp_report[int'(cpl.conn)];
       if (conn_returning.exists(int'(cpl.conn))) fail("STATE entry before the barrier ended");
       if (cycle <= busy_of[int'(cpl.conn)]) fail("STATE entry while tx_build still had completions queued");
@@ -603,6 +608,8 @@ module tb_conn;
     end else if (rst_n && cpl_valid && cpl_ready) begin
       if (!exp_cpl.exists(longint'(cpl.cookie))) fail("unexpected completion");
       e = exp_cpl[longint'(cpl.cookie)];
+      if (e.status == ST_OK && e.op != OP_LISTEN && e.op != OP_UNLISTEN && exp_report.exists(e.conn))
+        fail($sformatf("completion of a new connection on %0d ahead of the old one's STATE entry", e.conn));
       if (cpl.kind != e.kind || cpl.status != e.status || cpl.qp != e.qp ||
           cpl.value1 != 32'(e.op) || cpl.value0 != 0 ||
           (e.status != ST_NO_CONTEXT && e.status != ST_BAD_PARAM &&
@@ -697,6 +704,7 @@ module tb_conn;
     rx_cpl_valid = 1'b0;
     rx_cpl_withheld = 1'b0;
     tx_cpl_busy = 1'b0;
+    qp_full = '0;
     lookup_resp_valid = 1'b0;
     late_ack = '0;
     repeat (4) @(posedge clk);
@@ -748,6 +756,40 @@ module tb_conn;
       cpl_ready_pct = 10 + round * 40;
       wait_quiet(50000);
       if (allocated != N_CONN) fail($sformatf("round %0d: %0d IDs allocated", round, allocated));
+    end
+
+    // Closing reports of full queue pairs wait with their IDs, and the barrier
+    // and the other queue pairs' reports go on
+    begin
+      int held;
+      for (int q = 0; q < 64; q += 2) qp_full[q] = 1'b1;
+      repeat (4) @(posedge clk);
+      cpl_ready_pct = 60;
+      release_all();
+      t0 = cycle;
+      do begin
+        @(posedge clk);
+        held = 0;
+        foreach (exp_report[c]) begin
+          if (!qp_full[exp_report[c].qp]) held = -1000;
+          else held++;
+        end
+        if (cycle - t0 > 50000) fail("reports of queue pairs with room held");
+      end while (held < 0 || rel_q.size() != 0 || barrier_conn >= 0 || conn_busy.size() != 0);
+      repeat (200) @(posedge clk);
+      $display("%0d closing reports held for full queue pairs", held);
+      if (held == 0) fail("no report held for a full queue pair");
+      if (exp_report.size() != held) fail("report of a full queue pair sent");
+      if (int'(free_count) != N_CONN - held)
+        fail($sformatf("%0d IDs free with %0d reports held", free_count, held));
+      qp_full = '0;
+      wait_quiet(20000);
+      if (int'(free_count) != N_CONN) fail($sformatf("%0d IDs free once the reports left", free_count));
+      next_cookie = 3000;
+      allocated = 0;
+      for (int i = 0; i < N_CONN; i++) queue_offload(1'b0);
+      wait_quiet(50000);
+      if (allocated != N_CONN) fail($sformatf("%0d IDs allocated after the held reports", allocated));
     end
 
     // Listen commands alone, back to back, with the completion output mostly stalled

@@ -73,6 +73,7 @@ module tb_conn_iss;
       .o_rx_cpl_valid     (),
       .o_rx_cpl           (),
       .i_tx_cpl_busy      (1'b0),
+      .i_qp_full          ('0),
       .o_lookup_valid     (lookup_valid),
       .i_lookup_ready     (1'b1),
       .o_lookup_cmd       (lookup_cmd),
