@@ -99,6 +99,15 @@ module bmj_host
   localparam int SRC_EXC = 3;
   localparam int SRC_LOCAL = 4;
   localparam int SRC_STATS = 5;
+  localparam int QPI_W = width_of(N_QP);
+
+  // Entries the bounded sources can still offer for one queue pair once its
+  // list is at the limit, because dispatch admits nothing for that queue pair
+  // from then on: the connection unit's completion queue (12), CONN_STATS
+  // records and slots (8), dispatch's entry and one let through by its flag
+  // lag (2), and on RAW_QP the 16 posted raw buffers, 8 frames being written,
+  // 4 queued raw sends, 2 send buffers and bmj_exc's output register (31)
+  localparam int LATE_MAX = 12 + 8 + 2 + 31;
 
   logic s_bvalid;
   logic s_rvalid;
@@ -111,6 +120,7 @@ module bmj_host
   logic raw_send_valid;
   logic irq_valid;
   logic [N_QP-1:0] qp_error;
+  logic raw_full_r;
   logic qp_wr_valid;
   qp_wr_t qp_wr;
   logic qp_rd_valid;
@@ -186,6 +196,8 @@ module bmj_host
       .i_enable       (o_cfg.enable),
       .i_init_done    (i_init_done),
       .i_error        (qp_error),
+      .i_qp_full      (o_qp_full),
+      .i_raw_full     (raw_full_r),
       .i_qp_wr_valid  (qp_wr_valid),
       .i_qp_wr        (qp_wr),
       .i_qp_rd_valid  (qp_rd_valid),
@@ -207,10 +219,23 @@ module bmj_host
       .i_release      (chunk_release)
   );
 
-  bmj_host_disp u_disp (
+  // Raw commands of every ring complete on RAW_QP's
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      raw_full_r <= 1'b0;
+    end else begin
+      raw_full_r <= o_qp_full[o_cfg.raw_qp[QPI_W-1:0]];
+    end
+  end
+
+  bmj_host_disp #(
+      .N_QP(N_QP)
+  ) u_disp (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_raw_qp         (o_cfg.raw_qp),
+      .i_qp_full        (o_qp_full),
+      .i_raw_full       (raw_full_r),
       .i_chunk_valid    (chunk_valid),
       .i_chunk          (chunk),
       .o_ent_rd_en      (ent_rd_en),
@@ -265,7 +290,8 @@ module bmj_host
   bmj_host_cpl #(
       .N_QP     (N_QP),
       .N_SRC    (N_SRC),
-      .SELF_HELD((N_SRC'(1) << SRC_PLACE) | (N_SRC'(1) << SRC_TX))
+      .SELF_HELD((N_SRC'(1) << SRC_PLACE) | (N_SRC'(1) << SRC_TX)),
+      .LATE_MAX (LATE_MAX)
   ) u_cpl (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),

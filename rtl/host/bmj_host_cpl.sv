@@ -2,7 +2,10 @@
 // Completions from every source are appended, one a cycle, to a per-queue-pair
 // linked list in a shared store. The writer takes the head of any queue pair
 // whose ring has room and is not in error, so a full or failed ring holds only
-// its own list. CQ_TAIL moves when the write response comes back OK.
+// its own list. CQ_TAIL moves when the write response comes back OK. A source
+// is never held back for one queue pair here: the placement and send rings
+// hold back full queue pairs themselves, and the other sources can only offer
+// a bounded number of entries once dispatch stops admitting work for one.
 module bmj_host_cpl
   import bmj_pkg::*;
   import bmj_host_pkg::*;
@@ -14,6 +17,7 @@ module bmj_host_cpl
     parameter int RX_FIFO_DEPTH = 16,
     parameter int OUT_DEPTH = 32,
     parameter logic [N_SRC-1:0] SELF_HELD = '0,
+    parameter int LATE_MAX = 64,
     localparam int QPI_W = width_of(N_QP),
     localparam int IDX_W = width_of(CPL_DEPTH)
 ) (
@@ -107,7 +111,6 @@ module bmj_host_cpl
   logic accept_ok_r;
   logic take_rx;
   logic take_src;
-  logic [N_SRC-1:0] src_req;
   logic src_arb_valid;
   logic [N_SRC-1:0] src_grant;
   logic [width_of(N_SRC)-1:0] src_idx;
@@ -191,24 +194,17 @@ module bmj_host_cpl
       .o_count(free_count)
   );
 
-  // A SELF_HELD source holds back full queue pairs itself, from o_qp_full.
-  // What it had already taken when the flag rose is still accepted, so the
-  // list can pass QP_LIMIT - 3 by a few entries, and its output never waits
-  // on one queue pair.
+  // A list passes QP_LIMIT - 3 by what was already on its way when o_qp_full
+  // rose: a few entries of the SELF_HELD sources, up to LATE_MAX of the others,
+  // and the receive compute's.
   assign o_qp_full = qp_full_r;
-
-  always_comb begin
-    for (int s = 0; s < N_SRC; s++) begin
-      src_req[s] = i_src_valid[s] && (SELF_HELD[s] || !qp_full_r[i_src[s].qp[QPI_W-1:0]]);
-    end
-  end
 
   bmj_rr_arb #(
       .N(N_SRC)
   ) u_src_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (src_req),
+      .i_req      (i_src_valid),
       .i_advance  (take_src),
       .o_valid    (src_arb_valid),
       .o_grant    (src_grant),
@@ -553,6 +549,24 @@ module bmj_host_cpl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(out_count) <= OUT_DEPTH);
   a_qp_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) app_valid_r |-> (int'(app_qp_r) < N_QP));
+
+  // Entries of the bounded sources appended while their queue pair was full
+  int late_cnt[N_QP];
+
+  always_ff @(posedge i_clk) begin
+    for (int q = 0; q < N_QP; q++) begin
+      if (!i_rst_n || !qp_full_r[q]) begin
+        late_cnt[q] <= 0;
+      end else if (take_src && !SELF_HELD[src_idx] && (int'(i_src[src_idx].qp) == q)) begin
+        late_cnt[q] <= late_cnt[q] + 1;
+      end
+    end
+  end
+
+  for (genvar q = 0; q < N_QP; q++) begin : g_late
+    a_late_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) late_cnt[q] <= LATE_MAX);
+  end
 `endif
 
 endmodule

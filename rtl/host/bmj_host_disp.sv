@@ -7,14 +7,22 @@
 // a rewind, and the fetcher reads both entries again once the tail covers it.
 // A raw post is offered to bmj_exc only while its queue of posted buffers has
 // room, and one that finds it full completes here at once with RING_FULL.
+// An entry whose completion would go to a queue pair with a full completion
+// list is not started: its chunk is handed back with a rewind to it, so that
+// ring waits in host memory and every other ring goes on.
 module bmj_host_disp
   import bmj_pkg::*;
   import bmj_host_pkg::*;
-(
+#(
+    parameter  int N_QP  = 64,
+    localparam int QPI_W = width_of(N_QP)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     input qp_id_t i_raw_qp,
+    input logic [N_QP-1:0] i_qp_full,
+    input logic i_raw_full,
 
     input logic i_chunk_valid,
     input chunk_info_t i_chunk,
@@ -84,6 +92,9 @@ module bmj_host_disp
   logic redo_r;
   logic send_answer;
   logic offer_answer;
+  logic own_full_r;
+  logic raw_op;
+  logic must_wait;
 
   // Entry fields
   function automatic logic [7:0] byte_at(input logic [SQE_W-1:0] e, input int i);
@@ -218,6 +229,16 @@ module bmj_host_disp
     return c;
   endfunction
 
+  // Admission. Raw commands complete on RAW_QP's ring, all others on their own.
+  // The flags are registered here and lag the lists by three cycles, which
+  // lets through at most one entry after a list reaches its limit.
+  always_ff @(posedge i_clk) begin
+    own_full_r <= i_qp_full[chunk_r.qp[QPI_W-1:0]];
+  end
+
+  assign raw_op = (byte_at(ent_r, 0) == OP_RAW_SEND) || (byte_at(ent_r, 0) == OP_RAW_POST_RECV);
+  assign must_wait = raw_op ? i_raw_full : own_full_r;
+
   // The answer may come in the cycle of the handshake or later
   assign send_answer = i_send_resp_valid &&
       ((state_r == D_SEND_WAIT) || ((state_r == D_SEND) && i_send_ready));
@@ -244,29 +265,33 @@ module bmj_host_disp
         D_DECODE: begin
           redo_r <= 1'b0;
           is_close_r <= 1'b0;
-          unique case (byte_at(
-              ent_r, 0
-          ))
-            OP_OFFLOAD, OP_CONNECT: begin
-              if (3'(slot_r) == chunk_r.count - 1'b1) begin
-                state_r <= D_RELEASE;
-              end else begin
-                slot_r  <= slot_r + 1'b1;
-                state_r <= D_READ2;
+          if (must_wait) begin
+            state_r <= D_RELEASE;
+          end else begin
+            unique case (byte_at(
+                ent_r, 0
+            ))
+              OP_OFFLOAD, OP_CONNECT: begin
+                if (3'(slot_r) == chunk_r.count - 1'b1) begin
+                  state_r <= D_RELEASE;
+                end else begin
+                  slot_r  <= slot_r + 1'b1;
+                  state_r <= D_READ2;
+                end
               end
-            end
-            OP_SEND: state_r <= bad_len(le32(ent_r, 24)) ? D_CPL : D_SEND;
-            OP_CLOSE: begin
-              is_close_r <= 1'b1;
-              state_r <= D_SEND;
-            end
-            OP_POST_RECV: state_r <= bad_len(le32(ent_r, 24)) ? D_CPL : D_OFFER;
-            OP_ABORT, OP_LISTEN, OP_UNLISTEN: state_r <= D_EVENT;
-            OP_CONN_STATS: state_r <= D_EVENT;
-            OP_RAW_SEND: state_r <= D_RAW_SEND;
-            OP_RAW_POST_RECV: state_r <= i_raw_post_ready ? D_RAW_POST : D_CPL;
-            default: state_r <= D_CPL;
-          endcase
+              OP_SEND: state_r <= bad_len(le32(ent_r, 24)) ? D_CPL : D_SEND;
+              OP_CLOSE: begin
+                is_close_r <= 1'b1;
+                state_r <= D_SEND;
+              end
+              OP_POST_RECV: state_r <= bad_len(le32(ent_r, 24)) ? D_CPL : D_OFFER;
+              OP_ABORT, OP_LISTEN, OP_UNLISTEN: state_r <= D_EVENT;
+              OP_CONN_STATS: state_r <= D_EVENT;
+              OP_RAW_SEND: state_r <= D_RAW_SEND;
+              OP_RAW_POST_RECV: state_r <= i_raw_post_ready ? D_RAW_POST : D_CPL;
+              default: state_r <= D_CPL;
+            endcase
+          end
         end
         D_READ2: state_r <= D_LATCH2;
         D_LATCH2: state_r <= D_PAIR;
@@ -324,6 +349,8 @@ module bmj_host_disp
         release_r.rewind <= i_chunk.err;
         release_r.idx <= i_chunk.first;
         release_r.need_pair <= 1'b0;
+        release_r.hold_own <= 1'b0;
+        release_r.hold_raw <= 1'b0;
       end
       D_LATCH, D_LATCH2: ent_r <= i_ent;
       D_DECODE: begin
@@ -360,7 +387,9 @@ module bmj_host_disp
         endcase
         release_r.rewind <= 1'b1;
         release_r.idx <= chunk_r.first + RING_POS_W'(slot_r);
-        release_r.need_pair <= 1'b1;
+        release_r.need_pair <= !must_wait;
+        release_r.hold_own <= must_wait && !raw_op;
+        release_r.hold_raw <= must_wait && raw_op;
       end
       D_PAIR: begin
         ev_r.alloc <= 1'b1;
@@ -438,6 +467,10 @@ module bmj_host_disp
   )));
   a_offer_answer_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_offer_resp_valid |-> offer_answer);
+  a_wait_rewinds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == D_DECODE && must_wait) |=>
+      (o_release_valid && o_release.rewind && (o_release.hold_own != o_release.hold_raw)));
   a_slot_in_chunk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ent_rd_en |-> (3'(slot_r) < chunk_r.count));

@@ -7,7 +7,9 @@
 // is late, or a size write restarts the ring, the later chunks of that queue
 // pair are marked stale and handed back unread. SQ_HEAD as the host reads it
 // moves only when the dispatcher hands a chunk back, so the host never reuses
-// an entry whose read is still out or that a rewind will read again.
+// an entry whose read is still out or that a rewind will read again. A queue
+// pair rewound for want of completion room is not fetched again until that
+// room is there.
 module bmj_host_fetch
   import bmj_pkg::*;
   import bmj_host_pkg::*;
@@ -21,6 +23,8 @@ module bmj_host_fetch
     input logic i_enable,
     input logic i_init_done,
     input logic [N_QP-1:0] i_error,
+    input logic [N_QP-1:0] i_qp_full,
+    input logic i_raw_full,
 
     input logic i_qp_wr_valid,
     input qp_wr_t i_qp_wr,
@@ -67,6 +71,8 @@ module bmj_host_fetch
   ring_idx_t sq_head_r[N_QP];
   ring_idx_t sq_done_r[N_QP];
   logic [N_QP-1:0] need_pair_r;
+  logic [N_QP-1:0] hold_own_r;
+  logic [N_QP-1:0] hold_raw_r;
   logic [N_QP-1:0] work_r;
 
   // Issue
@@ -149,7 +155,7 @@ module bmj_host_fetch
         ring_idx_t avail;
         avail = (sq_tail_r[q] - sq_head_r[q]) & sq_mask_r[q];
         work_r[q] <= i_enable && i_init_done && !i_error[q] && (sq_log2_r[q] != '0) &&
-            (avail >= (need_pair_r[q] ? 16'd2 : 16'd1));
+            !hold_own_r[q] && !hold_raw_r[q] && (avail >= (need_pair_r[q] ? 16'd2 : 16'd1));
       end
     end
   end
@@ -267,6 +273,8 @@ module bmj_host_fetch
         sq_done_r[q] <= '0;
       end
       need_pair_r <= '0;
+      hold_own_r <= '0;
+      hold_raw_r <= '0;
     end else begin
       for (int q = 0; q < N_QP; q++) begin
         logic wr_here;
@@ -282,9 +290,18 @@ module bmj_host_fetch
           sq_head_r[q]   <= (iss_head_r + 16'(iss_count_r)) & iss_mask_r;
           need_pair_r[q] <= 1'b0;
         end
+        // A hold ends once the list it waits on is below its limit
+        if (!i_qp_full[q]) begin
+          hold_own_r[q] <= 1'b0;
+        end
+        if (!i_raw_full) begin
+          hold_raw_r[q] <= 1'b0;
+        end
         if (rel_rewind && (int'(rel_qp) == q)) begin
           sq_head_r[q]   <= i_release.idx & sq_mask_r[q];
           need_pair_r[q] <= i_release.need_pair;
+          hold_own_r[q]  <= i_release.hold_own;
+          hold_raw_r[q]  <= i_release.hold_raw;
         end
 
         // Entries handed back are free for the host
@@ -311,6 +328,8 @@ module bmj_host_fetch
           sq_done_r[q] <= '0;
           sq_tail_r[q] <= '0;
           need_pair_r[q] <= 1'b0;
+          hold_own_r[q] <= 1'b0;
+          hold_raw_r[q] <= 1'b0;
         end
       end
     end

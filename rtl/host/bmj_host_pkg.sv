@@ -61,11 +61,15 @@ package bmj_host_pkg;
     logic stale;
   } chunk_info_t;
 
-  // Chunk hand-back from the dispatcher; rewind moves SQ_HEAD back to idx
+  // Chunk hand-back from the dispatcher; rewind moves SQ_HEAD back to idx.
+  // A rewind with hold_own or hold_raw leaves the queue pair unfetched until
+  // its own completion list, or RAW_QP's, has room again.
   typedef struct packed {
     logic rewind;
     ring_idx_t idx;
     logic need_pair;
+    logic hold_own;
+    logic hold_raw;
   } chunk_release_t;
 
   // Sizes above 16 are held as 16

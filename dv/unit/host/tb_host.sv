@@ -771,9 +771,11 @@ module tb_host
         n_raw++;
       end
       // A raw post is decoded in the cycle before its offer, and one that
-      // finds no room then is answered by dispatch on RAW_QP's ring instead
+      // finds no room then is answered by dispatch on RAW_QP's ring instead,
+      // unless RAW_QP's list is full and the post waits in its ring
       if (dut.u_disp.state_r.name() == "D_DECODE" &&
-          dut.u_disp.ent_r[7:0] == OP_RAW_POST_RECV && !raw_post_ready) begin
+          dut.u_disp.ent_r[7:0] == OP_RAW_POST_RECV && !raw_post_ready &&
+          !dut.u_disp.must_wait) begin
         automatic act_t a;
         automatic int   q = int'(dut.u_disp.chunk_r.qp);
         automatic int   r = int'(cfg.raw_qp);
@@ -1422,7 +1424,10 @@ module tb_host
     check(n_offers > n_offers_refused && n_offers_refused > 0, "receive buffer offer coverage");
   endtask
 
-  // One ring full and unreaped while another keeps completing
+  // One ring full and unreaped while another keeps completing. The sources
+  // without a hold of their own (connection unit, exception path) offer
+  // entries of both, more than the full one's list limit, and the other
+  // queue pair's entries behind them still go through.
   task automatic phase_full_ring();
     int a = 3;
     int b = 7;
@@ -1435,19 +1440,113 @@ module tb_host
     end
     inject(a, 10);
     inject(b, 10);
+    for (int i = 0; i < 30; i++) begin
+      src_q[3+i%2].push_back(rand_cpl(a));
+      src_q[3+i%2].push_back(rand_cpl(b));
+    end
     for (int i = 0; i < 200; i++) begin
       inject(b, 1);
       wait_cycles(10);
     end
     wait_cycles(500);
+    for (int s = 0; s < 5; s++) check(src_q[s].size() == 0, "source held by a full queue pair");
+    check(src_valid == '0, "source held by a full queue pair");
     for (int s = 0; s < N_SRC; s++)
       check(cq_exp[b][s].size() == 0, "other queue pair stalled by a full ring");
     expect_reg(qpr(a, CQ_TAIL), 32'((cq_head[a] + cq_size[a] - 1) % cq_size[a]));
+    check(dut.u_cpl.list_cnt_r[a] > 29, "full ring's list not past its limit");
     held0 = reaped[a];
     reap_on[a] = 1'b1;
     drain("full ring");
-    check(reaped[a] - held0 == 10, "full ring did not deliver every held completion");
+    check(reaped[a] - held0 == 40, "full ring did not deliver every held completion");
     $display("[%0d] full ring done", cycle);
+  endtask
+
+  // Entries of a queue pair whose ring is not reaped wait in its submission
+  // ring once its list is at the limit, and so do raw posts of any ring while
+  // RAW_QP's list is, while another ring's entries still dispatch
+  task automatic wait_reg(input int addr, input logic [31:0] value, input string what);
+    logic [31:0] d;
+    longint t0 = cycle;
+    do begin
+      axil_read(addr, d);
+      if (cycle - t0 > 20000) fail($sformatf("%s: register 0x%04h stays 0x%08h", what, addr, d));
+    end while (d != value);
+  endtask
+
+  task automatic phase_held_dispatch();
+    int a = 2;
+    int b = 5;
+    int r = int'(cfg.raw_qp);
+    int ev0;
+    int full0;
+    logic [31:0] head;
+    entry_t e;
+    setup_qp(a, 6, 2, 64'h0000_0001_0060_0000, 64'h0000_0002_0060_0000);
+
+    // Undefined opcodes on a ring that is not reaped
+    reap_on[a] = 1'b0;
+    for (int i = 0; i < 50; i++) begin
+      rand_entry(e, 8'h0F);
+      put_entry(a, e);
+      expect_command(a, e, e, 0);
+    end
+    ring_doorbell(a);
+    wait_reg(qpr(a, CQ_TAIL), 32'(cq_size[a] - 1), "unreaped ring not filled");
+    wait_cycles(2000);
+    ev0 = n_ev;
+    rand_entry(e, OP_ABORT);
+    for (int k = 16; k < 64; k++) e[k] = 8'h00;
+    put_entry(b, e);
+    expect_command(b, e, e, 0);
+    ring_doorbell(b);
+    wait_cycles(1000);
+    check(n_ev - ev0 == 1, "entry of another ring held behind a full completion list");
+    axil_read(qpr(a, SQ_HEAD), head);
+    $display("[%0d] %0d entries on a ring of 4 unreaped completions: %0d taken, list %0d", cycle, 50,
+             head, dut.u_cpl.list_cnt_r[a]);
+    check(head >= 32 && head < 36, "entries taken past the full list");
+    reap_on[a] = 1'b1;
+    drain("held ring reaped again");
+    expect_reg(qpr(a, SQ_HEAD), 32'(sq_tail[a]));
+
+    // Raw posts past the limit while RAW_QP's ring is not reaped
+    while (raw_posted != 0) wait_cycles(1);
+    raw_consume = 1'b0;
+    full0 = n_raw_full;
+    reap_on[r] = 1'b0;
+    wait_cycles(20);
+    if (cq_db_head[r] != cq_head[r]) begin
+      cq_db_head[r] = cq_head[r];
+      axil_write(qpr(r, CQ_HEAD), 32'(cq_head[r]));
+    end
+    for (int i = 0; i < RAW_POST_LIMIT + 40; i++) begin
+      rand_entry(e, OP_RAW_POST_RECV);
+      put_entry(a, e);
+      expect_command(a, e, e, 0);
+    end
+    ring_doorbell(a);
+    wait_reg(qpr(r, CQ_TAIL), 32'((cq_head[r] + cq_size[r] - 1) % cq_size[r]), "RAW_QP ring not filled");
+    wait_cycles(2000);
+    ev0 = n_ev;
+    rand_entry(e, OP_ABORT);
+    for (int k = 16; k < 64; k++) e[k] = 8'h00;
+    put_entry(b, e);
+    expect_command(b, e, e, 0);
+    ring_doorbell(b);
+    wait_cycles(1000);
+    check(n_ev - ev0 == 1, "entry of another ring held behind RAW_QP's full list");
+    axil_read(qpr(a, SQ_HEAD), head);
+    $display("[%0d] %0d raw posts with RAW_QP's ring unreaped: %0d refused, SQ_HEAD %0d", cycle,
+             RAW_POST_LIMIT + 40, n_raw_full - full0, head);
+    check(n_raw_full - full0 >= 32 && n_raw_full - full0 < 36, "raw posts refused past RAW_QP's full list");
+    check(head != sq_tail[a], "raw posts taken past RAW_QP's full list");
+    reap_on[r] = 1'b1;
+    drain("RAW_QP reaped again");
+    check(n_raw_full - full0 == 40, "raw posts past the limit refused");
+    expect_reg(qpr(a, SQ_HEAD), 32'(sq_tail[a]));
+    raw_consume = 1'b1;
+    $display("[%0d] held dispatch done", cycle);
   endtask
 
   // Raw posts past the limit with no exception frames: the excess completes at
@@ -1651,12 +1750,14 @@ module tb_host
       setup_qp(7, 4, 3, 64'h0000_0001_0020_0000, 64'h0000_0002_0020_0000);
       axil_write(R_CTRL, 1);
       phase_raw_full();
+      phase_held_dispatch();
       $display("TEST PASSED");
       $finish;
     end
     phase_traffic();
     phase_raw_full();
     phase_full_ring();
+    phase_held_dispatch();
     phase_interrupts();
     phase_errors();
     check(space_ok, "space_ok low at rest");
