@@ -1341,17 +1341,71 @@ across queue pairs, and dispatches the entries of one queue in order. Up to
 32 such chunks are out at once, several of them from one queue pair if it has
 the entries, so installs and sends keep up with a 1 µs read latency. The
 dispatcher takes chunks in fetch order. When it hands a chunk back with a
-rewind (an offload whose second entry is not in the chunk, or a read error),
+rewind (an offload whose second entry is not in the chunk, an entry that
+must wait for completion room, or a read error),
 the later chunks of that queue pair are stale and are handed back unread,
 and the fetch starts again from the rewound head.
 Completions are derived from state: a connection with something to report
 keeps it pending and is written when its ring has room, so a full completion
 ring never stops the receive path.
-The send rings and the receive rings hold back a queue pair whose list in the
-completion store is full themselves, and the store takes whatever they offer.
-A send that is done stays at the head of its ring, and its connection waits
-in a held queue that passes over it for as long as its queue pair is full, so
-``SEND`` completions of other queue pairs keep flowing.
+
+Completions wait for their ring in ``bmj_host_cpl``, a store of 256 entries
+shared by every queue pair with one linked list per queue pair. A queue pair
+counts as full once 29 entries wait in its list (``QP_LIMIT`` - 3), and the
+flag goes to the sources. The store itself never holds a source back for one
+queue pair, because the source's later entries may belong to others. Each
+source keeps a full queue pair's completions out of the way in one of two
+ways instead.
+
+The send rings, the receive rings and the close barrier hold a full queue
+pair's completions themselves. A send that is done stays at the head of its
+ring, and its connection waits in a held queue that passes over it for as
+long as its queue pair is full, so ``SEND`` completions of other queue pairs
+keep flowing. A closing ``STATE`` entry whose queue pair is full moves with
+its connection's ID into a held queue of ``N_CONN`` places in
+``bmj_conn_release``, and the barrier goes on with the next release. The
+head of that queue goes to the back while its queue pair is full. The ID
+returns to the free list only when the entry is pushed, so the handle is not
+given out again before the host learns that it was released.
+
+The other completions answer submission entries, so dispatch bounds them by
+admission. Before it starts an entry, dispatch looks at the queue pair that
+its completion will go to, which is ``RAW_QP`` for ``RAW_SEND`` and
+``RAW_POST_RECV`` and the entry's own queue pair for every other opcode. If
+that queue pair is full, dispatch hands the chunk back with a rewind to the
+entry and a hold. ``SQ_HEAD`` stays on the entry, the later chunks of its
+queue pair come back stale, and the fetcher leaves the queue pair out until
+the list it waits on is below the limit again. Dispatch goes on with the
+chunks of other queue pairs. Once a queue pair is full, these
+sources can still offer the completions of work admitted before, and the
+store takes them whenever it has free entries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - source
+     - entries for one queue pair after it is full
+   * - connection unit: ``OFFLOAD``, ``CONNECT``, ``LISTEN``, ``UNLISTEN``,
+       refused allocations, and closing ``STATE`` entries pushed just before
+     - 12, its completion queue, in which every command reserves its place
+   * - ``CONN_STATS`` in ``bmj_stats_conn``
+     - 8, four record places and four write slots
+   * - ``bmj_exc``, for ``RAW_QP`` only
+     - 31: 16 posted buffers, 8 frames being written, 4 queued raw sends, 2
+       send buffers and the output register
+   * - dispatch
+     - 2, the entry in hand and one let through while the flag, three cycles
+       behind the list, catches up
+
+An assertion in ``bmj_host_cpl`` counts, for each queue pair, the entries of
+these sources taken while it is full and checks that they stay within the
+sum of 53. The receive compute's completions have no ready and are taken past
+the limit as well. Those answering host commands are bounded by the commands
+admitted, but its ``STATE`` entries of new connections are not, so a listener
+whose ring the host does not read can fill the store with them. The limit is
+per queue pair while the store is shared, and eight queue pairs full at once
+take the 230 or so entries that sources with a ready may use. Every such
+source then waits for the writer to free entries, whatever its queue pair.
 
 ``bmj_dma`` serves three read queues (submission fetch, transmit payload, raw
 transmit) and three write queues (receive payload, raw receive,
@@ -1374,7 +1428,10 @@ in a 16-entry FIFO. Dispatch looks at the FIFO's room as it decodes a
 ``RAW_POST_RECV`` and offers the post only when there is room. Otherwise it
 writes the ``RING_FULL`` completion itself and goes on with the next entry,
 so dispatch never waits on the raw queue either. Only dispatch fills the
-FIFO, so the room it saw is still there when it offers the post.
+FIFO, so the room it saw is still there when it offers the post. The refusal
+and every later ``RAW_RECV`` go to the ring of ``RAW_QP``, so dispatch takes a
+raw post, like a raw send, only while that queue pair is not full (Host
+interface and DMA).
 Raw transmit frames are fetched into a two-frame buffer and handed to the
 transmit mux, which serves them after control segments and before data.
 

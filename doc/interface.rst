@@ -606,7 +606,8 @@ the first four bytes of its field). Every entry starts with the same header.
      - ``RAW_POST_RECV``
      - 16 to 23: buffer address; 24 to 25: buffer length (at least 1,522)
      - ``RAW_RECV`` when a frame has been written into it, or at once with
-       ``RING_FULL`` and both values 0 while 16 raw buffers are posted
+       ``RING_FULL`` and both values 0 if it is taken while 16 raw buffers
+       are posted
    * - 0x0A
      - ``UNLISTEN``
      - 16: [0] IPv6; 18 to 19: local port; 32 to 47: local IP address, all
@@ -1040,6 +1041,19 @@ Completions are derived from state. When a completion ring is full, the
 block keeps what it must report in per-connection state and writes it when
 the host frees entries, so a full completion ring stalls neither the receive
 path nor other queue pairs.
+
+Once 29 completions of a queue pair are waiting in the block, the block takes
+no further entry whose completion would go to that queue pair until the host
+frees completion entries. The entry stays in its submission ring with the
+entries behind it, and ``SQ_HEAD`` stays on it. Work already under way still
+completes, so a few more than 29 completions can wait. ``RAW_SEND`` and
+``RAW_POST_RECV`` complete on the ring of ``RAW_QP``, so they wait on that
+ring, whichever ring they are in, and every other entry waits on its own
+ring. For example, with ``RAW_QP`` = 1 and a completion ring of 4 entries on
+queue pair 1 that the host does not read, the raw posts of queue pair 0
+beyond the 16 that take buffers complete with ``RING_FULL`` until about 29 of
+those completions wait behind the 3 in the ring. The rest of queue pair 0's
+ring then waits, and queue pair 2 goes on.
 
 Interrupts
 ~~~~~~~~~~
@@ -1964,9 +1978,11 @@ Counters 1 and 3 count a frame at its first beat. Counter 5 counts every
 Exception frames take the posted raw buffers in posting order, whichever ring
 posted them. A buffer counts as posted from its ``RAW_POST_RECV`` until an
 exception frame is assigned to it, so up to 16 buffers wait for frames while
-up to 8 more are being written. A ``RAW_POST_RECV`` while 16 are posted takes
-no buffer and completes at once on the ring of ``RAW_QP`` with ``RING_FULL``
-(connection handle 0), and no counter counts it.
+up to 8 more are being written. A ``RAW_POST_RECV`` taken while 16 are posted
+takes no buffer and completes at once on the ring of ``RAW_QP`` with
+``RING_FULL`` (connection handle 0), and no counter counts it. While
+the ring of ``RAW_QP`` holds the block back, a ``RAW_POST_RECV`` is not taken
+and waits in its own submission ring instead (see Completions).
 
 An exception frame keeps its receive frame slot until its raw buffer has been
 written. At most 8 of the 32 slots are held this way, so a burst of
