@@ -227,6 +227,20 @@ Top-level tests
    * - ``completion_ring_full``
      - one queue pair not reaped and another in error while others run at
        full rate
+   * - ``cpl_isolation_raw``, ``cpl_isolation_raw_small``
+     - three queue pairs with 4-entry completion rings, ``RAW_QP`` = 1 and
+       ring 1 no longer read, then 76 ``RAW_POST_RECV`` entries of 1,522
+       bytes on queue pair 0 with no exception frame. 20,000 cycles later an
+       ``OFFLOAD`` on queue pair 2 must complete within four times the
+       latency of one measured with every ring read, plus 2,000 cycles.
+       Queue pair 0 itself need not move meanwhile. Once ring 1 is read
+       again, it must hold exactly the 60 refusals (``RAW_RECV`` with
+       ``RING_FULL``, handle 0, values 0), and 16 exception frames must then
+       fill the 16 posted buffers in posting order
+   * - ``cpl_isolation_opcode``, ``cpl_isolation_opcode_small``
+     - the same with 60 entries of the undefined opcode 0x0F on queue pair 1
+       in place of the raw posts: ring 1 must then hold exactly 60 ``CMD``
+       entries with ``BAD_OPCODE`` and opcode 0x0F
    * - ``min_segments``
      - 2,000 minimum frames of one connection at 100GbE wire spacing (84
        bytes of wire time each), where now and then the MAC holds a frame
