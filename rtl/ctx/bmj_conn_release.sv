@@ -80,11 +80,13 @@ module bmj_conn_release
 
   // Reports held for full queue pairs. The head goes to the back while its
   // queue pair is full, so one full queue pair never holds another's reports.
+  // Every status code fits in four bits, which packs two entries into a tile
+  // word.
   typedef struct packed {
     conn_id_t conn;
     inc_t inc;
     qp_id_t qp;
-    status_e status;
+    logic [3:0] status;
   } held_t;
 
   logic [N_QP-1:0] qp_full_r;
@@ -123,7 +125,7 @@ module bmj_conn_release
       held_in.conn = head.rel.conn;
       held_in.inc = head.rel.inc;
       held_in.qp = head.rel.qp;
-      held_in.status = head.status;
+      held_in.status = head.status[3:0];
     end
   end
 
@@ -202,7 +204,7 @@ module bmj_conn_release
       o_report.rel.inc = held_head.inc;
       o_report.rel.qp = held_head.qp;
       o_report.report = 1'b1;
-      o_report.status = held_head.status;
+      o_report.status = status_e'(8'(held_head.status));
     end
   end
 
@@ -248,6 +250,8 @@ module bmj_conn_release
   a_report_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_want_report |-> !qp_full_r[o_report.rel.qp[QPI_W-1:0]]);
+  a_held_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) park |-> (head.status[7:4] == '0));
   a_held_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == REL_REPORT && head_full) |-> held_ready);
