@@ -2883,6 +2883,7 @@ endclass
 `include "bmj_tests_close.svh"
 `include "bmj_tests_frames.svh"
 `include "bmj_tests_abort.svh"
+`include "bmj_tests_isolation.svh"
 
 class bmj_test_factory;
   static function bmj_test create(bmj_env env);
@@ -2921,6 +2922,7 @@ class bmj_test_factory;
     end
     begin
       bmj_test t = abort_test(env, name);
+      bmj_test t = isolation_test(env, name);
       if (t != null) return t;
     end
     case (name)
