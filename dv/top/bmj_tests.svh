@@ -2922,6 +2922,9 @@ class bmj_test_factory;
     end
     begin
       bmj_test t = abort_test(env, name);
+      if (t != null) return t;
+    end
+    begin
       bmj_test t = isolation_test(env, name);
       if (t != null) return t;
     end
