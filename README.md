@@ -133,7 +133,7 @@ with their reason in `dv/known_issues.txt` and below.
 | congestion | RTT and RTO per RFC 6298 with backoff, NewReno per RFC 6582 with byte counting, limited transmit (RFC 3042), SACK recovery per RFC 6675 (a four-range scoreboard, IsLost with DupThresh, pipe, NextSeg rules 1 to 4), CUBIC (RFC 9438) and DCTCP (RFC 8257) with their side engines, connected at the top level; the reaction to ECE of NewReno, CUBIC and DCTCP (RFC 3168 section 6.1.2, RFC 8257) at most once per window of data; a SACK recovery started by the duplicate ACK whose own scoreboard makes `SND.UNA` lost; a spurious RTO detected by the timestamp echo and undone (RFC 3522, RFC 4015, counter 22) | |
 | transmit | send rings answering each command with its status (a `CLOSE` takes no ring entry), segments up to the 9,000-byte MSS that `CONNECT` allows, segment sizing under the send limit, less the SACK option a segment carries (RFC 6691), payload fetch with checksum, header build with ECT(0) on new data of ECN connections and CWR on the first new data after a cut for ECE, pure-ACK lane at a fixed 40 cycles, ACK fields, send edge and TSval patched at departure (RFC 1624), control class, deficit round robin, stateless RST queue, SYN and SYN-ACK; pacing calendar of 16 ns slots with wire-time bookings, and the output gate in the transmit mux for paced data and for other booked frames (lane ACKs and RSTs are not gated) | |
 | timers | three-level wheel with a command pipeline, rearms and cancels in place in levels 1 and 2, structural moves in level 0 and for barriers, 16 ns release stage with its bin heads in RAM, generations | |
-| host | registers, queue pairs, submission fetch of up to four entries with up to 32 fetches in flight, two-entry offload, POST_RECV decided by the receive ring, `CONN_STATS`, completions with phase bits, `SQ_HEAD` moved once a chunk of entries is dispatched, coalescing, interrupts, error state; a full completion store holds back only its own queue pair's receive and send completions; status registers `FREE_CONN`, `LOOKUP_USED`, `TIMER_USED`, `SCHED_USED` and `BUSY` from running counts kept in the units | |
+| host | registers, queue pairs, submission fetch of up to four entries with up to 32 fetches in flight, two-entry offload, POST_RECV decided by the receive ring, `CONN_STATS`, completions with phase bits, `SQ_HEAD` moved once a chunk of entries is dispatched, coalescing, interrupts, error state; a full completion ring holds back only its own queue pair, through admission at dispatch and held closing reports (`completion_ring_full`, `cpl_isolation_*`); status registers `FREE_CONN`, `LOOKUP_USED`, `TIMER_USED`, `SCHED_USED` and `BUSY` from running counts kept in the units | |
 | DMA | 64 read tags, 256-byte bursts split at 4 KB, one lane rotation, in-order return per queue, error reporting, a release report once a write's source has been read (receive frame slots are freed then) | |
 | exception path | raw receive with class and reason, at most 8 raw frames waiting, raw transmit completed once the MAC takes its last beat | |
 | statistics | 48 global 64-bit counters with split carry and consistent halves; per-connection counters of segments and bytes each way (sent segments counted as they leave), retransmissions and duplicate ACKs, read with `CONN_STATS` | |
@@ -249,8 +249,8 @@ or input to the endpoint, with buffers and inverters in parentheses.
 | bmj_tx_sched | N_CONN 256 | 7a8d1ca | changed (per-build wire time and paced lead, the paced connection yielding its own spacing, the hand-back off the booking choice, 7-bit reply count), earlier SDC | 158,386 | 21 | 111,360 / 111,552 | 24,673 | −295.2 | 49 (4) | −477.0 | 49 (4) | 29 |
 | bmj_dma | full, 4 write queues | e6947b8 | unchanged | 100,486 | 20 | 131,584 / 163,840 | 18,906 | −141.5 | 27 (10) | −31.3 | 26 (9) | 33 |
 | bmj_lookup | N_CONN 256 | 28b98f0 | changed (a rotation of the tuple per way before the hash), earlier SDC | 162,284 | 20 | 159,232 / 163,840 | 29,890 | +1,313.5 | 16 (5) | placement stopped in global placement to free the machine for the last test run | | |
-| bmj_host | N_QP 16, N_CONN 1024 | a628944 | changed (`PACE_LEAD` reset value, the refusal of a raw post while 16 are posted), earlier SDC | 113,920 | 14 | 109,312 / 114,688 | 19,116 | +677.3 | 13 (5) | +491.7 | 19 (4) | 55 |
-| bmj_conn | N_CONN 256 | 7e5a3e9 | unchanged | 102,086 | 12 | 83,200 / 98,304 | 17,694 | +600.5 | 19 (5) | +187.5 | 20 (7) | 62 |
+| bmj_host | N_QP 16, N_CONN 1024 | a628944 | changed (`PACE_LEAD` reset value, the refusal of a raw post while 16 are posted, admission by completion room), earlier SDC | 113,920 | 14 | 109,312 / 114,688 | 19,116 | +677.3 | 13 (5) | +491.7 | 19 (4) | 55 |
+| bmj_conn | N_CONN 256 | 7e5a3e9 | changed (held closing reports) | 102,086 | 12 | 83,200 / 98,304 | 17,694 | +600.5 | 19 (5) | +187.5 | 20 (7) | 62 |
 | bmj_ctx | N_CONN 256 | 7e5a3e9 | changed (the placement command's FIN bit) | 75,094 | 98 | 647,040 / 668,416 | 36,186 | +490.1 | 21 (5) | +114.9 | 22 (8) | 26 |
 | bmj_rx_place | N_CONN 256 | 28b98f0 | changed (the FIN reported after the data before it), earlier SDC | 108,620 | 37 | 294,656 / 303,104 | 25,415 | −962.6 | 20 (5) | +196.9 | 23 (9) | 56 |
 | bmj_timer | N_CONN 256 | 7e5a3e9 | unchanged | 60,711 | 72 | 370,688 / 589,824 | 27,822 | −369.4 | 22 (6) | +62.6 | 24 (7) | 33 |
@@ -408,13 +408,21 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    over the booking of a late unpaced head, keeping each connection's own
    segments in order, would recover that time, and it is not built, because
    the order of the data queue is kept in the transmit builder.
-2. A full completion ring holds back only its own queue pair's `RECV` and
-   `SEND` completions (`completion_ring_full`). `CMD` completions from
-   dispatch, `STATE` entries other than the FIN's, raw completions and `CONN_STATS` completions
-   still wait in their own source while their queue pair's store is full, so
-   they can hold up that source's completions for other queue pairs. The
-   completion writer takes about 7 cycles an entry. `bmj_exc` frees an
-   exception frame's slot at the write response.
+2. A full completion ring holds back only its own queue pair
+   (`completion_ring_full`, `cpl_isolation_*`). A closing `STATE` entry
+   waiting for a full ring keeps its context ID out of the free list. Found
+   by reasoning and not tested: the receive compute's `STATE` entries of new
+   passive connections are taken past a queue pair's limit without bound, so
+   a listener whose ring the host does not read can fill the shared store of
+   256 entries, and then every source waits for free entries, the receive
+   pipeline included. The limit is per queue pair while the store is shared,
+   so eight queue pairs full at once take the 230 or so entries that sources
+   with a ready may use, with the same effect. A held queue pair reads up to
+   four submission entries again each time it is woken, and no top-level
+   test closes a connection while its ring is full (the held closing reports
+   are run by the connection unit test only). The completion writer takes
+   about 7 cycles an entry. `bmj_exc` frees an exception frame's slot at the
+   write response.
 3. An out-of-order segment that overlaps two held ranges, or whose new bytes
    would form two pieces, is not taken, and the peer must send it again. An
    in-order segment is placed whole, so bytes held out of order can be
@@ -704,18 +712,16 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
     the old connection's ACKs.
 13. Queues without back-pressure in `bmj_tx_build`, `bmj_tx_sched`,
     `bmj_rx_place` and the departure count of `bmj_stats_conn` are sized by
-    argument, with an overflow assertion, and not proved. Receive and send
-    completions already on their way when a queue pair's store fills are
-    still accepted, so a queue pair's list can run a few entries past its
-    limit (bounded by reasoning only). The global counter of opened connections
+    argument, with an overflow assertion, and not proved. Completions of
+    work admitted before a queue pair's list fills are still accepted, up to
+    53 more from the sources with a ready (an assertion checks the sum), and
+    receive and send completions already on their way run a few entries past
+    the limit as well (bounded by reasoning only). The global counter of opened connections
     also counts an `OFFLOAD` that fails with `TUPLE_IN_USE`, which the closed
     counter counts too. A `CONN_STATS` record may or may not include a frame
     that leaves while the command is in flight.
-14. A `RAW_POST_RECV` refused while 16 raw buffers are posted writes its
-    `RING_FULL` completion through dispatch's own completion path, so a full
-    and unreaped completion ring of `RAW_QP` still holds dispatch for every
-    queue pair. The host unit testbench predicts a refused post from the
-    dispatcher's decode state, which it reads inside the unit, so that
+14. The host unit testbench predicts a refused post from the dispatcher's
+    decode state and admission, which it reads inside the unit, so that
     prediction is not independent of the design (the top-level `raw_post_*`
     tests check the refusal from the ports). `ack_interleaved` mixes
     only connections with one option set, and the specification does not say
