@@ -593,35 +593,43 @@ extra 192 ns (576 ns) exceed a standard frame, a calendar slot and the 32 ns
 pop margin, so an unpaced booking of a standard frame never lands on a paced
 departure whose connection the calendar has not released yet (review case Q4).
 
-A connection paced above about half the line leaves gaps between its own
-frames that no standard frame fits in, and by the rule above its next grant
-would book at once and leave each gap idle, so unpaced data would get in only
-through the wait bound (review case R1). The grant therefore yields its own
-spacing. ``bmj_tx_sched_resv`` keeps the connection of the latest paced
-booking (``own_conn_r``) and whether only unpaced data has booked since
-(``own_run_r``, cleared by a control or raw booking). When the waiting paced
-grant is of that connection and unpaced data is next, it is not counted
-ready, and the unpaced grant books across its ideal departure. Unpaced data
-is next when no raw request or control connection waits and either the head
-grant is unpaced data of at most a standard frame, or no grant is at the head
-and a data connection is listed in either round (``o_data_waiting`` of
-``bmj_tx_sched_round``) or was popped in the last two cycles. Either round
-counts, because the next round opens only once every grant of the running one
-is back, and with two unpaced connections the yield would otherwise miss the
-gap left after both have booked (``tx_sched_bulk_30``). Once the unpaced booking has moved the end past the ideal
-departure, the paced grant is due at once and books ahead of the next unpaced
-one, so a segment is delayed by at most that one frame. Its ideal departure
-is left alone, so the connection catches up. Beside one unpaced backlog, a
-60 Gb/s connection then sends three segments for every two unpaced frames
-and the line is full (``tx_sched_bulk_60``). Gaps in which a frame fits are
-filled as before. With many paced connections the latest paced booking is
-seldom of the connection that waits next, so the yield is rare there.
+By the rule above, every paced grant leaves idle the gap in front of it that
+the next frame no longer fits in. Beside an unpaced backlog that is one gap
+at every paced booking, and beside dense paced load, such as one connection
+above about half the line or two at 40 Gb/s, no standard frame fits between
+paced frames at all, so unpaced data would get in only through the wait
+bound (review case R1). The grant therefore yields the gap, whichever
+booking lies before it. When unpaced data is next, the waiting paced grant is
+not counted ready, and the unpaced grant books across its ideal departure.
+Unpaced data is next when no raw request or control connection waits and
+either the head grant is unpaced data of at most a standard frame, or no
+grant is at the head and a data connection is listed in either round
+(``o_data_waiting`` of ``bmj_tx_sched_round``) or was popped in the last two
+cycles. Either round counts, because the next round opens only once every
+grant of the running one is back, and with two unpaced connections the yield
+would otherwise miss the gap left after both have booked
+(``tx_sched_bulk_30``). Once the unpaced booking has moved the end past the
+ideal departure, the paced grant is due at once and books ahead of the next
+unpaced one, so a segment is delayed by at most that one frame. The paced
+grants behind it book at once too, and the next yield comes only when a
+paced grant lies ahead of the end again, so no paced segment is delayed by
+more than one unpaced frame beyond what the paced frames before it explain.
+Ideal departures are left alone, so the connections catch up. Beside one
+unpaced backlog, a 60 Gb/s connection then sends three segments for every two
+unpaced frames, two connections at 40 Gb/s send four between them for every
+unpaced frame, and the line is full (``tx_sched_bulk_60``, ``tx_sched_bulk_2x40`` and
+``tx_sched_bulk_3x25``). Gaps in which a frame fits are filled as before.
+An unpaced frame longer than a standard frame does not take a gap, so beside
+dense paced load jumbo unpaced data still gets in only through the wait
+bound.
 
 The yield clears the limit the gap is compared with, so it runs beside the
-wire time of the next frame and stays off the path through the gap. That
-path is shorter too, because the gap is formed against the booked end and
-against now plus ``PACE_LEAD`` at once and the choice of the horizon then
-only selects, rather than the gap being subtracted from the chosen horizon.
+wire time of the next frame and stays off the path through the gap. It reads
+only the head grant and the list flags, with no compare against the paced
+grant. The path through the gap is shorter too, because the gap is formed
+against the booked end and against now plus ``PACE_LEAD`` at once and the
+choice of the horizon then only selects, rather than the gap being
+subtracted from the chosen horizon.
 The hand-back of the latest booking's wire time no longer waits on the
 booking choice either. No booking is made in a cycle that hands wire time
 back, and the booking waits a cycle instead, so the choice no longer feeds

@@ -1669,7 +1669,7 @@ no more than the paced lead ahead.
 A paced connection waits in the calendar until its ideal departure is the
 paced lead away, which is ``PACE_LEAD`` plus the paced extra, and its grant
 then waits until the next control, raw or unpaced frame would no longer end
-16 ns before its ideal departure, unless it yields its own spacing (below).
+16 ns before its ideal departure, unless it yields the gap (below).
 It starts at the later of its ideal departure and the end of the wire time
 already booked, which is its computed departure (``depart_ns``),
 but no sooner than the current time plus ``PACE_LEAD``, the time its segment
@@ -1709,15 +1709,17 @@ for it.
      - 256 ns
      - 640 ns
 
-A connection paced above about half the line rate leaves gaps between its
-own frames that no standard frame fits in, 81.5 ns at 60 Gb/s on the large
-build. The paced grant then yields its own spacing to unpaced data, so that
-an unpaced backlog can use the line. It yields when all of these hold:
+A paced grant that waits until the next frame no longer fits in front of it
+leaves that gap idle. Beside an unpaced backlog every paced booking meets such
+a gap, whichever booking lies before it, and beside dense paced load no
+standard frame fits between paced frames at all (81.5 ns between the frames
+of one connection at 60 Gb/s on the large build, 61.5 ns in all per step
+between those of two at 40 Gb/s). The paced grant therefore yields the gap
+to unpaced data, so that an unpaced backlog can use the line. It yields when
+all of these hold:
 
 * its ideal departure lies ahead of the later of the booked end and now plus
   ``PACE_LEAD``, but too close for the next other frame plus 16 ns,
-* the latest booking other than unpaced data is the previous segment of the
-  same connection,
 * no control grant or raw frame waits, and
 * unpaced data is next, that is, the grant waiting for its booking is
   unpaced data of at most 1,538 wire bytes, or no such grant waits and a
@@ -1727,22 +1729,26 @@ The unpaced grant then books at the end as usual, although its frame runs
 past the paced ideal departure. The paced grant is then behind the booked end
 and books at once, ahead of the next unpaced grant. Its computed departure
 is the end of that unpaced frame, at most one standard frame after its ideal
-departure, unless the wait bound holds it back as well. This happens at any
-load, light or saturated, because beside such a connection no standard frame
-reaches the wire in any other way. Only unpaced data is booked between the
-connection's own previous segment and such a segment, so on the wire the
-frames between the two are unpaced segments and lane frames. Its ideal
-departure is
-not moved, so the connection catches up on the segments after and keeps its
-long-run rate. For example,
-a connection paced at 133 ps a byte (60 Gb/s) on the large build steps
-204.5 ns a standard frame. Beside one unpaced backlog it leaves its gap of
-81.5 ns to an unpaced frame of 123.0 ns and departs 41.5 ns late. Its next
-gap is 40.0 ns, so the segment after that departs 83.1 ns late, and the one
-after that lies behind the booked end and departs 1.6 ns late. Three paced
-and two unpaced frames take 615.2 ns against three steps of 613.6 ns, so the
-line is full. Beside paced connections whose rates add up to less than the
-line rate, an unpaced backlog therefore takes the rest of the line.
+departure, unless the wait bound holds it back as well. Paced grants behind
+it also book at once, so none of them is delayed by more than that one frame
+beyond what the paced frames before it explain, and the next yield
+comes only once a paced grant lies ahead of the booked end again. This
+happens at any load, light or saturated. Ideal departures are not moved, so
+every paced connection catches up on the segments after and keeps its
+long-run rate. For example, a connection paced at 133 ps a byte (60 Gb/s)
+on the large build steps 204.5 ns a standard frame. Beside one unpaced
+backlog it leaves its gap of 81.5 ns to an unpaced frame of 123.0 ns and
+departs 41.5 ns late. Its next gap is 40.0 ns, so the segment after that
+departs 83.1 ns late, and the one after that lies behind the booked end and
+departs 1.6 ns late. Three paced and two unpaced frames take 615.2 ns
+against three steps of 613.6 ns, so the line is full. Two connections at
+40 Gb/s each step 307.6 ns, and with their departures spread evenly they
+leave 30.8 ns between frames. An unpaced frame that takes one of those gaps
+delays the four paced frames after it by 92.3, 61.5, 30.8 and 0.0 ns, and
+the next gap is 30.8 ns again, so one unpaced frame goes with every four
+paced frames and the line is full. Beside paced connections whose rates add
+up to less than the line rate, an unpaced backlog therefore takes the rest of
+the line.
 
 Paced traffic carries the block's timing promise and the others carry none,
 so a paced grant books ahead of control, raw and unpaced requests however
@@ -1773,7 +1779,7 @@ output holds a grant the builder has not taken, except in the raw row.
        either its ideal departure lies at or behind the later of the booked
        end and now plus ``PACE_LEAD`` while the wire is booked no more than
        the paced lead ahead, or the next other frame plus 16 ns would no
-       longer fit before it and the grant does not yield its own spacing
+       longer fit before it and the grant does not yield the gap
      - the paced grant with the earliest ideal departure
    * - starvation
      - a control, raw or unpaced request has waited 1,024 ns
@@ -1849,7 +1855,7 @@ With the link unsaturated, a paced segment must start within 16 ns of its
 computed departure, and its long-run rate must stay within 0.1% of the rate
 set by the pacing interval. The 16 ns are made of the give-up wait (5 ns),
 the lane allowance (8 ns) and the rounding of a start to the clock (one
-cycle, 2.1 ns). A segment that yielded its own spacing is held to its
+cycle, 2.1 ns). A segment that yielded the gap is held to its
 computed departure like any other, so it starts at most one standard frame
 plus 16 ns after its ideal departure. An unpaced backlog saturates the link,
 and while the paced rates add up to less than the line rate, every paced

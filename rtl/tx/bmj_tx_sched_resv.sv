@@ -189,17 +189,14 @@ module bmj_tx_sched_resv
     end
   end
 
-  // Own spacing. When only unpaced data has booked since the latest paced
-  // booking and the waiting grant is of that same connection, the gap in front
-  // of it is what its own rate leaves free. A connection paced above about
-  // half the line leaves gaps no frame fits in, so unpaced data of up to a
-  // standard frame books into them anyway, and the paced segment leaves at
-  // most that frame late. Its ideal departure is not moved, so it catches up.
-  logic own_run_r;
-  conn_id_t own_conn_r;
-  logic own_spacing;
+  // Yield. A paced grant that waits until the next frame no longer fits in
+  // front of it leaves that gap idle, whoever booked the frame before it, and
+  // beside paced load an unpaced backlog would then get most of its frames
+  // only through the wait bound. So when unpaced data of up to a standard
+  // frame is next, the grant yields the gap and the unpaced frame books across
+  // its ideal departure. The paced segment leaves at most that frame late, and
+  // its ideal departure is not moved, so it catches up.
   logic [1:0] data_pop_r;
-  logic unpaced_next;
   logic paced_yield;
 
   // Unpaced data counts as next while any connection waits in either round,
@@ -213,14 +210,12 @@ module bmj_tx_sched_resv
     end
   end
 
-  assign own_spacing = own_run_r && (paced.grant.conn == own_conn_r);
-  assign unpaced_next = !raw_req_r && (head_valid ?
+  assign paced_yield = !raw_req_r && (head_valid ?
       (!head_ctrl && (head.wire_bytes <= PACE_BYTES_W'(PACE_FULL_WIRE_BYTES))) :
       ((i_data_waiting || (data_pop_r != '0)) && !i_ctrl_listed));
-  assign paced_yield = own_spacing && unpaced_next;
 
   // A paced grant ahead of the horizon is ready once the next other frame
-  // would not fit before it, unless it yields its own spacing. One at or
+  // would not fit before it, unless it yields the gap. One at or
   // behind the horizon is ready at once, as long as the wire is booked no
   // more than the paced lead ahead. The yield clears the limit rather than
   // the result, so it stays off the path through the gap.
@@ -372,22 +367,6 @@ module bmj_tx_sched_resv
   assign take_paced = free_to_book && paced_due && out_free;
   assign take_raw = free_to_book && row_raw;
   assign take = free_to_book && (row_control || row_unpaced);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      own_run_r <= 1'b0;
-    end else if (take_paced) begin
-      own_run_r <= 1'b1;
-    end else if (take_raw || (take && head_ctrl)) begin
-      own_run_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (take_paced) begin
-      own_conn_r <= paced.grant.conn;
-    end
-  end
 
   // Times wrap at 2^40 ns, so the later of two is taken from the sign of
   // their difference
