@@ -568,9 +568,9 @@ Every grant, raw frame and frame booked again takes the port for exactly its
 wire time (frame, FCS, preamble and gap) from a single end pointer, so the
 bookings follow one another in start order. The wire time per byte and the
 other figures of the line rate are functions of ``DATA_W`` in
-``bmj_tx_sched_pkg`` (``wire_q16_per_byte``, ``pace_paced_extra_ns`` and
-``pace_return_ahead_ns``), and ``bmj_top`` hands ``DATA_W`` to the scheduler,
-so the small build books at 25 Gb/s and the large one at 100 Gb/s. A data grant books its own
+``bmj_tx_sched_pkg`` (``wire_q16_per_byte``, ``pace_paced_extra_ns``,
+``pace_return_ahead_ns``, ``pace_starve_ns`` and ``pace_credit_ns``), and
+``bmj_top`` hands ``DATA_W`` to the scheduler, so the small build books at 25 Gb/s and the large one at 100 Gb/s. A data grant books its own
 frame: the scheduler table keeps each connection's header length and full
 segment payload, which the transmit compute sends with ``SM_INIT`` (from the
 offload parameters) and with every grant's feedback (from the template). The
@@ -617,11 +617,12 @@ more than one unpaced frame beyond what the paced frames before it explain.
 Ideal departures are left alone, so the connections catch up. Beside one
 unpaced backlog, a 60 Gb/s connection then sends three segments for every two
 unpaced frames, two connections at 40 Gb/s send four between them for every
-unpaced frame, and the line is full (``tx_sched_bulk_60``, ``tx_sched_bulk_2x40`` and
-``tx_sched_bulk_3x25``). Gaps in which a frame fits are filled as before.
-An unpaced frame longer than a standard frame does not take a gap, so beside
-dense paced load jumbo unpaced data still gets in only through the wait
-bound.
+unpaced frame, and the line is full (``tx_sched_bulk_60``,
+``tx_sched_bulk_2x40``, ``tx_sched_bulk_3x25`` and
+``tx_sched_bulk_small_2x10``). Gaps in which a frame fits are filled as
+before. An unpaced frame longer than a standard
+frame does not take a gap, so beside dense paced load jumbo unpaced data
+still gets in only through the wait bound.
 
 The yield clears the limit the gap is compared with, so it runs beside the
 wire time of the next frame and stays off the path through the gap. It reads
@@ -647,11 +648,16 @@ starts its wait at its booking request, the control list when it stops
 being empty, and the unpaced list when it stops being empty and at each of
 its pops. A popped grant carries its list's start to the head, two cycles
 later, so the wait is not restarted by the pop latency. Once any wait passes
-1,024 ns, ``starve_r`` (registered a cycle ahead of the choice) holds paced
-grants back, and control and unpaced grants may pop and book up to the paced
-lead ahead, so the others get in about 1 µs after they begin to wait. The
-first cycle of each stretch of ``starve_r`` in which a paced grant is ready
-pulses ``o_starve_event``, which counts in global counter 25.
+the bound (``pace_starve_ns``), ``starve_r`` (registered a cycle ahead of the
+choice) holds paced grants back, and control and unpaced grants may pop and
+book up to the paced lead ahead, so the others get in about one bound after
+they begin to wait. The bound is eight standard frames at the build's line
+rate, rounded up (1,024 ns on the large build, 4,096 ns on the small one).
+Through it an unpaced backlog gets about one frame per bound whatever the
+paced rates, so at 1,024 ns the small build's backlog would take about a
+third of its line and paced connections below the line rate would lose
+theirs. The first cycle of each stretch of ``starve_r`` in which a paced
+grant is ready pulses ``o_starve_event``, which counts in global counter 25.
 
 The departures of the three kinds of booking (a paced grant, a raw frame or
 frame booked again, and a control or unpaced grant) are each formed as the
@@ -720,7 +726,8 @@ and the data queue must be able to use the time in front of it.
 
 Because grants are booked, paced load cannot crowd out control, raw or
 unpaced data (review case R1). Beside paced load at the line rate or above
-they get in through the wait bound, about 1 µs after they begin to wait.
+they get in through the wait bound, about one bound after they begin to
+wait.
 
 A paced connection's ideal departure is nanoseconds with 16 fractional bits.
 When a grant comes back charged, the ideal time advances by the wire length
@@ -750,8 +757,10 @@ plus 32 ns ahead and no such grant is waiting for its booking, so bookings
 run at most one frame past that. A connection that had nothing it could send
 has its ideal time raised to at least now plus the paced lead when it becomes
 eligible again, so it never bursts (review case R5). At every grant the ideal
-time is also raised to at least now plus the paced lead minus 1,024 ns, so a
-connection that fell behind catches up by about eight frames at most (Q3).
+time is also raised to at least now plus the paced lead minus the credit
+(``pace_credit_ns``, 1,024 ns on the large build and 4,096 ns on the small
+one), so a connection that fell behind catches up by about eight standard
+frames at most (Q3).
 With 512 ns, the collisions of ``tx_sched_pace`` put its 60 Gb/s connection
 past the floor often enough to lose 0.56% of its rate. A
 connection whose ideal time is already due when it becomes eligible skips the

@@ -1708,6 +1708,15 @@ for it.
    * - hand-back distance of the latest booking
      - 256 ns
      - 640 ns
+   * - wait bound of control, raw and unpaced requests
+     - 1,024 ns
+     - 4,096 ns
+   * - pacing credit
+     - 1,024 ns
+     - 4,096 ns
+
+The wait bound and the pacing credit are each about eight standard frames at
+the build's line rate.
 
 A paced grant that waits until the next frame no longer fits in front of it
 leaves that gap idle. Beside an unpaced backlog every paced booking meets such
@@ -1759,10 +1768,11 @@ last began to wait. The control list begins to wait when it stops being
 empty, and the unpaced data list when it stops being empty and again at
 each of its grants, so unpaced data gets at least one grant per bound. Time
 in which the builder takes no grant is not counted. Once one of these waits
-passes 1,024 ns, paced grants wait, and the others book in their own order
-up to the paced lead ahead. Each firing of the bound that holds a paced
-grant back counts once in global counter 25, so a test can tell a paced
-departure delayed by the bound from one delayed by anything else.
+passes the wait bound (1,024 ns on the large build, 4,096 ns on the small
+one), paced grants wait, and the others book in their own order up to the
+paced lead ahead. Each firing of the bound that holds a paced grant back
+counts once in global counter 25, so a test can tell a paced departure
+delayed by the bound from one delayed by anything else.
 
 Every booking is made by the first row of this table whose condition holds.
 Bookings are at least two cycles apart, and none is made while the grant
@@ -1782,7 +1792,7 @@ output holds a grant the builder has not taken, except in the raw row.
        longer fit before it and the grant does not yield the gap
      - the paced grant with the earliest ideal departure
    * - starvation
-     - a control, raw or unpaced request has waited 1,024 ns
+     - a control, raw or unpaced request has waited the wait bound
      - nothing paced; the rows below book
    * - control
      - the head grant is control and the wire is booked no more than
@@ -1799,14 +1809,15 @@ output holds a grant the builder has not taken, except in the raw row.
      - the unpaced grant
 
 When the paced rates add up to the line rate or more, the others therefore
-book about 1 µs after they begin to wait, and paced departures pay for that
-with the frames booked in between. Control segments go first, then raw
+book about one wait bound (1 µs on the large build, 4 µs on the small one)
+after they begin to wait, and paced departures pay for that with the frames
+booked in between. Control segments go first, then raw
 frames and frames booked again, then unpaced data.
 
 At every grant, a paced connection's ideal departure is raised to at least
-the current time plus the paced lead minus 1,024 ns, so a connection that fell
-behind catches up by at most 1,024 ns of frames (about eight standard frames
-on the large build and two on the small one).
+the current time plus the paced lead minus the pacing credit (1,024 ns on the
+large build, 4,096 ns on the small one), so a connection that fell behind
+catches up by at most about eight standard frames.
 Collisions of paced departures on a link loaded to about 90% can put a
 connection several frames behind, and it must catch up within this credit
 for its long-run rate to hold. A connection that becomes

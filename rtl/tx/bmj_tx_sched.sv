@@ -82,7 +82,7 @@ module bmj_tx_sched
     now_lead_r <= i_time_ns[PACE_NS_W-1:0] + PACE_NS_W'(i_cfg.pace_lead_ns);
     now_paced_r <= i_time_ns[PACE_NS_W-1:0] + PACE_NS_W'(i_cfg.pace_lead_ns) +
         PACE_NS_W'(PACED_EXTRA_NS);
-    credit_floor_r <= now_paced_r - PACE_NS_W'(PACE_CREDIT_NS);
+    credit_floor_r <= now_paced_r - PACE_NS_W'(pace_credit_ns(DATA_W));
   end
 
   // Front end
@@ -463,7 +463,7 @@ module bmj_tx_sched
   assign s2_due_now = s2_cal_ahead[PACE_NS_W-1] || (s2_cal_ahead == '0);
 
   // Bounded credit. A paced grant's ideal departure is raised to at least
-  // now plus the paced lead minus PACE_CREDIT_NS, so a connection that fell
+  // now plus the paced lead minus pace_credit_ns, so a connection that fell
   // behind can catch up by only a few frames.
   assign s2_grant_ideal = s2_below_credit_r ? {s2_credit_floor_r, PACE_FRAC_W'(0)} :
       s2_entry_r.pace_ideal;

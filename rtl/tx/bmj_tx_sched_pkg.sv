@@ -54,12 +54,19 @@ package bmj_tx_sched_pkg;
 
   // A control, raw or unpaced request that has waited this long books ahead
   // of paced grants, so paced load at the line rate or above cannot starve
-  // the others
-  localparam int PACE_STARVE_NS = 1024;
+  // the others. Both this and the credit below are eight standard frames at
+  // the build's line rate, rounded up (984 ns and 3,936 ns). The bound then
+  // gives an unpaced backlog about a ninth of either line beside paced load,
+  // and a delayed paced connection can catch up by the same eight frames.
+  function automatic int pace_starve_ns(input int data_w);
+    return (data_w >= 256) ? 1024 : 4096;
+  endfunction
 
   // A paced connection's ideal departure is kept no further behind now plus
-  // the paced lead than this, about eight frames, at every grant
-  localparam int PACE_CREDIT_NS = 1024;
+  // the paced lead than this at every grant
+  function automatic int pace_credit_ns(input int data_w);
+    return (data_w >= 256) ? 1024 : 4096;
+  endfunction
 
   // Paced grants waiting for their booking
   localparam int PACE_GRANT_DEPTH = 8;

@@ -68,6 +68,7 @@ module bmj_tx_sched_resv
   localparam int WAIT_W = 24;
   localparam int WIRE_Q16 = wire_q16_per_byte(DATA_W);
   localparam int RETURN_AHEAD_NS = pace_return_ahead_ns(DATA_W);
+  localparam int STARVE_NS = pace_starve_ns(DATA_W);
 
   // Grants waiting for a booking, paced ones apart and earliest first
   logic [REQ_W-1:0] head_bits;
@@ -274,7 +275,7 @@ module bmj_tx_sched_resv
   function automatic logic waited_out(input logic [WAIT_W-1:0] since);
     logic [WAIT_W-1:0] waited;
     waited = held_r - since;
-    return waited >= WAIT_W'(PACE_STARVE_NS);
+    return waited >= WAIT_W'(STARVE_NS);
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -283,7 +284,7 @@ module bmj_tx_sched_resv
       pop_valid_r <= '0;
     end else begin
       if (out_free) begin
-        held_r <= held_r + ((now_step >= pace_ns_t'(PACE_STARVE_NS)) ? WAIT_W'(PACE_STARVE_NS) :
+        held_r <= held_r + ((now_step >= pace_ns_t'(STARVE_NS)) ? WAIT_W'(STARVE_NS) :
             WAIT_W'(now_step));
       end
       pop_valid_r <= {pop_valid_r[0], i_ctrl_pop || i_data_pop};

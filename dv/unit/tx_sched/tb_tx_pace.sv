@@ -22,7 +22,9 @@ module tb_tx_pace #(
   localparam int CYCLE_PS = 2083;
   localparam int ANCHOR_WINDOW_NS = 200;
   localparam int PACED_LEAD_NS = LEAD_NS + (LARGE ? 192 : 576);
-  localparam int CREDIT_NS = 1024;
+  // Pacing credit and wait bound, eight standard frames at the line rate
+  localparam int CREDIT_NS = LARGE ? 1024 : 4096;
+  localparam int STARVE_NS = LARGE ? 1024 : 4096;
   // How long before the grant shows the scheduler may have read the time. A
   // paced grant waits for its booking up to the difference of the two leads.
   localparam int GRANT_LAG_NS = 4096;
@@ -968,7 +970,7 @@ module tb_tx_pace #(
     if (busy < 0.99) fail($sformatf("line only %.3f%% used beside an unpaced backlog", 100.0 * busy));
     if (paced_gbps >= line_gbps) begin
       if (starve_events == 0) fail("paced load past the line rate, and the wait bound never fired");
-      if (unpaced_gbps * 2048.0 < real'(FULL_WIRE - 24) * 8.0)
+      if (unpaced_gbps * real'(2 * STARVE_NS) < real'(FULL_WIRE - 24) * 8.0)
         fail($sformatf("unpaced data at %.2f Gb/s, less than a frame per two wait bounds", unpaced_gbps));
       return;
     end
