@@ -728,8 +728,13 @@ module bmj_tx_sched_resv
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (book_valid_r && !lane_valid_r && !$past(lane_valid_r)) |-> !depart_past_end[PACE_T_W-1]);
   // While the others starve, no paced grant books, and one of them that can
-  // book does so within STARVE_HOLD_CYCLES of the flag (about 1 us)
-  localparam int STARVE_HOLD_CYCLES = 480;
+  // book does so within STARVE_HOLD_CYCLES. They book up to the paced lead
+  // ahead, and a paced booking can end the longest frame (9,078 bytes) past
+  // it, plus the 128 ns by which the calendar may release a connection early.
+  // The paced extra covers that and the booking cycles (443 cycles at 480 MHz
+  // on the large build, 1,675 on the small one).
+  localparam int LONGEST_WIRE_NS = ((9078 + WIRE_EXTRA_BYTES) * WIRE_Q16 + 65535) >> PACE_FRAC_W;
+  localparam int STARVE_HOLD_CYCLES = ((LONGEST_WIRE_NS + pace_paced_extra_ns(DATA_W)) * 48 + 99) / 100;
 
   a_starve_holds_paced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_paced |-> !starve_r);
