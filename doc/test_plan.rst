@@ -198,6 +198,24 @@ Top-level tests
      - ``pace_r1`` at seed 12 (the seed comes from the name), where the paced
        departures interleave at exactly the line rate and only the 1,024 ns
        wait rule lets control, raw and unpaced frames in
+   * - ``pace_two_40``, ``pace_three_75``
+     - large build: two connections paced at 40 Gb/s, or three at 35, 25
+       and 15 Gb/s, beside one unpaced connection. Every connection has an
+       8 MB window, a send backlog and prompt ACKs. Over 60 µs after 15 µs
+       of warm-up, each paced rate must be within 0.1% of its pacing
+       interval, measured as in ``pace_64`` on the segments that started in
+       the window, and the wire must be busy at least 99% of the window, so
+       the unpaced backlog takes the rest of the line
+   * - ``pace_two_10_small``, ``pace_three_18_small``
+     - as ``pace_two_40`` on the small build, with two connections paced at
+       10 Gb/s, or three at 8, 6 and 4 Gb/s, over 90 µs after 20 µs of
+       warm-up
+   * - ``jumbo_connect_small``
+     - small build: ``CONNECT`` with MSS 9,000 on both sides, then
+       2,000,000 bytes in sends of 9,000 to 30,000 bytes that the peer
+       acknowledges as they arrive, and a close. At least one frame must be
+       longer than 1,514 bytes. The peer and tshark check every byte, and
+       the build's assertions are on, so one that fires fails the run
    * - ``tx_sched_starve``
      - unit test of the bookings with eight paced grants at exactly the line
        rate: raw frames and control grants, apart and together, must be

@@ -2882,6 +2882,7 @@ endclass
 `include "bmj_tests_exact.svh"
 `include "bmj_tests_close.svh"
 `include "bmj_tests_frames.svh"
+`include "bmj_tests_pace_mix.svh"
 
 class bmj_test_factory;
   static function bmj_test create(bmj_env env);
@@ -2916,6 +2917,10 @@ class bmj_test_factory;
     end
     begin
       bmj_test t = frames_test(env, name);
+      if (t != null) return t;
+    end
+    begin
+      bmj_test t = pace_mix_test(env, name);
       if (t != null) return t;
     end
     case (name)
