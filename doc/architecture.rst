@@ -620,9 +620,20 @@ unpaced frames, two connections at 40 Gb/s send four between them for every
 unpaced frame, and the line is full (``tx_sched_bulk_60``,
 ``tx_sched_bulk_2x40``, ``tx_sched_bulk_3x25`` and
 ``tx_sched_bulk_small_2x10``). Gaps in which a frame fits are filled as
-before. An unpaced frame longer than a standard
-frame does not take a gap, so beside dense paced load jumbo unpaced data
-still gets in only through the wait bound.
+before. An unpaced frame longer than a standard frame does not take a gap,
+so beside dense paced load jumbo unpaced data still gets in only through the
+wait bound.
+
+With every gap yielded the bookings leave the wire no slack. A segment built
+later than its booking, or a raw frame sent early in the place of a segment
+that gave its booking up, then delays every frame booked after it, and
+nothing would let the wire catch up, so the paced connections would fall
+behind until the credit cut their rates. The bookings therefore watch the
+starts the mux reports (``i_started_ns`` against the time, in
+``start_lag_r``), and for about one wait bound after a frame is picked more
+than the lane allowance (8 ns) after its booked start no paced grant yields
+(``wire_late_r``). The gaps left idle then take the lag up. Frames on time
+are picked up to 15 ns before their start.
 
 The yield clears the limit the gap is compared with, so it runs beside the
 wire time of the next frame and stays off the path through the gap. It reads

@@ -1729,6 +1729,8 @@ all of these hold:
 
 * its ideal departure lies ahead of the later of the booked end and now plus
   ``PACE_LEAD``, but too close for the next other frame plus 16 ns,
+* no booked frame has started more than 8 ns after its booked start within
+  the last wait bound (table above),
 * no control grant or raw frame waits, and
 * unpaced data is next, that is, the grant waiting for its booking is
   unpaced data of at most 1,538 wire bytes, or no such grant waits and a
@@ -1742,9 +1744,13 @@ departure, unless the wait bound holds it back as well. Paced grants behind
 it also book at once, so none of them is delayed by more than that one frame
 beyond what the paced frames before it explain, and the next yield
 comes only once a paced grant lies ahead of the booked end again. This
-happens at any load, light or saturated. Ideal departures are not moved, so
-every paced connection catches up on the segments after and keeps its
-long-run rate. For example, a connection paced at 133 ps a byte (60 Gb/s)
+happens at any load, light or saturated. Yielding books the line without
+slack, so a frame that starts late, such as a segment whose build took longer
+than ``PACE_LEAD``, delays every frame booked after it. The second condition
+above then leaves the gaps in front of paced departures idle for a while,
+and they let the wire catch up with its bookings. Ideal departures are not
+moved, so every paced connection catches up on the segments after and keeps
+its long-run rate. For example, a connection paced at 133 ps a byte (60 Gb/s)
 on the large build steps 204.5 ns a standard frame. Beside one unpaced
 backlog it leaves its gap of 81.5 ns to an unpaced frame of 123.0 ns and
 departs 41.5 ns late. Its next gap is 40.0 ns, so the segment after that

@@ -69,6 +69,9 @@ module bmj_tx_sched_resv
   localparam int WIRE_Q16 = wire_q16_per_byte(DATA_W);
   localparam int RETURN_AHEAD_NS = pace_return_ahead_ns(DATA_W);
   localparam int STARVE_NS = pace_starve_ns(DATA_W);
+  // Yields pause for about the wait bound after a late start
+  localparam int LATE_HOLD_CYCLES = (STARVE_NS * 48 + 99) / 100;
+  localparam int LATE_HOLD_W = $clog2(LATE_HOLD_CYCLES + 1);
 
   // Grants waiting for a booking, paced ones apart and earliest first
   logic [REQ_W-1:0] head_bits;
@@ -199,6 +202,42 @@ module bmj_tx_sched_resv
   // its ideal departure is not moved, so it catches up.
   logic [1:0] data_pop_r;
   logic paced_yield;
+  logic [MATCH_W-1:0] start_lag_r;
+  logic start_seen_r;
+  logic start_late;
+  logic [LATE_HOLD_W-1:0] late_hold_r;
+  logic wire_late_r;
+
+  // Bookings that yield every gap leave the wire no slack, so once a frame
+  // starts late (a segment built late, a raw frame sent early in its place)
+  // every frame after it would start late too, and the lag would grow until
+  // the credit cut the paced rates. No grant yields for LATE_HOLD_CYCLES after
+  // a frame is picked more than the lane allowance (8 ns) after its booked
+  // start. The gaps left idle meanwhile take the lag up and give the segment
+  // fetches room to catch up.
+  always_ff @(posedge i_clk) begin
+    start_lag_r <= i_now_ns[MATCH_W-1:0] - i_started_ns[MATCH_W-1:0];
+  end
+
+  assign start_late = start_seen_r && !start_lag_r[MATCH_W-1] && (start_lag_r > MATCH_W'(8));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_seen_r <= 1'b0;
+      late_hold_r <= '0;
+      wire_late_r <= 1'b0;
+    end else begin
+      start_seen_r <= i_started_valid;
+      if (start_late) begin
+        late_hold_r <= LATE_HOLD_W'(LATE_HOLD_CYCLES);
+        wire_late_r <= 1'b1;
+      end else if (late_hold_r != '0) begin
+        late_hold_r <= late_hold_r - 1'b1;
+      end else begin
+        wire_late_r <= 1'b0;
+      end
+    end
+  end
 
   // Unpaced data counts as next while any connection waits in either round,
   // because the next round opens only once the grants of the running one are
@@ -211,7 +250,7 @@ module bmj_tx_sched_resv
     end
   end
 
-  assign paced_yield = !raw_req_r && (head_valid ?
+  assign paced_yield = !wire_late_r && !raw_req_r && (head_valid ?
       (!head_ctrl && (head.wire_bytes <= PACE_BYTES_W'(PACE_FULL_WIRE_BYTES))) :
       ((i_data_waiting || (data_pop_r != '0)) && !i_ctrl_listed));
 

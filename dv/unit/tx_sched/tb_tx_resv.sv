@@ -1,7 +1,7 @@
 // Directed testbench of the wire-time bookings: the kind of a booking whose
 // frame goes to the other queue, the latest booking taken back, the order of
-// the booking choice, and control and raw frames beside paced load at the
-// line rate
+// the booking choice, the yield of a paced grant's gap to unpaced data, and
+// control and raw frames beside paced load at the line rate
 module tb_tx_resv;
   import bmj_pkg::*;
   import bmj_tx_sched_pkg::*;
@@ -46,6 +46,7 @@ module tb_tx_resv;
   logic early_ok;
   logic settled;
   logic other_waiting;
+  logic data_waiting;
   logic open;
   logic [$clog2(PACE_GRANT_DEPTH+1)-1:0] paced_count;
   logic starve_event;
@@ -61,7 +62,7 @@ module tb_tx_resv;
       .i_now_paced_ns (time_ns[PACE_NS_W-1:0] + PACE_NS_W'(PACED_LEAD_NS)),
       .i_ctrl_listed  (other_waiting),
       .i_data_listed  (1'b0),
-      .i_data_waiting (1'b0),
+      .i_data_waiting (data_waiting),
       .i_ctrl_pop     (ctrl_pop),
       .i_data_pop     (1'b0),
       .i_req_valid    (req_valid),
@@ -378,6 +379,71 @@ module tb_tx_resv;
     if (starve_events != 0) fail($sformatf("wait bound fired %0d times without starvation", starve_events));
   endtask
 
+  // A paced grant whose ideal departure lies ahead of the horizon by less
+  // than a standard frame plus 16 ns yields that gap while unpaced data waits
+  // in the round: the unpaced grant books first and the paced one behind it.
+  // After a frame starts more than 8 ns late it books at its ideal departure
+  // instead, for about 1 us, and then yields again.
+  localparam int YIELD_AHEAD_NS = 250;
+  localparam int YIELD_GAP_NS = 80;
+  localparam int LATE_HOLD_NS = 1024;
+
+  longint paced_seen_ns;
+
+  always @(posedge clk) begin
+    if (rst_n && grant_valid && grant.kind == GRANT_PACED) paced_seen_ns <= longint'(grant.depart_ns);
+  end
+
+  task automatic paced_beside_unpaced(input bit want_yield, input string what);
+    longint ideal_ns;
+    longint data_ns;
+    longint paced_ns;
+    int waited;
+    data_waiting = 1'b1;
+    ideal_ns = now_ns() + LEAD_NS + YIELD_AHEAD_NS;
+    @(negedge clk);
+    req_valid = 1'b1;
+    req = '0;
+    req.grant.conn = conn_id_t'(30);
+    req.grant.kind = GRANT_PACED;
+    req.ideal = pace_t'(ideal_ns <<< 16);
+    req.wire_bytes = PACE_BYTES_W'(FULL_WIRE);
+    paced_seen_ns = -1;
+    @(negedge clk);
+    req_valid = 1'b0;
+    wait_until(ideal_ns - LEAD_NS - YIELD_GAP_NS);
+    if (want_yield && paced_seen_ns >= 0)
+      fail($sformatf("%s: paced grant booked at %0d without yielding", what, paced_seen_ns));
+    book(31, GRANT_DATA, FULL_WIRE, data_ns);
+    waited = 0;
+    while (paced_seen_ns < 0) begin
+      @(negedge clk);
+      if (++waited > 2000) fail($sformatf("%s: paced grant never booked", what));
+    end
+    paced_ns = paced_seen_ns;
+    data_waiting = 1'b0;
+    $display("%s: ideal departure %0d, paced booked %0d ns after it, unpaced %0d ns after it", what, ideal_ns,
+             paced_ns - ideal_ns, data_ns - ideal_ns);
+    if (want_yield) begin
+      if (!(data_ns < ideal_ns && paced_ns >= data_ns + full_ns && paced_ns <= data_ns + full_ns + 1))
+        fail($sformatf("%s: paced grant booked at %0d and unpaced at %0d, expected the paced one behind the unpaced one across %0d",
+                       what, paced_ns, data_ns, ideal_ns));
+    end else begin
+      if (!(paced_ns == ideal_ns && data_ns >= paced_ns + full_ns))
+        fail($sformatf("%s: paced grant booked at %0d and unpaced at %0d, expected the paced one at its ideal departure %0d",
+                       what, paced_ns, data_ns, ideal_ns));
+    end
+    wait_until(now_ns() + LEAD_NS + 2 * full_ns);
+  endtask
+
+  task automatic case_yield();
+    paced_beside_unpaced(1, "wire on time");
+    start(now_ns() - 20);
+    paced_beside_unpaced(0, "after a frame started 20 ns late");
+    wait_until(now_ns() + LATE_HOLD_NS);
+    paced_beside_unpaced(1, "after the pause");
+  endtask
+
   // Eight paced connections at 640 ps per byte (41,943 in Q16), 1,538 bytes a
   // frame, released as the calendar does once the ideal departure is the
   // paced lead away. Together they ask for a frame every 123.04 ns, exactly
@@ -554,6 +620,7 @@ module tb_tx_resv;
   initial begin
     rst_n = 1'b0;
     other_waiting = 1'b0;
+    data_waiting = 1'b0;
     ctrl_pop = 1'b0;
     paced_on = 1'b0;
     ctrl_ask = 1'b0;
@@ -582,6 +649,7 @@ module tb_tx_resv;
     else if (test_case == "return") case_return();
     else if (test_case == "starve") case_starve();
     else if (test_case == "order") case_order();
+    else if (test_case == "yield") case_yield();
     else fail($sformatf("unknown case %s", test_case));
     if (test_case != "starve" && starve_events != 0)
       fail($sformatf("wait bound fired %0d times with nothing starved", starve_events));
