@@ -68,6 +68,7 @@ module bmj_tx_sched_resv
   localparam int WAIT_W = 24;
   localparam int WIRE_Q16 = wire_q16_per_byte(DATA_W);
   localparam int RETURN_AHEAD_NS = pace_return_ahead_ns(DATA_W);
+  localparam int STARVE_NS = pace_starve_ns(DATA_W);
 
   // Grants waiting for a booking, paced ones apart and earliest first
   logic [REQ_W-1:0] head_bits;
@@ -274,7 +275,7 @@ module bmj_tx_sched_resv
   function automatic logic waited_out(input logic [WAIT_W-1:0] since);
     logic [WAIT_W-1:0] waited;
     waited = held_r - since;
-    return waited >= WAIT_W'(PACE_STARVE_NS);
+    return waited >= WAIT_W'(STARVE_NS);
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -283,7 +284,7 @@ module bmj_tx_sched_resv
       pop_valid_r <= '0;
     end else begin
       if (out_free) begin
-        held_r <= held_r + ((now_step >= pace_ns_t'(PACE_STARVE_NS)) ? WAIT_W'(PACE_STARVE_NS) :
+        held_r <= held_r + ((now_step >= pace_ns_t'(STARVE_NS)) ? WAIT_W'(STARVE_NS) :
             WAIT_W'(now_step));
       end
       pop_valid_r <= {pop_valid_r[0], i_ctrl_pop || i_data_pop};
@@ -727,8 +728,13 @@ module bmj_tx_sched_resv
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (book_valid_r && !lane_valid_r && !$past(lane_valid_r)) |-> !depart_past_end[PACE_T_W-1]);
   // While the others starve, no paced grant books, and one of them that can
-  // book does so within STARVE_HOLD_CYCLES of the flag (about 1 us)
-  localparam int STARVE_HOLD_CYCLES = 480;
+  // book does so within STARVE_HOLD_CYCLES. They book up to the paced lead
+  // ahead, and a paced booking can end the longest frame (9,078 bytes) past
+  // it, plus the 128 ns by which the calendar may release a connection early.
+  // The paced extra covers that and the booking cycles (443 cycles at 480 MHz
+  // on the large build, 1,675 on the small one).
+  localparam int LONGEST_WIRE_NS = ((9078 + WIRE_EXTRA_BYTES) * WIRE_Q16 + 65535) >> PACE_FRAC_W;
+  localparam int STARVE_HOLD_CYCLES = ((LONGEST_WIRE_NS + pace_paced_extra_ns(DATA_W)) * 48 + 99) / 100;
 
   a_starve_holds_paced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_paced |-> !starve_r);
