@@ -568,9 +568,9 @@ Every grant, raw frame and frame booked again takes the port for exactly its
 wire time (frame, FCS, preamble and gap) from a single end pointer, so the
 bookings follow one another in start order. The wire time per byte and the
 other figures of the line rate are functions of ``DATA_W`` in
-``bmj_tx_sched_pkg`` (``wire_q16_per_byte``, ``pace_paced_extra_ns`` and
-``pace_return_ahead_ns``), and ``bmj_top`` hands ``DATA_W`` to the scheduler,
-so the small build books at 25 Gb/s and the large one at 100 Gb/s. A data grant books its own
+``bmj_tx_sched_pkg`` (``wire_q16_per_byte``, ``pace_paced_extra_ns``,
+``pace_return_ahead_ns``, ``pace_starve_ns`` and ``pace_credit_ns``), and
+``bmj_top`` hands ``DATA_W`` to the scheduler, so the small build books at 25 Gb/s and the large one at 100 Gb/s. A data grant books its own
 frame: the scheduler table keeps each connection's header length and full
 segment payload, which the transmit compute sends with ``SM_INIT`` (from the
 offload parameters) and with every grant's feedback (from the template). The
@@ -593,35 +593,55 @@ extra 192 ns (576 ns) exceed a standard frame, a calendar slot and the 32 ns
 pop margin, so an unpaced booking of a standard frame never lands on a paced
 departure whose connection the calendar has not released yet (review case Q4).
 
-A connection paced above about half the line leaves gaps between its own
-frames that no standard frame fits in, and by the rule above its next grant
-would book at once and leave each gap idle, so unpaced data would get in only
-through the wait bound (review case R1). The grant therefore yields its own
-spacing. ``bmj_tx_sched_resv`` keeps the connection of the latest paced
-booking (``own_conn_r``) and whether only unpaced data has booked since
-(``own_run_r``, cleared by a control or raw booking). When the waiting paced
-grant is of that connection and unpaced data is next, it is not counted
-ready, and the unpaced grant books across its ideal departure. Unpaced data
-is next when no raw request or control connection waits and either the head
-grant is unpaced data of at most a standard frame, or no grant is at the head
-and a data connection is listed in either round (``o_data_waiting`` of
-``bmj_tx_sched_round``) or was popped in the last two cycles. Either round
-counts, because the next round opens only once every grant of the running one
-is back, and with two unpaced connections the yield would otherwise miss the
-gap left after both have booked (``tx_sched_bulk_30``). Once the unpaced booking has moved the end past the ideal
-departure, the paced grant is due at once and books ahead of the next unpaced
-one, so a segment is delayed by at most that one frame. Its ideal departure
-is left alone, so the connection catches up. Beside one unpaced backlog, a
-60 Gb/s connection then sends three segments for every two unpaced frames
-and the line is full (``tx_sched_bulk_60``). Gaps in which a frame fits are
-filled as before. With many paced connections the latest paced booking is
-seldom of the connection that waits next, so the yield is rare there.
+By the rule above, every paced grant leaves idle the gap in front of it that
+the next frame no longer fits in. Beside an unpaced backlog that is one gap
+at every paced booking, and beside dense paced load, such as one connection
+above about half the line or two at 40 Gb/s, no standard frame fits between
+paced frames at all, so unpaced data would get in only through the wait
+bound (review case R1). The grant therefore yields the gap, whichever
+booking lies before it. When unpaced data is next, the waiting paced grant is
+not counted ready, and the unpaced grant books across its ideal departure.
+Unpaced data is next when no raw request or control connection waits and
+either the head grant is unpaced data of at most a standard frame, or no
+grant is at the head and a data connection is listed in either round
+(``o_data_waiting`` of ``bmj_tx_sched_round``) or was popped in the last two
+cycles. Either round counts, because the next round opens only once every
+grant of the running one is back, and with two unpaced connections the yield
+would otherwise miss the gap left after both have booked
+(``tx_sched_bulk_30``). Once the unpaced booking has moved the end past the
+ideal departure, the paced grant is due at once and books ahead of the next
+unpaced one, so a segment is delayed by at most that one frame. The paced
+grants behind it book at once too, and the next yield comes only when a
+paced grant lies ahead of the end again, so no paced segment is delayed by
+more than one unpaced frame beyond what the paced frames before it explain.
+Ideal departures are left alone, so the connections catch up. Beside one
+unpaced backlog, a 60 Gb/s connection then sends three segments for every two
+unpaced frames, two connections at 40 Gb/s send four between them for every
+unpaced frame, and the line is full (``tx_sched_bulk_60``,
+``tx_sched_bulk_2x40``, ``tx_sched_bulk_3x25`` and
+``tx_sched_bulk_small_2x10``). Gaps in which a frame fits are filled as
+before. An unpaced frame longer than a standard frame does not take a gap,
+so beside dense paced load jumbo unpaced data still gets in only through the
+wait bound.
+
+With every gap yielded the bookings leave the wire no slack. A segment built
+later than its booking, or a raw frame sent early in the place of a segment
+that gave its booking up, then delays every frame booked after it, and
+nothing would let the wire catch up, so the paced connections would fall
+behind until the credit cut their rates. The bookings therefore watch the
+starts the mux reports (``i_started_ns`` against the time, in
+``start_lag_r``), and for about one wait bound after a frame is picked more
+than the lane allowance (8 ns) after its booked start no paced grant yields
+(``wire_late_r``). The gaps left idle then take the lag up. Frames on time
+are picked up to 15 ns before their start.
 
 The yield clears the limit the gap is compared with, so it runs beside the
-wire time of the next frame and stays off the path through the gap. That
-path is shorter too, because the gap is formed against the booked end and
-against now plus ``PACE_LEAD`` at once and the choice of the horizon then
-only selects, rather than the gap being subtracted from the chosen horizon.
+wire time of the next frame and stays off the path through the gap. It reads
+only the head grant and the list flags, with no compare against the paced
+grant. The path through the gap is shorter too, because the gap is formed
+against the booked end and against now plus ``PACE_LEAD`` at once and the
+choice of the horizon then only selects, rather than the gap being
+subtracted from the chosen horizon.
 The hand-back of the latest booking's wire time no longer waits on the
 booking choice either. No booking is made in a cycle that hands wire time
 back, and the booking waits a cycle instead, so the choice no longer feeds
@@ -639,11 +659,16 @@ starts its wait at its booking request, the control list when it stops
 being empty, and the unpaced list when it stops being empty and at each of
 its pops. A popped grant carries its list's start to the head, two cycles
 later, so the wait is not restarted by the pop latency. Once any wait passes
-1,024 ns, ``starve_r`` (registered a cycle ahead of the choice) holds paced
-grants back, and control and unpaced grants may pop and book up to the paced
-lead ahead, so the others get in about 1 µs after they begin to wait. The
-first cycle of each stretch of ``starve_r`` in which a paced grant is ready
-pulses ``o_starve_event``, which counts in global counter 25.
+the bound (``pace_starve_ns``), ``starve_r`` (registered a cycle ahead of the
+choice) holds paced grants back, and control and unpaced grants may pop and
+book up to the paced lead ahead, so the others get in about one bound after
+they begin to wait. The bound is eight standard frames at the build's line
+rate, rounded up (1,024 ns on the large build, 4,096 ns on the small one).
+Through it an unpaced backlog gets about one frame per bound whatever the
+paced rates, so at 1,024 ns the small build's backlog would take about a
+third of its line and paced connections below the line rate would lose
+theirs. The first cycle of each stretch of ``starve_r`` in which a paced
+grant is ready pulses ``o_starve_event``, which counts in global counter 25.
 
 The departures of the three kinds of booking (a paced grant, a raw frame or
 frame booked again, and a control or unpaced grant) are each formed as the
@@ -712,7 +737,8 @@ and the data queue must be able to use the time in front of it.
 
 Because grants are booked, paced load cannot crowd out control, raw or
 unpaced data (review case R1). Beside paced load at the line rate or above
-they get in through the wait bound, about 1 µs after they begin to wait.
+they get in through the wait bound, about one bound after they begin to
+wait.
 
 A paced connection's ideal departure is nanoseconds with 16 fractional bits.
 When a grant comes back charged, the ideal time advances by the wire length
@@ -742,8 +768,10 @@ plus 32 ns ahead and no such grant is waiting for its booking, so bookings
 run at most one frame past that. A connection that had nothing it could send
 has its ideal time raised to at least now plus the paced lead when it becomes
 eligible again, so it never bursts (review case R5). At every grant the ideal
-time is also raised to at least now plus the paced lead minus 1,024 ns, so a
-connection that fell behind catches up by about eight frames at most (Q3).
+time is also raised to at least now plus the paced lead minus the credit
+(``pace_credit_ns``, 1,024 ns on the large build and 4,096 ns on the small
+one), so a connection that fell behind catches up by about eight standard
+frames at most (Q3).
 With 512 ns, the collisions of ``tx_sched_pace`` put its 60 Gb/s connection
 past the floor often enough to lose 0.56% of its rate. A
 connection whose ideal time is already due when it becomes eligible skips the

@@ -2884,6 +2884,7 @@ endclass
 `include "bmj_tests_frames.svh"
 `include "bmj_tests_abort.svh"
 `include "bmj_tests_isolation.svh"
+`include "bmj_tests_pace_mix.svh"
 
 class bmj_test_factory;
   static function bmj_test create(bmj_env env);
@@ -2926,6 +2927,10 @@ class bmj_test_factory;
     end
     begin
       bmj_test t = isolation_test(env, name);
+      if (t != null) return t;
+    end
+    begin
+      bmj_test t = pace_mix_test(env, name);
       if (t != null) return t;
     end
     case (name)

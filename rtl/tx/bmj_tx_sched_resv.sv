@@ -68,6 +68,10 @@ module bmj_tx_sched_resv
   localparam int WAIT_W = 24;
   localparam int WIRE_Q16 = wire_q16_per_byte(DATA_W);
   localparam int RETURN_AHEAD_NS = pace_return_ahead_ns(DATA_W);
+  localparam int STARVE_NS = pace_starve_ns(DATA_W);
+  // Yields pause for about the wait bound after a late start
+  localparam int LATE_HOLD_CYCLES = (STARVE_NS * 48 + 99) / 100;
+  localparam int LATE_HOLD_W = $clog2(LATE_HOLD_CYCLES + 1);
 
   // Grants waiting for a booking, paced ones apart and earliest first
   logic [REQ_W-1:0] head_bits;
@@ -189,18 +193,51 @@ module bmj_tx_sched_resv
     end
   end
 
-  // Own spacing. When only unpaced data has booked since the latest paced
-  // booking and the waiting grant is of that same connection, the gap in front
-  // of it is what its own rate leaves free. A connection paced above about
-  // half the line leaves gaps no frame fits in, so unpaced data of up to a
-  // standard frame books into them anyway, and the paced segment leaves at
-  // most that frame late. Its ideal departure is not moved, so it catches up.
-  logic own_run_r;
-  conn_id_t own_conn_r;
-  logic own_spacing;
+  // Yield. A paced grant that waits until the next frame no longer fits in
+  // front of it leaves that gap idle, whoever booked the frame before it, and
+  // beside paced load an unpaced backlog would then get most of its frames
+  // only through the wait bound. So when unpaced data of up to a standard
+  // frame is next, the grant yields the gap and the unpaced frame books across
+  // its ideal departure. The paced segment leaves at most that frame late, and
+  // its ideal departure is not moved, so it catches up.
   logic [1:0] data_pop_r;
-  logic unpaced_next;
   logic paced_yield;
+  logic [MATCH_W-1:0] start_lag_r;
+  logic start_seen_r;
+  logic start_late;
+  logic [LATE_HOLD_W-1:0] late_hold_r;
+  logic wire_late_r;
+
+  // Bookings that yield every gap leave the wire no slack, so once a frame
+  // starts late (a segment built late, a raw frame sent early in its place)
+  // every frame after it would start late too, and the lag would grow until
+  // the credit cut the paced rates. No grant yields for LATE_HOLD_CYCLES after
+  // a frame is picked more than the lane allowance (8 ns) after its booked
+  // start. The gaps left idle meanwhile take the lag up and give the segment
+  // fetches room to catch up.
+  always_ff @(posedge i_clk) begin
+    start_lag_r <= i_now_ns[MATCH_W-1:0] - i_started_ns[MATCH_W-1:0];
+  end
+
+  assign start_late = start_seen_r && !start_lag_r[MATCH_W-1] && (start_lag_r > MATCH_W'(8));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_seen_r <= 1'b0;
+      late_hold_r <= '0;
+      wire_late_r <= 1'b0;
+    end else begin
+      start_seen_r <= i_started_valid;
+      if (start_late) begin
+        late_hold_r <= LATE_HOLD_W'(LATE_HOLD_CYCLES);
+        wire_late_r <= 1'b1;
+      end else if (late_hold_r != '0) begin
+        late_hold_r <= late_hold_r - 1'b1;
+      end else begin
+        wire_late_r <= 1'b0;
+      end
+    end
+  end
 
   // Unpaced data counts as next while any connection waits in either round,
   // because the next round opens only once the grants of the running one are
@@ -213,14 +250,12 @@ module bmj_tx_sched_resv
     end
   end
 
-  assign own_spacing = own_run_r && (paced.grant.conn == own_conn_r);
-  assign unpaced_next = !raw_req_r && (head_valid ?
+  assign paced_yield = !wire_late_r && !raw_req_r && (head_valid ?
       (!head_ctrl && (head.wire_bytes <= PACE_BYTES_W'(PACE_FULL_WIRE_BYTES))) :
       ((i_data_waiting || (data_pop_r != '0)) && !i_ctrl_listed));
-  assign paced_yield = own_spacing && unpaced_next;
 
   // A paced grant ahead of the horizon is ready once the next other frame
-  // would not fit before it, unless it yields its own spacing. One at or
+  // would not fit before it, unless it yields the gap. One at or
   // behind the horizon is ready at once, as long as the wire is booked no
   // more than the paced lead ahead. The yield clears the limit rather than
   // the result, so it stays off the path through the gap.
@@ -279,7 +314,7 @@ module bmj_tx_sched_resv
   function automatic logic waited_out(input logic [WAIT_W-1:0] since);
     logic [WAIT_W-1:0] waited;
     waited = held_r - since;
-    return waited >= WAIT_W'(PACE_STARVE_NS);
+    return waited >= WAIT_W'(STARVE_NS);
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -288,7 +323,7 @@ module bmj_tx_sched_resv
       pop_valid_r <= '0;
     end else begin
       if (out_free) begin
-        held_r <= held_r + ((now_step >= pace_ns_t'(PACE_STARVE_NS)) ? WAIT_W'(PACE_STARVE_NS) :
+        held_r <= held_r + ((now_step >= pace_ns_t'(STARVE_NS)) ? WAIT_W'(STARVE_NS) :
             WAIT_W'(now_step));
       end
       pop_valid_r <= {pop_valid_r[0], i_ctrl_pop || i_data_pop};
@@ -372,22 +407,6 @@ module bmj_tx_sched_resv
   assign take_paced = free_to_book && paced_due && out_free;
   assign take_raw = free_to_book && row_raw;
   assign take = free_to_book && (row_control || row_unpaced);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      own_run_r <= 1'b0;
-    end else if (take_paced) begin
-      own_run_r <= 1'b1;
-    end else if (take_raw || (take && head_ctrl)) begin
-      own_run_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (take_paced) begin
-      own_conn_r <= paced.grant.conn;
-    end
-  end
 
   // Times wrap at 2^40 ns, so the later of two is taken from the sign of
   // their difference
@@ -748,8 +767,13 @@ module bmj_tx_sched_resv
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (book_valid_r && !lane_valid_r && !$past(lane_valid_r)) |-> !depart_past_end[PACE_T_W-1]);
   // While the others starve, no paced grant books, and one of them that can
-  // book does so within STARVE_HOLD_CYCLES of the flag (about 1 us)
-  localparam int STARVE_HOLD_CYCLES = 480;
+  // book does so within STARVE_HOLD_CYCLES. They book up to the paced lead
+  // ahead, and a paced booking can end the longest frame (9,078 bytes) past
+  // it, plus the 128 ns by which the calendar may release a connection early.
+  // The paced extra covers that and the booking cycles (443 cycles at 480 MHz
+  // on the large build, 1,675 on the small one).
+  localparam int LONGEST_WIRE_NS = ((9078 + WIRE_EXTRA_BYTES) * WIRE_Q16 + 65535) >> PACE_FRAC_W;
+  localparam int STARVE_HOLD_CYCLES = ((LONGEST_WIRE_NS + pace_paced_extra_ns(DATA_W)) * 48 + 99) / 100;
 
   a_starve_holds_paced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_paced |-> !starve_r);
