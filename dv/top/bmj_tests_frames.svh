@@ -680,14 +680,16 @@ class test_pace_beside extends test_pace;
       // the paced rates pass the line rate: the others book only when the wait bound fires
       int n = 0;
       longint fired;
+      // The wait bound is 1,024 ns at 100 Gb/s and 4,096 ns at 25 Gb/s
+      real bound_ns = env.line_gbps >= 100 ? 1024.0 : 4096.0;
       foreach (plain[i]) begin
         int m;
         void'(window_bytes(plain[i], t0, t1, m));
         n += m;
       end
-      fired = firings(t0 - real'(pace_lead) - 1024.0 - 1000.0, t1);
-      tb_note($sformatf("%0d unpaced segments started in the window, counter 25 moved %0d times from %0d ns before it to its end",
-                        n, fired, pace_lead + 2024));
+      fired = firings(t0 - real'(pace_lead) - bound_ns - 1000.0, t1);
+      tb_note($sformatf("%0d unpaced segments started in the window, counter 25 moved %0d times from %0.0f ns before it to its end",
+                        n, fired, real'(pace_lead) + bound_ns + 1000.0));
       if (fired == 0) add_error($sformatf("counter 25 never moved in the window, with %0d unpaced segments sent in it", n));
       else if (n > fired + BOUND_SLACK)
         add_error($sformatf("%0d unpaced segments started in the window, more than the %0d firings of the wait bound allow",
