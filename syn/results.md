@@ -29,14 +29,15 @@ five worst after the repair.
 | bmj_lookup | reduced (N_CONN 256) | 4561645 | done | 168,013 | 20 | 159,232 / 163,840 | 30,570 | 1119.8 | 15 (4) | 10 | 402.9 | 11 (9) | 39 |
 | bmj_rx_place | reduced (N_CONN 256) | 4561645 | done | 109,175 | 37 | 295,168 / 303,104 | 25,510 | -547.7 | 22 (4) | 21 | 49.0 | 25 (11) | 57 |
 | bmj_ctx | reduced (N_CONN 256) | 7e5a3e9 | done | 75,094 | 98 | 647,040 / 668,416 | 36,186 | 490.1 | 21 (5) | 10 | 114.9 | 22 (8) | 26 |
+| bmj_host | reduced (N_QP 16 N_CONN 1024) | 0524ac6 | done | 113,954 | 14 | 109,312 / 114,688 | 19,140 | 727.0 | 9 (3) | 10 | 448.1 | 22 (6) | 41 |
+| bmj_conn | reduced (N_CONN 256) | 0524ac6 | done | 102,729 | 13 | 91,136 / 106,496 | 18,187 | 571.7 | 20 (6) | 10 | 102.0 | 22 (9) | 52 |
 | bmj_timer | reduced (N_CONN 256) | 7e5a3e9 | done | 60,711 | 72 | 370,688 / 589,824 | 27,822 | -369.4 | 22 (6) | 33 | 62.6 | 24 (7) | 33 |
-| bmj_conn | reduced (N_CONN 256) | 7e5a3e9 | done | 102,086 | 12 | 83,200 / 98,304 | 17,694 | 600.5 | 19 (5) | 10 | 187.5 | 20 (7) | 62 |
 | bmj_rx_tcp | full | fd18975 | done | 85,787 | 0 | 0 / 0 | 12,041 | -865.5 | 47 (4) | 9 | -1074.7 | 49 (7) | 24 |
 
-Revisions of the synthesized runs: 4561645, 7e5a3e9, e6947b8, fd18975.
+Revisions of the synthesized runs: 0524ac6, 4561645, 7e5a3e9, e6947b8, fd18975.
 
-Sum of the synthesized unit rows (10 of 10 units): 323 macros, 198,788 square micrometres.
-Reduced runs in the sum: bmj_lookup, bmj_rx_place, bmj_ctx, bmj_timer, bmj_conn.
+Sum of the synthesized unit rows (11 of 11 units): 338 macros, 218,420 square micrometres.
+Reduced runs in the sum: bmj_lookup, bmj_rx_place, bmj_ctx, bmj_host, bmj_conn, bmj_timer.
 
 ## bmj_stats, full
 
@@ -129,6 +130,32 @@ Macros: 78 fakeregfile_128x64, 20 fakeregfile_32x46.
 | buffered | 161.5 | 20 (5) | 16 | i_w_rxs_we | o_x_ev[15]$_DFF_P_ |
 | buffered | 162.4 | 22 (7) | 26 | i_w_rxs_we | o_x_ev[6]$_DFF_P_ |
 
+## bmj_host, reduced (N_QP 16 N_CONN 1024)
+
+Macros: 14 fakeregfile_128x64.
+
+| Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
+|---|---|---|---|---|---|
+| early | 727.0 | 9 (3) | 10 | i_place_cpl_valid | o_exc_cpl_ready |
+| buffered | 448.1 | 22 (6) | 41 | _189539_ | u_cpl.cq_phase_r[7]$_SDFF_PN1_ |
+| buffered | 457.4 | 11 (7) | 56 | i_rst_n | u_cpl.cq_mask_r[1][38]$_SDFFCE_PN0P_ |
+| buffered | 465.8 | 20 (4) | 41 | _189539_ | u_cpl.wr_tail_r[6][2]$_SDFFCE_PP0P_ |
+| buffered | 468.1 | 20 (4) | 41 | _189539_ | u_cpl.wr_tail_r[6][1]$_SDFFCE_PP0P_ |
+| buffered | 468.2 | 20 (4) | 41 | _189539_ | u_cpl.wr_tail_r[6][8]$_SDFFCE_PP0P_ |
+
+## bmj_conn, reduced (N_CONN 256)
+
+Macros: 13 fakeregfile_128x64.
+
+| Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
+|---|---|---|---|---|---|
+| early | 571.7 | 20 (6) | 10 | i_lookup_resp[29] | u_cpl.u_cpl.g_array.mem_r[1][119]$_DFFE_PP_ |
+| buffered | 102.0 | 22 (9) | 52 | u_syn.o_listen_idx[0]$_DFF_P_ | u_pend.pend_offload_r[0][339]$_DFFE_PP_ |
+| buffered | 103.0 | 22 (9) | 52 | u_syn.o_listen_idx[0]$_DFF_P_ | u_pend.pend_offload_r[0][369]$_DFFE_PP_ |
+| buffered | 103.1 | 22 (9) | 52 | u_syn.o_listen_idx[0]$_DFF_P_ | u_pend.pend_offload_r[0][321]$_DFFE_PP_ |
+| buffered | 103.4 | 22 (9) | 52 | u_syn.o_listen_idx[0]$_DFF_P_ | u_pend.pend_offload_r[0][293]$_DFFE_PP_ |
+| buffered | 104.0 | 22 (9) | 52 | u_syn.o_listen_idx[0]$_DFF_P_ | u_pend.pend_offload_r[0][325]$_DFFE_PP_ |
+
 ## bmj_timer, reduced (N_CONN 256)
 
 Macros: 72 fakeregfile_128x64.
@@ -141,19 +168,6 @@ Macros: 72 fakeregfile_128x64.
 | buffered | 66.6 | 25 (8) | 33 | u_wheel.a_replay_r$_DFF_P_ | u_wheel.u_ram.u_head_ram.g_tiles.g_row[27].g_column[0].g_128x64.u_tile |
 | buffered | 68.6 | 25 (8) | 33 | u_wheel.a_replay_r$_DFF_P_ | u_wheel.u_ram.u_head_ram.g_tiles.g_row[29].g_column[0].g_128x64.u_tile |
 | buffered | 68.7 | 20 (6) | 35 | i_cmd_valid | u_pop_parity_ram.o_rd_data$_DFFE_PP_ |
-
-## bmj_conn, reduced (N_CONN 256)
-
-Macros: 12 fakeregfile_128x64.
-
-| Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
-|---|---|---|---|---|---|
-| early | 600.5 | 19 (5) | 10 | i_lookup_resp[24] | u_abort.g_array.mem_r[0][0]$_DFFE_PP_ |
-| buffered | 187.5 | 20 (7) | 62 | u_syn.o_listen_idx[1]$_DFF_P_ | u_pend.pend_cookie_r[7][37]$_DFFE_PP_ |
-| buffered | 192.4 | 20 (7) | 62 | u_syn.o_listen_idx[1]$_DFF_P_ | u_pend.pend_offload_r[7][434]$_DFFE_PP_ |
-| buffered | 192.7 | 20 (6) | 57 | u_syn.o_listen_idx[1]$_DFF_P_ | u_pend.pend_offload_r[3][28]$_DFFE_PP_ |
-| buffered | 192.8 | 20 (7) | 62 | u_syn.o_listen_idx[1]$_DFF_P_ | u_pend.pend_offload_r[7][355]$_DFFE_PP_ |
-| buffered | 193.1 | 20 (7) | 62 | u_syn.o_listen_idx[1]$_DFF_P_ | u_pend.pend_offload_r[7][396]$_DFFE_PP_ |
 
 ## bmj_rx_tcp, full
 
