@@ -155,7 +155,8 @@ with their reason in `dv/known_issues.txt` and below.
 | pacing at the scheduler and gate, 18 paced connections at 0.2 to 60 Gb/s beside unpaced, control and raw traffic, about 92% of the link | within 16 ns, rate within 0.1% | every paced start 0 to 4 ns after its departure, worst long-run rate error 0.034%; the top-level pacing tests are listed below | `make test` (tx_sched_pace, tx_sched_pace_late_base) |
 | pacing of IPv6, VLAN and no-timestamp connections, each charged its own frame, at the scheduler | within 16 ns, rate within 0.1% | every paced start 0 to 3 ns after its departure, worst long-run rate error 0.029% | `make test` (tx_sched_pace_frames) |
 | one paced connection beside unpaced bulk data, 8 MB windows, at the scheduler (large: 60 and 30 Gb/s paced; small: 15 and 7.5 Gb/s paced, and 135% paced over the line) | paced rate within 0.1%, the rest of the line used | line 99.9 to 100.0% used, paced rates within 0.0034%, paced starts at most one standard frame plus 16 ns late; the wait bound fired 282 times over the line | `make test` (tx_sched_bulk_60, _30, _small_15, _small_7, _small_over) |
-| the same at the top level, 60 µs (large) or 90 µs (small) after a warm-up | as above | wire 99.996 to 100.000% busy, paced rates within 0.0625%; over the line counter 25 moved 61 times for 61 unpaced segments | `make test` (pace_beside_60, _30, _15_small, _7_small, pace_over_line_small) |
+| the same at the top level, 60 µs (large) or 90 µs (small) after a warm-up | as above | wire 99.996 to 100.000% busy, paced rates within 0.0625%; over the line counter 25 moved 21 times for 21 unpaced segments | `make test` (pace_beside_60, _30, _15_small, _7_small, pace_over_line_small) |
+| two or three paced connections beside one unpaced backlog at the top level (large: 2 × 40 Gb/s, and 35, 25 and 15 Gb/s; small: 2 × 10 Gb/s, and 8, 6 and 4 Gb/s) | paced rate within 0.1%, the rest of the line used | wire 99.986 to 99.998% busy, paced rates within 0.0505%, unpaced payload 18.73, 23.55, 4.76 and 6.56 Gb/s | `make test` (pace_two_40, pace_three_75, pace_two_10_small, pace_three_18_small) |
 | `N_CONN` random IPv4 tuples offloaded | all `OK` | 1,024 on the small build all `OK`; at the lookup, 1,024 and 8,192 all in the hash ways with the CAM empty | `make test` (lookup_random_small, lookup_capacity, lookup_capacity_large) |
 | status registers after 3,000 offloaded connections open and close, then 10 µs idle | `FREE_CONN` reads the connection count and the others read 0 | `FREE_CONN` 1,024, the others 0 | `make test` (offload_recycle) |
 | clock | 480 MHz in ASAP7 | with the current SDC (clock uncertainty, input drive, output load) and the release's logic, met after the repair by `bmj_rx_parse` (+125.5 ps), `bmj_stats` (+287.6 ps), `bmj_timer` at 256 connections (+62.6 ps) and `bmj_conn` at 256 connections (+187.5 ps), and by `bmj_ctx` at 256 connections (+114.9 ps) on logic changed since by one bit of the placement command; missed by `bmj_dma` with four write queues (−31.3 ps). With the earlier SDC, `bmj_exc` met with the release's logic (+640.6 ps); `bmj_tx_compute`, `bmj_rx_tcp`, `bmj_tx_sched`, `bmj_lookup`, `bmj_host` and `bmj_rx_place` changed logic this release and have no figure on it (table below, known issues 8 and 23). Routed with no negative slack at either corner under the earlier SDC: `bmj_stats`; `bmj_exc` misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
@@ -246,7 +247,7 @@ or input to the endpoint, with buffers and inverters in parentheses.
 | bmj_rx_parse | full | 7e5a3e9 | unchanged | 39,137 | 64 | 524,288 / 524,288 | 23,621 | +438.0 | 25 (2) | +125.5 | 30 (5) | 22 |
 | bmj_tx_compute | full | 7a8d1ca | changed (ECE state in the segment flags), earlier SDC | 25,313 | 0 | 0 / 0 | 3,465 | +304.3 | 29 (3) | +39.8 | 29 (5) | 16 |
 | bmj_rx_tcp | full | 32e65f2 | changed (the FIN handed to the placement, the RST of `ABORT` in `SYN_RCVD` and not in `CLOSING`, `LAST_ACK` or `TIME_WAIT`), earlier SDC | 86,338 | 0 | 0 / 0 | 12,051 | −706.7 | 49 (6) | −730.4 | 50 (7) | 7 |
-| bmj_tx_sched | N_CONN 256 | 7a8d1ca | changed (per-build wire time and paced lead, the paced connection yielding its own spacing, the hand-back off the booking choice, 7-bit reply count), earlier SDC | 158,386 | 21 | 111,360 / 111,552 | 24,673 | −295.2 | 49 (4) | −477.0 | 49 (4) | 29 |
+| bmj_tx_sched | N_CONN 256 | 7a8d1ca | changed (per-build wire time, paced lead, wait bound and credit, the yield of the gap whoever booked before it with its pause after a late start, the hand-back off the booking choice, 7-bit reply count), earlier SDC | 158,386 | 21 | 111,360 / 111,552 | 24,673 | −295.2 | 49 (4) | −477.0 | 49 (4) | 29 |
 | bmj_dma | full, 4 write queues | e6947b8 | unchanged | 100,486 | 20 | 131,584 / 163,840 | 18,906 | −141.5 | 27 (10) | −31.3 | 26 (9) | 33 |
 | bmj_lookup | N_CONN 256 | 28b98f0 | changed (a rotation of the tuple per way before the hash), earlier SDC | 162,284 | 20 | 159,232 / 163,840 | 29,890 | +1,313.5 | 16 (5) | placement stopped in global placement to free the machine for the last test run | | |
 | bmj_host | N_QP 16, N_CONN 1024 | a628944 | changed (`PACE_LEAD` reset value, the refusal of a raw post while 16 are posted, admission by completion room), earlier SDC | 113,920 | 14 | 109,312 / 114,688 | 19,116 | +677.3 | 13 (5) | +491.7 | 19 (4) | 55 |
@@ -490,7 +491,8 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
 7. Pacing: `pace_64`, `pace_idle`, `pace_q3`, `pace_r1`, `pace_r1_starve_627`
    and `pace_starve` pass. A paced grant books ahead of control, raw and
    unpaced requests however late it is. Those book ahead of it only once
-   one of them has waited 1,024 ns, and global counter 25 counts each time
+   one of them has waited the wait bound (1,024 ns on the large build,
+   4,096 ns on the small one), and global counter 25 counts each time
    that bound holds paced grants back. Every data segment is booked and
    paced for its own frame, from the connection's header length and MSS
    (`tx_sched_pace_frames`). `PACE_LEAD` resets to 1,800 ns, which covers
@@ -506,12 +508,19 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    up to 0.66% off, because the first segments collide and a connection
    may catch up by 1,024 ns. Under these checks `pace_q1`, `pace_q2`,
    `pace_q4`, `pace_1024`, `pace_jumbo`, `pace_jumbo_paced` and
-   `pace_jumbo_paced_bulk` fail (`dv/known_issues.txt`). In most of the
-   late starts logged, an unpaced frame started shortly before the paced
-   departure and ran into it (in `pace_q4`, conn 18's frame started
-   104.4 ns before conn 5's ideal departure, which left 18.7 ns late, 2.7 ns
-   past what paced frames explain), so the gate or the bookings let an
-   unpaced frame overlap a paced booking. That was not traced further. In
+   `pace_jumbo_paced_bulk` fail (`dv/known_issues.txt`). These tests run
+   their paced load beside four unpaced bulk connections, and most of their
+   late starts are yields (known issue 21): the paced segment leaves one
+   unpaced standard frame (123.0 ns) after an unpaced start, which the
+   specification's yield rule allows and these checks do not credit. Since a
+   paced grant yields whichever connection booked before it, `pace_q1`,
+   `pace_q2`, `pace_q4` and `pace_jumbo_paced` have 299, 266, 222 and 442
+   late starts, the worst 250.3, 138.0, 107.1 and 109.5 ns beyond the
+   allowance, against 4, 8, 1 and 1 before, with every rate still within
+   0.1%. A yield held back until the unpaced data had waited 128 or 256 ns
+   brought `pace_q1` down to 88 and 47 late starts, but left the line about
+   90% used beside one connection paced at 60 Gb/s (`pace_beside_60`), so it
+   was not kept. In
    `pace_q2` two lane ACKs behind a paced frame can take a little more than
    the 8 ns lane allowance, because the mux checks each against its own
    estimate of the free wire, which leaves out the lane frame picked just
@@ -833,19 +842,20 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
     `FIN_WAIT_1`, reads of `ISN_KEY`, `KEEPALIVE_INTVL` and `SYN_RTO`, and
     reads of 13 queue-pair registers. Some of the status codes are reached
     by unit tests, which the covergroups do not sample.
-21. Pacing beside unpaced bulk data: a paced connection yields its own
-    spacing to unpaced data when no frame of up to 1,538 bytes fits in it,
-    so its starts are then up to one standard frame plus 16 ns late while
-    its rate holds. `pace_beside_60_light` (25 Gb/s of unpaced data offered
-    beside 60 Gb/s paced, below the line) fails the 16 ns check for that
-    reason, since no standard frame fits the 81.5 ns gaps of a 60 Gb/s
-    connection. The yield covers one paced connection's own spacing only:
-    in a probe with two connections paced at 40 Gb/s beside one unpaced
-    backlog the line was 90.9% used. Unpaced frames over 1,538 bytes do not
-    yield. On the small build the wait bound and the pacing credit stay at
-    1,024 ns, about two standard frames there, and the segment and lane wire
-    times the transmit builder uses were made per build after the last
-    pacing run, so those runs do not include them.
+21. Pacing beside unpaced data: a paced grant yields the gap in front of it,
+    whoever booked before it, to unpaced data of up to 1,538 wire bytes, so
+    its start can be one standard frame plus 16 ns late while its rate
+    holds. `pace_beside_60_light` (25 Gb/s of unpaced data offered beside
+    60 Gb/s paced, below the line) fails the 16 ns check for that reason,
+    since no standard frame fits the 81.5 ns gaps of a 60 Gb/s connection,
+    and the yields are most of the late starts of the listed `pace_q*` and
+    `pace_jumbo_paced` tests (known issue 7). After a frame starts more than
+    8 ns late the yield pauses for one wait bound, and in `pace_q1` the wire
+    still runs up to 250 ns behind its bookings. Unpaced frames over 1,538
+    bytes do not yield. Above about 88% of paced load the wait bound gives an
+    unpaced backlog about a ninth of the line, more than the rest, and in
+    probes at the scheduler (not listed tests) 92 Gb/s of paced load lost
+    about 3% of its rate and two connections at 45 Gb/s about 1%.
 22. Found by reasoning and not tested: the slow-start and congestion-avoidance
     sums of `bmj_cc` are 32 bits with no cap below `ssthresh`'s initial
     2^32 - 1, so a loss-free connection limited by the peer's window could
