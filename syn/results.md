@@ -28,15 +28,15 @@ five worst after the repair.
 | bmj_tx_compute | full | 4561645 | done | 25,855 | 0 | 0 / 0 | 3,532 | 103.1 | 27 (10) | 10 | -190.3 | 26 (3) | 10 |
 | bmj_lookup | reduced (N_CONN 256) | 4561645 | done | 168,013 | 20 | 159,232 / 163,840 | 30,570 | 1119.8 | 15 (4) | 10 | 402.9 | 11 (9) | 39 |
 | bmj_rx_place | reduced (N_CONN 256) | 4561645 | done | 109,175 | 37 | 295,168 / 303,104 | 25,510 | -547.7 | 22 (4) | 21 | 49.0 | 25 (11) | 57 |
-| bmj_ctx | reduced (N_CONN 256) | 7e5a3e9 | done | 75,094 | 98 | 647,040 / 668,416 | 36,186 | 490.1 | 21 (5) | 10 | 114.9 | 22 (8) | 26 |
+| bmj_ctx | reduced (N_CONN 256) | 61173b9 | done | 74,579 | 98 | 647,040 / 668,416 | 36,182 | 515.7 | 20 (3) | 10 | 163.0 | 23 (7) | 19 |
 | bmj_host | reduced (N_QP 16 N_CONN 1024) | 0524ac6 | done | 113,954 | 14 | 109,312 / 114,688 | 19,140 | 727.0 | 9 (3) | 10 | 448.1 | 22 (6) | 41 |
 | bmj_conn | reduced (N_CONN 256) | 0524ac6 | done | 102,729 | 13 | 91,136 / 106,496 | 18,187 | 571.7 | 20 (6) | 10 | 102.0 | 22 (9) | 52 |
 | bmj_timer | reduced (N_CONN 256) | 7e5a3e9 | done | 60,711 | 72 | 370,688 / 589,824 | 27,822 | -369.4 | 22 (6) | 33 | 62.6 | 24 (7) | 33 |
 | bmj_rx_tcp | full | fd18975 | done | 85,787 | 0 | 0 / 0 | 12,041 | -865.5 | 47 (4) | 9 | -1074.7 | 49 (7) | 24 |
 
-Revisions of the synthesized runs: 0524ac6, 4561645, 7e5a3e9, e6947b8, fd18975.
+Revisions of the synthesized runs: 0524ac6, 4561645, 61173b9, 7e5a3e9, e6947b8, fd18975.
 
-Sum of the synthesized unit rows (11 of 11 units): 338 macros, 218,420 square micrometres.
+Sum of the synthesized unit rows (11 of 11 units): 338 macros, 218,417 square micrometres.
 Reduced runs in the sum: bmj_lookup, bmj_rx_place, bmj_ctx, bmj_host, bmj_conn, bmj_timer.
 
 ## bmj_stats, full
@@ -123,12 +123,12 @@ Macros: 78 fakeregfile_128x64, 20 fakeregfile_32x46.
 
 | Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
 |---|---|---|---|---|---|
-| early | 490.1 | 21 (5) | 10 | i_w_rxs_we | o_x_ev[0]$_DFF_P_ |
-| buffered | 114.9 | 22 (8) | 26 | i_w_rxs_we | o_x_ev[5]$_DFF_P_ |
-| buffered | 147.4 | 20 (5) | 16 | i_w_rxs_we | o_x_ev[14]$_DFF_P_ |
-| buffered | 149.6 | 20 (4) | 15 | i_w_txs_we | o_x_ev[8]$_DFF_P_ |
-| buffered | 161.5 | 20 (5) | 16 | i_w_rxs_we | o_x_ev[15]$_DFF_P_ |
-| buffered | 162.4 | 22 (7) | 26 | i_w_rxs_we | o_x_ev[6]$_DFF_P_ |
+| early | 515.7 | 20 (3) | 10 | i_w_rxs_we | o_x_ev[0]$_DFF_P_ |
+| buffered | 163.0 | 23 (7) | 19 | i_w_rxs_we | o_x_ev[0]$_DFF_P_ |
+| buffered | 186.8 | 21 (6) | 10 | i_w_rxs_we | o_x_ev[14]$_DFF_P_ |
+| buffered | 199.2 | 22 (6) | 24 | i_w_rxs_we | o_x_ev[5]$_DFF_P_ |
+| buffered | 201.9 | 21 (6) | 10 | i_w_rxs_we | o_x_ev[15]$_DFF_P_ |
+| buffered | 234.1 | 23 (6) | 31 | i_w_rxs_we | o_x_ev[11]$_DFF_P_ |
 
 ## bmj_host, reduced (N_QP 16 N_CONN 1024)
 
