@@ -159,7 +159,7 @@ with their reason in `dv/known_issues.txt` and below.
 | two or three paced connections beside one unpaced backlog at the top level (large: 2 × 40 Gb/s, and 35, 25 and 15 Gb/s; small: 2 × 10 Gb/s, and 8, 6 and 4 Gb/s) | paced rate within 0.1%, the rest of the line used | wire 99.986 to 99.998% busy, paced rates within 0.0505%, unpaced payload 18.73, 23.55, 4.76 and 6.56 Gb/s | `make test` (pace_two_40, pace_three_75, pace_two_10_small, pace_three_18_small) |
 | `N_CONN` random IPv4 tuples offloaded | all `OK` | 1,024 on the small build all `OK`; at the lookup, 1,024 and 8,192 all in the hash ways with the CAM empty | `make test` (lookup_random_small, lookup_capacity, lookup_capacity_large) |
 | status registers after 3,000 offloaded connections open and close, then 10 µs idle | `FREE_CONN` reads the connection count and the others read 0 | `FREE_CONN` 1,024, the others 0 | `make test` (offload_recycle) |
-| clock | 480 MHz in ASAP7 | with the current SDC (clock uncertainty, input drive, output load) and the release's logic, met after the repair by `bmj_rx_parse` (+125.5 ps), `bmj_stats` (+287.6 ps), `bmj_timer` at 256 connections (+62.6 ps) and `bmj_conn` at 256 connections (+187.5 ps), and by `bmj_ctx` at 256 connections (+114.9 ps) on logic changed since by one bit of the placement command; missed by `bmj_dma` with four write queues (−31.3 ps). With the earlier SDC, `bmj_exc` met with the release's logic (+640.6 ps); `bmj_tx_compute`, `bmj_rx_tcp`, `bmj_tx_sched`, `bmj_lookup`, `bmj_host` and `bmj_rx_place` changed logic this release and have no figure on it (table below, known issues 8 and 23). Routed with no negative slack at either corner under the earlier SDC: `bmj_stats`; `bmj_exc` misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
+| clock | 480 MHz in ASAP7 | with the current SDC (clock uncertainty, input drive, output load) and the release's logic, met after the repair by `bmj_lookup` at 256 connections (+402.9 ps), `bmj_host` at 16 queue pairs and 1,024 connections (+448.1 ps), `bmj_stats` (+287.6 ps), `bmj_ctx` at 256 connections (+163.0 ps), `bmj_rx_parse` (+125.5 ps), `bmj_conn` at 256 connections (+102.0 ps), `bmj_timer` at 256 connections (+62.6 ps) and `bmj_rx_place` at 256 connections (+49.0 ps); missed by `bmj_dma` with four write queues (−31.3 ps), `bmj_tx_compute` (−190.3 ps) and `bmj_rx_tcp` (−1,074.7 ps). With the earlier SDC, `bmj_exc` met with the release's logic (+640.6 ps); `bmj_tx_sched` changed logic this release and has no figure on it, and `bmj_tx_build` reached no netlist (table below, known issues 8 and 23). Routed with no negative slack at either corner under the earlier SDC: `bmj_stats`; `bmj_exc` misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
 
 `make synth` runs each unit of the large build alone under a memory limit
 (7 GB, or `SYNTH_LIMIT_GB`): the stock ORFS synthesis, then the floorplan,
@@ -215,29 +215,21 @@ commit that moved its TSval clock into a submodule.
 
 The rows below are `make synth`, each with the revision it ran on and
 whether `syn/same_logic.sh` finds the unit's logic of the release the same as
-on that revision. The rows on 7e5a3e9 and e6947b8 (whose RTL is the same)
-are timed with the SDC described above, and the rows marked "earlier SDC"
-without clock uncertainty, input drive or output load, with the reset left
-out after placement too, so their slack is larger than the current SDC
-gives. The six current rows took 6 to 27 minutes each on four cores. The
-earlier units were run one at a time,
-with two cores, beside the rest of the work at a load average of 9 to 19, and
-took 8 to 42 minutes each from synthesis to the timing after the repair
-(`bmj_tx_sched`, 145,356 cells, 34 minutes). The runs on a628944 and
-28b98f0 had four cores at a load average of 8 to 24: `bmj_host` took 40
-minutes, `bmj_dma` 34 and `bmj_rx_place` 29. `bmj_tx_build` at 256
-connections reached no netlist. Its first run stopped at the 40-minute
-synthesis limit at a load average of about 23, and its second, with a
-75-minute limit, ran out of the 7 GB memory limit after 27.5 minutes in the
-mux-tree optimisation. The flow's own metrics reports are
+on that revision. Every row but two is timed with the SDC described above.
+The rows marked "earlier SDC" were timed without clock uncertainty, input
+drive or output load, with the reset left out after placement too, so their
+slack is larger than the current SDC gives. The current rows took 6 to 35
+minutes each from synthesis to the timing after the repair, with two or four
+cores beside other work, and earlier runs of `bmj_tx_sched` took 34 minutes.
+`bmj_tx_build` at 256 connections reached no netlist. Its first run stopped
+at the 40-minute synthesis limit at a load average of about 23, and its
+second, with a 75-minute limit, ran out of the 7 GB memory limit after 27.5
+minutes in the mux-tree optimisation. The flow's own metrics reports are
 skipped (`syn/config.mk`), because the `bmj_ctx` placement spent over 20
 minutes in them after its repair and was stopped at the one-hour limit.
-`bmj_rx_tcp` was placed from its synthesis after a failed first attempt,
-whose die was too small for its 10,184 IO pins. The older rows come from
-earlier revisions, and the sizes differ, so the rows do not add up to the
-block. Summed as they stand, the 13 synthesized rows hold 362 macros in
-247,313 µm², and `bmj_tx_build`, whose
-segment store alone takes 144 tiles at full size, is not in that sum. Worst path cells count every cell from the launching register, tile
+The sizes differ, so the rows do not add up to the block. Summed as they
+stand, the 13 synthesized rows hold 363 macros in 248,658 µm², and
+`bmj_tx_build`, whose segment store alone takes 144 tiles at full size, is not in that sum. Worst path cells count every cell from the launching register, tile
 or input to the endpoint, with buffers and inverters in parentheses.
 
 | unit | size | revision | logic at the release | cells | macros | bits / tile bits | area (µm²) | slack before placement (ps) | worst path cells before placement | slack after repair (ps) | worst path cells after repair | largest fanout after repair |
@@ -245,15 +237,15 @@ or input to the endpoint, with buffers and inverters in parentheses.
 | bmj_stats | full | 7e5a3e9 | unchanged | 20,506 | 0 | 0 / 0 | 2,906 | +704.6 | 18 (5) | +287.6 | 18 (6) | 49 |
 | bmj_exc | full | 2677713 | unchanged (earlier SDC) | 31,993 | 4 | 32,768 / 32,768 | 5,568 | +994.6 | 17 (7) | +640.6 | 14 (4) | 62 |
 | bmj_rx_parse | full | 7e5a3e9 | unchanged | 39,137 | 64 | 524,288 / 524,288 | 23,621 | +438.0 | 25 (2) | +125.5 | 30 (5) | 22 |
-| bmj_tx_compute | full | 7a8d1ca | changed (ECE state in the segment flags), earlier SDC | 25,313 | 0 | 0 / 0 | 3,465 | +304.3 | 29 (3) | +39.8 | 29 (5) | 16 |
-| bmj_rx_tcp | full | 32e65f2 | changed (the FIN handed to the placement, the RST of `ABORT` in `SYN_RCVD` and not in `CLOSING`, `LAST_ACK` or `TIME_WAIT`), earlier SDC | 86,338 | 0 | 0 / 0 | 12,051 | −706.7 | 49 (6) | −730.4 | 50 (7) | 7 |
+| bmj_tx_compute | full | 4561645 | unchanged | 25,855 | 0 | 0 / 0 | 3,532 | +103.1 | 27 (10) | −190.3 | 26 (3) | 10 |
+| bmj_rx_tcp | full | fd18975 | unchanged | 85,787 | 0 | 0 / 0 | 12,041 | −865.5 | 47 (4) | −1,074.7 | 49 (7) | 24 |
 | bmj_tx_sched | N_CONN 256 | 7a8d1ca | changed (per-build wire time, paced lead, wait bound and credit, the yield of the gap whoever booked before it with its pause after a late start, the hand-back off the booking choice, 7-bit reply count), earlier SDC | 158,386 | 21 | 111,360 / 111,552 | 24,673 | −295.2 | 49 (4) | −477.0 | 49 (4) | 29 |
 | bmj_dma | full, 4 write queues | e6947b8 | unchanged | 100,486 | 20 | 131,584 / 163,840 | 18,906 | −141.5 | 27 (10) | −31.3 | 26 (9) | 33 |
-| bmj_lookup | N_CONN 256 | 28b98f0 | changed (a rotation of the tuple per way before the hash), earlier SDC | 162,284 | 20 | 159,232 / 163,840 | 29,890 | +1,313.5 | 16 (5) | placement stopped in global placement to free the machine for the last test run | | |
-| bmj_host | N_QP 16, N_CONN 1024 | a628944 | changed (`PACE_LEAD` reset value, the refusal of a raw post while 16 are posted, admission by completion room), earlier SDC | 113,920 | 14 | 109,312 / 114,688 | 19,116 | +677.3 | 13 (5) | +491.7 | 19 (4) | 55 |
-| bmj_conn | N_CONN 256 | 7e5a3e9 | changed (held closing reports) | 102,086 | 12 | 83,200 / 98,304 | 17,694 | +600.5 | 19 (5) | +187.5 | 20 (7) | 62 |
-| bmj_ctx | N_CONN 256 | 7e5a3e9 | changed (the placement command's FIN bit) | 75,094 | 98 | 647,040 / 668,416 | 36,186 | +490.1 | 21 (5) | +114.9 | 22 (8) | 26 |
-| bmj_rx_place | N_CONN 256 | 28b98f0 | changed (the FIN reported after the data before it), earlier SDC | 108,620 | 37 | 294,656 / 303,104 | 25,415 | −962.6 | 20 (5) | +196.9 | 23 (9) | 56 |
+| bmj_lookup | N_CONN 256 | 4561645 | unchanged | 168,013 | 20 | 159,232 / 163,840 | 30,570 | +1,119.8 | 15 (4) | +402.9 | 11 (9) | 39 |
+| bmj_host | N_QP 16, N_CONN 1024 | 0524ac6 | unchanged | 113,954 | 14 | 109,312 / 114,688 | 19,140 | +727.0 | 9 (3) | +448.1 | 22 (6) | 41 |
+| bmj_conn | N_CONN 256 | 0524ac6 | unchanged | 102,729 | 13 | 91,136 / 106,496 | 18,187 | +571.7 | 20 (6) | +102.0 | 22 (9) | 52 |
+| bmj_ctx | N_CONN 256 | 61173b9 | unchanged | 74,579 | 98 | 647,040 / 668,416 | 36,182 | +515.7 | 20 (3) | +163.0 | 23 (7) | 19 |
+| bmj_rx_place | N_CONN 256 | 4561645 | unchanged | 109,175 | 37 | 295,168 / 303,104 | 25,510 | −547.7 | 22 (4) | +49.0 | 25 (11) | 57 |
 | bmj_timer | N_CONN 256 | 7e5a3e9 | unchanged | 60,711 | 72 | 370,688 / 589,824 | 27,822 | −369.4 | 22 (6) | +62.6 | 24 (7) | 33 |
 | bmj_tx_build | N_CONN 256 | 59bd7a4 | changed (the RST spared by the close barrier, required replies counted, SACK options past the ACK written as NOPs, per-build wire time) | 657,043 | 208 | | 147,155 | synthesis stopped at the 40-minute limit as it wrote the netlist | | | | |
 
@@ -867,7 +859,13 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
     latency of every frame placed before it.
 23. Timing with the current SDC: `bmj_dma` with its four write queues misses
     the clock after the repair by 31.3 ps (26 cells, into a reorder-buffer
-    tile read address). The other units of the synthesis table marked
-    "earlier SDC" have not been timed with clock uncertainty, input drive
-    and output load, and those whose logic changed have no figure on this
-    release's logic.
+    tile read address), `bmj_tx_compute` by 190.3 ps (26 cells from the
+    `i_x_txs` input, which carries 416.6 ps of input delay, into the segment
+    size register) and `bmj_rx_tcp` by 1,074.7 ps (49 cells from the
+    `i_cfg` input into the X2 register `u_wb.x2_interval_r`, and 865.5 ps
+    before placement from the X2 receive state to `o_rx2tx`). The
+    `bmj_dma` and `bmj_tx_compute` misses are first attempts with this SDC,
+    and `bmj_rx_tcp` has missed since its first run (known issue 8).
+    `bmj_exc` has not been timed with it, and
+    `bmj_tx_sched`, whose logic changed, has no figure on the release's
+    logic.
