@@ -596,11 +596,8 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    offer is now taken into a register first, so `i_offer` no longer reaches
    the ring's read enable and address, and `bmj_dma`'s worst path is its
    delivery step, whose loop is left whole because splitting it delays every
-   delivery step by a cycle. `bmj_conn` and `bmj_ctx` have never been
-   placed, and the placement of `bmj_lookup` on 28b98f0 was stopped in
-   global placement to free the machine for the last test run. Their rows are from
-   earlier revisions. These changes answer the paths found on 99a2bec, and
-   of them only the timer's have been through the flow since (below):
+   delivery step by a cycle. These changes answer the paths found on 99a2bec, and
+   the rows of the synthesis table time them with the current SDC (below):
    - `bmj_timer`: the pending command is read as its record reaches the
      queue head and is taken from a register, so `u_pend_ram` no longer
      feeds the `u_head_ram` read address in the same cycle. The record's
