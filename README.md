@@ -159,7 +159,7 @@ with their reason in `dv/known_issues.txt` and below.
 | two or three paced connections beside one unpaced backlog at the top level (large: 2 × 40 Gb/s, and 35, 25 and 15 Gb/s; small: 2 × 10 Gb/s, and 8, 6 and 4 Gb/s) | paced rate within 0.1%, the rest of the line used | wire 99.986 to 99.998% busy, paced rates within 0.0505%, unpaced payload 18.73, 23.55, 4.76 and 6.56 Gb/s | `make test` (pace_two_40, pace_three_75, pace_two_10_small, pace_three_18_small) |
 | `N_CONN` random IPv4 tuples offloaded | all `OK` | 1,024 on the small build all `OK`; at the lookup, 1,024 and 8,192 all in the hash ways with the CAM empty | `make test` (lookup_random_small, lookup_capacity, lookup_capacity_large) |
 | status registers after 3,000 offloaded connections open and close, then 10 µs idle | `FREE_CONN` reads the connection count and the others read 0 | `FREE_CONN` 1,024, the others 0 | `make test` (offload_recycle) |
-| clock | 480 MHz in ASAP7 | with the current SDC (clock uncertainty, input drive, output load) and the release's logic, met after the repair by `bmj_lookup` at 256 connections (+402.9 ps), `bmj_host` at 16 queue pairs and 1,024 connections (+448.1 ps), `bmj_stats` (+287.6 ps), `bmj_ctx` at 256 connections (+163.0 ps), `bmj_rx_parse` (+125.5 ps), `bmj_conn` at 256 connections (+102.0 ps), `bmj_timer` at 256 connections (+62.6 ps) and `bmj_rx_place` at 256 connections (+49.0 ps); missed by `bmj_dma` with four write queues (−31.3 ps), `bmj_tx_compute` (−190.3 ps) and `bmj_rx_tcp` (−1,074.7 ps). With the earlier SDC, `bmj_exc` met with the release's logic (+640.6 ps); `bmj_tx_sched` changed logic this release and has no figure on it, and `bmj_tx_build` reached no netlist (table below, known issues 8 and 23). Routed with no negative slack at either corner under the earlier SDC: `bmj_stats`; `bmj_exc` misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
+| clock | 480 MHz in ASAP7 | with the current SDC (clock uncertainty, input drive, output load) and the release's logic, met after the repair by `bmj_lookup` at 256 connections (+402.9 ps), `bmj_host` at 16 queue pairs and 1,024 connections (+448.1 ps), `bmj_stats` (+287.6 ps), `bmj_ctx` at 256 connections (+163.0 ps), `bmj_rx_parse` (+125.5 ps), `bmj_conn` at 256 connections (+102.0 ps), `bmj_timer` at 256 connections (+62.6 ps) and `bmj_rx_place` at 256 connections (+49.0 ps); missed by `bmj_dma` with four write queues (−31.3 ps), `bmj_tx_sched` at 256 connections (−126.8 ps), `bmj_tx_compute` (−190.3 ps) and `bmj_rx_tcp` (−1,074.7 ps). With the earlier SDC, `bmj_exc` met with the release's logic (+640.6 ps), and `bmj_tx_build` reached no netlist (table below, known issues 8 and 23). Routed with no negative slack at either corner under the earlier SDC: `bmj_stats`; `bmj_exc` misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
 
 `make synth` runs each unit of the large build alone under a memory limit
 (7 GB, or `SYNTH_LIMIT_GB`): the stock ORFS synthesis, then the floorplan,
@@ -215,8 +215,8 @@ commit that moved its TSval clock into a submodule.
 
 The rows below are `make synth`, each with the revision it ran on and
 whether `syn/same_logic.sh` finds the unit's logic of the release the same as
-on that revision. Every row but two is timed with the SDC described above.
-The rows marked "earlier SDC" were timed without clock uncertainty, input
+on that revision. Every row but one is timed with the SDC described above.
+The row marked "earlier SDC" was timed without clock uncertainty, input
 drive or output load, with the reset left out after placement too, so their
 slack is larger than the current SDC gives. The current rows took 6 to 35
 minutes each from synthesis to the timing after the repair, with two or four
@@ -239,7 +239,7 @@ or input to the endpoint, with buffers and inverters in parentheses.
 | bmj_rx_parse | full | 7e5a3e9 | unchanged | 39,137 | 64 | 524,288 / 524,288 | 23,621 | +438.0 | 25 (2) | +125.5 | 30 (5) | 22 |
 | bmj_tx_compute | full | 4561645 | unchanged | 25,855 | 0 | 0 / 0 | 3,532 | +103.1 | 27 (10) | −190.3 | 26 (3) | 10 |
 | bmj_rx_tcp | full | fd18975 | unchanged | 85,787 | 0 | 0 / 0 | 12,041 | −865.5 | 47 (4) | −1,074.7 | 49 (7) | 24 |
-| bmj_tx_sched | N_CONN 256 | 7a8d1ca | changed (per-build wire time, paced lead, wait bound and credit, the yield of the gap whoever booked before it with its pause after a late start, the hand-back off the booking choice, 7-bit reply count), earlier SDC | 158,386 | 21 | 111,360 / 111,552 | 24,673 | −295.2 | 49 (4) | −477.0 | 49 (4) | 29 |
+| bmj_tx_sched | N_CONN 256 | 61173b9 | unchanged | 157,965 | 24 | 112,640 / 129,408 | 25,436 | +68.1 | 33 (4) | −126.8 | 36 (13) | 7 |
 | bmj_dma | full, 4 write queues | e6947b8 | unchanged | 100,486 | 20 | 131,584 / 163,840 | 18,906 | −141.5 | 27 (10) | −31.3 | 26 (9) | 33 |
 | bmj_lookup | N_CONN 256 | 4561645 | unchanged | 168,013 | 20 | 159,232 / 163,840 | 30,570 | +1,119.8 | 15 (4) | +402.9 | 11 (9) | 39 |
 | bmj_host | N_QP 16, N_CONN 1024 | 0524ac6 | unchanged | 113,954 | 14 | 109,312 / 114,688 | 19,140 | +727.0 | 9 (3) | +448.1 | 22 (6) | 41 |
@@ -580,19 +580,19 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    for its pacing-step multiply. With the per-frame bookings, the booking
    choice as one priority order and the departures formed beside it, it
    misses by 477.0 ps after the repair (`make synth` at 256 connections on
-   7a8d1ca, the release's logic of the unit), 49 cells from an unnamed
-   register into the booked end `u_resv.res_end_r`, and by 295.2 ps
-   before placement, so these changes made the path deeper. A split of the booking stage into a
-   plan and a booking cycle made `pace_64` send a segment 59.8 ns late and
-   was taken back out.
+   7a8d1ca), 49 cells from an unnamed register into the booked end
+   `u_resv.res_end_r`, and by 295.2 ps before placement, so these changes
+   made the path deeper. A split of the booking stage into a plan and a
+   booking cycle made `pace_64` send a segment 59.8 ns late and was taken
+   back out. The release's logic, timed with the current SDC, no longer has
+   its worst path in the booking (known issue 23).
 
-   `bmj_dma` (+76.2 ps, 26 cells) and `bmj_rx_place` at 256 connections
-   (+196.9 ps, 23 cells) meet the clock after the repair with the release's
-   logic, and `bmj_host` at 16 queue pairs and 1,024 connections met it
-   (+491.7 ps, 19 cells) before the reset value of `PACE_LEAD` changed.
-   `bmj_rx_place` missed by 962.6 ps before placement, which the repair's
-   buffering removes. `bmj_tx_compute` meets it with the release's logic
-   (+39.8 ps after the repair, 29 cells, on 7a8d1ca). In `bmj_rx_place` an
+   With the earlier SDC, `bmj_dma` (+76.2 ps, 26 cells), `bmj_rx_place` at
+   256 connections (+196.9 ps, 23 cells), `bmj_host` at 16 queue pairs and
+   1,024 connections (+491.7 ps, 19 cells) and `bmj_tx_compute` (+39.8 ps,
+   29 cells, on 7a8d1ca) met the clock after the repair. `bmj_rx_place`
+   missed by 962.6 ps before placement, which the repair's buffering
+   removes. In `bmj_rx_place` an
    offer is now taken into a register first, so `i_offer` no longer reaches
    the ring's read enable and address, and `bmj_dma`'s worst path is its
    delivery step, whose loop is left whole because splitting it delays every
@@ -863,6 +863,7 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
     before placement from the X2 receive state to `o_rx2tx`). The
     `bmj_dma` and `bmj_tx_compute` misses are first attempts with this SDC,
     and `bmj_rx_tcp` has missed since its first run (known issue 8).
-    `bmj_exc` has not been timed with it, and
-    `bmj_tx_sched`, whose logic changed, has no figure on the release's
-    logic.
+    `bmj_tx_sched` at 256 connections misses by 126.8 ps after the repair
+    (36 cells, 13 of them buffers, from the feedback register `s2_charge_r`
+    into a tile of the connection table) and meets the clock before
+    placement (+68.1 ps). `bmj_exc` has not been timed with this SDC.

@@ -30,14 +30,15 @@ five worst after the repair.
 | bmj_rx_place | reduced (N_CONN 256) | 4561645 | done | 109,175 | 37 | 295,168 / 303,104 | 25,510 | -547.7 | 22 (4) | 21 | 49.0 | 25 (11) | 57 |
 | bmj_ctx | reduced (N_CONN 256) | 61173b9 | done | 74,579 | 98 | 647,040 / 668,416 | 36,182 | 515.7 | 20 (3) | 10 | 163.0 | 23 (7) | 19 |
 | bmj_host | reduced (N_QP 16 N_CONN 1024) | 0524ac6 | done | 113,954 | 14 | 109,312 / 114,688 | 19,140 | 727.0 | 9 (3) | 10 | 448.1 | 22 (6) | 41 |
+| bmj_tx_sched | reduced (N_CONN 256) | 61173b9 | done | 157,965 | 24 | 112,640 / 129,408 | 25,436 | 68.1 | 33 (4) | 10 | -126.8 | 36 (13) | 7 |
 | bmj_conn | reduced (N_CONN 256) | 0524ac6 | done | 102,729 | 13 | 91,136 / 106,496 | 18,187 | 571.7 | 20 (6) | 10 | 102.0 | 22 (9) | 52 |
 | bmj_timer | reduced (N_CONN 256) | 7e5a3e9 | done | 60,711 | 72 | 370,688 / 589,824 | 27,822 | -369.4 | 22 (6) | 33 | 62.6 | 24 (7) | 33 |
 | bmj_rx_tcp | full | fd18975 | done | 85,787 | 0 | 0 / 0 | 12,041 | -865.5 | 47 (4) | 9 | -1074.7 | 49 (7) | 24 |
 
 Revisions of the synthesized runs: 0524ac6, 4561645, 61173b9, 7e5a3e9, e6947b8, fd18975.
 
-Sum of the synthesized unit rows (11 of 11 units): 338 macros, 218,417 square micrometres.
-Reduced runs in the sum: bmj_lookup, bmj_rx_place, bmj_ctx, bmj_host, bmj_conn, bmj_timer.
+Sum of the synthesized unit rows (12 of 12 units): 362 macros, 243,852 square micrometres.
+Reduced runs in the sum: bmj_lookup, bmj_rx_place, bmj_ctx, bmj_host, bmj_tx_sched, bmj_conn, bmj_timer.
 
 ## bmj_stats, full
 
@@ -142,6 +143,19 @@ Macros: 14 fakeregfile_128x64.
 | buffered | 465.8 | 20 (4) | 41 | _189539_ | u_cpl.wr_tail_r[6][2]$_SDFFCE_PP0P_ |
 | buffered | 468.1 | 20 (4) | 41 | _189539_ | u_cpl.wr_tail_r[6][1]$_SDFFCE_PP0P_ |
 | buffered | 468.2 | 20 (4) | 41 | _189539_ | u_cpl.wr_tail_r[6][8]$_SDFFCE_PP0P_ |
+
+## bmj_tx_sched, reduced (N_CONN 256)
+
+Macros: 14 fakeregfile_128x64, 10 fakeregfile_32x46.
+
+| Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
+|---|---|---|---|---|---|
+| early | 68.1 | 33 (4) | 10 | i_lane_wire_len[3] | u_resv.lane_wire_r[27]$_DFF_P_ |
+| buffered | -126.8 | 36 (13) | 7 | s2_charge_r[0]$_DFF_P_ | u_table.g_tiles.g_row[0].g_column[4].g_128x64.u_tile |
+| buffered | -126.6 | 36 (13) | 7 | s2_charge_r[0]$_DFF_P_ | u_table.g_tiles.g_row[1].g_column[1].g_128x64.u_tile |
+| buffered | -126.0 | 36 (13) | 7 | s2_charge_r[0]$_DFF_P_ | u_table.g_tiles.g_row[0].g_column[3].g_128x64.u_tile |
+| buffered | -122.8 | 36 (13) | 7 | s2_charge_r[0]$_DFF_P_ | u_table.g_tiles.g_row[1].g_column[1].g_128x64.u_tile |
+| buffered | -122.2 | 36 (13) | 7 | s2_charge_r[0]$_DFF_P_ | u_table.g_tiles.g_row[0].g_column[3].g_128x64.u_tile |
 
 ## bmj_conn, reduced (N_CONN 256)
 
