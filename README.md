@@ -228,7 +228,7 @@ minutes in the mux-tree optimisation. The flow's own metrics reports are
 skipped (`syn/config.mk`), because the `bmj_ctx` placement spent over 20
 minutes in them after its repair and was stopped at the one-hour limit.
 The sizes differ, so the rows do not add up to the block. Summed as they
-stand, the 13 synthesized rows hold 363 macros in 248,658 µm², and
+stand, the 13 synthesized rows hold 366 macros in 249,421 µm², and
 `bmj_tx_build`, whose segment store alone takes 144 tiles at full size, is not in that sum. Worst path cells count every cell from the launching register, tile
 or input to the endpoint, with buffers and inverters in parentheses.
 
