@@ -2,6 +2,7 @@ rtl/common/bmj_pkg.sv
 rtl/common/bmj_ram_1r1w.sv
 rtl/common/bmj_ram_1rw.sv
 rtl/common/bmj_fifo.sv
+rtl/common/bmj_held_queue.sv
 rtl/common/bmj_rr_arb.sv
 rtl/common/bmj_csum_tree.sv
 rtl/common/bmj_ts_clock.sv

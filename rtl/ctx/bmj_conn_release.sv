@@ -78,10 +78,8 @@ module bmj_conn_release
       .o_count     (rel_count)
   );
 
-  // Reports held for full queue pairs. The head goes to the back while its
-  // queue pair is full, so one full queue pair never holds another's reports.
-  // Every status code fits in four bits, which packs two entries into a tile
-  // word.
+  // Reports held for full queue pairs. Every status code fits in four bits,
+  // which packs two entries into a tile word.
   typedef struct packed {
     conn_id_t conn;
     inc_t inc;
@@ -95,8 +93,7 @@ module bmj_conn_release
   logic held_full;
   logic held_want;
   logic held_pop;
-  logic held_rotate;
-  held_t held_in;
+  held_t held_push_data;
   held_t held_head;
   logic [$bits(held_t)-1:0] held_bits;
 
@@ -114,38 +111,31 @@ module bmj_conn_release
 
   assign held_head = held_t'(held_bits);
   assign held_full = qp_full_r[held_head.qp[QPI_W-1:0]];
-  assign held_rotate = held_valid && held_full && held_ready && !park;
   // The barrier's own ID return in REL_FREE goes first
   assign held_want = held_valid && !held_full && !head_want && (state_r != REL_FREE);
   assign held_pop = held_want && i_report_push;
+  assign held_push_data = '{
+          conn: head.rel.conn,
+          inc: head.rel.inc,
+          qp: head.rel.qp,
+          status: head.status[3:0]
+      };
 
-  always_comb begin
-    held_in = held_head;
-    if (park) begin
-      held_in.conn = head.rel.conn;
-      held_in.inc = head.rel.inc;
-      held_in.qp = head.rel.qp;
-      held_in.status = head.status[3:0];
-    end
-  end
-
-  // The queue has a place for every ID, so its count stays open
-  /* verilator lint_off PINCONNECTEMPTY */
-  bmj_fifo #(
+  // The queue has a place for every ID
+  bmj_held_queue #(
       .WIDTH($bits(held_t)),
       .DEPTH(N_CONN)
   ) u_held (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(park || held_rotate),
-      .o_ready(held_ready),
-      .i_data (held_in),
-      .o_valid(held_valid),
-      .i_ready(held_pop || held_rotate),
-      .o_data (held_bits),
-      .o_count()
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (park),
+      .i_push_data(held_push_data),
+      .o_ready    (held_ready),
+      .o_valid    (held_valid),
+      .o_head     (held_bits),
+      .i_head_full(held_full),
+      .i_pop      (held_pop)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   always_comb begin
     state_nxt = state_r;

@@ -148,8 +148,7 @@ module bmj_tx_build_ring_intake
       .o_empty     (walk_empty)
   );
 
-  // Connections held for a full completion store. The head goes to the back
-  // while its queue pair is full, so one full queue pair never holds another.
+  // Connections held for a full completion store
   typedef struct packed {
     logic [ID_W-1:0]  conn;
     logic [QPI_W-1:0] qp;
@@ -158,41 +157,29 @@ module bmj_tx_build_ring_intake
   logic held_valid;
   logic held_ready;
   logic held_pop;
-  logic held_rotate;
   logic held_head_full;
-  held_t held_in;
+  held_t held_push_data;
   held_t held_head;
   logic [$bits(held_t)-1:0] held_bits;
 
   assign held_head = held_t'(held_bits);
   assign held_head_full = i_qp_full[held_head.qp];
-  assign held_rotate = held_valid && held_head_full && held_ready && !i_held_push;
+  assign held_push_data = '{conn: i_held_conn, qp: i_held_qp};
 
-  always_comb begin
-    held_in = held_head;
-    if (i_held_push) begin
-      held_in.conn = i_held_conn;
-      held_in.qp   = i_held_qp;
-    end
-  end
-
-  // The queue has a place for every connection, so its count stays open
-  /* verilator lint_off PINCONNECTEMPTY */
-  bmj_fifo #(
+  bmj_held_queue #(
       .WIDTH($bits(held_t)),
       .DEPTH(N_CONN)
-  ) u_held_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_held_push || held_rotate),
-      .o_ready(held_ready),
-      .i_data (held_in),
-      .o_valid(held_valid),
-      .i_ready(held_pop || held_rotate),
-      .o_data (held_bits),
-      .o_count()
+  ) u_held (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (i_held_push),
+      .i_push_data(held_push_data),
+      .o_ready    (held_ready),
+      .o_valid    (held_valid),
+      .o_head     (held_bits),
+      .i_head_full(held_head_full),
+      .i_pop      (held_pop)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Barrier capture
   logic barrier_seen_r;

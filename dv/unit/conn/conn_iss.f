@@ -1,6 +1,7 @@
 rtl/common/bmj_pkg.sv
 rtl/common/bmj_ram_1r1w.sv
 rtl/common/bmj_fifo.sv
+rtl/common/bmj_held_queue.sv
 rtl/common/bmj_hash.sv
 rtl/ctx/bmj_conn_queue.sv
 rtl/ctx/bmj_conn_pkg.sv

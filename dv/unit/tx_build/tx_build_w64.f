@@ -2,6 +2,7 @@ rtl/common/bmj_pkg.sv
 rtl/ctx/bmj_ctx_pkg.sv
 rtl/common/bmj_ram_1r1w.sv
 rtl/common/bmj_fifo.sv
+rtl/common/bmj_held_queue.sv
 rtl/common/bmj_csum_tree.sv
 rtl/tx/bmj_tx_sched_list.sv
 rtl/tx/bmj_tx_sched_pkg.sv
