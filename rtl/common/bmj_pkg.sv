@@ -357,15 +357,19 @@ package bmj_pkg;
   } place_cmd_t;
 
   // Posted receive buffer, appended to the connection's receive ring at W.
-  // init comes from an allocating event and opens the ring at seq_start
+  // init comes from an allocating event and opens the ring at seq_start.
+  // established hands the ring the connection's STATE entry with value 0 = 3
+  // and its negotiated options, which the ring writes ahead of its other entries.
   typedef struct packed {
     logic init;
+    logic established;
     conn_id_t conn;
     inc_t inc;
     qp_id_t qp;
     host_addr_t addr;
     logic [31:0] len;
     seq_t seq_start;
+    logic [31:0] options;
   } rxbuf_post_t;
 
   // Connection's ACK state, sent from the receive compute's W whenever it changes.

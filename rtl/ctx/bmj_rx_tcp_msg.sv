@@ -68,6 +68,8 @@ module bmj_rx_tcp_msg
 
   always_comb begin
     o_rxbuf.init = ring_open;
+    o_rxbuf.established = 1'b0;
+    o_rxbuf.options = '0;
     o_rxbuf.conn = i_ev.conn;
     o_rxbuf.inc = i_msg_inc;
     o_rxbuf.qp = i_alloc ? i_ev.host.qp : i_tmpl.qp;
