@@ -55,6 +55,8 @@ module bmj_conn
     output logic o_cpl_valid,
     input logic i_cpl_ready,
     output cpl_req_t o_cpl,
+    output logic o_report_valid,
+    output qp_id_t o_report_qp,
     output logic [$clog2(N_CONN + 1)-1:0] o_free_count
 );
 
@@ -490,6 +492,10 @@ module bmj_conn
   assign o_rx_cpl_valid = i_rx_cpl_valid && !(i_release_valid && closing_state);
   assign o_rx_cpl = i_rx_cpl;
 
+  // A close report owes the completion store an entry from the moment it is queued
+  assign o_report_valid = report_push;
+  assign o_report_qp = rel_report.rel.qp;
+
   // Close barrier
   logic del_issue;
 
@@ -637,6 +643,8 @@ module bmj_conn
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_release_valid && i_rx_cpl_valid) |->
       ((i_rx_cpl.kind == CQ_STATE) || (i_rx_cpl.kind == CQ_CMD)));
+  a_rx_answers_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_cpl_valid |-> (o_rx_cpl.kind == CQ_CMD));
   a_listen_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       listen_busy |-> (int'(cpl_count) + int'(waiting_count) < CPL_DEPTH));

@@ -80,6 +80,8 @@ module bmj_host
     input logic i_conn_cpl_valid,
     output logic o_conn_cpl_ready,
     input cpl_req_t i_conn_cpl,
+    input logic i_conn_report_valid,
+    input qp_id_t i_conn_report_qp,
     input logic i_exc_cpl_valid,
     output logic o_exc_cpl_ready,
     input cpl_req_t i_exc_cpl,
@@ -101,13 +103,15 @@ module bmj_host
   localparam int SRC_STATS = 5;
   localparam int QPI_W = width_of(N_QP);
 
-  // Entries the bounded sources can still offer for one queue pair once its
-  // list is at the limit, because dispatch admits nothing for that queue pair
-  // from then on: the connection unit's completion queue (12), CONN_STATS
-  // records and slots (8), dispatch's entry and one let through by its flag
-  // lag (2), and on RAW_QP the 16 posted raw buffers, 8 frames being written,
-  // 4 queued raw sends, 2 send buffers and bmj_exc's output register (31)
-  localparam int LATE_MAX = 12 + 8 + 2 + 31;
+  // Completion store sizing. A flagged queue pair can still be handed the
+  // entries decided before its flag reached the source: up to six of the send
+  // rings, one of the receive rings, two held close reports and one of
+  // dispatch, and FLAG_LAG leaves two more. bmj_exc can write up to 31 raw
+  // receive entries on RAW_QP's ring for buffers posted before.
+  localparam int FLAG_LAG = 12;
+  localparam int UNHELD_MAX = 31;
+  localparam int TIGHT_MIN = 96;
+  localparam int CPL_DEPTH = 1 << $clog2(N_QP * (FLAG_LAG + 1) + UNHELD_MAX + 34 + TIGHT_MIN);
 
   logic s_bvalid;
   logic s_rvalid;
@@ -140,6 +144,8 @@ module bmj_host
   qp_id_t fetch_err_qp;
 
   logic local_cpl_valid;
+  logic admit_valid;
+  qp_id_t admit_qp;
   logic local_cpl_ready;
   cpl_req_t local_cpl;
   logic [N_SRC-1:0] src_valid;
@@ -266,7 +272,9 @@ module bmj_host
       .o_raw_send       (o_raw_send),
       .o_cpl_valid      (local_cpl_valid),
       .i_cpl_ready      (local_cpl_ready),
-      .o_cpl            (local_cpl)
+      .o_cpl            (local_cpl),
+      .o_admit_valid    (admit_valid),
+      .o_admit_qp       (admit_qp)
   );
 
   // Completion sources with a ready
@@ -288,13 +296,20 @@ module bmj_host
   assign o_stats_cpl_ready = src_ready[SRC_STATS];
 
   bmj_host_cpl #(
-      .N_QP     (N_QP),
-      .N_SRC    (N_SRC),
-      .SELF_HELD((N_SRC'(1) << SRC_PLACE) | (N_SRC'(1) << SRC_TX)),
-      .LATE_MAX (LATE_MAX)
+      .N_QP      (N_QP),
+      .N_SRC     (N_SRC),
+      .CPL_DEPTH (CPL_DEPTH),
+      .OWED_SRC  ((N_SRC'(1) << SRC_CONN) | (N_SRC'(1) << SRC_STATS)),
+      .UNHELD_SRC(N_SRC'(1) << SRC_EXC),
+      .FLAG_LAG  (FLAG_LAG),
+      .UNHELD_MAX(UNHELD_MAX)
   ) u_cpl (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_admit_valid (admit_valid),
+      .i_admit_qp    (admit_qp),
+      .i_report_valid(i_conn_report_valid),
+      .i_report_qp   (i_conn_report_qp),
       .i_qp_wr_valid (qp_wr_valid),
       .i_qp_wr       (qp_wr),
       .i_qp_rd_valid (qp_rd_valid),

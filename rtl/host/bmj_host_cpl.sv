@@ -3,21 +3,24 @@
 // linked list in a shared store. The writer takes the head of any queue pair
 // whose ring has room and is not in error, so a full or failed ring holds only
 // its own list. CQ_TAIL moves when the write response comes back OK. A source
-// is never held back for one queue pair here: the placement and send rings
-// hold back full queue pairs themselves, and the other sources can only offer
-// a bounded number of entries once dispatch stops admitting work for one.
+// is never held back for one queue pair here. Instead each queue pair counts
+// the entries it waits to write and the answers it is owed, and its full flag
+// stops everything that would add to them. While the store as a whole runs
+// tight, one such entry is enough, which keeps room for every queue pair.
 module bmj_host_cpl
   import bmj_pkg::*;
   import bmj_host_pkg::*;
 #(
     parameter int N_QP = 64,
     parameter int N_SRC = 5,
-    parameter int CPL_DEPTH = 256,
+    parameter int CPL_DEPTH = 1024,
     parameter int QP_LIMIT = 32,
     parameter int RX_FIFO_DEPTH = 16,
     parameter int OUT_DEPTH = 32,
-    parameter logic [N_SRC-1:0] SELF_HELD = '0,
-    parameter int LATE_MAX = 64,
+    parameter logic [N_SRC-1:0] OWED_SRC = '0,
+    parameter logic [N_SRC-1:0] UNHELD_SRC = '0,
+    parameter int FLAG_LAG = 12,
+    parameter int UNHELD_MAX = 31,
     localparam int QPI_W = width_of(N_QP),
     localparam int IDX_W = width_of(CPL_DEPTH)
 ) (
@@ -31,6 +34,10 @@ module bmj_host_cpl
     output logic [31:0] o_qp_rd_data,
     input logic [N_QP-1:0] i_error,
 
+    input logic i_admit_valid,
+    input qp_id_t i_admit_qp,
+    input logic i_report_valid,
+    input qp_id_t i_report_qp,
     input logic i_rx_cpl_valid,
     input cpl_req_t i_rx_cpl,
     input logic [N_SRC-1:0] i_src_valid,
@@ -59,6 +66,15 @@ module bmj_host_cpl
   localparam int CPL_RESERVE = 24;
   localparam int SPACE_MIN = 16;
   localparam int CNT_W = IDX_W + 1;
+  localparam int OWED_W = $clog2(QP_LIMIT + FLAG_LAG + 2) + 1;
+
+  // The store runs tight once its entries and the answers owed reach TIGHT_AT.
+  // From then on a queue pair can add at most FLAG_LAG + 1 entries past what
+  // it had, the entries on their way when its flag rose, and bmj_exc at most
+  // UNHELD_MAX raw receive entries, so the entries of the store and the receive
+  // FIFO stay within KEEP_FREE of the depth whatever the rings do.
+  localparam int KEEP_FREE = 2 * SPACE_MIN;
+  localparam int TIGHT_AT = CPL_DEPTH - KEEP_FREE - N_QP * (FLAG_LAG + 1) - UNHELD_MAX - 2;
   localparam int RX_CNT_W = $clog2(RX_FIFO_DEPTH + 1);
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int CPL_W = $bits(cpl_req_t);
@@ -78,6 +94,10 @@ module bmj_host_cpl
     logic   epoch;
   } out_rec_t;
 
+  if (TIGHT_AT < 1) begin : g_depth_check
+    $error("CPL_DEPTH %0d leaves no room before the store runs tight", CPL_DEPTH);
+  end
+
   // Per queue pair ring state
   logic [63:5] cq_base_r[N_QP];
   ring_log2_t cq_log2_r[N_QP];
@@ -95,6 +115,13 @@ module bmj_host_cpl
   logic [CNT_W-1:0] list_cnt_r[N_QP];
   logic [N_QP-1:0] eligible_r;
   logic [N_QP-1:0] qp_full_r;
+
+  // Answers owed: admitted commands and announced close reports not yet taken
+  logic [OWED_W-1:0] owed_r[N_QP];
+  logic [OWED_W+QPI_W-1:0] owed_sum_r;
+  logic take_owed;
+  qp_id_t take_qp;
+  logic tight_r;
 
   // Intake
   logic rx_fifo_valid;
@@ -194,9 +221,6 @@ module bmj_host_cpl
       .o_count(free_count)
   );
 
-  // A list passes QP_LIMIT - 3 by what was already on its way when o_qp_full
-  // rose: a few entries of the SELF_HELD sources, up to LATE_MAX of the others,
-  // and the receive compute's.
   assign o_qp_full = qp_full_r;
 
   bmj_rr_arb #(
@@ -238,6 +262,29 @@ module bmj_host_cpl
       app_entry_r <= alloc_entry;
       app_data_r <= take_rx ? rx_fifo_data : i_src[src_idx];
       app_qp_r <= take_rx ? rx_fifo_data.qp : i_src[src_idx].qp;
+    end
+  end
+
+  // Answers owed per queue pair. Every receive compute entry answers a command,
+  // and of bmj_exc's entries only RAW_SEND does.
+  assign take_qp = take_rx ? rx_fifo_data.qp : i_src[src_idx].qp;
+  assign take_owed = take_rx ||
+      (take_src && (OWED_SRC[src_idx] || (i_src[src_idx].kind == CQ_RAW_SEND)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int q = 0; q < N_QP; q++) begin
+        owed_r[q] <= '0;
+      end
+      owed_sum_r <= '0;
+    end else begin
+      for (int q = 0; q < N_QP; q++) begin
+        owed_r[q] <= owed_r[q] + OWED_W'(i_admit_valid && (int'(i_admit_qp) == q)) +
+            OWED_W'(i_report_valid && (int'(i_report_qp) == q)) -
+            OWED_W'(take_owed && (int'(take_qp) == q));
+      end
+      owed_sum_r <= owed_sum_r + (OWED_W + QPI_W)'(i_admit_valid) + (OWED_W + QPI_W)'(i_report_valid) -
+          (OWED_W + QPI_W)'(take_owed);
     end
   end
 
@@ -316,13 +363,17 @@ module bmj_host_cpl
     if (!i_rst_n) begin
       eligible_r <= '0;
       qp_full_r  <= '0;
+      tight_r    <= 1'b0;
     end else begin
       for (int q = 0; q < N_QP; q++) begin
         ring_idx_t next_tail;
+        logic [CNT_W-1:0] waiting;
         next_tail = (wr_tail_r[q] + 1'b1) & cq_mask_r[q];
+        waiting = list_cnt_r[q] + CNT_W'(owed_r[q]);
         eligible_r[q] <= (list_cnt_r[q] != '0) && (next_tail != cq_head_r[q]) && !i_error[q];
-        qp_full_r[q]  <= int'(list_cnt_r[q]) >= QP_LIMIT - 3;
+        qp_full_r[q]  <= (int'(waiting) >= QP_LIMIT - 3) || (tight_r && (waiting != '0));
       end
+      tight_r <= int'(used_r) + int'(owed_sum_r) >= TIGHT_AT;
     end
   end
 
@@ -550,22 +601,40 @@ module bmj_host_cpl
   a_qp_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) app_valid_r |-> (int'(app_qp_r) < N_QP));
 
-  // Entries of the bounded sources appended while their queue pair was full
-  int late_cnt[N_QP];
+  a_keep_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(used_r) + int'(rx_fifo_count) <= CPL_DEPTH - KEEP_FREE);
+  a_owed_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_owed |-> (owed_r[take_qp[QPI_W-1:0]] != '0));
+  a_rx_answers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rx_fifo_valid |-> (rx_fifo_data.kind == CQ_CMD));
+
+  // Entries that owe nothing and arrive while their queue pair is flagged
+  int lag_cnt[N_QP];
+  int unheld_cnt[N_QP];
 
   always_ff @(posedge i_clk) begin
     for (int q = 0; q < N_QP; q++) begin
       if (!i_rst_n || !qp_full_r[q]) begin
-        late_cnt[q] <= 0;
-      end else if (take_src && !SELF_HELD[src_idx] && (int'(i_src[src_idx].qp) == q)) begin
-        late_cnt[q] <= late_cnt[q] + 1;
+        lag_cnt[q] <= 0;
+        unheld_cnt[q] <= 0;
+      end else if (take_src && !take_owed && (int'(take_qp) == q)) begin
+        if (UNHELD_SRC[src_idx]) begin
+          unheld_cnt[q] <= unheld_cnt[q] + 1;
+        end else begin
+          lag_cnt[q] <= lag_cnt[q] + 1;
+        end
       end
     end
   end
 
-  for (genvar q = 0; q < N_QP; q++) begin : g_late
-    a_late_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) late_cnt[q] <= LATE_MAX);
+  for (genvar q = 0; q < N_QP; q++) begin : g_lag
+    a_lag_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) lag_cnt[q] <= FLAG_LAG);
+    a_unheld_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) unheld_cnt[q] <= UNHELD_MAX);
+    a_owed_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(owed_r[q]) <= QP_LIMIT + FLAG_LAG);
   end
 `endif
 

@@ -9,7 +9,8 @@
 // room, and one that finds it full completes here at once with RING_FULL.
 // An entry whose completion would go to a queue pair with a full completion
 // list is not started: its chunk is handed back with a rewind to it, so that
-// ring waits in host memory and every other ring goes on.
+// ring waits in host memory and every other ring goes on. Every event and raw
+// send handed on owes the store one answer, which o_admit announces.
 module bmj_host_disp
   import bmj_pkg::*;
   import bmj_host_pkg::*;
@@ -55,7 +56,9 @@ module bmj_host_disp
     output raw_req_t o_raw_send,
     output logic o_cpl_valid,
     input logic i_cpl_ready,
-    output cpl_req_t o_cpl
+    output cpl_req_t o_cpl,
+    output logic o_admit_valid,
+    output qp_id_t o_admit_qp
 );
 
   typedef enum logic [4:0] {
@@ -435,6 +438,10 @@ module bmj_host_disp
   assign o_raw_post = raw_r;
   assign o_cpl_valid = (state_r == D_CPL);
   assign o_cpl = cpl_r;
+
+  // Answers owed by the units that take events and raw sends
+  assign o_admit_valid = (o_ev_valid && i_ev_ready) || (o_raw_send_valid && i_raw_send_ready);
+  assign o_admit_qp = (state_r == D_RAW_SEND) ? i_raw_qp : chunk_r.qp;
 
   // Checks
 `ifndef SYNTHESIS

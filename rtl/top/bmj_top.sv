@@ -268,6 +268,8 @@ module bmj_top
   logic conn_cpl_valid;
   logic conn_cpl_ready;
   cpl_req_t conn_cpl;
+  logic conn_report_valid;
+  qp_id_t conn_report_qp;
   logic exc_cpl_valid;
   logic exc_cpl_ready;
   cpl_req_t exc_cpl;
@@ -665,6 +667,8 @@ module bmj_top
       .o_cpl_valid      (conn_cpl_valid),
       .i_cpl_ready      (conn_cpl_ready),
       .o_cpl            (conn_cpl),
+      .o_report_valid   (conn_report_valid),
+      .o_report_qp      (conn_report_qp),
       .o_free_count     (free_count)
   );
 
@@ -1018,6 +1022,8 @@ module bmj_top
       .i_conn_cpl_valid(conn_cpl_valid),
       .o_conn_cpl_ready(conn_cpl_ready),
       .i_conn_cpl      (conn_cpl),
+      .i_conn_report_valid(conn_report_valid),
+      .i_conn_report_qp(conn_report_qp),
       .i_exc_cpl_valid (exc_cpl_valid),
       .o_exc_cpl_ready (exc_cpl_ready),
       .i_exc_cpl       (exc_cpl),
