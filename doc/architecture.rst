@@ -1377,24 +1377,41 @@ Completions are derived from state: a connection with something to report
 keeps it pending and is written when its ring has room, so a full completion
 ring never stops the receive path.
 
-Completions wait for their ring in ``bmj_host_cpl``, a store of 256 entries
-shared by every queue pair with one linked list per queue pair. A queue pair
-counts as full once 29 entries wait in its list (``QP_LIMIT`` - 3), and the
-flag goes to the sources. The store itself never holds a source back for one
-queue pair, because the source's later entries may belong to others. Each
-source keeps a full queue pair's completions out of the way in one of two
-ways instead.
+Completions wait for their ring in ``bmj_host_cpl``, a store shared by every
+queue pair with one linked list per queue pair. It holds 1,024 entries in the
+large build and 512 in the small one. The store itself never holds a source
+back for one queue pair, because the source's later entries may belong to
+others. Each queue pair has a full flag instead, and whatever would add to its
+list stops while the flag is set.
 
-The send rings, the receive rings and the close barrier hold a full queue
-pair's completions themselves. A send that is done stays at the head of its
-ring, and its connection waits in a held queue that passes over it for as
-long as its queue pair is full, so ``SEND`` completions of other queue pairs
-keep flowing. A closing ``STATE`` entry whose queue pair is full moves with
-its connection's ID into a held queue of ``N_CONN`` places in
-``bmj_conn_release``, and the barrier goes on with the next release. The
-head of that queue goes to the back while its queue pair is full. The ID
-returns to the free list only when the entry is pushed, so the handle is not
-given out again before the host learns that it was released.
+The flag counts what the queue pair waits for: the entries in its list and the
+answers it is owed. An answer is owed from the moment dispatch hands an event
+to the connection unit or a raw send to ``bmj_exc``, or the close barrier
+queues a closing ``STATE`` entry, until that entry is taken into the store.
+Every event has exactly one answer, a ``CMD`` entry from the connection unit,
+the receive compute or ``bmj_stats_conn``, and a raw send has its ``RAW_SEND``
+entry. The flag rises once 29 entries are waiting or owed (``QP_LIMIT`` - 3).
+While the entries of the store and all answers owed add up to ``TIGHT_AT`` or
+more, the store runs tight and the flag rises at one entry. A queue pair whose
+ring the host reads then goes on an entry at a time, and one whose ring is full
+keeps what it has.
+
+The sources keep a flagged queue pair's completions out of the way in one of
+two ways. The send rings, the receive rings and the close barrier hold them
+themselves. A send that is done stays at the head of its ring, and its
+connection waits in a held queue that passes over it for as long as its queue
+pair is full, so ``SEND`` completions of other queue pairs keep flowing. The
+receive ring word keeps its connection's pending ``STATE`` entry with value 0 =
+3, ``RECV`` edge, FIN and abort, and writes them in that order as passes of its
+completion list allow. The receive compute hands it the ``STATE`` entry of an
+established connection with the message that opens the ring or on its own,
+because a listener's new connections are not bounded by anything the host
+submits. A closing ``STATE`` entry whose queue pair is full moves with its
+connection's ID into a held queue of ``N_CONN`` places in
+``bmj_conn_release``, and the barrier goes on with the next release. The head
+of that queue goes to the back while its queue pair is full. The ID returns to
+the free list only when the entry is pushed, so the handle is not given out
+again before the host learns that it was released.
 
 The other completions answer submission entries, so dispatch bounds them by
 admission. Before it starts an entry, dispatch looks at the queue pair that
@@ -1403,37 +1420,41 @@ its completion will go to, which is ``RAW_QP`` for ``RAW_SEND`` and
 that queue pair is full, dispatch hands the chunk back with a rewind to the
 entry and a hold. ``SQ_HEAD`` stays on the entry, the later chunks of its
 queue pair come back stale, and the fetcher leaves the queue pair out until
-the list it waits on is below the limit again. Dispatch goes on with the
-chunks of other queue pairs. Once a queue pair is full, these
-sources can still offer the completions of work admitted before, and the
-store takes them whenever it has free entries.
+its flag drops. Dispatch goes on with the chunks of other queue pairs.
+
+A flag reaches each source a few cycles after the entry that raised it, so a
+queue pair can still be handed the entries decided in between. ``FLAG_LAG``
+allows 12 of them per queue pair.
 
 .. list-table::
    :header-rows: 1
 
    * - source
-     - entries for one queue pair after it is full
-   * - connection unit: ``OFFLOAD``, ``CONNECT``, ``LISTEN``, ``UNLISTEN``,
-       refused allocations, and closing ``STATE`` entries pushed just before
-     - 12, its completion queue, in which every command reserves its place
-   * - ``CONN_STATS`` in ``bmj_stats_conn``
-     - 8, four record places and four write slots
-   * - ``bmj_exc``, for ``RAW_QP`` only
-     - 31: 16 posted buffers, 8 frames being written, 4 queued raw sends, 2
-       send buffers and the output register
+     - entries decided before the flag reached it
+   * - send rings
+     - 6: a completing pass every cycle between the decision and the flag's
+       arrival through the output queue, the store's append and two flag
+       registers
+   * - receive rings
+     - 1, because a completion pass waits for the one before to be taken
+   * - close barrier
+     - 2 held reports, through its own flag register
    * - dispatch
-     - 2, the entry in hand and one let through while the flag, three cycles
-       behind the list, catches up
+     - 1, an offload's first entry answered ``BAD_OPCODE`` and its second
+       decoded at once
+   * - ``bmj_exc``, ``RAW_RECV`` on ``RAW_QP``
+     - 31 (``UNHELD_MAX``), for buffers posted before, counted apart
 
-An assertion in ``bmj_host_cpl`` counts, for each queue pair, the entries of
-these sources taken while it is full and checks that they stay within the
-sum of 53. The receive compute's completions have no ready and are taken past
-the limit as well. Those answering host commands are bounded by the commands
-admitted, but its ``STATE`` entries of new connections are not, so a listener
-whose ring the host does not read can fill the store with them. The limit is
-per queue pair while the store is shared, and eight queue pairs full at once
-take the 230 or so entries that sources with a ready may use. Every such
-source then waits for the writer to free entries, whatever its queue pair.
+Once the store runs tight, a queue pair can add at most ``FLAG_LAG`` + 1 = 13
+entries to what it waits for, and ``RAW_QP`` 31 raw receive entries. So
+``TIGHT_AT`` is the depth less 32 free entries, 13 for each queue pair, 31 and
+the two cycles the tight flag takes (127 entries in the large build, 239 in
+the small one), and the store and its receive FIFO keep 32 entries free
+whatever the host reads. Sources with a ready are never held for room, and the
+context pipeline is never held by ``o_space_ok`` for completions. Assertions
+in ``bmj_host_cpl`` check the lag of each queue pair, the raw receive entries,
+that an answer is owed when it is taken and the free entries. Everything the
+receive compute writes into the store is a ``CMD`` answer.
 
 ``bmj_dma`` serves three read queues (submission fetch, transmit payload, raw
 transmit) and three write queues (receive payload, raw receive,
