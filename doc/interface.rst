@@ -1042,11 +1042,14 @@ block keeps what it must report in per-connection state and writes it when
 the host frees entries, so a full completion ring stalls neither the receive
 path nor other queue pairs.
 
-Once 29 completions of a queue pair are waiting in the block, the block takes
-no further entry whose completion would go to that queue pair until the host
+A queue pair is full while 29 of its completions are waiting in the block or
+owed by work under way, or while it has one and the completions waiting or
+owed in the whole block number 127 or more in the large build (239 in the
+small one). The block then takes no
+further entry whose completion would go to that queue pair until the host
 frees completion entries. The entry stays in its submission ring with the
 entries behind it, and ``SQ_HEAD`` stays on it. Work already under way still
-completes, so a few more than 29 completions can wait. ``RAW_SEND`` and
+completes, so a few more completions can wait than the limit. ``RAW_SEND`` and
 ``RAW_POST_RECV`` complete on the ring of ``RAW_QP``, so they wait on that
 ring, whichever ring they are in, and every other entry waits on its own
 ring. For example, with ``RAW_QP`` = 1 and a completion ring of 4 entries on
