@@ -36,6 +36,9 @@ module tb_conn;
   barrier_t barrier_ack;
   logic cpl_valid;
   logic cpl_ready;
+  logic report_valid;
+  qp_id_t report_qp;
+  qp_id_t announced[$];
   cpl_req_t cpl;
   logic [63:0] qp_full;
   logic [$clog2(N_CONN + 1)-1:0] free_count;
@@ -73,6 +76,8 @@ module tb_conn;
       .o_cpl_valid        (cpl_valid),
       .i_cpl_ready        (cpl_ready),
       .o_cpl              (cpl),
+      .o_report_valid     (report_valid),
+      .o_report_qp        (report_qp),
       .o_free_count       (free_count)
   );
 
@@ -511,11 +516,11 @@ module tb_conn;
     end else if (rst_n && $urandom_range(0, 9) == 0) begin
       cpl_req_t c;
       c = '0;
-      c.kind = CQ_STATE;
-      c.status = ST_OK;
+      c.kind = CQ_CMD;
+      c.status = ST_WRONG_STATE;
       c.qp = qp_id_t'($urandom);
       c.conn = conn_id_t'($urandom_range(0, N_CONN - 1));
-      c.value0 = 32'd1;
+      c.value1 = 32'(OP_POST_RECV);
       rx_cpl_valid <= 1'b1;
       rx_cpl <= c;
     end
@@ -589,6 +594,11 @@ module tb_conn;
     end
   end
 
+  // Close reports announce their queue pair as they are queued
+  always @(posedge clk) begin
+    if (rst_n && report_valid) announced.push_back(report_qp);
+  end
+
   // Completions
   always @(posedge clk) begin
     exp_cpl_t e;
@@ -605,6 +615,8 @@ module tb_conn;
       end
       exp_report.delete(int'(cpl.conn));
       reports_seen++;
+      if (announced.size() == 0) fail($sformatf("STATE entry for %0d never announced", cpl.conn));
+      else if (announced.pop_front() != cpl.qp) fail($sformatf("STATE entry for %0d announced on another queue pair", cpl.conn));
     end else if (rst_n && cpl_valid && cpl_ready) begin
       if (!exp_cpl.exists(longint'(cpl.cookie))) fail("unexpected completion");
       e = exp_cpl[longint'(cpl.cookie)];
