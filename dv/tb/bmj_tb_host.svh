@@ -25,6 +25,9 @@ class bmj_cmd;
   int status;
   longint done_cycle;
   int done_qp = -1;
+  // With test_checks set, the completion is only kept here, whatever its kind, for the test to check
+  bit test_checks;
+  bytes_t done_entry;
 endclass
 
 class bmj_qp;
@@ -601,7 +604,7 @@ class bmj_host;
       if (cookie != 0) tb_fail($sformatf("QP %0d %s completion with cookie 0x%0h", q.index, kind == CQ_RECV ? "RECV" : "STATE", cookie));
       c = conn_of_handle(handle);
       if (c == null && kind == CQ_STATE && v0 == STATE_ESTABLISHED && env.peer.opener != null)
-        c = env.peer.opener.accepted(q.index, handle);
+        c = env.peer.opener.accepted(q.index, handle, v1);
       if (c == null) tb_fail($sformatf("QP %0d completion kind %0d for handle 0x%0h, which no connection holds", q.index, kind, handle));
       if (kind == CQ_STATE && env.peer.opener != null) env.peer.opener.state_seen(c, status, v0, v1);
       if (kind == CQ_RECV) recv_report(c, status, v0, v1);
@@ -611,6 +614,15 @@ class bmj_host;
     if (!cmds.exists(cookie))
       tb_fail($sformatf("QP %0d completion kind %0d status %0d with unknown cookie 0x%0h", q.index, kind, status, cookie));
     k = cmds[cookie];
+    if (k.test_checks) begin
+      k.done = 1;
+      k.status = status;
+      k.done_cycle = cycle;
+      k.done_qp = q.index;
+      k.done_entry = e;
+      cmds.delete(cookie);
+      return;
+    end
     c = k.conn;
     if (c == null) begin
       other_completion(q, k, kind, status, v0, v1, e);

@@ -105,6 +105,8 @@ class bmj_opener;
   longint syns_sent;
   longint synacks_seen;
   longint unexpected_states;
+  // Passive opens whose established reports may come in another order than their ACKs, matched by value 1
+  bit match_by_value;
 
   function new(bmj_env env);
     this.env = env;
@@ -245,11 +247,20 @@ class bmj_opener;
     env.host.opened++;
   endfunction
 
-  // STATE value 3 for a handle no connection holds: the oldest passive open completed on that queue pair
-  function bmj_conn accepted(int qp, int unsigned handle);
+  // STATE value 3 for a handle no connection holds: the oldest passive open completed on that queue pair, or
+  // with match_by_value the oldest whose negotiated options give value 1
+  function bmj_conn accepted(int qp, int unsigned handle, int unsigned value = 0);
     bmj_conn c;
+    int pick = 0;
     if (!accept_fifo.exists(qp) || accept_fifo[qp].size() == 0) return null;
-    c = accept_fifo[qp].pop_front();
+    if (match_by_value)
+      foreach (accept_fifo[qp][i])
+        if (established_value(rec(accept_fifo[qp][i])) == value) begin
+          pick = i;
+          break;
+        end
+    c = accept_fifo[qp][pick];
+    accept_fifo[qp].delete(pick);
     if (handle & ~32'h00FF1FFF) tb_fail($sformatf("%s: passive handle 0x%0h has reserved bits set", c.name, handle));
     if ((handle & 32'h1FFF) >= env.n_conn) tb_fail($sformatf("%s: passive handle 0x%0h names no context", c.name, handle));
     c.handle = handle;
@@ -261,11 +272,15 @@ class bmj_opener;
   // Every STATE entry, before the host's own checks
   // Value 1 of the established report: [2] timestamps, [3] SACK, [4] ECN, [11:8] and [15:12] the send and
   // receive scales, [31:16] the send MSS
-  function void check_established_value(bmj_open o);
+  function int unsigned established_value(bmj_open o);
     bmj_conn c = o.conn;
-    int unsigned expected = {16'(c.mss), 4'(c.rcv_wscale), 4'(c.snd_wscale), 3'b000, o.ecn, c.sack, c.ts, 2'b00};
+    return {16'(c.mss), 4'(c.rcv_wscale), 4'(c.snd_wscale), 3'b000, o.ecn, c.sack, c.ts, 2'b00};
+  endfunction
+
+  function void check_established_value(bmj_open o);
+    int unsigned expected = established_value(o);
     if (o.established_value != expected)
-      tb_fail($sformatf("%s: established report value 1 is 0x%08x, the negotiation gives 0x%08x", c.name,
+      tb_fail($sformatf("%s: established report value 1 is 0x%08x, the negotiation gives 0x%08x", o.conn.name,
                         o.established_value, expected));
   endfunction
 

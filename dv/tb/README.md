@@ -121,13 +121,18 @@ read shows consumed, and reads `SQ_HEAD` again while entries wait.
 The host checks each completion against its command: status, cookie, handle,
 ring order, phase bit, and that a `SEND` completes only after the peer's ACK for
 its last byte reached the block. `RECV` edges must not go back, must be backed
-by bytes in the host buffers, and must count the buffers below them. At the end
-every command must have completed, the streams must be whole, and the global
-counters must equal the testbench's own counts. tshark then checks checksums in
-both capture files and reassembles every stream against the host's bytes. In
-the block's capture only segments with payload or FIN are followed, because a
-pure ACK may carry a `SND.NXT` ahead of the data on the wire and tshark would
-start the stream there.
+by bytes in the host buffers, and must count the buffers below them. A command
+that a test builds with `test_checks` set is only recorded with its entry, for
+the test to check. The `STATE` entry of a new passive connection is taken for
+the oldest connection whose ACK reached the block on that queue pair, or, with
+`match_by_value` set in the opener, for the oldest one whose negotiated options
+give its value 1, because the specification orders no reports of different
+connections. At the end every command must have completed, the streams must be
+whole, and the global counters must equal the testbench's own counts. tshark
+then checks checksums in both capture files and reassembles every stream against
+the host's bytes. In the block's capture only segments with payload or FIN are
+followed, because a pure ACK may carry a `SND.NXT` ahead of the data on the wire
+and tshark would start the stream there.
 
 Every test ends with two more checks. The timer checker, bound to each
 `bmj_timer` instance, follows arms, cancels and close barriers at the timer's
