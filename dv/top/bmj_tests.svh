@@ -2884,6 +2884,7 @@ endclass
 `include "bmj_tests_frames.svh"
 `include "bmj_tests_abort.svh"
 `include "bmj_tests_isolation.svh"
+`include "bmj_tests_cpl_store.svh"
 `include "bmj_tests_pace_mix.svh"
 
 class bmj_test_factory;
@@ -2927,6 +2928,10 @@ class bmj_test_factory;
     end
     begin
       bmj_test t = isolation_test(env, name);
+      if (t != null) return t;
+    end
+    begin
+      bmj_test t = cpl_store_test(env, name);
       if (t != null) return t;
     end
     begin
