@@ -1,5 +1,5 @@
 // The generated model takes about half the compile time at -O0 (174 against
-// 325 processor seconds), and host_large still runs in about two seconds
+// 325 processor seconds), and host_large still runs in about 13 seconds
 --MAKEFLAGS OPT_FAST=-O0
 rtl/common/bmj_pkg.sv
 rtl/common/bmj_ram_1r1w.sv

@@ -9,9 +9,16 @@ module tb_host
 
   localparam int N_CONN = 8192;
   localparam int BEAT_BYTES = DATA_W / 8;
-  localparam int N_SRC = 6;
+  localparam int N_SRC = 7;
   localparam int SRC_RX = 0;
-  localparam int SRC_LOCAL = 5;
+  localparam int SRC_PLACE = 1;
+  localparam int SRC_TX = 2;
+  localparam int SRC_CONN = 3;
+  localparam int SRC_EXC = 4;
+  localparam int SRC_STATS = 5;
+  localparam int SRC_LOCAL = 6;
+  localparam int N_IN = 5;
+  localparam int ANSWER_MAX = 32;
   localparam longint WATCHDOG = 400_000;
 
   // Register map, written from the interface specification
@@ -119,9 +126,12 @@ module tb_host
   raw_req_t raw_send;
   logic rx_cpl_valid = 1'b0;
   cpl_req_t rx_cpl = '0;
-  logic [3:0] src_valid = '0;
-  logic [3:0] src_ready;
-  cpl_req_t src_cpl[4];
+  logic [N_IN-1:0] src_valid = '0;
+  logic [N_IN-1:0] src_ready;
+  cpl_req_t src_cpl[N_IN];
+  logic conn_report_valid = 1'b0;
+  qp_id_t conn_report_qp = '0;
+  logic [N_QP-1:0] qp_full;
   logic [STAT_INDEX_W-1:0] stat_rd_idx;
   logic [63:0] stat_rd_value = '0;
 
@@ -171,6 +181,7 @@ module tb_host
       .i_ev_ready       (ev_ready),
       .o_ev             (ev),
       .o_space_ok       (space_ok),
+      .o_qp_full        (qp_full),
       .o_send_valid     (send_valid),
       .i_send_ready     (send_ready),
       .o_send           (send),
@@ -198,12 +209,14 @@ module tb_host
       .i_conn_cpl_valid (src_valid[2]),
       .o_conn_cpl_ready (src_ready[2]),
       .i_conn_cpl       (src_cpl[2]),
+      .i_conn_report_valid(conn_report_valid),
+      .i_conn_report_qp (conn_report_qp),
       .i_exc_cpl_valid  (src_valid[3]),
       .o_exc_cpl_ready  (src_ready[3]),
       .i_exc_cpl        (src_cpl[3]),
-      .i_stats_cpl_valid(1'b0),
-      .o_stats_cpl_ready(),
-      .i_stats_cpl      ('0),
+      .i_stats_cpl_valid(src_valid[4]),
+      .o_stats_cpl_ready(src_ready[4]),
+      .i_stats_cpl      (src_cpl[4]),
       .o_stat_rd_idx    (stat_rd_idx),
       .i_stat_rd_value  (stat_rd_value),
       .i_status         ('0)
@@ -226,7 +239,7 @@ module tb_host
     for (int q = 0; q < N_QP; q++) begin
       if (sq_size[q] != 0)
         $display(
-            "qp %0d: sq tail %0d lo %0d, %0d actions, cq head %0d, local %0d, dut list %0d wr_tail %0d head %0d err %0d",
+            "qp %0d: sq tail %0d lo %0d, %0d actions, cq head %0d, local %0d, dut list %0d wr_tail %0d head %0d err %0d full %0d owed %0d",
             q,
             sq_tail[q],
             sq_lo[q],
@@ -236,9 +249,12 @@ module tb_host
             dut.u_cpl.list_cnt_r[q],
             dut.u_cpl.wr_tail_r[q],
             dut.u_cpl.cq_head_r[q],
-            dut.u_irq.error_r[q]
+            dut.u_irq.error_r[q],
+            qp_full[q],
+            dut.u_cpl.owed_r[q]
         );
     end
+    $display("%0d reports held, %0d entries not yet offered", report_q.size(), later_q.size());
     fail("watchdog expired");
   end
 
@@ -647,6 +663,149 @@ module tb_host
     return a;
   endfunction
 
+  // Answers owed to the completion store. Every event and raw send handed out
+  // is answered by one entry on its queue pair after a random delay, and every
+  // owed entry injected on its own is first announced on the report port, as
+  // the close barrier does, while its queue pair is not full.
+  typedef struct {
+    int src;
+    cpl_req_t cpl;
+    longint due;
+  } pending_t;
+
+  pending_t report_q[$];
+  pending_t later_q[$];
+  int answer_src[3] = '{SRC_RX, SRC_CONN, SRC_STATS};
+  int owed_tb[N_QP];
+  int stored_tb[N_QP];
+  int n_handed = 0;
+  int n_reports = 0;
+  bit steady = 1'b0;
+
+  function automatic bit owes(input int s, input cpl_req_t c);
+    return (s == SRC_RX) || (s == SRC_CONN) || (s == SRC_STATS) ||
+        ((s == SRC_EXC) && (c.kind == CQ_RAW_SEND));
+  endfunction
+
+  function automatic bit self_held(input int s);
+    return (s == SRC_PLACE) || (s == SRC_TX);
+  endfunction
+
+  function automatic void answer(input int s, input cpl_req_t c);
+    pending_t p;
+    p.src = s;
+    p.cpl = c;
+    p.due = cycle + 1 + $urandom % ANSWER_MAX;
+    later_q.push_back(p);
+  endfunction
+
+  function automatic cpl_req_t event_answer(input host_event_t x);
+    cpl_req_t c = '0;
+    c.kind = CQ_CMD;
+    c.status = (($urandom % 4) != 0) ? ST_OK : status_e'(8'(1 + $urandom % 15));
+    c.qp = x.qp;
+    c.conn = x.alloc ? conn_id_t'($urandom) : x.conn;
+    c.inc = x.alloc ? inc_t'($urandom) : x.inc;
+    c.cookie = x.cookie;
+    c.value1 = 32'(x.op);
+    return c;
+  endfunction
+
+  function automatic cpl_req_t raw_send_answer(input raw_req_t r, input int q);
+    cpl_req_t c = '0;
+    c.kind = CQ_RAW_SEND;
+    c.status = (($urandom % 8) != 0) ? ST_OK : ST_DMA_ERROR;
+    c.qp = qp_id_t'(q);
+    c.cookie = r.cookie;
+    c.value0 = 32'(r.len);
+    return c;
+  endfunction
+
+  // Entry handed to the store, which settles an owed answer
+  function automatic void handed(input int s, input cpl_req_t c);
+    int q = int'(c.qp);
+    if (owes(s, c)) begin
+      if (owed_tb[q] == 0)
+        fail($sformatf("source %0d offered an answer that qp %0d is not owed", s, q));
+      owed_tb[q]--;
+    end
+    stored_tb[q]++;
+    n_handed++;
+  endfunction
+
+  // Close barrier, and answers when they are due
+  initial begin
+    forever begin
+      @(negedge clk);
+      conn_report_valid = 1'b0;
+      for (int i = 0; i < later_q.size();) begin
+        if (later_q[i].due <= cycle) begin
+          src_q[later_q[i].src].push_back(later_q[i].cpl);
+          later_q.delete(i);
+        end else begin
+          i++;
+        end
+      end
+      for (int i = 0; i < report_q.size(); i++) begin
+        automatic int q = int'(report_q[i].cpl.qp);
+        if (!qp_full[q]) begin
+          automatic pending_t p = report_q[i];
+          conn_report_valid = 1'b1;
+          conn_report_qp = p.cpl.qp;
+          owed_tb[q]++;
+          n_reports++;
+          p.due = cycle + 1 + $urandom % 4;
+          later_q.push_back(p);
+          report_q.delete(i);
+          break;
+        end
+      end
+    end
+  end
+
+  // Admissions and ring writes of one tracked queue pair
+  int track_qp = -1;
+  longint track_adm[$];
+  longint track_last = 0;
+  int track_count = 0;
+  bit track_flag_seen = 1'b0;
+  longint track_lat_worst = 0;
+  longint track_gap_worst = 0;
+  longint track_gap_max = 0;
+  longint track_lat_max = 0;
+
+  function automatic void track_admission();
+    longint gap = cycle - track_last;
+    if (track_count > 0 && !track_flag_seen)
+      fail($sformatf("qp %0d admitted a second entry with no full flag between", track_qp));
+    if (gap > track_gap_worst) track_gap_worst = gap;
+    if (gap > track_gap_max)
+      fail($sformatf("qp %0d admitted an entry %0d cycles after the last, bound %0d", track_qp, gap,
+                     track_gap_max));
+    track_adm.push_back(cycle);
+    track_last = cycle;
+    track_count++;
+    track_flag_seen = 1'b0;
+  endfunction
+
+  function automatic void track_write();
+    longint lat;
+    if (track_adm.size() == 0)
+      fail($sformatf("qp %0d ring written with nothing admitted", track_qp));
+    lat = cycle - track_adm.pop_front();
+    if (lat > track_lat_worst) track_lat_worst = lat;
+    if (lat > track_lat_max)
+      fail($sformatf("qp %0d completion written %0d cycles after its admission, bound %0d",
+                     track_qp, lat, track_lat_max));
+  endfunction
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (track_qp >= 0 && qp_full[track_qp]) track_flag_seen = 1'b1;
+    end
+  end
+
   // Downstream models
 
   initial begin
@@ -714,6 +873,10 @@ module tb_host
         if (ev !== a.ev) fail($sformatf("host event mismatch on qp %0d op %0h", q, ev.op));
         if (ev.alloc) n_offload++;
         n_ev++;
+        if ($test$plusargs("trace")) $display("[%0d] event qp %0d op %0h", cycle, q, ev.op);
+        owed_tb[q]++;
+        answer(answer_src[$urandom%3], event_answer(a.ev));
+        if (q == track_qp) track_admission();
       end
       if (send_valid && send_ready) begin
         automatic act_t a;
@@ -769,6 +932,8 @@ module tb_host
         if (q < 0) fail("unexpected raw send");
         a = take_action(q, A_RAWS, "raw send");
         n_raw++;
+        owed_tb[int'(cfg.raw_qp)]++;
+        answer(SRC_EXC, raw_send_answer(a.raw, int'(cfg.raw_qp)));
       end
       // A raw post is decoded in the cycle before its offer, and one that
       // finds no room then is answered by dispatch on RAW_QP's ring instead,
@@ -826,7 +991,7 @@ module tb_host
       rd_ready  = ($urandom % 100) < ready_pct;
       rdd_valid = 1'b0;
       rdd_meta  = '0;
-      if (rd_q.size() > 0 && rd_q[0].due <= cycle && ($urandom % 4) != 0) begin
+      if (rd_q.size() > 0 && rd_q[0].due <= cycle && (steady || ($urandom % 4) != 0)) begin
         automatic int beats = int'(rd_q[0].req.len) / BEAT_BYTES;
         automatic longint a = longint'(rd_q[0].req.addr) + beat_idx * BEAT_BYTES;
         for (int i = 0; i < BEAT_BYTES; i++) rdd_data[8*i+:8] = mem_rd(a + i);
@@ -859,6 +1024,8 @@ module tb_host
                  ));
         end
         burst_hist[n]++;
+        if ($test$plusargs("trace"))
+          $display("[%0d] fetch qp %0d entry %0d count %0d", cycle, q, idx, n);
         it.req = rd_req;
         it.due = cycle + 4 + $urandom % 40;
         it.err = 1'b0;
@@ -930,6 +1097,8 @@ module tb_host
         if (!it.err) begin
           for (int i = 0; i < 32; i++) mem[a+i] = wr_req.inline_data[8*i+:8];
         end
+        stored_tb[q]--;
+        if (q == track_qp) track_write();
         it.due = cycle + 2 + $urandom % 30;
         wr_q.push_back(it);
       end
@@ -937,9 +1106,10 @@ module tb_host
   end
 
   // Completion sources
-  cpl_req_t src_q[5][$];
-  bit src_taken[4];
+  cpl_req_t src_q[N_SRC-1][$];
+  bit src_taken[N_IN];
   int rx_gap = 0;
+  logic [N_QP-1:0] full_seen[3];
 
   function automatic cpl_req_t rand_cpl(input int q);
     cpl_req_t c;
@@ -954,43 +1124,102 @@ module tb_host
     return c;
   endfunction
 
-  // Completion of a source is expected once it has been handed over
+  // Completion of a source is expected once it has been handed over. The
+  // placement and send sources pass over a queue pair while it is full, and
+  // see its flag three cycles late.
   initial begin
-    for (int s = 0; s < 4; s++) src_cpl[s] = '0;
+    for (int s = 0; s < N_IN; s++) src_cpl[s] = '0;
+    for (int i = 0; i < 3; i++) full_seen[i] = '0;
     forever begin
       @(negedge clk);
+      full_seen[2] = full_seen[1];
+      full_seen[1] = full_seen[0];
+      full_seen[0] = qp_full;
       rx_cpl_valid = 1'b0;
       if (src_q[SRC_RX].size() > 0 && rx_gap == 0) begin
         rx_cpl = src_q[SRC_RX].pop_front();
         rx_cpl_valid = 1'b1;
         cq_exp[int'(rx_cpl.qp)][SRC_RX].push_back(rx_cpl);
+        handed(SRC_RX, rx_cpl);
         if ($test$plusargs("trace"))
-          $display("[%0d] handover rx qp %0d conn %h", cycle, rx_cpl.qp, rx_cpl.conn);
+          $display("[%0d] handover rx qp %0d conn %h kind %0d", cycle, rx_cpl.qp, rx_cpl.conn,
+                   rx_cpl.kind);
         rx_gap = 6 + $urandom % 20;
       end else if (rx_gap > 0) begin
         rx_gap--;
       end
-      for (int s = 0; s < 4; s++) begin
+      for (int s = 0; s < N_IN; s++) begin
         if (src_taken[s]) src_valid[s] = 1'b0;
         src_taken[s] = 1'b0;
-        if (!src_valid[s] && src_q[s+1].size() > 0 && ($urandom % 3) == 0) begin
-          src_cpl[s]   = src_q[s+1].pop_front();
-          src_valid[s] = 1'b1;
+        if (!src_valid[s] && (steady || ($urandom % 3) == 0)) begin
+          automatic int pick = -1;
+          for (int i = 0; i < src_q[s+1].size() && pick < 0; i++) begin
+            if (!self_held(s + 1) || !full_seen[2][int'(src_q[s+1][i].qp)]) pick = i;
+          end
+          if (pick >= 0) begin
+            src_cpl[s] = src_q[s+1][pick];
+            src_q[s+1].delete(pick);
+            src_valid[s] = 1'b1;
+          end
         end
       end
       #0.1;
-      for (int s = 0; s < 4; s++) begin
+      for (int s = 0; s < N_IN; s++) begin
         if (src_valid[s] && src_ready[s]) begin
           cq_exp[int'(src_cpl[s].qp)][s+1].push_back(src_cpl[s]);
+          handed(s + 1, src_cpl[s]);
           src_taken[s] = 1'b1;
           if ($test$plusargs("trace"))
             $display(
-                "[%0d] handover src %0d qp %0d conn %h",
+                "[%0d] handover src %0d qp %0d conn %h kind %0d",
                 cycle,
                 s + 1,
                 src_cpl[s].qp,
-                src_cpl[s].conn
+                src_cpl[s].conn,
+                src_cpl[s].kind
             );
+        end
+      end
+      if (dut.local_cpl_valid && dut.local_cpl_ready) begin
+        stored_tb[int'(dut.local_cpl.qp)]++;
+        n_handed++;
+      end
+    end
+  end
+
+  // Sources with a ready are never held for store room. Each waits at most
+  // for the five other sources of the round robin and for one receive entry,
+  // which comes at most every seventh cycle and goes first.
+  localparam int SRC_WAIT_MAX = 6;
+  int src_wait[N_IN];
+  int src_wait_worst = 0;
+  bit watch_space = 1'b0;
+  bit watch_peak = 1'b0;
+  int store_peak = 0;
+
+  initial begin
+    for (int s = 0; s < N_IN; s++) src_wait[s] = 0;
+    forever begin
+      @(negedge clk);
+      #0.1;
+      if (rst_n) begin
+        for (int s = 0; s < N_IN; s++) begin
+          if (src_valid[s] && !src_ready[s]) begin
+            src_wait[s]++;
+            if (src_wait[s] > src_wait_worst) src_wait_worst = src_wait[s];
+            if (src_wait[s] > SRC_WAIT_MAX)
+              fail($sformatf("source %0d waits %0d cycles for the store", s + 1, src_wait[s]));
+          end else begin
+            src_wait[s] = 0;
+          end
+        end
+        if ((src_valid != '0 || dut.local_cpl_valid) && !dut.u_cpl.accept_ok_r)
+          fail("a source with a ready waits for store room");
+        if (watch_space && !space_ok) fail("space_ok low");
+        if (watch_peak) begin
+          automatic int held = 0;
+          for (int q = 0; q < N_QP; q++) held += stored_tb[q];
+          if (held > store_peak) store_peak = held;
         end
       end
     end
@@ -1120,8 +1349,10 @@ module tb_host
       if (act_q[q].size() != 0) return 0;
       for (int s = 0; s < N_SRC; s++) if (cq_exp[q][s].size() != 0) return 0;
     end
-    for (int s = 0; s < 5; s++) if (src_q[s].size() != 0) return 0;
-    return (send_pending_qp < 0) && (src_valid == '0) && (src_taken[0] + src_taken[1] + src_taken[2] + src_taken[3] == 0) && (rd_q.size() == 0) && (wr_q.size() == 0);
+    for (int s = 0; s < N_SRC - 1; s++) if (src_q[s].size() != 0) return 0;
+    for (int s = 0; s < N_IN; s++) if (src_taken[s]) return 0;
+    return (send_pending_qp < 0) && (src_valid == '0) && (report_q.size() == 0) &&
+        (later_q.size() == 0) && (rd_q.size() == 0) && (wr_q.size() == 0);
   endfunction
 
   task automatic drain(input string phase, input int limit = 60000);
@@ -1204,10 +1435,26 @@ module tb_host
     end
   endtask
 
+  // Random entries on one source. Receive entries are command answers, and
+  // owed entries wait for their report. Only bmj_exc writes RAW_SEND entries,
+  // and the store takes one from any source as an answer.
+  function automatic void inject_at(input int s, input cpl_req_t c);
+    pending_t p;
+    if (s == SRC_RX) c.kind = CQ_CMD;
+    if (self_held(s) && c.kind == CQ_RAW_SEND) c.kind = CQ_SEND;
+    if (owes(s, c)) begin
+      p.src = s;
+      p.cpl = c;
+      p.due = 0;
+      report_q.push_back(p);
+    end else begin
+      src_q[s].push_back(c);
+    end
+  endfunction
+
   task automatic inject(input int q, input int count);
     for (int i = 0; i < count; i++) begin
-      int s = $urandom % 5;
-      src_q[s].push_back(rand_cpl(q));
+      inject_at($urandom % 5, rand_cpl(q));
     end
   endtask
 
@@ -1402,7 +1649,7 @@ module tb_host
       begin
         for (int i = 0; i < 30; i++) begin
           inject(qs[$urandom%5], 1 + $urandom % 4);
-          src_q[SRC_RX].push_back(rand_cpl(qs[$urandom%5]));
+          inject_at(SRC_RX, rand_cpl(qs[$urandom%5]));
           wait_cycles($urandom % 200);
         end
       end
@@ -1424,14 +1671,16 @@ module tb_host
     check(n_offers > n_offers_refused && n_offers_refused > 0, "receive buffer offer coverage");
   endtask
 
-  // One ring full and unreaped while another keeps completing. The sources
-  // without a hold of their own (connection unit, exception path) offer
-  // entries of both, more than the full one's list limit, and the other
-  // queue pair's entries behind them still go through.
+  // One ring full and unreaped while another keeps completing. Both get more
+  // entries than the full one's list limit. The held sources and the barrier
+  // keep the full one's entries once it is flagged, the exception path goes
+  // on past the limit, and the other queue pair's entries still go through.
   task automatic phase_full_ring();
     int a = 3;
     int b = 7;
     int held0;
+    int given = 0;
+    longint t0;
     reap_on[a] = 1'b0;
     wait_cycles(20);
     if (cq_db_head[a] != cq_head[a]) begin
@@ -1441,15 +1690,38 @@ module tb_host
     inject(a, 10);
     inject(b, 10);
     for (int i = 0; i < 30; i++) begin
-      src_q[3+i%2].push_back(rand_cpl(a));
-      src_q[3+i%2].push_back(rand_cpl(b));
+      inject_at(SRC_PLACE + i % 3, rand_cpl(a));
+      inject_at(SRC_CONN + i % 2, rand_cpl(b));
     end
+    given = 40;
+
+    // Unheld entries once the full ring is flagged
+    t0 = cycle;
+    while (!qp_full[a]) begin
+      if (cycle - t0 > 20000) fail("full ring never flagged");
+      wait_cycles(1);
+    end
+    for (int i = 0; i < 15; i++) begin
+      cpl_req_t c = rand_cpl(a);
+      if (c.kind == CQ_RAW_SEND) c.kind = CQ_RAW_RECV;
+      inject_at(SRC_EXC, c);
+      inject_at(SRC_EXC, rand_cpl(b));
+    end
+    given += 15;
     for (int i = 0; i < 200; i++) begin
       inject(b, 1);
       wait_cycles(10);
     end
     wait_cycles(500);
-    for (int s = 0; s < 5; s++) check(src_q[s].size() == 0, "source held by a full queue pair");
+
+    // Only the full ring's entries wait, in its held sources and the barrier
+    for (int s = 0; s < N_SRC - 1; s++) begin
+      foreach (src_q[s][i])
+        check(self_held(s) && int'(src_q[s][i].qp) == a, "source held by a full queue pair");
+    end
+    foreach (report_q[i])
+      check(int'(report_q[i].cpl.qp) == a, "report held for a queue pair that is not full");
+    check(later_q.size() == 0, "answer not offered");
     check(src_valid == '0, "source held by a full queue pair");
     for (int s = 0; s < N_SRC; s++)
       check(cq_exp[b][s].size() == 0, "other queue pair stalled by a full ring");
@@ -1458,7 +1730,7 @@ module tb_host
     held0 = reaped[a];
     reap_on[a] = 1'b1;
     drain("full ring");
-    check(reaped[a] - held0 == 40, "full ring did not deliver every held completion");
+    check(reaped[a] - held0 == given, "full ring did not deliver every held completion");
     $display("[%0d] full ring done", cycle);
   endtask
 
@@ -1597,6 +1869,20 @@ module tb_host
     $display("[%0d] raw posts past the limit done: %0d refused in all", cycle, n_raw_full);
   endtask
 
+  // A RAW_SEND entry answers a raw send only when bmj_exc writes it. On the
+  // send and placement sources it owes nothing and is written as it came.
+  task automatic phase_raw_send_kind();
+    int q = 5;
+    for (int s = SRC_PLACE; s <= SRC_TX; s++) begin
+      cpl_req_t c = rand_cpl(q);
+      c.kind = CQ_RAW_SEND;
+      src_q[s].push_back(c);
+    end
+    drain("RAW_SEND entries of the send and placement sources");
+    for (int i = 0; i < N_QP; i++) check(owed_tb[i] == 0, "answer owed at rest");
+    $display("[%0d] RAW_SEND kind on other sources done", cycle);
+  endtask
+
   function automatic int irq_count(input int vector);
     int n = 0;
     foreach (irq_log[i]) if (irq_log[i].vector == vector) n++;
@@ -1604,7 +1890,7 @@ module tb_host
   endfunction
 
   task automatic inject_one(input int q);
-    src_q[1+$urandom%4].push_back(rand_cpl(q));
+    inject_at(SRC_PLACE + $urandom % 4, rand_cpl(q));
   endtask
 
   // Count and time coalescing, and the arm bit
@@ -1689,8 +1975,7 @@ module tb_host
     // Completion write error: the entry is lost, the ring stops, others continue
     wr_err_addr.push_back(cq_base[a] + 32 * cq_head[a]);
     begin
-      cpl_req_t c = rand_cpl(a);
-      src_q[1].push_back(c);
+      inject_at(SRC_PLACE, rand_cpl(a));
       while (src_q[1].size() != 0 || src_valid[0]) wait_cycles(1);
       while (cq_exp[a][1].size() == 0) wait_cycles(1);
     end
@@ -1731,6 +2016,204 @@ module tb_host
     $display("[%0d] errors done", cycle);
   endtask
 
+  // The store runs tight. Every queue pair but one stops reading a ring of two
+  // entries and is given more answers, reports and entries of the held sources
+  // than the store holds, while the one left must go on an entry at a time
+  // within the bounds below.
+  localparam int CPL_DEPTH = (N_QP == 64) ? 1024 : (N_QP == 16) ? 512 : 0;
+  localparam int TIGHT_AT = CPL_DEPTH - 32 - 13 * N_QP - 31 - 2;
+  localparam int UNHELD_MAX = 31;
+  localparam int TIGHT_EVENTS = 24;
+  localparam int TIGHT_REPORTS = 8;
+  localparam int TIGHT_HELD = 8;
+  localparam int TIGHT_K = 16;
+  localparam int BEATS_PER_ENTRY = 512 / DATA_W;
+
+  // With every handshake ready and read data unbroken, a completion is
+  // written within this many cycles of its admission: the answer delay, one
+  // cycle of offer order, a receive gap of 25, 2 cycles into and out of the
+  // receive FIFO, 7 from the store's take to the write, and one writer pass
+  // of 7 for another ring. Cycles are counted where the testbench sees the
+  // handshakes.
+  localparam int TIGHT_LAT_MAX = ANSWER_MAX + 1 + 25 + 2 + 7 + 7;
+  // The next admission follows within 6 cycles from that write to the refetch
+  // request, 43 of read delay, the beats of the ring's entries read ahead and
+  // of the new chunk, 2 cycles for each stale chunk released and 4 of
+  // dispatch.
+  localparam int TIGHT_GAP_MAX = TIGHT_LAT_MAX + 6 + 43 + (TIGHT_K + 4) * BEATS_PER_ENTRY +
+      2 * (TIGHT_K / 4) + 4;
+
+  function automatic cpl_req_t closing_state(input int q);
+    cpl_req_t c = '0;
+    c.kind = CQ_STATE;
+    c.qp = qp_id_t'(q);
+    c.conn = conn_id_t'($urandom);
+    c.inc = inc_t'($urandom);
+    c.value0 = 32'd2;
+    return c;
+  endfunction
+
+  // Events, and undefined opcodes unless events_only, in one doorbell
+  task automatic post_tight(input int q, input int count, input bit events_only);
+    for (int i = 0; i < count; i++) begin
+      entry_t e;
+      int pick = $urandom % (events_only ? 7 : 8);
+      logic [7:0] op;
+      op = (pick < 3) ? OP_ABORT : (pick < 5) ? OP_CONN_STATS : (pick < 6) ? OP_LISTEN :
+          (pick < 7) ? OP_UNLISTEN : 8'h0F;
+      rand_entry(e, op);
+      if (op == OP_ABORT) for (int k = 16; k < 64; k++) e[k] = 8'h00;
+      put_entry(q, e);
+      expect_command(q, e, e, 0);
+    end
+    ring_doorbell(q);
+  endtask
+
+  task automatic phase_tight();
+    int r = 7;
+    int raw = int'(cfg.raw_qp);
+    int given[N_QP];
+    int reaped0[N_QP];
+    int held;
+    int owed;
+    int quiet;
+    int last;
+    longint t0;
+    if (CPL_DEPTH == 0)
+      fail($sformatf("no completion store depth known for %0d queue pairs", N_QP));
+    for (int q = 0; q < N_QP; q++)
+      check(stored_tb[q] == 0 && owed_tb[q] == 0,
+            $sformatf("qp %0d not at rest before the tight store", q));
+
+    // Rings of two entries, not read
+    for (int q = 0; q < N_QP; q++) reap_on[q] = 1'b0;
+    wait_cycles(50);
+    for (int q = 0; q < N_QP; q++) begin
+      longint sqb = 64'h0000_0003_0000_0000 + 64'(q) * 64'h1_0000;
+      longint cqb = 64'h0000_0004_0000_0000 + 64'(q) * 64'h1000;
+      setup_qp(q, 5, (q == r) ? 3 : 1, sqb, cqb);
+      if (q != r) reap_on[q] = 1'b0;
+      reaped0[q] = reaped[q];
+      given[q] = 0;
+    end
+
+    // More answers and reports than the store holds
+    store_peak = 0;
+    watch_peak = 1'b1;
+    for (int q = 0; q < N_QP; q++) begin
+      if (q == r) continue;
+      post_tight(q, TIGHT_EVENTS, 0);
+      for (int i = 0; i < TIGHT_REPORTS; i++) inject_at(SRC_CONN, closing_state(q));
+      for (int i = 0; i < TIGHT_HELD; i++) inject_at(SRC_PLACE + i % 2, rand_cpl(q));
+      given[q] = TIGHT_EVENTS + TIGHT_REPORTS + TIGHT_HELD;
+    end
+    // Wait until nothing is taken, owed or read for a while. Reads of chunks
+    // that rewinds left stale can take long to drain on a narrow port.
+    t0 = cycle;
+    quiet = 0;
+    last = -1;
+    while (quiet < 1000) begin
+      wait_cycles(100);
+      if (n_handed == last && later_q.size() == 0 && rd_q.size() == 0) quiet += 100;
+      else quiet = 0;
+      last = n_handed;
+      if (cycle - t0 > 100000) fail("tight store never came to rest");
+    end
+
+    // Tight at rest, with 32 entries free, every answer taken and a flag per entry
+    held = 0;
+    owed = 0;
+    for (int q = 0; q < N_QP; q++) begin
+      held += stored_tb[q];
+      owed += owed_tb[q];
+    end
+    $display("[%0d] tight store at rest: %0d entries and %0d answers owed, TIGHT_AT %0d", cycle,
+             held, owed, TIGHT_AT);
+    check(held + owed >= TIGHT_AT, "store not tight at rest");
+    check(held <= CPL_DEPTH - 32, "store past its last 32 free entries");
+    for (int s = 0; s < N_SRC - 1; s++)
+      if (!self_held(s)) check(src_q[s].size() == 0, "answer left waiting for store room");
+    check(src_valid == '0, "answer left waiting for store room");
+    for (int q = 0; q < N_QP; q++) begin
+      settle(q);
+      check(qp_full[q] == (stored_tb[q] + owed_tb[q] > 0), $sformatf(
+            "qp %0d full flag %0d with %0d entries and %0d answers owed in a tight store", q,
+            qp_full[q], stored_tb[q], owed_tb[q]));
+      if (act_q[q].size() > 0) check(qp_full[q], $sformatf("qp %0d idle with entries left", q));
+      for (int s = SRC_PLACE; s <= SRC_TX; s++)
+        foreach (src_q[s][i])
+          if (int'(src_q[s][i].qp) == q)
+            check(qp_full[q], $sformatf("qp %0d entry held with no flag", q));
+    end
+
+    // Raw receive entries past RAW_QP's flag, as many as bmj_exc can write
+    check(qp_full[raw], "RAW_QP not flagged in a tight store");
+    for (int i = 0; i < UNHELD_MAX; i++) begin
+      cpl_req_t c = rand_cpl(raw);
+      c.kind = CQ_RAW_RECV;
+      inject_at(SRC_EXC, c);
+    end
+    given[raw] += UNHELD_MAX;
+    t0 = cycle;
+    while (src_q[SRC_EXC].size() != 0 || src_valid[SRC_EXC-1]) begin
+      if (cycle - t0 > 40 * UNHELD_MAX) fail("raw receive entries held in a tight store");
+      wait_cycles(1);
+    end
+    wait_cycles(20);
+    held = 0;
+    for (int q = 0; q < N_QP; q++) held += stored_tb[q];
+    check(held <= CPL_DEPTH - 32, "store past its last 32 free entries after raw receive entries");
+
+    // The ring still read, with every handshake ready
+    steady = 1'b1;
+    ready_pct = 100;
+    track_qp = r;
+    track_count = 0;
+    track_adm.delete();
+    track_lat_max = TIGHT_LAT_MAX;
+    track_gap_max = TIGHT_GAP_MAX;
+    track_last = cycle;
+    post_tight(r, TIGHT_K, 1);
+    given[r] = TIGHT_K;
+    t0 = cycle;
+    while (track_count < TIGHT_K || track_adm.size() != 0) begin
+      if (cycle - t0 > longint'(TIGHT_K + 1) * TIGHT_GAP_MAX)
+        fail($sformatf("qp %0d took %0d of %0d entries in a tight store", r, track_count, TIGHT_K));
+      wait_cycles(1);
+    end
+    t0 = cycle;
+    while (reaped[r] - reaped0[r] < TIGHT_K) begin
+      if (cycle - t0 > 2000) fail("completions of the ring still read not reaped");
+      wait_cycles(1);
+    end
+    held = 0;
+    owed = 0;
+    for (int q = 0; q < N_QP; q++) begin
+      held += stored_tb[q];
+      owed += owed_tb[q];
+    end
+    check(held + owed >= TIGHT_AT, "store no longer tight after the ring still read");
+    track_qp = -1;
+    steady = 1'b0;
+    ready_pct = 70;
+    watch_peak = 1'b0;
+    $display("[%0d] %0d entries through a tight store: worst %0d cycles to the ring (bound %0d),",
+             cycle, TIGHT_K, track_lat_worst, TIGHT_LAT_MAX,
+             " %0d between admissions (bound %0d)", track_gap_worst, TIGHT_GAP_MAX);
+    $display("most entries in the store and its receive FIFO: %0d of %0d", store_peak, CPL_DEPTH);
+
+    // Everything once the rings are read again
+    for (int q = 0; q < N_QP; q++) reap_on[q] = 1'b1;
+    drain("tight store read again", 300000);
+    for (int q = 0; q < N_QP; q++) begin
+      check(reaped[q] - reaped0[q] == given[q], $sformatf("qp %0d reaped %0d of %0d completions", q,
+            reaped[q] - reaped0[q], given[q]));
+      expect_reg(qpr(q, SQ_HEAD), 32'(sq_tail[q]));
+      expect_reg(qpr(q, CQ_TAIL), 32'(cq_head[q]));
+    end
+    $display("[%0d] tight store done: %0d rings stopped, %0d reports", cycle, N_QP - 1, n_reports);
+  endtask
+
   initial begin
     for (int q = 0; q < N_QP; q++) begin
       sq_size[q] = 0;
@@ -1738,12 +2221,22 @@ module tb_host
       reap_on[q] = 0;
       reaped[q] = 0;
       reap_batch[q] = 0;
+      owed_tb[q] = 0;
+      stored_tb[q] = 0;
     end
     wait_cycles(5);
     phase_reset_and_registers();
+    watch_space = 1'b1;
     fork
       reaper();
     join_none
+    if ($test$plusargs("raw_send_kind_only")) begin
+      setup_qp(5, 5, 4, 64'h0000_0001_0040_0000, 64'h0000_0002_0040_0000);
+      axil_write(R_CTRL, 1);
+      phase_raw_send_kind();
+      $display("TEST PASSED");
+      $finish;
+    end
     if ($test$plusargs("raw_full_only")) begin
       setup_qp(3, 3, 2, 64'h0000_0001_0010_0000, 64'h0000_0002_0010_0000);
       setup_qp(5, 5, 4, 64'h0000_0001_0040_0000, 64'h0000_0002_0040_0000);
@@ -1760,7 +2253,9 @@ module tb_host
     phase_held_dispatch();
     phase_interrupts();
     phase_errors();
+    phase_tight();
     check(space_ok, "space_ok low at rest");
+    $display("longest wait of a source for the store: %0d cycles", src_wait_worst);
     $display("TEST PASSED");
     $finish;
   end
