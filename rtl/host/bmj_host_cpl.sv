@@ -268,8 +268,8 @@ module bmj_host_cpl
   // Answers owed per queue pair. Every receive compute entry answers a command,
   // and of bmj_exc's entries only RAW_SEND does.
   assign take_qp = take_rx ? rx_fifo_data.qp : i_src[src_idx].qp;
-  assign take_owed = take_rx ||
-      (take_src && (OWED_SRC[src_idx] || (i_src[src_idx].kind == CQ_RAW_SEND)));
+  assign take_owed = take_rx || (take_src && (OWED_SRC[src_idx] ||
+      (UNHELD_SRC[src_idx] && (i_src[src_idx].kind == CQ_RAW_SEND))));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
