@@ -259,6 +259,27 @@ Top-level tests
      - the same with 60 entries of the undefined opcode 0x0F on queue pair 1
        in place of the raw posts: ring 1 must then hold exactly 60 ``CMD``
        entries with ``BAD_OPCODE`` and opcode 0x0F
+   * - ``cpl_store_listener``, ``cpl_store_listener_small``
+     - a listener on queue pair 1 (backlog 255, SACK, timestamps, window
+       scale 7) whose 4-entry ring the host stops reading, and 300 passive
+       opens one after another with MSS 600 + n. Every SYN must get its
+       SYN-ACK within 10,000 cycles and within four times the latency with
+       every ring read plus 2,000 cycles. Then 40,000 bytes on queue pair 0
+       must be reported within 40,000 cycles and an ``OFFLOAD`` on queue
+       pair 2 must complete within 20,000 cycles. Once ring 1 is read again,
+       each passive connection must be reported exactly once by a ``STATE``
+       entry with value 0 = 3 and its negotiated options
+   * - ``cpl_store_rings``, ``cpl_store_rings_small``
+     - eleven queue pairs with 4-entry rings, of which 1 to 9 are not read
+       and get 40 entries of the undefined opcode each. 20,000 cycles later
+       40,000 bytes on queue pair 0 must be reported within 40,000 cycles and
+       an ``OFFLOAD`` on queue pair 10 must complete within 20,000 cycles,
+       and once the rings are read every answer must arrive once on its own
+       ring
+   * - ``cpl_store_all_rings``, ``cpl_store_all_rings_small``
+     - the same with every queue pair of the build, all but the first and
+       the last unread, and 40 answers each from a mix of commands answered
+       by dispatch, the connection unit and the receive compute
    * - ``min_segments``
      - 2,000 minimum frames of one connection at 100GbE wire spacing (84
        bytes of wire time each), where now and then the MAC holds a frame
