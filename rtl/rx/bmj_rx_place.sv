@@ -1,14 +1,15 @@
 // Receive rings, direct placement and receive completions
 //
 // Every connection has one ring word holding its posted buffers, the last
-// in-order edge and its completion state. We alone decide whether a POST_RECV
-// fits: dispatch offers the buffer first and we reserve an entry or refuse, and
-// the buffer is filled in when its event leaves W. Offers, fills, edge
-// updates, barriers and completion reads go through one read-modify-write
+// in-order edge and the completions it still owes. We alone decide whether a
+// POST_RECV fits: dispatch offers the buffer first and we reserve an entry or
+// refuse, and the buffer is filled in when its event leaves W. Offers, fills,
+// edge updates, barriers and completion reads go through one read-modify-write
 // pipeline with a same-connection hold and one write forwarded. Placements only
 // read the word, are cut into one DMA write per buffer, and report their
-// in-order edge once the response of their last write has come back. A FIN's
-// STATE entry is written after the RECV entry of the data before it.
+// in-order edge once the response of their last write has come back. The
+// STATE entry of an established connection goes out ahead of the word's other
+// entries, and a FIN's STATE entry after the RECV entry of the data before it.
 module bmj_rx_place
   import bmj_pkg::*;
   import bmj_rx_place_pkg::*;
@@ -76,6 +77,8 @@ module bmj_rx_place
     logic [CNT_W-1:0] abort_count;
     rbuf_t [N_RING-1:0] ring;
     logic pend_fin;
+    logic pend_established;
+    logic [31:0] options;
   } ring_t;
 
   localparam int RING_W = $bits(ring_t);
@@ -238,8 +241,9 @@ module bmj_rx_place
   // same connection still in S1, whose result is not ready to forward yet, and
   // the next ready operation goes in its place. A placement only reads the
   // buffers, which edges, completions and offers never change where it can
-  // hit, so it waits only behind a fill or a barrier. It never passes a fill
-  // waiting in the post queue.
+  // hit, so it waits only behind a fill or a barrier. It never passes a post
+  // waiting in the post queue, which also keeps the STATE entry of a FIN taken
+  // by the establishing event behind that event's STATE entry with value 0 = 3.
   function automatic logic behind_write(input conn_id_t conn);
     return s1_valid_r && (s1_op_r != RING_PLACE) && (s1_conn_r == conn);
   endfunction
@@ -563,6 +567,25 @@ module bmj_rx_place
 
   // Checks
 `ifndef SYNTHESIS
+  logic [N_CONN-1:0] idq_listed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idq_listed_r <= '0;
+    end else begin
+      if (idq_pop) begin
+        idq_listed_r[CONN_AW'(idq_head)] <= 1'b0;
+      end
+      if (idq_push) begin
+        idq_listed_r[CONN_AW'(idq_push_conn)] <= 1'b1;
+      end
+    end
+  end
+
+  a_idq_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      idq_push |-> (!idq_listed_r[CONN_AW'(idq_push_conn)] ||
+      (idq_pop && (idq_head == idq_push_conn))));
   a_place_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_place_valid |-> place_in_ready);
   a_post_room :

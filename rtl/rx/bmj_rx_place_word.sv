@@ -35,6 +35,7 @@ module bmj_rx_place_word
   localparam int IDX_W = width_of(N_RING);
   localparam int CNT_W = $clog2(N_RING + 1);
   localparam logic [31:0] STATE_PEER_FIN = 32'd1;
+  localparam logic [31:0] STATE_ESTABLISHED = 32'd3;
 
   logic [IDX_W-1:0] tail;
   logic [CNT_W-1:0] done_count;
@@ -45,7 +46,8 @@ module bmj_rx_place_word
 
   assign tail = i_word.head + IDX_W'(i_word.count);
   assign match = i_word.live && (i_word.inc == i_inc);
-  assign listed = i_word.pend_ok || i_word.pend_fin || i_word.pend_abort;
+  assign listed = i_word.pend_ok || i_word.pend_fin || i_word.pend_abort ||
+      i_word.pend_established;
   assign qp_held = i_qp_full[i_word.qp[$clog2(N_QP)-1:0]];
   assign full = (int'(i_word.count) + int'(i_word.reserved) >= N_RING);
 
@@ -96,7 +98,9 @@ module bmj_rx_place_word
           end
         end
 
-        // Ring opened by an allocation, or a reserved entry filled from W
+        // Ring opened by an allocation, the connection established, or a
+        // reserved entry filled from W. An opening that lands on a word still
+        // in the list does not add it a second time.
         RING_POST: begin
           if (i_post.init) begin
             o_write = 1'b1;
@@ -105,6 +109,16 @@ module bmj_rx_place_word
             o_word.inc = i_post.inc;
             o_word.qp = i_post.qp;
             o_word.in_order = i_post.seq_start;
+            if (i_post.established) begin
+              o_word.pend_established = 1'b1;
+              o_word.options = i_post.options;
+              o_idq_push = !listed;
+            end
+          end else if (match && i_post.established) begin
+            o_write = 1'b1;
+            o_word.pend_established = 1'b1;
+            o_word.options = i_post.options;
+            o_idq_push = !listed;
           end else if (match && (i_word.reserved != '0)) begin
             o_write = 1'b1;
             o_word.count = i_word.count + 1'b1;
@@ -141,17 +155,27 @@ module bmj_rx_place_word
               o_idq_push = !listed;
             end
           end
-          o_bar_exec_wait = o_word.pend_ok || o_word.pend_fin || o_word.pend_abort;
+          o_bar_exec_wait = o_word.pend_ok || o_word.pend_fin || o_word.pend_abort ||
+              o_word.pend_established;
         end
 
         // A queue pair with a full store goes to the back of the list with its
         // pending state kept, so it never blocks the output for the others.
-        // The RECV entry goes first, then the FIN's STATE entry, then the
-        // ABORTED entry, each on its own pass through the list.
+        // The STATE entry of the established connection goes first, then the
+        // RECV entry, the FIN's STATE entry and the ABORTED entry, each on its
+        // own pass through the list.
         RING_CPL: begin
           o_write = !qp_held;
           if (qp_held) begin
             o_idq_push = 1'b1;
+          end else if (i_word.pend_established) begin
+            o_cpl_load = 1'b1;
+            o_cpl.kind = CQ_STATE;
+            o_cpl.status = ST_OK;
+            o_cpl.value0 = STATE_ESTABLISHED;
+            o_cpl.value1 = i_word.options;
+            o_word.pend_established = 1'b0;
+            o_idq_push = i_word.pend_ok || i_word.pend_fin || i_word.pend_abort;
           end else if (i_word.pend_ok) begin
             o_cpl_load = 1'b1;
             o_cpl.status = i_word.err ? ST_DMA_ERROR : ST_OK;
@@ -174,7 +198,8 @@ module bmj_rx_place_word
             o_word.abort_count = '0;
           end
           o_bar_report_done = !qp_held && i_bar_reporting && (i_conn == i_bar_conn) &&
-              !o_word.pend_ok && !o_word.pend_fin && !o_word.pend_abort;
+              !o_word.pend_ok && !o_word.pend_fin && !o_word.pend_abort &&
+              !o_word.pend_established;
         end
 
         default: begin
@@ -186,7 +211,18 @@ module bmj_rx_place_word
 `ifndef SYNTHESIS
   a_fill_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_valid && (i_op == RING_POST) && !i_post.init && match) |-> (i_word.reserved != '0));
+      (i_valid && (i_op == RING_POST) && !i_post.init && !i_post.established && match) |->
+      (i_word.reserved != '0));
+  a_established_qp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_valid && (i_op == RING_POST) && !i_post.init && i_post.established && match) |->
+      (i_post.qp == i_word.qp));
+  a_established_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_valid && (i_op == RING_CPL) && o_cpl_load &&
+       ((o_cpl.kind == CQ_RECV) ||
+       ((o_cpl.kind == CQ_STATE) && (o_cpl.value0 == STATE_PEER_FIN)))) |->
+      !i_word.pend_established);
   a_held_requeued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_valid && (i_op == RING_CPL) && qp_held) |-> (o_idq_push && !o_cpl_load && !o_write));

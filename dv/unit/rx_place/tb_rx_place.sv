@@ -6,8 +6,13 @@ module tb_rx_place
     parameter int N_RING = 8
 );
 
+  // NC connections take the random traffic, and the ND after them the
+  // directed cases of the STATE entry with value 0 = 3
   localparam int NC = 4;
+  localparam int ND = 8;
+  localparam int NT = NC + ND;
   localparam int QP = 5;
+  localparam logic [31:0] STATE_ESTABLISHED = 32'd3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -130,33 +135,41 @@ module tb_rx_place
     logic [31:0] len;
   } buf_t;
 
-  buf_t bufs[NC][$];
-  int unsigned posted[NC];
-  int unsigned done_reported[NC];
-  int unsigned conn_id[NC];
-  inc_t conn_inc[NC];
-  logic [31:0] posted_edge[NC];
-  logic [31:0] rcv_nxt[NC];
-  logic [31:0] edge_reported[NC];
-  bit got[NC][logic [31:0]];
+  buf_t bufs[NT][$];
+  int unsigned posted[NT];
+  int unsigned done_reported[NT];
+  int unsigned conn_id[NT];
+  inc_t conn_inc[NT];
+  logic [31:0] posted_edge[NT];
+  logic [31:0] rcv_nxt[NT];
+  logic [31:0] edge_reported[NT];
+  bit got[NT][logic [31:0]];
   int unsigned refusals_seen;
   int unsigned unknown_seen;
-  int unsigned aborts_expected[NC];
-  int unsigned aborts_seen[NC];
+  int unsigned aborts_expected[NT];
+  int unsigned aborts_seen[NT];
   int unsigned cpl_count;
   int unsigned err_cpl_count;
-  int unsigned err_responses[NC];
-  int unsigned err_reports[NC];
+  int unsigned err_responses[NT];
+  int unsigned err_reports[NT];
   longint unsigned host_ptr;
 
   // FIN model: a FIN is placed at fin_at once every byte below it is placed
   // in order, and its STATE entry must follow the RECV entry that reaches it
-  bit fin_sent[NC];
-  bit fin_reported[NC];
-  logic [31:0] fin_at[NC];
-  logic [31:0] placed_top[NC];
-  bit bar_done[NC];
+  bit fin_sent[NT];
+  bit fin_reported[NT];
+  logic [31:0] fin_at[NT];
+  logic [31:0] placed_top[NT];
+  bit bar_done[NT];
   int unsigned fin_count;
+
+  // Established model: once a post with established reaches a live ring of
+  // its incarnation, exactly one STATE entry with value 0 = 3 and the posted
+  // options comes out, ahead of every other entry of that connection
+  bit est_sent[NT];
+  bit est_reported[NT];
+  logic [31:0] est_options[NT];
+  int unsigned est_count;
 
   // Frame slots
   bit slot_busy[N_RX_SLOT];
@@ -170,7 +183,7 @@ module tb_rx_place
   bit responded[longint unsigned];
 
   function automatic int find_conn(input conn_id_t c);
-    for (int i = 0; i < NC; i++) if (conn_id[i] == c) return i;
+    for (int i = 0; i < NT; i++) if (conn_id[i] == c) return i;
     return -1;
   endfunction
 
@@ -294,6 +307,9 @@ module tb_rx_place
         if (fin_sent[bar_conn] && !fin_reported[bar_conn]) begin
           fail("barrier acknowledged before the FIN's STATE entry was taken");
         end
+        if (est_sent[bar_conn] && !est_reported[bar_conn]) begin
+          fail("barrier acknowledged before the STATE entry with value 0 = 3 was taken");
+        end
         // The closing STATE entry follows the ack, so the report must be out first
         if ((aborts_expected[bar_conn] != 0) && (aborts_seen[bar_conn] == 0)) begin
           fail("barrier acknowledged before its ABORTED report was taken");
@@ -311,22 +327,38 @@ module tb_rx_place
           if (c < 0) fail("STATE entry for an unknown connection");
           if (cpl.inc != conn_inc[c]) fail("STATE entry incarnation");
           if (cpl.qp != qp_of(c)) fail("STATE entry queue pair");
-          if ((cpl.status != ST_OK) || (cpl.value0 != 1) || (cpl.value1 != 0)) begin
-            fail($sformatf("STATE entry status 0x%02x values %0d %0d, expected a peer close",
-                           cpl.status, cpl.value0, cpl.value1));
+          if ((cpl.status == ST_OK) && (cpl.value0 == STATE_ESTABLISHED)) begin
+            if (!est_sent[c]) fail("STATE entry with value 0 = 3 without an established post");
+            if (est_reported[c]) fail("STATE entry with value 0 = 3 twice");
+            if (cpl.value1 != est_options[c]) begin
+              fail($sformatf("options 0x%08x reported, 0x%08x posted", cpl.value1, est_options[c]));
+            end
+            est_reported[c] = 1'b1;
+            est_count++;
+          end else begin
+            if ((cpl.status != ST_OK) || (cpl.value0 != 1) || (cpl.value1 != 0)) begin
+              fail($sformatf("STATE entry status 0x%02x values %0d %0d, expected a peer close",
+                             cpl.status, cpl.value0, cpl.value1));
+            end
+            if (est_sent[c] && !est_reported[c]) begin
+              fail("FIN's STATE entry ahead of the STATE entry with value 0 = 3");
+            end
+            if (!fin_sent[c]) fail("peer close reported without a FIN");
+            if (fin_reported[c]) fail("FIN reported twice");
+            if (edge_reported[c] != fin_at[c]) begin
+              fail($sformatf("FIN at %0d reported while the RECV edge is at %0d", fin_at[c],
+                             edge_reported[c]));
+            end
+            fin_reported[c] = 1'b1;
           end
-          if (!fin_sent[c]) fail("peer close reported without a FIN");
-          if (fin_reported[c]) fail("FIN reported twice");
-          if (edge_reported[c] != fin_at[c]) begin
-            fail($sformatf("FIN at %0d reported while the RECV edge is at %0d", fin_at[c],
-                           edge_reported[c]));
-          end
-          fin_reported[c] = 1'b1;
         end else begin
           if (cpl.kind != CQ_RECV) fail("unexpected completion kind");
           if (c < 0) fail("completion for an unknown connection");
           if (cpl.inc != conn_inc[c]) fail("completion incarnation");
           if (cpl.qp != qp_of(c)) fail("completion queue pair");
+          if (est_sent[c] && !est_reported[c]) begin
+            fail("RECV entry ahead of the STATE entry with value 0 = 3");
+          end
           if ((cpl.status != ST_ABORTED) && fin_reported[c]) begin
             fail("RECV entry after the FIN's STATE entry");
           end
@@ -400,19 +432,45 @@ module tb_rx_place
 
   // Stimulus
   task automatic send_rxbuf(input bit init, input int c, input longint unsigned addr,
-                            input int unsigned len, input logic [31:0] start);
+                            input int unsigned len, input logic [31:0] start,
+                            input bit established = 1'b0, input logic [31:0] options = '0,
+                            input bit stale = 1'b0);
     @(negedge clk);
     while (!space_ok) @(negedge clk);
     rxbuf.init <= init;
+    rxbuf.established <= established;
     rxbuf.conn <= conn_id_t'(conn_id[c]);
-    rxbuf.inc <= conn_inc[c];
+    rxbuf.inc <= conn_inc[c] + inc_t'(stale);
     rxbuf.qp <= qp_of(c);
     rxbuf.addr <= addr;
     rxbuf.len <= len;
     rxbuf.seq_start <= start;
+    rxbuf.options <= options;
     rxbuf_valid <= 1'b1;
     @(posedge clk);
     rxbuf_valid <= 1'b0;
+  endtask
+
+  // A post that hands the ring its STATE entry with value 0 = 3. A stale one
+  // carries the next incarnation and must be dropped.
+  task automatic send_established(input int c, input bit init, input logic [31:0] options,
+                                  input bit stale = 1'b0);
+    if (!stale) begin
+      est_sent[c] = 1'b1;
+      est_reported[c] = 1'b0;
+      est_options[c] = options;
+    end
+    send_rxbuf(init, c, 0, 0, posted_edge[c], 1'b1, options, stale);
+  endtask
+
+  task automatic wait_established(input int c, input int unsigned limit = 2000);
+    int unsigned waited;
+    waited = 0;
+    while (!est_reported[c]) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) fail($sformatf("STATE entry with value 0 = 3 of connection %0d not taken", c));
+    end
   endtask
 
   // Offers a buffer as dispatch does and returns the answer
@@ -483,11 +541,15 @@ module tb_rx_place
     posted[c]++;
   endtask
 
+  // With established, the post of the STATE entry with value 0 = 3 is driven
+  // in the same cycle as the placement, as W sends both for one event
   task automatic place_cmd(input int c, input logic [31:0] seq, input int unsigned len,
-                           input bit fin = 1'b0);
+                           input bit fin = 1'b0, input bit established = 1'b0,
+                           input logic [31:0] options = '0);
     int s;
     int unsigned off;
     @(negedge clk);
+    while (established && !space_ok) @(negedge clk);
     s = -1;
     while (s < 0) begin
       for (int i = 0; i < N_RX_SLOT; i++) begin
@@ -520,6 +582,18 @@ module tb_rx_place
     place.qp <= qp_of(c);
     place.fin <= fin;
     place_valid <= 1'b1;
+    if (established) begin
+      est_sent[c] = 1'b1;
+      est_reported[c] = 1'b0;
+      est_options[c] = options;
+      rxbuf <= '0;
+      rxbuf.established <= 1'b1;
+      rxbuf.conn <= conn_id_t'(conn_id[c]);
+      rxbuf.inc <= conn_inc[c];
+      rxbuf.qp <= qp_of(c);
+      rxbuf.options <= options;
+      rxbuf_valid <= 1'b1;
+    end
     if ($test$plusargs("trace"))
       $display(
           "%0d place slot %0d conn %0d seq %0d len %0d rcv_nxt %0d fin %0d",
@@ -533,6 +607,7 @@ module tb_rx_place
       );
     @(posedge clk);
     place_valid <= 1'b0;
+    rxbuf_valid <= 1'b0;
     @(posedge clk);
   endtask
 
@@ -551,6 +626,160 @@ module tb_rx_place
     place_cmd(c, rcv_nxt[c], len, 1'b1);
   endtask
 
+  // Queue pair QP full or free. A full one takes effect after the grace.
+  task automatic hold_qp(input bit on);
+    @(negedge clk);
+    qp_full[QP] <= on;
+    if (on) hold_since = cycle;
+    repeat (HOLD_GRACE + 4) @(posedge clk);
+  endtask
+
+  // Every placement written and answered: its slot is free and no write waits
+  task automatic drain_writes();
+    bit busy;
+    do begin
+      @(posedge clk);
+      busy = (wq.size() != 0) || wr_valid;
+      for (int i = 0; i < N_RX_SLOT; i++) busy |= slot_busy[i];
+    end while (busy);
+    repeat (50) @(posedge clk);
+  endtask
+
+  task automatic start_barrier(input int c);
+    aborts_expected[c] = posted[c] - done_reported[c];
+    bar_wait = 1'b1;
+    bar_conn = c;
+    bar_acked = 1'b0;
+    @(negedge clk);
+    barrier.conn  <= conn_id_t'(conn_id[c]);
+    barrier.inc   <= conn_inc[c];
+    barrier_valid <= 1'b1;
+    @(posedge clk);
+    barrier_valid <= 1'b0;
+  endtask
+
+  // Model of a new incarnation whose ring opens at start
+  task automatic reopen(input int c, input logic [31:0] start);
+    conn_inc[c] += 1'b1;
+    bufs[c].delete();
+    got[c].delete();
+    posted[c] = 0;
+    done_reported[c] = 0;
+    posted_edge[c] = start;
+    rcv_nxt[c] = start;
+    edge_reported[c] = start;
+    placed_top[c] = start;
+    fin_sent[c] = 1'b0;
+    fin_reported[c] = 1'b0;
+  endtask
+
+  // Directed cases of the STATE entry with value 0 = 3, on connections NC and
+  // up. Every entry is checked by the completion monitor above.
+  task automatic directed_established();
+    int unsigned held_before;
+    status_e status;
+
+    // Opened and established by one post
+    send_established(NC, 1'b1, 32'h05B4_7A1C);
+    wait_established(NC);
+    offer_buf(NC, conn_inc[NC], status);
+    if (status != ST_OK) fail("ring not opened by the post that established it");
+
+    // Stale incarnation and a ring never opened: both dropped. Then the post
+    // of the live incarnation is reported with its own options.
+    send_rxbuf(1'b1, NC + 1, 0, 0, posted_edge[NC+1]);
+    send_established(NC + 1, 1'b0, 32'hDEAD_0001, 1'b1);
+    send_rxbuf(1'b0, NC + 7, 0, 0, posted_edge[NC+7], 1'b1, 32'hDEAD_0002);
+    repeat (300) @(posedge clk);
+    if (est_reported[NC+1] || est_reported[NC+7]) fail("stale established post reported");
+    send_established(NC + 1, 1'b0, 32'h2000_3304);
+    wait_established(NC + 1);
+
+    // FIN without data on the establishing event, both sent in one cycle
+    send_rxbuf(1'b1, NC + 2, 0, 0, posted_edge[NC+2]);
+    place_cmd(NC + 2, rcv_nxt[NC+2], 0, 1'b1, 1'b1, 32'h0584_0014);
+    wait_established(NC + 2);
+    while (!fin_reported[NC+2]) @(posedge clk);
+
+    // Data and FIN on the establishing event: STATE 3, RECV, then STATE 1
+    send_rxbuf(1'b1, NC + 3, 0, 0, posted_edge[NC+3]);
+    post(NC + 3, 3000);
+    place_cmd(NC + 3, rcv_nxt[NC+3], 1000, 1'b1, 1'b1, 32'h05A8_711C);
+    wait_established(NC + 3);
+    while (!fin_reported[NC+3]) @(posedge clk);
+
+    // Held queue pair: RECV and FIN wait in the word when the established
+    // post arrives, and it still goes first once the queue pair is free. In
+    // the meantime the other queue pair is served.
+    send_rxbuf(1'b1, NC + 4, 0, 0, posted_edge[NC+4]);
+    post(NC + 4, 3000);
+    hold_qp(1'b1);
+    held_before = held_cpls;
+    place_cmd(NC + 4, rcv_nxt[NC+4], 500, 1'b1);
+    drain_writes();
+    send_established(NC + 4, 1'b0, 32'h0218_0004);
+    if (hold_on != 0) begin
+      send_established(NC + 5, 1'b1, 32'h0400_8818);
+      wait_established(NC + 5);
+    end
+    repeat (300) @(posedge clk);
+    if (est_reported[NC+4] || fin_reported[NC+4] || (held_cpls != held_before)) begin
+      fail("entry of a held queue pair taken");
+    end
+    hold_qp(1'b0);
+    wait_established(NC + 4);
+    while (!fin_reported[NC+4]) @(posedge clk);
+
+    // A barrier waits for the STATE entry of a new incarnation that holds no
+    // buffer
+    hold_qp(1'b1);
+    reopen(NC + 2, 32'h6000_0000);
+    send_established(NC + 2, 1'b1, 32'h0218_2214);
+    repeat (50) @(posedge clk);
+    start_barrier(NC + 2);
+    repeat (400) @(posedge clk);
+    if (bar_acked || est_reported[NC+2]) fail("barrier passed a held STATE entry");
+    hold_qp(1'b0);
+    for (int waited = 0; !bar_acked; waited++) begin
+      @(posedge clk);
+      if (waited > 2000) fail("barrier behind the STATE entry never acknowledged");
+    end
+    bar_wait = 1'b0;
+    bar_done[NC+2] = 1'b1;
+
+    // A barrier waits for the STATE entry, and the ABORTED entry follows it
+    send_rxbuf(1'b1, NC + 6, 0, 0, posted_edge[NC+6]);
+    post(NC + 6, 2000);
+    post(NC + 6, 2000);
+    hold_qp(1'b1);
+    send_established(NC + 6, 1'b0, 32'h05B4_0000);
+    repeat (50) @(posedge clk);
+    start_barrier(NC + 6);
+    repeat (400) @(posedge clk);
+    if (bar_acked || est_reported[NC+6]) fail("barrier passed a held STATE entry");
+    hold_qp(1'b0);
+    for (int waited = 0; !bar_acked; waited++) begin
+      @(posedge clk);
+      if (waited > 2000) fail("barrier behind the STATE entry never acknowledged");
+    end
+    if (aborts_seen[NC+6] != 1) fail("no abort completion after the STATE entry");
+    bar_wait = 1'b0;
+    bar_done[NC+6] = 1'b1;
+
+    // Opening a word still in the pending list: its old RECV report goes with
+    // the old incarnation, and the STATE entry of the new one comes out once
+    post(NC, 1500);
+    hold_qp(1'b1);
+    place_cmd(NC, rcv_nxt[NC], 700);
+    drain_writes();
+    reopen(NC, 32'h7FFF_F000);
+    send_established(NC, 1'b1, 32'h05B4_0014);
+    repeat (100) @(posedge clk);
+    hold_qp(1'b0);
+    wait_established(NC);
+    repeat (300) @(posedge clk);
+  endtask
+
   initial begin
     place_valid = 1'b0;
     rxbuf_valid = 1'b0;
@@ -566,8 +795,8 @@ module tb_rx_place
     other_cpls = 0;
     cycle = 0;
     host_ptr = 64'h0000_0007_FFFF_0000;
-    for (int c = 0; c < NC; c++) begin
-      conn_id[c] = 3 + 7 * c;
+    for (int c = 0; c < NT; c++) begin
+      conn_id[c] = (c < NC) ? 3 + 7 * c : 30 + c;
       conn_inc[c] = inc_t'(c + 1);
       posted_edge[c] = 32'hFFFF_0000 + 32'($urandom % 60000);
       rcv_nxt[c] = posted_edge[c];
@@ -596,7 +825,11 @@ module tb_rx_place
           if (status != ST_UNKNOWN_CONN) fail("offer to a ring never opened not refused");
           unknown_seen++;
         end
-        for (int c = 0; c < NC; c++) send_rxbuf(1'b1, c, 0, 0, posted_edge[c]);
+        // Connection 0 is opened and established by one post, and connection 1
+        // established by a post of its own after the opening
+        send_established(0, 1'b1, $urandom);
+        for (int c = 1; c < NC; c++) send_rxbuf(1'b1, c, 0, 0, posted_edge[c]);
+        send_established(1, 1'b0, $urandom);
 
         // Another incarnation is unknown too
         begin
@@ -787,8 +1020,14 @@ module tb_rx_place
           bar_wait = 1'b0;
           repeat (5) @(posedge clk);
         end
-        $display("segments %0d, completions %0d (%0d with DMA_ERROR), %0d FINs, %0d host bytes placed",
-                 n_segs, cpl_count, err_cpl_count, fin_count, hmem.size());
+        directed_established();
+        for (int c = 0; c < NT; c++) begin
+          if (est_sent[c] != est_reported[c]) begin
+            fail($sformatf("STATE entry with value 0 = 3 of connection %0d never taken", c));
+          end
+        end
+        $display("segments %0d, completions %0d (%0d with DMA_ERROR), %0d FINs, %0d established, %0d host bytes placed",
+                 n_segs, cpl_count, err_cpl_count, fin_count, est_count, hmem.size());
         $display("TEST PASSED");
         $finish;
       end
