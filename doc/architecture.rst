@@ -336,6 +336,17 @@ close barrier waits for the edge records as well as the write responses, and
 for a pending FIN as for the other reports, so the FIN's ``STATE`` entry is
 also ahead of the ``ABORTED`` entry and of the closing ``STATE`` entry.
 
+The ``STATE`` entry with value 0 = 3 is written by the ring as well, so a
+listener whose host does not read its completion ring fills ring words and
+not the shared completion store. The event that establishes the connection
+marks its ring message as established and adds the negotiated options. When
+a SYN-ACK opens the ring again, the same message does both. The ring word
+keeps a pending flag and the options, and the completion pass writes this
+entry before any other entry of the word. A placement never passes a post
+waiting in the post queue, so a FIN taken by the establishing event is
+reported after it, and the close barrier waits for it like the other
+reports.
+
 The ring is the one place that decides whether a ``POST_RECV`` is taken, in
 the same way as ``bmj_tx_build`` decides for sends. The allocating event opens
 the ring from W with the incarnation, the queue pair and ``RCV.NXT``. Dispatch
@@ -1041,7 +1052,7 @@ the template as that event writes it. An ACK that completes a ``SYN_RCVD``
 handshake is only marked by ``bmj_rx_tcp_state``, and the event goes on as in
 ``ESTABLISHED``, so data on it is taken at once. A FIN on it is taken too,
 and the placement reports it as any other FIN, after the ``STATE`` entry
-with value 0 = 3 that the event itself writes. A ``POST_RECV``
+with value 0 = 3 that the event hands to the receive ring. A ``POST_RECV``
 refused in ``SYN_SENT`` or ``SYN_RCVD`` opens the receive ring again, which
 drops the reservation its buffer took, because the ring holds no buffer yet.
 
@@ -1428,9 +1439,9 @@ store takes them whenever it has free entries.
 An assertion in ``bmj_host_cpl`` counts, for each queue pair, the entries of
 these sources taken while it is full and checks that they stay within the
 sum of 53. The receive compute's completions have no ready and are taken past
-the limit as well. Those answering host commands are bounded by the commands
-admitted, but its ``STATE`` entries of new connections are not, so a listener
-whose ring the host does not read can fill the store with them. The limit is
+the limit as well. They answer host commands, so they are bounded by the
+commands admitted. The ``STATE`` entry of a new connection comes from its
+receive ring, which holds it while the queue pair is full. The limit is
 per queue pair while the store is shared, and eight queue pairs full at once
 take the 230 or so entries that sources with a ready may use. Every such
 source then waits for the writer to free entries, whatever its queue pair.

@@ -685,8 +685,10 @@ class bmj_opener;
       return 1;
     end
     // a pure ACK before the host has the connection: the one answering the SYN-ACK, which can leave before the
-    // ESTABLISHED report reaches the host, or one answering a segment in a passive SYN_RCVD
-    if (o.converted && !c.live && !c.closing && !c.aborting && s.flags == TCP_ACK && s.payload_len() == 0) begin
+    // ESTABLISHED report reaches the host, or one answering a segment in a passive SYN_RCVD. The ACK of a FIN on
+    // the peer's last handshake ACK is due at once and can also beat the report, and it is checked as any later ACK.
+    if (o.converted && !c.live && !c.closing && !c.aborting && s.flags == TCP_ACK && s.payload_len() == 0 &&
+        !(o.fin_on_ack && s.ack == o.peer_iss + 2)) begin
       if (s.seq != o.blk_iss + 1 || s.ack != o.peer_iss + 1)
         tb_fail($sformatf("%s: ACK before the open with sequence %0d and ACK %0d, expected %0d and %0d", c.name, s.seq,
                           s.ack, o.blk_iss + 1, o.peer_iss + 1));

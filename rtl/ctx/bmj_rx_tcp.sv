@@ -469,6 +469,8 @@ module bmj_rx_tcp
       .i_cwnd       (i_x_cong.cwnd),
       .i_alloc      (alloc),
       .i_ring_init  (hs_plan.ring_init),
+      .i_established(hs_plan.established),
+      .i_options    (hs_plan.cpl.value1),
       .i_eff_mss    (eff_mss),
       .i_ack_now    (ack_now_ecn),
       .i_dupack     (dupack),
@@ -487,6 +489,14 @@ module bmj_rx_tcp
       .o_sched      (sched_nxt),
       .o_release    (release_nxt)
   );
+
+  // The STATE entry of an established connection leaves with the receive
+  // ring message, so the ring writes it once its queue pair has room
+  logic cpl_valid_out;
+  logic rxbuf_valid_out;
+
+  assign cpl_valid_out = cpl_valid_nxt && !hs_plan.established;
+  assign rxbuf_valid_out = rxbuf_valid_nxt || hs_plan.established;
 
   // Timestamps as negotiated by this event, for the frames it sends
   always_comb begin
@@ -522,12 +532,12 @@ module bmj_rx_tcp
       .i_ack_hold     (ecn_ack_now),
       .i_place_valid  (place_valid_nxt),
       .i_place        (place_nxt),
-      .i_rxbuf_valid  (rxbuf_valid_nxt),
+      .i_rxbuf_valid  (rxbuf_valid_out),
       .i_rxbuf        (rxbuf_nxt),
       .i_tmr          (tmr_nxt),
       .i_retire_valid (retire_valid_nxt),
       .i_retire       (retire_nxt),
-      .i_cpl_valid    (cpl_valid_nxt),
+      .i_cpl_valid    (cpl_valid_out),
       .i_cpl          (cpl_nxt),
       .i_ins_valid    (ins_valid_nxt),
       .i_ins          (ins_nxt),
@@ -676,6 +686,28 @@ module bmj_rx_tcp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (ev_rx && live && ooo_drop) |->
       (place_nxt.len == '0 && rxs_nxt.ooo_valid == i_x_rxs.ooo_valid && rxs_nxt.ooo == i_x_rxs.ooo));
+
+  // The event that establishes the connection writes exactly that STATE
+  // entry, and at most an opening of the ring beside it
+  a_established_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hs_plan.established |-> (cpl_valid_nxt && cpl_nxt == hs_plan.cpl &&
+      cpl_nxt.kind == CQ_STATE && cpl_nxt.status == ST_OK && cpl_nxt.value0 == 32'd3));
+
+  a_established_marked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_x_valid && cpl_valid_nxt && cpl_nxt.kind == CQ_STATE && cpl_nxt.value0 == 32'd3) |->
+      hs_plan.established);
+
+  a_established_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hs_plan.established |-> !(rxbuf_valid_nxt && !rxbuf_nxt.init));
+
+  a_established_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hs_plan.established |-> (rxbuf_nxt.conn == cpl_nxt.conn && rxbuf_nxt.inc == cpl_nxt.inc &&
+      rxbuf_nxt.qp == cpl_nxt.qp && rxbuf_nxt.established &&
+      rxbuf_nxt.options == cpl_nxt.value1));
 
   a_snd_una_not_past_nxt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_retire_valid |-> seq_le(

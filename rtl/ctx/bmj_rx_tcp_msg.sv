@@ -11,6 +11,8 @@ module bmj_rx_tcp_msg
     input logic [31:0] i_cwnd,
     input logic i_alloc,
     input logic i_ring_init,
+    input logic i_established,
+    input logic [31:0] i_options,
     input logic [15:0] i_eff_mss,
     input logic i_ack_now,
     input logic i_dupack,
@@ -68,8 +70,8 @@ module bmj_rx_tcp_msg
 
   always_comb begin
     o_rxbuf.init = ring_open;
-    o_rxbuf.established = 1'b0;
-    o_rxbuf.options = '0;
+    o_rxbuf.established = i_established;
+    o_rxbuf.options = i_established ? i_options : '0;
     o_rxbuf.conn = i_ev.conn;
     o_rxbuf.inc = i_msg_inc;
     o_rxbuf.qp = i_alloc ? i_ev.host.qp : i_tmpl.qp;

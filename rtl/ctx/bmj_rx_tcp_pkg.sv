@@ -84,6 +84,8 @@ package bmj_rx_tcp_pkg;
 
   // Handshake decision of bmj_rx_tcp_state. take hands the whole event to it;
   // establish lets the event go on as in ESTABLISHED from the state in rxs.
+  // established marks cpl as the STATE entry with value 0 = 3, which the
+  // receive ring writes instead of the completion output.
   typedef struct packed {
     logic take;
     logic establish;
@@ -93,6 +95,7 @@ package bmj_rx_tcp_pkg;
     rxs_t rxs;
     logic cpl_valid;
     cpl_req_t cpl;
+    logic established;
     logic syn;
     logic limit;
     logic ack_now;

@@ -245,6 +245,7 @@ module bmj_rx_tcp_state
           o_plan.limit = 1'b1;
           o_plan.cancel = i_x_rxs.ptimer_armed;
           o_plan.cpl_valid = 1'b1;
+          o_plan.established = 1'b1;
           o_plan.cpl.value0 = STATE_ESTABLISHED;
           o_plan.cpl.value1 = neg_value;
         end else begin
@@ -287,6 +288,7 @@ module bmj_rx_tcp_state
         o_plan.limit = 1'b1;
         o_plan.cancel = i_x_rxs.ptimer_armed;
         o_plan.cpl_valid = 1'b1;
+        o_plan.established = 1'b1;
         o_plan.cpl.value0 = STATE_ESTABLISHED;
         o_plan.cpl.value1 = options_value(i_x_tmpl);
       end else if (seg.flags.syn) begin
@@ -312,6 +314,7 @@ module bmj_rx_tcp_state
         o_plan.rxs.syn_again = 1'b0;
         o_plan.rxs.ptimer_kind = i_x_rxs.ptimer_armed ? PT_RTX : PT_NONE;
         o_plan.cpl_valid = 1'b1;
+        o_plan.established = 1'b1;
         o_plan.cpl.value0 = STATE_ESTABLISHED;
         o_plan.cpl.value1 = options_value(i_x_tmpl);
       end

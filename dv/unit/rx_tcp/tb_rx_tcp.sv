@@ -1423,6 +1423,19 @@ module tb_rx_tcp;
     return {16'(mss), 4'(rws), 4'(sws), 3'd0, ecn, sack, ts, 2'd0};
   endfunction
 
+  // The STATE entry with value 0 = 3 of a CONNECT (queue pair 2, incarnation
+  // 42) leaves with the message to the receive ring, never at the completion
+  // output, and an opening of the ring travels in the same message
+  task automatic check_established(input int conn, input bit init, input logic [31:0] options);
+    check(!r.cpl_v, "no completion at the output");
+    check(r.rxbuf_v && r.rxbuf.established, "established reported to the receive ring");
+    check_eq(r.rxbuf.init, init, "ring opened in the same message");
+    check_eq(r.rxbuf.conn, conn, "handle");
+    check_eq(r.rxbuf.inc, 42, "incarnation");
+    check_eq(r.rxbuf.qp, 2, "queue pair");
+    check_eq(r.rxbuf.options, options, "negotiated options");
+  endtask
+
   // Connect on conn and answer the insert, leaving the first SYN built
   task automatic open_active(input int conn, input seq_t iss, input int rws, input bit ts,
                              input bit sack, input bit ecn);
@@ -1517,9 +1530,7 @@ module tb_rx_tcp;
     check_eq(m_tmpl[7].snd_wscale, 3, "send scale");
     check_eq(m_tmpl[7].rcv_wscale, 7, "receive scale");
     check(m_tmpl[7].ts_ok && m_tmpl[7].sack_ok && m_tmpl[7].ecn_ok, "options in use");
-    check(r.cpl_v && r.cpl.kind == CQ_STATE && r.cpl.status == ST_OK && r.cpl.value0 == 3,
-          "established reported");
-    check_eq(r.cpl.value1, options_value(1, 1, 1, 3, 7, 1400), "negotiated options");
+    check_established(7, 1'b1, options_value(1, 1, 1, 3, 7, 1400));
     check(r.ack_v && r.ack.ack == irs + 1 && r.ack.seq == iss + 1 && r.ack.ts_present &&
           r.ack.tsecr == 777, "ACK of the SYN-ACK");
     check(r.rx_sched_v && r.rx_sched.op == SM_LIMIT, "send limit");
@@ -1542,7 +1553,7 @@ module tb_rx_tcp;
     check_eq(m_tmpl[8].mss, 536, "default MSS for IPv4");
     check(m_tmpl[8].snd_wscale == 0 && m_tmpl[8].rcv_wscale == 0, "no scaling");
     check(!m_tmpl[8].ts_ok && !m_tmpl[8].sack_ok && !m_tmpl[8].ecn_ok, "nothing else");
-    check_eq(r.cpl.value1, options_value(0, 0, 0, 0, 0, 536), "negotiated options");
+    check_established(8, 1'b1, options_value(0, 0, 0, 0, 0, 536));
     check(r.ack_v && !r.ack.ts_present, "ACK without timestamps");
     check_eq(m_cong[8].cwnd, 10 * 536, "initial window");
 
@@ -1593,7 +1604,7 @@ module tb_rx_tcp;
     run(ev_synack(15, irs, iss + 1, '{syn: 1'b1, ack: 1'b1, default: 1'b0}, 3000, 0, 0, 0, 0, 0, 0,
                   0));
     check_eq(m_rxs[15].state, TCP_FIN_WAIT_1, "handshake ends in FIN_WAIT_1");
-    check(r.cpl_v && r.cpl.value0 == 3, "established reported");
+    check_established(15, 1'b1, options_value(0, 0, 0, 0, 0, 536));
     run(ev_tx(15, iss + 2, 1'b1));
     check(r.seg_v && r.seg.flags.fin && r.seg.seq == iss + 1, "FIN after the handshake");
 
@@ -1606,6 +1617,7 @@ module tb_rx_tcp;
     check_eq(m_rxs[13].rcv_nxt, seq_t'(irs + 1), "RCV.NXT");
     check(r.rx_sched_v && r.rx_sched.ctrl.syn, "SYN-ACK requested");
     check(!r.cpl_v, "not reported yet");
+    check(r.rxbuf_v && r.rxbuf.init && !r.rxbuf.established, "ring opened, not established");
     run(ev_tx(13, iss + 1, 1'b0, GRANT_CTRL, '{syn: 1'b1, default: 1'b0}));
     check(r.seg_v && r.seg.flags == '{syn: 1'b1, ack: 1'b1, default: 1'b0}, "SYN-ACK flags");
     check(r.seg.seq == iss && r.seg.ack == irs + 1, "SYN-ACK with our ISS");
@@ -1615,8 +1627,7 @@ module tb_rx_tcp;
     run(ev_synack(13, irs, iss + 1, '{syn: 1'b1, ack: 1'b1, default: 1'b0}, 4000, 1, 1300, 1, 1, 0,
                   1, 57));
     check_eq(m_rxs[13].state, TCP_ESTABLISHED, "their SYN-ACK completes it");
-    check(r.cpl_v && r.cpl.value0 == 3, "established reported");
-    check_eq(r.cpl.value1, options_value(1, 0, 0, 1, 2, 1300), "negotiated options");
+    check_established(13, 1'b0, options_value(1, 0, 0, 1, 2, 1300));
     check(!r.seg_v && !r.ack_v, "nothing sent");
     check(r.rx_sched_v && r.rx_sched.op == SM_LIMIT, "send limit");
 
@@ -1647,7 +1658,7 @@ module tb_rx_tcp;
           m_rxs[14].ts_recent == 55, "state, RCV.NXT and TS.Recent kept");
     run(ev_synack(14, irs + 1, iss + 1, F_ACK, 4000, 0, 0, 0, 0, 0, 1, 57));
     check_eq(m_rxs[14].state, TCP_ESTABLISHED, "ESTABLISHED");
-    check(r.cpl_v && r.cpl.value0 == 3, "established reported");
+    check_established(14, 1'b0, options_value(1, 0, 0, 1, 2, 1300));
     check_eq(m_rxs[14].snd_una, seq_t'(iss + 1), "SYN acknowledged");
     check(r.retire_v && r.retire.snd_una == iss + 1, "send ring told");
     check_eq(m_rxs[14].snd_wnd, 4000 << 1, "the final ACK's window, scaled");
@@ -1710,6 +1721,7 @@ module tb_rx_tcp;
     check_eq(m_cong[13].cwnd, 10 * (1300 - 12), "initial window before the ACK");
     run(ev_seg(13, irs + 1, iss + 1, F_ACK, 4000, 0, 1'b1, 59, 0));
     check_eq(m_rxs[13].state, TCP_ESTABLISHED, "ESTABLISHED");
+    check_established(13, 1'b0, options_value(1, 0, 0, 1, 2, 1300));
     check_eq(m_rxs[13].snd_una, seq_t'(iss + 1), "our SYN acknowledged");
     check_eq(m_cong[13].cwnd, 10 * (1300 - 12), "the ACK of our SYN leaves the initial window");
   endtask
@@ -2156,8 +2168,8 @@ module tb_rx_tcp;
     run(ev_seg(6, n, u, F_FIN_ACK, 5000, 100, 1'b1, 20, 0));
     check_fin_placed(6, seq_t'(n + 100), 100);
 
-    // The FIN on the ACK that completes SYN_RCVD: its event writes the STATE
-    // entry with value 0 = 3, the placement the one with value 0 = 1, and the
+    // The FIN on the ACK that completes SYN_RCVD: its event hands the receive
+    // ring the STATE entry with value 0 = 3 and the placement the FIN, and the
     // relabelled SYN timer is cancelled as after any ACK of everything sent
     step = "FIN on the ACK that completes the handshake";
     cfg.syn_rto_us = 24'(SYN_RTO);
@@ -2172,7 +2184,7 @@ module tb_rx_tcp;
     check(m_rxs[8].ptimer_armed, "SYN-ACK timer armed");
     run(ev_seg(8, irs + 1, iss + 1, F_FIN_ACK, 4000, 0, 1'b1, 59, 0));
     check_eq(m_rxs[8].state, TCP_CLOSE_WAIT, "established and closed by the peer");
-    check(r.cpl_v && r.cpl.kind == CQ_STATE && r.cpl.value0 == 3, "established reported");
+    check_established(8, 1'b0, options_value(1, 0, 0, 1, 2, 1300));
     check(r.place_v && r.place.fin && r.place.len == 0, "FIN handed to the placement");
     check_eq(r.place.rcv_nxt, seq_t'(irs + 1), "edge at the FIN's own sequence number");
     check_eq(m_rxs[8].rcv_nxt, seq_t'(irs + 2), "FIN takes one sequence number");
