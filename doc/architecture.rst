@@ -336,6 +336,17 @@ close barrier waits for the edge records as well as the write responses, and
 for a pending FIN as for the other reports, so the FIN's ``STATE`` entry is
 also ahead of the ``ABORTED`` entry and of the closing ``STATE`` entry.
 
+The ``STATE`` entry with value 0 = 3 is written by the ring as well, so a
+listener whose host does not read its completion ring fills ring words and
+not the shared completion store. The event that establishes the connection
+marks its ring message as established and adds the negotiated options. When
+a SYN-ACK opens the ring again, the same message does both. The ring word
+keeps a pending flag and the options, and the completion pass writes this
+entry before any other entry of the word. A placement never passes a post
+waiting in the post queue, so a FIN taken by the establishing event is
+reported after it, and the close barrier waits for it like the other
+reports.
+
 The ring is the one place that decides whether a ``POST_RECV`` is taken, in
 the same way as ``bmj_tx_build`` decides for sends. The allocating event opens
 the ring from W with the incarnation, the queue pair and ``RCV.NXT``. Dispatch
@@ -1041,7 +1052,7 @@ the template as that event writes it. An ACK that completes a ``SYN_RCVD``
 handshake is only marked by ``bmj_rx_tcp_state``, and the event goes on as in
 ``ESTABLISHED``, so data on it is taken at once. A FIN on it is taken too,
 and the placement reports it as any other FIN, after the ``STATE`` entry
-with value 0 = 3 that the event itself writes. A ``POST_RECV``
+with value 0 = 3 that the event hands to the receive ring. A ``POST_RECV``
 refused in ``SYN_SENT`` or ``SYN_RCVD`` opens the receive ring again, which
 drops the reservation its buffer took, because the ring holds no buffer yet.
 
@@ -1401,12 +1412,9 @@ two ways. The send rings, the receive rings and the close barrier hold them
 themselves. A send that is done stays at the head of its ring, and its
 connection waits in a held queue that passes over it for as long as its queue
 pair is full, so ``SEND`` completions of other queue pairs keep flowing. The
-receive ring word keeps its connection's pending ``STATE`` entry with value 0 =
-3, ``RECV`` edge, FIN and abort, and writes them in that order as passes of its
-completion list allow. The receive compute hands it the ``STATE`` entry of an
-established connection with the message that opens the ring or on its own,
-because a listener's new connections are not bounded by anything the host
-submits. A closing ``STATE`` entry whose queue pair is full moves with its
+receive ring word keeps its connection's pending reports, the ``STATE`` entry
+with value 0 = 3 among them, because a listener's new connections are not
+bounded by anything the host submits. A closing ``STATE`` entry whose queue pair is full moves with its
 connection's ID into a held queue of ``N_CONN`` places in
 ``bmj_conn_release``, and the barrier goes on with the next release. The head
 of that queue goes to the back while its queue pair is full. The ID returns to
