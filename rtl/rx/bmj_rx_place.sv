@@ -78,7 +78,7 @@ module bmj_rx_place
     rbuf_t [N_RING-1:0] ring;
     logic pend_fin;
     logic pend_established;
-    logic [31:0] options;
+    options_t options;
   } ring_t;
 
   localparam int RING_W = $bits(ring_t);

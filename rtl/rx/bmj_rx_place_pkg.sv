@@ -27,6 +27,22 @@ package bmj_rx_place_pkg;
     logic fin;
   } edge_t;
 
+  // Negotiated options of a STATE entry with value 0 = 3, kept in the ring
+  // word without the bits that are always 0 ([31:16] MSS, [15:8] window
+  // scales, [4:2] ECN, SACK and timestamps)
+  typedef logic [26:0] options_t;
+
+  // The dropped bits are 0 by definition
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic options_t pack_options(input logic [31:0] value);
+    return {value[31:8], value[4:2]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [31:0] unpack_options(input options_t options);
+    return {options[26:3], 3'd0, options[2:0], 2'd0};
+  endfunction
+
   // Ring pipeline operations
   typedef enum logic [2:0] {
     RING_IDLE = 3'd0,

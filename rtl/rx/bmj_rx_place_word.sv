@@ -111,13 +111,13 @@ module bmj_rx_place_word
             o_word.in_order = i_post.seq_start;
             if (i_post.established) begin
               o_word.pend_established = 1'b1;
-              o_word.options = i_post.options;
+              o_word.options = pack_options(i_post.options);
               o_idq_push = !listed;
             end
           end else if (match && i_post.established) begin
             o_write = 1'b1;
             o_word.pend_established = 1'b1;
-            o_word.options = i_post.options;
+            o_word.options = pack_options(i_post.options);
             o_idq_push = !listed;
           end else if (match && (i_word.reserved != '0)) begin
             o_write = 1'b1;
@@ -173,7 +173,7 @@ module bmj_rx_place_word
             o_cpl.kind = CQ_STATE;
             o_cpl.status = ST_OK;
             o_cpl.value0 = STATE_ESTABLISHED;
-            o_cpl.value1 = i_word.options;
+            o_cpl.value1 = unpack_options(i_word.options);
             o_word.pend_established = 1'b0;
             o_idq_push = i_word.pend_ok || i_word.pend_fin || i_word.pend_abort;
           end else if (i_word.pend_ok) begin

@@ -330,7 +330,8 @@ module tb_rx_place
           if ((cpl.status == ST_OK) && (cpl.value0 == STATE_ESTABLISHED)) begin
             if (!est_sent[c]) fail("STATE entry with value 0 = 3 without an established post");
             if (est_reported[c]) fail("STATE entry with value 0 = 3 twice");
-            if (cpl.value1 != est_options[c]) begin
+            // Value 1 carries only the option fields of the specification
+            if (cpl.value1 != (est_options[c] & 32'hFFFF_FF1C)) begin
               fail($sformatf("options 0x%08x reported, 0x%08x posted", cpl.value1, est_options[c]));
             end
             est_reported[c] = 1'b1;
