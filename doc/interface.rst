@@ -739,8 +739,10 @@ entry with value 0 = 2 and status ``TIMEOUT``. ``ABORT`` during the attempt
 ends it without a RST, and ``CLOSE`` keeps the FIN mark for later (see
 Connection states). Data may be sent with ``SEND`` from the ``CMD``
 completion on. It waits until the connection is established. ``POST_RECV``
-fails with ``WRONG_STATE`` until the ``STATE`` entry with value 0 = 3,
-because the receive sequence space is not known before.
+fails with ``WRONG_STATE`` until the connection is established, because the
+receive sequence space is not known before. The ``STATE`` entry with value 0 =
+3 is written by the connection's receive ring, so the ``CMD`` entry of a
+command submitted before the host has seen it can come first.
 
 .. list-table::
    :header-rows: 1
