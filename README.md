@@ -402,20 +402,22 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    segments in order, would recover that time, and it is not built, because
    the order of the data queue is kept in the transmit builder.
 2. A full completion ring holds back only its own queue pair
-   (`completion_ring_full`, `cpl_isolation_*`). A closing `STATE` entry
-   waiting for a full ring keeps its context ID out of the free list. Found
-   by reasoning and not tested: the receive compute's `STATE` entries of new
-   passive connections are taken past a queue pair's limit without bound, so
-   a listener whose ring the host does not read can fill the shared store of
-   256 entries, and then every source waits for free entries, the receive
-   pipeline included. The limit is per queue pair while the store is shared,
-   so eight queue pairs full at once take the 230 or so entries that sources
-   with a ready may use, with the same effect. A held queue pair reads up to
-   four submission entries again each time it is woken, and no top-level
-   test closes a connection while its ring is full (the held closing reports
-   are run by the connection unit test only). The completion writer takes
-   about 7 cycles an entry. `bmj_exc` frees an exception frame's slot at the
-   write response.
+   (`completion_ring_full`, `cpl_isolation_*`, `cpl_store_*`). A closing
+   `STATE` entry waiting for a full ring keeps its context ID out of the free
+   list. Once the completions waiting or owed in the whole block reach 127
+   in the large build (239 in the small one), every queue pair goes on one
+   completion at a time, and a held queue pair reads up to four submission
+   entries again each time it is woken. The allowance of 12 entries that a
+   queue pair can still be handed after its flag rises is derived from the
+   sources' pipelines and checked by an assertion, and the tests have not
+   driven every source to it at once. Found by reasoning and not tested: a
+   close barrier whose connection still owes a full queue pair a receive
+   report (`RECV`, FIN, `ABORTED` or established `STATE`) waits for that
+   ring, and every later release waits behind it; no top-level test closes
+   a connection while its ring is full (the held closing reports are run by
+   the connection unit test only). The completion writer takes about 7
+   cycles an entry. `bmj_exc` frees an exception frame's slot at the write
+   response.
 3. An out-of-order segment that overlaps two held ranges, or whose new bytes
    would form two pieces, is not taken, and the peer must send it again. An
    in-order segment is placed whole, so bytes held out of order can be
