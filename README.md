@@ -159,7 +159,7 @@ with their reason in `dv/known_issues.txt` and below.
 | two or three paced connections beside one unpaced backlog at the top level (large: 2 × 40 Gb/s, and 35, 25 and 15 Gb/s; small: 2 × 10 Gb/s, and 8, 6 and 4 Gb/s) | paced rate within 0.1%, the rest of the line used | wire 99.986 to 99.998% busy, paced rates within 0.0505%, unpaced payload 18.73, 23.55, 4.76 and 6.56 Gb/s | `make test` (pace_two_40, pace_three_75, pace_two_10_small, pace_three_18_small) |
 | `N_CONN` random IPv4 tuples offloaded | all `OK` | 1,024 on the small build all `OK`; at the lookup, 1,024 and 8,192 all in the hash ways with the CAM empty | `make test` (lookup_random_small, lookup_capacity, lookup_capacity_large) |
 | status registers after 3,000 offloaded connections open and close, then 10 µs idle | `FREE_CONN` reads the connection count and the others read 0 | `FREE_CONN` 1,024, the others 0 | `make test` (offload_recycle) |
-| clock | 480 MHz in ASAP7 | with the current SDC (clock uncertainty, input drive, output load) and the release's logic, met after the repair by `bmj_lookup` at 256 connections (+402.9 ps), `bmj_host` at 16 queue pairs and 1,024 connections (+448.1 ps), `bmj_stats` (+287.6 ps), `bmj_ctx` at 256 connections (+163.0 ps), `bmj_rx_parse` (+125.5 ps), `bmj_conn` at 256 connections (+102.0 ps), `bmj_timer` at 256 connections (+62.6 ps) and `bmj_rx_place` at 256 connections (+49.0 ps); missed by `bmj_dma` with four write queues (−31.3 ps), `bmj_tx_sched` at 256 connections (−126.8 ps), `bmj_tx_compute` (−190.3 ps) and `bmj_rx_tcp` (−1,074.7 ps). With the earlier SDC, `bmj_exc` met with the release's logic (+640.6 ps), and `bmj_tx_build` reached no netlist (table below, known issues 8 and 23). Routed with no negative slack at either corner under the earlier SDC: `bmj_stats`; `bmj_exc` misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
+| clock | 480 MHz in ASAP7 | with the current SDC (clock uncertainty, input drive, output load) and the release's logic, met after the repair by `bmj_lookup` at 256 connections (+402.9 ps), `bmj_host` at 16 queue pairs and 1,024 connections (+448.1 ps), `bmj_stats` (+287.6 ps), `bmj_ctx` at 256 connections (+163.0 ps), `bmj_rx_parse` (+125.5 ps), `bmj_conn` at 256 connections (+102.0 ps), `bmj_timer` at 256 connections (+62.6 ps), `bmj_rx_place` at 256 connections (+49.0 ps) and `bmj_exc` (+442.8 ps); missed by `bmj_dma` with four write queues (−31.3 ps), `bmj_tx_sched` at 256 connections (−126.8 ps), `bmj_tx_compute` (−190.3 ps) and `bmj_rx_tcp` (−1,074.7 ps). `bmj_tx_build` reached no netlist (table below, known issues 8 and 23). Routed with no negative slack at either corner under the earlier SDC: `bmj_stats`; `bmj_exc` misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
 
 `make synth` runs each unit of the large build alone under a memory limit
 (7 GB, or `SYNTH_LIMIT_GB`): the stock ORFS synthesis, then the floorplan,
@@ -215,10 +215,7 @@ commit that moved its TSval clock into a submodule.
 
 The rows below are `make synth`, each with the revision it ran on and
 whether `syn/same_logic.sh` finds the unit's logic of the release the same as
-on that revision. Every row but one is timed with the SDC described above.
-The row marked "earlier SDC" was timed without clock uncertainty, input
-drive or output load, with the reset left out after placement too, so their
-slack is larger than the current SDC gives. The current rows took 6 to 35
+on that revision. Every row is timed with the SDC described above. The rows took 6 to 35
 minutes each from synthesis to the timing after the repair, with two or four
 cores beside other work, and earlier runs of `bmj_tx_sched` took 34 minutes.
 `bmj_tx_build` at 256 connections reached no netlist. Its first run stopped
@@ -235,7 +232,7 @@ or input to the endpoint, with buffers and inverters in parentheses.
 | unit | size | revision | logic at the release | cells | macros | bits / tile bits | area (µm²) | slack before placement (ps) | worst path cells before placement | slack after repair (ps) | worst path cells after repair | largest fanout after repair |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | bmj_stats | full | 7e5a3e9 | unchanged | 20,506 | 0 | 0 / 0 | 2,906 | +704.6 | 18 (5) | +287.6 | 18 (6) | 49 |
-| bmj_exc | full | 2677713 | unchanged (earlier SDC) | 31,993 | 4 | 32,768 / 32,768 | 5,568 | +994.6 | 17 (7) | +640.6 | 14 (4) | 62 |
+| bmj_exc | full | 8a7ca39 | unchanged | 31,993 | 4 | 32,768 / 32,768 | 5,568 | +818.4 | 17 (7) | +442.8 | 14 (4) | 57 |
 | bmj_rx_parse | full | 7e5a3e9 | unchanged | 39,137 | 64 | 524,288 / 524,288 | 23,621 | +438.0 | 25 (2) | +125.5 | 30 (5) | 22 |
 | bmj_tx_compute | full | 4561645 | unchanged | 25,855 | 0 | 0 / 0 | 3,532 | +103.1 | 27 (10) | −190.3 | 26 (3) | 10 |
 | bmj_rx_tcp | full | fd18975 | unchanged | 85,787 | 0 | 0 / 0 | 12,041 | −865.5 | 47 (4) | −1,074.7 | 49 (7) | 24 |
@@ -538,8 +535,7 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    grant. The 64-entry queue of congestion results is sized by reasoning,
    with an assertion.
 8. Timing (figures of the earlier SDC unless known issue 23 gives them):
-   after the repair, `bmj_exc` (+640.6 ps) and `bmj_rx_parse`
-   (+304.3) met 2,083 ps, `bmj_stats` met it
+   after the repair, `bmj_rx_parse` (+304.3) met 2,083 ps, `bmj_stats` met it
    (+719.6) before its counter read took the carry into the read register,
    and `bmj_tx_compute` meets it (+39.8) with the per-frame booking fields
    (synthesis table). `bmj_tx_compute` missed by 399.0 ps
@@ -866,4 +862,4 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
     `bmj_tx_sched` at 256 connections misses by 126.8 ps after the repair
     (36 cells, 13 of them buffers, from the feedback register `s2_charge_r`
     into a tile of the connection table) and meets the clock before
-    placement (+68.1 ps). `bmj_exc` has not been timed with this SDC.
+    placement (+68.1 ps). `bmj_exc` meets it by 442.8 ps after the repair.

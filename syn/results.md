@@ -24,21 +24,24 @@ five worst after the repair.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | bmj_stats | full | 7e5a3e9 | done | 20,506 | 0 | 0 / 0 | 2,906 | 704.6 | 18 (5) | 10 | 287.6 | 18 (6) | 49 |
 | bmj_rx_parse | full | 7e5a3e9 | done | 39,137 | 64 | 524,288 / 524,288 | 23,621 | 438.0 | 25 (2) | 9 | 125.5 | 30 (5) | 22 |
+| bmj_exc | full | 8a7ca39 | done | 31,993 | 4 | 32,768 / 32,768 | 5,568 | 818.4 | 17 (7) | 10 | 442.8 | 14 (4) | 57 |
 | bmj_dma | full | e6947b8 | done | 100,486 | 20 | 131,584 / 163,840 | 18,906 | -141.5 | 27 (10) | 21 | -31.3 | 26 (9) | 33 |
 | bmj_tx_compute | full | 4561645 | done | 25,855 | 0 | 0 / 0 | 3,532 | 103.1 | 27 (10) | 10 | -190.3 | 26 (3) | 10 |
 | bmj_lookup | reduced (N_CONN 256) | 4561645 | done | 168,013 | 20 | 159,232 / 163,840 | 30,570 | 1119.8 | 15 (4) | 10 | 402.9 | 11 (9) | 39 |
 | bmj_rx_place | reduced (N_CONN 256) | 4561645 | done | 109,175 | 37 | 295,168 / 303,104 | 25,510 | -547.7 | 22 (4) | 21 | 49.0 | 25 (11) | 57 |
 | bmj_ctx | reduced (N_CONN 256) | 61173b9 | done | 74,579 | 98 | 647,040 / 668,416 | 36,182 | 515.7 | 20 (3) | 10 | 163.0 | 23 (7) | 19 |
 | bmj_host | reduced (N_QP 16 N_CONN 1024) | 0524ac6 | done | 113,954 | 14 | 109,312 / 114,688 | 19,140 | 727.0 | 9 (3) | 10 | 448.1 | 22 (6) | 41 |
+| bmj_tx_build | full | ? | not run | | | | | | | | | | |
 | bmj_tx_sched | reduced (N_CONN 256) | 61173b9 | done | 157,965 | 24 | 112,640 / 129,408 | 25,436 | 68.1 | 33 (4) | 10 | -126.8 | 36 (13) | 7 |
 | bmj_conn | reduced (N_CONN 256) | 0524ac6 | done | 102,729 | 13 | 91,136 / 106,496 | 18,187 | 571.7 | 20 (6) | 10 | 102.0 | 22 (9) | 52 |
 | bmj_timer | reduced (N_CONN 256) | 7e5a3e9 | done | 60,711 | 72 | 370,688 / 589,824 | 27,822 | -369.4 | 22 (6) | 33 | 62.6 | 24 (7) | 33 |
 | bmj_rx_tcp | full | fd18975 | done | 85,787 | 0 | 0 / 0 | 12,041 | -865.5 | 47 (4) | 9 | -1074.7 | 49 (7) | 24 |
 
-Revisions of the synthesized runs: 0524ac6, 4561645, 61173b9, 7e5a3e9, e6947b8, fd18975.
+Revisions of the synthesized runs: 0524ac6, 4561645, 61173b9, 7e5a3e9, 8a7ca39, e6947b8, fd18975.
 
-Sum of the synthesized unit rows (12 of 12 units): 362 macros, 243,852 square micrometres.
+Sum of the synthesized unit rows (13 of 14 units): 366 macros, 249,421 square micrometres.
 Reduced runs in the sum: bmj_lookup, bmj_rx_place, bmj_ctx, bmj_host, bmj_tx_sched, bmj_conn, bmj_timer.
+Not in the sum, for want of a synthesized run: bmj_tx_build.
 
 ## bmj_stats, full
 
@@ -65,6 +68,19 @@ Macros: 64 fakeregfile_128x64.
 | buffered | 145.6 | 30 (5) | 22 | u_hdr.o_tcp_hdr[103]$_DFF_P_ | u_opts.carry_c4[35]$_DFF_P_ |
 | buffered | 146.4 | 29 (4) | 22 | u_hdr.o_tcp_hdr[103]$_DFF_P_ | u_opts.carry_c4[31]$_DFF_P_ |
 | buffered | 146.6 | 29 (4) | 22 | u_hdr.o_tcp_hdr[103]$_DFF_P_ | u_opts.carry_c4[29]$_DFF_P_ |
+
+## bmj_exc, full
+
+Macros: 4 fakeregfile_128x64.
+
+| Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
+|---|---|---|---|---|---|
+| early | 818.4 | 17 (7) | 10 | _49742_ | o_wr_req[287] |
+| buffered | 442.8 | 14 (4) | 57 | _49742_ | o_wr_req[289] |
+| buffered | 472.9 | 14 (4) | 57 | _49742_ | o_wr_req[291] |
+| buffered | 478.5 | 14 (4) | 57 | _49742_ | o_wr_req[281] |
+| buffered | 479.7 | 14 (4) | 57 | _49742_ | o_wr_req[283] |
+| buffered | 493.2 | 13 (4) | 57 | _49742_ | o_wr_req[282] |
 
 ## bmj_dma, full
 
