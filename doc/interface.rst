@@ -1889,8 +1889,9 @@ the lane allowance (8 ns) and the rounding of a start to the clock (one
 cycle, 2.1 ns). A segment that yielded the gap is held to its
 computed departure like any other, so it starts at most one standard frame
 plus 16 ns after its ideal departure. An unpaced backlog saturates the link,
-and while the paced rates add up to less than the line rate, every paced
-connection must still keep its long-run rate beside it.
+and while the paced rates add up to less than the line rate less one standard
+frame per wait bound (about eight-ninths of the line on either build), every
+paced connection must still keep its long-run rate beside it.
 
 Frames that the block does not terminate
 ----------------------------------------

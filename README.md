@@ -837,10 +837,7 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
     `pace_jumbo_paced` tests (known issue 7). After a frame starts more than
     8 ns late the yield pauses for one wait bound, and in `pace_q1` the wire
     still runs up to 250 ns behind its bookings. Unpaced frames over 1,538
-    bytes do not yield. Above about 88% of paced load the wait bound gives an
-    unpaced backlog about a ninth of the line, more than the rest, and in
-    probes at the scheduler (not listed tests) 92 Gb/s of paced load lost
-    about 3% of its rate and two connections at 45 Gb/s about 1%.
+    bytes do not yield.
 22. Found by reasoning and not tested: the slow-start and congestion-avoidance
     sums of `bmj_cc` are 32 bits with no cap below `ssthresh`'s initial
     2^32 - 1, so a loss-free connection limited by the peer's window could
