@@ -159,7 +159,7 @@ with their reason in `dv/known_issues.txt` and below.
 | two or three paced connections beside one unpaced backlog at the top level (large: 2 × 40 Gb/s, and 35, 25 and 15 Gb/s; small: 2 × 10 Gb/s, and 8, 6 and 4 Gb/s) | paced rate within 0.1%, the rest of the line used | wire 99.986 to 99.998% busy, paced rates within 0.0505%, unpaced payload 18.73, 23.55, 4.76 and 6.56 Gb/s | `make test` (pace_two_40, pace_three_75, pace_two_10_small, pace_three_18_small) |
 | `N_CONN` random IPv4 tuples offloaded | all `OK` | 1,024 on the small build all `OK`; at the lookup, 1,024 and 8,192 all in the hash ways with the CAM empty | `make test` (lookup_random_small, lookup_capacity, lookup_capacity_large) |
 | status registers after 3,000 offloaded connections open and close, then 10 µs idle | `FREE_CONN` reads the connection count and the others read 0 | `FREE_CONN` 1,024, the others 0 | `make test` (offload_recycle) |
-| clock | 480 MHz in ASAP7 | with the current SDC (clock uncertainty, input drive, output load) and the release's logic, met after the repair by `bmj_lookup` at 256 connections (+402.9 ps), `bmj_host` at 16 queue pairs and 1,024 connections (+448.1 ps), `bmj_stats` (+287.6 ps), `bmj_ctx` at 256 connections (+163.0 ps), `bmj_rx_parse` (+125.5 ps), `bmj_conn` at 256 connections (+102.0 ps), `bmj_timer` at 256 connections (+62.6 ps), `bmj_rx_place` at 256 connections (+49.0 ps) and `bmj_exc` (+442.8 ps); missed by `bmj_dma` with four write queues (−31.3 ps), `bmj_tx_sched` at 256 connections (−126.8 ps), `bmj_tx_compute` (−190.3 ps) and `bmj_rx_tcp` (−1,074.7 ps). `bmj_tx_build` reached no netlist (table below, known issues 8 and 23). Routed with no negative slack at either corner under the earlier SDC: `bmj_stats`; `bmj_exc` misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
+| clock | 480 MHz in ASAP7 | with the current SDC (clock uncertainty, input drive, output load) and the release's logic, met after the repair by `bmj_lookup` at 256 connections (+402.9 ps), `bmj_host` at 16 queue pairs and 1,024 connections (+448.1 ps), `bmj_stats` (+287.6 ps), `bmj_ctx` at 256 connections (+163.0 ps), `bmj_rx_parse` (+125.5 ps), `bmj_conn` at 256 connections (+102.0 ps), `bmj_timer` at 256 connections (+62.6 ps), `bmj_rx_place` at 256 connections (+49.0 ps) and `bmj_exc` (+442.8 ps); missed by `bmj_dma` with four write queues (−31.3 ps), `bmj_tx_sched` at 256 connections (−126.8 ps), `bmj_tx_compute` (−190.3 ps) and `bmj_rx_tcp` (−1,074.7 ps). `bmj_tx_build` reached no netlist (table below, known issues 8 and 23). Routed with no negative slack at either corner: `bmj_stats`; `bmj_exc`, under the earlier SDC, misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
 
 `make synth` runs each unit of the large build alone under a memory limit
 (7 GB, or `SYNTH_LIMIT_GB`): the stock ORFS synthesis, then the floorplan,
@@ -282,29 +282,25 @@ the macros and without fill, taps and end caps.
 
 | Unit | Size | Revision | Status | Routed nets | Router DRC | Setup WC | Setup BC | Hold WC | Hold BC | Output arrival (ps) | Cells | Hold buffers | Macros | Area | Control outputs unknown after reset |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| bmj_stats | full | e04df28 | met in 32 min, run by the flow's finish target outside make pnr, timed afterwards | 20,106 / 20,106 | 0 | +538.2 | +1123.5 | +45.7 | +37.8 | 1128 | 20,118 | 210 | 0 | 2,969 | 0 of 0 (data 0 of 1) |
+| bmj_stats | full | e296f20 | met in 72 min | 20,483 / 20,483 | 0 | +605.5 | +1150.8 | +52.9 | +18.4 | 361 | 20,504 | 291 | 0 | 2,990 | 0 of 0 (data 0 of 1) |
 | bmj_exc | full | 917a6fb | not met in 80 min | 36,939 / 36,939 | 0 | +381.3 | +1053.2 | +42.0 | -2.2 | 1285 | 36,401 | 4,837 | 4 | 6,076 | 0 of 8 (data 8 of 8) |
 
 The output arrival is that of the latest output at the slow corner. The
 unit reading it is timed as if it arrived by 417 ps (0.20 T), so a unit
 output past that is covered by neither run, and the pairing of the port
 budgets holds only for outputs launched from a register. In `bmj_stats`
-the latest was `o_rd_value[63]`, the upper half of the 64-bit counter
-read, which added the low half's carry after the register, at 1,128 ps.
-The carry is now added before the read register, and that change has not
-been laid out. In `bmj_exc` the latest is `o_wr_req`, the DMA write
+the latest arrives at 361 ps, because the 64-bit counter read adds the low
+half's carry before its register. In `bmj_exc` the latest is `o_wr_req`, the DMA write
 request, at 1,285 ps, which was not changed. The input
 minimum of 0.05 T stands for the clock latency and clock-to-output of the
 unit before, and every output is held at least that long (output minimum
-−0.05 T). The `bmj_stats` layout ran before that output minimum was set.
-Timed again with it, its earliest output changes 153 ps after the edge at
-the fast corner, 48.8 ps past the 104 ps required.
+−0.05 T).
 
 The input minimum is taken from the ideal clock edge, while a unit's own
 clock tree delays its registers by much more (178 to 328 ps in `bmj_exc`
 after clock tree synthesis). Every input written straight into a register
 therefore gets hold buffers, 4,728 of them in `bmj_exc` after clock tree
-synthesis and 109 more after global routing, against 210 in `bmj_stats`.
+synthesis and 109 more after global routing, against 291 in `bmj_stats`.
 With one clock tree balanced across the block, the unit before launches
 as late as our own registers are clocked, so most of these buffers come
 from the budget and not from the design. The `fakeregfile`

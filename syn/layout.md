@@ -16,9 +16,11 @@ taken through reset in Icarus by syn/gate_reset.py, from all flops at X
 and every input at 0, and the last column counts the control outputs
 (valids, readies, strobes and counter increments) still unknown
 afterwards, with the data outputs, which a valid qualifies, in
-parentheses.
+parentheses. A unit is met only when every net is routed, the router
+leaves no violation, no slack is negative and no control output is
+unknown after reset.
 
 | Unit | Size | Revision | Status | Routed nets | Router DRC | Setup WC | Setup BC | Hold WC | Hold BC | Output arrival (ps) | Cells | Hold buffers | Macros | Area | Control outputs unknown after reset |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| bmj_stats | full | e04df28 | met in 32 min, run by the flow's finish target outside make pnr, timed afterwards | 20,106 / 20,106 | 0 | +538.2 | +1123.5 | +45.7 | +37.8 | 1128 | 20,118 | 210 | 0 | 2,969 | 0 of 0 (data 0 of 1) |
+| bmj_stats | full | e296f20 | met in 72 min | 20,483 / 20,483 | 0 | +605.5 | +1150.8 | +52.9 | +18.4 | 361 | 20,504 | 291 | 0 | 2,990 | 0 of 0 (data 0 of 1) |
 | bmj_exc | full | 917a6fb | not met in 80 min | 36,939 / 36,939 | 0 | +381.3 | +1053.2 | +42.0 | -2.2 | 1285 | 36,401 | 4,837 | 4 | 6,076 | 0 of 8 (data 8 of 8) |
