@@ -1389,7 +1389,7 @@ keeps it pending and is written when its ring has room, so a full completion
 ring never stops the receive path.
 
 Completions wait for their ring in ``bmj_host_cpl``, a store shared by every
-queue pair with one linked list per queue pair. It holds 1,024 entries in the
+queue pair with one linked list per queue pair. It holds 2,048 entries in the
 large build and 512 in the small one. The store itself never holds a source
 back for one queue pair, because the source's later entries may belong to
 others. Each queue pair has a full flag instead, and whatever would add to its
@@ -1456,9 +1456,12 @@ allows 12 of them per queue pair.
 Once the store runs tight, a queue pair can add at most ``FLAG_LAG`` + 1 = 13
 entries to what it waits for, and ``RAW_QP`` 31 raw receive entries. So
 ``TIGHT_AT`` is the depth less 32 free entries, 13 for each queue pair, 31 and
-the two cycles the tight flag takes (127 entries in the large build, 239 in
+the two cycles the tight flag takes (1,151 entries in the large build, 239 in
 the small one), and the store and its receive FIFO keep 32 entries free
-whatever the host reads. Sources with a ready are never held for room, and the
+whatever the host reads. The depth is the power of two that leaves at least
+128 entries below ``TIGHT_AT``, because busy queue pairs whose rings are read
+keep many entries waiting for the writer (133 at the peak of
+``multi_conn_64``, which a 1,024-entry store ran tight for). Sources with a ready are never held for room, and the
 context pipeline is never held by ``o_space_ok`` for completions. Assertions
 in ``bmj_host_cpl`` check the lag of each queue pair, the raw receive entries,
 that an answer is owed when it is taken and the free entries. Everything the

@@ -1046,7 +1046,7 @@ path nor other queue pairs.
 
 A queue pair is full while 29 of its completions are waiting in the block or
 owed by work under way, or while it has one and the completions waiting or
-owed in the whole block number 127 or more in the large build (239 in the
+owed in the whole block number 1,151 or more in the large build (239 in the
 small one). The block then takes no
 further entry whose completion would go to that queue pair until the host
 frees completion entries. The entry stays in its submission ring with the

@@ -110,7 +110,10 @@ module bmj_host
   // receive entries on RAW_QP's ring for buffers posted before.
   localparam int FLAG_LAG = 12;
   localparam int UNHELD_MAX = 31;
-  localparam int TIGHT_MIN = 96;
+  // The depth also leaves at least TIGHT_MIN entries before the store runs
+  // tight, because busy queue pairs whose rings are read keep over a hundred
+  // entries waiting for the writer.
+  localparam int TIGHT_MIN = 128;
   localparam int CPL_DEPTH = 1 << $clog2(N_QP * (FLAG_LAG + 1) + UNHELD_MAX + 34 + TIGHT_MIN);
 
   logic s_bvalid;

@@ -2020,7 +2020,7 @@ module tb_host
   // entries and is given more answers, reports and entries of the held sources
   // than the store holds, while the one left must go on an entry at a time
   // within the bounds below.
-  localparam int CPL_DEPTH = (N_QP == 64) ? 1024 : (N_QP == 16) ? 512 : 0;
+  localparam int CPL_DEPTH = (N_QP == 64) ? 2048 : (N_QP == 16) ? 512 : 0;
   localparam int TIGHT_AT = CPL_DEPTH - 32 - 13 * N_QP - 31 - 2;
   localparam int UNHELD_MAX = 31;
   localparam int TIGHT_EVENTS = 24;

@@ -397,7 +397,7 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
 2. A full completion ring holds back only its own queue pair
    (`completion_ring_full`, `cpl_isolation_*`, `cpl_store_*`). A closing
    `STATE` entry waiting for a full ring keeps its context ID out of the free
-   list. Once the completions waiting or owed in the whole block reach 127
+   list. Once the completions waiting or owed in the whole block reach 1,151
    in the large build (239 in the small one), every queue pair goes on one
    completion at a time, and a held queue pair reads up to four submission
    entries again each time it is woken. The allowance of 12 entries that a
