@@ -1461,7 +1461,7 @@ the small one), and the store and its receive FIFO keep 32 entries free
 whatever the host reads. The depth is the power of two that leaves at least
 128 entries below ``TIGHT_AT``, because busy queue pairs whose rings are read
 keep many entries waiting for the writer (133 at the peak of
-``multi_conn_64``, which a 1,024-entry store ran tight for). Sources with a ready are never held for room, and the
+``multi_conn_64``). Sources with a ready are never held for room, and the
 context pipeline is never held by ``o_space_ok`` for completions. Assertions
 in ``bmj_host_cpl`` check the lag of each queue pair, the raw receive entries,
 that an answer is owed when it is taken and the free entries. Everything the
