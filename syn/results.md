@@ -30,16 +30,16 @@ five worst after the repair.
 | bmj_lookup | reduced (N_CONN 256) | 4561645 | done | 168,013 | 20 | 159,232 / 163,840 | 30,570 | 1119.8 | 15 (4) | 10 | 402.9 | 11 (9) | 39 |
 | bmj_rx_place | reduced (N_CONN 256) | 4561645 | done | 109,175 | 37 | 295,168 / 303,104 | 25,510 | -547.7 | 22 (4) | 21 | 49.0 | 25 (11) | 57 |
 | bmj_ctx | reduced (N_CONN 256) | 61173b9 | done | 74,579 | 98 | 647,040 / 668,416 | 36,182 | 515.7 | 20 (3) | 10 | 163.0 | 23 (7) | 19 |
-| bmj_host | reduced (N_QP 16 N_CONN 1024) | 0524ac6 | done | 113,954 | 14 | 109,312 / 114,688 | 19,140 | 727.0 | 9 (3) | 10 | 448.1 | 22 (6) | 41 |
+| bmj_host | reduced (N_QP 16 N_CONN 1024) | 2647aec | done | 93,722 | 22 | 162,304 / 180,224 | 18,629 | 609.9 | 18 (3) | 10 | 295.1 | 18 (3) | 24 |
 | bmj_tx_build | full | ? | not run | | | | | | | | | | |
 | bmj_tx_sched | reduced (N_CONN 256) | 61173b9 | done | 157,965 | 24 | 112,640 / 129,408 | 25,436 | 68.1 | 33 (4) | 10 | -126.8 | 36 (13) | 7 |
 | bmj_conn | reduced (N_CONN 256) | 0524ac6 | done | 102,729 | 13 | 91,136 / 106,496 | 18,187 | 571.7 | 20 (6) | 10 | 102.0 | 22 (9) | 52 |
 | bmj_timer | reduced (N_CONN 256) | 7e5a3e9 | done | 60,711 | 72 | 370,688 / 589,824 | 27,822 | -369.4 | 22 (6) | 33 | 62.6 | 24 (7) | 33 |
 | bmj_rx_tcp | full | fd18975 | done | 85,787 | 0 | 0 / 0 | 12,041 | -865.5 | 47 (4) | 9 | -1074.7 | 49 (7) | 24 |
 
-Revisions of the synthesized runs: 0524ac6, 4561645, 61173b9, 7e5a3e9, 8a7ca39, e6947b8, fd18975.
+Revisions of the synthesized runs: 0524ac6, 2647aec, 4561645, 61173b9, 7e5a3e9, 8a7ca39, ?, e6947b8, fd18975.
 
-Sum of the synthesized unit rows (13 of 14 units): 366 macros, 249,421 square micrometres.
+Sum of the synthesized unit rows (13 of 14 units): 374 macros, 248,910 square micrometres.
 Reduced runs in the sum: bmj_lookup, bmj_rx_place, bmj_ctx, bmj_host, bmj_tx_sched, bmj_conn, bmj_timer.
 Not in the sum, for want of a synthesized run: bmj_tx_build.
 
@@ -149,16 +149,16 @@ Macros: 78 fakeregfile_128x64, 20 fakeregfile_32x46.
 
 ## bmj_host, reduced (N_QP 16 N_CONN 1024)
 
-Macros: 14 fakeregfile_128x64.
+Macros: 22 fakeregfile_128x64.
 
 | Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
 |---|---|---|---|---|---|
-| early | 727.0 | 9 (3) | 10 | i_place_cpl_valid | o_exc_cpl_ready |
-| buffered | 448.1 | 22 (6) | 41 | _189539_ | u_cpl.cq_phase_r[7]$_SDFF_PN1_ |
-| buffered | 457.4 | 11 (7) | 56 | i_rst_n | u_cpl.cq_mask_r[1][38]$_SDFFCE_PN0P_ |
-| buffered | 465.8 | 20 (4) | 41 | _189539_ | u_cpl.wr_tail_r[6][2]$_SDFFCE_PP0P_ |
-| buffered | 468.1 | 20 (4) | 41 | _189539_ | u_cpl.wr_tail_r[6][1]$_SDFFCE_PP0P_ |
-| buffered | 468.2 | 20 (4) | 41 | _189539_ | u_cpl.wr_tail_r[6][8]$_SDFFCE_PP0P_ |
+| early | 609.9 | 18 (3) | 10 | i_tx_cpl_valid | u_cpl.owed_r[0][46]$_SDFF_PN0_ |
+| buffered | 295.1 | 18 (3) | 24 | i_tx_cpl_valid | u_cpl.owed_r[0][46]$_SDFF_PN0_ |
+| buffered | 312.9 | 18 (4) | 24 | i_tx_cpl_valid | u_cpl.owed_r[0][48]$_SDFF_PN0_ |
+| buffered | 324.5 | 17 (3) | 24 | i_tx_cpl_valid | u_cpl.owed_r[0][69]$_SDFF_PN0_ |
+| buffered | 326.1 | 18 (4) | 22 | i_tx_cpl_valid | u_cpl.owed_r[0][89]$_SDFF_PN0_ |
+| buffered | 327.3 | 18 (3) | 24 | i_tx_cpl_valid | u_cpl.owed_r[0][81]$_SDFF_PN0_ |
 
 ## bmj_tx_sched, reduced (N_CONN 256)
 
