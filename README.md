@@ -159,7 +159,7 @@ with their reason in `dv/known_issues.txt` and below.
 | two or three paced connections beside one unpaced backlog at the top level (large: 2 × 40 Gb/s, and 35, 25 and 15 Gb/s; small: 2 × 10 Gb/s, and 8, 6 and 4 Gb/s) | paced rate within 0.1%, the rest of the line used | wire 99.986 to 99.998% busy, paced rates within 0.0505%, unpaced payload 18.73, 23.55, 4.76 and 6.56 Gb/s | `make test` (pace_two_40, pace_three_75, pace_two_10_small, pace_three_18_small) |
 | `N_CONN` random IPv4 tuples offloaded | all `OK` | 1,024 on the small build all `OK`; at the lookup, 1,024 and 8,192 all in the hash ways with the CAM empty | `make test` (lookup_random_small, lookup_capacity, lookup_capacity_large) |
 | status registers after 3,000 offloaded connections open and close, then 10 µs idle | `FREE_CONN` reads the connection count and the others read 0 | `FREE_CONN` 1,024, the others 0 | `make test` (offload_recycle) |
-| clock | 480 MHz in ASAP7 | with the current SDC (clock uncertainty, input drive, output load) and the release's logic, met after the repair by `bmj_lookup` at 256 connections (+402.9 ps), `bmj_host` at 16 queue pairs and 1,024 connections (+295.1 ps), `bmj_stats` (+287.6 ps), `bmj_ctx` at 256 connections (+163.0 ps), `bmj_rx_parse` (+125.5 ps), `bmj_conn` at 256 connections (+102.0 ps), `bmj_timer` at 256 connections (+62.6 ps), `bmj_rx_place` at 256 connections (+49.0 ps) and `bmj_exc` (+442.8 ps); missed by `bmj_dma` with four write queues (−31.3 ps), `bmj_tx_sched` at 256 connections (−126.8 ps), `bmj_tx_compute` (−190.3 ps) and `bmj_rx_tcp` (−1,074.7 ps). The `bmj_conn`, `bmj_rx_place` and `bmj_rx_tcp` figures are of their logic before the changes that the table names. `bmj_tx_build` reached no netlist (table below, known issues 8 and 23). Routed with no negative slack at either corner: `bmj_stats`; `bmj_exc`, under the earlier SDC, misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
+| clock | 480 MHz in ASAP7 | with the current SDC (clock uncertainty, input drive, output load) and the release's logic, met after the repair by `bmj_lookup` at 256 connections (+402.9 ps), `bmj_host` at 16 queue pairs and 1,024 connections (+295.1 ps), `bmj_stats` (+287.6 ps), `bmj_ctx` at 256 connections (+163.0 ps), `bmj_rx_parse` (+125.5 ps), `bmj_conn` at 256 connections (+102.0 ps), `bmj_timer` at 256 connections (+62.6 ps), `bmj_rx_place` at 256 connections (+109.4 ps) and `bmj_exc` (+442.8 ps); missed by `bmj_dma` with four write queues (−31.3 ps), `bmj_tx_sched` at 256 connections (−126.8 ps), `bmj_tx_compute` (−190.3 ps) and `bmj_rx_tcp` (−1,074.7 ps). The `bmj_conn` and `bmj_rx_tcp` figures are of their logic before the changes that the table names. `bmj_tx_build` reached no netlist (table below, known issues 8 and 23). Routed with no negative slack at either corner: `bmj_stats`; `bmj_exc`, under the earlier SDC, misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
 
 `make synth` runs each unit of the large build alone under a memory limit
 (7 GB, or `SYNTH_LIMIT_GB`): the stock ORFS synthesis, then the floorplan,
@@ -225,7 +225,7 @@ minutes in the mux-tree optimisation. The flow's own metrics reports are
 skipped (`syn/config.mk`), because the `bmj_ctx` placement spent over 20
 minutes in them after its repair and was stopped at the one-hour limit.
 The sizes differ, so the rows do not add up to the block. Summed as they
-stand, the 13 synthesized rows hold 374 macros in 248,910 µm², and
+stand, the 13 synthesized rows hold 374 macros in 249,174 µm², and
 `bmj_tx_build`, whose segment store alone takes 144 tiles at full size, is not in that sum. Worst path cells count every cell from the launching register, tile
 or input to the endpoint, with buffers and inverters in parentheses.
 
@@ -242,7 +242,7 @@ or input to the endpoint, with buffers and inverters in parentheses.
 | bmj_host | N_QP 16, N_CONN 1024 | 2647aec | unchanged | 93,722 | 22 | 162,304 / 180,224 | 18,629 | +609.9 | 18 (3) | +295.1 | 18 (3) | 24 |
 | bmj_conn | N_CONN 256 | 0524ac6 | changed (close reports announced to the completion store) | 102,729 | 13 | 91,136 / 106,496 | 18,187 | +571.7 | 20 (6) | +102.0 | 22 (9) | 52 |
 | bmj_ctx | N_CONN 256 | 61173b9 | unchanged | 74,579 | 98 | 647,040 / 668,416 | 36,182 | +515.7 | 20 (3) | +163.0 | 23 (7) | 19 |
-| bmj_rx_place | N_CONN 256 | 4561645 | changed (the ring word keeps the `STATE` entry with value 0 = 3) | 109,175 | 37 | 295,168 / 303,104 | 25,510 | −547.7 | 22 (4) | +49.0 | 25 (11) | 57 |
+| bmj_rx_place | N_CONN 256 | 2647aec | unchanged | 110,318 | 37 | 302,336 / 303,104 | 25,774 | +11.6 | 21 (5) | +109.4 | 25 (4) | 53 |
 | bmj_timer | N_CONN 256 | 7e5a3e9 | unchanged | 60,711 | 72 | 370,688 / 589,824 | 27,822 | −369.4 | 22 (6) | +62.6 | 24 (7) | 33 |
 | bmj_tx_build | N_CONN 256 | 59bd7a4 | changed (the RST spared by the close barrier, required replies counted, SACK options past the ACK written as NOPs, per-build wire time) | 657,043 | 208 | | 147,155 | synthesis stopped at the 40-minute limit as it wrote the netlist | | | | |
 
@@ -341,13 +341,13 @@ the only gate-level simulation.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint.vlt` and in the files | clean |
 | `make elab` | Yosys with `read_slang`, whole design, both builds | no latch, loop, undriven or multiply driven net |
-| `make test` | 95 unit tests, 146 top-level tests (three of them constrained-random soak runs with bulk connections and passive opens) and 24 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | 255 pass; 10 fail and are listed known issues (`throughput`, the top-level pacing tests `pace_q1`, `pace_q2`, `pace_q4`, `pace_1024`, `pace_jumbo`, `pace_jumbo_paced`, `pace_jumbo_paced_bulk` and `pace_beside_60_light`, and the scheduler's unit test `tx_sched_pace_jumbo`), in the 8-core `.ci/run` below. The runner stops a test after 1,800 s of wall time (`TEST_TIMEOUT`) and counts it as failed |
+| `make test` | 96 unit tests, 152 top-level tests (three of them constrained-random soak runs with bulk connections and passive opens) and 24 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | 262 pass; 10 fail and are listed known issues (`throughput`, the top-level pacing tests `pace_q1`, `pace_q2`, `pace_q4`, `pace_1024`, `pace_jumbo`, `pace_jumbo_paced`, `pace_jumbo_paced_bulk` and `pace_beside_60_light`, and the scheduler's unit test `tx_sched_pace_jumbo`), in the 8-core `.ci/run` below. The runner stops a test after 1,800 s of wall time (`TEST_TIMEOUT`) and counts it as failed |
 | `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | 27 killed, 1 proved equivalent by eqy (M26), 2 waived (M30, M39, known issue 10) in the 8-core `.ci/run` below |
-| `.ci/run` | installs the tools, ccache among them, and runs `make ci` on a clean clone, printing each stage's and the whole run's wall time, the longest tests and builds with their processor seconds, and the free disk at the start and end | passed on 8 cores on a clean clone of 8a7ca39 in 1,219 s (20.3 minutes): lint and elab 136 s and formal 337 s beside the tests, `make test` 901 s (255 passed, 10 listed known issues failed), the coverage report 4 s and `make mutants` 314 s. The later commits change only the README. The 2-core run was not repeated on this revision |
+| `.ci/run` | installs the tools, ccache among them, and runs `make ci` on a clean clone, printing each stage's and the whole run's wall time, the longest tests and builds with their processor seconds, and the free disk at the start and end | passed on 8 cores on a clean clone of b6107d1 in 1,997 s (33.3 minutes), over the 30-minute aim, with a `make synth` run of two to three cores beside it: lint and elab 226 s and formal 624 s beside the tests, `make test` 1,592 s (262 passed, 10 listed known issues failed), the coverage report 5 s and `make mutants` 399 s. The three soak runs took 693 to 721 s of wall time against 259 to 299 s of processor time. The later commits change only the README and `syn/results.md`. The 2-core run was not repeated on this revision |
 | `make soak` | the soak test on eight more seeds at 1,000,000 cycles and 800 connections, three of them bulk connections of 1 MB or more each way | not run in CI; on 3a0e2fb, before this release's RTL changes and without bulk connections, all eight seeds passed with 410 to 800 connections opened, and it was not run on this revision or with bulk connections |
 | `make model` | rumur: context pipeline (385,952 states), connection states from the open to TIME_WAIT and its reopening by a second incarnation of the peer, against a lossy, reordering peer (5,138,240 states), retransmission and close against that peer (711,081 states) | no error found in any model; on this revision with the machine at a load average of about 18, retransmission passed in 34 s, and connection states and the unchanged context pipeline ran past the 300-s limit (connection states took 241 s on two cores at lower load) |
-| `make coverage` | Verilator line and branch coverage of `rtl/` and the covergroups of `dv/coverage/bmj_cover.sv`, collected by the test runs of `make ci` and merged by `dv/coverage/report.py` | in the 8-core `.ci/run` on 8a7ca39, 255 runs left data (the 10 failing tests stop before writing theirs), and with the two elaboration-time function groups of `dv/coverage/exclude.tsv` left out every unit met 90% of its line and branch points (lowest `rx_tcp`, 95.8% of 168 line points and 96.4% of 280 branch points); Verilator counts a straight block of statements as one line point. Covergroup bins not hit are known issue 20 |
-| `make formal` | SymbiYosys: FIFO order, arbiter fairness, CAM and the context ID free list proved unbounded, context pipeline with its port waits to depth 30, timer release to depth 12, DMA read tags to depth 18, and 33 fault runs that must fail (`formal/README.md`) | all 14 tasks and 33 fault runs passed beside the tests of the 8-core `.ci/run` on 8a7ca39, two sby runs at a time; the frame-slot free list of the receive parser has no proof |
+| `make coverage` | Verilator line and branch coverage of `rtl/` and the covergroups of `dv/coverage/bmj_cover.sv`, collected by the test runs of `make ci` and merged by `dv/coverage/report.py` | in the 8-core `.ci/run` on b6107d1, 262 runs left data (the 10 failing tests stop before writing theirs), and with the two elaboration-time function groups of `dv/coverage/exclude.tsv` left out every unit met 90% of its line and branch points (lowest `rx_tcp`, 95.8% of 168 line points and 96.5% of 282 branch points); Verilator counts a straight block of statements as one line point. Covergroup bins not hit are known issue 20 |
+| `make formal` | SymbiYosys: FIFO order, arbiter fairness, CAM and the context ID free list proved unbounded, context pipeline with its port waits to depth 30, timer release to depth 12, DMA read tags to depth 18, and 33 fault runs that must fail (`formal/README.md`) | all 14 tasks and 33 fault runs passed beside the tests of the 8-core `.ci/run` on b6107d1, two sby runs at a time; the frame-slot free list of the receive parser has no proof |
 
 `make pnr` lays units out to the routed chip (Layout, above).
 

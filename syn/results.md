@@ -28,7 +28,7 @@ five worst after the repair.
 | bmj_dma | full | e6947b8 | done | 100,486 | 20 | 131,584 / 163,840 | 18,906 | -141.5 | 27 (10) | 21 | -31.3 | 26 (9) | 33 |
 | bmj_tx_compute | full | 4561645 | done | 25,855 | 0 | 0 / 0 | 3,532 | 103.1 | 27 (10) | 10 | -190.3 | 26 (3) | 10 |
 | bmj_lookup | reduced (N_CONN 256) | 4561645 | done | 168,013 | 20 | 159,232 / 163,840 | 30,570 | 1119.8 | 15 (4) | 10 | 402.9 | 11 (9) | 39 |
-| bmj_rx_place | reduced (N_CONN 256) | 4561645 | done | 109,175 | 37 | 295,168 / 303,104 | 25,510 | -547.7 | 22 (4) | 21 | 49.0 | 25 (11) | 57 |
+| bmj_rx_place | reduced (N_CONN 256) | 2647aec | done | 110,318 | 37 | 302,336 / 303,104 | 25,774 | 11.6 | 21 (5) | 21 | 109.4 | 25 (4) | 53 |
 | bmj_ctx | reduced (N_CONN 256) | 61173b9 | done | 74,579 | 98 | 647,040 / 668,416 | 36,182 | 515.7 | 20 (3) | 10 | 163.0 | 23 (7) | 19 |
 | bmj_host | reduced (N_QP 16 N_CONN 1024) | 2647aec | done | 93,722 | 22 | 162,304 / 180,224 | 18,629 | 609.9 | 18 (3) | 10 | 295.1 | 18 (3) | 24 |
 | bmj_tx_build | full | ? | not run | | | | | | | | | | |
@@ -39,7 +39,7 @@ five worst after the repair.
 
 Revisions of the synthesized runs: 0524ac6, 2647aec, 4561645, 61173b9, 7e5a3e9, 8a7ca39, ?, e6947b8, fd18975.
 
-Sum of the synthesized unit rows (13 of 14 units): 374 macros, 248,910 square micrometres.
+Sum of the synthesized unit rows (13 of 14 units): 374 macros, 249,174 square micrometres.
 Reduced runs in the sum: bmj_lookup, bmj_rx_place, bmj_ctx, bmj_host, bmj_tx_sched, bmj_conn, bmj_timer.
 Not in the sum, for want of a synthesized run: bmj_tx_build.
 
@@ -127,12 +127,12 @@ Macros: 37 fakeregfile_128x64.
 
 | Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
 |---|---|---|---|---|---|
-| early | -547.7 | 22 (4) | 21 | _173580_ | u_ring.g_tiles.g_row[0].g_column[0].g_128x64.u_tile |
-| buffered | 49.0 | 25 (11) | 57 | _173581_ | u_ring.g_tiles.g_row[0].g_column[16].g_128x64.u_tile |
-| buffered | 49.1 | 25 (11) | 57 | _173581_ | u_ring.g_tiles.g_row[0].g_column[16].g_128x64.u_tile |
-| buffered | 49.6 | 25 (11) | 57 | _173581_ | u_ring.g_tiles.g_row[0].g_column[3].g_128x64.u_tile |
-| buffered | 49.7 | 25 (11) | 57 | _173581_ | u_ring.g_tiles.g_row[0].g_column[3].g_128x64.u_tile |
-| buffered | 53.2 | 25 (11) | 57 | _173581_ | u_ring.g_tiles.g_row[0].g_column[16].g_128x64.u_tile |
+| early | 11.6 | 21 (5) | 21 | _174634_ | u_ring.g_tiles.g_row[0].g_column[0].g_128x64.u_tile |
+| buffered | 109.4 | 25 (4) | 53 | s1_conn_r[11]$_SDFF_PP0_ | u_split.p1_buf_off_r[211]$_SDFF_PP0_ |
+| buffered | 111.2 | 25 (4) | 53 | s1_conn_r[11]$_SDFF_PP0_ | u_split.p1_buf_off_r[192]$_SDFF_PP0_ |
+| buffered | 114.8 | 25 (4) | 53 | s1_conn_r[11]$_SDFF_PP0_ | u_split.p1_buf_off_r[193]$_SDFF_PP0_ |
+| buffered | 115.9 | 25 (4) | 53 | s1_conn_r[11]$_SDFF_PP0_ | u_split.p1_buf_off_r[194]$_SDFF_PP0_ |
+| buffered | 117.6 | 25 (4) | 53 | s1_conn_r[11]$_SDFF_PP0_ | u_split.p1_buf_off_r[196]$_SDFF_PP0_ |
 
 ## bmj_ctx, reduced (N_CONN 256)
 
