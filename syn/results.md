@@ -33,13 +33,13 @@ five worst after the repair.
 | bmj_host | reduced (N_QP 16 N_CONN 1024) | 2647aec | done | 93,722 | 22 | 162,304 / 180,224 | 18,629 | 609.9 | 18 (3) | 10 | 295.1 | 18 (3) | 24 |
 | bmj_tx_build | full | ? | not run | | | | | | | | | | |
 | bmj_tx_sched | reduced (N_CONN 256) | 61173b9 | done | 157,965 | 24 | 112,640 / 129,408 | 25,436 | 68.1 | 33 (4) | 10 | -126.8 | 36 (13) | 7 |
-| bmj_conn | reduced (N_CONN 256) | 0524ac6 | done | 102,729 | 13 | 91,136 / 106,496 | 18,187 | 571.7 | 20 (6) | 10 | 102.0 | 22 (9) | 52 |
+| bmj_conn | reduced (N_CONN 256) | 50ff07c | done | 103,887 | 13 | 91,136 / 106,496 | 18,254 | 450.4 | 15 (4) | 10 | 104.1 | 22 (6) | 42 |
 | bmj_timer | reduced (N_CONN 256) | 7e5a3e9 | done | 60,711 | 72 | 370,688 / 589,824 | 27,822 | -369.4 | 22 (6) | 33 | 62.6 | 24 (7) | 33 |
 | bmj_rx_tcp | full | fd18975 | done | 85,787 | 0 | 0 / 0 | 12,041 | -865.5 | 47 (4) | 9 | -1074.7 | 49 (7) | 24 |
 
-Revisions of the synthesized runs: 0524ac6, 2647aec, 4561645, 61173b9, 7e5a3e9, 8a7ca39, ?, e6947b8, fd18975.
+Revisions of the synthesized runs: 2647aec, 4561645, 50ff07c, 61173b9, 7e5a3e9, 8a7ca39, ?, e6947b8, fd18975.
 
-Sum of the synthesized unit rows (13 of 14 units): 374 macros, 249,174 square micrometres.
+Sum of the synthesized unit rows (13 of 14 units): 374 macros, 249,241 square micrometres.
 Reduced runs in the sum: bmj_lookup, bmj_rx_place, bmj_ctx, bmj_host, bmj_tx_sched, bmj_conn, bmj_timer.
 Not in the sum, for want of a synthesized run: bmj_tx_build.
 
@@ -179,12 +179,12 @@ Macros: 13 fakeregfile_128x64.
 
 | Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
 |---|---|---|---|---|---|
-| early | 571.7 | 20 (6) | 10 | i_lookup_resp[29] | u_cpl.u_cpl.g_array.mem_r[1][119]$_DFFE_PP_ |
-| buffered | 102.0 | 22 (9) | 52 | u_syn.o_listen_idx[0]$_DFF_P_ | u_pend.pend_offload_r[0][339]$_DFFE_PP_ |
-| buffered | 103.0 | 22 (9) | 52 | u_syn.o_listen_idx[0]$_DFF_P_ | u_pend.pend_offload_r[0][369]$_DFFE_PP_ |
-| buffered | 103.1 | 22 (9) | 52 | u_syn.o_listen_idx[0]$_DFF_P_ | u_pend.pend_offload_r[0][321]$_DFFE_PP_ |
-| buffered | 103.4 | 22 (9) | 52 | u_syn.o_listen_idx[0]$_DFF_P_ | u_pend.pend_offload_r[0][293]$_DFFE_PP_ |
-| buffered | 104.0 | 22 (9) | 52 | u_syn.o_listen_idx[0]$_DFF_P_ | u_pend.pend_offload_r[0][325]$_DFFE_PP_ |
+| early | 450.4 | 15 (4) | 10 | i_host_event[174] | o_report_valid |
+| buffered | 104.1 | 22 (6) | 42 | u_syn.o_listen_idx[1]$_DFF_P_ | u_cpl.u_cpl.g_array.mem_r[5][133]$_DFFE_PP_ |
+| buffered | 104.1 | 23 (6) | 51 | u_syn.o_listen_idx[1]$_DFF_P_ | u_free.u_free.u_ram.g_array.mem_r[50][5]$_DFFE_PP_ |
+| buffered | 104.2 | 23 (6) | 51 | u_syn.o_listen_idx[1]$_DFF_P_ | u_free.u_free.u_ram.g_array.mem_r[50][1]$_DFFE_PP_ |
+| buffered | 104.6 | 23 (6) | 51 | u_syn.o_listen_idx[1]$_DFF_P_ | u_free.u_free.u_ram.g_array.mem_r[50][6]$_DFFE_PP_ |
+| buffered | 104.6 | 23 (6) | 51 | u_syn.o_listen_idx[1]$_DFF_P_ | u_free.u_free.u_ram.g_array.mem_r[50][7]$_DFFE_PP_ |
 
 ## bmj_timer, reduced (N_CONN 256)
 
