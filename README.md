@@ -159,7 +159,7 @@ with their reason in `dv/known_issues.txt` and below.
 | two or three paced connections beside one unpaced backlog at the top level (large: 2 × 40 Gb/s, and 35, 25 and 15 Gb/s; small: 2 × 10 Gb/s, and 8, 6 and 4 Gb/s) | paced rate within 0.1%, the rest of the line used | wire 99.986 to 99.998% busy, paced rates within 0.0505%, unpaced payload 18.73, 23.55, 4.76 and 6.56 Gb/s | `make test` (pace_two_40, pace_three_75, pace_two_10_small, pace_three_18_small) |
 | `N_CONN` random IPv4 tuples offloaded | all `OK` | 1,024 on the small build all `OK`; at the lookup, 1,024 and 8,192 all in the hash ways with the CAM empty | `make test` (lookup_random_small, lookup_capacity, lookup_capacity_large) |
 | status registers after 3,000 offloaded connections open and close, then 10 µs idle | `FREE_CONN` reads the connection count and the others read 0 | `FREE_CONN` 1,024, the others 0 | `make test` (offload_recycle) |
-| clock | 480 MHz in ASAP7 | with the current SDC (clock uncertainty, input drive, output load) and the release's logic, met after the repair by `bmj_lookup` at 256 connections (+402.9 ps), `bmj_host` at 16 queue pairs and 1,024 connections (+295.1 ps), `bmj_stats` (+287.6 ps), `bmj_ctx` at 256 connections (+163.0 ps), `bmj_rx_parse` (+125.5 ps), `bmj_conn` at 256 connections (+104.1 ps), `bmj_timer` at 256 connections (+62.6 ps), `bmj_rx_place` at 256 connections (+109.4 ps) and `bmj_exc` (+442.8 ps); missed by `bmj_dma` with four write queues (−31.3 ps), `bmj_tx_sched` at 256 connections (−126.8 ps), `bmj_tx_compute` (−190.3 ps) and `bmj_rx_tcp` (−1,074.7 ps). The `bmj_rx_tcp` figures are of its logic before the change that the table names. `bmj_tx_build` reached no netlist (table below, known issues 8 and 23). Routed with no negative slack at either corner: `bmj_stats`; `bmj_exc`, under the earlier SDC, misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
+| clock | 480 MHz in ASAP7 | with the current SDC (clock uncertainty, input drive, output load) and the release's logic, met after the repair by `bmj_lookup` at 256 connections (+402.9 ps), `bmj_host` at 16 queue pairs and 1,024 connections (+295.1 ps), `bmj_stats` (+287.6 ps), `bmj_ctx` at 256 connections (+163.0 ps), `bmj_rx_parse` (+125.5 ps), `bmj_conn` at 256 connections (+104.1 ps), `bmj_timer` at 256 connections (+62.6 ps), `bmj_rx_place` at 256 connections (+109.4 ps) and `bmj_exc` (+442.8 ps); missed by `bmj_dma` with four write queues (−31.3 ps), `bmj_tx_sched` at 256 connections (−126.8 ps), `bmj_tx_compute` (−190.3 ps) and `bmj_rx_tcp` (−970.8 ps). `bmj_tx_build` reached no netlist (table below, known issues 8 and 23). Routed with no negative slack at either corner: `bmj_stats`; `bmj_exc`, under the earlier SDC, misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
 
 `make synth` runs each unit of the large build alone under a memory limit
 (7 GB, or `SYNTH_LIMIT_GB`): the stock ORFS synthesis, then the floorplan,
@@ -225,7 +225,7 @@ minutes in the mux-tree optimisation. The flow's own metrics reports are
 skipped (`syn/config.mk`), because the `bmj_ctx` placement spent over 20
 minutes in them after its repair and was stopped at the one-hour limit.
 The sizes differ, so the rows do not add up to the block. Summed as they
-stand, the 13 synthesized rows hold 374 macros in 249,241 µm², and
+stand, the 13 synthesized rows hold 374 macros in 249,239 µm², and
 `bmj_tx_build`, whose segment store alone takes 144 tiles at full size, is not in that sum. Worst path cells count every cell from the launching register, tile
 or input to the endpoint, with buffers and inverters in parentheses.
 
@@ -235,7 +235,7 @@ or input to the endpoint, with buffers and inverters in parentheses.
 | bmj_exc | full | 8a7ca39 | unchanged | 31,993 | 4 | 32,768 / 32,768 | 5,568 | +818.4 | 17 (7) | +442.8 | 14 (4) | 57 |
 | bmj_rx_parse | full | 7e5a3e9 | unchanged | 39,137 | 64 | 524,288 / 524,288 | 23,621 | +438.0 | 25 (2) | +125.5 | 30 (5) | 22 |
 | bmj_tx_compute | full | 4561645 | unchanged | 25,855 | 0 | 0 / 0 | 3,532 | +103.1 | 27 (10) | −190.3 | 26 (3) | 10 |
-| bmj_rx_tcp | full | fd18975 | changed (the `STATE` entry with value 0 = 3 handed to the receive ring) | 85,787 | 0 | 0 / 0 | 12,041 | −865.5 | 47 (4) | −1,074.7 | 49 (7) | 24 |
+| bmj_rx_tcp | full | 50ff07c | unchanged | 86,000 | 0 | 0 / 0 | 12,039 | −1,105.4 | 55 (6) | −970.8 | 53 (7) | 5 |
 | bmj_tx_sched | N_CONN 256 | 61173b9 | unchanged | 157,965 | 24 | 112,640 / 129,408 | 25,436 | +68.1 | 33 (4) | −126.8 | 36 (13) | 7 |
 | bmj_dma | full, 4 write queues | e6947b8 | unchanged | 100,486 | 20 | 131,584 / 163,840 | 18,906 | −141.5 | 27 (10) | −31.3 | 26 (9) | 33 |
 | bmj_lookup | N_CONN 256 | 4561645 | unchanged | 168,013 | 20 | 159,232 / 163,840 | 30,570 | +1,119.8 | 15 (4) | +402.9 | 11 (9) | 39 |
@@ -849,8 +849,8 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
     the clock after the repair by 31.3 ps (26 cells, into a reorder-buffer
     tile read address), `bmj_tx_compute` by 190.3 ps (26 cells from the
     `i_x_txs` input, which carries 416.6 ps of input delay, into the segment
-    size register) and `bmj_rx_tcp` by 1,074.7 ps (49 cells from the
-    `i_cfg` input into the X2 register `u_wb.x2_interval_r`, and 865.5 ps
+    size register) and `bmj_rx_tcp` by 970.8 ps (53 cells from the SACK
+    stage's register `u_sack.x2_thresh_bytes_r` to `o_rx2tx`, and 1,105.4 ps
     before placement from the X2 receive state to `o_rx2tx`). The
     `bmj_dma` and `bmj_tx_compute` misses are first attempts with this SDC,
     and `bmj_rx_tcp` has missed since its first run (known issue 8).

@@ -35,11 +35,11 @@ five worst after the repair.
 | bmj_tx_sched | reduced (N_CONN 256) | 61173b9 | done | 157,965 | 24 | 112,640 / 129,408 | 25,436 | 68.1 | 33 (4) | 10 | -126.8 | 36 (13) | 7 |
 | bmj_conn | reduced (N_CONN 256) | 50ff07c | done | 103,887 | 13 | 91,136 / 106,496 | 18,254 | 450.4 | 15 (4) | 10 | 104.1 | 22 (6) | 42 |
 | bmj_timer | reduced (N_CONN 256) | 7e5a3e9 | done | 60,711 | 72 | 370,688 / 589,824 | 27,822 | -369.4 | 22 (6) | 33 | 62.6 | 24 (7) | 33 |
-| bmj_rx_tcp | full | fd18975 | done | 85,787 | 0 | 0 / 0 | 12,041 | -865.5 | 47 (4) | 9 | -1074.7 | 49 (7) | 24 |
+| bmj_rx_tcp | full | 50ff07c | done | 86,000 | 0 | 0 / 0 | 12,039 | -1105.4 | 55 (6) | 10 | -970.8 | 53 (7) | 5 |
 
-Revisions of the synthesized runs: 2647aec, 4561645, 50ff07c, 61173b9, 7e5a3e9, 8a7ca39, ?, e6947b8, fd18975.
+Revisions of the synthesized runs: 2647aec, 4561645, 50ff07c, 61173b9, 7e5a3e9, 8a7ca39, ?, e6947b8.
 
-Sum of the synthesized unit rows (13 of 14 units): 374 macros, 249,241 square micrometres.
+Sum of the synthesized unit rows (13 of 14 units): 374 macros, 249,239 square micrometres.
 Reduced runs in the sum: bmj_lookup, bmj_rx_place, bmj_ctx, bmj_host, bmj_tx_sched, bmj_conn, bmj_timer.
 Not in the sum, for want of a synthesized run: bmj_tx_build.
 
@@ -205,9 +205,9 @@ Macros: none.
 
 | Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
 |---|---|---|---|---|---|
-| early | -865.5 | 47 (4) | 9 | u_wb.rxs_x2[1099]$_DFF_P_ | o_rx2tx[4] |
-| buffered | -1074.7 | 49 (7) | 24 | i_cfg[114] | u_wb.x2_interval_r[0]$_DFF_P_ |
-| buffered | -1072.7 | 49 (7) | 24 | i_cfg[114] | u_wb.x2_interval_r[12]$_DFF_P_ |
-| buffered | -1071.3 | 49 (7) | 24 | i_cfg[114] | u_wb.x2_interval_r[16]$_DFF_P_ |
-| buffered | -1070.5 | 46 (6) | 34 | i_cfg[114] | u_wb.x2_interval_r[2]$_DFF_P_ |
-| buffered | -1070.2 | 49 (7) | 24 | i_cfg[114] | u_wb.x2_interval_r[4]$_DFF_P_ |
+| early | -1105.4 | 55 (6) | 10 | u_wb.rxs_x2[1099]$_DFF_P_ | o_rx2tx[8] |
+| buffered | -970.8 | 53 (7) | 5 | u_sack.x2_thresh_bytes_r[0]$_DFF_P_ | o_rx2tx[307] |
+| buffered | -969.8 | 51 (8) | 20 | i_x_txs[224] | u_wb.rxs_x2[426]$_DFF_P_ |
+| buffered | -969.5 | 51 (8) | 20 | i_x_txs[224] | u_wb.rxs_x2[435]$_DFF_P_ |
+| buffered | -968.9 | 51 (8) | 20 | i_x_txs[224] | u_wb.rxs_x2[433]$_DFF_P_ |
+| buffered | -968.8 | 51 (8) | 20 | i_x_txs[224] | u_wb.rxs_x2[430]$_DFF_P_ |
