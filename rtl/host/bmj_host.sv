@@ -114,7 +114,6 @@ module bmj_host
   // tight, because busy queue pairs whose rings are read keep over a hundred
   // entries waiting for the writer.
   localparam int TIGHT_MIN = 128;
-  localparam int CPL_DEPTH = 1 << $clog2(N_QP * (FLAG_LAG + 1) + UNHELD_MAX + 34 + TIGHT_MIN);
 
   logic s_bvalid;
   logic s_rvalid;
@@ -301,11 +300,11 @@ module bmj_host
   bmj_host_cpl #(
       .N_QP      (N_QP),
       .N_SRC     (N_SRC),
-      .CPL_DEPTH (CPL_DEPTH),
       .OWED_SRC  ((N_SRC'(1) << SRC_CONN) | (N_SRC'(1) << SRC_STATS)),
       .UNHELD_SRC(N_SRC'(1) << SRC_EXC),
       .FLAG_LAG  (FLAG_LAG),
-      .UNHELD_MAX(UNHELD_MAX)
+      .UNHELD_MAX(UNHELD_MAX),
+      .TIGHT_MIN (TIGHT_MIN)
   ) u_cpl (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),

@@ -13,7 +13,6 @@ module bmj_host_cpl
 #(
     parameter int N_QP = 64,
     parameter int N_SRC = 5,
-    parameter int CPL_DEPTH = 1024,
     parameter int QP_LIMIT = 32,
     parameter int RX_FIFO_DEPTH = 16,
     parameter int OUT_DEPTH = 32,
@@ -21,7 +20,13 @@ module bmj_host_cpl
     parameter logic [N_SRC-1:0] UNHELD_SRC = '0,
     parameter int FLAG_LAG = 12,
     parameter int UNHELD_MAX = 31,
+    parameter int TIGHT_MIN = 128,
     localparam int QPI_W = width_of(N_QP),
+    localparam int SPACE_MIN = 16,
+    localparam int KEEP_FREE = 2 * SPACE_MIN,
+    localparam int CPL_DEPTH = 1 << $clog2(
+        N_QP * (FLAG_LAG + 1) + UNHELD_MAX + KEEP_FREE + 2 + TIGHT_MIN
+    ),
     localparam int IDX_W = width_of(CPL_DEPTH)
 ) (
     input logic i_clk,
@@ -64,7 +69,6 @@ module bmj_host_cpl
   // pipeline and leaves the rest of the reserve plus the receive FIFO for state
   // completions.
   localparam int CPL_RESERVE = 24;
-  localparam int SPACE_MIN = 16;
   localparam int CNT_W = IDX_W + 1;
   localparam int OWED_W = $clog2(QP_LIMIT + FLAG_LAG + 2) + 1;
 
@@ -72,8 +76,8 @@ module bmj_host_cpl
   // From then on a queue pair can add at most FLAG_LAG + 1 entries past what
   // it had, the entries on their way when its flag rose, and bmj_exc at most
   // UNHELD_MAX raw receive entries, so the entries of the store and the receive
-  // FIFO stay within KEEP_FREE of the depth whatever the rings do.
-  localparam int KEEP_FREE = 2 * SPACE_MIN;
+  // FIFO stay within KEEP_FREE of the depth whatever the rings do. The depth
+  // is the power of two that leaves at least TIGHT_MIN entries below TIGHT_AT.
   localparam int TIGHT_AT = CPL_DEPTH - KEEP_FREE - N_QP * (FLAG_LAG + 1) - UNHELD_MAX - 2;
   localparam int RX_CNT_W = $clog2(RX_FIFO_DEPTH + 1);
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
