@@ -44,10 +44,16 @@ module bmj_rx_place_word
   logic full;
   logic qp_held;
 
+  // Reports the word still owes, each of which lists the connection
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic pending(input RING_T word);
+    return word.pend_established || word.pend_ok || word.pend_fin || word.pend_abort;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign tail = i_word.head + IDX_W'(i_word.count);
   assign match = i_word.live && (i_word.inc == i_inc);
-  assign listed = i_word.pend_ok || i_word.pend_fin || i_word.pend_abort ||
-      i_word.pend_established;
+  assign listed = pending(i_word);
   assign qp_held = i_qp_full[i_word.qp[$clog2(N_QP)-1:0]];
   assign full = (int'(i_word.count) + int'(i_word.reserved) >= N_RING);
 
@@ -155,8 +161,7 @@ module bmj_rx_place_word
               o_idq_push = !listed;
             end
           end
-          o_bar_exec_wait = o_word.pend_ok || o_word.pend_fin || o_word.pend_abort ||
-              o_word.pend_established;
+          o_bar_exec_wait = pending(o_word);
         end
 
         // A queue pair with a full store goes to the back of the list with its
@@ -175,21 +180,18 @@ module bmj_rx_place_word
             o_cpl.value0 = STATE_ESTABLISHED;
             o_cpl.value1 = unpack_options(i_word.options);
             o_word.pend_established = 1'b0;
-            o_idq_push = i_word.pend_ok || i_word.pend_fin || i_word.pend_abort;
           end else if (i_word.pend_ok) begin
             o_cpl_load = 1'b1;
             o_cpl.status = i_word.err ? ST_DMA_ERROR : ST_OK;
             o_cpl.value1 = i_word.done;
             o_word.pend_ok = 1'b0;
             o_word.err = 1'b0;
-            o_idq_push = i_word.pend_fin || i_word.pend_abort;
           end else if (i_word.pend_fin) begin
             o_cpl_load = 1'b1;
             o_cpl.kind = CQ_STATE;
             o_cpl.status = ST_OK;
             o_cpl.value0 = STATE_PEER_FIN;
             o_word.pend_fin = 1'b0;
-            o_idq_push = i_word.pend_abort;
           end else if (i_word.pend_abort) begin
             o_cpl_load = 1'b1;
             o_cpl.status = ST_ABORTED;
@@ -197,9 +199,11 @@ module bmj_rx_place_word
             o_word.pend_abort = 1'b0;
             o_word.abort_count = '0;
           end
+          if (!qp_held) begin
+            o_idq_push = pending(o_word);
+          end
           o_bar_report_done = !qp_held && i_bar_reporting && (i_conn == i_bar_conn) &&
-              !o_word.pend_ok && !o_word.pend_fin && !o_word.pend_abort &&
-              !o_word.pend_established;
+              !pending(o_word);
         end
 
         default: begin
