@@ -2069,6 +2069,16 @@ module tb_host
     ring_doorbell(q);
   endtask
 
+  // Entries in the store and answers owed, over every queue pair
+  function automatic void store_totals(output int held, output int owed);
+    held = 0;
+    owed = 0;
+    for (int q = 0; q < N_QP; q++) begin
+      held += stored_tb[q];
+      owed += owed_tb[q];
+    end
+  endfunction
+
   task automatic phase_tight();
     int r = 7;
     int raw = int'(cfg.raw_qp);
@@ -2121,12 +2131,7 @@ module tb_host
     end
 
     // Tight at rest, with 32 entries free, every answer taken and a flag per entry
-    held = 0;
-    owed = 0;
-    for (int q = 0; q < N_QP; q++) begin
-      held += stored_tb[q];
-      owed += owed_tb[q];
-    end
+    store_totals(held, owed);
     $display("[%0d] tight store at rest: %0d entries and %0d answers owed, TIGHT_AT %0d", cycle,
              held, owed, TIGHT_AT);
     check(held + owed >= TIGHT_AT, "store not tight at rest");
@@ -2186,12 +2191,7 @@ module tb_host
       if (cycle - t0 > 2000) fail("completions of the ring still read not reaped");
       wait_cycles(1);
     end
-    held = 0;
-    owed = 0;
-    for (int q = 0; q < N_QP; q++) begin
-      held += stored_tb[q];
-      owed += owed_tb[q];
-    end
+    store_totals(held, owed);
     check(held + owed >= TIGHT_AT, "store no longer tight after the ring still read");
     track_qp = -1;
     steady = 1'b0;

@@ -1001,16 +1001,7 @@ module tb_rx_place
             offer_buf(c, conn_inc[c], status);
             if (status != ST_OK) fail("offer refused while the ring had room");
           end
-          aborts_expected[c] = posted[c] - done_reported[c];
-          bar_wait = 1'b1;
-          bar_conn = c;
-          bar_acked = 1'b0;
-          @(negedge clk);
-          barrier.conn  <= conn_id_t'(conn_id[c]);
-          barrier.inc   <= conn_inc[c];
-          barrier_valid <= 1'b1;
-          @(posedge clk);
-          barrier_valid <= 1'b0;
+          start_barrier(c);
           while (!bar_acked) @(posedge clk);
           if ((aborts_expected[c] != 0) && (aborts_seen[c] != 1)) fail("no abort completion");
           begin
