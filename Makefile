@@ -97,54 +97,55 @@ soak:
 	  else echo "FAIL soak seed $$s (see $$d/sim.log)"; failed=$$((failed + 1)); fi; \
 	done; [ $$failed -eq 0 ]
 
-# One unit at a time. A unit named in SYNTH_SIZES runs straight at the size
-# given there (unit:PARAM=VALUE,PARAM=VALUE). Any other unit that fails at
-# full size, or spends more than SYNTH_STEP_MINUTES in synthesis, is run again
-# with 1,024 connections if it is in SYNTH_REDUCED. SYNTH_PLACE=0 in the
-# environment stops each run after synthesis, and SYNTH_RESUME=1 places a
-# run that was synthesized before.
-SYNTH_UNITS ?= bmj_stats bmj_rx_parse bmj_exc bmj_dma bmj_tx_compute bmj_lookup \
-  bmj_rx_place bmj_ctx bmj_host bmj_tx_build bmj_tx_sched bmj_conn bmj_timer bmj_rx_tcp
-SYNTH_REDUCED := bmj_tx_sched bmj_conn bmj_timer bmj_rx_place bmj_lookup bmj_host bmj_ctx bmj_tx_build
-SYNTH_SIZES ?=
+# Synthesis, placement and timing, unit by unit. A unit named in
+# SYNTH_SIZES runs at the size given there (unit:PARAM=VALUE,PARAM=VALUE),
+# every other one at full size. SYNTH_JOBS units run at once, each on
+# SYNTH_CORES cores. SYNTH_PLACE=0 in the environment stops each run after
+# synthesis, and SYNTH_RESUME=1 places a run that was synthesized before.
+# The report fails on a unit that did not finish or has negative slack.
+SYNTH_UNITS ?= bmj_tx_build bmj_lookup bmj_tx_sched bmj_rx_tcp bmj_conn bmj_rx_place \
+  bmj_host bmj_dma bmj_ctx bmj_timer bmj_rx_parse bmj_exc bmj_tx_compute bmj_stats
+SYNTH_SIZES ?= bmj_tx_build:N_CONN=256 bmj_lookup:N_CONN=256 bmj_tx_sched:N_CONN=256 \
+  bmj_conn:N_CONN=256 bmj_rx_place:N_CONN=256 bmj_host:N_QP=16,N_CONN=1024 \
+  bmj_ctx:N_CONN=256 bmj_timer:N_CONN=256
+SYNTH_JOBS ?= 3
+SYNTH_CORES ?= $(shell echo $$(( $$(nproc) / $(SYNTH_JOBS) > 1 ? $$(nproc) / $(SYNTH_JOBS) : 1 )))
 SYNTH_STEP_MINUTES ?= 40
 SYNTH_PLACE_MINUTES ?= 90
+export SYNTH_STEP_MINUTES SYNTH_PLACE_MINUTES
+
+# A unit's size parameters as syn/*.sh take them ("N_CONN 256")
+unit_size = $(shell printf '%s\n' $(2) | sed -n "s/^$(1)://p" | tr ',=' '  ')
 
 .PHONY: synth
 synth:
 	@mkdir -p $(BUILD_DIR)/synth
-	@for unit in $(SYNTH_UNITS); do \
-	  params=$$(printf '%s\n' $(SYNTH_SIZES) | sed -n "s/^$$unit://p" | tr ',=' '  '); \
-	  export SYNTH_STEP_MINUTES=$(SYNTH_STEP_MINUTES) SYNTH_PLACE_MINUTES=$(SYNTH_PLACE_MINUTES); \
-	  if [ -n "$$params" ]; then \
-	    syn/synth.sh $$unit $(BUILD_DIR)/synth "$$params" || true; \
-	  else \
-	    syn/synth.sh $$unit $(BUILD_DIR)/synth || \
-	    if echo " $(SYNTH_REDUCED) " | grep -q " $$unit "; then \
-	      syn/synth.sh $$unit $(BUILD_DIR)/synth "N_CONN 1024" || true; \
-	    fi; \
-	  fi; \
-	done
+	@$(MAKE) --no-print-directory -k -j $(SYNTH_JOBS) $(addprefix synth-,$(SYNTH_UNITS))
 	@syn/report.py $(BUILD_DIR)/synth $(SYNTH_UNITS)
 
-# Layout to the routed chip, one unit at a time. PNR_SIZES gives a unit's
-# reduced size (unit:PARAM=VALUE,PARAM=VALUE) and PNR_WRAP a command each
-# run is wrapped in, such as a job-slot lock, with PNR_PAUSE seconds between
-# two units so that the lock can be taken by others.
-PNR_UNITS ?= bmj_stats bmj_exc bmj_rx_parse bmj_dma bmj_host bmj_rx_place
-PNR_SIZES ?= bmj_dma:N_RTAG=16,N_WBURST=32 bmj_host:N_QP=4,N_CONN=256 bmj_rx_place:N_CONN=64,N_QP=4
+synth-%:
+	@NUM_CORES=$(SYNTH_CORES) syn/synth.sh $* $(BUILD_DIR)/synth "$(call unit_size,$*,$(SYNTH_SIZES))" || true
+
+# Layout to the routed chip, unit by unit, every unit of the block. A unit
+# past about 40,000 cells at full size runs at the reduced size given in
+# PNR_SIZES. PNR_JOBS units run at once, each on PNR_CORES cores, and
+# PNR_WRAP is a command each run is wrapped in, such as a job-slot lock.
+# The report fails on any unit that misses the layout.
+PNR_UNITS ?= bmj_rx_tcp bmj_tx_build bmj_lookup bmj_tx_sched bmj_conn bmj_ctx bmj_timer \
+  bmj_dma bmj_host bmj_rx_place bmj_rx_parse bmj_exc bmj_tx_compute bmj_stats
+PNR_SIZES ?= bmj_dma:DATA_W=64,N_RTAG=16,N_WBURST=32 bmj_host:N_QP=8,N_CONN=256 bmj_rx_place:N_CONN=512,N_QP=4,N_RING=2
+PNR_JOBS ?= 2
+PNR_CORES ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) > 1 ? $$(nproc) / $(PNR_JOBS) : 1 )))
 PNR_WRAP ?=
-PNR_PAUSE ?= 0
 
 .PHONY: pnr
 pnr:
 	@mkdir -p $(BUILD_DIR)/pnr
-	@first=1; for unit in $(PNR_UNITS); do \
-	  [ $$first = 1 ] || sleep $(PNR_PAUSE); first=0; \
-	  params=$$(printf '%s\n' $(PNR_SIZES) | sed -n "s/^$$unit://p" | tr ',=' '  '); \
-	  $(PNR_WRAP) syn/pnr.sh $$unit $(BUILD_DIR)/pnr "$$params" || true; \
-	done
+	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS))
 	@syn/pnr_report.py $(BUILD_DIR)/pnr $(PNR_UNITS)
+
+pnr-%:
+	@NUM_CORES=$(PNR_CORES) $(PNR_WRAP) syn/pnr.sh $* $(BUILD_DIR)/pnr "$(call unit_size,$*,$(PNR_SIZES))" || true
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -53,6 +53,21 @@ export SKIP_REPORT_METRICS = 1
 # spreads cells against routing congestion
 ifeq ($(BMJ_LAYOUT),1)
 export GPL_ROUTABILITY_DRIVEN = 1
+# Clock tree. The resizer's hold repair after the tree stopped at its buffer
+# limit on bmj_rx_parse and bmj_dma, and syn/repair_hook.tcl lifts that limit
+# for the repairs after the tree and after global routing. Macro clock pins
+# are grouped at most two to a leaf buffer within 30 um: the default groups
+# of four reached a 474 ps clock slew on bmj_rx_parse, and the macros'
+# clock latencies spread from 262 to 792 ps.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
+  -macro_clustering_size 2 -macro_clustering_max_diameter 30
+export PRE_CTS_TCL = $(BMJ_ROOT)/syn/repair_hook.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(BMJ_ROOT)/syn/repair_hook.tcl
+export BMJ_MAX_BUFFER_PERCENT = 100
+# The flow repairs no timing after the detailed route, where bmj_exc lost
+# 18.6 ps of fast-corner hold against global routing, so hold is repaired
+# to 20 ps past the SDC's own margin.
+export HOLD_SLACK_MARGIN = 20
 endif
 
 # Die size
@@ -68,6 +83,11 @@ else ifeq ($(BMJ_UNIT),bmj_rx_tcp)
 # 280 um square gives 1,120 um.
 export DIE_AREA = 0 0 280 280
 export CORE_AREA = 2.16 2.16 277.84 277.84
+else ifeq ($(BMJ_LAYOUT),1)
+# A layout leaves room for the hold buffers: at 40% the detailed placement
+# after the hold repair found no site for some of the 13,073 buffers of
+# bmj_rx_parse (DPL-0036)
+export CORE_UTILIZATION = 30
 else
 export CORE_UTILIZATION = 40
 endif

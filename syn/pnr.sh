@@ -25,7 +25,7 @@ rm -rf "$work/status" "$work/results" "$work/objects" "$work/logs" "$work/report
 printf '%s\n' "$params" >"$work/params"
 
 # The revision is the last commit of the RTL or of a file that sets the results
-inputs=(rtl syn/config.mk syn/constraint.sdc syn/pnr.sh syn/pnr_sta.tcl)
+inputs=(rtl syn/config.mk syn/constraint.sdc syn/repair_hook.tcl syn/pnr.sh syn/pnr_sta.tcl)
 revision=$(git -C "$root" log -1 --format=%h -- "${inputs[@]}")
 if [[ -n $(git -C "$root" status --porcelain -- "${inputs[@]}") ]]; then
   revision="$revision with uncommitted changes"
