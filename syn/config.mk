@@ -64,6 +64,7 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
 export PRE_CTS_TCL = $(BMJ_ROOT)/syn/repair_hook.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(BMJ_ROOT)/syn/repair_hook.tcl
 export BMJ_MAX_BUFFER_PERCENT = 100
+export BMJ_DPL_DISPLACEMENT = 2000 400
 # The flow repairs no timing after the detailed route, where bmj_exc lost
 # 18.6 ps of fast-corner hold against global routing, so hold is repaired
 # to 20 ps past the SDC's own margin.

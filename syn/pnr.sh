@@ -21,7 +21,16 @@ if [[ -n $params ]]; then
 fi
 mkdir -p "$out/$name"
 work=$(cd "$out/$name" && pwd)
-rm -rf "$work/status" "$work/results" "$work/objects" "$work/logs" "$work/reports" "$work/layout.rpt"
+logs=$work/logs/asap7/$unit/base
+
+# PNR_RESUME=1 keeps the stages a stopped run finished and goes on from there
+if [[ ${PNR_RESUME:-0} == 1 && -d $logs ]]; then
+  done_stages=$(ls "$work/results/asap7/$unit/base" 2>/dev/null | grep -v error | sed -n 's/^\([0-9]_[a-z0-9_]*\)\.odb$/\1/p' | sort | tail -1)
+  echo "resumed after ${done_stages:-no stage}, from: $(cat "$work/status" 2>/dev/null || echo "a stopped run")" >"$work/note"
+  rm -rf "$work/status" "$work/layout.rpt"
+else
+  rm -rf "$work/status" "$work/results" "$work/objects" "$work/logs" "$work/reports" "$work/layout.rpt" "$work/note"
+fi
 printf '%s\n' "$params" >"$work/params"
 
 # The revision is the last commit of the RTL or of a file that sets the results
@@ -34,7 +43,6 @@ echo "$revision" >"$work/revision"
 
 flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" BMJ_ROOT="$root"
   BMJ_UNIT="$unit" BMJ_PARAMS="$params" BMJ_LAYOUT=1 WORK_HOME="$work")
-logs=$work/logs/asap7/$unit/base
 
 # Full flow
 start=$(date +%s)
