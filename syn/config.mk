@@ -69,6 +69,10 @@ export BMJ_DPL_DISPLACEMENT = 2000 400
 # 18.6 ps of fast-corner hold against global routing, so hold is repaired
 # to 20 ps past the SDC's own margin.
 export HOLD_SLACK_MARGIN = 20
+# Wider channels between the macros carry their read data out: with 2 um
+# halos the global route of bmj_rx_parse kept 178 to 304 overflows of the
+# 64 frame buffer tiles' read data between macro rows after 20 iterations
+export MACRO_PLACE_HALO = 4 4
 endif
 
 # Die size

@@ -161,22 +161,25 @@ with their reason in `dv/known_issues.txt` and below.
 | status registers after 3,000 offloaded connections open and close, then 10 µs idle | `FREE_CONN` reads the connection count and the others read 0 | `FREE_CONN` 1,024, the others 0 | `make test` (offload_recycle) |
 | clock | 480 MHz in ASAP7 | with the current SDC (clock uncertainty, input drive, output load) and the release's logic, met after the repair by `bmj_lookup` at 256 connections (+402.9 ps), `bmj_host` at 16 queue pairs and 1,024 connections (+295.1 ps), `bmj_stats` (+287.6 ps), `bmj_ctx` at 256 connections (+163.0 ps), `bmj_rx_parse` (+125.5 ps), `bmj_conn` at 256 connections (+104.1 ps), `bmj_timer` at 256 connections (+62.6 ps), `bmj_rx_place` at 256 connections (+109.4 ps, on the logic before its last change, table) and `bmj_exc` (+442.8 ps); missed by `bmj_dma` with four write queues (−31.3 ps), `bmj_tx_sched` at 256 connections (−126.8 ps), `bmj_tx_compute` (−190.3 ps) and `bmj_rx_tcp` (−970.8 ps). `bmj_tx_build` reached no netlist (table below, known issues 8 and 23). Routed with no negative slack at either corner: `bmj_stats`; `bmj_exc`, under the earlier SDC, misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
 
-`make synth` runs each unit of the large build alone under a memory limit
+`make synth` runs every unit of the large build alone, `SYNTH_JOBS` (3) at
+a time with the machine's cores shared among them, each under a memory limit
 (7 GB, or `SYNTH_LIMIT_GB`): the stock ORFS synthesis, then the floorplan,
 timing-driven global placement and the resizer's repair, and slow-corner
 timing (SS, 2,083 ps) before placement and after the repair with
 placement parasitics. The reset is left out of the timing before placement,
 where it has no buffers yet, and is timed after the repair like any other
-input. A unit named in `SYNTH_SIZES` runs straight at the
-size given there. Any other unit whose run fails, or spends more than
-`SYNTH_STEP_MINUTES` (40) in synthesis, is run again with 1,024
-connections and the large build's 256-bit data paths. Placement may take
-`SYNTH_PLACE_MINUTES` (90). With `SYNTH_PLACE=0` each run stops after
-synthesis, and `SYNTH_RESUME=1` places such a run later. `syn/results.md`
-is generated from the last run by `syn/report.py` and also lists each
+input. A unit named in `SYNTH_SIZES` runs at the size given there. The
+default list holds eight units, each at the size of its row below, so these
+eight are not synthesized at full size (known issue 23). Synthesis may take `SYNTH_STEP_MINUTES`
+(40) and placement `SYNTH_PLACE_MINUTES` (90). With `SYNTH_PLACE=0` each run
+stops after synthesis, and `SYNTH_RESUME=1` places such a run later.
+`syn/report.py` generates `syn/results.md` from the last run, lists each
 unit's worst path before placement, its five worst after the repair, and
-any tiled array under half full. The transmit compute's die is sized for
-its 7,707 IO pins rather than from utilization (`syn/config.mk`).
+any tiled array under half full, and fails on a unit that did not finish or
+has negative slack before placement or after the repair. A unit without a
+run in the output folder keeps its committed row. The transmit compute's
+die is sized for its 7,707 IO pins rather than from utilization
+(`syn/config.mk`).
 
 The SDC (`syn/constraint.sdc`) gives the 480 MHz clock, the port budgets
 and the allowances for what a unit timed alone does not see. Before the
@@ -248,15 +251,34 @@ or input to the endpoint, with buffers and inverters in parentheses.
 
 ### Layout
 
-`make pnr` takes each unit of `PNR_UNITS` through the whole stock ORFS flow
+`make pnr` takes every unit of the block through the whole stock ORFS flow
 on ASAP7 to the routed and filled chip (`syn/pnr.sh`), from the same
-`syn/config.mk` and `syn/constraint.sdc` as `make synth`. A layout run sets
-`BMJ_LAYOUT`, which makes global placement routability driven as well as
-timing driven. Each run is limited to 16 GB of memory (`PNR_LIMIT_GB`) and
-180 minutes (`PNR_MINUTES`), and a unit named in `PNR_SIZES` runs at the
-reduced size given there. `PNR_WRAP` is a command that each unit's run is
-wrapped in, such as a job-slot lock, and `PNR_PAUSE` is a wait in seconds
-between two units.
+`syn/config.mk` and `syn/constraint.sdc` as `make synth`, `PNR_JOBS` (2)
+units at a time. A unit past about 40,000 cells at full size runs at the
+reduced size given in `PNR_SIZES`, chosen so that every array the full size
+keeps in `fakeregfile` tiles is still tiled and at least half full:
+`bmj_dma` with 64-bit data, 16 read tags and 32 write bursts, `bmj_host` with
+8 queue pairs and 256 connections, and `bmj_rx_place` with 512 connections,
+4 queue pairs and 2 rings. The other units run at full size. Each run is
+limited to 16 GB of memory (`PNR_LIMIT_GB`) and 180 minutes (`PNR_MINUTES`),
+`PNR_WRAP` is a command that each run is wrapped in, such as a job-slot lock,
+and `PNR_RESUME=1` goes on from the last stage a stopped run finished, which
+the table notes.
+
+A layout run sets `BMJ_LAYOUT`, which makes global placement routability
+driven as well as timing driven and floorplans at 30% utilization, against
+40% in `make synth`, to leave room for hold buffers. The SDC holds every
+input only 0.05 T after the ideal clock edge, while the routed registers
+are clocked several hundred ps after it, so every input written straight
+into a register gets a chain of hold buffers (15,114 in `bmj_rx_parse`).
+`syn/repair_hook.tcl` therefore lifts the resizer's buffer limit in the
+repairs after clock tree synthesis and after global routing, which stopped
+there with RSZ-0060 at its default of 20%, and lets the detailed placements
+of those steps move a cell up to 2,000 sites and 400 rows, because the hold
+chains of a wide input bus crowd the die edge beside its pins. Hold is
+repaired to 20 ps past the SDC's margin (`HOLD_SLACK_MARGIN`), because the
+flow repairs nothing after the detailed route. Macro clock pins are grouped
+at most two to a leaf buffer within 30 µm.
 
 After the flow, `syn/pnr_sta.tcl` times the routed unit on the extracted
 parasitics at the slow (WC, SS) and fast (BC, FF) corners with propagated
