@@ -584,6 +584,13 @@ package bmj_pkg;
     inc_t inc;
   } barrier_req_t;
 
+  // Closing report that bmj_rx_place takes over at the end of a barrier whose
+  // connection still owes receive reports. Without report it only frees the ID.
+  typedef struct packed {
+    logic report;
+    status_e status;
+  } close_report_t;
+
   // Receive buffer offered by dispatch before its POST_RECV event; rx_place
   // reserves a ring entry for it or refuses it
   typedef struct packed {

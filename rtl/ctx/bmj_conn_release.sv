@@ -8,7 +8,8 @@
 // connection's sends and buffers are always ahead of it. A report whose queue
 // pair has a full completion list moves to the held queue with its ID, and the
 // barrier goes on with the next release. The ID returns to the free list when
-// the report is pushed.
+// the report is pushed. When bmj_rx_place still owes the connection receive
+// reports, it takes the closing report and later frees the ID itself.
 module bmj_conn_release
   import bmj_pkg::*;
   import bmj_conn_pkg::*;
@@ -34,6 +35,12 @@ module bmj_conn_release
     output logic o_barrier_valid,
     output barrier_req_t o_barrier,
     input barrier_t i_barrier_ack,
+    input logic i_barrier_owed,
+    input logic i_tx_cpl_busy,
+    output logic o_close_valid,
+    output close_report_t o_close,
+    input logic i_id_free_valid,
+    input logic [ID_W-1:0] i_id_free,
     output logic o_want_report,
     output closing_t o_report,
     input logic i_report_push,
@@ -48,7 +55,8 @@ module bmj_conn_release
     REL_DELETE = 3'd2,
     REL_COLLECT = 3'd3,
     REL_FREE = 3'd4,
-    REL_REPORT = 3'd5
+    REL_REPORT = 3'd5,
+    REL_HAND = 3'd6
   } rel_state_e;
 
   logic rel_valid;
@@ -56,6 +64,10 @@ module bmj_conn_release
   rel_state_e state_r;
   rel_state_e state_nxt;
   barrier_t acks_r;
+  logic owed_r;
+  logic owed;
+  logic hand;
+  logic own_free;
   logic deleted_r;
   logic skip_delete_r;
   closing_t head;
@@ -111,8 +123,9 @@ module bmj_conn_release
 
   assign held_head = held_t'(held_bits);
   assign held_full = qp_full_r[held_head.qp[QPI_W-1:0]];
-  // The barrier's own ID return in REL_FREE goes first
-  assign held_want = held_valid && !held_full && !head_want && (state_r != REL_FREE);
+  // An ID from bmj_rx_place goes first, then the barrier's own in REL_FREE
+  assign held_want = held_valid && !held_full && !head_want && (state_r != REL_FREE) &&
+      !i_id_free_valid;
   assign held_pop = held_want && i_report_push;
   assign held_push_data = '{
           conn: head.rel.conn,
@@ -157,7 +170,11 @@ module bmj_conn_release
       end
       REL_COLLECT: begin
         if ((&(acks_r | i_barrier_ack)) && (deleted_r || i_delete_resp)) begin
-          state_nxt = head.report ? REL_REPORT : REL_FREE;
+          if (owed) begin
+            state_nxt = REL_HAND;
+          end else begin
+            state_nxt = head.report ? REL_REPORT : REL_FREE;
+          end
         end
       end
       REL_REPORT: begin
@@ -165,6 +182,16 @@ module bmj_conn_release
           state_nxt = REL_IDLE;
         end else if (head_want && i_report_push) begin
           state_nxt = REL_FREE;
+        end
+      end
+      REL_FREE: begin
+        if (!i_id_free_valid) begin
+          state_nxt = REL_IDLE;
+        end
+      end
+      REL_HAND: begin
+        if (hand) begin
+          state_nxt = REL_IDLE;
         end
       end
       default: begin
@@ -181,10 +208,27 @@ module bmj_conn_release
   assign o_checking = (state_r == REL_CHECK);
   assign o_want_delete = (state_r == REL_DELETE);
   assign o_want_report = head_want || held_want;
-  assign pop = (state_r == REL_FREE) || park;
+  assign pop = own_free || park || hand;
   assign o_passed = pop;
-  assign o_free = (state_r == REL_FREE) || held_pop;
-  assign o_free_id = (state_r == REL_FREE) ? ID_W'(head.rel.conn) : ID_W'(held_head.conn);
+  assign own_free = (state_r == REL_FREE) && !i_id_free_valid;
+  assign o_free = i_id_free_valid || own_free || held_pop;
+
+  always_comb begin
+    if (i_id_free_valid) begin
+      o_free_id = i_id_free;
+    end else if (state_r == REL_FREE) begin
+      o_free_id = ID_W'(head.rel.conn);
+    end else begin
+      o_free_id = ID_W'(held_head.conn);
+    end
+  end
+
+  // Hand-over to bmj_rx_place, once tx_build's ABORTED entries have left
+  assign owed = owed_r || (i_barrier_owed && i_barrier_ack.rx_place);
+  assign hand = (state_r == REL_HAND) && !i_tx_cpl_busy;
+  assign o_close_valid = hand;
+  assign o_close.report = head.report;
+  assign o_close.status = head.status;
 
   always_comb begin
     o_report = head;
@@ -202,16 +246,19 @@ module bmj_conn_release
     if (!i_rst_n) begin
       state_r <= REL_IDLE;
       acks_r <= '0;
+      owed_r <= 1'b0;
       deleted_r <= 1'b0;
       skip_delete_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       if (o_barrier_valid) begin
         acks_r <= i_barrier_ack;
+        owed_r <= i_barrier_owed && i_barrier_ack.rx_place;
         deleted_r <= i_failed;
         skip_delete_r <= i_failed;
       end else if (state_r != REL_IDLE) begin
         acks_r <= acks_r | i_barrier_ack;
+        owed_r <= owed;
         deleted_r <= deleted_r || i_delete_resp;
       end
     end
@@ -242,6 +289,13 @@ module bmj_conn_release
       o_want_report |-> !qp_full_r[o_report.rel.qp[QPI_W-1:0]]);
   a_held_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) park |-> (head.status[7:4] == '0));
+  a_owed_with_ack :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_barrier_owed |-> i_barrier_ack.rx_place);
+  a_one_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0({i_id_free_valid, own_free, held_pop}));
+  a_hand_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hand |-> (head.status[7:4] == '0));
   a_held_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == REL_REPORT && head_full) |-> held_ready);

@@ -10,6 +10,8 @@
 // in-order edge once the response of their last write has come back. The
 // STATE entry of an established connection goes out ahead of the word's other
 // entries, and a FIN's STATE entry after the RECV entry of the data before it.
+// A barrier that leaves reports owed hands the word the closing STATE entry as
+// well, which goes out last and frees the context ID.
 module bmj_rx_place
   import bmj_pkg::*;
   import bmj_rx_place_pkg::*;
@@ -46,7 +48,12 @@ module bmj_rx_place
     input logic [N_QP-1:0] i_qp_full,
     input logic i_barrier_valid,
     input barrier_req_t i_barrier,
-    output logic o_barrier_ack
+    output logic o_barrier_ack,
+    output logic o_barrier_owed,
+    input logic i_close_valid,
+    input close_report_t i_close,
+    output logic o_id_free_valid,
+    output logic [width_of(N_CONN)-1:0] o_id_free
 );
 
   // FIFO counts and ready flags stay open where the depth covers the worst case
@@ -79,6 +86,9 @@ module bmj_rx_place
     logic pend_fin;
     logic pend_established;
     options_t options;
+    logic pend_close;
+    logic close_report;
+    logic [3:0] close_status;
   } ring_t;
 
   localparam int RING_W = $bits(ring_t);
@@ -213,9 +223,11 @@ module bmj_rx_place
 
   // Ring pipeline, S0 picks one operation
   logic bar_op_valid;
-  logic bar_reporting;
   conn_id_t bar_conn;
   inc_t bar_inc;
+  logic close_op_valid;
+  conn_id_t close_conn;
+  close_report_t close_report;
   logic split_pop;
   logic [CREDIT_W-1:0] split_credit_r;
   logic cpl_held;
@@ -229,6 +241,7 @@ module bmj_rx_place
   conn_id_t s0_conn;
   logic s0_issue;
   logic edge_hold;
+  logic close_hold;
   logic bar_hold;
   logic post_hold;
   logic offer_hold;
@@ -249,17 +262,24 @@ module bmj_rx_place
   endfunction
 
   assign edge_hold = behind_write(edge_head.conn);
+  assign close_hold = behind_write(close_conn);
   assign bar_hold = behind_write(bar_conn);
   assign post_hold = behind_write(post_head.conn);
   assign offer_hold = behind_write(offer_r.conn);
   assign place_hold = post_valid || (s1_valid_r && (s1_conn_r == place_head.conn) &&
       ((s1_op_r == RING_POST) || (s1_op_r == RING_BARRIER)));
 
+  // The closing report goes first. Its word reads the report from the barrier
+  // register in S2, so it must pass S2 before another barrier can bring the
+  // next report.
   always_comb begin
     s0_op   = RING_IDLE;
     s0_conn = '0;
     if (init_active_r) begin
       s0_op = RING_IDLE;
+    end else if (close_op_valid && !close_hold) begin
+      s0_op   = RING_CLOSE;
+      s0_conn = close_conn;
     end else if (edge_valid && !edge_hold) begin
       s0_op   = RING_EDGE;
       s0_conn = edge_head.conn;
@@ -390,7 +410,8 @@ module bmj_rx_place
   cpl_req_t cpl_next;
   logic bar_exec_done;
   logic bar_exec_wait;
-  logic bar_report_done;
+  logic cpl_entry;
+  logic cpl_free;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -442,8 +463,7 @@ module bmj_rx_place
       .i_inc            (s2_inc_r),
       .i_post           (s2_post_r),
       .i_edge           (s2_edge_r),
-      .i_bar_reporting  (bar_reporting),
-      .i_bar_conn       (bar_conn),
+      .i_close          (close_report),
       .i_qp_full        (qp_full_r),
       .o_write          (s2_write),
       .o_word           (s2_new),
@@ -451,10 +471,11 @@ module bmj_rx_place
       .o_idq_conn       (idq_push_conn),
       .o_offer_status   (offer_status),
       .o_cpl_load       (cpl_load),
+      .o_cpl_entry      (cpl_entry),
+      .o_cpl_free       (cpl_free),
       .o_cpl            (cpl_next),
       .o_bar_exec_done  (bar_exec_done),
-      .o_bar_exec_wait  (bar_exec_wait),
-      .o_bar_report_done(bar_report_done)
+      .o_bar_exec_wait  (bar_exec_wait)
   );
 
   always_ff @(posedge i_clk) begin
@@ -483,21 +504,28 @@ module bmj_rx_place
     o_offer_status <= offer_status;
   end
 
-  // Completion output
-  logic bar_report_busy;
+  // Completion output, which also frees the IDs of the closing reports we took over.
+  // The ID field is wider than the small build's IDs.
+  /* verilator lint_off UNUSEDSIGNAL */
+  conn_id_t id_free_conn;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   bmj_rx_place_cpl u_cpl (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_load    (cpl_load),
-      .i_cpl     (cpl_next),
-      .i_bar_last(bar_report_done),
-      .o_busy    (cpl_held),
-      .o_bar_busy(bar_report_busy),
-      .o_valid   (o_cpl_valid),
-      .i_ready   (i_cpl_ready),
-      .o_cpl     (o_cpl)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_load      (cpl_load),
+      .i_cpl       (cpl_next),
+      .i_entry     (cpl_entry),
+      .i_free      (cpl_free),
+      .o_busy      (cpl_held),
+      .o_valid     (o_cpl_valid),
+      .i_ready     (i_cpl_ready),
+      .o_cpl       (o_cpl),
+      .o_free_valid(o_id_free_valid),
+      .o_free_conn (id_free_conn)
   );
+
+  assign o_id_free = CONN_AW'(id_free_conn);
 
   // Placement credit
   always_ff @(posedge i_clk) begin
@@ -546,6 +574,9 @@ module bmj_rx_place
       .i_barrier_valid(i_barrier_valid),
       .i_barrier      (i_barrier),
       .o_barrier_ack  (o_barrier_ack),
+      .o_barrier_owed (o_barrier_owed),
+      .i_close_valid  (i_close_valid),
+      .i_close        (i_close),
       .i_place_valid  (i_place_valid),
       .i_rxbuf_valid  (i_rxbuf_valid),
       .i_place_done   (split_pop),
@@ -555,14 +586,15 @@ module bmj_rx_place
       .i_rec_push     (rec_push),
       .i_rec_pop      (edge_push),
       .o_op_valid     (bar_op_valid),
-      .o_reporting    (bar_reporting),
       .o_conn         (bar_conn),
       .o_inc          (bar_inc),
       .i_op_issue     (s0_issue && (s0_op == RING_BARRIER)),
       .i_exec_done    (bar_exec_done),
       .i_exec_wait    (bar_exec_wait),
-      .i_report_done  (bar_report_done),
-      .i_report_busy  (bar_report_busy)
+      .o_close_op_valid(close_op_valid),
+      .o_close_conn   (close_conn),
+      .o_close        (close_report),
+      .i_close_issue  (s0_issue && (s0_op == RING_CLOSE))
   );
 
   // Checks

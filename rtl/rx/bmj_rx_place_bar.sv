@@ -4,16 +4,21 @@
 // the ring pipeline, then waits for the write responses of the pieces issued
 // so far and for their edge records to reach the edge queue. Only then does it
 // run its own ring operation, which drops the remaining buffers, and it is
-// acknowledged once their report has been taken.
+// acknowledged at once. When the word still owes reports, the ack says so and
+// we wait for the connection's closing report, which a ring operation of its
+// own queues behind them.
 module bmj_rx_place_bar
   import bmj_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic         i_barrier_valid,
-    input barrier_req_t i_barrier,
-    output logic        o_barrier_ack,
+    input  logic          i_barrier_valid,
+    input  barrier_req_t  i_barrier,
+    output logic          o_barrier_ack,
+    output logic          o_barrier_owed,
+    input  logic          i_close_valid,
+    input  close_report_t i_close,
 
     input logic i_place_valid,
     input logic i_rxbuf_valid,
@@ -24,15 +29,16 @@ module bmj_rx_place_bar
     input logic i_rec_push,
     input logic i_rec_pop,
 
-    output logic     o_op_valid,
-    output logic     o_reporting,
-    output conn_id_t o_conn,
-    output inc_t     o_inc,
-    input  logic     i_op_issue,
-    input  logic     i_exec_done,
-    input  logic     i_exec_wait,
-    input  logic     i_report_done,
-    input  logic     i_report_busy
+    output logic          o_op_valid,
+    output conn_id_t      o_conn,
+    output inc_t          o_inc,
+    input  logic          i_op_issue,
+    input  logic          i_exec_done,
+    input  logic          i_exec_wait,
+    output logic          o_close_op_valid,
+    output conn_id_t      o_close_conn,
+    output close_report_t o_close,
+    input  logic          i_close_issue
 );
 
   typedef enum logic [2:0] {
@@ -41,8 +47,7 @@ module bmj_rx_place_bar
     BAR_WRITES = 3'd2,
     BAR_OP = 3'd3,
     BAR_EXEC = 3'd4,
-    BAR_REPORT = 3'd5,
-    BAR_FLUSH = 3'd6
+    BAR_HAND = 3'd5
   } bar_state_e;
 
   bar_state_e state_r;
@@ -133,8 +138,10 @@ module bmj_rx_place_bar
     if (!i_rst_n) begin
       state_r <= BAR_IDLE;
       o_barrier_ack <= 1'b0;
+      o_barrier_owed <= 1'b0;
     end else begin
       o_barrier_ack <= 1'b0;
+      o_barrier_owed <= 1'b0;
       case (state_r)
         BAR_IDLE: begin
           if (i_barrier_valid) begin
@@ -158,23 +165,14 @@ module bmj_rx_place_bar
         end
         BAR_EXEC: begin
           if (i_exec_done) begin
-            if (i_exec_wait) begin
-              state_r <= BAR_REPORT;
-            end else begin
-              state_r <= BAR_IDLE;
-              o_barrier_ack <= 1'b1;
-            end
-          end
-        end
-        BAR_REPORT: begin
-          if (i_report_done) begin
-            state_r <= BAR_FLUSH;
-          end
-        end
-        BAR_FLUSH: begin
-          if (!i_report_busy) begin
-            state_r <= BAR_IDLE;
+            state_r <= i_exec_wait ? BAR_HAND : BAR_IDLE;
             o_barrier_ack <= 1'b1;
+            o_barrier_owed <= i_exec_wait;
+          end
+        end
+        BAR_HAND: begin
+          if (i_close_valid) begin
+            state_r <= BAR_IDLE;
           end
         end
         default: state_r <= BAR_IDLE;
@@ -195,8 +193,23 @@ module bmj_rx_place_bar
     end
   end
 
-  assign o_op_valid  = (state_r == BAR_OP);
-  assign o_reporting = (state_r == BAR_REPORT);
+  // The closing report waits for its own ring operation, so the next barrier
+  // can start at once
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_close_op_valid <= 1'b0;
+    end else if (i_close_valid) begin
+      o_close_op_valid <= 1'b1;
+    end else if (i_close_issue) begin
+      o_close_op_valid <= 1'b0;
+    end
+    if (i_close_valid) begin
+      o_close_conn <= o_conn;
+      o_close <= i_close;
+    end
+  end
+
+  assign o_op_valid = (state_r == BAR_OP);
 
   // Checks
 `ifndef SYNTHESIS
@@ -205,6 +218,11 @@ module bmj_rx_place_bar
       i_barrier_valid |-> (state_r == BAR_IDLE));
   a_issue_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_issue |-> o_op_valid);
+  a_close_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_close_valid |-> ((state_r == BAR_HAND) && !o_close_op_valid));
+  a_close_issue_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_close_issue |-> o_close_op_valid);
 `endif
 
 endmodule

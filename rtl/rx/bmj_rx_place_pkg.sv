@@ -51,7 +51,8 @@ package bmj_rx_place_pkg;
     RING_CPL = 3'd3,
     RING_POST = 3'd4,
     RING_PLACE = 3'd5,
-    RING_OFFER = 3'd6
+    RING_OFFER = 3'd6,
+    RING_CLOSE = 3'd7
   } ring_op_e;
 
 endpackage

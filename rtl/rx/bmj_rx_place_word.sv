@@ -17,8 +17,7 @@ module bmj_rx_place_word
     input inc_t i_inc,
     input rxbuf_post_t i_post,
     input edge_t i_edge,
-    input logic i_bar_reporting,
-    input conn_id_t i_bar_conn,
+    input close_report_t i_close,
     input logic [N_QP-1:0] i_qp_full,
     output logic o_write,
     output RING_T o_word,
@@ -26,15 +25,17 @@ module bmj_rx_place_word
     output conn_id_t o_idq_conn,
     output status_e o_offer_status,
     output logic o_cpl_load,
+    output logic o_cpl_entry,
+    output logic o_cpl_free,
     output cpl_req_t o_cpl,
     output logic o_bar_exec_done,
-    output logic o_bar_exec_wait,
-    output logic o_bar_report_done
+    output logic o_bar_exec_wait
 );
 
   localparam int IDX_W = width_of(N_RING);
   localparam int CNT_W = $clog2(N_RING + 1);
   localparam logic [31:0] STATE_PEER_FIN = 32'd1;
+  localparam logic [31:0] STATE_CLOSED = 32'd2;
   localparam logic [31:0] STATE_ESTABLISHED = 32'd3;
 
   logic [IDX_W-1:0] tail;
@@ -47,7 +48,8 @@ module bmj_rx_place_word
   // Reports the word still owes, each of which lists the connection
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic pending(input RING_T word);
-    return word.pend_established || word.pend_ok || word.pend_fin || word.pend_abort;
+    return word.pend_established || word.pend_ok || word.pend_fin || word.pend_abort ||
+        word.pend_close;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -71,6 +73,8 @@ module bmj_rx_place_word
     o_idq_conn = i_conn;
     o_offer_status = ST_OK;
     o_cpl_load = 1'b0;
+    o_cpl_entry = 1'b1;
+    o_cpl_free = 1'b0;
     o_cpl = '0;
     o_cpl.kind = CQ_RECV;
     o_cpl.qp = i_word.qp;
@@ -79,7 +83,6 @@ module bmj_rx_place_word
     o_cpl.value0 = i_word.in_order;
     o_bar_exec_done = 1'b0;
     o_bar_exec_wait = 1'b0;
-    o_bar_report_done = 1'b0;
 
     if (i_valid) begin
       case (i_op)
@@ -164,11 +167,21 @@ module bmj_rx_place_word
           o_bar_exec_wait = pending(o_word);
         end
 
+        // Closing report of a barrier that left reports owed. It goes out
+        // after them, and the ID is freed once it has been taken.
+        RING_CLOSE: begin
+          o_write = 1'b1;
+          o_word.pend_close = 1'b1;
+          o_word.close_report = i_close.report;
+          o_word.close_status = i_close.status[3:0];
+          o_idq_push = !listed;
+        end
+
         // A queue pair with a full store goes to the back of the list with its
         // pending state kept, so it never blocks the output for the others.
         // The STATE entry of the established connection goes first, then the
-        // RECV entry, the FIN's STATE entry and the ABORTED entry, each on its
-        // own pass through the list.
+        // RECV entry, the FIN's STATE entry, the ABORTED entry and the closing
+        // STATE entry, each on its own pass through the list.
         RING_CPL: begin
           o_write = !qp_held;
           if (qp_held) begin
@@ -198,12 +211,18 @@ module bmj_rx_place_word
             o_cpl.value1 = i_word.done + 32'(i_word.abort_count);
             o_word.pend_abort = 1'b0;
             o_word.abort_count = '0;
+          end else if (i_word.pend_close) begin
+            o_cpl_load = 1'b1;
+            o_cpl_entry = i_word.close_report;
+            o_cpl_free = 1'b1;
+            o_cpl.kind = CQ_STATE;
+            o_cpl.status = status_e'(8'(i_word.close_status));
+            o_cpl.value0 = STATE_CLOSED;
+            o_word.pend_close = 1'b0;
           end
           if (!qp_held) begin
             o_idq_push = pending(o_word);
           end
-          o_bar_report_done = !qp_held && i_bar_reporting && (i_conn == i_bar_conn) &&
-              !pending(o_word);
         end
 
         default: begin
@@ -230,6 +249,17 @@ module bmj_rx_place_word
   a_held_requeued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_valid && (i_op == RING_CPL) && qp_held) |-> (o_idq_push && !o_cpl_load && !o_write));
+  a_close_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cpl_free |-> !pending(o_word));
+  a_owed_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_valid && (i_op == RING_BARRIER) && pending(i_word)) |-> match);
+  a_close_dead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_valid && (i_op == RING_CLOSE)) |-> (!i_word.live && !i_word.pend_close));
+  a_close_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_valid && (i_op == RING_CLOSE)) |-> (i_close.status[7:4] == '0));
   a_ring_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_write |-> (int'(o_word.count) + int'(o_word.reserved) <= N_RING));

@@ -301,6 +301,11 @@ module bmj_top
   logic barrier_valid;
   barrier_req_t barrier_req;
   barrier_t barrier_ack;
+  logic barrier_owed;
+  logic close_valid;
+  close_report_t close_report;
+  logic id_free_valid;
+  logic [width_of(N_CONN)-1:0] id_free;
 
   // Occupancy counts for the status registers
   localparam int FREE_COUNT_W = $clog2(N_CONN + 1);
@@ -664,6 +669,11 @@ module bmj_top
       .o_barrier_valid  (barrier_valid),
       .o_barrier        (barrier_req),
       .i_barrier_ack    (barrier_ack),
+      .i_barrier_owed   (barrier_owed),
+      .o_close_valid    (close_valid),
+      .o_close          (close_report),
+      .i_id_free_valid  (id_free_valid),
+      .i_id_free        (id_free),
       .o_cpl_valid      (conn_cpl_valid),
       .i_cpl_ready      (conn_cpl_ready),
       .o_cpl            (conn_cpl),
@@ -885,7 +895,12 @@ module bmj_top
       .i_qp_full      (host_qp_full),
       .i_barrier_valid(barrier_valid),
       .i_barrier      (barrier_req),
-      .o_barrier_ack  (barrier_ack.rx_place)
+      .o_barrier_ack  (barrier_ack.rx_place),
+      .o_barrier_owed (barrier_owed),
+      .i_close_valid  (close_valid),
+      .i_close        (close_report),
+      .o_id_free_valid(id_free_valid),
+      .o_id_free      (id_free)
   );
 
   bmj_dma #(

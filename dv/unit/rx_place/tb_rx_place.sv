@@ -7,11 +7,14 @@ module tb_rx_place
 );
 
   // NC connections take the random traffic, and the ND after them the
-  // directed cases of the STATE entry with value 0 = 3
+  // directed cases of the STATE entry with value 0 = 3 and of barriers on a
+  // held queue pair. The last one always uses the next queue pair.
   localparam int NC = 4;
-  localparam int ND = 8;
+  localparam int ND = 9;
   localparam int NT = NC + ND;
   localparam int QP = 5;
+  localparam int OTHER = NT - 1;
+  localparam logic [31:0] STATE_CLOSED = 32'd2;
   localparam logic [31:0] STATE_ESTABLISHED = 32'd3;
 
   logic clk = 1'b0;
@@ -57,6 +60,11 @@ module tb_rx_place
   logic barrier_valid;
   barrier_req_t barrier;
   logic barrier_ack;
+  logic barrier_owed;
+  logic close_valid;
+  close_report_t close;
+  logic id_free_valid;
+  logic [width_of(N_CONN)-1:0] id_free;
   logic [LARGE_N_QP-1:0] qp_full;
 
   bmj_rx_place #(
@@ -91,7 +99,12 @@ module tb_rx_place
       .i_qp_full      (qp_full),
       .i_barrier_valid(barrier_valid),
       .i_barrier      (barrier),
-      .o_barrier_ack  (barrier_ack)
+      .o_barrier_ack  (barrier_ack),
+      .o_barrier_owed (barrier_owed),
+      .i_close_valid  (close_valid),
+      .i_close        (close),
+      .o_id_free_valid(id_free_valid),
+      .o_id_free      (id_free)
   );
 
   int unsigned cycle;
@@ -110,6 +123,7 @@ module tb_rx_place
 
   // With +hold=1, odd connections use the next queue pair
   function automatic qp_id_t qp_of(input int c);
+    if (c == OTHER) return QP_W'(QP + 1);
     return QP_W'((hold_on != 0) ? QP + c % 2 : QP);
   endfunction
 
@@ -162,6 +176,21 @@ module tb_rx_place
   logic [31:0] placed_top[NT];
   bit bar_done[NT];
   int unsigned fin_count;
+
+  // Barrier model: a barrier that leaves reports owed is handed the closing
+  // report, as bmj_conn does once every unit has acknowledged. That report
+  // comes after every other entry of the connection, and the ID is freed
+  // only once it has been taken, or once the last owed entry has when the
+  // report owes the host no entry.
+  bit bar_started[NT];
+  bit bar_owed[NT];
+  bit close_handed[NT];
+  bit close_report[NT];
+  status_e close_status[NT];
+  bit closed_reported[NT];
+  bit id_freed[NT];
+  int unsigned closes_handed;
+  int unsigned ids_freed;
 
   // Established model: once a post with established reaches a live ring of
   // its incarnation, exactly one STATE entry with value 0 = 3 and the posted
@@ -303,26 +332,55 @@ module tb_rx_place
         slot_busy[free_slot] = 1'b0;
       end
       if (barrier_ack) begin
-        if (!bar_wait) fail("barrier ack without a barrier");
-        if (fin_sent[bar_conn] && !fin_reported[bar_conn]) begin
-          fail("barrier acknowledged before the FIN's STATE entry was taken");
+        if (!bar_wait || bar_acked) fail("barrier ack without a barrier");
+        // Buffers left in the ring are always reported, so they leave a report owed
+        if (!barrier_owed && (aborts_expected[bar_conn] != 0)) begin
+          fail("barrier acknowledged with buffers left and no report owed");
         end
-        if (est_sent[bar_conn] && !est_reported[bar_conn]) begin
-          fail("barrier acknowledged before the STATE entry with value 0 = 3 was taken");
-        end
-        // The closing STATE entry follows the ack, so the report must be out first
-        if ((aborts_expected[bar_conn] != 0) && (aborts_seen[bar_conn] == 0)) begin
-          fail("barrier acknowledged before its ABORTED report was taken");
-        end
+        bar_owed[bar_conn] = barrier_owed;
         bar_acked = 1'b1;
+      end else if (barrier_owed) begin
+        fail("owed reports signalled without an ack");
+      end
+      if (id_free_valid) begin
+        int c;
+        c = find_conn(conn_id_t'(id_free));
+        if (c < 0) fail("ID freed that no connection holds");
+        if (!close_handed[c]) fail("ID freed without a closing report handed over");
+        if (id_freed[c]) fail("ID freed twice");
+        if (close_report[c] && !closed_reported[c]) fail("ID freed before its closing STATE entry was taken");
+        if ((est_sent[c] && !est_reported[c]) || (fin_sent[c] && !fin_reported[c]) ||
+            ((aborts_expected[c] != 0) && (aborts_seen[c] == 0)) || (edge_reported[c] != rcv_nxt[c])) begin
+          fail("ID freed while its connection still owed reports");
+        end
+        id_freed[c] = 1'b1;
+        ids_freed++;
       end
       if (cpl_valid && cpl_ready) begin
         int c;
         c = find_conn(cpl.conn);
         cpl_count++;
         if (cpl.cookie != 0) fail("completion cookie not 0");
+        if ((c >= 0) && closed_reported[c] && (cpl.inc == conn_inc[c])) begin
+          fail("entry of a connection after its closing STATE entry");
+        end
         if (cpl.kind == CQ_CMD) begin
           fail("command completion from placement");
+        end else if ((cpl.kind == CQ_STATE) && (cpl.value0 == STATE_CLOSED)) begin
+          if (c < 0) fail("closing STATE entry for an unknown connection");
+          if (cpl.inc != conn_inc[c]) fail("closing STATE entry incarnation");
+          if (cpl.qp != qp_of(c)) fail("closing STATE entry queue pair");
+          if (!close_handed[c] || !close_report[c]) fail("closing STATE entry that was not handed over");
+          if (closed_reported[c]) fail("closing STATE entry twice");
+          if ((cpl.status != close_status[c]) || (cpl.value1 != 0)) begin
+            fail($sformatf("closing STATE entry status 0x%02x value 1 %0d, handed 0x%02x", cpl.status,
+                           cpl.value1, close_status[c]));
+          end
+          if (est_sent[c] && !est_reported[c]) fail("closing STATE entry ahead of the STATE entry with value 0 = 3");
+          if (fin_sent[c] && !fin_reported[c]) fail("closing STATE entry ahead of the FIN's STATE entry");
+          if ((aborts_expected[c] != 0) && (aborts_seen[c] == 0)) fail("closing STATE entry ahead of the ABORTED entry");
+          if (edge_reported[c] != rcv_nxt[c]) fail("closing STATE entry ahead of the RECV entry of its data");
+          closed_reported[c] = 1'b1;
         end else if (cpl.kind == CQ_STATE) begin
           if (c < 0) fail("STATE entry for an unknown connection");
           if (cpl.inc != conn_inc[c]) fail("STATE entry incarnation");
@@ -365,7 +423,7 @@ module tb_rx_place
           end
           if (cpl.status == ST_ABORTED) begin
             if (fin_sent[c] && !fin_reported[c]) fail("ABORTED entry ahead of the FIN's STATE entry");
-            if (!bar_wait || (bar_conn != c)) fail("abort outside a barrier");
+            if (!bar_started[c]) fail("abort outside a barrier");
             // value 1 stays cumulative: every buffer ever filled is done once this is written
             if (aborts_expected[c] == 0) fail("abort report with no buffer outstanding");
             if (cpl.value1 != posted[c]) begin
@@ -430,6 +488,31 @@ module tb_rx_place
   end
 
   always @(posedge clk) cpl_ready <= ($urandom % 100 < 40);
+
+  // Hand-over a few cycles after an ack that left reports owed, with a
+  // random closing status or none
+  int hand_at;
+
+  always @(posedge clk) begin
+    close_valid <= 1'b0;
+    if (!rst_n) begin
+      hand_at = -1;
+    end else begin
+      if (barrier_ack && barrier_owed) hand_at = int'(cycle) + $urandom % 30;
+      if ((hand_at >= 0) && (int'(cycle) >= hand_at)) begin
+        int pick;
+        pick = $urandom % 4;
+        close_report[bar_conn] = (pick != 0);
+        close_status[bar_conn] = (pick == 1) ? ST_RESET : (pick == 2) ? ST_TIMEOUT : ST_OK;
+        close_handed[bar_conn] = 1'b1;
+        closes_handed++;
+        close.report <= close_report[bar_conn];
+        close.status <= close_status[bar_conn];
+        close_valid <= 1'b1;
+        hand_at = -1;
+      end
+    end
+  end
 
   // Stimulus
   task automatic send_rxbuf(input bit init, input int c, input longint unsigned addr,
@@ -646,8 +729,11 @@ module tb_rx_place
     repeat (50) @(posedge clk);
   endtask
 
+  // Buffers not filled up to the in-order edge are left to the barrier
   task automatic start_barrier(input int c);
-    aborts_expected[c] = posted[c] - done_reported[c];
+    aborts_expected[c] = 0;
+    foreach (bufs[c][k]) if (!seq_le(bufs[c][k].start + bufs[c][k].len, rcv_nxt[c])) aborts_expected[c]++;
+    bar_started[c] = 1'b1;
     bar_wait = 1'b1;
     bar_conn = c;
     bar_acked = 1'b0;
@@ -657,6 +743,32 @@ module tb_rx_place
     barrier_valid <= 1'b1;
     @(posedge clk);
     barrier_valid <= 1'b0;
+  endtask
+
+  // Waits for the ack and, when reports were owed, for the hand-over, after
+  // which the next barrier may start
+  task automatic wait_barrier(input int c, input int unsigned limit = 20000);
+    int unsigned waited;
+    waited = 0;
+    while (!bar_acked || (bar_owed[c] && !close_handed[c])) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) fail($sformatf("barrier of connection %0d not acknowledged", c));
+    end
+    bar_wait = 1'b0;
+  endtask
+
+  // Waits until every report of a closed connection has been taken and, when
+  // the barrier left reports owed, its ID has been freed
+  task automatic wait_closed(input int c, input int unsigned limit = 20000);
+    int unsigned waited;
+    waited = 0;
+    while ((bar_owed[c] && !id_freed[c]) || (fin_sent[c] && !fin_reported[c]) ||
+           (est_sent[c] && !est_reported[c]) || (edge_reported[c] != rcv_nxt[c])) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) fail($sformatf("reports of connection %0d not all taken", c));
+    end
   endtask
 
   // Model of a new incarnation whose ring opens at start
@@ -672,6 +784,13 @@ module tb_rx_place
     placed_top[c] = start;
     fin_sent[c] = 1'b0;
     fin_reported[c] = 1'b0;
+    aborts_expected[c] = 0;
+    aborts_seen[c] = 0;
+    bar_started[c] = 1'b0;
+    bar_owed[c] = 1'b0;
+    close_handed[c] = 1'b0;
+    closed_reported[c] = 1'b0;
+    id_freed[c] = 1'b0;
   endtask
 
   // Directed cases of the STATE entry with value 0 = 3, on connections NC and
@@ -731,40 +850,58 @@ module tb_rx_place
     wait_established(NC + 4);
     while (!fin_reported[NC+4]) @(posedge clk);
 
-    // A barrier waits for the STATE entry of a new incarnation that holds no
-    // buffer
+    // A barrier on a held queue pair is acknowledged at once with reports
+    // owed. The STATE entry with value 0 = 3 of a new incarnation that holds
+    // no buffer and then the closing STATE entry come out once the queue pair
+    // is free, and the ID is freed after them.
     hold_qp(1'b1);
+    held_before = held_cpls;
     reopen(NC + 2, 32'h6000_0000);
     send_established(NC + 2, 1'b1, 32'h0218_2214);
     repeat (50) @(posedge clk);
     start_barrier(NC + 2);
+    wait_barrier(NC + 2, 200);
+    if (!bar_owed[NC+2]) fail("barrier behind a held STATE entry owed nothing");
     repeat (400) @(posedge clk);
-    if (bar_acked || est_reported[NC+2]) fail("barrier passed a held STATE entry");
-    hold_qp(1'b0);
-    for (int waited = 0; !bar_acked; waited++) begin
-      @(posedge clk);
-      if (waited > 2000) fail("barrier behind the STATE entry never acknowledged");
+    if (est_reported[NC+2] || id_freed[NC+2] || (held_cpls != held_before)) begin
+      fail("entry of a held queue pair taken");
     end
-    bar_wait = 1'b0;
+    hold_qp(1'b0);
+    wait_closed(NC + 2, 2000);
     bar_done[NC+2] = 1'b1;
 
-    // A barrier waits for the STATE entry, and the ABORTED entry follows it
+    // The same with a RECV entry and buffers left to abort, while a
+    // connection of the other queue pair takes data and a FIN and closes
+    // through a barrier of its own. Its entries and ID come out while the
+    // held queue pair still keeps every entry of the first.
     send_rxbuf(1'b1, NC + 6, 0, 0, posted_edge[NC+6]);
     post(NC + 6, 2000);
     post(NC + 6, 2000);
+    send_rxbuf(1'b1, OTHER, 0, 0, posted_edge[OTHER]);
+    post(OTHER, 3000);
+    post(OTHER, 3000);
     hold_qp(1'b1);
+    held_before = held_cpls;
     send_established(NC + 6, 1'b0, 32'h05B4_0000);
-    repeat (50) @(posedge clk);
+    place_cmd(NC + 6, rcv_nxt[NC+6], 900);
+    drain_writes();
     start_barrier(NC + 6);
-    repeat (400) @(posedge clk);
-    if (bar_acked || est_reported[NC+6]) fail("barrier passed a held STATE entry");
-    hold_qp(1'b0);
-    for (int waited = 0; !bar_acked; waited++) begin
-      @(posedge clk);
-      if (waited > 2000) fail("barrier behind the STATE entry never acknowledged");
+    wait_barrier(NC + 6, 200);
+    if (!bar_owed[NC+6]) fail("barrier behind held reports owed nothing");
+    place_cmd(OTHER, rcv_nxt[OTHER], 1200);
+    place_cmd(OTHER, rcv_nxt[OTHER], 800, 1'b1);
+    start_barrier(OTHER);
+    wait_barrier(OTHER, 2000);
+    wait_closed(OTHER, 2000);
+    if (aborts_seen[OTHER] != 1) fail("no abort completion on the other queue pair");
+    repeat (100) @(posedge clk);
+    if (est_reported[NC+6] || (aborts_seen[NC+6] != 0) || id_freed[NC+6] ||
+        (held_cpls != held_before)) begin
+      fail("entry of a held queue pair taken");
     end
+    hold_qp(1'b0);
+    wait_closed(NC + 6, 2000);
     if (aborts_seen[NC+6] != 1) fail("no abort completion after the STATE entry");
-    bar_wait = 1'b0;
     bar_done[NC+6] = 1'b1;
 
     // Opening a word still in the pending list: its old RECV report goes with
@@ -787,6 +924,10 @@ module tb_rx_place
     offer_valid = 1'b0;
     offer = '0;
     barrier_valid = 1'b0;
+    close_valid = 1'b0;
+    close = '0;
+    closes_handed = 0;
+    ids_freed = 0;
     place = '0;
     rxbuf = '0;
     barrier = '0;
@@ -949,22 +1090,11 @@ module tb_rx_place
             post(1, 1 + $urandom % 3000);
           end
           place_fin(1);
-          aborts_expected[1] = 0;
-          foreach (bufs[1][k]) if (!seq_le(bufs[1][k].start + bufs[1][k].len, rcv_nxt[1])) aborts_expected[1]++;
-          bar_wait = 1'b1;
-          bar_conn = 1;
-          bar_acked = 1'b0;
-          @(negedge clk);
-          barrier.conn  <= conn_id_t'(conn_id[1]);
-          barrier.inc   <= conn_inc[1];
-          barrier_valid <= 1'b1;
-          @(posedge clk);
-          barrier_valid <= 1'b0;
-          while (!bar_acked) @(posedge clk);
-          if (!fin_reported[1]) fail("FIN behind a barrier never reported");
+          start_barrier(1);
+          wait_barrier(1);
+          if (!bar_owed[1]) fail("barrier behind a FIN with writes out owed nothing");
+          wait_closed(1);
           if ((aborts_expected[1] != 0) && (aborts_seen[1] != 1)) fail("no abort completion");
-          if (edge_reported[1] != rcv_nxt[1]) fail("edge of the FIN's data not reported before the barrier");
-          bar_wait = 1'b0;
           bar_done[1] = 1'b1;
         end
 
@@ -1002,14 +1132,14 @@ module tb_rx_place
             if (status != ST_OK) fail("offer refused while the ring had room");
           end
           start_barrier(c);
-          while (!bar_acked) @(posedge clk);
+          wait_barrier(c);
+          wait_closed(c);
           if ((aborts_expected[c] != 0) && (aborts_seen[c] != 1)) fail("no abort completion");
           begin
             status_e status;
             offer_buf(c, conn_inc[c], status);
             if (status != ST_UNKNOWN_CONN) fail("offer after the barrier not refused");
           end
-          bar_wait = 1'b0;
           repeat (5) @(posedge clk);
         end
         directed_established();
@@ -1018,8 +1148,16 @@ module tb_rx_place
             fail($sformatf("STATE entry with value 0 = 3 of connection %0d never taken", c));
           end
         end
+        for (int c = 0; c < NT; c++) begin
+          if (close_handed[c] && !id_freed[c]) fail($sformatf("ID of connection %0d never freed", c));
+          if (close_handed[c] && close_report[c] && !closed_reported[c]) begin
+            fail($sformatf("closing STATE entry of connection %0d never taken", c));
+          end
+        end
+        if (closes_handed == 0) fail("no barrier left reports owed");
         $display("segments %0d, completions %0d (%0d with DMA_ERROR), %0d FINs, %0d established, %0d host bytes placed",
                  n_segs, cpl_count, err_cpl_count, fin_count, est_count, hmem.size());
+        $display("%0d closing reports handed over, %0d IDs freed", closes_handed, ids_freed);
         $display("TEST PASSED");
         $finish;
       end
