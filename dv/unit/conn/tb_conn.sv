@@ -34,6 +34,11 @@ module tb_conn;
   logic barrier_valid;
   barrier_req_t barrier;
   barrier_t barrier_ack;
+  logic barrier_owed;
+  logic close_valid;
+  close_report_t close;
+  logic id_free_valid;
+  logic [width_of(N_CONN)-1:0] id_free;
   logic cpl_valid;
   logic cpl_ready;
   logic report_valid;
@@ -73,6 +78,11 @@ module tb_conn;
       .o_barrier_valid    (barrier_valid),
       .o_barrier          (barrier),
       .i_barrier_ack      (barrier_ack),
+      .i_barrier_owed     (barrier_owed),
+      .o_close_valid      (close_valid),
+      .o_close            (close),
+      .i_id_free_valid    (id_free_valid),
+      .i_id_free          (id_free),
       .o_cpl_valid        (cpl_valid),
       .i_cpl_ready        (cpl_ready),
       .o_cpl              (cpl),
@@ -128,6 +138,11 @@ module tb_conn;
     inc_t inc;
   } exp_report_t;
 
+  typedef struct {
+    longint at;
+    int conn;
+  } timed_free_t;
+
   longint cycle;
   int errors;
   host_event_t host_q[$];
@@ -161,6 +176,12 @@ module tb_conn;
   exp_report_t exp_report[int];
   longint busy_until;
   longint busy_of[int];
+  bit owe_next;
+  bit owe_cur;
+  int hand_conn;
+  timed_free_t free_q[$];
+  int handed;
+  int handed_reports;
   int reports_seen;
   int passed_through;
   longint next_cookie;
@@ -550,6 +571,9 @@ module tb_conn;
 
   assign barrier_ack = (barrier_valid ? same_cycle_mask : 4'b0) | late_ack;
 
+  // bmj_rx_place leaves reports owed at one barrier in three, with its ack
+  assign barrier_owed = barrier_ack.rx_place && (barrier_valid ? owe_next : owe_cur);
+
   always @(posedge clk) begin
     late_ack <= '0;
     if (rst_n && barrier_valid) begin
@@ -560,6 +584,7 @@ module tb_conn;
         fail($sformatf("barrier for %0d that was not released", barrier.conn));
       end
       barrier_conn = int'(barrier.conn);
+      owe_cur = owe_next;
       busy_until = cycle + $urandom_range(0, 100);
       busy_of[int'(barrier.conn)] = busy_until;
       conn_returning[barrier_conn] = 1'b1;
@@ -575,9 +600,12 @@ module tb_conn;
       end
     end
     same_cycle_mask <= 4'($urandom);
+    owe_next <= ($urandom_range(0, 2) == 0);
   end
 
-  // The ID may come back once every ack and the delete are in
+  // The ID may come back once every ack and the delete are in. When reports
+  // were owed, the closing report is handed to bmj_rx_place instead, which
+  // frees the ID later, here after up to 3,000 cycles as for a full ring.
   always @(posedge clk) begin
     if (rst_n && barrier_conn >= 0 && ack_at[0] < 0 && ack_at[1] < 0 && ack_at[2] < 0 &&
         ack_at[3] < 0 && late_ack == '0 &&
@@ -586,11 +614,45 @@ module tb_conn;
         ) || conn_fail.exists(
             barrier_conn
         ))) begin
-      conn_returning.delete(barrier_conn);
+      if (owe_cur) begin
+        hand_conn = barrier_conn;
+      end else begin
+        conn_returning.delete(barrier_conn);
+      end
       delete_done.delete(barrier_conn);
       conn_fail.delete(barrier_conn);
       released++;
       barrier_conn = -1;
+    end
+    if (rst_n && close_valid) begin
+      if (hand_conn < 0) fail("closing report handed over without a barrier that owed reports");
+      if (cycle <= busy_of[hand_conn]) fail("closing report handed over while tx_build still had completions queued");
+      if (exp_report.exists(hand_conn)) begin
+        if (!close.report || close.status != exp_report[hand_conn].status) begin
+          fail($sformatf("closing report of %0d handed over with status %0d", hand_conn, close.status));
+        end
+        exp_report.delete(hand_conn);
+        handed_reports++;
+      end else if (close.report) begin
+        fail($sformatf("closing report handed over for %0d, which owes none", hand_conn));
+      end
+      free_q.push_back('{cycle + $urandom_range(1, 3000), hand_conn});
+      free_q.sort() with (item.at);
+      handed++;
+      hand_conn = -1;
+    end
+  end
+
+  // IDs freed by bmj_rx_place once its reports are out
+  always @(posedge clk) begin
+    id_free_valid <= 1'b0;
+    if (rst_n && free_q.size() != 0 && free_q[0].at <= cycle) begin
+      timed_free_t f;
+      f = free_q.pop_front();
+      if (!conn_returning.exists(f.conn)) fail($sformatf("ID %0d freed twice", f.conn));
+      conn_returning.delete(f.conn);
+      id_free_valid <= 1'b1;
+      id_free <= ($bits(id_free))'(f.conn);
     end
   end
 
@@ -654,7 +716,7 @@ module tb_conn;
     while ((host_q.size() != 0 || fwd_q.size() != 0 || ins_q.size() != 0 || resp_q.size() != 0 ||
             listen_expect.size() != 0 || start_expect.size() != 0 ||
             rel_q.size() != 0 || exp_cpl.size() != 0 || exp_report.size() != 0 ||
-            barrier_conn >= 0) && n < limit) begin
+            barrier_conn >= 0 || hand_conn >= 0 || free_q.size() != 0) && n < limit) begin
       @(posedge clk);
       n++;
     end
@@ -697,6 +759,13 @@ module tb_conn;
     no_context_seen = 0;
     failed_inserts = 0;
     barrier_conn = -1;
+    hand_conn = -1;
+    handed = 0;
+    handed_reports = 0;
+    owe_cur = 1'b0;
+    owe_next = 1'b0;
+    id_free_valid = 1'b0;
+    id_free = '0;
     busy_until = 0;
     reports_seen = 0;
     passed_through = 0;
@@ -787,7 +856,8 @@ module tb_conn;
           else held++;
         end
         if (cycle - t0 > 50000) fail("reports of queue pairs with room held");
-      end while (held < 0 || rel_q.size() != 0 || barrier_conn >= 0 || conn_busy.size() != 0);
+      end while (held < 0 || rel_q.size() != 0 || barrier_conn >= 0 || conn_busy.size() != 0 ||
+                 hand_conn >= 0 || free_q.size() != 0);
       repeat (200) @(posedge clk);
       $display("%0d closing reports held for full queue pairs", held);
       if (held == 0) fail("no report held for a full queue pair");
@@ -811,6 +881,9 @@ module tb_conn;
 
     $display("%0d releases, %0d failed inserts, %0d closing STATE entries, %0d passed through",
              released, failed_inserts, reports_seen, passed_through);
+    $display("%0d releases handed to the receive rings, %0d of them with a closing report", handed,
+             handed_reports);
+    if (announced.size() != 0) fail("closing report announced but never written");
     $display("listen answers: OK %0d, LISTEN_FULL %0d, ADDR_IN_USE %0d, NOT_LISTENING %0d, BAD_PARAM %0d",
              listen_status_seen[ST_OK], listen_status_seen[ST_LISTEN_FULL],
              listen_status_seen[ST_ADDR_IN_USE], listen_status_seen[ST_NOT_LISTENING],
@@ -823,6 +896,7 @@ module tb_conn;
       fail("CONNECT too little exercised");
     end
     if (reports_seen < 2 * N_CONN || passed_through == 0) fail("closing reports too little exercised");
+    if (handed < N_CONN || handed_reports == 0) fail("hand-overs too little exercised");
     $display("TEST PASSED");
     $finish;
   end
