@@ -332,9 +332,10 @@ through the pending list. For example, 600 bytes from sequence number S
 with a FIN give a ``RECV`` entry with value 0 = S + 600, the FIN's own
 sequence number, and then the ``STATE`` entry, so a host that ends the
 stream on that entry has every byte. The
-close barrier waits for the edge records as well as the write responses, and
-for a pending FIN as for the other reports, so the FIN's ``STATE`` entry is
-also ahead of the ``ABORTED`` entry and of the closing ``STATE`` entry.
+close barrier waits for the edge records as well as the write responses, so
+a FIN whose data is still being written is in the ring word before the
+barrier drops the buffers. Its ``STATE`` entry is therefore also ahead of the
+``ABORTED`` entry and of the closing ``STATE`` entry.
 
 The ``STATE`` entry with value 0 = 3 is written by the ring as well, so a
 listener whose host does not read its completion ring fills ring words and
@@ -344,8 +345,8 @@ a SYN-ACK opens the ring again, the same message does both. The ring word
 keeps a pending flag and the options, and the completion pass writes this
 entry before any other entry of the word. A placement never passes a post
 waiting in the post queue, so a FIN taken by the establishing event is
-reported after it, and the close barrier waits for it like the other
-reports.
+reported after it, and the closing ``STATE`` entry follows it as it follows
+the other reports.
 
 The ring is the one place that decides whether a ``POST_RECV`` is taken, in
 the same way as ``bmj_tx_build`` decides for sends. The allocating event opens
@@ -1013,6 +1014,22 @@ wait until the completion queue of ``bmj_tx_build`` is empty, because that unit
 acknowledges the barrier once its ``ABORTED`` entries are queued rather than
 once they have left.
 
+A ring word of ``bmj_rx_place`` can still owe reports when its barrier runs,
+because the completion pass takes none for a queue pair whose completion list
+is full. The placement then acknowledges the barrier at once and marks the
+ack as owing. Once every unit has acknowledged and the completion queue of
+``bmj_tx_build`` is empty, ``bmj_conn`` hands the placement the closing
+report (its status, or no report for a silent abort) and goes on with the
+next release. The ring word keeps that report as its last pending one, so
+the closing ``STATE`` entry is written on the word's pass after every other
+entry. The context ID returns to the free list once the completion store has
+taken that entry, so the ID is never given out while its word still owes
+reports. For example, when connection R's ``RECV`` entry waits for a full
+completion ring on queue pair 1 and R is reset, R's barrier passes at once,
+connections of queue pair 0 close behind it with their ``ABORTED`` and
+closing ``STATE`` entries, and R's ``RECV``, ``ABORTED`` and closing
+``STATE`` entries follow in that order once the host reads ring 1.
+
 A listener is an entry of the listen table in ``bmj_lookup``, not a context.
 An entry holds the family, the local address (zero for the wildcard) and the
 local port in flops, and every lookup compares its key with all
@@ -1414,7 +1431,8 @@ connection waits in a held queue that passes over it for as long as its queue
 pair is full, so ``SEND`` completions of other queue pairs keep flowing. The
 receive ring word keeps its connection's pending reports, the ``STATE`` entry
 with value 0 = 3 among them, because a listener's new connections are not
-bounded by anything the host submits. A closing ``STATE`` entry whose queue pair is full moves with its
+bounded by anything the host submits. It also keeps a closing ``STATE``
+entry handed to it by the barrier. A closing ``STATE`` entry whose queue pair is full moves with its
 connection's ID into a held queue of ``N_CONN`` places in
 ``bmj_conn_release``, and the barrier goes on with the next release. The head
 of that queue goes to the back while its queue pair is full. The ID returns to

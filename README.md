@@ -159,7 +159,7 @@ with their reason in `dv/known_issues.txt` and below.
 | two or three paced connections beside one unpaced backlog at the top level (large: 2 × 40 Gb/s, and 35, 25 and 15 Gb/s; small: 2 × 10 Gb/s, and 8, 6 and 4 Gb/s) | paced rate within 0.1%, the rest of the line used | wire 99.986 to 99.998% busy, paced rates within 0.0505%, unpaced payload 18.73, 23.55, 4.76 and 6.56 Gb/s | `make test` (pace_two_40, pace_three_75, pace_two_10_small, pace_three_18_small) |
 | `N_CONN` random IPv4 tuples offloaded | all `OK` | 1,024 on the small build all `OK`; at the lookup, 1,024 and 8,192 all in the hash ways with the CAM empty | `make test` (lookup_random_small, lookup_capacity, lookup_capacity_large) |
 | status registers after 3,000 offloaded connections open and close, then 10 µs idle | `FREE_CONN` reads the connection count and the others read 0 | `FREE_CONN` 1,024, the others 0 | `make test` (offload_recycle) |
-| clock | 480 MHz in ASAP7 | with the current SDC (clock uncertainty, input drive, output load) and the release's logic, met after the repair by `bmj_lookup` at 256 connections (+402.9 ps), `bmj_host` at 16 queue pairs and 1,024 connections (+295.1 ps), `bmj_stats` (+287.6 ps), `bmj_ctx` at 256 connections (+163.0 ps), `bmj_rx_parse` (+125.5 ps), `bmj_conn` at 256 connections (+104.1 ps), `bmj_timer` at 256 connections (+62.6 ps), `bmj_rx_place` at 256 connections (+109.4 ps, on the logic before its last change, table) and `bmj_exc` (+442.8 ps); missed by `bmj_dma` with four write queues (−31.3 ps), `bmj_tx_sched` at 256 connections (−126.8 ps), `bmj_tx_compute` (−190.3 ps) and `bmj_rx_tcp` (−970.8 ps). `bmj_tx_build` reached no netlist (table below, known issues 8 and 23). Routed with no negative slack at either corner: `bmj_stats`; `bmj_exc`, under the earlier SDC, misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
+| clock | 480 MHz in ASAP7 | with the current SDC (clock uncertainty, input drive, output load) and the release's logic, met after the repair by `bmj_lookup` at 256 connections (+402.9 ps), `bmj_host` at 16 queue pairs and 1,024 connections (+295.1 ps), `bmj_stats` (+287.6 ps), `bmj_ctx` at 256 connections (+163.0 ps), `bmj_rx_parse` (+125.5 ps), `bmj_conn` at 256 connections (+104.1 ps, on the logic before its last change, table), `bmj_timer` at 256 connections (+62.6 ps), `bmj_rx_place` at 256 connections (+109.4 ps, on the logic before its last change, table) and `bmj_exc` (+442.8 ps); missed by `bmj_dma` with four write queues (−31.3 ps), `bmj_tx_sched` at 256 connections (−126.8 ps), `bmj_tx_compute` (−190.3 ps) and `bmj_rx_tcp` (−970.8 ps). `bmj_tx_build` reached no netlist (table below, known issues 8 and 23). Routed with no negative slack at either corner: `bmj_stats`; `bmj_exc`, under the earlier SDC, misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
 
 `make synth` runs each unit of the large build alone under a memory limit
 (7 GB, or `SYNTH_LIMIT_GB`): the stock ORFS synthesis, then the floorplan,
@@ -240,9 +240,9 @@ or input to the endpoint, with buffers and inverters in parentheses.
 | bmj_dma | full, 4 write queues | e6947b8 | unchanged | 100,486 | 20 | 131,584 / 163,840 | 18,906 | −141.5 | 27 (10) | −31.3 | 26 (9) | 33 |
 | bmj_lookup | N_CONN 256 | 4561645 | unchanged | 168,013 | 20 | 159,232 / 163,840 | 30,570 | +1,119.8 | 15 (4) | +402.9 | 11 (9) | 39 |
 | bmj_host | N_QP 16, N_CONN 1024 | 2647aec | unchanged | 93,722 | 22 | 162,304 / 180,224 | 18,629 | +609.9 | 18 (3) | +295.1 | 18 (3) | 24 |
-| bmj_conn | N_CONN 256 | 50ff07c | unchanged | 103,887 | 13 | 91,136 / 106,496 | 18,254 | +450.4 | 15 (4) | +104.1 | 22 (6) | 42 |
+| bmj_conn | N_CONN 256 | 50ff07c | changed (a closing report handed to `bmj_rx_place` when its ring word still owes reports, and the IDs it frees merged into the free list) | 103,887 | 13 | 91,136 / 106,496 | 18,254 | +450.4 | 15 (4) | +104.1 | 22 (6) | 42 |
 | bmj_ctx | N_CONN 256 | 61173b9 | unchanged | 74,579 | 98 | 647,040 / 668,416 | 36,182 | +515.7 | 20 (3) | +163.0 | 23 (7) | 19 |
-| bmj_rx_place | N_CONN 256 | 2647aec | changed (the completion pass's list push formed from the reports left, the same function in another form, not proved) | 110,318 | 37 | 302,336 / 303,104 | 25,774 | +11.6 | 21 (5) | +109.4 | 25 (4) | 53 |
+| bmj_rx_place | N_CONN 256 | 2647aec | changed (the completion pass's list push formed from the reports left, the same function in another form, not proved; the barrier acknowledged at once and a closing report kept in the ring word, six bits wider) | 110,318 | 37 | 302,336 / 303,104 | 25,774 | +11.6 | 21 (5) | +109.4 | 25 (4) | 53 |
 | bmj_timer | N_CONN 256 | 7e5a3e9 | unchanged | 60,711 | 72 | 370,688 / 589,824 | 27,822 | −369.4 | 22 (6) | +62.6 | 24 (7) | 33 |
 | bmj_tx_build | N_CONN 256 | 59bd7a4 | changed (the RST spared by the close barrier, required replies counted, SACK options past the ACK written as NOPs, per-build wire time) | 657,043 | 208 | | 147,155 | synthesis stopped at the 40-minute limit as it wrote the netlist | | | | |
 
@@ -397,18 +397,23 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
 2. A full completion ring holds back only its own queue pair
    (`completion_ring_full`, `cpl_isolation_*`, `cpl_store_*`). A closing
    `STATE` entry waiting for a full ring keeps its context ID out of the free
-   list. Once the completions waiting or owed in the whole block reach 1,151
+   list, whether it waits in the close barrier's held queue or in the ring
+   word of `bmj_rx_place` behind the receive reports its connection still
+   owes. Once the completions waiting or owed in the whole block reach 1,151
    in the large build (239 in the small one), every queue pair goes on one
    completion at a time, and a held queue pair reads up to four submission
    entries again each time it is woken. The allowance of 12 entries that a
    queue pair can still be handed after its flag rises is derived from the
    sources' pipelines and checked by an assertion, and the tests have not
-   driven every source to it at once. Found by reasoning and not tested: a
-   close barrier whose connection still owes a full queue pair a receive
-   report (`RECV`, FIN, `ABORTED` or established `STATE`) waits for that
-   ring, and every later release waits behind it; no top-level test closes
-   a connection while its ring is full (the held closing reports are run by
-   the connection unit test only). The completion writer takes about 7
+   driven every source to it at once. Found by reading and not tested: the
+   barrier of `bmj_tx_build` completes a closing connection's remaining sends
+   with `ABORTED` only while their queue pair has room, so a connection that
+   closes with sends outstanding to a full ring still holds the barrier, and
+   every later release, until that ring is read. No top-level test closes a
+   connection while its ring is full. The held closing reports are run by
+   the `conn_alloc_release` unit test, and the closing report kept behind
+   owed receive reports by `conn_alloc_release` and the `rx_place_*` unit
+   tests. The completion writer takes about 7
    cycles an entry. `bmj_exc` frees an exception frame's slot at the write
    response.
 3. An out-of-order segment that overlaps two held ranges, or whose new bytes
