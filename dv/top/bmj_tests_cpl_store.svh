@@ -576,6 +576,459 @@ class test_cpl_store_rings extends bmj_cpl_store_test;
   endtask
 endclass
 
+// An entry that a connection owes its ring, as the specification gives it
+class bmj_due;
+  string what;
+  int kind;
+  int status;
+  int opcode = -1;
+  int unsigned handle;
+  int unsigned value0;
+  int unsigned value1;
+endclass
+
+// Queue pairs 0 and 1 with 64-entry submission rings and 4-entry completion rings: R on queue pair 1, G and A on
+// queue pair 0, each with receive buffers posted and advertised. The host stops reading ring 1 and fills it with
+// 40 BAD_OPCODE answers, R's peer sends 3,000 bytes and then a RST at RCV.NXT, and 3,000 cycles later G's peer
+// sends a RST at RCV.NXT while the host aborts A. G's and A's entries must reach ring 0, and A's RST the wire,
+// within CLOSE_BOUND cycles while ring 1 is still full. Once ring 1 is read again, R's entries and the 40 answers
+// must arrive there, each once, and every context ID must be free again. A reset and an abort with every ring
+// read come first, against the same bound.
+class test_close_barrier_full_ring extends bmj_close_test;
+  localparam int OPCODE_UNDEFINED = 'h0F;
+  localparam int OWED = 40;
+  localparam int HELD_QP = 1;
+  localparam int R_BUFFER = 3000;
+  localparam int R_BUFFERS = 3;
+  localparam int G_BUFFER = 3000;
+  localparam int A_BUFFER = 2000;
+  localparam int R_BYTES = 3000;
+  localparam int SETTLE_CYCLES = 2000;
+  localparam int HOLD_CYCLES = 20000;
+  localparam int RST_GAP = 2000;
+  localparam int CLOSE_GAP = 3000;
+  localparam int WATCH_CYCLES = 20000;
+  localparam int DRAIN_CYCLES = 40000;
+  // The specification gives no closing latency, only that a full ring stalls no other queue pair. 5,000 cycles
+  // from the RST's hand-over to the link, or from the ABORT's submission, covers the doorbell, the fetch and a
+  // few completion writes at the memory model's 20 to 200 cycles per access, and the 256-cycle timer barrier.
+  localparam longint CLOSE_BOUND = 5000;
+  int seed;
+  bmj_cmd answers[$];
+  longint arrived0[$];
+  longint arrived1[$];
+
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // A fault with the test, seed and cycle, and what the specification expects against what was seen
+  function void miss(string what, string expected, string seen);
+    fault($sformatf("%s, seed %0d, cycle %0d: %s: expected %s, seen %s", name, seed, cycle, what, expected, seen));
+  endfunction
+
+  function bmj_conn quiet_conn(int qp);
+    bmj_conn c = env.new_conn(qp, 0, 1, 1);
+    template_apart(c);
+    c.auto_run = 0;
+    traffic(c, 0, 0);
+    return c;
+  endfunction
+
+  function void keep(int qp);
+    keep_entries(qp);
+    if (qp == 0) arrived0.delete();
+    else arrived1.delete();
+  endfunction
+
+  // Cycles with the read cycle of every kept entry of rings 0 and 1
+  task step(longint n);
+    repeat (n) begin
+      env.wait_cycles(1);
+      while (arrived0.size() < env.host.qps[0].entries.size()) arrived0.push_back(cycle);
+      while (arrived1.size() < env.host.qps[HELD_QP].entries.size()) arrived1.push_back(cycle);
+    end
+  endtask
+
+  function string entry_text(bytes_t e);
+    return $sformatf("kind %0d status 0x%02x opcode 0x%02x handle 0x%0h value 0 0x%08x value 1 %0d", e[0], e[1], e[2],
+                     env.host.le32(e, 4), env.host.le32(e, 16), env.host.le32(e, 20));
+  endfunction
+
+  function string due_text(bmj_due d);
+    return $sformatf("%s (kind %0d status 0x%02x%s handle 0x%0h value 0 0x%08x value 1 %0d)", d.what, d.kind, d.status,
+                     d.opcode >= 0 ? $sformatf(" opcode 0x%02x", d.opcode) : "", d.handle, d.value0, d.value1);
+  endfunction
+
+  function string dues_text(bmj_due dues[$]);
+    string s = "";
+    foreach (dues[i]) s = {s, i > 0 ? ", then " : "", due_text(dues[i])};
+    return s;
+  endfunction
+
+  function bit is_due(bytes_t e, bmj_due d);
+    return e[0] == d.kind && e[1] == d.status && (d.opcode < 0 || e[2] == d.opcode) && env.host.le32(e, 4) == d.handle &&
+           env.host.le32(e, 16) == d.value0 && env.host.le32(e, 20) == d.value1;
+  endfunction
+
+  function bmj_due due(bmj_conn c, string what, int kind, int status, int unsigned value0, int unsigned value1,
+                       int opcode = -1);
+    bmj_due d = new();
+    d.what = $sformatf("%s: %s", c.name, what);
+    d.kind = kind;
+    d.status = status;
+    d.opcode = opcode;
+    d.handle = c.handle;
+    d.value0 = value0;
+    d.value1 = value1;
+    return d;
+  endfunction
+
+  // Entries owed after the peer's RST and after ABORT
+  function void reset_dues(bmj_conn c, int bytes, int buffers, ref bmj_due dues[$]);
+    dues.push_back(due(c, "RECV with ABORTED", CQ_RECV, ST_ABORTED, c.peer_isn + bytes, buffers));
+    dues.push_back(due(c, "closing STATE with RESET", CQ_STATE, ST_RESET, STATE_CLOSED, 0));
+  endfunction
+
+  function void abort_dues(bmj_conn c, int buffers, ref bmj_due dues[$]);
+    dues.push_back(due(c, "CMD of ABORT with OK", CQ_CMD, ST_OK, 0, 0, OP_ABORT));
+    dues.push_back(due(c, "RECV with ABORTED", CQ_RECV, ST_ABORTED, c.peer_isn, buffers));
+    dues.push_back(due(c, "closing STATE with OK", CQ_STATE, ST_OK, STATE_CLOSED, 0));
+  endfunction
+
+  function string seen_text(int qp, int unsigned handle);
+    string s = "";
+    foreach (env.host.qps[qp].entries[i]) begin
+      bytes_t e = env.host.qps[qp].entries[i];
+      if (env.host.le32(e, 4) != handle) continue;
+      s = {s, s != "" ? "; " : "", $sformatf("entry %0d: %s", i, entry_text(e))};
+    end
+    return s != "" ? s : $sformatf("no entry of handle 0x%0h on ring %0d", handle, qp);
+  endfunction
+
+  function int answered();
+    int n = 0;
+    foreach (answers[i]) if (answers[i].done) n++;
+    return n;
+  endfunction
+
+  function string held_text();
+    bmj_qp q = env.host.qps[HELD_QP];
+    return $sformatf("ring %0d holding %0d unread entries, %0d of its %0d answers read", HELD_QP, q.cq_written - q.cq_reaped,
+                     answered(), OWED);
+  endfunction
+
+  // Index of the kept entry of qp matching d, or -1
+  function int find_due(int qp, bmj_due d);
+    foreach (env.host.qps[qp].entries[i]) if (is_due(env.host.qps[qp].entries[i], d)) return i;
+    return -1;
+  endfunction
+
+  // Every entry due on ring 0 read, and A's RST on the wire, by trigger + CLOSE_BOUND
+  function void bound_check(string what, bmj_due dues[$], bmj_conn abort_conn, longint trigger);
+    foreach (dues[i])
+      if (find_due(0, dues[i]) < 0)
+        miss($sformatf("%s: %0d cycles after the trigger at cycle %0d, with %s", what, cycle - trigger, trigger, held_text()),
+             $sformatf("%s on ring 0 within %0d cycles", due_text(dues[i]), CLOSE_BOUND), seen_text(0, dues[i].handle));
+    if (env.peer.taken.size() == 0)
+      miss($sformatf("%s: %0d cycles after ABORT at cycle %0d", what, cycle - trigger, trigger),
+           $sformatf("%s: RST on the wire within %0d cycles", abort_conn.name, CLOSE_BOUND), "no RST");
+  endfunction
+
+  // The entries of c on ring qp in order: RECV reports of data that move the edge up to bytes, then exactly dues.
+  // With cmd_free, the ABORT's CMD entry (dues[0]) may come anywhere before the closing STATE entry.
+  function void check_sequence(int qp, bmj_conn c, bmj_due dues[$], int bytes, bit cmd_free, string what);
+    bytes_t mine[$];
+    int unsigned reached = 0;
+    int k = 0;
+    string seen = seen_text(qp, c.handle);
+    string expected = $sformatf("RECV entries with OK moving the edge up to RCV.NXT + %0d, then %s", bytes,
+                                dues_text(dues));
+    foreach (env.host.qps[qp].entries[i])
+      if (env.host.le32(env.host.qps[qp].entries[i], 4) == c.handle) mine.push_back(env.host.qps[qp].entries[i]);
+    if (cmd_free) begin
+      int good = 0, bad = 0;
+      for (int i = 0; i < mine.size(); i++)
+        if (mine[i][0] == CQ_CMD) begin
+          if (is_due(mine[i], dues[0]) && i < mine.size() - 1) good++;
+          else bad++;
+          mine.delete(i);
+          i--;
+        end
+      if (good != 1 || bad != 0) miss(what, $sformatf("one %s before the closing STATE entry", due_text(dues[0])), seen);
+      void'(dues.pop_front());
+    end
+    while (k < mine.size() && mine[k][0] == CQ_RECV && mine[k][1] == ST_OK) begin
+      int unsigned at = env.host.le32(mine[k], 16) - c.peer_isn;
+      if (at <= reached || at > bytes) begin
+        miss(what, expected, seen);
+        return;
+      end
+      reached = at;
+      k++;
+    end
+    if (mine.size() - k != dues.size()) begin
+      miss(what, expected, seen);
+      return;
+    end
+    foreach (dues[i])
+      if (!is_due(mine[k+i], dues[i])) begin
+        miss(what, expected, seen);
+        return;
+      end
+    tb_note($sformatf("%s: %0d entries on ring %0d as the specification gives them", c.name, mine.size(), qp));
+  endfunction
+
+  task advertised(bmj_conn list[$]);
+    longint start = cycle;
+    foreach (list[i]) wait_posted(list[i]);
+    foreach (list[i])
+      while (list[i].b_right_max + (longint'(1) << list[i].rcv_wscale) <= list[i].posted_end) begin
+        env.wait_cycles(16);
+        if (cycle - start > 20000)
+          tb_fail($sformatf("%s: buffers of %0d bytes not advertised in 20,000 cycles", list[i].name, list[i].posted_end));
+      end
+  endtask
+
+  // The peer's RST at RCV.NXT on one connection and the host's ABORT of another, in the same cycle
+  function void reset_and_abort(bmj_conn reset_conn, bmj_conn abort_conn, output longint trigger,
+                                output int unsigned abort_seq);
+    reset_conn.p_hold = 1;
+    reset_conn.aborting = 1;
+    reset_conn.expect_close_status = ST_RESET;
+    abort_conn.expect_close_status = ST_OK;
+    abort_seq = off_to_seq(abort_conn.blk_isn, abort_conn.b_nxt_max);
+    env.peer.taker = abort_conn;
+    env.peer.taken.delete();
+    trigger = cycle;
+    env.peer.send_seg(reset_conn, peer_segment(reset_conn, reset_conn.p_nxt, 0, TCP_RST));
+    env.host.simple(abort_conn, OP_ABORT);
+  endfunction
+
+  // A's RST at SND.NXT from its template, by the bound
+  function void rst_check(bmj_conn abort_conn, int unsigned abort_seq, longint trigger, string what);
+    bmj_frame rst = one_rst(abort_conn, abort_seq, what);
+    if (rst != null && rst.first_cycle - trigger > CLOSE_BOUND)
+      miss($sformatf("%s: %s's RST", what, abort_conn.name), $sformatf("RST within %0d cycles of ABORT", CLOSE_BOUND),
+           $sformatf("RST %0d cycles after ABORT", rst.first_cycle - trigger));
+    env.peer.taker = null;
+  endfunction
+
+  // The same reset and abort with every ring read
+  task baseline();
+    bmj_conn reset_conn = quiet_conn(0);
+    bmj_conn abort_conn = quiet_conn(0);
+    bmj_conn pair[$];
+    bmj_due dues[$];
+    longint trigger;
+    int unsigned abort_seq;
+    pair.push_back(reset_conn);
+    pair.push_back(abort_conn);
+    install_all(pair);
+    void'(env.host.post(reset_conn, G_BUFFER, 0));
+    void'(env.host.post(abort_conn, A_BUFFER, 0));
+    advertised(pair);
+    idle_wait();
+    keep(0);
+    reset_dues(reset_conn, 0, 1, dues);
+    abort_dues(abort_conn, 1, dues);
+    reset_and_abort(reset_conn, abort_conn, trigger, abort_seq);
+    while (!reset_conn.closed || !abort_conn.closed) begin
+      step(1);
+      if (cycle - trigger == CLOSE_BOUND) bound_check("with every ring read", dues, abort_conn, trigger);
+      if (cycle - trigger > WATCH_CYCLES) begin
+        miss("with every ring read", "both connections closed", $sformatf("%s %0s and %s %0s %0d cycles after the trigger",
+             reset_conn.name, reset_conn.closed ? "closed" : "open", abort_conn.name, abort_conn.closed ? "closed" : "open",
+             WATCH_CYCLES));
+        report_faults();
+      end
+    end
+    tb_note($sformatf("with every ring read: %s closed by its peer's RST and %s by ABORT within %0d cycles", reset_conn.name,
+                      abort_conn.name, cycle - trigger));
+    step(200);
+    rst_check(abort_conn, abort_seq, trigger, "ABORT with every ring read");
+    env.host.qps[0].keep_entries = 0;
+  endtask
+
+  virtual task body();
+    bmj_conn r, g, a;
+    bmj_conn three[$];
+    bmj_conn fresh[$];
+    bmj_due dues[$];
+    bmj_due r_dues[$];
+    bmj_qp held;
+    longint start, trigger, reread;
+    int unsigned abort_seq, v;
+    string errors[$];
+    void'($value$plusargs("verilator+seed+%d", seed));
+    tb_note($sformatf("seed %0d, bound %0d cycles from each trigger", seed, CLOSE_BOUND));
+    env.max_cycles = 600000;
+    env.host.n_qp_used = 2;
+    for (int i = 0; i < 2; i++) begin
+      env.host.qps[i].sq_log = 6;
+      env.host.qps[i].cq_log = 2;
+    end
+    env.bring_up();
+    held = env.host.qps[HELD_QP];
+    baseline();
+    idle_wait();
+
+    // three connections with buffers advertised
+    r = quiet_conn(HELD_QP);
+    g = quiet_conn(0);
+    a = quiet_conn(0);
+    three.push_back(r);
+    three.push_back(g);
+    three.push_back(a);
+    install_all(three);
+    for (int i = 0; i < R_BUFFERS; i++) void'(env.host.post(r, R_BUFFER, 0));
+    void'(env.host.post(g, G_BUFFER, 0));
+    void'(env.host.post(a, A_BUFFER, 0));
+    advertised(three);
+    step(SETTLE_CYCLES);
+    tb_note($sformatf("R is %s on QP %0d, G is %s and A is %s on QP 0", r.name, HELD_QP, g.name, a.name));
+
+    // ring 1 no longer read, and 40 answers owed there
+    keep(HELD_QP);
+    held.reap = 0;
+    for (int i = 0; i < OWED; i++) begin
+      bmj_cmd k = env.host.new_cmd(null, OPCODE_UNDEFINED, HELD_QP);
+      k.test_checks = 1;
+      k.exp_status = ST_BAD_OPCODE;
+      answers.push_back(k);
+      env.host.submit(HELD_QP, env.host.entry(OPCODE_UNDEFINED, 0, k.cookie));
+    end
+    step(HOLD_CYCLES);
+    if (held.cq_written - held.cq_reaped != held.cq_size() - 1)
+      miss("ring 1 after the BAD_OPCODE entries", $sformatf("%0d unread entries", held.cq_size() - 1),
+           $sformatf("%0d", held.cq_written - held.cq_reaped));
+
+    // R's data, then its peer's RST
+    r.p_target = R_BYTES;
+    start = cycle;
+    while (r.p_una < R_BYTES) begin
+      step(16);
+      if (cycle - start > 20000)
+        tb_fail($sformatf("%s: %0d of the peer's %0d bytes acknowledged by the block in 20,000 cycles", r.name, r.p_una,
+                          R_BYTES));
+    end
+    r.p_hold = 1;
+    step(RST_GAP);
+    r.aborting = 1;
+    r.expect_close_status = ST_RESET;
+    env.peer.send_seg(r, peer_segment(r, r.p_nxt, 0, TCP_RST));
+    step(CLOSE_GAP);
+
+    // G's peer resets G and the host aborts A, with ring 1 still full
+    keep(0);
+    reset_dues(g, 0, 1, dues);
+    abort_dues(a, 1, dues);
+    reset_and_abort(g, a, trigger, abort_seq);
+    while (cycle - trigger < WATCH_CYCLES) begin
+      step(1);
+      if (cycle - trigger == CLOSE_BOUND) bound_check("beside the full ring 1", dues, a, trigger);
+    end
+    if (held.cq_written - held.cq_reaped != held.cq_size() - 1 || r.closed)
+      miss("ring 1 while it is not read", $sformatf("%0d unread entries and %s open", held.cq_size() - 1, r.name),
+           $sformatf("%0d unread entries and %s %0s", held.cq_written - held.cq_reaped, r.name, r.closed ? "closed" : "open"));
+    foreach (dues[i]) begin
+      int at = find_due(0, dues[i]);
+      if (at >= 0)
+        tb_note($sformatf("%s read %0d cycles after the trigger", due_text(dues[i]), arrived0[at] - trigger));
+      else
+        tb_note($sformatf("%s not read %0d cycles after the trigger", due_text(dues[i]), WATCH_CYCLES));
+    end
+    rst_check(a, abort_seq, trigger, "ABORT beside the full ring 1");
+
+    // ring 1 read again
+    held.reap = 1;
+    reread = cycle;
+    while (!r.closed || !g.closed || !a.closed || answered() < OWED) begin
+      step(16);
+      if (cycle - reread > DRAIN_CYCLES) begin
+        miss($sformatf("%0d cycles after ring 1 is read again", DRAIN_CYCLES),
+             $sformatf("%s, %s and %s closed and %0d answers read", r.name, g.name, a.name, OWED),
+             $sformatf("%s %0s, %s %0s, %s %0s, %s", r.name, r.closed ? "closed" : "open", g.name,
+                       g.closed ? "closed" : "open", a.name, a.closed ? "closed" : "open", held_text()));
+        report_faults();
+      end
+    end
+    step(2000);
+    tb_note($sformatf("every entry read within %0d cycles after ring 1 is read again at cycle %0d", cycle - reread, reread));
+    foreach (dues[i]) begin
+      int at = find_due(0, dues[i]);
+      if (at >= 0 && arrived0[at] > trigger + WATCH_CYCLES)
+        tb_note($sformatf("%s read %0d cycles after ring 1 is read again", due_text(dues[i]), arrived0[at] - reread));
+    end
+
+    foreach (held.entries[i])
+      if (env.host.le32(held.entries[i], 4) == r.handle)
+        tb_note($sformatf("%s's entry %0d of ring 1 read %0d cycles after ring 1 is read again: %s", r.name, i,
+                          arrived1[i] - reread, entry_text(held.entries[i])));
+
+    // every entry once and in order
+    begin
+      bmj_due g_dues[$], a_dues[$];
+      int seen[longint unsigned];
+      reset_dues(g, 0, 1, g_dues);
+      abort_dues(a, 1, a_dues);
+      reset_dues(r, R_BYTES, R_BUFFERS, r_dues);
+      check_sequence(0, g, g_dues, 0, 0, $sformatf("%s's entries on ring 0", g.name));
+      check_sequence(0, a, a_dues, 0, 1, $sformatf("%s's entries on ring 0", a.name));
+      check_sequence(HELD_QP, r, r_dues, R_BYTES, 0, $sformatf("%s's entries on ring 1", r.name));
+      foreach (env.host.qps[0].entries[i]) begin
+        int unsigned h = env.host.le32(env.host.qps[0].entries[i], 4);
+        if (h != g.handle && h != a.handle)
+          miss("ring 0", $sformatf("entries of %s and %s only", g.name, a.name),
+               $sformatf("entry %0d: %s", i, entry_text(env.host.qps[0].entries[i])));
+      end
+      foreach (held.entries[i]) begin
+        bytes_t e = held.entries[i];
+        longint unsigned cookie = {env.host.le32(e, 12), env.host.le32(e, 8)};
+        bit owed = 0;
+        if (env.host.le32(e, 4) == r.handle && e[0] != CQ_CMD) continue;
+        foreach (answers[j]) if (answers[j].cookie == cookie) owed = 1;
+        if (!owed || e[0] != CQ_CMD || e[1] != ST_BAD_OPCODE || e[2] != OPCODE_UNDEFINED || env.host.le32(e, 4) != 0 ||
+            env.host.le32(e, 16) != 0 || env.host.le32(e, 20) != 0)
+          miss("ring 1", $sformatf("%s's entries or the answer to one of the %0d undefined opcodes (kind 1 status 0x%02x opcode 0x%02x handle 0 values 0)",
+                                   r.name, OWED, ST_BAD_OPCODE, OPCODE_UNDEFINED),
+               $sformatf("entry %0d: %s cookie 0x%0h", i, entry_text(e), cookie));
+        else if (seen.exists(cookie))
+          miss("ring 1", $sformatf("the answer with cookie 0x%0h once", cookie), $sformatf("again in entry %0d", i));
+        else seen[cookie] = 1;
+        if (i < held.cq_size() - 1 && e[0] != CQ_CMD)
+          miss("ring 1", $sformatf("entry %0d one of the answers that filled the ring before R's data", i), entry_text(e));
+      end
+      if (seen.num() != OWED)
+        miss("ring 1", $sformatf("%0d answers to the undefined opcode", OWED), $sformatf("%0d", seen.num()));
+      foreach (answers[i])
+        if (!answers[i].done || answers[i].done_qp != HELD_QP)
+          miss("ring 1", $sformatf("the answer with cookie 0x%0h on ring %0d", answers[i].cookie, HELD_QP),
+               answers[i].done ? $sformatf("on ring %0d", answers[i].done_qp) : "none");
+      env.host.qps[0].keep_entries = 0;
+      held.keep_entries = 0;
+    end
+
+    // every context ID free again, and new connections on both queue pairs
+    env.wait_quiet(QUIESCE_CYCLES + 200);
+    env.lite.read(REG_FREE_CONN, v);
+    if (v[15:0] != env.n_conn)
+      miss("FREE_CONN once every connection is closed", $sformatf("%0d", env.n_conn), $sformatf("%0d", v[15:0]));
+    else tb_note($sformatf("FREE_CONN %0d of %0d", v[15:0], env.n_conn));
+    fresh.push_back(quiet_conn(0));
+    fresh.push_back(quiet_conn(HELD_QP));
+    install_all(fresh);
+    close_all(fresh);
+    env.compare_stat(STAT_CONN_OPENED, 7, "connections opened", errors);
+    env.compare_stat(STAT_CONN_CLOSED, 7, "connections closed", errors);
+    env.compare_stat(STAT_CONN_RESET, 3, "connections reset by the peer", errors);
+    foreach (errors[i]) miss("counters", "the testbench's counts", errors[i]);
+    env.final_checks(1);
+    env.tshark_checks(0);
+    report_faults();
+  endtask
+endclass
+
 function automatic bmj_test cpl_store_test(bmj_env env, string name);
   case (name)
     "cpl_store_listener": begin
@@ -588,6 +1041,10 @@ function automatic bmj_test cpl_store_test(bmj_env env, string name);
     end
     "cpl_store_all_rings": begin
       test_cpl_store_rings t = new(env, name, env.n_qp, 1);
+      return t;
+    end
+    "close_barrier_full_ring": begin
+      test_close_barrier_full_ring t = new(env, name);
       return t;
     end
     default: return null;
