@@ -80,7 +80,6 @@ module bmj_dma_rd
   } burst_t;
 
   localparam int RINFO_W = $bits(rinfo_t);
-  localparam int BURST_REC_W = $bits(burst_t);
 
   logic run_r;
   logic tags_ready_r;
@@ -261,9 +260,19 @@ module bmj_dma_rd
   logic   [N_RDQ-1:0] burst_valid;
   logic   [N_RDQ-1:0] burst_pop;
   burst_t [N_RDQ-1:0] burst_head;
+  burst_t [N_RDQ-1:0] burst_after;
+  logic   [N_RDQ-1:0][TAG_COUNT_W-1:0] burst_count;
+
+  function automatic logic [TAG_W-1:0] next_slot(input logic [TAG_W-1:0] slot);
+    return (int'(slot) == N_RTAG - 1) ? '0 : slot + 1'b1;
+  endfunction
 
   for (genvar q = 0; q < N_RDQ; q++) begin : g_queue
     burst_t burst_in;
+    burst_t burst_mem_r[N_RTAG];
+    logic [TAG_W-1:0] burst_wr_ptr_r;
+    logic [TAG_W-1:0] burst_rd_ptr_r;
+    logic [TAG_COUNT_W-1:0] burst_count_r;
 
     assign burst_in.tag = tag_head;
     assign burst_in.len_m1 = BURST_W'(issue_len - 1'b1);
@@ -283,20 +292,34 @@ module bmj_dma_rd
         .o_count()
     );
 
-    bmj_fifo #(
-        .WIDTH(BURST_REC_W),
-        .DEPTH(N_RTAG)
-    ) u_burst (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(split_grant[q]),
-        .o_ready(),
-        .i_data (burst_in),
-        .o_valid(burst_valid[q]),
-        .i_ready(burst_pop[q]),
-        .o_data (burst_head[q]),
-        .o_count()
-    );
+    // Burst order, read at the head and at the entry behind it. A queue never
+    // holds more bursts than there are tags, so a push always finds room.
+    always_ff @(posedge i_clk) begin
+      if (split_grant[q]) begin
+        burst_mem_r[burst_wr_ptr_r] <= burst_in;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        burst_wr_ptr_r <= '0;
+        burst_rd_ptr_r <= '0;
+        burst_count_r <= '0;
+      end else begin
+        if (split_grant[q]) begin
+          burst_wr_ptr_r <= next_slot(burst_wr_ptr_r);
+        end
+        if (burst_pop[q]) begin
+          burst_rd_ptr_r <= next_slot(burst_rd_ptr_r);
+        end
+        burst_count_r <= burst_count_r + TAG_COUNT_W'(split_grant[q]) - TAG_COUNT_W'(burst_pop[q]);
+      end
+    end
+
+    assign burst_valid[q] = (burst_count_r != '0);
+    assign burst_head[q] = burst_mem_r[burst_rd_ptr_r];
+    assign burst_after[q] = burst_mem_r[next_slot(burst_rd_ptr_r)];
+    assign burst_count[q] = burst_count_r;
   end
 
   // Read data capture
@@ -370,6 +393,8 @@ module bmj_dma_rd
   logic [N_RDQ-1:0][BEATS_W-1:0] reads_done_r;
   logic [N_RDQ-1:0][BEATS_W-1:0] emits_done_r;
   logic [N_RDQ-1:0][BURST_W-1:0] burst_beat_r;
+  logic [N_RDQ-1:0][BURST_W:0] head_arrived_r;
+  logic [N_RDQ-1:0] beat_here_r;
   logic [N_RDQ-1:0] step_read;
   logic [N_RDQ-1:0] step_emit;
   logic [N_RDQ-1:0] step_ready;
@@ -377,13 +402,10 @@ module bmj_dma_rd
 
   always_comb begin
     for (int q = 0; q < N_RDQ; q++) begin
-      logic [TAG_W-1:0] tag;
-      tag = burst_head[q].tag;
       step_read[q] = (reads_done_r[q] < rinfo_head[q].src_beats);
       step_emit[q] = (!rinfo_head[q].lead || (reads_done_r[q] != '0)) &&
           (emits_done_r[q] < rinfo_head[q].dst_beats);
-      step_ready[q] = rinfo_valid[q] && (!step_read[q] || (burst_valid[q] &&
-          (arrived_r[tag] > {1'b0, burst_beat_r[q]})));
+      step_ready[q] = rinfo_valid[q] && (!step_read[q] || (burst_valid[q] && beat_here_r[q]));
       step_end[q] = (!step_read[q] || (reads_done_r[q] + 1'b1 == rinfo_head[q].src_beats)) &&
           (step_emit[q] ? (emits_done_r[q] + 1'b1 == rinfo_head[q].dst_beats) :
           (emits_done_r[q] == rinfo_head[q].dst_beats));
@@ -438,6 +460,57 @@ module bmj_dma_rd
           end
         end
       end
+    end
+  end
+
+  // Head beat arrival, a cycle ahead
+  //
+  // The arrived count of each queue's head burst, and whether its next beat is
+  // in, are registered, so the step request no longer passes through the burst
+  // order and the count table. A burst that becomes the head as it is pushed
+  // starts at zero, because its address has not gone out and its tag was
+  // cleared before it came back to the free list.
+  logic [N_RDQ-1:0][BURST_W:0] head_arrived_nxt;
+  logic [N_RDQ-1:0] beat_here_nxt;
+
+  always_comb begin
+    for (int q = 0; q < N_RDQ; q++) begin
+      logic [TAG_W-1:0] after_tag;
+      logic [BURST_W:0] stay;
+      logic [BURST_W:0] after;
+      logic [BURST_W:0] beat;
+
+      after_tag = burst_after[q].tag;
+      stay = head_arrived_r[q] + (BURST_W + 1)'(rob_we && (r_tag == burst_head[q].tag));
+      after = arrived_r[after_tag] + (BURST_W + 1)'(rob_we && (r_tag == after_tag));
+      beat = {1'b0, burst_beat_r[q]};
+      if (burst_count[q] == '0) begin
+        stay = '0;
+      end
+      if (burst_count[q] <= TAG_COUNT_W'(1)) begin
+        after = '0;
+      end
+
+      if (burst_pop[q]) begin
+        head_arrived_nxt[q] = after;
+        beat_here_nxt[q] = (after != '0);
+      end else if (deliver_grant[q] && step_read[q]) begin
+        head_arrived_nxt[q] = stay;
+        beat_here_nxt[q] = (stay > beat + 1'b1);
+      end else begin
+        head_arrived_nxt[q] = stay;
+        beat_here_nxt[q] = (stay > beat);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_arrived_r <= '0;
+      beat_here_r <= '0;
+    end else begin
+      head_arrived_r <= head_arrived_nxt;
+      beat_here_r <= beat_here_nxt;
     end
   end
 
@@ -635,6 +708,20 @@ module bmj_dma_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(tag_pop && !clear_valid_r && int'(tags_used_r) == N_RTAG) &&
       !(clear_valid_r && !tag_pop && tags_used_r == '0));
+  for (genvar q = 0; q < N_RDQ; q++) begin : g_head_check
+    a_burst_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        split_grant[q] |-> (int'(burst_count[q]) < N_RTAG));
+    a_burst_pop_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_pop[q] |-> burst_valid[q]);
+    a_head_arrived :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        burst_valid[q] |-> (head_arrived_r[q] == arrived_r[burst_head[q].tag]));
+    a_beat_here :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        burst_valid[q] |-> (beat_here_r[q] == (head_arrived_r[q] > {1'b0, burst_beat_r[q]})));
+  end
+
   a_rdd_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rdd_valid));
 `endif
