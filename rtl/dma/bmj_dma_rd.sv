@@ -61,6 +61,7 @@ module bmj_dma_rd
   localparam int ROB_ADDR_W = TAG_W + BURST_W;
   localparam int Q_W = width_of(N_RDQ);
   localparam int RQ_DEPTH = 16;
+  localparam int RQ_W = $clog2(RQ_DEPTH);
   localparam logic [1:0] BURST_INCR = 2'b01;
 
   // Request as the delivery side needs it
@@ -78,8 +79,6 @@ module bmj_dma_rd
     logic [TAG_W-1:0]   tag;
     logic [BURST_W-1:0] len_m1;
   } burst_t;
-
-  localparam int RINFO_W = $bits(rinfo_t);
 
   logic run_r;
   logic tags_ready_r;
@@ -257,6 +256,8 @@ module bmj_dma_rd
   logic   [N_RDQ-1:0] rinfo_valid;
   logic   [N_RDQ-1:0] rinfo_pop;
   rinfo_t [N_RDQ-1:0] rinfo_head;
+  logic   [N_RDQ-1:0] rinfo_after_reads;
+  logic   [N_RDQ-1:0][RQ_W:0] rinfo_count;
   logic   [N_RDQ-1:0] burst_valid;
   logic   [N_RDQ-1:0] burst_pop;
   burst_t [N_RDQ-1:0] burst_head;
@@ -267,8 +268,16 @@ module bmj_dma_rd
     return (int'(slot) == N_RTAG - 1) ? '0 : slot + 1'b1;
   endfunction
 
+  function automatic logic [RQ_W-1:0] next_entry(input logic [RQ_W-1:0] entry);
+    return (int'(entry) == RQ_DEPTH - 1) ? '0 : entry + 1'b1;
+  endfunction
+
   for (genvar q = 0; q < N_RDQ; q++) begin : g_queue
     burst_t burst_in;
+    rinfo_t rinfo_mem_r[RQ_DEPTH];
+    logic [RQ_W-1:0] rinfo_wr_ptr_r;
+    logic [RQ_W-1:0] rinfo_rd_ptr_r;
+    logic [RQ_W:0] rinfo_count_r;
     burst_t burst_mem_r[N_RTAG];
     logic [TAG_W-1:0] burst_wr_ptr_r;
     logic [TAG_W-1:0] burst_rd_ptr_r;
@@ -277,20 +286,34 @@ module bmj_dma_rd
     assign burst_in.tag = tag_head;
     assign burst_in.len_m1 = BURST_W'(issue_len - 1'b1);
 
-    bmj_fifo #(
-        .WIDTH(RINFO_W),
-        .DEPTH(RQ_DEPTH)
-    ) u_rinfo (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(accept[q]),
-        .o_ready(rinfo_ready[q]),
-        .i_data (rinfo_in[q]),
-        .o_valid(rinfo_valid[q]),
-        .i_ready(rinfo_pop[q]),
-        .o_data (rinfo_head[q]),
-        .o_count()
-    );
+    // Requests in order, read at the head and at the entry behind it
+    always_ff @(posedge i_clk) begin
+      if (accept[q]) begin
+        rinfo_mem_r[rinfo_wr_ptr_r] <= rinfo_in[q];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rinfo_wr_ptr_r <= '0;
+        rinfo_rd_ptr_r <= '0;
+        rinfo_count_r <= '0;
+      end else begin
+        if (accept[q]) begin
+          rinfo_wr_ptr_r <= next_entry(rinfo_wr_ptr_r);
+        end
+        if (rinfo_pop[q]) begin
+          rinfo_rd_ptr_r <= next_entry(rinfo_rd_ptr_r);
+        end
+        rinfo_count_r <= rinfo_count_r + (RQ_W + 1)'(accept[q]) - (RQ_W + 1)'(rinfo_pop[q]);
+      end
+    end
+
+    assign rinfo_ready[q] = (rinfo_count_r != (RQ_W + 1)'(RQ_DEPTH));
+    assign rinfo_valid[q] = (rinfo_count_r != '0);
+    assign rinfo_head[q] = rinfo_mem_r[rinfo_rd_ptr_r];
+    assign rinfo_after_reads[q] = (rinfo_mem_r[next_entry(rinfo_rd_ptr_r)].src_beats != '0);
+    assign rinfo_count[q] = rinfo_count_r;
 
     // Burst order, read at the head and at the entry behind it. A queue never
     // holds more bursts than there are tags, so a push always finds room.
@@ -395,20 +418,22 @@ module bmj_dma_rd
   logic [N_RDQ-1:0][BURST_W-1:0] burst_beat_r;
   logic [N_RDQ-1:0][BURST_W:0] head_arrived_r;
   logic [N_RDQ-1:0] beat_here_r;
-  logic [N_RDQ-1:0] step_read;
+  logic [N_RDQ-1:0] step_read_r;
   logic [N_RDQ-1:0] step_emit;
   logic [N_RDQ-1:0] step_ready;
   logic [N_RDQ-1:0] step_end;
+  logic [N_RDQ-1:0] emit_first;
+  logic [N_RDQ-1:0] emit_last;
 
   always_comb begin
     for (int q = 0; q < N_RDQ; q++) begin
-      step_read[q] = (reads_done_r[q] < rinfo_head[q].src_beats);
       step_emit[q] = (!rinfo_head[q].lead || (reads_done_r[q] != '0)) &&
           (emits_done_r[q] < rinfo_head[q].dst_beats);
-      step_ready[q] = rinfo_valid[q] && (!step_read[q] || (burst_valid[q] && beat_here_r[q]));
-      step_end[q] = (!step_read[q] || (reads_done_r[q] + 1'b1 == rinfo_head[q].src_beats)) &&
-          (step_emit[q] ? (emits_done_r[q] + 1'b1 == rinfo_head[q].dst_beats) :
-          (emits_done_r[q] == rinfo_head[q].dst_beats));
+      step_ready[q] = rinfo_valid[q] && (!step_read_r[q] || (burst_valid[q] && beat_here_r[q]));
+      emit_first[q] = (emits_done_r[q] == '0);
+      emit_last[q] = (emits_done_r[q] + 1'b1 == rinfo_head[q].dst_beats);
+      step_end[q] = (!step_read_r[q] || (reads_done_r[q] + 1'b1 == rinfo_head[q].src_beats)) &&
+          (step_emit[q] ? emit_last[q] : (emits_done_r[q] == rinfo_head[q].dst_beats));
     end
   end
 
@@ -430,12 +455,12 @@ module bmj_dma_rd
   );
 
   assign deliver_last_beat = (burst_beat_r[deliver_q] == burst_head[deliver_q].len_m1);
-  assign release_valid = deliver && step_read[deliver_q] && deliver_last_beat;
+  assign release_valid = deliver && step_read_r[deliver_q] && deliver_last_beat;
   assign release_tag = burst_head[deliver_q].tag;
 
   always_comb begin
     for (int q = 0; q < N_RDQ; q++) begin
-      burst_pop[q] = deliver_grant[q] && step_read[q] && deliver_last_beat;
+      burst_pop[q] = deliver_grant[q] && step_read_r[q] && deliver_last_beat;
       rinfo_pop[q] = deliver_grant[q] && step_end[q];
     end
   end
@@ -452,10 +477,10 @@ module bmj_dma_rd
             reads_done_r[q] <= '0;
             emits_done_r[q] <= '0;
           end else begin
-            reads_done_r[q] <= reads_done_r[q] + BEATS_W'(step_read[q]);
+            reads_done_r[q] <= reads_done_r[q] + BEATS_W'(step_read_r[q]);
             emits_done_r[q] <= emits_done_r[q] + BEATS_W'(step_emit[q]);
           end
-          if (step_read[q]) begin
+          if (step_read_r[q]) begin
             burst_beat_r[q] <= deliver_last_beat ? '0 : burst_beat_r[q] + 1'b1;
           end
         end
@@ -494,7 +519,7 @@ module bmj_dma_rd
       if (burst_pop[q]) begin
         head_arrived_nxt[q] = after;
         beat_here_nxt[q] = (after != '0);
-      end else if (deliver_grant[q] && step_read[q]) begin
+      end else if (deliver_grant[q] && step_read_r[q]) begin
         head_arrived_nxt[q] = stay;
         beat_here_nxt[q] = (stay > beat + 1'b1);
       end else begin
@@ -514,6 +539,37 @@ module bmj_dma_rd
     end
   end
 
+  // Head read flag, a cycle ahead
+  //
+  // A request that becomes the head has read nothing yet, so its flag is
+  // whether it has a source beat at all.
+  logic [N_RDQ-1:0] step_read_nxt;
+
+  always_comb begin
+    for (int q = 0; q < N_RDQ; q++) begin
+      logic new_reads;
+
+      new_reads = (rinfo_in[q].src_beats != '0);
+      step_read_nxt[q] = step_read_r[q];
+      if (rinfo_pop[q]) begin
+        step_read_nxt[q] = (accept[q] && (rinfo_count[q] == (RQ_W + 1)'(1))) ? new_reads :
+            rinfo_after_reads[q];
+      end else if (deliver_grant[q]) begin
+        step_read_nxt[q] = step_read_r[q] && (reads_done_r[q] + 1'b1 < rinfo_head[q].src_beats);
+      end else if (accept[q] && (rinfo_count[q] == '0)) begin
+        step_read_nxt[q] = new_reads;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_read_r <= '0;
+    end else begin
+      step_read_r <= step_read_nxt;
+    end
+  end
+
   // Reorder RAM; the top bit carries the beat's error response
   logic [ROB_ADDR_W-1:0] rob_rd_addr;
   logic [DATA_W:0] rob_rd_data;
@@ -529,7 +585,7 @@ module bmj_dma_rd
       .i_wr_en  (rob_we),
       .i_wr_addr(rob_wr_addr),
       .i_wr_data({r_err_r, r_data_r}),
-      .i_rd_en  (deliver && step_read[deliver_q]),
+      .i_rd_en  (deliver && step_read_r[deliver_q]),
       .i_rd_addr(rob_rd_addr),
       .o_rd_data(rob_rd_data)
   );
@@ -556,10 +612,10 @@ module bmj_dma_rd
 
   always_ff @(posedge i_clk) begin
     d_q_r <= deliver_q;
-    d_read_r <= step_read[deliver_q];
+    d_read_r <= step_read_r[deliver_q];
     d_emit_r <= step_emit[deliver_q];
-    d_first_r <= (emits_done_r[deliver_q] == '0);
-    d_last_r <= (emits_done_r[deliver_q] + 1'b1 == rinfo_head[deliver_q].dst_beats);
+    d_first_r <= emit_first[deliver_q];
+    d_last_r <= emit_last[deliver_q];
     d_rot_r <= rinfo_head[deliver_q].rot;
     d_first_lane_r <= rinfo_head[deliver_q].first_lane;
     d_last_lane_r <= rinfo_head[deliver_q].last_lane;
@@ -717,6 +773,11 @@ module bmj_dma_rd
     a_head_arrived :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         burst_valid[q] |-> (head_arrived_r[q] == arrived_r[burst_head[q].tag]));
+    a_rinfo_pop_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rinfo_pop[q] |-> rinfo_valid[q]);
+    a_step_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rinfo_valid[q] |-> (step_read_r[q] == (reads_done_r[q] < rinfo_head[q].src_beats)));
     a_beat_here :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         burst_valid[q] |-> (beat_here_r[q] == (head_arrived_r[q] > {1'b0, burst_beat_r[q]})));
