@@ -172,8 +172,7 @@ module bmj_dma_rd
   logic ar_free;
   logic issue;
   logic [BEAT_ADDR_W-1:0] issue_addr;
-  logic [BEATS_W-1:0] issue_left;
-  logic [PAGE_W:0] to_page;
+  logic [N_RDQ-1:0][BURST_W:0] split_len;
   logic [BURST_W:0] issue_len;
 
   assign ar_free = !o_m_arvalid || i_m_arready;
@@ -181,16 +180,21 @@ module bmj_dma_rd
   assign issue = split_any;
   assign tag_pop = issue;
   assign issue_addr = split_addr_r[split_q];
-  assign issue_left = split_left_r[split_q];
-  assign to_page = (PAGE_W + 1)'(PAGE_BEATS) - (PAGE_W + 1)'(issue_addr[PAGE_W-1:0]);
+  assign issue_len = split_len[split_q];
 
+  // Each queue's next burst length is formed before the grant picks a queue
   always_comb begin
-    issue_len = (BURST_W + 1)'(BURST_MAX);
-    if (to_page < (PAGE_W + 1)'(issue_len)) begin
-      issue_len = to_page[BURST_W:0];
-    end
-    if (issue_left < BEATS_W'(issue_len)) begin
-      issue_len = issue_left[BURST_W:0];
+    for (int q = 0; q < N_RDQ; q++) begin
+      logic [PAGE_W:0] to_page;
+
+      to_page = (PAGE_W + 1)'(PAGE_BEATS) - (PAGE_W + 1)'(split_addr_r[q][PAGE_W-1:0]);
+      split_len[q] = (BURST_W + 1)'(BURST_MAX);
+      if (to_page < (PAGE_W + 1)'(split_len[q])) begin
+        split_len[q] = to_page[BURST_W:0];
+      end
+      if (split_left_r[q] < BEATS_W'(split_len[q])) begin
+        split_len[q] = split_left_r[q][BURST_W:0];
+      end
     end
   end
 
@@ -213,7 +217,7 @@ module bmj_dma_rd
       for (int q = 0; q < N_RDQ; q++) begin
         if (accept[q]) begin
           split_valid_r[q] <= 1'b1;
-        end else if (split_grant[q] && (issue_left == BEATS_W'(issue_len))) begin
+        end else if (split_grant[q] && (split_left_r[q] == BEATS_W'(split_len[q]))) begin
           split_valid_r[q] <= 1'b0;
         end
       end
@@ -226,8 +230,8 @@ module bmj_dma_rd
         split_addr_r[q] <= i_rd_req[q].addr[HOST_ADDR_W-1:LANE_W];
         split_left_r[q] <= rinfo_in[q].src_beats;
       end else if (split_grant[q]) begin
-        split_addr_r[q] <= issue_addr + BEAT_ADDR_W'(issue_len);
-        split_left_r[q] <= issue_left - BEATS_W'(issue_len);
+        split_addr_r[q] <= split_addr_r[q] + BEAT_ADDR_W'(split_len[q]);
+        split_left_r[q] <= split_left_r[q] - BEATS_W'(split_len[q]);
       end
     end
   end
@@ -284,7 +288,7 @@ module bmj_dma_rd
     logic [TAG_COUNT_W-1:0] burst_count_r;
 
     assign burst_in.tag = tag_head;
-    assign burst_in.len_m1 = BURST_W'(issue_len - 1'b1);
+    assign burst_in.len_m1 = BURST_W'(split_len[q] - 1'b1);
 
     // Requests in order, read at the head and at the entry behind it
     always_ff @(posedge i_clk) begin
