@@ -282,6 +282,7 @@ module bmj_dma_rd
     logic [RQ_W-1:0] rinfo_wr_ptr_r;
     logic [RQ_W-1:0] rinfo_rd_ptr_r;
     logic [RQ_W:0] rinfo_count_r;
+    logic rinfo_valid_r;
     burst_t burst_mem_r[N_RTAG];
     logic [TAG_W-1:0] burst_wr_ptr_r;
     logic [TAG_W-1:0] burst_rd_ptr_r;
@@ -302,6 +303,7 @@ module bmj_dma_rd
         rinfo_wr_ptr_r <= '0;
         rinfo_rd_ptr_r <= '0;
         rinfo_count_r <= '0;
+        rinfo_valid_r <= 1'b0;
       end else begin
         if (accept[q]) begin
           rinfo_wr_ptr_r <= next_entry(rinfo_wr_ptr_r);
@@ -310,11 +312,13 @@ module bmj_dma_rd
           rinfo_rd_ptr_r <= next_entry(rinfo_rd_ptr_r);
         end
         rinfo_count_r <= rinfo_count_r + (RQ_W + 1)'(accept[q]) - (RQ_W + 1)'(rinfo_pop[q]);
+        rinfo_valid_r <= accept[q] || (rinfo_count_r > (RQ_W + 1)'(1)) ||
+            (rinfo_valid_r && !rinfo_pop[q]);
       end
     end
 
     assign rinfo_ready[q] = (rinfo_count_r != (RQ_W + 1)'(RQ_DEPTH));
-    assign rinfo_valid[q] = (rinfo_count_r != '0);
+    assign rinfo_valid[q] = rinfo_valid_r;
     assign rinfo_head[q] = rinfo_mem_r[rinfo_rd_ptr_r];
     assign rinfo_after_reads[q] = (rinfo_mem_r[next_entry(rinfo_rd_ptr_r)].src_beats != '0);
     assign rinfo_count[q] = rinfo_count_r;
@@ -433,7 +437,7 @@ module bmj_dma_rd
     for (int q = 0; q < N_RDQ; q++) begin
       step_emit[q] = (!rinfo_head[q].lead || (reads_done_r[q] != '0)) &&
           (emits_done_r[q] < rinfo_head[q].dst_beats);
-      step_ready[q] = rinfo_valid[q] && (!step_read_r[q] || (burst_valid[q] && beat_here_r[q]));
+      step_ready[q] = rinfo_valid[q] && (!step_read_r[q] || beat_here_r[q]);
       emit_first[q] = (emits_done_r[q] == '0);
       emit_last[q] = (emits_done_r[q] + 1'b1 == rinfo_head[q].dst_beats);
       step_end[q] = (!step_read_r[q] || (reads_done_r[q] + 1'b1 == rinfo_head[q].src_beats)) &&
@@ -444,7 +448,7 @@ module bmj_dma_rd
   logic deliver;
   logic [N_RDQ-1:0] deliver_grant;
   logic [Q_W-1:0] deliver_q;
-  logic deliver_last_beat;
+  logic [N_RDQ-1:0] burst_last;
 
   bmj_rr_arb #(
       .N(N_RDQ)
@@ -458,13 +462,13 @@ module bmj_dma_rd
       .o_grant_idx(deliver_q)
   );
 
-  assign deliver_last_beat = (burst_beat_r[deliver_q] == burst_head[deliver_q].len_m1);
-  assign release_valid = deliver && step_read_r[deliver_q] && deliver_last_beat;
+  assign release_valid = |burst_pop;
   assign release_tag = burst_head[deliver_q].tag;
 
   always_comb begin
     for (int q = 0; q < N_RDQ; q++) begin
-      burst_pop[q] = deliver_grant[q] && step_read_r[q] && deliver_last_beat;
+      burst_last[q] = (burst_beat_r[q] == burst_head[q].len_m1);
+      burst_pop[q] = deliver_grant[q] && step_read_r[q] && burst_last[q];
       rinfo_pop[q] = deliver_grant[q] && step_end[q];
     end
   end
@@ -485,7 +489,7 @@ module bmj_dma_rd
             emits_done_r[q] <= emits_done_r[q] + BEATS_W'(step_emit[q]);
           end
           if (step_read_r[q]) begin
-            burst_beat_r[q] <= deliver_last_beat ? '0 : burst_beat_r[q] + 1'b1;
+            burst_beat_r[q] <= burst_last[q] ? '0 : burst_beat_r[q] + 1'b1;
           end
         end
       end
@@ -772,6 +776,11 @@ module bmj_dma_rd
     a_burst_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         split_grant[q] |-> (int'(burst_count[q]) < N_RTAG));
+    a_rinfo_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rinfo_valid[q] == (rinfo_count[q] != '0));
+    a_beat_here_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_here_r[q] |-> burst_valid[q]);
     a_burst_pop_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_pop[q] |-> burst_valid[q]);
     a_head_arrived :
