@@ -61,6 +61,7 @@ module bmj_dma_rd
   localparam int ROB_ADDR_W = TAG_W + BURST_W;
   localparam int Q_W = width_of(N_RDQ);
   localparam int RQ_DEPTH = 16;
+  localparam int RQ_W = $clog2(RQ_DEPTH);
   localparam logic [1:0] BURST_INCR = 2'b01;
 
   // Request as the delivery side needs it
@@ -78,9 +79,6 @@ module bmj_dma_rd
     logic [TAG_W-1:0]   tag;
     logic [BURST_W-1:0] len_m1;
   } burst_t;
-
-  localparam int RINFO_W = $bits(rinfo_t);
-  localparam int BURST_REC_W = $bits(burst_t);
 
   logic run_r;
   logic tags_ready_r;
@@ -174,8 +172,7 @@ module bmj_dma_rd
   logic ar_free;
   logic issue;
   logic [BEAT_ADDR_W-1:0] issue_addr;
-  logic [BEATS_W-1:0] issue_left;
-  logic [PAGE_W:0] to_page;
+  logic [N_RDQ-1:0][BURST_W:0] split_len;
   logic [BURST_W:0] issue_len;
 
   assign ar_free = !o_m_arvalid || i_m_arready;
@@ -183,16 +180,21 @@ module bmj_dma_rd
   assign issue = split_any;
   assign tag_pop = issue;
   assign issue_addr = split_addr_r[split_q];
-  assign issue_left = split_left_r[split_q];
-  assign to_page = (PAGE_W + 1)'(PAGE_BEATS) - (PAGE_W + 1)'(issue_addr[PAGE_W-1:0]);
+  assign issue_len = split_len[split_q];
 
+  // Each queue's next burst length is formed before the grant picks a queue
   always_comb begin
-    issue_len = (BURST_W + 1)'(BURST_MAX);
-    if (to_page < (PAGE_W + 1)'(issue_len)) begin
-      issue_len = to_page[BURST_W:0];
-    end
-    if (issue_left < BEATS_W'(issue_len)) begin
-      issue_len = issue_left[BURST_W:0];
+    for (int q = 0; q < N_RDQ; q++) begin
+      logic [PAGE_W:0] to_page;
+
+      to_page = (PAGE_W + 1)'(PAGE_BEATS) - (PAGE_W + 1)'(split_addr_r[q][PAGE_W-1:0]);
+      split_len[q] = (BURST_W + 1)'(BURST_MAX);
+      if (to_page < (PAGE_W + 1)'(split_len[q])) begin
+        split_len[q] = to_page[BURST_W:0];
+      end
+      if (split_left_r[q] < BEATS_W'(split_len[q])) begin
+        split_len[q] = split_left_r[q][BURST_W:0];
+      end
     end
   end
 
@@ -215,7 +217,7 @@ module bmj_dma_rd
       for (int q = 0; q < N_RDQ; q++) begin
         if (accept[q]) begin
           split_valid_r[q] <= 1'b1;
-        end else if (split_grant[q] && (issue_left == BEATS_W'(issue_len))) begin
+        end else if (split_grant[q] && (split_left_r[q] == BEATS_W'(split_len[q]))) begin
           split_valid_r[q] <= 1'b0;
         end
       end
@@ -228,8 +230,8 @@ module bmj_dma_rd
         split_addr_r[q] <= i_rd_req[q].addr[HOST_ADDR_W-1:LANE_W];
         split_left_r[q] <= rinfo_in[q].src_beats;
       end else if (split_grant[q]) begin
-        split_addr_r[q] <= issue_addr + BEAT_ADDR_W'(issue_len);
-        split_left_r[q] <= issue_left - BEATS_W'(issue_len);
+        split_addr_r[q] <= split_addr_r[q] + BEAT_ADDR_W'(split_len[q]);
+        split_left_r[q] <= split_left_r[q] - BEATS_W'(split_len[q]);
       end
     end
   end
@@ -258,45 +260,97 @@ module bmj_dma_rd
   logic   [N_RDQ-1:0] rinfo_valid;
   logic   [N_RDQ-1:0] rinfo_pop;
   rinfo_t [N_RDQ-1:0] rinfo_head;
+  logic   [N_RDQ-1:0] rinfo_after_reads;
+  logic   [N_RDQ-1:0][RQ_W:0] rinfo_count;
   logic   [N_RDQ-1:0] burst_valid;
   logic   [N_RDQ-1:0] burst_pop;
   burst_t [N_RDQ-1:0] burst_head;
+  burst_t [N_RDQ-1:0] burst_after;
+  logic   [N_RDQ-1:0][TAG_COUNT_W-1:0] burst_count;
+
+  function automatic logic [TAG_W-1:0] next_slot(input logic [TAG_W-1:0] slot);
+    return (int'(slot) == N_RTAG - 1) ? '0 : slot + 1'b1;
+  endfunction
+
+  function automatic logic [RQ_W-1:0] next_entry(input logic [RQ_W-1:0] entry);
+    return (int'(entry) == RQ_DEPTH - 1) ? '0 : entry + 1'b1;
+  endfunction
 
   for (genvar q = 0; q < N_RDQ; q++) begin : g_queue
     burst_t burst_in;
+    rinfo_t rinfo_mem_r[RQ_DEPTH];
+    logic [RQ_W-1:0] rinfo_wr_ptr_r;
+    logic [RQ_W-1:0] rinfo_rd_ptr_r;
+    logic [RQ_W:0] rinfo_count_r;
+    logic rinfo_valid_r;
+    burst_t burst_mem_r[N_RTAG];
+    logic [TAG_W-1:0] burst_wr_ptr_r;
+    logic [TAG_W-1:0] burst_rd_ptr_r;
+    logic [TAG_COUNT_W-1:0] burst_count_r;
 
     assign burst_in.tag = tag_head;
-    assign burst_in.len_m1 = BURST_W'(issue_len - 1'b1);
+    assign burst_in.len_m1 = BURST_W'(split_len[q] - 1'b1);
 
-    bmj_fifo #(
-        .WIDTH(RINFO_W),
-        .DEPTH(RQ_DEPTH)
-    ) u_rinfo (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(accept[q]),
-        .o_ready(rinfo_ready[q]),
-        .i_data (rinfo_in[q]),
-        .o_valid(rinfo_valid[q]),
-        .i_ready(rinfo_pop[q]),
-        .o_data (rinfo_head[q]),
-        .o_count()
-    );
+    // Requests in order, read at the head and at the entry behind it
+    always_ff @(posedge i_clk) begin
+      if (accept[q]) begin
+        rinfo_mem_r[rinfo_wr_ptr_r] <= rinfo_in[q];
+      end
+    end
 
-    bmj_fifo #(
-        .WIDTH(BURST_REC_W),
-        .DEPTH(N_RTAG)
-    ) u_burst (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(split_grant[q]),
-        .o_ready(),
-        .i_data (burst_in),
-        .o_valid(burst_valid[q]),
-        .i_ready(burst_pop[q]),
-        .o_data (burst_head[q]),
-        .o_count()
-    );
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rinfo_wr_ptr_r <= '0;
+        rinfo_rd_ptr_r <= '0;
+        rinfo_count_r <= '0;
+        rinfo_valid_r <= 1'b0;
+      end else begin
+        if (accept[q]) begin
+          rinfo_wr_ptr_r <= next_entry(rinfo_wr_ptr_r);
+        end
+        if (rinfo_pop[q]) begin
+          rinfo_rd_ptr_r <= next_entry(rinfo_rd_ptr_r);
+        end
+        rinfo_count_r <= rinfo_count_r + (RQ_W + 1)'(accept[q]) - (RQ_W + 1)'(rinfo_pop[q]);
+        rinfo_valid_r <= accept[q] || (rinfo_count_r > (RQ_W + 1)'(1)) ||
+            (rinfo_valid_r && !rinfo_pop[q]);
+      end
+    end
+
+    assign rinfo_ready[q] = (rinfo_count_r != (RQ_W + 1)'(RQ_DEPTH));
+    assign rinfo_valid[q] = rinfo_valid_r;
+    assign rinfo_head[q] = rinfo_mem_r[rinfo_rd_ptr_r];
+    assign rinfo_after_reads[q] = (rinfo_mem_r[next_entry(rinfo_rd_ptr_r)].src_beats != '0);
+    assign rinfo_count[q] = rinfo_count_r;
+
+    // Burst order, read at the head and at the entry behind it. A queue never
+    // holds more bursts than there are tags, so a push always finds room.
+    always_ff @(posedge i_clk) begin
+      if (split_grant[q]) begin
+        burst_mem_r[burst_wr_ptr_r] <= burst_in;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        burst_wr_ptr_r <= '0;
+        burst_rd_ptr_r <= '0;
+        burst_count_r <= '0;
+      end else begin
+        if (split_grant[q]) begin
+          burst_wr_ptr_r <= next_slot(burst_wr_ptr_r);
+        end
+        if (burst_pop[q]) begin
+          burst_rd_ptr_r <= next_slot(burst_rd_ptr_r);
+        end
+        burst_count_r <= burst_count_r + TAG_COUNT_W'(split_grant[q]) - TAG_COUNT_W'(burst_pop[q]);
+      end
+    end
+
+    assign burst_valid[q] = (burst_count_r != '0);
+    assign burst_head[q] = burst_mem_r[burst_rd_ptr_r];
+    assign burst_after[q] = burst_mem_r[next_slot(burst_rd_ptr_r)];
+    assign burst_count[q] = burst_count_r;
   end
 
   // Read data capture
@@ -370,30 +424,31 @@ module bmj_dma_rd
   logic [N_RDQ-1:0][BEATS_W-1:0] reads_done_r;
   logic [N_RDQ-1:0][BEATS_W-1:0] emits_done_r;
   logic [N_RDQ-1:0][BURST_W-1:0] burst_beat_r;
-  logic [N_RDQ-1:0] step_read;
+  logic [N_RDQ-1:0][BURST_W:0] head_arrived_r;
+  logic [N_RDQ-1:0] beat_here_r;
+  logic [N_RDQ-1:0] step_read_r;
   logic [N_RDQ-1:0] step_emit;
   logic [N_RDQ-1:0] step_ready;
   logic [N_RDQ-1:0] step_end;
+  logic [N_RDQ-1:0] emit_first;
+  logic [N_RDQ-1:0] emit_last;
 
   always_comb begin
     for (int q = 0; q < N_RDQ; q++) begin
-      logic [TAG_W-1:0] tag;
-      tag = burst_head[q].tag;
-      step_read[q] = (reads_done_r[q] < rinfo_head[q].src_beats);
       step_emit[q] = (!rinfo_head[q].lead || (reads_done_r[q] != '0)) &&
           (emits_done_r[q] < rinfo_head[q].dst_beats);
-      step_ready[q] = rinfo_valid[q] && (!step_read[q] || (burst_valid[q] &&
-          (arrived_r[tag] > {1'b0, burst_beat_r[q]})));
-      step_end[q] = (!step_read[q] || (reads_done_r[q] + 1'b1 == rinfo_head[q].src_beats)) &&
-          (step_emit[q] ? (emits_done_r[q] + 1'b1 == rinfo_head[q].dst_beats) :
-          (emits_done_r[q] == rinfo_head[q].dst_beats));
+      step_ready[q] = rinfo_valid[q] && (!step_read_r[q] || beat_here_r[q]);
+      emit_first[q] = (emits_done_r[q] == '0);
+      emit_last[q] = (emits_done_r[q] + 1'b1 == rinfo_head[q].dst_beats);
+      step_end[q] = (!step_read_r[q] || (reads_done_r[q] + 1'b1 == rinfo_head[q].src_beats)) &&
+          (step_emit[q] ? emit_last[q] : (emits_done_r[q] == rinfo_head[q].dst_beats));
     end
   end
 
   logic deliver;
   logic [N_RDQ-1:0] deliver_grant;
   logic [Q_W-1:0] deliver_q;
-  logic deliver_last_beat;
+  logic [N_RDQ-1:0] burst_last;
 
   bmj_rr_arb #(
       .N(N_RDQ)
@@ -407,13 +462,13 @@ module bmj_dma_rd
       .o_grant_idx(deliver_q)
   );
 
-  assign deliver_last_beat = (burst_beat_r[deliver_q] == burst_head[deliver_q].len_m1);
-  assign release_valid = deliver && step_read[deliver_q] && deliver_last_beat;
+  assign release_valid = |burst_pop;
   assign release_tag = burst_head[deliver_q].tag;
 
   always_comb begin
     for (int q = 0; q < N_RDQ; q++) begin
-      burst_pop[q] = deliver_grant[q] && step_read[q] && deliver_last_beat;
+      burst_last[q] = (burst_beat_r[q] == burst_head[q].len_m1);
+      burst_pop[q] = deliver_grant[q] && step_read_r[q] && burst_last[q];
       rinfo_pop[q] = deliver_grant[q] && step_end[q];
     end
   end
@@ -430,14 +485,96 @@ module bmj_dma_rd
             reads_done_r[q] <= '0;
             emits_done_r[q] <= '0;
           end else begin
-            reads_done_r[q] <= reads_done_r[q] + BEATS_W'(step_read[q]);
+            reads_done_r[q] <= reads_done_r[q] + BEATS_W'(step_read_r[q]);
             emits_done_r[q] <= emits_done_r[q] + BEATS_W'(step_emit[q]);
           end
-          if (step_read[q]) begin
-            burst_beat_r[q] <= deliver_last_beat ? '0 : burst_beat_r[q] + 1'b1;
+          if (step_read_r[q]) begin
+            burst_beat_r[q] <= burst_last[q] ? '0 : burst_beat_r[q] + 1'b1;
           end
         end
       end
+    end
+  end
+
+  // Head beat arrival, a cycle ahead
+  //
+  // The arrived count of each queue's head burst, and whether its next beat is
+  // in, are registered, so the step request no longer passes through the burst
+  // order and the count table. A burst that becomes the head as it is pushed
+  // starts at zero, because its address has not gone out and its tag was
+  // cleared before it came back to the free list.
+  logic [N_RDQ-1:0][BURST_W:0] head_arrived_nxt;
+  logic [N_RDQ-1:0] beat_here_nxt;
+
+  always_comb begin
+    for (int q = 0; q < N_RDQ; q++) begin
+      logic [TAG_W-1:0] after_tag;
+      logic [BURST_W:0] stay;
+      logic [BURST_W:0] after;
+      logic [BURST_W:0] beat;
+
+      after_tag = burst_after[q].tag;
+      stay = head_arrived_r[q] + (BURST_W + 1)'(rob_we && (r_tag == burst_head[q].tag));
+      after = arrived_r[after_tag] + (BURST_W + 1)'(rob_we && (r_tag == after_tag));
+      beat = {1'b0, burst_beat_r[q]};
+      if (burst_count[q] == '0) begin
+        stay = '0;
+      end
+      if (burst_count[q] <= TAG_COUNT_W'(1)) begin
+        after = '0;
+      end
+
+      if (burst_pop[q]) begin
+        head_arrived_nxt[q] = after;
+        beat_here_nxt[q] = (after != '0);
+      end else if (deliver_grant[q] && step_read_r[q]) begin
+        head_arrived_nxt[q] = stay;
+        beat_here_nxt[q] = (stay > beat + 1'b1);
+      end else begin
+        head_arrived_nxt[q] = stay;
+        beat_here_nxt[q] = (stay > beat);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_arrived_r <= '0;
+      beat_here_r <= '0;
+    end else begin
+      head_arrived_r <= head_arrived_nxt;
+      beat_here_r <= beat_here_nxt;
+    end
+  end
+
+  // Head read flag, a cycle ahead
+  //
+  // A request that becomes the head has read nothing yet, so its flag is
+  // whether it has a source beat at all.
+  logic [N_RDQ-1:0] step_read_nxt;
+
+  always_comb begin
+    for (int q = 0; q < N_RDQ; q++) begin
+      logic new_reads;
+
+      new_reads = (rinfo_in[q].src_beats != '0);
+      step_read_nxt[q] = step_read_r[q];
+      if (rinfo_pop[q]) begin
+        step_read_nxt[q] = (accept[q] && (rinfo_count[q] == (RQ_W + 1)'(1))) ? new_reads :
+            rinfo_after_reads[q];
+      end else if (deliver_grant[q]) begin
+        step_read_nxt[q] = step_read_r[q] && (reads_done_r[q] + 1'b1 < rinfo_head[q].src_beats);
+      end else if (accept[q] && (rinfo_count[q] == '0)) begin
+        step_read_nxt[q] = new_reads;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_read_r <= '0;
+    end else begin
+      step_read_r <= step_read_nxt;
     end
   end
 
@@ -456,7 +593,7 @@ module bmj_dma_rd
       .i_wr_en  (rob_we),
       .i_wr_addr(rob_wr_addr),
       .i_wr_data({r_err_r, r_data_r}),
-      .i_rd_en  (deliver && step_read[deliver_q]),
+      .i_rd_en  (deliver && step_read_r[deliver_q]),
       .i_rd_addr(rob_rd_addr),
       .o_rd_data(rob_rd_data)
   );
@@ -483,10 +620,10 @@ module bmj_dma_rd
 
   always_ff @(posedge i_clk) begin
     d_q_r <= deliver_q;
-    d_read_r <= step_read[deliver_q];
+    d_read_r <= step_read_r[deliver_q];
     d_emit_r <= step_emit[deliver_q];
-    d_first_r <= (emits_done_r[deliver_q] == '0);
-    d_last_r <= (emits_done_r[deliver_q] + 1'b1 == rinfo_head[deliver_q].dst_beats);
+    d_first_r <= emit_first[deliver_q];
+    d_last_r <= emit_last[deliver_q];
     d_rot_r <= rinfo_head[deliver_q].rot;
     d_first_lane_r <= rinfo_head[deliver_q].first_lane;
     d_last_lane_r <= rinfo_head[deliver_q].last_lane;
@@ -635,6 +772,30 @@ module bmj_dma_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(tag_pop && !clear_valid_r && int'(tags_used_r) == N_RTAG) &&
       !(clear_valid_r && !tag_pop && tags_used_r == '0));
+  for (genvar q = 0; q < N_RDQ; q++) begin : g_head_check
+    a_burst_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        split_grant[q] |-> (int'(burst_count[q]) < N_RTAG));
+    a_rinfo_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rinfo_valid[q] == (rinfo_count[q] != '0));
+    a_beat_here_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_here_r[q] |-> burst_valid[q]);
+    a_burst_pop_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_pop[q] |-> burst_valid[q]);
+    a_head_arrived :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        burst_valid[q] |-> (head_arrived_r[q] == arrived_r[burst_head[q].tag]));
+    a_rinfo_pop_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rinfo_pop[q] |-> rinfo_valid[q]);
+    a_step_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rinfo_valid[q] |-> (step_read_r[q] == (reads_done_r[q] < rinfo_head[q].src_beats)));
+    a_beat_here :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        burst_valid[q] |-> (beat_here_r[q] == (head_arrived_r[q] > {1'b0, burst_beat_r[q]})));
+  end
+
   a_rdd_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rdd_valid));
 `endif
