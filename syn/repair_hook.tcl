@@ -15,7 +15,8 @@ if {[info procs bmj_flow_repair_timing_helper] == ""} {
 # The hold chains of a wide input bus crowd the die edge beside its pins, and
 # the detailed placement after the repair found no site for 8 of them within
 # its default reach of 500 sites and 100 rows (DPL-0036 on bmj_rx_parse). The
-# placements of these steps may move a cell BMJ_DPL_DISPLACEMENT instead.
+# placements of these steps may move a cell BMJ_DPL_DISPLACEMENT instead, in
+# microns across and up or down.
 if {[info procs bmj_flow_detailed_placement] == ""} {
   rename detailed_placement bmj_flow_detailed_placement
   proc detailed_placement {args} {

@@ -274,8 +274,10 @@ into a register gets a chain of hold buffers (15,114 in `bmj_rx_parse`).
 `syn/repair_hook.tcl` therefore lifts the resizer's buffer limit in the
 repairs after clock tree synthesis and after global routing, which stopped
 there with RSZ-0060 at its default of 20%, and lets the detailed placements
-of those steps move a cell up to 2,000 sites and 400 rows, because the hold
-chains of a wide input bus crowd the die edge beside its pins. Hold is
+of those steps move a cell up to 2,000 µm across and 400 µm up or down,
+which no die here reaches, against the default of 500 sites and 100 rows
+(27 µm each way), because the hold chains of a wide input bus crowd the die
+edge beside its pins. Hold is
 repaired to 20 ps past the SDC's margin (`HOLD_SLACK_MARGIN`), because the
 flow repairs nothing after the detailed route. Macro clock pins are grouped
 at most two to a leaf buffer within 30 µm.
