@@ -585,9 +585,12 @@ package bmj_pkg;
   } barrier_req_t;
 
   // Closing report that bmj_rx_place takes over at the end of a barrier whose
-  // connection still owes receive reports. Without report it only frees the ID.
+  // connection still owes receive reports or ABORTED send entries. Without
+  // report it only frees the ID. With sends it also waits for the notice of
+  // bmj_tx_build that the connection's last ABORTED send entry has left.
   typedef struct packed {
     logic report;
+    logic sends;
     status_e status;
   } close_report_t;
 

@@ -9,7 +9,8 @@
 // pair has a full completion list moves to the held queue with its ID, and the
 // barrier goes on with the next release. The ID returns to the free list when
 // the report is pushed. When bmj_rx_place still owes the connection receive
-// reports, it takes the closing report and later frees the ID itself.
+// reports, or bmj_tx_build ABORTED send entries, bmj_rx_place takes the
+// closing report and later frees the ID itself.
 module bmj_conn_release
   import bmj_pkg::*;
   import bmj_conn_pkg::*;
@@ -36,6 +37,7 @@ module bmj_conn_release
     output barrier_req_t o_barrier,
     input barrier_t i_barrier_ack,
     input logic i_barrier_owed,
+    input logic i_sends_owed,
     input logic i_tx_cpl_busy,
     output logic o_close_valid,
     output close_report_t o_close,
@@ -66,6 +68,8 @@ module bmj_conn_release
   barrier_t acks_r;
   logic owed_r;
   logic owed;
+  logic sends_owed_r;
+  logic sends_owed;
   logic hand;
   logic own_free;
   logic deleted_r;
@@ -170,7 +174,7 @@ module bmj_conn_release
       end
       REL_COLLECT: begin
         if ((&(acks_r | i_barrier_ack)) && (deleted_r || i_delete_resp)) begin
-          if (owed) begin
+          if (owed || sends_owed) begin
             state_nxt = REL_HAND;
           end else begin
             state_nxt = head.report ? REL_REPORT : REL_FREE;
@@ -225,9 +229,11 @@ module bmj_conn_release
 
   // Hand-over to bmj_rx_place, once tx_build's ABORTED entries have left
   assign owed = owed_r || (i_barrier_owed && i_barrier_ack.rx_place);
+  assign sends_owed = sends_owed_r || (i_sends_owed && i_barrier_ack.tx_build);
   assign hand = (state_r == REL_HAND) && !i_tx_cpl_busy;
   assign o_close_valid = hand;
   assign o_close.report = head.report;
+  assign o_close.sends = sends_owed_r;
   assign o_close.status = head.status;
 
   always_comb begin
@@ -247,6 +253,7 @@ module bmj_conn_release
       state_r <= REL_IDLE;
       acks_r <= '0;
       owed_r <= 1'b0;
+      sends_owed_r <= 1'b0;
       deleted_r <= 1'b0;
       skip_delete_r <= 1'b0;
     end else begin
@@ -254,11 +261,13 @@ module bmj_conn_release
       if (o_barrier_valid) begin
         acks_r <= i_barrier_ack;
         owed_r <= i_barrier_owed && i_barrier_ack.rx_place;
+        sends_owed_r <= i_sends_owed && i_barrier_ack.tx_build;
         deleted_r <= i_failed;
         skip_delete_r <= i_failed;
       end else if (state_r != REL_IDLE) begin
         acks_r <= acks_r | i_barrier_ack;
         owed_r <= owed;
+        sends_owed_r <= sends_owed;
         deleted_r <= deleted_r || i_delete_resp;
       end
     end
@@ -291,6 +300,8 @@ module bmj_conn_release
   assert property (@(posedge i_clk) disable iff (!i_rst_n) park |-> (head.status[7:4] == '0));
   a_owed_with_ack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_barrier_owed |-> i_barrier_ack.rx_place);
+  a_sends_owed_with_ack :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sends_owed |-> i_barrier_ack.tx_build);
   a_one_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $onehot0({i_id_free_valid, own_free, held_pop}));

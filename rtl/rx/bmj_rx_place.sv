@@ -11,7 +11,9 @@
 // STATE entry of an established connection goes out ahead of the word's other
 // entries, and a FIN's STATE entry after the RECV entry of the data before it.
 // A barrier that leaves reports owed hands the word the closing STATE entry as
-// well, which goes out last and frees the context ID.
+// well, which goes out last and frees the context ID. When bmj_tx_build still
+// owes the connection ABORTED send entries, that entry also waits for its
+// drained notice.
 module bmj_rx_place
   import bmj_pkg::*;
   import bmj_rx_place_pkg::*;
@@ -52,6 +54,9 @@ module bmj_rx_place
     output logic o_barrier_owed,
     input logic i_close_valid,
     input close_report_t i_close,
+    input logic i_drained_valid,
+    output logic o_drained_ready,
+    input conn_id_t i_drained_conn,
     output logic o_id_free_valid,
     output logic [width_of(N_CONN)-1:0] o_id_free
 );
@@ -89,6 +94,7 @@ module bmj_rx_place
     logic pend_close;
     logic close_report;
     logic [3:0] close_status;
+    logic sends_owed;
   } ring_t;
 
   localparam int RING_W = $bits(ring_t);
@@ -228,6 +234,8 @@ module bmj_rx_place
   logic close_op_valid;
   conn_id_t close_conn;
   close_report_t close_report;
+  logic drained_valid_r;
+  conn_id_t drained_conn_r;
   logic split_pop;
   logic [CREDIT_W-1:0] split_credit_r;
   logic cpl_held;
@@ -242,6 +250,7 @@ module bmj_rx_place
   logic s0_issue;
   logic edge_hold;
   logic close_hold;
+  logic drained_hold;
   logic bar_hold;
   logic post_hold;
   logic offer_hold;
@@ -263,6 +272,7 @@ module bmj_rx_place
 
   assign edge_hold = behind_write(edge_head.conn);
   assign close_hold = behind_write(close_conn);
+  assign drained_hold = behind_write(drained_conn_r);
   assign bar_hold = behind_write(bar_conn);
   assign post_hold = behind_write(post_head.conn);
   assign offer_hold = behind_write(offer_r.conn);
@@ -280,6 +290,9 @@ module bmj_rx_place
     end else if (close_op_valid && !close_hold) begin
       s0_op   = RING_CLOSE;
       s0_conn = close_conn;
+    end else if (drained_valid_r && !drained_hold) begin
+      s0_op   = RING_DRAINED;
+      s0_conn = drained_conn_r;
     end else if (edge_valid && !edge_hold) begin
       s0_op   = RING_EDGE;
       s0_conn = edge_head.conn;
@@ -307,6 +320,22 @@ module bmj_rx_place
   assign post_pop  = s0_issue && (s0_op == RING_POST);
   assign place_pop = s0_issue && (s0_op == RING_PLACE);
   assign offer_take = s0_issue && (s0_op == RING_OFFER);
+
+  // Drained notice of bmj_tx_build, one at a time
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drained_valid_r <= 1'b0;
+    end else if (i_drained_valid) begin
+      drained_valid_r <= 1'b1;
+    end else if (s0_issue && (s0_op == RING_DRAINED)) begin
+      drained_valid_r <= 1'b0;
+    end
+    if (i_drained_valid) begin
+      drained_conn_r <= i_drained_conn;
+    end
+  end
+
+  assign o_drained_ready = !drained_valid_r;
 
   logic ram_we;
   logic [CONN_AW-1:0] ram_wr_addr;
@@ -614,6 +643,8 @@ module bmj_rx_place
     end
   end
 
+  a_drained_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drained_valid |-> o_drained_ready);
   a_idq_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       idq_push |-> (!idq_listed_r[CONN_AW'(idq_push_conn)] ||

@@ -6,7 +6,8 @@
 // run its own ring operation, which drops the remaining buffers, and it is
 // acknowledged at once. When the word still owes reports, the ack says so and
 // we wait for the connection's closing report, which a ring operation of its
-// own queues behind them.
+// own queues behind them. A closing report can also come after an ack that
+// owed nothing, when bmj_tx_build still owes ABORTED send entries.
 module bmj_rx_place_bar
   import bmj_pkg::*;
 (
@@ -220,7 +221,7 @@ module bmj_rx_place_bar
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_issue |-> o_op_valid);
   a_close_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_close_valid |-> ((state_r == BAR_HAND) && !o_close_op_valid));
+      i_close_valid |-> (((state_r == BAR_HAND) || (state_r == BAR_IDLE)) && !o_close_op_valid));
   a_close_issue_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_close_issue |-> o_close_op_valid);
 `endif

@@ -44,15 +44,16 @@ package bmj_rx_place_pkg;
   endfunction
 
   // Ring pipeline operations
-  typedef enum logic [2:0] {
-    RING_IDLE = 3'd0,
-    RING_EDGE = 3'd1,
-    RING_BARRIER = 3'd2,
-    RING_CPL = 3'd3,
-    RING_POST = 3'd4,
-    RING_PLACE = 3'd5,
-    RING_OFFER = 3'd6,
-    RING_CLOSE = 3'd7
+  typedef enum logic [3:0] {
+    RING_IDLE = 4'd0,
+    RING_EDGE = 4'd1,
+    RING_BARRIER = 4'd2,
+    RING_CPL = 4'd3,
+    RING_POST = 4'd4,
+    RING_PLACE = 4'd5,
+    RING_OFFER = 4'd6,
+    RING_CLOSE = 4'd7,
+    RING_DRAINED = 4'd8
   } ring_op_e;
 
 endpackage

@@ -45,11 +45,12 @@ module bmj_rx_place_word
   logic full;
   logic qp_held;
 
-  // Reports the word still owes, each of which lists the connection
+  // Reports the word still owes, each of which lists the connection. A closing
+  // report waiting for tx_build's drained notice does not.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic pending(input RING_T word);
     return word.pend_established || word.pend_ok || word.pend_fin || word.pend_abort ||
-        word.pend_close;
+        (word.pend_close && !word.sends_owed);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -174,7 +175,18 @@ module bmj_rx_place_word
           o_word.pend_close = 1'b1;
           o_word.close_report = i_close.report;
           o_word.close_status = i_close.status[3:0];
-          o_idq_push = !listed;
+          o_word.sends_owed = i_word.sends_owed ^ i_close.sends;
+          o_idq_push = !listed && pending(o_word);
+        end
+
+        // The hand-over and tx_build's drained notice come in either order,
+        // so each flips sends_owed. A notice that comes first leaves it set
+        // on a word that has no closing report yet, and the hand-over clears
+        // it again.
+        RING_DRAINED: begin
+          o_write = 1'b1;
+          o_word.sends_owed = !i_word.sends_owed;
+          o_idq_push = !listed && pending(o_word);
         end
 
         // A queue pair with a full store goes to the back of the list with its
@@ -211,7 +223,7 @@ module bmj_rx_place_word
             o_cpl.value1 = i_word.done + 32'(i_word.abort_count);
             o_word.pend_abort = 1'b0;
             o_word.abort_count = '0;
-          end else if (i_word.pend_close) begin
+          end else if (i_word.pend_close && !i_word.sends_owed) begin
             o_cpl_load = 1'b1;
             o_cpl_entry = i_word.close_report;
             o_cpl_free = 1'b1;
@@ -257,6 +269,12 @@ module bmj_rx_place_word
   a_close_dead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_valid && (i_op == RING_CLOSE)) |-> (!i_word.live && !i_word.pend_close));
+  a_close_sends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_valid && (i_op == RING_CLOSE) && !i_close.sends) |-> !i_word.sends_owed);
+  a_drained_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_valid && (i_op == RING_DRAINED)) |-> (i_word.pend_close == i_word.sends_owed));
   a_close_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_valid && (i_op == RING_CLOSE)) |-> (i_close.status[7:4] == '0));

@@ -239,6 +239,7 @@ module bmj_top
   logic tx_cpl_valid;
   logic tx_cpl_ready;
   cpl_req_t tx_cpl;
+  logic tx_cpl_busy;
   logic raw_tx_valid;
   logic raw_tx_ready;
   logic [DATA_W-1:0] raw_tx_data;
@@ -302,6 +303,10 @@ module bmj_top
   barrier_req_t barrier_req;
   barrier_t barrier_ack;
   logic barrier_owed;
+  logic sends_owed;
+  logic drained_valid;
+  logic drained_ready;
+  conn_id_t drained_conn;
   logic close_valid;
   close_report_t close_report;
   logic id_free_valid;
@@ -659,7 +664,7 @@ module bmj_top
       .i_rx_cpl         (rx_cpl),
       .o_rx_cpl_valid   (host_rx_cpl_valid),
       .o_rx_cpl         (host_rx_cpl),
-      .i_tx_cpl_busy    (tx_cpl_valid),
+      .i_tx_cpl_busy    (tx_cpl_busy),
       .i_qp_full        (host_qp_full),
       .o_lookup_valid   (lookup_cmd_valid),
       .i_lookup_ready   (lookup_cmd_ready),
@@ -670,6 +675,7 @@ module bmj_top
       .o_barrier        (barrier_req),
       .i_barrier_ack    (barrier_ack),
       .i_barrier_owed   (barrier_owed),
+      .i_sends_owed     (sends_owed),
       .o_close_valid    (close_valid),
       .o_close          (close_report),
       .i_id_free_valid  (id_free_valid),
@@ -832,6 +838,7 @@ module bmj_top
       .o_cpl_valid      (tx_cpl_valid),
       .i_cpl_ready      (tx_cpl_ready),
       .o_cpl            (tx_cpl),
+      .o_cpl_busy       (tx_cpl_busy),
       .i_qp_full        (host_qp_full),
       .o_rd_valid       (dma_rd_valid[RDQ_TX]),
       .i_rd_ready       (dma_rd_ready[RDQ_TX]),
@@ -855,6 +862,10 @@ module bmj_top
       .i_barrier_valid  (barrier_valid),
       .i_barrier        (barrier_req),
       .o_barrier_ack    (barrier_ack.tx_build),
+      .o_barrier_owed   (sends_owed),
+      .o_drained_valid  (drained_valid),
+      .i_drained_ready  (drained_ready),
+      .o_drained_conn   (drained_conn),
       .o_stat_inc       (build_stat_inc),
       .o_sent_valid     (tx_sent_valid),
       .o_sent_conn      (tx_sent_conn),
@@ -899,6 +910,9 @@ module bmj_top
       .o_barrier_owed (barrier_owed),
       .i_close_valid  (close_valid),
       .i_close        (close_report),
+      .i_drained_valid(drained_valid),
+      .o_drained_ready(drained_ready),
+      .i_drained_conn (drained_conn),
       .o_id_free_valid(id_free_valid),
       .o_id_free      (id_free)
   );

@@ -75,6 +75,7 @@ module bmj_tx_build
     output logic o_cpl_valid,
     input logic i_cpl_ready,
     output cpl_req_t o_cpl,
+    output logic o_cpl_busy,
     // Queue pairs whose completion store is full; benches without a host leave it clear
     input logic [N_QP-1:0] i_qp_full = '0,
     output logic o_rd_valid,
@@ -99,6 +100,12 @@ module bmj_tx_build
     input logic i_barrier_valid,
     input barrier_req_t i_barrier,
     output logic o_barrier_ack,
+    output logic o_barrier_owed,
+    // Last ABORTED send entry of a barrier acknowledged as owed has left;
+    // benches without bmj_rx_place leave the ready set
+    output logic o_drained_valid,
+    input logic i_drained_ready = 1'b1,
+    output conn_id_t o_drained_conn,
     output logic [N_STATS-1:0] o_stat_inc,
     output logic o_sent_valid,
     output conn_id_t o_sent_conn,
@@ -165,9 +172,14 @@ module bmj_tx_build
       .o_cpl_valid       (o_cpl_valid),
       .i_cpl_ready       (i_cpl_ready),
       .o_cpl             (o_cpl),
+      .o_cpl_busy        (o_cpl_busy),
       .i_barrier_valid   (i_barrier_valid),
       .i_barrier         (i_barrier),
-      .o_barrier_done    (ring_barrier_done)
+      .o_barrier_done    (ring_barrier_done),
+      .o_barrier_owed    (o_barrier_owed),
+      .o_drained_valid   (o_drained_valid),
+      .i_drained_ready   (i_drained_ready),
+      .o_drained_conn    (o_drained_conn)
   );
 
   // ACK state table. Every command and ACK request takes its entry at W,
@@ -469,7 +481,8 @@ module bmj_tx_build
   assign o_sched_valid = ring_sched_valid || ctrl_q_valid;
   assign o_sched = ring_sched_valid ? ring_sched : sched_msg_t'(ctrl_q_bits);
 
-  // The ring finishes the barrier last, after every read of the connection
+  // The ring finishes the barrier last, after every read of the connection.
+  // Sends left for a full completion store are owed and complete later.
   assign o_barrier_ack = ring_barrier_done;
 
   // Statistics

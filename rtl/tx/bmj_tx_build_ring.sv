@@ -7,8 +7,12 @@
 // mapping, fetch completions, retires and barriers all see each other's
 // writes. A send completes only when it is acknowledged and no payload read of
 // it is left. A close takes no entry: it marks the FIN after the queued data
-// in the state. The pick is made in bmj_tx_build_ring_intake, and the answers
-// and output queues sit in bmj_tx_build_ring_out.
+// in the state. A barrier is acknowledged once the connection's sends have
+// all completed with ABORTED, or as owed once the rest only waits for a full
+// completion store. Those sends stay in the ring and complete when the store
+// has room, and the last of them carries the notice for bmj_rx_place. The
+// pick is made in bmj_tx_build_ring_intake, and the answers and output queues
+// sit in bmj_tx_build_ring_out.
 module bmj_tx_build_ring
   import bmj_pkg::*;
   import bmj_tx_build_pkg::*;
@@ -56,10 +60,15 @@ module bmj_tx_build_ring
     output logic o_cpl_valid,
     input logic i_cpl_ready,
     output cpl_req_t o_cpl,
+    output logic o_cpl_busy,
 
     input logic i_barrier_valid,
     input barrier_req_t i_barrier,
-    output logic o_barrier_done
+    output logic o_barrier_done,
+    output logic o_barrier_owed,
+    output logic o_drained_valid,
+    input logic i_drained_ready,
+    output conn_id_t o_drained_conn
 );
 
   localparam int ID_W = width_of(N_CONN);
@@ -80,6 +89,7 @@ module bmj_tx_build_ring
     seq_t una;
     logic fin_marked;
     logic walk_pending;
+    logic owed;
     logic [N_RING-1:0] err;
     logic [N_RING-1:0][FETCH_W-1:0] fetch;
   } state_t;
@@ -278,6 +288,9 @@ module bmj_tx_build_ring
   logic s1_walk_cleared;
   logic s1_held;
   logic s1_park;
+  logic s1_barrier_here;
+  logic s1_owe;
+  logic s1_drained;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -457,6 +470,14 @@ module bmj_tx_build_ring
   assign s1_push_walk = !s1_walk_cleared && !s1_park && (s1_do_complete ? (s1_after.count != '0) :
       (s1_complete && (s1_op_r == RING_OP_DONE || s1_op_r == RING_OP_RETIRE)));
 
+  // A closing connection whose next send waits for a full store, with no
+  // payload read left, acknowledges its barrier as owed. Its last send carries
+  // the drained notice.
+  assign s1_barrier_here = barrier_active && (s1_conn_r == ID_W'(barrier_conn));
+  assign s1_owe = s1_barrier_here && s1_new.closing && !s1_state.owed && (s1_new.count != '0) &&
+      !s1_do_complete && s1_held && (s1_new.fetch == '0);
+  assign s1_drained = s1_state.owed && s1_do_complete && (s1_after.count == '0);
+
   // A barrier for an incarnation the ring does not hold is done at once
   always_comb begin
     s1_after = s1_new;
@@ -467,7 +488,11 @@ module bmj_tx_build_ring
     end
     if (s1_new.closing && s1_after.count == '0) begin
       s1_after.closing = 1'b0;
-      s1_barrier_done  = 1'b1;
+      s1_after.owed    = 1'b0;
+      s1_barrier_done  = !s1_state.owed;
+    end
+    if (s1_owe) begin
+      s1_after.owed = 1'b1;
     end
     if (s1_req_r.walk) begin
       s1_after.walk_pending = 1'b0;
@@ -478,6 +503,8 @@ module bmj_tx_build_ring
   end
 
   logic s2_barrier_done_r;
+  logic s2_owe_r;
+  logic s2_drained_r;
   logic s2_push_walk_r;
   logic s2_park_r;
   logic [QPI_W-1:0] s2_park_qp_r;
@@ -496,7 +523,9 @@ module bmj_tx_build_ring
     s2_park_r <= s1_park;
     s2_park_qp_r <= head_entry.qp[QPI_W-1:0];
     s2_cpl_r <= s1_cpl;
-    s2_barrier_done_r <= s1_barrier_done && barrier_active && (s1_conn_r == ID_W'(barrier_conn));
+    s2_barrier_done_r <= s1_barrier_done && s1_barrier_here;
+    s2_owe_r <= s1_owe;
+    s2_drained_r <= s1_drained;
   end
 
   assign s2_complete = s2_valid_r && s2_new_complete_r;
@@ -504,15 +533,17 @@ module bmj_tx_build_ring
   assign walk_conn = s2_conn_r;
   assign held_push = s2_valid_r && s2_park_r;
   assign held_qp = s2_park_qp_r;
-  assign barrier_finish = s2_valid_r && s2_barrier_done_r;
+  assign barrier_finish = s2_valid_r && (s2_barrier_done_r || s2_owe_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s3_valid_r <= 1'b0;
       o_barrier_done <= 1'b0;
+      o_barrier_owed <= 1'b0;
     end else begin
       s3_valid_r <= s2_valid_r;
       o_barrier_done <= barrier_finish;
+      o_barrier_owed <= s2_valid_r && s2_owe_r;
     end
   end
 
@@ -544,6 +575,7 @@ module bmj_tx_build_ring
       .i_overlap         (s2_overlap_r),
       .i_complete        (s2_complete),
       .i_cpl             (s2_cpl_r),
+      .i_drained         (s2_drained_r),
       .o_txev_count      (txev_count),
       .o_cpl_count       (cpl_count),
       .o_send_resp_valid (o_send_resp_valid),
@@ -556,6 +588,10 @@ module bmj_tx_build_ring
       .o_cpl_valid       (o_cpl_valid),
       .i_cpl_ready       (i_cpl_ready),
       .o_cpl             (o_cpl),
+      .o_cpl_busy        (o_cpl_busy),
+      .o_drained_valid   (o_drained_valid),
+      .i_drained_ready   (i_drained_ready),
+      .o_drained_conn    (o_drained_conn),
       .o_pieces_valid    (o_pieces_valid),
       .o_pieces_slot     (o_pieces_slot),
       .o_pieces          (o_pieces)
@@ -568,6 +604,14 @@ module bmj_tx_build_ring
   a_no_fetch_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (s1_valid_r && s1_op_r == RING_OP_DONE) |-> (s1_state.fetch[done_idx] != '0));
+  a_owed_closing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s1_valid_r && s1_state.owed) |-> (s1_state.closing && !s1_live));
+  a_closing_barrier :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s1_valid_r && s1_state.closing && !s1_state.owed) |-> s1_barrier_here);
+  a_drained_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s2_valid_r && s2_drained_r) |-> s2_complete);
 `endif
 
 endmodule

@@ -31,6 +31,7 @@ module bmj_tx_build_ring_out
     input logic [N_RING-1:0] i_overlap,
     input logic i_complete,
     input cpl_req_t i_cpl,
+    input logic i_drained,
     output logic [OUT_COUNT_W-1:0] o_txev_count,
     output logic [OUT_COUNT_W-1:0] o_cpl_count,
 
@@ -44,6 +45,10 @@ module bmj_tx_build_ring_out
     output logic o_cpl_valid,
     input logic i_cpl_ready,
     output cpl_req_t o_cpl,
+    output logic o_cpl_busy,
+    output logic o_drained_valid,
+    input logic i_drained_ready,
+    output conn_id_t o_drained_conn,
     output logic o_pieces_valid,
     output logic [SEG_SLOT_W-1:0] o_pieces_slot,
     output piece_t [N_RING-1:0] o_pieces
@@ -109,26 +114,45 @@ module bmj_tx_build_ring_out
 
   assign o_txev = tx_event_t'(txev_bits);
 
-  // Completions
+  // Completions. The last ABORTED entry of a barrier acknowledged as owed is
+  // marked, and it leaves only when bmj_rx_place can take the drained notice.
+  // Only this notice fills that place, so the ready cannot fall under it.
+  typedef struct packed {
+    logic drained;
+    cpl_req_t cpl;
+  } cpl_out_t;
+
   logic cpl_in_ready;
-  logic [$bits(cpl_req_t)-1:0] cpl_bits;
+  logic cpl_head_valid;
+  logic cpl_pop;
+  cpl_out_t cpl_in;
+  cpl_out_t cpl_head;
+  logic [$bits(cpl_out_t)-1:0] cpl_bits;
+
+  assign cpl_in = '{drained: i_drained, cpl: i_cpl};
 
   bmj_fifo #(
-      .WIDTH($bits(cpl_req_t)),
+      .WIDTH($bits(cpl_out_t)),
       .DEPTH(OUT_DEPTH)
   ) u_cpl_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_complete),
       .o_ready(cpl_in_ready),
-      .i_data (i_cpl),
-      .o_valid(o_cpl_valid),
-      .i_ready(i_cpl_ready),
+      .i_data (cpl_in),
+      .o_valid(cpl_head_valid),
+      .i_ready(cpl_pop),
       .o_data (cpl_bits),
       .o_count(o_cpl_count)
   );
 
-  assign o_cpl = cpl_req_t'(cpl_bits);
+  assign cpl_head = cpl_out_t'(cpl_bits);
+  assign o_cpl = cpl_head.cpl;
+  assign o_cpl_busy = cpl_head_valid;
+  assign o_cpl_valid = cpl_head_valid && (!cpl_head.drained || i_drained_ready);
+  assign cpl_pop = o_cpl_valid && i_cpl_ready;
+  assign o_drained_valid = cpl_pop && cpl_head.drained;
+  assign o_drained_conn = cpl_head.cpl.conn;
 
   // Payload pieces of a mapped segment
   bmj_tx_build_piece #(

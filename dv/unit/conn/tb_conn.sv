@@ -35,6 +35,7 @@ module tb_conn;
   barrier_req_t barrier;
   barrier_t barrier_ack;
   logic barrier_owed;
+  logic sends_owed;
   logic close_valid;
   close_report_t close;
   logic id_free_valid;
@@ -79,6 +80,7 @@ module tb_conn;
       .o_barrier          (barrier),
       .i_barrier_ack      (barrier_ack),
       .i_barrier_owed     (barrier_owed),
+      .i_sends_owed       (sends_owed),
       .o_close_valid      (close_valid),
       .o_close            (close),
       .i_id_free_valid    (id_free_valid),
@@ -178,10 +180,14 @@ module tb_conn;
   longint busy_of[int];
   bit owe_next;
   bit owe_cur;
+  bit sends_next;
+  bit sends_cur;
+  bit hand_sends;
   int hand_conn;
   timed_free_t free_q[$];
   int handed;
   int handed_reports;
+  int handed_sends;
   int reports_seen;
   int passed_through;
   longint next_cookie;
@@ -571,8 +577,10 @@ module tb_conn;
 
   assign barrier_ack = (barrier_valid ? same_cycle_mask : 4'b0) | late_ack;
 
-  // bmj_rx_place leaves reports owed at one barrier in three, with its ack
+  // bmj_rx_place leaves reports owed at one barrier in three, and bmj_tx_build
+  // ABORTED send entries at one in four, each with its own ack
   assign barrier_owed = barrier_ack.rx_place && (barrier_valid ? owe_next : owe_cur);
+  assign sends_owed = barrier_ack.tx_build && (barrier_valid ? sends_next : sends_cur);
 
   always @(posedge clk) begin
     late_ack <= '0;
@@ -585,6 +593,7 @@ module tb_conn;
       end
       barrier_conn = int'(barrier.conn);
       owe_cur = owe_next;
+      sends_cur = sends_next;
       busy_until = cycle + $urandom_range(0, 100);
       busy_of[int'(barrier.conn)] = busy_until;
       conn_returning[barrier_conn] = 1'b1;
@@ -601,6 +610,7 @@ module tb_conn;
     end
     same_cycle_mask <= 4'($urandom);
     owe_next <= ($urandom_range(0, 2) == 0);
+    sends_next <= ($urandom_range(0, 3) == 0);
   end
 
   // The ID may come back once every ack and the delete are in. When reports
@@ -614,8 +624,9 @@ module tb_conn;
         ) || conn_fail.exists(
             barrier_conn
         ))) begin
-      if (owe_cur) begin
+      if (owe_cur || sends_cur) begin
         hand_conn = barrier_conn;
+        hand_sends = sends_cur;
       end else begin
         conn_returning.delete(barrier_conn);
       end
@@ -627,6 +638,11 @@ module tb_conn;
     if (rst_n && close_valid) begin
       if (hand_conn < 0) fail("closing report handed over without a barrier that owed reports");
       if (cycle <= busy_of[hand_conn]) fail("closing report handed over while tx_build still had completions queued");
+      if (close.sends != hand_sends) begin
+        fail($sformatf("closing report of %0d handed over with sends %0d, expected %0d", hand_conn,
+                       close.sends, hand_sends));
+      end
+      if (hand_sends) handed_sends++;
       if (exp_report.exists(hand_conn)) begin
         if (!close.report || close.status != exp_report[hand_conn].status) begin
           fail($sformatf("closing report of %0d handed over with status %0d", hand_conn, close.status));
@@ -762,8 +778,12 @@ module tb_conn;
     hand_conn = -1;
     handed = 0;
     handed_reports = 0;
+    handed_sends = 0;
     owe_cur = 1'b0;
     owe_next = 1'b0;
+    sends_cur = 1'b0;
+    sends_next = 1'b0;
+    hand_sends = 1'b0;
     id_free_valid = 1'b0;
     id_free = '0;
     busy_until = 0;
@@ -814,7 +834,7 @@ module tb_conn;
     if (no_context_seen != 1) fail("no ST_NO_CONTEXT completion");
 
     // Release everything with acks in random order and delay, then allocate again
-    for (int round = 0; round < 3; round++) begin
+    for (int round = 0; round < 6; round++) begin
       release_all();
       t0 = cycle;
       while (conn_busy.size() != 0 && cycle - t0 < 50000) @(posedge clk);
@@ -834,7 +854,7 @@ module tb_conn;
         if ($urandom_range(0, 1) == 0) queue_plain($urandom_range(0, N_CONN - 1));
         if ($urandom_range(0, 1) == 0) queue_listen($urandom_range(0, 2) != 0, $urandom_range(0, 3));
       end
-      cpl_ready_pct = 10 + round * 40;
+      cpl_ready_pct = 10 + (round % 3) * 40;
       wait_quiet(50000);
       if (allocated != N_CONN) fail($sformatf("round %0d: %0d IDs allocated", round, allocated));
     end
@@ -881,8 +901,8 @@ module tb_conn;
 
     $display("%0d releases, %0d failed inserts, %0d closing STATE entries, %0d passed through",
              released, failed_inserts, reports_seen, passed_through);
-    $display("%0d releases handed to the receive rings, %0d of them with a closing report", handed,
-             handed_reports);
+    $display("%0d releases handed to the receive rings, %0d of them with a closing report, %0d with sends owed",
+             handed, handed_reports, handed_sends);
     if (announced.size() != 0) fail("closing report announced but never written");
     $display("listen answers: OK %0d, LISTEN_FULL %0d, ADDR_IN_USE %0d, NOT_LISTENING %0d, BAD_PARAM %0d",
              listen_status_seen[ST_OK], listen_status_seen[ST_LISTEN_FULL],
@@ -896,7 +916,7 @@ module tb_conn;
       fail("CONNECT too little exercised");
     end
     if (reports_seen < 2 * N_CONN || passed_through == 0) fail("closing reports too little exercised");
-    if (handed < N_CONN || handed_reports == 0) fail("hand-overs too little exercised");
+    if (handed < N_CONN || handed_reports == 0 || handed_sends == 0) fail("hand-overs too little exercised");
     $display("TEST PASSED");
     $finish;
   end

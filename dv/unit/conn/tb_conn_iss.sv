@@ -83,6 +83,7 @@ module tb_conn_iss;
       .o_barrier          (barrier),
       .i_barrier_ack      (barrier_ack),
       .i_barrier_owed     (1'b0),
+      .i_sends_owed       (1'b0),
       .o_close_valid      (),
       .o_close            (),
       .i_id_free_valid    (1'b0),

@@ -61,6 +61,9 @@ module tb_rx_place
   barrier_req_t barrier;
   logic barrier_ack;
   logic barrier_owed;
+  logic drained_valid;
+  logic drained_ready;
+  conn_id_t drained_conn;
   logic close_valid;
   close_report_t close;
   logic id_free_valid;
@@ -103,6 +106,9 @@ module tb_rx_place
       .o_barrier_owed (barrier_owed),
       .i_close_valid  (close_valid),
       .i_close        (close),
+      .i_drained_valid(drained_valid),
+      .o_drained_ready(drained_ready),
+      .i_drained_conn (drained_conn),
       .o_id_free_valid(id_free_valid),
       .o_id_free      (id_free)
   );
@@ -181,9 +187,15 @@ module tb_rx_place
   // report, as bmj_conn does once every unit has acknowledged. That report
   // comes after every other entry of the connection, and the ID is freed
   // only once it has been taken, or once the last owed entry has when the
-  // report owes the host no entry.
+  // report owes the host no entry. At one barrier in three, bmj_tx_build
+  // owes ABORTED send entries as well: the report is handed over then too,
+  // and the closing entry and the ID wait for tx_build's drained notice,
+  // which comes before or after the hand-over.
   bit bar_started[NT];
   bit bar_owed[NT];
+  bit sends_owed[NT];
+  bit drained[NT];
+  int unsigned drains_sent;
   bit close_handed[NT];
   bit close_report[NT];
   status_e close_status[NT];
@@ -349,6 +361,7 @@ module tb_rx_place
         if (!close_handed[c]) fail("ID freed without a closing report handed over");
         if (id_freed[c]) fail("ID freed twice");
         if (close_report[c] && !closed_reported[c]) fail("ID freed before its closing STATE entry was taken");
+        if (sends_owed[c] && !drained[c]) fail("ID freed ahead of tx_build's drained notice");
         if ((est_sent[c] && !est_reported[c]) || (fin_sent[c] && !fin_reported[c]) ||
             ((aborts_expected[c] != 0) && (aborts_seen[c] == 0)) || (edge_reported[c] != rcv_nxt[c])) begin
           fail("ID freed while its connection still owed reports");
@@ -380,6 +393,7 @@ module tb_rx_place
           if (fin_sent[c] && !fin_reported[c]) fail("closing STATE entry ahead of the FIN's STATE entry");
           if ((aborts_expected[c] != 0) && (aborts_seen[c] == 0)) fail("closing STATE entry ahead of the ABORTED entry");
           if (edge_reported[c] != rcv_nxt[c]) fail("closing STATE entry ahead of the RECV entry of its data");
+          if (sends_owed[c] && !drained[c]) fail("closing STATE entry ahead of tx_build's drained notice");
           closed_reported[c] = 1'b1;
         end else if (cpl.kind == CQ_STATE) begin
           if (c < 0) fail("STATE entry for an unknown connection");
@@ -489,16 +503,32 @@ module tb_rx_place
 
   always @(posedge clk) cpl_ready <= ($urandom % 100 < 40);
 
-  // Hand-over a few cycles after an ack that left reports owed, with a
-  // random closing status or none
+  // Hand-over a few cycles after an ack that left reports or sends owed, with
+  // a random closing status or none. The drained notice comes up to 200
+  // cycles after the ack, when the placement has room for it.
+  typedef struct {
+    int at;
+    int c;
+  } drain_t;
+
   int hand_at;
+  drain_t drain_q[$];
 
   always @(posedge clk) begin
     close_valid <= 1'b0;
+    drained_valid <= 1'b0;
     if (!rst_n) begin
       hand_at = -1;
+      drain_q.delete();
     end else begin
-      if (barrier_ack && barrier_owed) hand_at = int'(cycle) + $urandom % 30;
+      if (barrier_ack) sends_owed[bar_conn] = ($urandom % 3 == 0);
+      if (barrier_ack && (barrier_owed || sends_owed[bar_conn])) begin
+        hand_at = int'(cycle) + $urandom % 30;
+      end
+      if (barrier_ack && sends_owed[bar_conn]) begin
+        drain_q.push_back('{int'(cycle) + $urandom % 200, bar_conn});
+        drain_q.sort() with (item.at);
+      end
       if ((hand_at >= 0) && (int'(cycle) >= hand_at)) begin
         int pick;
         pick = $urandom % 4;
@@ -507,9 +537,19 @@ module tb_rx_place
         close_handed[bar_conn] = 1'b1;
         closes_handed++;
         close.report <= close_report[bar_conn];
+        close.sends <= sends_owed[bar_conn];
         close.status <= close_status[bar_conn];
         close_valid <= 1'b1;
         hand_at = -1;
+      end
+      if ((drain_q.size() != 0) && (int'(cycle) >= drain_q[0].at) && drained_ready &&
+          !drained_valid) begin
+        drain_t d;
+        d = drain_q.pop_front();
+        drained[d.c] = 1'b1;
+        drains_sent++;
+        drained_conn <= conn_id_t'(conn_id[d.c]);
+        drained_valid <= 1'b1;
       end
     end
   end
@@ -750,7 +790,7 @@ module tb_rx_place
   task automatic wait_barrier(input int c, input int unsigned limit = 20000);
     int unsigned waited;
     waited = 0;
-    while (!bar_acked || (bar_owed[c] && !close_handed[c])) begin
+    while (!bar_acked || ((bar_owed[c] || sends_owed[c]) && !close_handed[c])) begin
       @(posedge clk);
       waited++;
       if (waited > limit) fail($sformatf("barrier of connection %0d not acknowledged", c));
@@ -763,7 +803,7 @@ module tb_rx_place
   task automatic wait_closed(input int c, input int unsigned limit = 20000);
     int unsigned waited;
     waited = 0;
-    while ((bar_owed[c] && !id_freed[c]) || (fin_sent[c] && !fin_reported[c]) ||
+    while (((bar_owed[c] || sends_owed[c]) && !id_freed[c]) || (fin_sent[c] && !fin_reported[c]) ||
            (est_sent[c] && !est_reported[c]) || (edge_reported[c] != rcv_nxt[c])) begin
       @(posedge clk);
       waited++;
@@ -788,6 +828,8 @@ module tb_rx_place
     aborts_seen[c] = 0;
     bar_started[c] = 1'b0;
     bar_owed[c] = 1'b0;
+    sends_owed[c] = 1'b0;
+    drained[c] = 1'b0;
     close_handed[c] = 1'b0;
     closed_reported[c] = 1'b0;
     id_freed[c] = 1'b0;
@@ -926,6 +968,9 @@ module tb_rx_place
     barrier_valid = 1'b0;
     close_valid = 1'b0;
     close = '0;
+    drained_valid = 1'b0;
+    drained_conn = '0;
+    drains_sent = 0;
     closes_handed = 0;
     ids_freed = 0;
     place = '0;
@@ -1155,9 +1200,11 @@ module tb_rx_place
           end
         end
         if (closes_handed == 0) fail("no barrier left reports owed");
+        if (drains_sent == 0) fail("no barrier left sends owed");
         $display("segments %0d, completions %0d (%0d with DMA_ERROR), %0d FINs, %0d established, %0d host bytes placed",
                  n_segs, cpl_count, err_cpl_count, fin_count, est_count, hmem.size());
-        $display("%0d closing reports handed over, %0d IDs freed", closes_handed, ids_freed);
+        $display("%0d closing reports handed over, %0d IDs freed, %0d drained notices", closes_handed,
+                 ids_freed, drains_sent);
         $display("TEST PASSED");
         $finish;
       end

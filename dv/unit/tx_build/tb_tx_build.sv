@@ -70,6 +70,12 @@ module tb_tx_build;
   logic barrier_valid;
   barrier_req_t barrier;
   logic barrier_ack;
+  logic barrier_owed;
+  logic drained_valid;
+  logic drained_ready;
+  conn_id_t drained_conn;
+  logic cpl_busy;
+  logic [LARGE_N_QP-1:0] qp_full;
   logic [N_STATS-1:0] stat_inc;
 
   // Queue reports of booked segments
@@ -126,6 +132,8 @@ module tb_tx_build;
       .o_cpl_valid      (cpl_valid),
       .i_cpl_ready      (cpl_ready),
       .o_cpl            (cpl),
+      .o_cpl_busy       (cpl_busy),
+      .i_qp_full        (qp_full),
       .o_rd_valid       (rd_valid),
       .i_rd_ready       (rd_ready),
       .o_rd_req         (rd_req),
@@ -152,6 +160,10 @@ module tb_tx_build;
       .i_barrier_valid  (barrier_valid),
       .i_barrier        (barrier),
       .o_barrier_ack    (barrier_ack),
+      .o_barrier_owed   (barrier_owed),
+      .o_drained_valid  (drained_valid),
+      .i_drained_ready  (drained_ready),
+      .o_drained_conn   (drained_conn),
       .o_stat_inc       (stat_inc)
   );
 
@@ -623,12 +635,30 @@ module tb_tx_build;
   // Completions and scheduler messages
   cpl_req_t   cpl_q  [$];
   sched_msg_t sched_q[$];
+  int cpl_taken;
+  int drained_seen[$];
+  int owed_acks;
 
+  // A drained notice leaves with its connection's last ABORTED entry, and
+  // records that entry's place in the completion order
   always @(posedge clk) begin
     cyc <= cyc + 1;
     if (cyc > WATCHDOG) fail("watchdog");
     if (rst_n) begin
-      if (cpl_valid && cpl_ready) cpl_q.push_back(cpl);
+      if (cpl_valid && !cpl_busy) fail("completion output valid while not busy");
+      if (barrier_owed && !barrier_ack) fail("owed sends signalled without an ack");
+      if (barrier_ack && barrier_owed) owed_acks++;
+      if (drained_valid) begin
+        if (!drained_ready) fail("drained notice while the placement has no room");
+        if (!(cpl_valid && cpl_ready) || cpl.conn != drained_conn || cpl.status != ST_ABORTED)
+          fail("drained notice without its connection's ABORTED entry");
+        drained_seen.push_back(int'(drained_conn));
+        drained_seen.push_back(cpl_taken + 1);
+      end
+      if (cpl_valid && cpl_ready) begin
+        cpl_q.push_back(cpl);
+        cpl_taken++;
+      end
       if (sched_valid) sched_q.push_back(sched);
       cpl_ready <= !cpl_block && ($urandom_range(0, 2) != 0);
     end
@@ -1079,6 +1109,10 @@ module tb_tx_build;
     dma_err_next = 0;
     tsval_clock = $urandom();
     cpl_block = 0;
+    qp_full = '0;
+    drained_ready = 1'b1;
+    owed_acks = 0;
+    cpl_taken = 0;
     tready_pct = 100;
     fl_ack = '0;
     fl_ack.ack = 1'b1;
@@ -1957,6 +1991,81 @@ module tb_tx_build;
 
     // A reset abandons every connection, and the sweep after it clears the
     // rings, so a send on a connection opened before the reset is refused
+    // A connection closing with sends held for a full completion store is
+    // acknowledged as owed, and a connection of another queue pair closes
+    // behind it. The held sends complete in order once the store has room,
+    // and the last of them waits for room for its drained notice.
+    begin
+      int c;
+      int c2;
+      int t;
+      int acks0;
+      c = 44;
+      c2 = 43;
+      tmpl[c] = make_tmpl(0, 0, 0);
+      tmpl[c2] = make_tmpl(0, 0, 0);
+      do_snoop_init(c, 32'h0044_0000);
+      do_snoop_init(c2, 32'h0043_0000);
+      for (int i = 0; i < 3; i++)
+      do_send(c, 64'h0000_00A4_0000_0000 + 64'(i * 8192), 100 + i, 0, ST_OK);
+      for (int i = 0; i < 2; i++)
+      do_send(c2, 64'h0000_00A3_0000_0000 + 64'(i * 8192), 150 + i, 0, ST_OK);
+      cpl_q.delete();
+      drained_seen.delete();
+      owed_acks = 0;
+      qp_full[c % 7] <= 1'b1;
+      step(4);
+
+      acks0 = barrier_acks;
+      @(posedge clk);
+      barrier_valid <= 1'b1;
+      barrier.conn  <= conn_id_t'(c);
+      barrier.inc   <= tmpl[c].inc;
+      @(posedge clk);
+      barrier_valid <= 1'b0;
+      t = 0;
+      while (barrier_acks == acks0) begin
+        @(posedge clk);
+        if (++t > 2000) fail("barrier of a connection with sends for a full store held");
+      end
+      if (owed_acks != 1) fail("barrier with sends for a full store not acknowledged as owed");
+
+      acks0 = barrier_acks;
+      @(posedge clk);
+      barrier_valid <= 1'b1;
+      barrier.conn  <= conn_id_t'(c2);
+      barrier.inc   <= tmpl[c2].inc;
+      @(posedge clk);
+      barrier_valid <= 1'b0;
+      t = 0;
+      while (barrier_acks == acks0) begin
+        @(posedge clk);
+        if (++t > 3000) fail("barrier of another queue pair held behind a full store");
+      end
+      if (owed_acks != 1) fail("barrier with room acknowledged as owed");
+      $display("barrier of the other queue pair acknowledged %0d cycles after it started", t);
+      for (int i = 0; i < 2; i++) expect_cpl(c2, i, ST_ABORTED);
+      step(3000);
+      if (cpl_q.size() != 0) fail("completion for a full store, or after the barrier");
+      if (drained_seen.size() != 0) fail("drained notice while sends are still held");
+
+      // Store has room, the placement not yet
+      drained_ready <= 1'b0;
+      qp_full[c % 7] <= 1'b0;
+      step(500);
+      if (cpl_q.size() != 2) fail($sformatf("%0d held sends completed while the notice had no room", cpl_q.size()));
+      if (drained_seen.size() != 0) fail("drained notice without room");
+      drained_ready <= 1'b1;
+      for (int i = 0; i < 3; i++) expect_cpl(c, i, ST_ABORTED);
+      step(200);
+      if (cpl_q.size() != 0) fail("extra completions after the held sends");
+      if (drained_seen.size() != 2 || drained_seen[0] != c || drained_seen[1] != cpl_taken)
+        fail("drained notice not with the last held send, or not once");
+      held_barrier(c, tmpl[c].inc, 0);
+      if (cpl_q.size() != 0 || owed_acks != 1) fail("barrier on a drained connection not done at once");
+    end
+    $display("owed barrier: the other queue pair closes, held sends follow in order with one notice");
+
     begin
       int c;
       c = 60;
