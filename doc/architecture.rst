@@ -996,7 +996,8 @@ every bank is written at its W, and the lookup insert is issued from that W.
 No segment can reach the ID before its context is complete. A closed
 connection frees its ID only after the close barrier, in which the timer,
 ``bmj_tx_sched``, ``bmj_tx_build``, ``bmj_rx_place`` and the lookup delete
-each confirm that they hold nothing for it.
+each confirm that they hold nothing for it beyond completions owed to a
+full completion ring, which are described below.
 
 The closing ``STATE`` entry is written by ``bmj_conn`` at the end of the
 barrier, not by the receive compute at W. The barrier is where
@@ -1029,6 +1030,24 @@ completion ring on queue pair 1 and R is reset, R's barrier passes at once,
 connections of queue pair 0 close behind it with their ``ABORTED`` and
 closing ``STATE`` entries, and R's ``RECV``, ``ABORTED`` and closing
 ``STATE`` entries follow in that order once the host reads ring 1.
+
+The send ring of ``bmj_tx_build`` works the same way. Its barrier completes
+the connection's remaining sends with ``ABORTED`` one at a time, and when the
+next one waits for a full completion store and no payload read of the
+connection is left, it acknowledges the barrier as owing sends. The sends
+stay in the ring with the connection marked as closing and owing, and the
+held queue brings them back once the store has room. The last of them is
+marked in the completion queue, and it leaves only together with a drained
+notice to ``bmj_rx_place``, which takes one notice at a time. ``bmj_conn``
+hands the closing report over whenever either unit owes, and says whether
+sends are owed. The hand-over and the notice can reach the ring word in
+either order, so each flips a bit of the word, and the closing ``STATE`` entry
+waits while that bit is set. The ID therefore returns only after the last
+``ABORTED`` send entry and every receive report of the connection have been
+taken. For example, when connection S closes with three sends for a full
+ring on queue pair 1, its barrier passes at once, connections of queue pair 0
+close behind it, and once ring 1 is read S's three ``ABORTED`` send entries
+come in order, followed by its closing ``STATE`` entry.
 
 A listener is an entry of the listen table in ``bmj_lookup``, not a context.
 An entry holds the family, the local address (zero for the wildcard) and the

@@ -240,11 +240,11 @@ or input to the endpoint, with buffers and inverters in parentheses.
 | bmj_dma | full, 4 write queues | e6947b8 | unchanged | 100,486 | 20 | 131,584 / 163,840 | 18,906 | −141.5 | 27 (10) | −31.3 | 26 (9) | 33 |
 | bmj_lookup | N_CONN 256 | 4561645 | unchanged | 168,013 | 20 | 159,232 / 163,840 | 30,570 | +1,119.8 | 15 (4) | +402.9 | 11 (9) | 39 |
 | bmj_host | N_QP 16, N_CONN 1024 | 2647aec | unchanged | 93,722 | 22 | 162,304 / 180,224 | 18,629 | +609.9 | 18 (3) | +295.1 | 18 (3) | 24 |
-| bmj_conn | N_CONN 256 | 50ff07c | changed (a closing report handed to `bmj_rx_place` when its ring word still owes reports, and the IDs it frees merged into the free list) | 103,887 | 13 | 91,136 / 106,496 | 18,254 | +450.4 | 15 (4) | +104.1 | 22 (6) | 42 |
+| bmj_conn | N_CONN 256 | 50ff07c | changed (a closing report handed to `bmj_rx_place` when its ring word still owes reports or `bmj_tx_build` still owes `ABORTED` send entries, and the IDs it frees merged into the free list) | 103,887 | 13 | 91,136 / 106,496 | 18,254 | +450.4 | 15 (4) | +104.1 | 22 (6) | 42 |
 | bmj_ctx | N_CONN 256 | 61173b9 | unchanged | 74,579 | 98 | 647,040 / 668,416 | 36,182 | +515.7 | 20 (3) | +163.0 | 23 (7) | 19 |
-| bmj_rx_place | N_CONN 256 | 2647aec | changed (the completion pass's list push formed from the reports left, the same function in another form, not proved; the barrier acknowledged at once and a closing report kept in the ring word, six bits wider) | 110,318 | 37 | 302,336 / 303,104 | 25,774 | +11.6 | 21 (5) | +109.4 | 25 (4) | 53 |
+| bmj_rx_place | N_CONN 256 | 2647aec | changed (the completion pass's list push formed from the reports left, the same function in another form, not proved; the barrier acknowledged at once and a closing report kept in the ring word, seven bits wider, and a drained notice from `bmj_tx_build` taken as a ring operation) | 110,318 | 37 | 302,336 / 303,104 | 25,774 | +11.6 | 21 (5) | +109.4 | 25 (4) | 53 |
 | bmj_timer | N_CONN 256 | 7e5a3e9 | unchanged | 60,711 | 72 | 370,688 / 589,824 | 27,822 | −369.4 | 22 (6) | +62.6 | 24 (7) | 33 |
-| bmj_tx_build | N_CONN 256 | 59bd7a4 | changed (the RST spared by the close barrier, required replies counted, SACK options past the ACK written as NOPs, per-build wire time) | 657,043 | 208 | | 147,155 | synthesis stopped at the 40-minute limit as it wrote the netlist | | | | |
+| bmj_tx_build | N_CONN 256 | 59bd7a4 | changed (the RST spared by the close barrier, required replies counted, SACK options past the ACK written as NOPs, per-build wire time; the barrier acknowledged as owed while sends wait for a full completion store, and their last `ABORTED` entry marked for a drained notice) | 657,043 | 208 | | 147,155 | synthesis stopped at the 40-minute limit as it wrote the netlist | | | | |
 
 ### Layout
 
@@ -398,24 +398,22 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    (`completion_ring_full`, `cpl_isolation_*`, `cpl_store_*`). A closing
    `STATE` entry waiting for a full ring keeps its context ID out of the free
    list, whether it waits in the close barrier's held queue or in the ring
-   word of `bmj_rx_place` behind the receive reports its connection still
-   owes. Once the completions waiting or owed in the whole block reach 1,151
-   in the large build (239 in the small one), every queue pair goes on one
+   word of `bmj_rx_place` behind the receive reports and `ABORTED` send
+   entries its connection still owes. Once the completions waiting or owed
+   in the whole block reach 1,151 in the large build (239 in the small one),
+   every queue pair goes on one
    completion at a time, and a held queue pair reads up to four submission
    entries again each time it is woken. The allowance of 12 entries that a
    queue pair can still be handed after its flag rises is derived from the
    sources' pipelines and checked by an assertion, and the tests have not
-   driven every source to it at once. Found by reading and not tested: the
-   barrier of `bmj_tx_build` completes a closing connection's remaining sends
-   with `ABORTED` only while their queue pair has room, so a connection that
-   closes with sends outstanding to a full ring still holds the barrier, and
-   every later release, until that ring is read. No top-level test closes a
+   driven every source to it at once. No top-level test closes a
    connection while its ring is full. The held closing reports are run by
-   the `conn_alloc_release` unit test, and the closing report kept behind
-   owed receive reports by `conn_alloc_release` and the `rx_place_*` unit
-   tests. The completion writer takes about 7
-   cycles an entry. `bmj_exc` frees an exception frame's slot at the write
-   response.
+   the `conn_alloc_release` unit test, the closing report kept behind owed
+   receive reports or `ABORTED` send entries by `conn_alloc_release` and the
+   `rx_place_*` unit tests, and the `ABORTED` send entries kept for a full
+   ring by `tx_build_w256` and `tx_build_w64`. The completion writer takes
+   about 7 cycles an entry. `bmj_exc` frees an exception frame's slot at the
+   write response.
 3. An out-of-order segment that overlaps two held ranges, or whose new bytes
    would form two pieces, is not taken, and the peer must send it again. An
    in-order segment is placed whole, so bytes held out of order can be
