@@ -370,24 +370,31 @@ module bmj_tx_sched
   op_e s2_in_op;
   logic [ID_W-1:0] s2_in_conn;
   s1_result_t s2_in;
+  s1_result_t s1b_charged;
   logic [PACE_BYTES_W-1:0] s1b_bytes;
   logic [PACE_RATE_W-1:0] s1b_rate;
+
+  // Only transmit feedback carries a charge, so S1b takes it from the deficit
+  // and S2 decides the refill and the round of the list push from a register
+  always_comb begin
+    s1b_charged = s1b_result_r;
+    s1b_charged.entry.deficit = s1b_result_r.entry.deficit - DEFICIT_W'(s1b_result_r.charge);
+  end
 
   assign s2_in_valid = s1b_valid_r || (s1_valid_r && !s1_feedback);
   assign s2_in_op = s1b_valid_r ? s1b_op_r : s1_op_r;
   assign s2_in_conn = s1b_valid_r ? s1b_conn_r : s1_conn_r;
-  assign s2_in = s1b_valid_r ? s1b_result_r : s1_result;
+  assign s2_in = s1b_valid_r ? s1b_charged : s1_result;
   assign s1b_bytes = (s1b_valid_r && s1b_result_r.step_valid) ? s1b_result_r.step_bytes : '0;
   assign s1b_rate = s1b_result_r.entry.pace_rate;
 
   // S2: eligibility, list moves and grants
   entry_t s2_entry_r;
-  logic [CHARGE_W-1:0] s2_charge_r;
   logic s2_data_avail;
   logic s2_data_elig;
   logic s2_ctrl_pend;
   logic s2_grant_ctrl;
-  logic [DEFICIT_W-1:0] s2_deficit;
+  logic s2_spent;
   logic s2_credit;
   logic [DEFICIT_W-1:0] s2_deficit_refill;
   logic [2*PACE_BYTES_W-1:0] s2_step_low_r;
@@ -413,7 +420,6 @@ module bmj_tx_sched
   always_ff @(posedge i_clk) begin
     s2_conn_r <= s2_in_conn;
     s2_entry_r <= s2_in.entry;
-    s2_charge_r <= s2_in.charge;
     s2_flight_round_r <= s2_in.flight_round;
     s2_step_low_r <= s1b_bytes * s1b_rate[PACE_BYTES_W-1:0];
     s2_step_high_r <= s1b_bytes * s1b_rate[PACE_RATE_W-1:PACE_BYTES_W];
@@ -471,15 +477,13 @@ module bmj_tx_sched
   // Deficits are two's complement, and credit means above zero
   assign s2_credit = !s2_entry_r.deficit[DEFICIT_W-1] && (s2_entry_r.deficit != '0);
 
-  // Charge and refill are added in parallel, and pops carry no charge
-  assign s2_deficit = s2_entry_r.deficit - DEFICIT_W'(s2_charge_r);
-  assign s2_deficit_refill = s2_entry_r.deficit - DEFICIT_W'(s2_charge_r) +
-      DEFICIT_W'(QUANTUM_BYTES);
+  // The deficit arrives charged
+  assign s2_spent = s2_entry_r.deficit[DEFICIT_W-1] || (s2_entry_r.deficit == '0);
+  assign s2_deficit_refill = s2_entry_r.deficit + DEFICIT_W'(QUANTUM_BYTES);
 
   always_comb begin
     s2_write = s2_entry_r;
     data_push_next = 1'b0;
-    s2_write.deficit = s2_deficit;
     s2_write.pace_ideal = s2_ideal_adv;
     cal_insert = 1'b0;
 
@@ -538,7 +542,7 @@ module bmj_tx_sched
     if (s2_valid_r && s2_data_elig && (!s2_paced || s2_write.pace_due) &&
         !s2_write.in_data_list && !s2_write.in_flight) begin
       s2_write.in_data_list = 1'b1;
-      if (!s2_paced && (s2_deficit[DEFICIT_W-1] || s2_deficit == '0)) begin
+      if (!s2_paced && s2_spent) begin
         s2_write.deficit = s2_deficit_refill;
         data_push_next   = 1'b1;
       end
@@ -685,6 +689,9 @@ module bmj_tx_sched
   a_idle_no_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (s2_valid_r && s2_entry_r.pace_idle) |-> (s2_step_low_r == '0 && s2_step_high_r == '0));
+  a_charge_in_s1b :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s1_valid_r && !s1_feedback) |-> (s1_charge == '0));
   a_s1b_slot_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1b_valid_r |-> !s1_valid_r);
   a_used_range :
