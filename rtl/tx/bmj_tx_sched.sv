@@ -483,7 +483,6 @@ module bmj_tx_sched
 
   always_comb begin
     s2_write = s2_entry_r;
-    data_push_next = 1'b0;
     s2_write.pace_ideal = s2_ideal_adv;
     cal_insert = 1'b0;
 
@@ -544,7 +543,6 @@ module bmj_tx_sched
       s2_write.in_data_list = 1'b1;
       if (!s2_paced && s2_spent) begin
         s2_write.deficit = s2_deficit_refill;
-        data_push_next   = 1'b1;
       end
     end
   end
@@ -552,10 +550,16 @@ module bmj_tx_sched
   // A popped connection has left its list, so putting it back is a push
   assign ctrl_push = s2_valid_r && s2_write.in_ctrl_list &&
       (!s2_entry_r.in_ctrl_list || s2_op_r == OP_POP_CTRL);
-  assign data_push = s2_valid_r && s2_write.in_data_list && !s2_paced &&
-      (!s2_entry_r.in_data_list || s2_op_r == OP_POP_DATA || s2_op_r == OP_POP_PACED);
   assign paced_push = s2_valid_r && s2_write.in_data_list && s2_paced &&
       (!s2_entry_r.in_data_list || s2_op_r == OP_POP_DATA || s2_op_r == OP_POP_PACED);
+
+  // The unpaced push is formed apart from the list bit, from terms that skip
+  // the pacing arithmetic, because it reaches the round's empty flag and so
+  // the next pop and the table read address in the same cycle
+  assign data_push = s2_valid_r && !s2_paced && s2_data_elig && !s2_entry_r.in_flight &&
+      !s2_grant_ctrl && !s2_grant_data &&
+      (!s2_entry_r.in_data_list || s2_op_r == OP_POP_DATA || s2_op_r == OP_POP_PACED);
+  assign data_push_next = data_push && s2_spent;
 
   // The barrier pulse follows the write that dropped the connection
   always_ff @(posedge i_clk) begin
@@ -689,6 +693,11 @@ module bmj_tx_sched
   a_idle_no_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (s2_valid_r && s2_entry_r.pace_idle) |-> (s2_step_low_r == '0 && s2_step_high_r == '0));
+  a_data_push_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      data_push == (s2_valid_r && s2_write.in_data_list && !s2_paced &&
+                    (!s2_entry_r.in_data_list || s2_op_r == OP_POP_DATA ||
+                     s2_op_r == OP_POP_PACED)));
   a_charge_in_s1b :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (s1_valid_r && !s1_feedback) |-> (s1_charge == '0));
