@@ -461,12 +461,22 @@ module bmj_tx_sched
       s2_ideal_adv;
 
   // A connection already due skips the calendar, whose nearest slot lies
-  // four slots ahead of the walk
-  pace_ns_t s2_cal_ahead;
+  // four slots ahead of the walk. Due means the advanced departure lies at or
+  // before now in whole nanoseconds, which holds exactly when that difference
+  // or the difference less one is negative. We form both differences as one
+  // sum each with the step, apart from the advanced departure, so the list
+  // push waits for a single carry chain. The sums are written in different
+  // orders to keep synthesis from sharing a partial sum between them.
+  pace_t s2_due_ahead;
+  pace_t s2_due_ahead_less;
   logic s2_due_now;
 
-  assign s2_cal_ahead = cal_ideal[PACE_T_W-1:PACE_FRAC_W] - now_paced_r;
-  assign s2_due_now = s2_cal_ahead[PACE_NS_W-1] || (s2_cal_ahead == '0);
+  assign s2_due_ahead = s2_entry_r.pace_ideal - {now_paced_r, PACE_FRAC_W'(0)} +
+      pace_t'(s2_step_low_r) + (pace_t'(s2_step_high_r) << PACE_BYTES_W);
+  assign s2_due_ahead_less = pace_t'(s2_step_low_r) + {~now_paced_r, PACE_FRAC_W'(0)} +
+      s2_entry_r.pace_ideal + (pace_t'(s2_step_high_r) << PACE_BYTES_W);
+  assign s2_due_now = (s2_entry_r.pace_idle && s2_raise_r) || s2_due_ahead[PACE_T_W-1] ||
+      s2_due_ahead_less[PACE_T_W-1];
 
   // Bounded credit. A paced grant's ideal departure is raised to at least
   // now plus the paced lead minus pace_credit_ns, so a connection that fell
@@ -679,6 +689,10 @@ module bmj_tx_sched
 
   // Checks
 `ifndef SYNTHESIS
+  pace_ns_t cal_ahead_check;
+
+  assign cal_ahead_check = cal_ideal[PACE_T_W-1:PACE_FRAC_W] - now_paced_r;
+
   a_grant_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_push |-> grant_req_ready);
   a_one_grant_per_op :
@@ -698,6 +712,9 @@ module bmj_tx_sched
       data_push == (s2_valid_r && s2_write.in_data_list && !s2_paced &&
                     (!s2_entry_r.in_data_list || s2_op_r == OP_POP_DATA ||
                      s2_op_r == OP_POP_PACED)));
+  a_due_now :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_due_now == (cal_ahead_check[PACE_NS_W-1] || (cal_ahead_check == '0)));
   a_charge_in_s1b :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (s1_valid_r && !s1_feedback) |-> (s1_charge == '0));
