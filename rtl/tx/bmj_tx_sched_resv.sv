@@ -67,6 +67,9 @@ module bmj_tx_sched_resv
   // Waits are kept to 2^24 ns, far past the bound
   localparam int WAIT_W = 24;
   localparam int WIRE_Q16 = wire_q16_per_byte(DATA_W);
+  // The frame overhead's wire time is added after the product instead of to
+  // the length before it, so an input length goes straight into the product
+  localparam int WIRE_EXTRA_Q16 = WIRE_EXTRA_BYTES * WIRE_Q16;
   localparam int RETURN_AHEAD_NS = pace_return_ahead_ns(DATA_W);
   localparam int STARVE_NS = pace_starve_ns(DATA_W);
   // Yields pause for about the wait bound after a late start
@@ -140,7 +143,7 @@ module bmj_tx_sched_resv
 
   always_ff @(posedge i_clk) begin
     if (i_raw_valid) begin
-      raw_wire_r <= pace_t'(32'(i_raw_len + 16'(WIRE_EXTRA_BYTES)) * 32'(WIRE_Q16));
+      raw_wire_r <= pace_t'(32'(i_raw_len) * 32'(WIRE_Q16)) + pace_t'(WIRE_EXTRA_Q16);
     end
   end
 
@@ -440,11 +443,35 @@ module bmj_tx_sched_resv
   pace_t depart_raw;
   pace_t depart_lead;
 
+  // Each floor is compared with both ends the stale check can pick, and the
+  // paced one with its ideal departure and the lead floor in parallel, so the
+  // compares start from registers and the stale check only selects
+  pace_t now_word;
+  logic ideal_over_lead;
+  logic ideal_over_end;
+  logic paced_over_end;
+  logic lead_over_end;
+
+  function automatic logic earlier(input pace_t a, input pace_t b);
+    pace_t a_past_b;
+    a_past_b = a - b;
+    return a_past_b[PACE_T_W-1];
+  endfunction
+
+  assign now_word = {i_now_ns, PACE_FRAC_W'(0)};
   assign lead_floor = {i_now_lead_ns, PACE_FRAC_W'(0)};
   assign raw_floor = {i_now_ns + pace_ns_t'(PACE_REBOOK_AHEAD_NS), PACE_FRAC_W'(0)};
-  assign depart_paced = later(later(paced.ideal, lead_floor), end_now);
-  assign depart_raw = later(raw_floor, end_now);
-  assign depart_lead = later(lead_floor, end_now);
+
+  assign ideal_over_lead = !earlier(paced.ideal, lead_floor);
+  assign ideal_over_end = end_stale ? !earlier(paced.ideal, now_word) :
+      !earlier(paced.ideal, res_end_r);
+  assign lead_over_end = end_stale ? !earlier(lead_floor, now_word) :
+      !earlier(lead_floor, res_end_r);
+  assign paced_over_end = ideal_over_lead ? ideal_over_end : lead_over_end;
+
+  assign depart_paced = paced_over_end ? (ideal_over_lead ? paced.ideal : lead_floor) : end_now;
+  assign depart_raw = end_stale ? later(raw_floor, now_word) : later(raw_floor, res_end_r);
+  assign depart_lead = end_stale ? later(lead_floor, now_word) : later(lead_floor, res_end_r);
 
   // Wire times of the candidates, worked out beside the choice
   pace_t paced_wire;
@@ -487,7 +514,7 @@ module bmj_tx_sched_resv
   end
 
   always_ff @(posedge i_clk) begin
-    lane_wire_r <= pace_t'(32'(i_lane_len + 16'(WIRE_EXTRA_BYTES)) * 32'(WIRE_Q16));
+    lane_wire_r <= pace_t'(32'(i_lane_len) * 32'(WIRE_Q16)) + pace_t'(WIRE_EXTRA_Q16);
   end
 
   // Booking
@@ -741,6 +768,11 @@ module bmj_tx_sched_resv
 
   // Checks
 `ifndef SYNTHESIS
+  a_departs_later :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      depart_paced == later(later(paced.ideal, lead_floor), end_now) &&
+      depart_raw == later(raw_floor, end_now) && depart_lead == later(lead_floor, end_now));
+
   pace_t depart_past_end;
 
   assign depart_past_end = book_depart_r - res_end_r;
