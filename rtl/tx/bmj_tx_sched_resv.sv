@@ -664,7 +664,28 @@ module bmj_tx_sched_resv
     return ring_valid_r[entry] && (ring_start_r[entry][MATCH_W-1:0] == start);
   endfunction
   assign ring_second = ring_head_r + 1'b1;
-  assign since_head = i_now_ns - ring_start_r[ring_head_r];
+
+  // Start of the head entry. A register of its own follows the head and the
+  // pushes, so the give-up test and the pop start from a flop rather than
+  // from the ring's read mux. Both reads are formed before the pop picks one.
+  pace_ns_t head_start_r;
+
+  function automatic pace_ns_t start_after_push(input logic [RING_PTR_W-1:0] entry);
+    return (ring_push && (ring_tail_r == entry)) ? book_depart_r[PACE_T_W-1:PACE_FRAC_W] :
+        ring_start_r[entry];
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_start_r <= start_after_push('0);
+    end else if (ring_pop) begin
+      head_start_r <= start_after_push(ring_second);
+    end else begin
+      head_start_r <= start_after_push(ring_head_r);
+    end
+  end
+
+  assign since_head = i_now_ns - head_start_r;
   assign head_over = !since_head[PACE_NS_W-1] && (since_head > pace_ns_t'(PACE_GIVEUP_NS));
   assign ring_pop = ring_valid_r[ring_head_r] && (ring_started_r[ring_head_r] || head_over);
 
@@ -714,7 +735,7 @@ module bmj_tx_sched_resv
   // A started head is shown until it leaves, a cycle later, which only holds
   // early frames back for that cycle
   assign o_next_valid = ring_valid_r[ring_head_r];
-  assign o_next_ns = ring_start_r[ring_head_r];
+  assign o_next_ns = head_start_r;
   assign o_after_valid = ring_valid_r[ring_second];
   assign o_after_ns = ring_start_r[ring_second];
 
@@ -790,6 +811,9 @@ module bmj_tx_sched_resv
   a_ring_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ring_push |-> (int'(ring_count_r) < RING_DEPTH));
+  a_head_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_start_r == ring_start_r[ring_head_r]);
   a_grant_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_grant_valid && !i_grant_ready) |=> (o_grant_valid && $stable(o_grant)));
