@@ -71,17 +71,25 @@ module bmj_tx_sched
   localparam int ENTRY_W = $bits(entry_t);
   localparam int PACED_EXTRA_NS = pace_paced_extra_ns(DATA_W);
 
-  // Time, and the leads of unpaced and paced bookings
+  // Time, and the leads of unpaced and paced bookings. PACE_LEAD is taken
+  // into registers of its own first, so the sums with the time start from
+  // flops, and a write to it applies a cycle later.
   pace_ns_t now_r;
   pace_ns_t now_lead_r;
   pace_ns_t now_paced_r;
   pace_ns_t credit_floor_r;
+  pace_ns_t lead_r;
+  pace_ns_t paced_lead_r;
+
+  always_ff @(posedge i_clk) begin
+    lead_r <= PACE_NS_W'(i_cfg.pace_lead_ns);
+    paced_lead_r <= PACE_NS_W'(i_cfg.pace_lead_ns) + PACE_NS_W'(PACED_EXTRA_NS);
+  end
 
   always_ff @(posedge i_clk) begin
     now_r <= i_time_ns[PACE_NS_W-1:0];
-    now_lead_r <= i_time_ns[PACE_NS_W-1:0] + PACE_NS_W'(i_cfg.pace_lead_ns);
-    now_paced_r <= i_time_ns[PACE_NS_W-1:0] + PACE_NS_W'(i_cfg.pace_lead_ns) +
-        PACE_NS_W'(PACED_EXTRA_NS);
+    now_lead_r <= i_time_ns[PACE_NS_W-1:0] + lead_r;
+    now_paced_r <= i_time_ns[PACE_NS_W-1:0] + paced_lead_r;
     credit_floor_r <= now_paced_r - PACE_NS_W'(pace_credit_ns(DATA_W));
   end
 
