@@ -71,17 +71,25 @@ module bmj_tx_sched
   localparam int ENTRY_W = $bits(entry_t);
   localparam int PACED_EXTRA_NS = pace_paced_extra_ns(DATA_W);
 
-  // Time, and the leads of unpaced and paced bookings
+  // Time, and the leads of unpaced and paced bookings. PACE_LEAD is taken
+  // into registers of its own first, so the sums with the time start from
+  // flops, and a write to it applies a cycle later.
   pace_ns_t now_r;
   pace_ns_t now_lead_r;
   pace_ns_t now_paced_r;
   pace_ns_t credit_floor_r;
+  pace_ns_t lead_r;
+  pace_ns_t paced_lead_r;
+
+  always_ff @(posedge i_clk) begin
+    lead_r <= PACE_NS_W'(i_cfg.pace_lead_ns);
+    paced_lead_r <= PACE_NS_W'(i_cfg.pace_lead_ns) + PACE_NS_W'(PACED_EXTRA_NS);
+  end
 
   always_ff @(posedge i_clk) begin
     now_r <= i_time_ns[PACE_NS_W-1:0];
-    now_lead_r <= i_time_ns[PACE_NS_W-1:0] + PACE_NS_W'(i_cfg.pace_lead_ns);
-    now_paced_r <= i_time_ns[PACE_NS_W-1:0] + PACE_NS_W'(i_cfg.pace_lead_ns) +
-        PACE_NS_W'(PACED_EXTRA_NS);
+    now_lead_r <= i_time_ns[PACE_NS_W-1:0] + lead_r;
+    now_paced_r <= i_time_ns[PACE_NS_W-1:0] + paced_lead_r;
     credit_floor_r <= now_paced_r - PACE_NS_W'(pace_credit_ns(DATA_W));
   end
 
@@ -370,24 +378,31 @@ module bmj_tx_sched
   op_e s2_in_op;
   logic [ID_W-1:0] s2_in_conn;
   s1_result_t s2_in;
+  s1_result_t s1b_charged;
   logic [PACE_BYTES_W-1:0] s1b_bytes;
   logic [PACE_RATE_W-1:0] s1b_rate;
+
+  // Only transmit feedback carries a charge, so S1b takes it from the deficit
+  // and S2 decides the refill and the round of the list push from a register
+  always_comb begin
+    s1b_charged = s1b_result_r;
+    s1b_charged.entry.deficit = s1b_result_r.entry.deficit - DEFICIT_W'(s1b_result_r.charge);
+  end
 
   assign s2_in_valid = s1b_valid_r || (s1_valid_r && !s1_feedback);
   assign s2_in_op = s1b_valid_r ? s1b_op_r : s1_op_r;
   assign s2_in_conn = s1b_valid_r ? s1b_conn_r : s1_conn_r;
-  assign s2_in = s1b_valid_r ? s1b_result_r : s1_result;
+  assign s2_in = s1b_valid_r ? s1b_charged : s1_result;
   assign s1b_bytes = (s1b_valid_r && s1b_result_r.step_valid) ? s1b_result_r.step_bytes : '0;
   assign s1b_rate = s1b_result_r.entry.pace_rate;
 
   // S2: eligibility, list moves and grants
   entry_t s2_entry_r;
-  logic [CHARGE_W-1:0] s2_charge_r;
   logic s2_data_avail;
   logic s2_data_elig;
   logic s2_ctrl_pend;
   logic s2_grant_ctrl;
-  logic [DEFICIT_W-1:0] s2_deficit;
+  logic s2_spent;
   logic s2_credit;
   logic [DEFICIT_W-1:0] s2_deficit_refill;
   logic [2*PACE_BYTES_W-1:0] s2_step_low_r;
@@ -413,7 +428,6 @@ module bmj_tx_sched
   always_ff @(posedge i_clk) begin
     s2_conn_r <= s2_in_conn;
     s2_entry_r <= s2_in.entry;
-    s2_charge_r <= s2_in.charge;
     s2_flight_round_r <= s2_in.flight_round;
     s2_step_low_r <= s1b_bytes * s1b_rate[PACE_BYTES_W-1:0];
     s2_step_high_r <= s1b_bytes * s1b_rate[PACE_RATE_W-1:PACE_BYTES_W];
@@ -455,12 +469,22 @@ module bmj_tx_sched
       s2_ideal_adv;
 
   // A connection already due skips the calendar, whose nearest slot lies
-  // four slots ahead of the walk
-  pace_ns_t s2_cal_ahead;
+  // four slots ahead of the walk. Due means the advanced departure lies at or
+  // before now in whole nanoseconds, which holds exactly when that difference
+  // or the difference less one is negative. We form both differences as one
+  // sum each with the step, apart from the advanced departure, so the list
+  // push waits for a single carry chain. The sums are written in different
+  // orders to keep synthesis from sharing a partial sum between them.
+  pace_t s2_due_ahead;
+  pace_t s2_due_ahead_less;
   logic s2_due_now;
 
-  assign s2_cal_ahead = cal_ideal[PACE_T_W-1:PACE_FRAC_W] - now_paced_r;
-  assign s2_due_now = s2_cal_ahead[PACE_NS_W-1] || (s2_cal_ahead == '0);
+  assign s2_due_ahead = s2_entry_r.pace_ideal - {now_paced_r, PACE_FRAC_W'(0)} +
+      pace_t'(s2_step_low_r) + (pace_t'(s2_step_high_r) << PACE_BYTES_W);
+  assign s2_due_ahead_less = pace_t'(s2_step_low_r) + {~now_paced_r, PACE_FRAC_W'(0)} +
+      s2_entry_r.pace_ideal + (pace_t'(s2_step_high_r) << PACE_BYTES_W);
+  assign s2_due_now = (s2_entry_r.pace_idle && s2_raise_r) || s2_due_ahead[PACE_T_W-1] ||
+      s2_due_ahead_less[PACE_T_W-1];
 
   // Bounded credit. A paced grant's ideal departure is raised to at least
   // now plus the paced lead minus pace_credit_ns, so a connection that fell
@@ -471,15 +495,12 @@ module bmj_tx_sched
   // Deficits are two's complement, and credit means above zero
   assign s2_credit = !s2_entry_r.deficit[DEFICIT_W-1] && (s2_entry_r.deficit != '0);
 
-  // Charge and refill are added in parallel, and pops carry no charge
-  assign s2_deficit = s2_entry_r.deficit - DEFICIT_W'(s2_charge_r);
-  assign s2_deficit_refill = s2_entry_r.deficit - DEFICIT_W'(s2_charge_r) +
-      DEFICIT_W'(QUANTUM_BYTES);
+  // The deficit arrives charged
+  assign s2_spent = s2_entry_r.deficit[DEFICIT_W-1] || (s2_entry_r.deficit == '0);
+  assign s2_deficit_refill = s2_entry_r.deficit + DEFICIT_W'(QUANTUM_BYTES);
 
   always_comb begin
     s2_write = s2_entry_r;
-    data_push_next = 1'b0;
-    s2_write.deficit = s2_deficit;
     s2_write.pace_ideal = s2_ideal_adv;
     cal_insert = 1'b0;
 
@@ -538,9 +559,8 @@ module bmj_tx_sched
     if (s2_valid_r && s2_data_elig && (!s2_paced || s2_write.pace_due) &&
         !s2_write.in_data_list && !s2_write.in_flight) begin
       s2_write.in_data_list = 1'b1;
-      if (!s2_paced && (s2_deficit[DEFICIT_W-1] || s2_deficit == '0)) begin
+      if (!s2_paced && s2_spent) begin
         s2_write.deficit = s2_deficit_refill;
-        data_push_next   = 1'b1;
       end
     end
   end
@@ -548,10 +568,16 @@ module bmj_tx_sched
   // A popped connection has left its list, so putting it back is a push
   assign ctrl_push = s2_valid_r && s2_write.in_ctrl_list &&
       (!s2_entry_r.in_ctrl_list || s2_op_r == OP_POP_CTRL);
-  assign data_push = s2_valid_r && s2_write.in_data_list && !s2_paced &&
-      (!s2_entry_r.in_data_list || s2_op_r == OP_POP_DATA || s2_op_r == OP_POP_PACED);
   assign paced_push = s2_valid_r && s2_write.in_data_list && s2_paced &&
       (!s2_entry_r.in_data_list || s2_op_r == OP_POP_DATA || s2_op_r == OP_POP_PACED);
+
+  // The unpaced push is formed apart from the list bit, from terms that skip
+  // the pacing arithmetic, because it reaches the round's empty flag and so
+  // the next pop and the table read address in the same cycle
+  assign data_push = s2_valid_r && !s2_paced && s2_data_elig && !s2_entry_r.in_flight &&
+      !s2_grant_ctrl && !s2_grant_data &&
+      (!s2_entry_r.in_data_list || s2_op_r == OP_POP_DATA || s2_op_r == OP_POP_PACED);
+  assign data_push_next = data_push && s2_spent;
 
   // The barrier pulse follows the write that dropped the connection
   always_ff @(posedge i_clk) begin
@@ -671,6 +697,10 @@ module bmj_tx_sched
 
   // Checks
 `ifndef SYNTHESIS
+  pace_ns_t cal_ahead_check;
+
+  assign cal_ahead_check = cal_ideal[PACE_T_W-1:PACE_FRAC_W] - now_paced_r;
+
   a_grant_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_push |-> grant_req_ready);
   a_one_grant_per_op :
@@ -685,6 +715,17 @@ module bmj_tx_sched
   a_idle_no_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (s2_valid_r && s2_entry_r.pace_idle) |-> (s2_step_low_r == '0 && s2_step_high_r == '0));
+  a_data_push_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      data_push == (s2_valid_r && s2_write.in_data_list && !s2_paced &&
+                    (!s2_entry_r.in_data_list || s2_op_r == OP_POP_DATA ||
+                     s2_op_r == OP_POP_PACED)));
+  a_due_now :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_due_now == (cal_ahead_check[PACE_NS_W-1] || (cal_ahead_check == '0)));
+  a_charge_in_s1b :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (s1_valid_r && !s1_feedback) |-> (s1_charge == '0));
   a_s1b_slot_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1b_valid_r |-> !s1_valid_r);
   a_used_range :
