@@ -4,9 +4,9 @@
 // first, else new data from SND.NXT under SND.UNA + min(cwnd, SND.WND), else a
 // pure control segment. Holes skip the ranges on the SACK scoreboard (RFC
 // 6675), and without one a recovery epoch resends one segment at SND.UNA (RFC
-// 6582). X1 finds the hole bounds, the room and the data available from the
-// banks as read, and X2 sizes the segment, completes the headers from the
-// receive compute's results and registers every message and the
+// 6582). X1 finds the hole bounds, the send limit and the data available
+// from the banks as read, and X2 sizes the segment, completes the headers
+// from the receive compute's results and registers every message and the
 // transmit-state write for W. X2 compares the bounds against each other in
 // parallel and picks the next SND.NXT or frontier among sums made beside the
 // compares, so a length never waits to be added.
@@ -124,12 +124,10 @@ module bmj_tx_compute
   seq_t snd_una;
   seq_t snd_nxt;
   seq_t send_limit;
-  logic [31:0] room;
 
   assign snd_una = i_x_rxs.snd_una;
   assign snd_nxt = i_x_txs.snd_nxt;
   logic cwnd_smaller;
-  logic room_positive;
   logic [1:0] extra_segments;
   logic [16:0] extra_mss;
   logic [31:0] extra_adjust;
@@ -154,15 +152,8 @@ module bmj_tx_compute
   assign window_diff_top = 2'(({2'd0, i_x_cong.cwnd} + extra_wide - {2'd0, i_x_rxs.snd_wnd}) >> 32);
   assign cwnd_smaller = window_wraps ? !window_diff_top[0] : window_diff_top[1];
 
-  // Both windows are added before the compare picks one, and the room is
-  // taken from SND.UNA - SND.NXT, so no add waits for a compare. The room
-  // counts only in 1 to 2^31, which its value less one shows by its sign.
-  logic [31:0] cwnd_room;
-  logic cwnd_room_short;
-  logic [31:0] wnd_room;
-  logic wnd_room_short;
-
-  // Sums that a compare picks between are selected by AND-OR, so that
+  // Both windows are added before the compare picks one, so no add waits
+  // for a compare. Sums that a compare picks between are selected by AND-OR, so that
   // synthesis keeps them beside the compare rather than behind it
   function automatic logic [31:0] pick(input logic first, input logic [31:0] a,
                                        input logic [31:0] b);
@@ -171,13 +162,6 @@ module bmj_tx_compute
 
   assign send_limit = pick(cwnd_smaller, snd_una + i_x_cong.cwnd + 32'(extra_mss) + extra_adjust,
                            snd_una + i_x_rxs.snd_wnd);
-  assign cwnd_room = snd_una - snd_nxt + i_x_cong.cwnd + 32'(extra_mss) + extra_adjust;
-  assign cwnd_room_short = 1'((snd_una - snd_nxt + i_x_cong.cwnd + 32'(extra_mss) + extra_adjust -
-      32'd1) >> 31);
-  assign wnd_room = snd_una - snd_nxt + i_x_rxs.snd_wnd;
-  assign wnd_room_short = 1'((snd_una - snd_nxt + i_x_rxs.snd_wnd - 32'd1) >> 31);
-  assign room_positive = cwnd_smaller ? !cwnd_room_short : !wnd_room_short;
-  assign room = {32{room_positive}} & pick(cwnd_smaller, cwnd_room, wnd_room);
 
   // Retransmission frontier of the current epoch
   logic new_epoch;
@@ -290,7 +274,6 @@ module bmj_tx_compute
     logic sack;
     logic recover_valid;
     logic fin_marked;
-    logic room_positive;
     logic avail_positive;
     logic seg_zero;
     logic seg_large;
@@ -307,7 +290,6 @@ module bmj_tx_compute
     seq_t fin_next;
     logic [31:0] eff_mss;
     logic [31:0] seg_mss;
-    logic [31:0] room;
     logic [31:0] avail;
     seq_t offload_snd_nxt;
     seq_t offload_rcv_nxt;
@@ -375,13 +357,11 @@ module bmj_tx_compute
     x2_size_r.queued_end <= txev.queued_end;
     x2_size_r.snd_nxt_next <= snd_nxt + 1'b1;
     x2_size_r.fin_next <= i_x_txs.fin_seq + 1'b1;
-    x2_size_r.room_positive <= room_positive;
     x2_size_r.avail_positive <= avail_positive;
     x2_size_r.seg_zero <= seg_mss == '0;
     x2_size_r.seg_large <= seg_mss[31];
     x2_size_r.eff_mss <= eff_mss;
     x2_size_r.seg_mss <= seg_mss;
-    x2_size_r.room <= room;
     x2_size_r.avail <= avail;
     x2_size_r.offload_snd_nxt <= alloc_snd_nxt;
     x2_syn_flags_r <= syn_flags;
@@ -485,7 +465,13 @@ module bmj_tx_compute
   // segment, so it is empty exactly when one of them is. SND.NXT plus the
   // room is the send limit and SND.NXT plus the data is its end, so only the
   // segment size is added here.
+  logic room_positive;
+  logic [15:0] room_low;
+  logic limit_below_end;
+  logic end_below_limit;
+  logic new_room_below_seg;
   logic room_below_avail;
+  logic avail_below_room;
   logic avail_below_seg;
   logic avail_above_seg;
   logic room_first;
@@ -496,25 +482,38 @@ module bmj_tx_compute
   logic new_work;
   seq_t new_snd_nxt;
 
-  assign room_below_avail = size.room < size.avail;
+  // The room is formed here from the send limit and the registered SND.NXT,
+  // because SND.NXT comes late into X1 from the transmit bank. It counts in 1
+  // to 2^31 like the data, so the limit is compared with the data end
+  // directly, and an empty room compares as zero. An empty room sends
+  // nothing, so its length is left unmasked.
+  assign room_positive = seq_lt(snd_nxt_x2, size.send_limit);
+  assign room_low = 16'(size.send_limit - snd_nxt_x2);
+  assign limit_below_end = seq_lt(size.send_limit, size.data_end);
+  assign end_below_limit = seq_lt(size.data_end, size.send_limit);
+  assign new_room_below_seg = room_positive ? below_seg(size.send_limit, snd_nxt_x2, size.seg_mss,
+      size.seg_zero, size.seg_large) : !size.seg_zero;
+  assign room_below_avail = size.avail_positive && (!room_positive || limit_below_end);
+  assign avail_below_room = room_positive && (!size.avail_positive || end_below_limit);
+
   assign avail_below_seg = size.avail < size.seg_mss;
   assign avail_above_seg = size.seg_mss < size.avail;
-  assign room_first = (size.room < size.seg_mss) && room_below_avail;
-  assign len_is_avail = !avail_above_seg && (size.avail <= size.room);
-  assign new_len_nonzero = size.room_positive && size.avail_positive && !size.seg_zero;
-  assign new_len = room_first ? size.room[15:0] :
+  assign room_first = new_room_below_seg && room_below_avail;
+  assign len_is_avail = !avail_above_seg && !room_below_avail;
+  assign new_len_nonzero = room_positive && size.avail_positive && !size.seg_zero;
+  assign new_len = room_first ? room_low :
       (avail_below_seg ? size.avail[15:0] : size.seg_mss[15:0]);
 
   // The FIN goes when the data ends the segment and the room reaches past it
   assign new_fin = size.fin_marked && !x2_txs_in_r.fin_sent && !avail_above_seg &&
-      (size.avail < size.room);
+      avail_below_room;
   assign new_work = new_len_nonzero || new_fin;
 
   always_comb begin
     if (new_fin) begin
       new_snd_nxt = size.avail_positive ? size.queued_end : size.snd_nxt_next;
     end else if (room_first) begin
-      new_snd_nxt = size.room_positive ? size.send_limit : snd_nxt_x2;
+      new_snd_nxt = room_positive ? size.send_limit : snd_nxt_x2;
     end else if (avail_below_seg) begin
       new_snd_nxt = size.avail_positive ? size.data_end : snd_nxt_x2;
     end else begin
