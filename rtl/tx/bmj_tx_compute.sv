@@ -66,7 +66,6 @@ module bmj_tx_compute
   logic alloc;
   logic live;
   logic [15:0] mss;
-  logic [31:0] mss_adjust;
   logic [31:0] eff_mss;
 
   assign txev = i_x_ev.tx;
@@ -77,12 +76,11 @@ module bmj_tx_compute
       (i_x_ev.host.op == OP_OFFLOAD || i_x_ev.host.op == OP_CONNECT);
   assign live = i_x_valid && !i_x_stale && i_x_tmpl.in_use;
 
-  // SMSS is the template MSS plus a constant for the timestamp option, taken
-  // modulo 2^16 as the MSS field wraps. Sums take the two as separate operands.
+  // SMSS is the template MSS less the timestamp option, taken modulo 2^16 as
+  // the MSS field wraps. It is formed once, and every sum takes it as one
+  // 16-bit operand, because the MSS bits would otherwise fan out to every sum.
   assign mss = i_x_tmpl.mss;
-  assign mss_adjust = !i_x_tmpl.ts_ok ? '0 : (mss < TS_OPTION_BYTES) ?
-      32'(17'h1_0000 - 17'(TS_OPTION_BYTES)) : -32'(TS_OPTION_BYTES);
-  assign eff_mss = {16'd0, mss} + mss_adjust;
+  assign eff_mss = {16'd0, mss - (i_x_tmpl.ts_ok ? TS_OPTION_BYTES : 16'd0)};
 
   // Wire bytes of a data segment beyond its payload and options (Ethernet,
   // VLAN tag, IP, TCP, FCS, preamble and gap), and the payload of a full one,
@@ -118,28 +116,26 @@ module bmj_tx_compute
   end
 
   assign sack_room = (sack_blocks == '0) ? '0 : 6'd4 + {sack_blocks, 3'd0};
-  assign seg_mss = {16'd0, mss} + mss_adjust - {26'd0, sack_room};
+  assign seg_mss = eff_mss - {26'd0, sack_room};
 
   // Send limit
   seq_t snd_una;
   seq_t snd_nxt;
-  seq_t send_limit;
+  seq_t cwnd_limit;
+  seq_t wnd_limit;
 
   assign snd_una = i_x_rxs.snd_una;
   assign snd_nxt = i_x_txs.snd_nxt;
   logic cwnd_smaller;
   logic [1:0] extra_segments;
   logic [16:0] extra_mss;
-  logic [31:0] extra_adjust;
 
   // Limited transmit (RFC 3042): the first two duplicate ACKs outside a
   // recovery each let one SMSS go past cwnd
   assign extra_segments = (i_x_rxs.in_recovery || i_x_rxs.recover_valid) ? 2'd0 :
       (i_x_rxs.dupacks == 4'd1) ? 2'd1 : (i_x_rxs.dupacks >= 4'd2) ? 2'd2 : 2'd0;
   assign extra_mss = (extra_segments == 2'd0) ? '0 :
-      (extra_segments == 2'd1) ? 17'(mss) : {mss, 1'b0};
-  assign extra_adjust = (extra_segments == 2'd0) ? '0 :
-      (extra_segments == 2'd1) ? mss_adjust : mss_adjust << 1;
+      (extra_segments == 2'd1) ? 17'(eff_mss) : {eff_mss[15:0], 1'b0};
 
   // The window compare works on cwnd + extra wrapped to 32 bits, so it is
   // taken from the 34-bit difference and the carry out of bit 31
@@ -147,21 +143,20 @@ module bmj_tx_compute
   logic window_wraps;
   logic [1:0] window_diff_top;
 
-  assign extra_wide = {17'd0, extra_mss} + {{2{extra_adjust[31]}}, extra_adjust};
+  assign extra_wide = {17'd0, extra_mss};
   assign window_wraps = 1'(({2'd0, i_x_cong.cwnd} + extra_wide) >> 32);
   assign window_diff_top = 2'(({2'd0, i_x_cong.cwnd} + extra_wide - {2'd0, i_x_rxs.snd_wnd}) >> 32);
   assign cwnd_smaller = window_wraps ? !window_diff_top[0] : window_diff_top[1];
 
-  // Both windows are added before the compare picks one, so no add waits
-  // for a compare. Sums that a compare picks between are selected by AND-OR, so that
-  // synthesis keeps them beside the compare rather than behind it
+  // Both limits are summed and registered with the compare, and X2 picks
+  // one. The compare ends late in X1, and its pick fans out to every bit.
   function automatic logic [31:0] pick(input logic first, input logic [31:0] a,
                                        input logic [31:0] b);
     return ({32{first}} & a) | ({32{!first}} & b);
   endfunction
 
-  assign send_limit = pick(cwnd_smaller, snd_una + i_x_cong.cwnd + 32'(extra_mss) + extra_adjust,
-                           snd_una + i_x_rxs.snd_wnd);
+  assign cwnd_limit = snd_una + i_x_cong.cwnd + 32'(extra_mss);
+  assign wnd_limit = snd_una + i_x_rxs.snd_wnd;
 
   // Retransmission frontier of the current epoch
   logic new_epoch;
@@ -194,8 +189,7 @@ module bmj_tx_compute
       .i_rxs        (i_x_rxs),
       .i_txs        (i_x_txs),
       .i_cwnd       (i_x_cong.cwnd),
-      .i_smss_base  ({16'd0, mss}),
-      .i_smss_adjust(mss_adjust),
+      .i_smss       (eff_mss),
       .o_x1_start   (sack_start),
       .o_x1_end     (sack_end),
       .o_entry      (sack_entry),
@@ -219,8 +213,7 @@ module bmj_tx_compute
       .i_sack_start      (sack_start),
       .i_sack_end        (sack_end),
       .i_snd_una         (snd_una),
-      .i_mss             (mss),
-      .i_mss_adjust      (mss_adjust),
+      .i_smss            (eff_mss),
       .o_rtx_start       (rtx_start),
       .o_rtx_end         (rtx_end)
   );
@@ -277,11 +270,13 @@ module bmj_tx_compute
     logic avail_positive;
     logic seg_zero;
     logic seg_large;
+    logic cwnd_smaller;
     ctrl_bits_t ctrl;
     logic [EPOCH_W-1:0] epoch;
     seq_t snd_una;
     seq_t recover;
-    seq_t send_limit;
+    seq_t cwnd_limit;
+    seq_t wnd_limit;
     seq_t rtx_start;
     seq_t rtx_end;
     seq_t data_end;
@@ -312,7 +307,6 @@ module bmj_tx_compute
   inc_t x2_inc_r;
   tmpl_t x2_tmpl_r;
   stamp_t x2_stamp_r;
-  seq_t x2_limit_r;
   seq_t x2_queued_end_r;
   logic [EPOCH_W-1:0] x2_epoch_r;
   logic x2_paced_r;
@@ -350,7 +344,9 @@ module bmj_tx_compute
     x2_size_r.ctrl <= txev.ctrl;
     x2_size_r.epoch <= i_x_rxs.epoch;
     x2_size_r.snd_una <= snd_una;
-    x2_size_r.send_limit <= send_limit;
+    x2_size_r.cwnd_smaller <= cwnd_smaller;
+    x2_size_r.cwnd_limit <= cwnd_limit;
+    x2_size_r.wnd_limit <= wnd_limit;
     x2_size_r.rtx_start <= rtx_start;
     x2_size_r.rtx_end <= rtx_end;
     x2_size_r.data_end <= data_end;
@@ -381,7 +377,6 @@ module bmj_tx_compute
       x2_tmpl_r.pace_ps_per_byte <= i_x_ev.host.offload.pace_ps_per_byte;
     end
     x2_stamp_r <= i_x_ev.rx.seg.stamp;
-    x2_limit_r <= send_limit;
     x2_queued_end_r <= alloc ? alloc_snd_nxt : txev.queued_end;
     x2_epoch_r <= alloc ? '0 : i_x_rxs.epoch;
     x2_paced_r <= txev.kind == GRANT_PACED;
@@ -396,10 +391,12 @@ module bmj_tx_compute
   // X2 segment sizing
 
   sizing_t size;
+  seq_t send_limit;
   seq_t snd_nxt_x2;
   seq_t fin_seq;
 
   assign size = x2_size_r;
+  assign send_limit = pick(size.cwnd_smaller, size.cwnd_limit, size.wnd_limit);
   assign snd_nxt_x2 = x2_txs_in_r.snd_nxt;
   assign fin_seq = x2_txs_in_r.fin_seq;
 
@@ -434,12 +431,12 @@ module bmj_tx_compute
 
   assign span_below_seg = below_seg(size.rtx_end, size.rtx_start, size.seg_mss, size.seg_zero,
                                     size.seg_large);
-  assign room_below_seg = below_seg(size.send_limit, size.rtx_start, size.seg_mss, size.seg_zero,
+  assign room_below_seg = below_seg(send_limit, size.rtx_start, size.seg_mss, size.seg_zero,
                                     size.seg_large);
   assign fin_below_seg = below_seg(fin_seq, size.rtx_start, size.seg_mss, size.seg_zero,
                                    size.seg_large);
-  assign room_below_span = seq_lt(size.send_limit, size.rtx_end);
-  assign fin_below_room = seq_lt(fin_seq, size.send_limit);
+  assign room_below_span = seq_lt(send_limit, size.rtx_end);
+  assign fin_below_room = seq_lt(fin_seq, send_limit);
 
   assign room_least = !size.newreno && !size.sack && room_below_seg && room_below_span;
   assign rtx_fin = rtx_fin_in_range && fin_below_seg &&
@@ -450,8 +447,8 @@ module bmj_tx_compute
       rtx_len  = 16'(fin_seq - size.rtx_start);
       rtx_next = size.fin_next;
     end else if (room_least) begin
-      rtx_len  = 16'(size.send_limit - size.rtx_start);
-      rtx_next = size.send_limit;
+      rtx_len  = 16'(send_limit - size.rtx_start);
+      rtx_next = send_limit;
     end else if (span_below_seg) begin
       rtx_len  = 16'(size.rtx_end - size.rtx_start);
       rtx_next = size.rtx_end;
@@ -487,11 +484,11 @@ module bmj_tx_compute
   // to 2^31 like the data, so the limit is compared with the data end
   // directly, and an empty room compares as zero. An empty room sends
   // nothing, so its length is left unmasked.
-  assign room_positive = seq_lt(snd_nxt_x2, size.send_limit);
-  assign room_low = 16'(size.send_limit - snd_nxt_x2);
-  assign limit_below_end = seq_lt(size.send_limit, size.data_end);
-  assign end_below_limit = seq_lt(size.data_end, size.send_limit);
-  assign new_room_below_seg = room_positive ? below_seg(size.send_limit, snd_nxt_x2, size.seg_mss,
+  assign room_positive = seq_lt(snd_nxt_x2, send_limit);
+  assign room_low = 16'(send_limit - snd_nxt_x2);
+  assign limit_below_end = seq_lt(send_limit, size.data_end);
+  assign end_below_limit = seq_lt(size.data_end, send_limit);
+  assign new_room_below_seg = room_positive ? below_seg(send_limit, snd_nxt_x2, size.seg_mss,
       size.seg_zero, size.seg_large) : !size.seg_zero;
   assign room_below_avail = size.avail_positive && (!room_positive || limit_below_end);
   assign avail_below_room = room_positive && (!size.avail_positive || end_below_limit);
@@ -513,7 +510,7 @@ module bmj_tx_compute
     if (new_fin) begin
       new_snd_nxt = size.avail_positive ? size.queued_end : size.snd_nxt_next;
     end else if (room_first) begin
-      new_snd_nxt = room_positive ? size.send_limit : snd_nxt_x2;
+      new_snd_nxt = room_positive ? send_limit : snd_nxt_x2;
     end else if (avail_below_seg) begin
       new_snd_nxt = size.avail_positive ? size.data_end : snd_nxt_x2;
     end else begin
@@ -531,7 +528,7 @@ module bmj_tx_compute
   assign sack_rescue = size.sack && rtx_range_ok && !sack_entry && !sack_hole_valid &&
       sack_room_ok && sack_rescue_ok && !new_work;
   assign rtx_work = size.sack ? (sack_rtx || sack_rescue) : size.recover_valid && rtx_range_ok &&
-      (size.newreno || seq_lt(size.rtx_start, size.send_limit));
+      (size.newreno || seq_lt(size.rtx_start, send_limit));
 
   // ---------------------------------------------------------------------------
   // X2 decisions
@@ -760,7 +757,7 @@ module bmj_tx_compute
     o_sched.conn <= x2_conn_r;
     o_sched.inc <= x2_inc_r;
     o_sched.op <= x2_init_r ? SM_INIT : (x2_ineligible ? SM_INELIGIBLE : SM_LIMIT);
-    o_sched.snd_limit <= x2_init_r ? init_limit : x2_limit_r;
+    o_sched.snd_limit <= x2_init_r ? init_limit : send_limit;
     o_sched.snd_nxt <= x2_txs.snd_nxt;
     o_sched.queued_end <= x2_queued_end_r;
     o_sched.epoch <= x2_epoch_r;
@@ -790,7 +787,7 @@ module bmj_tx_compute
   a_send_within_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (x2_reply_r && x2_send && !x2_send_rtx) |-> seq_le(
-      x2_txs.snd_nxt, size.send_limit
+      x2_txs.snd_nxt, send_limit
   ));
 
   a_snd_nxt_monotonic :

@@ -19,8 +19,7 @@ module bmj_tx_compute_hole
     input seq_t i_sack_start,
     input seq_t i_sack_end,
     input seq_t i_snd_una,
-    input logic [15:0] i_mss,
-    input logic [31:0] i_mss_adjust,
+    input logic [31:0] i_smss,
     output seq_t o_rtx_start,
     output seq_t o_rtx_end
 );
@@ -92,16 +91,14 @@ module bmj_tx_compute_hole
     end
   end
 
-  // Every candidate end is clipped at the recovery point before the choice.
-  // SND.UNA + SMSS is summed from the template MSS and its option adjustment.
+  // Every candidate end is clipped at the recovery point before the choice
   seq_t [SACK_BLOCKS-1:0] left_end;
   seq_t [SACK_BLOCKS-1:0] right_end;
   seq_t una_mss;
   seq_t una_mss_end;
 
-  assign una_mss = i_snd_una + {16'd0, i_mss} + i_mss_adjust;
-  assign una_mss_end = seq_lt(i_snd_una + {16'd0, i_mss} + i_mss_adjust, i_x_rxs.recover) ?
-      una_mss : i_x_rxs.recover;
+  assign una_mss = i_snd_una + i_smss;
+  assign una_mss_end = seq_lt(i_snd_una + i_smss, i_x_rxs.recover) ? una_mss : i_x_rxs.recover;
 
   always_comb begin
     for (int i = 0; i < SACK_BLOCKS; i++) begin

@@ -4,9 +4,7 @@
 // above it and the rescue range, and reduces the pipe terms to carry-save
 // words. Every compare is made against both frontier candidates (SND.UNA and
 // the stored frontier) and the result picked after, so no compare waits for
-// another. SMSS comes as the template MSS and its option adjustment, which
-// every sum takes as two operands. X2 adds the words and gives the
-// cwnd - pipe >= SMSS verdict.
+// another. X2 adds the words and gives the cwnd - pipe >= SMSS verdict.
 module bmj_tx_compute_sack
   import bmj_pkg::*;
   import bmj_ctx_pkg::*;
@@ -18,8 +16,7 @@ module bmj_tx_compute_sack
     input rxs_t i_rxs,
     input txs_t i_txs,
     input logic [31:0] i_cwnd,
-    input logic [31:0] i_smss_base,
-    input logic [31:0] i_smss_adjust,
+    input logic [31:0] i_smss,
     output seq_t o_x1_start,
     output seq_t o_x1_end,
     output logic o_entry,
@@ -36,12 +33,17 @@ module bmj_tx_compute_sack
   seq_t stored;
   logic reset_frontier;
   seq_t frontier;
+  seq_t late_edge;
 
   assign snd_una = i_rxs.snd_una;
   assign snd_nxt = i_txs.snd_nxt;
   assign stored = i_txs.rtx_next;
   assign reset_frontier = i_new_epoch || seq_lt(stored, snd_una);
   assign frontier = reset_frontier ? snd_una : stored;
+
+  // SND.NXT - SMSS, the rescue edge, is the one sum that takes SMSS, and the
+  // compares below are made against it
+  assign late_edge = snd_nxt - i_smss;
 
 
   // ---------------------------------------------------------------------------
@@ -79,8 +81,7 @@ module bmj_tx_compute_sack
       // The range ends past SND.NXT - SMSS, so the rescue starts at its end.
       // A difference in 1 to 2^31 - 1 leaves both it and itself less one
       // positive, which takes no zero test after the sum.
-      ends_late[i] = !seq_lt(range.right + i_smss_base + i_smss_adjust, snd_nxt) &&
-          !seq_lt(range.right + i_smss_base + i_smss_adjust - 32'd1, snd_nxt);
+      ends_late[i] = !seq_lt(range.right, late_edge) && !seq_lt(range.right - 32'd1, late_edge);
       ends_below_nxt[i] = seq_lt(range.right, snd_nxt);
 
       // SACKed bytes below the stored frontier; none lie below SND.UNA. The
@@ -164,8 +165,7 @@ module bmj_tx_compute_sack
   seq_t rescue_start;
   logic rescue_ok;
 
-  assign flight_small = !seq_lt(snd_una + i_smss_base + i_smss_adjust, snd_nxt) &&
-      !seq_lt(snd_una + i_smss_base + i_smss_adjust - 32'd1, snd_nxt);
+  assign flight_small = !seq_lt(snd_una, late_edge) && !seq_lt(snd_una - 32'd1, late_edge);
   assign has_range = valid != '0;
 
   // The pairwise orders leave at most one highest range
@@ -181,7 +181,7 @@ module bmj_tx_compute_sack
   end
 
   assign rescue_start = (has_range && (flight_small || highest_late)) ? highest_right :
-      (flight_small ? snd_una : snd_nxt - i_smss_base - i_smss_adjust);
+      (flight_small ? snd_una : late_edge);
   assign rescue_ok = seq_lt(i_txs.rescue_rxt, snd_una) && snd_una != snd_nxt &&
       (!has_range || highest_below_nxt);
 
@@ -209,7 +209,7 @@ module bmj_tx_compute_sack
     return result;
   endfunction
 
-  localparam logic [PIPE_W-1:0] NEGATED_TERMS = PIPE_W'(4);
+  localparam logic [PIPE_W-1:0] NEGATED_TERMS = PIPE_W'(3);
 
   logic [31:0] flight;
   logic [31:0] stored_above_una;
@@ -231,9 +231,9 @@ module bmj_tx_compute_sack
     carry_save_t row_c;
     carry_save_t row_d;
     carry_save_t row_e;
-    row_a = compress(PIPE_W'(i_cwnd), ~PIPE_W'(i_smss_base), ~PIPE_W'(signed'(i_smss_adjust)));
+    row_a = compress(PIPE_W'(i_cwnd), ~PIPE_W'(i_smss), NEGATED_TERMS);
     row_b = compress(PIPE_W'(i_rxs.sack_sum.sacked_bytes), PIPE_W'(i_rxs.sack_sum.lost_bytes),
-                     NEGATED_TERMS);
+                     '0);
     row_c = compress(row_a.sum, row_a.carry, row_b.sum);
     row_d = compress(row_c.sum, row_c.carry, row_b.carry);
     row_e = compress(row_d.sum, row_d.carry, flight_term);

@@ -21,8 +21,6 @@ module tb_loss_nextseg;
   txs_t txs;
   logic [31:0] cwnd;
   logic [31:0] smss;
-  logic [31:0] smss_adjust;
-  logic [31:0] smss_base;
   seq_t x1_start;
   seq_t x1_end;
   logic entry;
@@ -30,8 +28,6 @@ module tb_loss_nextseg;
   logic hole_lost;
   logic rescue_ok;
   logic room_ok;
-
-  assign smss_base = smss - smss_adjust;
 
   bmj_tx_compute_sack u_dut (
       .i_clk        (clk),
@@ -41,8 +37,7 @@ module tb_loss_nextseg;
       .i_rxs        (rxs),
       .i_txs        (txs),
       .i_cwnd       (cwnd),
-      .i_smss_base  (smss_base),
-      .i_smss_adjust(smss_adjust),
+      .i_smss       (smss),
       .o_x1_start   (x1_start),
       .o_x1_end     (x1_end),
       .o_entry      (entry),
@@ -90,8 +85,6 @@ module tb_loss_nextseg;
     una = $urandom;
     if (trial % 5 == 0) una = 32'hFFFF_FFFF - ($urandom % 3000);
     smss = 20 + $urandom % 200;
-    // SMSS as the template MSS less the timestamp option, or as it is
-    smss_adjust = ($urandom % 2 == 0) ? -32'd12 : 32'd0;
     flight = 1 + $urandom % (24 * smss);
     nxt = una + flight;
 
