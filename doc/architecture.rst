@@ -887,8 +887,10 @@ sends holes before new data.
 The transmit compute finds the hole bounds, the room under the send limit and
 the data available in X1, and sizes the segment in X2. X1 places every SACKed
 range against both frontier candidates (``SND.UNA`` and the stored frontier)
-and picks after, and it takes SMSS as the template MSS plus a constant for the
-timestamp option, so no sum that needs SMSS waits for a subtract. A segment
+and picks after. SMSS is formed once from the template MSS less the timestamp
+option and enters every sum as one 16-bit operand, so the MSS bits drive one
+subtract rather than every sum. X1 registers both send-limit candidates with
+the window compare, and X2 picks one before its compares. A segment
 length is the least of a few bounds measured from the segment start. Wherever
 a length counts, each bound lies within 2^31 above the start, so X2 compares
 the bounds with each other directly and tests each against the start plus
