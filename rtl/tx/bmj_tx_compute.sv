@@ -80,7 +80,7 @@ module bmj_tx_compute
   // the MSS field wraps. It is formed once, and every sum takes it as one
   // 16-bit operand, because the MSS bits would otherwise fan out to every sum.
   assign mss = i_x_tmpl.mss;
-  assign eff_mss = {16'd0, i_x_tmpl.ts_ok ? mss - TS_OPTION_BYTES : mss};
+  assign eff_mss = {16'd0, mss - (i_x_tmpl.ts_ok ? TS_OPTION_BYTES : 16'd0)};
 
   // Wire bytes of a data segment beyond its payload and options (Ethernet,
   // VLAN tag, IP, TCP, FCS, preamble and gap), and the payload of a full one,

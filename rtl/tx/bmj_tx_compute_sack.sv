@@ -41,8 +41,8 @@ module bmj_tx_compute_sack
   assign reset_frontier = i_new_epoch || seq_lt(stored, snd_una);
   assign frontier = reset_frontier ? snd_una : stored;
 
-  // SND.NXT - SMSS, the rescue edge. The compares below take SMSS as an
-  // operand of their own sums instead, so none of them waits for this one.
+  // SND.NXT - SMSS, the rescue edge, is the one sum that takes SMSS, and the
+  // compares below are made against it
   assign late_edge = snd_nxt - i_smss;
 
 
@@ -81,8 +81,7 @@ module bmj_tx_compute_sack
       // The range ends past SND.NXT - SMSS, so the rescue starts at its end.
       // A difference in 1 to 2^31 - 1 leaves both it and itself less one
       // positive, which takes no zero test after the sum.
-      ends_late[i] = !seq_lt(range.right + i_smss, snd_nxt) &&
-          !seq_lt(range.right + i_smss - 32'd1, snd_nxt);
+      ends_late[i] = !seq_lt(range.right, late_edge) && !seq_lt(range.right - 32'd1, late_edge);
       ends_below_nxt[i] = seq_lt(range.right, snd_nxt);
 
       // SACKed bytes below the stored frontier; none lie below SND.UNA. The
@@ -166,8 +165,7 @@ module bmj_tx_compute_sack
   seq_t rescue_start;
   logic rescue_ok;
 
-  assign flight_small = !seq_lt(snd_una + i_smss, snd_nxt) &&
-      !seq_lt(snd_una + i_smss - 32'd1, snd_nxt);
+  assign flight_small = !seq_lt(snd_una, late_edge) && !seq_lt(snd_una - 32'd1, late_edge);
   assign has_range = valid != '0;
 
   // The pairwise orders leave at most one highest range
