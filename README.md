@@ -170,7 +170,7 @@ placement parasitics. The reset is left out of the timing before placement,
 where it has no buffers yet, and is timed after the repair like any other
 input. A unit named in `SYNTH_SIZES` runs at the size given there. The
 default list holds eight units, each at the size of its row below, so these
-eight are not synthesized at full size (known issue 23). Synthesis may take `SYNTH_STEP_MINUTES`
+eight are not synthesized at full size (known issue 8). Synthesis may take `SYNTH_STEP_MINUTES`
 (40) and placement `SYNTH_PLACE_MINUTES` (90). With `SYNTH_PLACE=0` each run
 stops after synthesis, and `SYNTH_RESUME=1` places such a run later.
 `syn/report.py` generates `syn/results.md` from the last run, lists each
@@ -559,116 +559,44 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    after a backward step paced bookings made before it can hold every
    grant. The 64-entry queue of congestion results is sized by reasoning,
    with an assertion.
-8. Timing (figures of the earlier SDC unless known issue 23 gives them):
-   after the repair, `bmj_rx_parse` (+304.3) met 2,083 ps, `bmj_stats` met it
-   (+719.6) before its counter read took the carry into the read register,
-   and `bmj_tx_compute` meets it (+39.8) with the per-frame booking fields
-   (synthesis table). `bmj_tx_compute` missed by 399.0 ps
-   on 1348fca; its X1 now places the hole against both frontier candidates
-   at once and leaves the pipe terms as carry-save words, and X2 sizes the
-   segment from parallel compares of its bounds. `bmj_rx_tcp` misses by
-   852.2 ps after the repair on ac7db46 (51 cells, 8 of them buffers, from
-   the event input into the X2 receive state), down from 94 cells and
-   −2,649.2 ps before placement on 99a2bec. With the release's logic
-   (4a3e17b, after the handshake-ACK and right-edge fixes) it is −750.2 ps
-   and 53 cells before placement, and it was not placed. The event's own sums and SACK
-   compares are formed in F, the window in X2, and the SACK loss sums
-   are masked operand trees with one carry chain each. Since then the
-   segment's compares with the banks are formed in F as well, the RTT
-   estimator in X1 so that X2 forms only the RTO, and the placement end's
-   compares and lengths and the CUBIC W_est compares against both of their
-   candidates, so the picks only select. With these changes (`make synth`
-   on 32e65f2, whose logic of the unit is the release's) it misses by
-   730.4 ps after the repair, 50 cells (7 buffers and inverters) from the X2
-   receive state through a compare chain to the output `o_rx2tx`, which
-   the transmit compute reads in its own X2, and by 622.1 ps from the input
-   `i_x_txs` into the X2 receive state. Before placement it is −706.7 ps on
-   49 cells. Registering `o_rx2tx` would move the transmit compute's X2 by
-   a cycle, and that was not tried. The pipeline was not lengthened, because an extra X stage
-   moves the transmit compute's X2, where it takes the receive results, and
-   the in-flight reserves of the queues that events fill from W. The budget allows one 32-bit
-   add or one 16x16 multiply per stage, with RAM reads registered on both
-   sides. `syn/budget.sh` puts both through the same flow between
-   registers: the add takes 10 cells and 586 ps after the repair, and the
-   multiply 22 cells (1 buffer) and 1,166 ps.
+8. Timing. `make synth` fails, because these units miss the 2,083 ps clock
+   with the current SDC on the release's logic (synthesis table):
+   - `bmj_rx_tcp` by 970.8 ps after the repair, 53 cells from the SACK
+     stage's register `u_sack.x2_thresh_bytes_r` to `o_rx2tx` (the nine
+     operand sum of the loss threshold), and by 1,105.4 ps before placement,
+     55 cells from the X2 receive state to `o_rx2tx`. The worst paths start
+     or end at a port, where the SDC leaves 0.20 T on each side, and run
+     through 32-bit compares and carry chains of X1 and X2. Registering
+     `o_rx2tx` would move the transmit compute's X2 by a cycle, and an extra
+     X stage would move it too, as well as the in-flight reserves of the
+     queues that events fill from W, so neither was done.
+   - TXC_PLACEHOLDER
+   - `bmj_tx_sched` at 256 connections by 149.4 ps after the repair, 30 cells
+     (10 of them buffers) from `s2_entry_r` through the S2 eligibility
+     compare, the round's empty flag and the front's pop choice to the read
+     enable of a connection table tile. Before placement these paths have
+     over 190 ps of slack, and the unit meets the clock there by 84.4 ps.
+   - `bmj_timer` at 256 connections by 369.4 ps before placement, 22 cells
+     from `u_wheel.a_replay_r` into `u_wheel.b_addr_r`, where one AO21
+     drives `b_addr_r` and the read address of all 32 head tiles, a net that
+     synthesis leaves unbuffered. It meets the clock after the repair
+     (+62.6 ps). A version that banks the slot heads in two met it before
+     placement (+265.6 ps) and missed it after the repair by 144.4 ps on the
+     head write data, so it was not taken.
+   - `bmj_tx_build` reached no netlist. At 256 connections Yosys maps it to
+     657,043 cells in 147,155 µm² (2.3 GB at its peak), 208 tiles and
+     105,693 flip-flops among them, and ABC's mapping alone takes 1,706 s, so
+     the run reaches the 40-minute synthesis limit as Yosys writes the
+     netlist. Which arrays hold the flip-flops was not broken down. At full
+     size the send rings alone take 2,048 tiles.
 
-   `bmj_tx_sched` at 256 connections misses by 180.1 ps after the repair
-   (47 cells, 10 of them buffers, into the booking's departure register
-   `u_resv.book_depart_r`), from −962.6 ps and 49 cells before placement on
-   99a2bec, where the raw booking ran from `i_raw_book_len` straight to
-   `o_raw_book_depart_ns`. The raw booking request is now registered and
-   answered a cycle after it books, and transmit feedback has an S1b stage
-   for its pacing-step multiply. With the per-frame bookings, the booking
-   choice as one priority order and the departures formed beside it, it
-   misses by 477.0 ps after the repair (`make synth` at 256 connections on
-   7a8d1ca), 49 cells from an unnamed register into the booked end
-   `u_resv.res_end_r`, and by 295.2 ps before placement, so these changes
-   made the path deeper. A split of the booking stage into a plan and a
-   booking cycle made `pace_64` send a segment 59.8 ns late and was taken
-   back out. The release's logic, timed with the current SDC, no longer has
-   its worst path in the booking (known issue 23).
-
-   With the earlier SDC, `bmj_dma` (+76.2 ps, 26 cells), `bmj_rx_place` at
-   256 connections (+196.9 ps, 23 cells), `bmj_host` at 16 queue pairs and
-   1,024 connections (+491.7 ps, 19 cells) and `bmj_tx_compute` (+39.8 ps,
-   29 cells, on 7a8d1ca) met the clock after the repair. `bmj_rx_place`
-   missed by 962.6 ps before placement, which the repair's buffering
-   removes. In `bmj_rx_place` an
-   offer is now taken into a register first, so `i_offer` no longer reaches
-   the ring's read enable and address, and `bmj_dma`'s worst path is its
-   delivery step, whose loop is left whole because splitting it delays every
-   delivery step by a cycle. These changes answer the paths found on 99a2bec, and
-   the rows of the synthesis table time them with the current SDC (below):
-   - `bmj_timer`: the pending command is read as its record reaches the
-     queue head and is taken from a register, so `u_pend_ram` no longer
-     feeds the `u_head_ram` read address in the same cycle. The record's
-     link bit from `u_info_ram` still chooses the insert head's read address
-     in one cycle (9 logic cells), the release stage reads `u_info_ram` and
-     `u_next_ram` at addresses from `u_bin_add_ram` and `u_bin_cur_ram`
-     (6 cells), and at full size the parity RAMs' read data drives the queue
-     and parity write ports in the same cycle.
-   - `bmj_rx_parse`'s worst path after the repair (26 cells) runs from the
-     third option cycle's length register through the malformed-option
-     check and the field select into the segment register.
-
-   The timer's −127,834.8 ps before placement is a load, not a logic depth.
-   `syn/synth.sh` stopped after synthesis (`SYNTH_PLACE=0`) on 98b6422, whose
-   timer logic is the release's, gives −127,791.1 ps on the same 7 cells:
-   from `u_wheel.sweeping_r` through the write address's lane bit of
-   `u_wheel.u_ram.u_head_ram` (8,192 slot heads of 21 bits, two to a tile
-   word) to one AOI21 and one inverter that drive the write masks of all 32
-   tiles, 672 pins. Synthesis leaves that net unbuffered, and the repair
-   after placement buffers it. With those pins left out
-   of the same netlist's timing, the next path is −988.3 ps and 22 cells, the
-   head read through the slot decision into the head write, whose last gate
-   drives each data bit's 64 tile pins, and then −223.6 ps from
-   `u_wheel.a_replay_r` into `u_wheel.b_addr_r`. `bmj_ram_1r1w` now forms the
-   write mask of a packed array without the input stage per tile row, from
-   the row's write enable, and gives each group of 16 rows and each lane its
-   own copy of the write data, cleared unless that lane is written there. The
-   mask nets then drive 21 pins each and the data nets 16. With it
-   (`make synth` at 256 connections on 7a8d1ca) the timer is at −199.4 ps
-   before placement, 22 cells from `u_wheel.a_replay_r` into
-   `u_wheel.b_addr_r`, and meets the clock after the repair (+141.3 ps,
-   26 cells into a head RAM tile).
-
-   The out-of-memory stop of `bmj_tx_build` is most likely its header
-   builder, which wrote header bytes at computed offsets. Read as the flow
-   reads it (`read_slang`, `proc`), each of the builder's two instances held
-   140 shifters and 140 shift selects of 1,024 bits with 32-bit amounts, for
-   the variable-offset writes of the network and TCP headers and of the SACK
-   option. The builder now wires the four layouts (VLAN tag or not, IPv4 or
-   IPv6) and the two SACK positions at constant offsets and selects one, and
-   the SYN options are written at fixed bytes for each option set. No shift
-   cell is left in the unit after `proc`. With that change (`make synth`
-   at 256 connections on 59bd7a4) Yosys no longer runs out of memory (2.3 GB
-   at its peak) and maps the unit to 657,043 cells in 147,155 µm², 208 tiles
-   among them, but ABC's mapping alone took 1,706 s and the run reached the
-   40-minute synthesis limit as Yosys wrote the netlist, so it has no timing
-   figure. 105,693 of the cells are flip-flops, and which arrays hold them
-   was not broken down. The three shallow arrays kept in flops hold 40,320
-   bits, and the segment table takes 29 indexed field writes. At full size
-   the send rings alone take 2,048 tiles.
+   The eight units of `SYNTH_SIZES` run at reduced sizes, chosen to fit the
+   memory and time limits of `make synth` on a 24 GB build host, and were not
+   run at full size, so the full-size design is not synthesized. The budget
+   allows one 32-bit add or one 16x16 multiply per stage, with RAM reads
+   registered on both sides. `syn/budget.sh` puts both through the same
+   flow between registers: the add takes 10 cells and 586 ps after the
+   repair, and the multiply 22 cells (1 buffer) and 1,166 ps.
 
    The tile mapping is exercised by `ram_macros` and by runs of the connection, scheduler and large
    receive placement unit tests on the macro models. The timer's run on the
@@ -872,16 +800,4 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
     runs three write queues, and only the top-level tests run the block's
     four. The delay of the FIN's `STATE` entry follows the host's write
     latency of every frame placed before it.
-23. Timing with the current SDC: `bmj_dma` with its four write queues misses
-    the clock after the repair by 31.3 ps (26 cells, into a reorder-buffer
-    tile read address), `bmj_tx_compute` by 190.3 ps (26 cells from the
-    `i_x_txs` input, which carries 416.6 ps of input delay, into the segment
-    size register) and `bmj_rx_tcp` by 970.8 ps (53 cells from the SACK
-    stage's register `u_sack.x2_thresh_bytes_r` to `o_rx2tx`, and 1,105.4 ps
-    before placement from the X2 receive state to `o_rx2tx`). The
-    `bmj_dma` and `bmj_tx_compute` misses are first attempts with this SDC,
-    and `bmj_rx_tcp` has missed since its first run (known issue 8).
-    `bmj_tx_sched` at 256 connections misses by 126.8 ps after the repair
-    (36 cells, 13 of them buffers, from the feedback register `s2_charge_r`
-    into a tile of the connection table) and meets the clock before
-    placement (+68.1 ps). `bmj_exc` meets it by 442.8 ps after the repair.
+23. Layout. `make pnr` fails. LAYOUT_PLACEHOLDER
