@@ -280,6 +280,26 @@ Top-level tests
      - the same with every queue pair of the build, all but the first and
        the last unread, and 40 answers each from a mix of commands answered
        by dispatch, the connection unit and the receive compute
+   * - ``close_barrier_full_ring``, ``close_barrier_full_ring_small``
+     - queue pairs 0 and 1 with 4-entry completion rings. Connection R on
+       queue pair 1 has three 3,000-byte buffers posted, the host stops
+       reading ring 1 and submits 40 entries of the undefined opcode there,
+       and R's peer sends 3,000 bytes and then a RST at ``RCV.NXT``. Then
+       G's peer resets G and the host aborts A, both on queue pair 0, and
+       their ``ABORTED``, ``CMD`` and closing ``STATE`` entries, and A's RST
+       on the wire, must come within 5,000 cycles while ring 1 is still
+       unread. Once ring 1 is read again, R's entries and the 40 answers
+       must arrive there once each and in order, ``FREE_CONN`` must read the
+       build's connection count and a new connection must work on each
+       queue pair. The same reset and abort with every ring read come first
+   * - ``close_barrier_full_ring_sends``, ``close_barrier_full_ring_sends_small``
+     - the same with S in place of R. S has one 2,000-byte buffer posted and
+       three 3,000-byte sends on the wire that its peer never acknowledges,
+       and its peer's RST carries ``SND.UNA`` in its ACK field. Once ring 1
+       is read again, S's three ``SEND`` entries with ``ABORTED`` must come
+       in submission order, its ``RECV`` entry with ``ABORTED`` and value 1
+       = 1 anywhere among them, and then one closing ``STATE`` entry with
+       ``RESET``
    * - ``min_segments``
      - 2,000 minimum frames of one connection at 100GbE wire spacing (84
        bytes of wire time each), where now and then the MAC holds a frame

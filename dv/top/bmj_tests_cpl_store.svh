@@ -850,16 +850,8 @@ class test_close_barrier_full_ring extends bmj_close_test;
     env.host.qps[0].keep_entries = 0;
   endtask
 
-  virtual task body();
-    bmj_conn r, g, a;
-    bmj_conn three[$];
-    bmj_conn fresh[$];
-    bmj_due dues[$];
-    bmj_due r_dues[$];
-    bmj_qp held;
-    longint start, trigger, reread;
-    int unsigned abort_seq, v;
-    string errors[$];
+  // Queue pairs 0 and 1 with 64-entry submission rings and 4-entry completion rings, and the baseline
+  task start_up();
     void'($value$plusargs("verilator+seed+%d", seed));
     tb_note($sformatf("seed %0d, bound %0d cycles from each trigger", seed, CLOSE_BOUND));
     env.max_cycles = 600000;
@@ -869,9 +861,156 @@ class test_close_barrier_full_ring extends bmj_close_test;
       env.host.qps[i].cq_log = 2;
     end
     env.bring_up();
-    held = env.host.qps[HELD_QP];
     baseline();
     idle_wait();
+  endtask
+
+  // Ring 1 no longer read, and OWED answers owed there
+  task fill_held();
+    bmj_qp held = env.host.qps[HELD_QP];
+    keep(HELD_QP);
+    held.reap = 0;
+    for (int i = 0; i < OWED; i++) begin
+      bmj_cmd k = env.host.new_cmd(null, OPCODE_UNDEFINED, HELD_QP);
+      k.test_checks = 1;
+      k.exp_status = ST_BAD_OPCODE;
+      answers.push_back(k);
+      env.host.submit(HELD_QP, env.host.entry(OPCODE_UNDEFINED, 0, k.cookie));
+    end
+    step(HOLD_CYCLES);
+    if (held.cq_written - held.cq_reaped != held.cq_size() - 1)
+      miss("ring 1 after the BAD_OPCODE entries", $sformatf("%0d unread entries", held.cq_size() - 1),
+           $sformatf("%0d", held.cq_written - held.cq_reaped));
+  endtask
+
+  // G's peer resets G and the host aborts A while ring 1 stays full and the held connection open
+  task close_beside(bmj_conn g, bmj_conn a, bmj_conn stuck, ref bmj_due dues[$], output longint trigger);
+    bmj_qp held = env.host.qps[HELD_QP];
+    int unsigned abort_seq;
+    keep(0);
+    reset_dues(g, 0, 1, dues);
+    abort_dues(a, 1, dues);
+    reset_and_abort(g, a, trigger, abort_seq);
+    while (cycle - trigger < WATCH_CYCLES) begin
+      step(1);
+      if (cycle - trigger == CLOSE_BOUND) bound_check("beside the full ring 1", dues, a, trigger);
+    end
+    if (held.cq_written - held.cq_reaped != held.cq_size() - 1 || stuck.closed)
+      miss("ring 1 while it is not read", $sformatf("%0d unread entries and %s open", held.cq_size() - 1, stuck.name),
+           $sformatf("%0d unread entries and %s %0s", held.cq_written - held.cq_reaped, stuck.name,
+                     stuck.closed ? "closed" : "open"));
+    foreach (dues[i]) begin
+      int at = find_due(0, dues[i]);
+      if (at >= 0)
+        tb_note($sformatf("%s read %0d cycles after the trigger", due_text(dues[i]), arrived0[at] - trigger));
+      else
+        tb_note($sformatf("%s not read %0d cycles after the trigger", due_text(dues[i]), WATCH_CYCLES));
+    end
+    rst_check(a, abort_seq, trigger, "ABORT beside the full ring 1");
+  endtask
+
+  function bit drained(bmj_conn list[$]);
+    foreach (list[i]) if (!list[i].closed) return 0;
+    return answered() == OWED;
+  endfunction
+
+  // Ring 1 read again until every connection of the list is closed and every answer read
+  task drain(bmj_conn list[$], bmj_due dues[$], longint trigger, output longint reread);
+    bmj_qp held = env.host.qps[HELD_QP];
+    bmj_conn stuck = list[0];
+    held.reap = 1;
+    reread = cycle;
+    while (!drained(list)) begin
+      step(16);
+      if (cycle - reread > DRAIN_CYCLES) begin
+        string state = "";
+        foreach (list[i]) state = {state, $sformatf("%s %0s, ", list[i].name, list[i].closed ? "closed" : "open")};
+        miss($sformatf("%0d cycles after ring 1 is read again", DRAIN_CYCLES),
+             $sformatf("every connection closed and %0d answers read", OWED), {state, held_text()});
+        report_faults();
+      end
+    end
+    step(2000);
+    tb_note($sformatf("every entry read within %0d cycles after ring 1 is read again at cycle %0d", cycle - reread, reread));
+    foreach (dues[i]) begin
+      int at = find_due(0, dues[i]);
+      if (at >= 0 && arrived0[at] > trigger + WATCH_CYCLES)
+        tb_note($sformatf("%s read %0d cycles after ring 1 is read again", due_text(dues[i]), arrived0[at] - reread));
+    end
+    foreach (held.entries[i])
+      if (env.host.le32(held.entries[i], 4) == stuck.handle)
+        tb_note($sformatf("%s's entry %0d of ring 1 read %0d cycles after ring 1 is read again: %s", stuck.name, i,
+                          arrived1[i] - reread, entry_text(held.entries[i])));
+  endtask
+
+  // Ring 0 holds entries of G and A only, and ring 1 the held connection's entries and each answer once
+  function void check_rings(bmj_conn g, bmj_conn a, bmj_conn stuck);
+    bmj_qp held = env.host.qps[HELD_QP];
+    int seen[longint unsigned];
+    foreach (env.host.qps[0].entries[i]) begin
+      int unsigned h = env.host.le32(env.host.qps[0].entries[i], 4);
+      if (h != g.handle && h != a.handle)
+        miss("ring 0", $sformatf("entries of %s and %s only", g.name, a.name),
+             $sformatf("entry %0d: %s", i, entry_text(env.host.qps[0].entries[i])));
+    end
+    foreach (held.entries[i]) begin
+      bytes_t e = held.entries[i];
+      longint unsigned cookie = {env.host.le32(e, 12), env.host.le32(e, 8)};
+      bit owed = 0;
+      if (env.host.le32(e, 4) == stuck.handle && e[0] != CQ_CMD) continue;
+      foreach (answers[j]) if (answers[j].cookie == cookie) owed = 1;
+      if (!owed || e[0] != CQ_CMD || e[1] != ST_BAD_OPCODE || e[2] != OPCODE_UNDEFINED || env.host.le32(e, 4) != 0 ||
+          env.host.le32(e, 16) != 0 || env.host.le32(e, 20) != 0)
+        miss("ring 1", $sformatf("%s's entries or the answer to one of the %0d undefined opcodes (kind 1 status 0x%02x opcode 0x%02x handle 0 values 0)",
+                                 stuck.name, OWED, ST_BAD_OPCODE, OPCODE_UNDEFINED),
+             $sformatf("entry %0d: %s cookie 0x%0h", i, entry_text(e), cookie));
+      else if (seen.exists(cookie))
+        miss("ring 1", $sformatf("the answer with cookie 0x%0h once", cookie), $sformatf("again in entry %0d", i));
+      else seen[cookie] = 1;
+      if (i < held.cq_size() - 1 && e[0] != CQ_CMD)
+        miss("ring 1", $sformatf("entry %0d one of the answers that filled the ring before %s closed", i, stuck.name),
+             entry_text(e));
+    end
+    if (seen.num() != OWED)
+      miss("ring 1", $sformatf("%0d answers to the undefined opcode", OWED), $sformatf("%0d", seen.num()));
+    foreach (answers[i])
+      if (!answers[i].done || answers[i].done_qp != HELD_QP)
+        miss("ring 1", $sformatf("the answer with cookie 0x%0h on ring %0d", answers[i].cookie, HELD_QP),
+             answers[i].done ? $sformatf("on ring %0d", answers[i].done_qp) : "none");
+    env.host.qps[0].keep_entries = 0;
+    held.keep_entries = 0;
+  endfunction
+
+  // Every context ID free again, new connections on both queue pairs, and the counters
+  task wrap_up();
+    bmj_conn fresh[$];
+    string errors[$];
+    int unsigned v;
+    env.wait_quiet(QUIESCE_CYCLES + 200);
+    env.lite.read(REG_FREE_CONN, v);
+    if (v[15:0] != env.n_conn)
+      miss("FREE_CONN once every connection is closed", $sformatf("%0d", env.n_conn), $sformatf("%0d", v[15:0]));
+    else tb_note($sformatf("FREE_CONN %0d of %0d", v[15:0], env.n_conn));
+    fresh.push_back(quiet_conn(0));
+    fresh.push_back(quiet_conn(HELD_QP));
+    install_all(fresh);
+    close_all(fresh);
+    env.compare_stat(STAT_CONN_OPENED, 7, "connections opened", errors);
+    env.compare_stat(STAT_CONN_CLOSED, 7, "connections closed", errors);
+    env.compare_stat(STAT_CONN_RESET, 3, "connections reset by the peer", errors);
+    foreach (errors[i]) miss("counters", "the testbench's counts", errors[i]);
+    env.final_checks(1);
+    env.tshark_checks(0);
+    report_faults();
+  endtask
+
+  virtual task body();
+    bmj_conn r, g, a;
+    bmj_conn three[$];
+    bmj_due dues[$];
+    bmj_due r_dues[$];
+    longint start, trigger, reread;
+    start_up();
 
     // three connections with buffers advertised
     r = quiet_conn(HELD_QP);
@@ -887,21 +1026,7 @@ class test_close_barrier_full_ring extends bmj_close_test;
     advertised(three);
     step(SETTLE_CYCLES);
     tb_note($sformatf("R is %s on QP %0d, G is %s and A is %s on QP 0", r.name, HELD_QP, g.name, a.name));
-
-    // ring 1 no longer read, and 40 answers owed there
-    keep(HELD_QP);
-    held.reap = 0;
-    for (int i = 0; i < OWED; i++) begin
-      bmj_cmd k = env.host.new_cmd(null, OPCODE_UNDEFINED, HELD_QP);
-      k.test_checks = 1;
-      k.exp_status = ST_BAD_OPCODE;
-      answers.push_back(k);
-      env.host.submit(HELD_QP, env.host.entry(OPCODE_UNDEFINED, 0, k.cookie));
-    end
-    step(HOLD_CYCLES);
-    if (held.cq_written - held.cq_reaped != held.cq_size() - 1)
-      miss("ring 1 after the BAD_OPCODE entries", $sformatf("%0d unread entries", held.cq_size() - 1),
-           $sformatf("%0d", held.cq_written - held.cq_reaped));
+    fill_held();
 
     // R's data, then its peer's RST
     r.p_target = R_BYTES;
@@ -919,113 +1044,140 @@ class test_close_barrier_full_ring extends bmj_close_test;
     env.peer.send_seg(r, peer_segment(r, r.p_nxt, 0, TCP_RST));
     step(CLOSE_GAP);
 
-    // G's peer resets G and the host aborts A, with ring 1 still full
-    keep(0);
-    reset_dues(g, 0, 1, dues);
-    abort_dues(a, 1, dues);
-    reset_and_abort(g, a, trigger, abort_seq);
-    while (cycle - trigger < WATCH_CYCLES) begin
-      step(1);
-      if (cycle - trigger == CLOSE_BOUND) bound_check("beside the full ring 1", dues, a, trigger);
-    end
-    if (held.cq_written - held.cq_reaped != held.cq_size() - 1 || r.closed)
-      miss("ring 1 while it is not read", $sformatf("%0d unread entries and %s open", held.cq_size() - 1, r.name),
-           $sformatf("%0d unread entries and %s %0s", held.cq_written - held.cq_reaped, r.name, r.closed ? "closed" : "open"));
-    foreach (dues[i]) begin
-      int at = find_due(0, dues[i]);
-      if (at >= 0)
-        tb_note($sformatf("%s read %0d cycles after the trigger", due_text(dues[i]), arrived0[at] - trigger));
-      else
-        tb_note($sformatf("%s not read %0d cycles after the trigger", due_text(dues[i]), WATCH_CYCLES));
-    end
-    rst_check(a, abort_seq, trigger, "ABORT beside the full ring 1");
-
-    // ring 1 read again
-    held.reap = 1;
-    reread = cycle;
-    while (!r.closed || !g.closed || !a.closed || answered() < OWED) begin
-      step(16);
-      if (cycle - reread > DRAIN_CYCLES) begin
-        miss($sformatf("%0d cycles after ring 1 is read again", DRAIN_CYCLES),
-             $sformatf("%s, %s and %s closed and %0d answers read", r.name, g.name, a.name, OWED),
-             $sformatf("%s %0s, %s %0s, %s %0s, %s", r.name, r.closed ? "closed" : "open", g.name,
-                       g.closed ? "closed" : "open", a.name, a.closed ? "closed" : "open", held_text()));
-        report_faults();
-      end
-    end
-    step(2000);
-    tb_note($sformatf("every entry read within %0d cycles after ring 1 is read again at cycle %0d", cycle - reread, reread));
-    foreach (dues[i]) begin
-      int at = find_due(0, dues[i]);
-      if (at >= 0 && arrived0[at] > trigger + WATCH_CYCLES)
-        tb_note($sformatf("%s read %0d cycles after ring 1 is read again", due_text(dues[i]), arrived0[at] - reread));
-    end
-
-    foreach (held.entries[i])
-      if (env.host.le32(held.entries[i], 4) == r.handle)
-        tb_note($sformatf("%s's entry %0d of ring 1 read %0d cycles after ring 1 is read again: %s", r.name, i,
-                          arrived1[i] - reread, entry_text(held.entries[i])));
+    close_beside(g, a, r, dues, trigger);
+    drain(three, dues, trigger, reread);
 
     // every entry once and in order
     begin
       bmj_due g_dues[$], a_dues[$];
-      int seen[longint unsigned];
       reset_dues(g, 0, 1, g_dues);
       abort_dues(a, 1, a_dues);
       reset_dues(r, R_BYTES, R_BUFFERS, r_dues);
       check_sequence(0, g, g_dues, 0, 0, $sformatf("%s's entries on ring 0", g.name));
       check_sequence(0, a, a_dues, 0, 1, $sformatf("%s's entries on ring 0", a.name));
       check_sequence(HELD_QP, r, r_dues, R_BYTES, 0, $sformatf("%s's entries on ring 1", r.name));
-      foreach (env.host.qps[0].entries[i]) begin
-        int unsigned h = env.host.le32(env.host.qps[0].entries[i], 4);
-        if (h != g.handle && h != a.handle)
-          miss("ring 0", $sformatf("entries of %s and %s only", g.name, a.name),
-               $sformatf("entry %0d: %s", i, entry_text(env.host.qps[0].entries[i])));
-      end
-      foreach (held.entries[i]) begin
-        bytes_t e = held.entries[i];
-        longint unsigned cookie = {env.host.le32(e, 12), env.host.le32(e, 8)};
-        bit owed = 0;
-        if (env.host.le32(e, 4) == r.handle && e[0] != CQ_CMD) continue;
-        foreach (answers[j]) if (answers[j].cookie == cookie) owed = 1;
-        if (!owed || e[0] != CQ_CMD || e[1] != ST_BAD_OPCODE || e[2] != OPCODE_UNDEFINED || env.host.le32(e, 4) != 0 ||
-            env.host.le32(e, 16) != 0 || env.host.le32(e, 20) != 0)
-          miss("ring 1", $sformatf("%s's entries or the answer to one of the %0d undefined opcodes (kind 1 status 0x%02x opcode 0x%02x handle 0 values 0)",
-                                   r.name, OWED, ST_BAD_OPCODE, OPCODE_UNDEFINED),
-               $sformatf("entry %0d: %s cookie 0x%0h", i, entry_text(e), cookie));
-        else if (seen.exists(cookie))
-          miss("ring 1", $sformatf("the answer with cookie 0x%0h once", cookie), $sformatf("again in entry %0d", i));
-        else seen[cookie] = 1;
-        if (i < held.cq_size() - 1 && e[0] != CQ_CMD)
-          miss("ring 1", $sformatf("entry %0d one of the answers that filled the ring before R's data", i), entry_text(e));
-      end
-      if (seen.num() != OWED)
-        miss("ring 1", $sformatf("%0d answers to the undefined opcode", OWED), $sformatf("%0d", seen.num()));
-      foreach (answers[i])
-        if (!answers[i].done || answers[i].done_qp != HELD_QP)
-          miss("ring 1", $sformatf("the answer with cookie 0x%0h on ring %0d", answers[i].cookie, HELD_QP),
-               answers[i].done ? $sformatf("on ring %0d", answers[i].done_qp) : "none");
-      env.host.qps[0].keep_entries = 0;
-      held.keep_entries = 0;
     end
+    check_rings(g, a, r);
+    wrap_up();
+  endtask
+endclass
 
-    // every context ID free again, and new connections on both queue pairs
-    env.wait_quiet(QUIESCE_CYCLES + 200);
-    env.lite.read(REG_FREE_CONN, v);
-    if (v[15:0] != env.n_conn)
-      miss("FREE_CONN once every connection is closed", $sformatf("%0d", env.n_conn), $sformatf("%0d", v[15:0]));
-    else tb_note($sformatf("FREE_CONN %0d of %0d", v[15:0], env.n_conn));
-    fresh.push_back(quiet_conn(0));
-    fresh.push_back(quiet_conn(HELD_QP));
-    install_all(fresh);
-    close_all(fresh);
-    env.compare_stat(STAT_CONN_OPENED, 7, "connections opened", errors);
-    env.compare_stat(STAT_CONN_CLOSED, 7, "connections closed", errors);
-    env.compare_stat(STAT_CONN_RESET, 3, "connections reset by the peer", errors);
-    foreach (errors[i]) miss("counters", "the testbench's counts", errors[i]);
-    env.final_checks(1);
-    env.tshark_checks(0);
-    report_faults();
+// The same with S on queue pair 1 in place of R, owing SEND completions. S has one buffer posted and three sends of
+// 3,000 bytes on the wire that its peer never acknowledges when ring 1 fills, and its peer then sends a RST at RCV.NXT
+// whose ACK field repeats SND.UNA. G's and A's entries must again reach ring 0 within CLOSE_BOUND cycles. Once ring 1
+// is read again, S's three SEND entries with ABORTED must arrive in submission order and the RECV entry with ABORTED
+// for its buffer in any place among them, then its closing STATE entry with RESET, each once.
+class test_close_barrier_full_ring_sends extends test_close_barrier_full_ring;
+  localparam int S_SEND = 3000;
+  localparam int S_SENDS = 3;
+  localparam int S_BUFFER = 2000;
+  localparam int S_BUFFERS = 1;
+
+  function new(bmj_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // S's entries on ring 1: its sends with ABORTED in submission order and the ABORTED report of its buffers, the
+  // two kinds in any order, then exactly one closing STATE entry
+  function void check_closing(bmj_conn c, bmj_cmd sends[$], string what);
+    bmj_qp held = env.host.qps[HELD_QP];
+    bytes_t mine[$];
+    bmj_due ends[$];
+    int k = 0, reports = 0;
+    string seen = seen_text(HELD_QP, c.handle);
+    string expected = "";
+    foreach (sends[i])
+      expected = {expected, $sformatf("SEND with ABORTED (kind %0d status 0x%02x cookie 0x%0h value 0 %0d value 1 0), ",
+                                      CQ_SEND, ST_ABORTED, sends[i].cookie, sends[i].send.len)};
+    reset_dues(c, 0, S_BUFFERS, ends);
+    expected = {"in this order ", expected, "with ", due_text(ends[0]), " anywhere among them, then ", due_text(ends[1])};
+    foreach (held.entries[i]) if (env.host.le32(held.entries[i], 4) == c.handle) mine.push_back(held.entries[i]);
+    if (mine.size() != sends.size() + 2 || !is_due(mine[mine.size() - 1], ends[1])) begin
+      miss(what, expected, seen);
+      return;
+    end
+    for (int i = 0; i < mine.size() - 1; i++) begin
+      bytes_t e = mine[i];
+      longint unsigned cookie = {env.host.le32(e, 12), env.host.le32(e, 8)};
+      if (e[0] == CQ_SEND && k < sends.size() && e[1] == ST_ABORTED && cookie == sends[k].cookie &&
+          env.host.le32(e, 16) == sends[k].send.len && env.host.le32(e, 20) == 0)
+        k++;
+      else if (is_due(e, ends[0]) && cookie == 0)
+        reports++;
+      else begin
+        miss(what, expected, seen);
+        return;
+      end
+    end
+    if (k != sends.size() || reports != 1) begin
+      miss(what, expected, seen);
+      return;
+    end
+    tb_note($sformatf("%s: %0d entries on ring %0d as the specification gives them", c.name, mine.size(), HELD_QP));
+  endfunction
+
+  virtual task body();
+    bmj_conn s, g, a;
+    bmj_conn three[$];
+    bmj_cmd sends[$];
+    bmj_due dues[$];
+    bmj_seg rst;
+    longint start, trigger, reread;
+    start_up();
+
+    // three connections with buffers advertised, and S's peer silent from here on
+    s = quiet_conn(HELD_QP);
+    g = quiet_conn(0);
+    a = quiet_conn(0);
+    three.push_back(s);
+    three.push_back(g);
+    three.push_back(a);
+    install_all(three);
+    s.p_hold = 1;
+    for (int i = 0; i < S_BUFFERS; i++) void'(env.host.post(s, S_BUFFER, 0));
+    void'(env.host.post(g, G_BUFFER, 0));
+    void'(env.host.post(a, A_BUFFER, 0));
+    advertised(three);
+    tb_note($sformatf("S is %s on QP %0d, G is %s and A is %s on QP 0", s.name, HELD_QP, g.name, a.name));
+
+    // S's sends on the wire and never acknowledged
+    for (int i = 0; i < S_SENDS; i++) sends.push_back(env.host.send(s, S_SEND, 0));
+    start = cycle;
+    while (s.p_rcv.front < S_SENDS * S_SEND) begin
+      step(16);
+      if (cycle - start > 20000)
+        tb_fail($sformatf("%s: %0d of the host's %0d bytes at the peer in 20,000 cycles", s.name, s.p_rcv.front,
+                          S_SENDS * S_SEND));
+    end
+    step(SETTLE_CYCLES);
+    fill_held();
+    if (s.d_ack_max != 0 || s.sends.size() != S_SENDS)
+      tb_fail($sformatf("%s: %0d bytes acknowledged to the block and %0d sends open before its RST, expected 0 and %0d",
+                        s.name, s.d_ack_max, s.sends.size(), S_SENDS));
+
+    // the peer's RST at RCV.NXT, acknowledging nothing new
+    step(RST_GAP);
+    s.aborting = 1;
+    s.expect_close_status = ST_RESET;
+    rst = peer_segment(s, s.p_nxt, 0, TCP_RST);
+    rst.ack = off_to_seq(s.blk_isn, s.d_ack_max);
+    env.peer.send_seg(s, rst);
+    step(CLOSE_GAP);
+
+    close_beside(g, a, s, dues, trigger);
+    drain(three, dues, trigger, reread);
+
+    // every entry once and in order
+    begin
+      bmj_due g_dues[$], a_dues[$];
+      reset_dues(g, 0, 1, g_dues);
+      abort_dues(a, 1, a_dues);
+      check_sequence(0, g, g_dues, 0, 0, $sformatf("%s's entries on ring 0", g.name));
+      check_sequence(0, a, a_dues, 0, 1, $sformatf("%s's entries on ring 0", a.name));
+      check_closing(s, sends, $sformatf("%s's entries on ring 1", s.name));
+    end
+    check_rings(g, a, s);
+    wrap_up();
   endtask
 endclass
 
@@ -1045,6 +1197,10 @@ function automatic bmj_test cpl_store_test(bmj_env env, string name);
     end
     "close_barrier_full_ring": begin
       test_close_barrier_full_ring t = new(env, name);
+      return t;
+    end
+    "close_barrier_full_ring_sends": begin
+      test_close_barrier_full_ring_sends t = new(env, name);
       return t;
     end
     default: return null;

@@ -430,8 +430,10 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
    entries again each time it is woken. The allowance of 12 entries that a
    queue pair can still be handed after its flag rises is derived from the
    sources' pipelines and checked by an assertion, and the tests have not
-   driven every source to it at once. No top-level test closes a
-   connection while its ring is full. The held closing reports are run by
+   driven every source to it at once. A connection closes while its ring
+   is full in `close_barrier_full_ring`, where it owes receive reports, and
+   in `close_barrier_full_ring_sends`, where it owes `ABORTED` send entries
+   and one receive report (both builds). The held closing reports are run by
    the `conn_alloc_release` unit test, the closing report kept behind owed
    receive reports or `ABORTED` send entries by `conn_alloc_release` and the
    `rx_place_*` unit tests, and the `ABORTED` send entries kept for a full
