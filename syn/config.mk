@@ -88,6 +88,10 @@ else ifeq ($(BMJ_UNIT),bmj_rx_tcp)
 # 280 um square gives 1,120 um.
 export DIE_AREA = 0 0 280 280
 export CORE_AREA = 2.16 2.16 277.84 277.84
+else ifeq ($(BMJ_LAYOUT)$(BMJ_UNIT),1bmj_dma)
+# The write requests of the four queues enter along one edge into the command
+# arrays, and at 30% the global route kept overflows beside those pins
+export CORE_UTILIZATION = 20
 else ifeq ($(BMJ_LAYOUT),1)
 # A layout leaves room for the hold buffers: at 40% the detailed placement
 # after the hold repair found no site for some of the 13,073 buffers of
