@@ -1768,13 +1768,14 @@ lists through copies of the head and next-link RAMs that it keeps from their
 write ports, so the look works on both builds.
 
 The whole block is too large to synthesize at once on a shared build host,
-so ``make synth`` runs each unit in turn from the same configuration and
+so ``make synth`` runs each unit alone from the same configuration and
 constraints in ``syn/``, with unit ports given a fifth of the cycle on each
 side. Each run is limited to 7 GB of memory. After the stock ORFS synthesis
 it runs the floorplan, global placement and the resizer's repair, and times
 the unit at the slow corner with placement parasitics, so fanout is buffered
-and what remains is logic depth. A unit that fails at full size is run again
-with 1,024 connections and the large build's 256-bit paths.
+and what remains is logic depth. Eight of the units run at the reduced sizes
+that the README gives, with fewer connections or queue pairs, and
+``make pnr`` lays the units out one by one in the same way.
 
 ``bmj_ram_1rw`` has no user and no mapping. A read returns the addressed
 word after the edge that takes the address; a write or an idle cycle leaves

@@ -105,7 +105,8 @@ def main():
                         totals["reduced"].append(unit)
                     totals["macros"] += int(cells[5].replace(",", ""))
                     totals["area"] += float(cells[7].replace(",", ""))
-                if cells[3] != "done" or not cells[11] or cells[11].startswith("not") or float(cells[11]) < 0:
+                slacks = (cells[8], cells[11])
+                if cells[3] != "done" or any(not slack or slack.startswith("not") or float(slack) < 0 for slack in slacks):
                     failed.append(unit)
             details.extend(previous_sections.get(unit, []))
             continue

@@ -237,13 +237,13 @@ or input to the endpoint, with buffers and inverters in parentheses.
 | bmj_stats | full | 7e5a3e9 | unchanged | 20,506 | 0 | 0 / 0 | 2,906 | +704.6 | 18 (5) | +287.6 | 18 (6) | 49 |
 | bmj_exc | full | 8a7ca39 | unchanged | 31,993 | 4 | 32,768 / 32,768 | 5,568 | +818.4 | 17 (7) | +442.8 | 14 (4) | 57 |
 | bmj_rx_parse | full | 7e5a3e9 | unchanged | 39,137 | 64 | 524,288 / 524,288 | 23,621 | +438.0 | 25 (2) | +125.5 | 30 (5) | 22 |
-| bmj_tx_compute | full | 4561645 | unchanged | 25,855 | 0 | 0 / 0 | 3,532 | +103.1 | 27 (10) | −190.3 | 26 (3) | 10 |
+| bmj_tx_compute | full | ec76ff9 | unchanged | 23,323 | 0 | 0 / 0 | 3,250 | +229.6 | 26 (6) | −37.3 | 25 (5) | 13 |
 | bmj_rx_tcp | full | 50ff07c | unchanged | 86,000 | 0 | 0 / 0 | 12,039 | −1,105.4 | 55 (6) | −970.8 | 53 (7) | 5 |
-| bmj_tx_sched | N_CONN 256 | 61173b9 | unchanged | 157,965 | 24 | 112,640 / 129,408 | 25,436 | +68.1 | 33 (4) | −126.8 | 36 (13) | 7 |
-| bmj_dma | full, 4 write queues | e6947b8 | unchanged | 100,486 | 20 | 131,584 / 163,840 | 18,906 | −141.5 | 27 (10) | −31.3 | 26 (9) | 33 |
+| bmj_tx_sched | N_CONN 256 | 03e0d7e | unchanged | 159,896 | 24 | 112,640 / 129,408 | 25,569 | +84.4 | 33 (2) | −149.4 | 30 (10) | 14 |
+| bmj_dma | full, 4 write queues | 3e4cd57 | unchanged | 102,638 | 20 | 131,584 / 163,840 | 19,108 | +237.1 | 18 (6) | +203.6 | 20 (4) | 22 |
 | bmj_lookup | N_CONN 256 | 4561645 | unchanged | 168,013 | 20 | 159,232 / 163,840 | 30,570 | +1,119.8 | 15 (4) | +402.9 | 11 (9) | 39 |
 | bmj_host | N_QP 16, N_CONN 1024 | 2647aec | unchanged | 93,722 | 22 | 162,304 / 180,224 | 18,629 | +609.9 | 18 (3) | +295.1 | 18 (3) | 24 |
-| bmj_conn | N_CONN 256 | 50ff07c | changed (a closing report handed to `bmj_rx_place` when its ring word still owes reports or `bmj_tx_build` still owes `ABORTED` send entries, and the IDs it frees merged into the free list) | 103,887 | 13 | 91,136 / 106,496 | 18,254 | +450.4 | 15 (4) | +104.1 | 22 (6) | 42 |
+| bmj_conn | N_CONN 256 | df3da65 | unchanged | 103,643 | 13 | 91,136 / 106,496 | 18,253 | +491.3 | 14 (5) | +98.7 | 19 (7) | 66 |
 | bmj_ctx | N_CONN 256 | 61173b9 | unchanged | 74,579 | 98 | 647,040 / 668,416 | 36,182 | +515.7 | 20 (3) | +163.0 | 23 (7) | 19 |
 | bmj_rx_place | N_CONN 256 | 2647aec | changed (the completion pass's list push formed from the reports left, the same function in another form, not proved; the barrier acknowledged at once and a closing report kept in the ring word, seven bits wider, and a drained notice from `bmj_tx_build` taken as a ring operation) | 110,318 | 37 | 302,336 / 303,104 | 25,774 | +11.6 | 21 (5) | +109.4 | 25 (4) | 53 |
 | bmj_timer | N_CONN 256 | 7e5a3e9 | unchanged | 60,711 | 72 | 370,688 / 589,824 | 27,822 | −369.4 | 22 (6) | +62.6 | 24 (7) | 33 |
@@ -572,7 +572,11 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
      `o_rx2tx` would move the transmit compute's X2 by a cycle, and an extra
      X stage would move it too, as well as the in-flight reserves of the
      queues that events fill from W, so neither was done.
-   - TXC_PLACEHOLDER
+   - `bmj_tx_compute` by 37.3 ps after the repair, 25 cells (5 buffers) from
+     the MSS field of `i_x_tmpl` through the SMSS subtract, the edge
+     SND.NXT − SMSS, the SACK rescue compares and the rescue start's pick
+     into the segment register `size`. It meets the clock before placement
+     (+229.6 ps).
    - `bmj_tx_sched` at 256 connections by 149.4 ps after the repair, 30 cells
      (10 of them buffers) from `s2_entry_r` through the S2 eligibility
      compare, the round's empty flag and the front's pop choice to the read

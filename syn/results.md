@@ -25,21 +25,21 @@ five worst after the repair.
 | bmj_stats | full | 7e5a3e9 | done | 20,506 | 0 | 0 / 0 | 2,906 | 704.6 | 18 (5) | 10 | 287.6 | 18 (6) | 49 |
 | bmj_rx_parse | full | 7e5a3e9 | done | 39,137 | 64 | 524,288 / 524,288 | 23,621 | 438.0 | 25 (2) | 9 | 125.5 | 30 (5) | 22 |
 | bmj_exc | full | 8a7ca39 | done | 31,993 | 4 | 32,768 / 32,768 | 5,568 | 818.4 | 17 (7) | 10 | 442.8 | 14 (4) | 57 |
-| bmj_dma | full | e6947b8 | done | 100,486 | 20 | 131,584 / 163,840 | 18,906 | -141.5 | 27 (10) | 21 | -31.3 | 26 (9) | 33 |
-| bmj_tx_compute | full | 4561645 | done | 25,855 | 0 | 0 / 0 | 3,532 | 103.1 | 27 (10) | 10 | -190.3 | 26 (3) | 10 |
+| bmj_dma | full | 3e4cd57 | done | 102,638 | 20 | 131,584 / 163,840 | 19,108 | 237.1 | 18 (6) | 21 | 203.6 | 20 (4) | 22 |
+| bmj_tx_compute | full | ec76ff9 | done | 23,323 | 0 | 0 / 0 | 3,250 | 229.6 | 26 (6) | 10 | -37.3 | 25 (5) | 13 |
 | bmj_lookup | reduced (N_CONN 256) | 4561645 | done | 168,013 | 20 | 159,232 / 163,840 | 30,570 | 1119.8 | 15 (4) | 10 | 402.9 | 11 (9) | 39 |
-| bmj_rx_place | reduced (N_CONN 256) | 2647aec | done | 110,318 | 37 | 302,336 / 303,104 | 25,774 | 11.6 | 21 (5) | 21 | 109.4 | 25 (4) | 53 |
+| bmj_rx_place | reduced (N_CONN 256) | df3da65 | done | 110,765 | 39 | 304,128 / 319,488 | 26,387 | -1257.0 | 22 (5) | 22 | -26.2 | 27 (12) | 54 |
 | bmj_ctx | reduced (N_CONN 256) | 61173b9 | done | 74,579 | 98 | 647,040 / 668,416 | 36,182 | 515.7 | 20 (3) | 10 | 163.0 | 23 (7) | 19 |
 | bmj_host | reduced (N_QP 16 N_CONN 1024) | 2647aec | done | 93,722 | 22 | 162,304 / 180,224 | 18,629 | 609.9 | 18 (3) | 10 | 295.1 | 18 (3) | 24 |
 | bmj_tx_build | full | ? | not run | | | | | | | | | | |
-| bmj_tx_sched | reduced (N_CONN 256) | 61173b9 | done | 157,965 | 24 | 112,640 / 129,408 | 25,436 | 68.1 | 33 (4) | 10 | -126.8 | 36 (13) | 7 |
-| bmj_conn | reduced (N_CONN 256) | 50ff07c | done | 103,887 | 13 | 91,136 / 106,496 | 18,254 | 450.4 | 15 (4) | 10 | 104.1 | 22 (6) | 42 |
+| bmj_tx_sched | reduced (N_CONN 256) | 03e0d7e | done | 159,896 | 24 | 112,640 / 129,408 | 25,569 | 84.4 | 33 (2) | 10 | -149.4 | 30 (10) | 14 |
+| bmj_conn | reduced (N_CONN 256) | df3da65 | done | 103,643 | 13 | 91,136 / 106,496 | 18,253 | 491.3 | 14 (5) | 10 | 98.7 | 19 (7) | 66 |
 | bmj_timer | reduced (N_CONN 256) | 7e5a3e9 | done | 60,711 | 72 | 370,688 / 589,824 | 27,822 | -369.4 | 22 (6) | 33 | 62.6 | 24 (7) | 33 |
 | bmj_rx_tcp | full | 50ff07c | done | 86,000 | 0 | 0 / 0 | 12,039 | -1105.4 | 55 (6) | 10 | -970.8 | 53 (7) | 5 |
 
-Revisions of the synthesized runs: 2647aec, 4561645, 50ff07c, 61173b9, 7e5a3e9, 8a7ca39, ?, e6947b8.
+Revisions of the synthesized runs: 03e0d7e, 2647aec, 3e4cd57, 4561645, 50ff07c, 61173b9, 7e5a3e9, 8a7ca39, ?, df3da65, ec76ff9.
 
-Sum of the synthesized unit rows (13 of 14 units): 374 macros, 249,239 square micrometres.
+Sum of the synthesized unit rows (13 of 14 units): 376 macros, 249,905 square micrometres.
 Reduced runs in the sum: bmj_lookup, bmj_rx_place, bmj_ctx, bmj_host, bmj_tx_sched, bmj_conn, bmj_timer.
 Not in the sum, for want of a synthesized run: bmj_tx_build.
 
@@ -88,12 +88,12 @@ Macros: 20 fakeregfile_128x64.
 
 | Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
 |---|---|---|---|---|---|
-| early | -141.5 | 27 (10) | 21 | _167041_ | u_rd.clear_tag_r[1]$_DFF_P_ |
-| buffered | -31.3 | 26 (9) | 33 | _167029_ | u_rd.u_rob.g_tiles.g_row[2].g_column[4].g_128x64.u_tile |
-| buffered | -28.2 | 26 (9) | 33 | _167029_ | u_rd.u_rob.g_tiles.g_row[3].g_column[2].g_128x64.u_tile |
-| buffered | -22.9 | 26 (9) | 33 | _167029_ | u_rd.u_rob.g_tiles.g_row[0].g_column[2].g_128x64.u_tile |
-| buffered | -21.9 | 26 (9) | 33 | _167029_ | u_rd.u_rob.g_tiles.g_row[0].g_column[3].g_128x64.u_tile |
-| buffered | 8.7 | 24 (8) | 50 | i_m_arready | u_rd.split_addr_r[116]$_DFFE_PP_ |
+| early | 237.1 | 18 (6) | 21 | u_rd.r_id_r[1]$_DFF_P_ | u_rd.arrived_r[56][3]$_SDFFE_PP0P_ |
+| buffered | 203.6 | 20 (4) | 22 | i_wr_valid[0] | u_wr.u_wcmd.g_array.mem_r[3][295]$_DFFE_PP_ |
+| buffered | 204.1 | 20 (4) | 22 | i_wr_valid[0] | u_wr.u_wcmd.g_array.mem_r[1][295]$_DFFE_PP_ |
+| buffered | 205.1 | 20 (4) | 22 | i_wr_valid[0] | u_wr.u_wcmd.g_array.mem_r[2][295]$_DFFE_PP_ |
+| buffered | 206.4 | 20 (4) | 22 | i_wr_valid[0] | u_wr.u_wcmd.g_array.mem_r[2][299]$_DFFE_PP_ |
+| buffered | 206.8 | 20 (4) | 22 | i_wr_valid[0] | u_wr.u_wcmd.g_array.mem_r[1][299]$_DFFE_PP_ |
 
 ## bmj_tx_compute, full
 
@@ -101,12 +101,12 @@ Macros: none.
 
 | Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
 |---|---|---|---|---|---|
-| early | 103.1 | 27 (10) | 10 | i_x_tmpl[37] | size[104]$_DFF_P_ |
-| buffered | -190.3 | 26 (3) | 10 | i_x_txs[233] | size[103]$_DFF_P_ |
-| buffered | -188.5 | 25 (2) | 10 | i_x_txs[233] | size[121]$_DFF_P_ |
-| buffered | -179.2 | 26 (3) | 10 | i_x_txs[233] | size[98]$_DFF_P_ |
-| buffered | -178.8 | 26 (3) | 10 | i_x_txs[233] | size[100]$_DFF_P_ |
-| buffered | -177.4 | 26 (3) | 10 | i_x_txs[233] | size[101]$_DFF_P_ |
+| early | 229.6 | 26 (6) | 10 | i_x_rxs[670] | size[327]$_DFF_P_ |
+| buffered | -37.3 | 25 (5) | 13 | i_x_tmpl[50] | size[349]$_DFF_P_ |
+| buffered | -33.8 | 25 (5) | 13 | i_x_tmpl[50] | size[347]$_DFF_P_ |
+| buffered | -12.5 | 25 (5) | 12 | i_x_tmpl[50] | size[322]$_DFF_P_ |
+| buffered | -11.5 | 25 (5) | 12 | i_x_tmpl[50] | size[325]$_DFF_P_ |
+| buffered | -11.5 | 25 (5) | 13 | i_x_tmpl[50] | size[337]$_DFF_P_ |
 
 ## bmj_lookup, reduced (N_CONN 256)
 
@@ -123,16 +123,16 @@ Macros: 20 fakeregfile_128x64.
 
 ## bmj_rx_place, reduced (N_CONN 256)
 
-Macros: 37 fakeregfile_128x64.
+Macros: 39 fakeregfile_128x64.
 
 | Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
 |---|---|---|---|---|---|
-| early | 11.6 | 21 (5) | 21 | _174634_ | u_ring.g_tiles.g_row[0].g_column[0].g_128x64.u_tile |
-| buffered | 109.4 | 25 (4) | 53 | s1_conn_r[11]$_SDFF_PP0_ | u_split.p1_buf_off_r[211]$_SDFF_PP0_ |
-| buffered | 111.2 | 25 (4) | 53 | s1_conn_r[11]$_SDFF_PP0_ | u_split.p1_buf_off_r[192]$_SDFF_PP0_ |
-| buffered | 114.8 | 25 (4) | 53 | s1_conn_r[11]$_SDFF_PP0_ | u_split.p1_buf_off_r[193]$_SDFF_PP0_ |
-| buffered | 115.9 | 25 (4) | 53 | s1_conn_r[11]$_SDFF_PP0_ | u_split.p1_buf_off_r[194]$_SDFF_PP0_ |
-| buffered | 117.6 | 25 (4) | 53 | s1_conn_r[11]$_SDFF_PP0_ | u_split.p1_buf_off_r[196]$_SDFF_PP0_ |
+| early | -1257.0 | 22 (5) | 22 | _175375_ | u_ring.g_tiles.g_row[0].g_column[0].g_128x64.u_tile |
+| buffered | -26.2 | 27 (12) | 54 | _175382_ | u_ring.g_tiles.g_row[1].g_column[10].g_128x64.u_tile |
+| buffered | -25.7 | 28 (12) | 54 | _175382_ | u_ring.g_tiles.g_row[0].g_column[8].g_128x64.u_tile |
+| buffered | -20.6 | 27 (12) | 54 | _175382_ | u_ring.g_tiles.g_row[1].g_column[8].g_128x64.u_tile |
+| buffered | -16.0 | 28 (12) | 54 | _175382_ | u_ring.g_tiles.g_row[1].g_column[7].g_128x64.u_tile |
+| buffered | -12.2 | 27 (10) | 65 | _175376_ | u_ring.g_tiles.g_row[0].g_column[8].g_128x64.u_tile |
 
 ## bmj_ctx, reduced (N_CONN 256)
 
@@ -166,12 +166,12 @@ Macros: 14 fakeregfile_128x64, 10 fakeregfile_32x46.
 
 | Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
 |---|---|---|---|---|---|
-| early | 68.1 | 33 (4) | 10 | i_lane_wire_len[3] | u_resv.lane_wire_r[27]$_DFF_P_ |
-| buffered | -126.8 | 36 (13) | 7 | s2_charge_r[0]$_DFF_P_ | u_table.g_tiles.g_row[0].g_column[4].g_128x64.u_tile |
-| buffered | -126.6 | 36 (13) | 7 | s2_charge_r[0]$_DFF_P_ | u_table.g_tiles.g_row[1].g_column[1].g_128x64.u_tile |
-| buffered | -126.0 | 36 (13) | 7 | s2_charge_r[0]$_DFF_P_ | u_table.g_tiles.g_row[0].g_column[3].g_128x64.u_tile |
-| buffered | -122.8 | 36 (13) | 7 | s2_charge_r[0]$_DFF_P_ | u_table.g_tiles.g_row[1].g_column[1].g_128x64.u_tile |
-| buffered | -122.2 | 36 (13) | 7 | s2_charge_r[0]$_DFF_P_ | u_table.g_tiles.g_row[0].g_column[3].g_128x64.u_tile |
+| early | 84.4 | 33 (2) | 10 | i_lane_wire_len[4] | u_resv.lane_wire_r[27]$_DFF_P_ |
+| buffered | -149.4 | 30 (10) | 14 | s2_entry_r[207]$_DFF_P_ | u_table.g_tiles.g_row[1].g_column[4].g_128x64.u_tile |
+| buffered | -138.8 | 30 (10) | 14 | s2_entry_r[207]$_DFF_P_ | u_table.g_tiles.g_row[1].g_column[1].g_128x64.u_tile |
+| buffered | -110.7 | 29 (8) | 14 | s2_entry_r[207]$_DFF_P_ | u_table.g_tiles.g_row[0].g_column[0].g_128x64.u_tile |
+| buffered | -109.4 | 29 (8) | 14 | s2_entry_r[207]$_DFF_P_ | u_table.g_tiles.g_row[0].g_column[2].g_128x64.u_tile |
+| buffered | -107.3 | 29 (8) | 14 | s2_entry_r[207]$_DFF_P_ | u_table.g_tiles.g_row[0].g_column[3].g_128x64.u_tile |
 
 ## bmj_conn, reduced (N_CONN 256)
 
@@ -179,12 +179,12 @@ Macros: 13 fakeregfile_128x64.
 
 | Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
 |---|---|---|---|---|---|
-| early | 450.4 | 15 (4) | 10 | i_host_event[174] | o_report_valid |
-| buffered | 104.1 | 22 (6) | 42 | u_syn.o_listen_idx[1]$_DFF_P_ | u_cpl.u_cpl.g_array.mem_r[5][133]$_DFFE_PP_ |
-| buffered | 104.1 | 23 (6) | 51 | u_syn.o_listen_idx[1]$_DFF_P_ | u_free.u_free.u_ram.g_array.mem_r[50][5]$_DFFE_PP_ |
-| buffered | 104.2 | 23 (6) | 51 | u_syn.o_listen_idx[1]$_DFF_P_ | u_free.u_free.u_ram.g_array.mem_r[50][1]$_DFFE_PP_ |
-| buffered | 104.6 | 23 (6) | 51 | u_syn.o_listen_idx[1]$_DFF_P_ | u_free.u_free.u_ram.g_array.mem_r[50][6]$_DFFE_PP_ |
-| buffered | 104.6 | 23 (6) | 51 | u_syn.o_listen_idx[1]$_DFF_P_ | u_free.u_free.u_ram.g_array.mem_r[50][7]$_DFFE_PP_ |
+| early | 491.3 | 14 (5) | 10 | i_ev_ready | o_report_valid |
+| buffered | 98.7 | 19 (7) | 66 | i_host_event[174] | u_pend.pend_cookie_r[7][41]$_DFFE_PP_ |
+| buffered | 98.8 | 19 (7) | 66 | i_host_event[174] | u_pend.pend_cookie_r[7][21]$_DFFE_PP_ |
+| buffered | 99.2 | 19 (7) | 66 | i_host_event[174] | u_pend.pend_cookie_r[7][28]$_DFFE_PP_ |
+| buffered | 99.8 | 19 (7) | 66 | i_host_event[174] | u_pend.pend_cookie_r[7][53]$_DFFE_PP_ |
+| buffered | 100.0 | 19 (7) | 66 | i_host_event[174] | u_pend.pend_cookie_r[7][62]$_DFFE_PP_ |
 
 ## bmj_timer, reduced (N_CONN 256)
 
