@@ -127,7 +127,7 @@ module bmj_rx_place
   rxbuf_post_t post_head;
   logic [POST_CNT_W-1:0] post_count;
 
-  bmj_fifo #(
+  bmj_rx_place_fifo #(
       .WIDTH($bits(place_cmd_t)),
       .DEPTH(N_RX_SLOT)
   ) u_place_q (
@@ -142,7 +142,7 @@ module bmj_rx_place
       .o_count()
   );
 
-  bmj_fifo #(
+  bmj_rx_place_fifo #(
       .WIDTH($bits(rxbuf_post_t)),
       .DEPTH(POST_DEPTH)
   ) u_post_q (
@@ -173,7 +173,7 @@ module bmj_rx_place
   edge_t edge_head;
   logic  edge_in_ready;
 
-  bmj_fifo #(
+  bmj_rx_place_fifo #(
       .WIDTH($bits(edge_t)),
       .DEPTH(EDGE_DEPTH)
   ) u_edge_q (
