@@ -245,7 +245,7 @@ or input to the endpoint, with buffers and inverters in parentheses.
 | bmj_host | N_QP 16, N_CONN 1024 | 2647aec | unchanged | 93,722 | 22 | 162,304 / 180,224 | 18,629 | +609.9 | 18 (3) | +295.1 | 18 (3) | 24 |
 | bmj_conn | N_CONN 256 | df3da65 | unchanged | 103,643 | 13 | 91,136 / 106,496 | 18,253 | +491.3 | 14 (5) | +98.7 | 19 (7) | 66 |
 | bmj_ctx | N_CONN 256 | 61173b9 | unchanged | 74,579 | 98 | 647,040 / 668,416 | 36,182 | +515.7 | 20 (3) | +163.0 | 23 (7) | 19 |
-| bmj_rx_place | N_CONN 256 | 2647aec | changed (the completion pass's list push formed from the reports left, the same function in another form, not proved; the barrier acknowledged at once and a closing report kept in the ring word, seven bits wider, and a drained notice from `bmj_tx_build` taken as a ring operation) | 110,318 | 37 | 302,336 / 303,104 | 25,774 | +11.6 | 21 (5) | +109.4 | 25 (4) | 53 |
+| bmj_rx_place | N_CONN 256 | e765547 | unchanged | 112,027 | 39 | 304,128 / 319,488 | 26,649 | +135.9 | 17 (2) | +182.2 | 24 (5) | 29 |
 | bmj_timer | N_CONN 256 | 7e5a3e9 | unchanged | 60,711 | 72 | 370,688 / 589,824 | 27,822 | −369.4 | 22 (6) | +62.6 | 24 (7) | 33 |
 | bmj_tx_build | N_CONN 256 | 59bd7a4 | changed (the RST spared by the close barrier, required replies counted, SACK options past the ACK written as NOPs, per-build wire time; the barrier acknowledged as owed while sends wait for a full completion store, and their last `ABORTED` entry marked for a drained notice) | 657,043 | 208 | | 147,155 | synthesis stopped at the 40-minute limit as it wrote the netlist | | | | |
 

@@ -28,7 +28,7 @@ five worst after the repair.
 | bmj_dma | full | 3e4cd57 | done | 102,638 | 20 | 131,584 / 163,840 | 19,108 | 237.1 | 18 (6) | 21 | 203.6 | 20 (4) | 22 |
 | bmj_tx_compute | full | ec76ff9 | done | 23,323 | 0 | 0 / 0 | 3,250 | 229.6 | 26 (6) | 10 | -37.3 | 25 (5) | 13 |
 | bmj_lookup | reduced (N_CONN 256) | 4561645 | done | 168,013 | 20 | 159,232 / 163,840 | 30,570 | 1119.8 | 15 (4) | 10 | 402.9 | 11 (9) | 39 |
-| bmj_rx_place | reduced (N_CONN 256) | df3da65 | done | 110,765 | 39 | 304,128 / 319,488 | 26,387 | -1257.0 | 22 (5) | 22 | -26.2 | 27 (12) | 54 |
+| bmj_rx_place | reduced (N_CONN 256) | e765547 | done | 112,027 | 39 | 304,128 / 319,488 | 26,649 | 135.9 | 17 (2) | 22 | 182.2 | 24 (5) | 29 |
 | bmj_ctx | reduced (N_CONN 256) | 61173b9 | done | 74,579 | 98 | 647,040 / 668,416 | 36,182 | 515.7 | 20 (3) | 10 | 163.0 | 23 (7) | 19 |
 | bmj_host | reduced (N_QP 16 N_CONN 1024) | 2647aec | done | 93,722 | 22 | 162,304 / 180,224 | 18,629 | 609.9 | 18 (3) | 10 | 295.1 | 18 (3) | 24 |
 | bmj_tx_build | full | ? | not run | | | | | | | | | | |
@@ -37,9 +37,9 @@ five worst after the repair.
 | bmj_timer | reduced (N_CONN 256) | 7e5a3e9 | done | 60,711 | 72 | 370,688 / 589,824 | 27,822 | -369.4 | 22 (6) | 33 | 62.6 | 24 (7) | 33 |
 | bmj_rx_tcp | full | 50ff07c | done | 86,000 | 0 | 0 / 0 | 12,039 | -1105.4 | 55 (6) | 10 | -970.8 | 53 (7) | 5 |
 
-Revisions of the synthesized runs: 03e0d7e, 2647aec, 3e4cd57, 4561645, 50ff07c, 61173b9, 7e5a3e9, 8a7ca39, ?, df3da65, ec76ff9.
+Revisions of the synthesized runs: 03e0d7e, 2647aec, 3e4cd57, 4561645, 50ff07c, 61173b9, 7e5a3e9, 8a7ca39, ?, df3da65, e765547, ec76ff9.
 
-Sum of the synthesized unit rows (13 of 14 units): 376 macros, 249,905 square micrometres.
+Sum of the synthesized unit rows (13 of 14 units): 376 macros, 250,167 square micrometres.
 Reduced runs in the sum: bmj_lookup, bmj_rx_place, bmj_ctx, bmj_host, bmj_tx_sched, bmj_conn, bmj_timer.
 Not in the sum, for want of a synthesized run: bmj_tx_build.
 
@@ -127,12 +127,12 @@ Macros: 39 fakeregfile_128x64.
 
 | Timing | Slack (ps) | Cells (buffers) | Largest fanout | Startpoint | Endpoint |
 |---|---|---|---|---|---|
-| early | -1257.0 | 22 (5) | 22 | _175375_ | u_ring.g_tiles.g_row[0].g_column[0].g_128x64.u_tile |
-| buffered | -26.2 | 27 (12) | 54 | _175382_ | u_ring.g_tiles.g_row[1].g_column[10].g_128x64.u_tile |
-| buffered | -25.7 | 28 (12) | 54 | _175382_ | u_ring.g_tiles.g_row[0].g_column[8].g_128x64.u_tile |
-| buffered | -20.6 | 27 (12) | 54 | _175382_ | u_ring.g_tiles.g_row[1].g_column[8].g_128x64.u_tile |
-| buffered | -16.0 | 28 (12) | 54 | _175382_ | u_ring.g_tiles.g_row[1].g_column[7].g_128x64.u_tile |
-| buffered | -12.2 | 27 (10) | 65 | _175376_ | u_ring.g_tiles.g_row[0].g_column[8].g_128x64.u_tile |
+| early | 135.9 | 17 (2) | 22 | s1_conn_r[11]$_SDFF_PP0_ | u_ring.g_tiles.g_row[0].g_column[0].g_128x64.u_tile |
+| buffered | 182.2 | 24 (5) | 29 | s1_conn_r[8]$_SDFF_PP0_ | u_split.p1_buf_off_r[0]$_SDFF_PP0_ |
+| buffered | 182.2 | 24 (5) | 29 | s1_conn_r[8]$_SDFF_PP0_ | u_split.p1_buf_off_r[11]$_SDFF_PP0_ |
+| buffered | 182.6 | 24 (5) | 29 | s1_conn_r[8]$_SDFF_PP0_ | u_split.p1_buf_off_r[10]$_SDFF_PP0_ |
+| buffered | 182.6 | 24 (5) | 29 | s1_conn_r[8]$_SDFF_PP0_ | u_split.p1_buf_off_r[7]$_SDFF_PP0_ |
+| buffered | 182.9 | 24 (5) | 29 | s1_conn_r[8]$_SDFF_PP0_ | u_split.p1_buf_off_r[9]$_SDFF_PP0_ |
 
 ## bmj_ctx, reduced (N_CONN 256)
 
