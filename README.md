@@ -159,7 +159,7 @@ with their reason in `dv/known_issues.txt` and below.
 | two or three paced connections beside one unpaced backlog at the top level (large: 2 × 40 Gb/s, and 35, 25 and 15 Gb/s; small: 2 × 10 Gb/s, and 8, 6 and 4 Gb/s) | paced rate within 0.1%, the rest of the line used | wire 99.986 to 99.998% busy, paced rates within 0.0505%, unpaced payload 18.73, 23.55, 4.76 and 6.56 Gb/s | `make test` (pace_two_40, pace_three_75, pace_two_10_small, pace_three_18_small) |
 | `N_CONN` random IPv4 tuples offloaded | all `OK` | 1,024 on the small build all `OK`; at the lookup, 1,024 and 8,192 all in the hash ways with the CAM empty | `make test` (lookup_random_small, lookup_capacity, lookup_capacity_large) |
 | status registers after 3,000 offloaded connections open and close, then 10 µs idle | `FREE_CONN` reads the connection count and the others read 0 | `FREE_CONN` 1,024, the others 0 | `make test` (offload_recycle) |
-| clock | 480 MHz in ASAP7 | with the current SDC (clock uncertainty, input drive, output load) and the release's logic, met after the repair by `bmj_lookup` at 256 connections (+402.9 ps), `bmj_host` at 16 queue pairs and 1,024 connections (+295.1 ps), `bmj_stats` (+287.6 ps), `bmj_ctx` at 256 connections (+163.0 ps), `bmj_rx_parse` (+125.5 ps), `bmj_conn` at 256 connections (+104.1 ps, on the logic before its last change, table), `bmj_timer` at 256 connections (+62.6 ps), `bmj_rx_place` at 256 connections (+109.4 ps, on the logic before its last change, table) and `bmj_exc` (+442.8 ps); missed by `bmj_dma` with four write queues (−31.3 ps), `bmj_tx_sched` at 256 connections (−126.8 ps), `bmj_tx_compute` (−190.3 ps) and `bmj_rx_tcp` (−970.8 ps). `bmj_tx_build` reached no netlist (table below, known issues 8 and 23). Routed with no negative slack at either corner: `bmj_stats`; `bmj_exc`, under the earlier SDC, misses hold at the fast corner by 2.2 ps (Layout, `make pnr`) | `make synth` |
+| clock | 480 MHz in ASAP7 | with the current SDC and the release's logic, met before placement and after the repair by `bmj_lookup` at 256 connections (+402.9 ps after the repair), `bmj_host` at 16 queue pairs and 1,024 connections (+295.1), `bmj_stats` (+287.6), `bmj_dma` (+203.6), `bmj_rx_place` at 256 connections (+182.2), `bmj_ctx` at 256 connections (+163.0), `bmj_rx_parse` (+125.5), `bmj_conn` at 256 connections (+98.7) and `bmj_exc` (+442.8); missed by `bmj_tx_compute` (−37.3 after the repair), `bmj_tx_sched` at 256 connections (−149.4 after the repair), `bmj_timer` at 256 connections (−369.4 before placement) and `bmj_rx_tcp` (−970.8 after the repair); `bmj_tx_build` reached no netlist (known issue 8). Routed with no negative slack at either corner: `bmj_stats` and `bmj_exc` (Layout, `make pnr`, known issue 23) | `make synth` |
 
 `make synth` runs every unit of the large build alone, `SYNTH_JOBS` (3) at
 a time with the machine's cores shared among them, each under a memory limit
@@ -218,17 +218,15 @@ commit that moved its TSval clock into a submodule.
 
 The rows below are `make synth`, each with the revision it ran on and
 whether `syn/same_logic.sh` finds the unit's logic of the release the same as
-on that revision. Every row is timed with the SDC described above. The rows took 6 to 35
-minutes each from synthesis to the timing after the repair, with two or four
-cores beside other work, and earlier runs of `bmj_tx_sched` took 34 minutes.
-`bmj_tx_build` at 256 connections reached no netlist. Its first run stopped
-at the 40-minute synthesis limit at a load average of about 23, and its
-second, with a 75-minute limit, ran out of the 7 GB memory limit after 27.5
-minutes in the mux-tree optimisation. The flow's own metrics reports are
-skipped (`syn/config.mk`), because the `bmj_ctx` placement spent over 20
-minutes in them after its repair and was stopped at the one-hour limit.
-The sizes differ, so the rows do not add up to the block. Summed as they
-stand, the 13 synthesized rows hold 374 macros in 249,239 µm², and
+on that revision. Every row is timed with the SDC described above, and
+`syn/same_logic.sh` was run on every row against the release except
+`bmj_rx_place`, whose row was run on the release's logic, and
+`bmj_tx_build`, whose logic changed after its run. `bmj_tx_build` at 256 connections reached no netlist (known issue 8).
+The flow's own metrics reports are skipped (`syn/config.mk`), because the
+`bmj_ctx` placement spent over 20 minutes in them after its repair and was
+stopped at the one-hour limit. The sizes differ, so the rows do not add up
+to the block. Summed as they stand, the 13 synthesized rows hold 376 macros
+in 250,167 µm², and
 `bmj_tx_build`, whose segment store alone takes 144 tiles at full size, is not in that sum. Worst path cells count every cell from the launching register, tile
 or input to the endpoint, with buffers and inverters in parentheses.
 
@@ -300,64 +298,39 @@ does not run, also fails the unit in `syn/pnr.sh` with the status
 `routed, reset check failed`. The flow's own repairs after clock tree
 synthesis still keep the SDC's 170 ps of setup uncertainty.
 
-The rows below are copied from `syn/layout.md`, which is generated, and
-only runs that finished are given. Slack is in ps and area in µm², with
-the macros and without fill, taps and end caps.
+The rows below are copied from `syn/layout.md`, which is generated, for
+the units laid out on the current flow settings. Slack is in ps and area in
+µm², with the macros and without fill, taps and end caps. Both rows were
+resumed after global routing (`PNR_RESUME`), because their detailed routes
+had been stopped by the build host's out-of-memory killer while other jobs
+ran beside them. `bmj_exc` took its clock tree and global route on ab5f57f,
+which differs from the current flow settings only in the placements' reach
+and in the macro halos of 4 µm, and `bmj_stats`, which has no macros, ran
+on c09073c. Neither was run again after those changes.
 
 | Unit | Size | Revision | Status | Routed nets | Router DRC | Setup WC | Setup BC | Hold WC | Hold BC | Output arrival (ps) | Cells | Hold buffers | Macros | Area | Control outputs unknown after reset |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| bmj_stats | full | e296f20 | met in 72 min | 20,483 / 20,483 | 0 | +605.5 | +1150.8 | +52.9 | +18.4 | 361 | 20,504 | 291 | 0 | 2,990 | 0 of 0 (data 0 of 1) |
-| bmj_exc | full | 917a6fb | not met in 80 min | 36,939 / 36,939 | 0 | +381.3 | +1053.2 | +42.0 | -2.2 | 1285 | 36,401 | 4,837 | 4 | 6,076 | 0 of 8 (data 8 of 8) |
+| bmj_stats | full | c09073c | met in 83 min | 20,542 / 20,542 | 0 | +555.1 | +1118.4 | +61.3 | +17.8 | 364 | 20,545 | 369 | 0 | 2,986 | 0 of 0 (data 0 of 1) |
+| bmj_exc | full | ab5f57f | met in 75 min after the resume | 41,955 / 41,955 | 0 | +353.2 | +1000.3 | +65.0 | +0.8 | 1313 | 41,424 | 9,762 | 4 | 6,451 | 0 of 8 (data 8 of 8) |
 
 The output arrival is that of the latest output at the slow corner. The
 unit reading it is timed as if it arrived by 417 ps (0.20 T), so a unit
 output past that is covered by neither run, and the pairing of the port
 budgets holds only for outputs launched from a register. In `bmj_stats`
-the latest arrives at 361 ps, because the 64-bit counter read adds the low
-half's carry before its register. In `bmj_exc` the latest is `o_wr_req`, the DMA write
-request, at 1,285 ps, which was not changed. The input
-minimum of 0.05 T stands for the clock latency and clock-to-output of the
-unit before, and every output is held at least that long (output minimum
-−0.05 T).
+the latest arrives at 364 ps, because the 64-bit counter read adds the low
+half's carry before its register. In `bmj_exc` the latest is `o_wr_req`,
+the DMA write request, at 1,313 ps. The input minimum of 0.05 T stands for
+the clock latency and clock-to-output of the unit before, and every output
+is held at least that long (output minimum −0.05 T). With one clock tree
+balanced across the block, the unit before launches as late as our own
+registers are clocked, so most hold buffers come from the budget and not
+from the design. The `fakeregfile` macros have one timing library, so they
+are timed the same at both corners.
 
-The input minimum is taken from the ideal clock edge, while a unit's own
-clock tree delays its registers by much more (178 to 328 ps in `bmj_exc`
-after clock tree synthesis). Every input written straight into a register
-therefore gets hold buffers, 4,728 of them in `bmj_exc` after clock tree
-synthesis and 109 more after global routing, against 291 in `bmj_stats`.
-With one clock tree balanced across the block, the unit before launches
-as late as our own registers are clocked, so most of these buffers come
-from the budget and not from the design. The `fakeregfile`
-macros have one timing library, so they are timed the same at both
-corners.
-
-Units without a routed figure:
-
-- `bmj_exc` (full size, 917a6fb) routed every net with no router
-  violation, and missed hold at the fast corner by 2.2 ps at a macro's
-  write address (`u_tx_buf` tile, `waddr_in[3]`). After global routing
-  the worst hold slack there was +0.1 ps on estimated parasitics, and the
-  flow repairs no timing after the detailed route. It was not run a
-  second time.
-- `bmj_rx_parse` (full size) started after `bmj_exc` and was stopped
-  unfinished to free the machine for synthesis and the test runs.
-- `bmj_dma` (93,510 cells at full size), `bmj_host` (113,920 at 16 queue
-  pairs and 1,024 connections) and `bmj_rx_place` (108,620 at 256
-  connections) are past what a 16 GB layout holds. The detailed router
-  took 6.5 GB at its peak on the 20,118 cells of `bmj_stats` and 10.9 GB
-  in its first two iterations on the 36,401 of `bmj_exc`, so about 50,000
-  cells fit. The smaller array depths in `PNR_SIZES` are first choices for
-  them and were not run.
-- `bmj_tx_compute`, `bmj_rx_tcp`, `bmj_tx_sched`, `bmj_timer`,
-  `bmj_lookup`, `bmj_conn`, `bmj_ctx` and `bmj_tx_build` were not laid
-  out, because they either miss the clock after the repair or have no
-  placed figure on this release's logic (table above).
-
-A gate-level run of the whole block's synthesized netlist through a
-top-level test was not done, and the block was not synthesized as one
-netlist. The build host runs one synthesis or layout at a time, and that
-time went to the unit layouts, so the reset check on each routed unit is
-the only gate-level simulation.
+The other units have no routed figure (known issue 23). A gate-level run of
+the whole block's synthesized netlist through a top-level test was not
+done, and the block was not synthesized as one netlist, so the reset check
+on each routed unit is the only gate-level simulation.
 
 ### Verification
 
@@ -806,4 +779,23 @@ Failing tests are listed with their reason in `dv/known_issues.txt`, and
     runs three write queues, and only the top-level tests run the block's
     four. The delay of the FIN's `STATE` entry follows the host's write
     latency of every frame placed before it.
-23. Layout. `make pnr` fails. LAYOUT_PLACEHOLDER
+23. Layout. `make pnr` fails, and only `bmj_stats` and `bmj_exc` meet the
+    layout (Layout). The other units, by their last layout run:
+    - `bmj_rx_parse` (full size, 8d6cd8d) passed clock tree synthesis with
+      5,154 hold buffers and global routing with 94 more, and its detailed
+      route reached the 16 GB limit of `PNR_LIMIT_GB` (16.5 GB at its peak)
+      after 97 minutes. `bmj_exc` needed 14.8 GB there on 41,424 cells.
+      With 2 µm macro halos its global route kept 178 to 304 overflows
+      between the frame buffer's macro rows after 20 of 30 iterations and
+      failed.
+    - `bmj_dma` at its layout size (5c0d273) passed clock tree synthesis
+      with 53 hold buffers, and its global route failed with congestion
+      (GRT-0116) beside the write request pins `i_wr_req`, at 20%
+      utilization as at 30%.
+    - `bmj_tx_compute`, `bmj_rx_tcp`, `bmj_tx_sched`, `bmj_timer` and
+      `bmj_tx_build` were not laid out, because they miss the clock in
+      `make synth` or have no netlist (known issue 8).
+    - `bmj_lookup`, `bmj_conn`, `bmj_ctx`, `bmj_host` and `bmj_rx_place`
+      were not laid out. Their synthesis rows hold 74,579 to 168,013 cells,
+      past what the 16 GB limit holds by the detailed routes above, and
+      their layout sizes were not run.

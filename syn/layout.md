@@ -22,5 +22,17 @@ unknown after reset.
 
 | Unit | Size | Revision | Status | Routed nets | Router DRC | Setup WC | Setup BC | Hold WC | Hold BC | Output arrival (ps) | Cells | Hold buffers | Macros | Area | Control outputs unknown after reset |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| bmj_stats | full | e296f20 | met in 72 min | 20,483 / 20,483 | 0 | +605.5 | +1150.8 | +52.9 | +18.4 | 361 | 20,504 | 291 | 0 | 2,990 | 0 of 0 (data 0 of 1) |
-| bmj_exc | full | 917a6fb | not met in 80 min | 36,939 / 36,939 | 0 | +381.3 | +1053.2 | +42.0 | -2.2 | 1285 | 36,401 | 4,837 | 4 | 6,076 | 0 of 8 (data 8 of 8) |
+| bmj_rx_tcp | | | not run | | | | | | | | | | | | |
+| bmj_tx_build | | | not run | | | | | | | | | | | | |
+| bmj_lookup | | | not run | | | | | | | | | | | | |
+| bmj_tx_sched | | | not run | | | | | | | | | | | | |
+| bmj_conn | | | not run | | | | | | | | | | | | |
+| bmj_ctx | | | not run | | | | | | | | | | | | |
+| bmj_timer | | | not run | | | | | | | | | | | | |
+| bmj_dma | DATA_W 64 N_RTAG 16 N_WBURST 32 | 5c0d273 | failed in 5_1_grt, exit 2 after 65 min | | | | | | | | | | | | |
+| bmj_host | | | not run | | | | | | | | | | | | |
+| bmj_rx_place | | | not run | | | | | | | | | | | | |
+| bmj_rx_parse | full | 8d6cd8d | failed in 5_2_route, memory limit of 16 GB after 97 min | | | | | | | | | | | | |
+| bmj_exc | full | ab5f57f | met in 75 min, resumed after 5_1_grt, from: a stopped run | 41,955 / 41,955 | 0 | +353.2 | +1000.3 | +65.0 | +0.8 | 1313 | 41,424 | 9,762 | 4 | 6,451 | 0 of 8 (data 8 of 8) |
+| bmj_tx_compute | | | not run | | | | | | | | | | | | |
+| bmj_stats | full | c09073c | met in 83 min | 20,542 / 20,542 | 0 | +555.1 | +1118.4 | +61.3 | +17.8 | 364 | 20,545 | 369 | 0 | 2,986 | 0 of 0 (data 0 of 1) |
