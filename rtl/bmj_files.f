@@ -17,7 +17,6 @@ rtl/rx/bmj_lookup_listen.sv
 rtl/rx/bmj_lookup_engine.sv
 rtl/rx/bmj_lookup.sv
 rtl/rx/bmj_rx_place_pkg.sv
-rtl/rx/bmj_rx_place_fifo.sv
 rtl/rx/bmj_rx_place_idq.sv
 rtl/rx/bmj_rx_place_split.sv
 rtl/rx/bmj_rx_place_wr.sv

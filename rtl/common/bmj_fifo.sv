@@ -5,10 +5,13 @@
 // tile inputs and a read latency of two cycles. The first few words sit in a
 // small flop queue in front of it, a push goes straight there while the RAM
 // holds nothing unread, and the RAM is read ahead whenever the queue has room,
-// so the pop never reaches the tile address.
+// so the pop never reaches the tile address. With HEAD_REG a flop FIFO keeps
+// its head word in a register loaded as the word below it moves up, so the
+// reader sees no pointer mux.
 module bmj_fifo #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 4,
+    parameter bit HEAD_REG = 1'b0,
     localparam int PTR_W = (DEPTH <= 1) ? 1 : $clog2(DEPTH),
     localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
@@ -136,6 +139,37 @@ module bmj_fifo #(
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> slot_full_r[head_r]);
     a_take_one :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(direct && fetch));
+`endif
+  end else if (HEAD_REG) begin : g_head
+    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] head_r;
+    logic push_to_head;
+    logic push_below_head;
+
+    assign push_to_head = push && (count_r == '0);
+    assign push_below_head = push && (count_r == COUNT_W'(1));
+
+    always_ff @(posedge i_clk) begin
+      if (push) begin
+        mem_r[wr_ptr_r] <= i_data;
+      end
+    end
+
+    // The word pushed is the head at once when the FIFO is empty, or next
+    // when the only word left is popped
+    always_ff @(posedge i_clk) begin
+      if (pop) begin
+        head_r <= push_below_head ? i_data : mem_r[next_ptr(rd_ptr_r)];
+      end else if (push_to_head) begin
+        head_r <= i_data;
+      end
+    end
+
+    assign o_data = head_r;
+
+`ifndef SYNTHESIS
+    a_head_word :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (head_r == mem_r[rd_ptr_r]));
 `endif
   end else begin : g_array
     logic [WIDTH-1:0] mem_r[DEPTH];

@@ -127,9 +127,10 @@ module bmj_rx_place
   rxbuf_post_t post_head;
   logic [POST_CNT_W-1:0] post_count;
 
-  bmj_rx_place_fifo #(
-      .WIDTH($bits(place_cmd_t)),
-      .DEPTH(N_RX_SLOT)
+  bmj_fifo #(
+      .WIDTH   ($bits(place_cmd_t)),
+      .DEPTH   (N_RX_SLOT),
+      .HEAD_REG(1'b1)
   ) u_place_q (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -142,9 +143,10 @@ module bmj_rx_place
       .o_count()
   );
 
-  bmj_rx_place_fifo #(
-      .WIDTH($bits(rxbuf_post_t)),
-      .DEPTH(POST_DEPTH)
+  bmj_fifo #(
+      .WIDTH   ($bits(rxbuf_post_t)),
+      .DEPTH   (POST_DEPTH),
+      .HEAD_REG(1'b1)
   ) u_post_q (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -173,9 +175,10 @@ module bmj_rx_place
   edge_t edge_head;
   logic  edge_in_ready;
 
-  bmj_rx_place_fifo #(
-      .WIDTH($bits(edge_t)),
-      .DEPTH(EDGE_DEPTH)
+  bmj_fifo #(
+      .WIDTH   ($bits(edge_t)),
+      .DEPTH   (EDGE_DEPTH),
+      .HEAD_REG(1'b1)
   ) u_edge_q (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
