@@ -28,6 +28,7 @@ module bmj_fifo #(
 
   logic [PTR_W-1:0] wr_ptr_r;
   logic [PTR_W-1:0] rd_ptr_r;
+  logic [PTR_W-1:0] rd_next;
   logic [COUNT_W-1:0] count_r;
   logic push;
   logic pop;
@@ -41,6 +42,8 @@ module bmj_fifo #(
   function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
     return (int'(ptr) == DEPTH - 1) ? '0 : ptr + 1'b1;
   endfunction
+
+  assign rd_next = next_ptr(rd_ptr_r);
 
   // Storage
 `ifdef BMJ_RAM_MACROS
@@ -159,7 +162,7 @@ module bmj_fifo #(
     // when the only word left is popped
     always_ff @(posedge i_clk) begin
       if (pop) begin
-        head_r <= push_below_head ? i_data : mem_r[next_ptr(rd_ptr_r)];
+        head_r <= push_below_head ? i_data : mem_r[rd_next];
       end else if (push_to_head) begin
         head_r <= i_data;
       end
@@ -193,7 +196,7 @@ module bmj_fifo #(
         wr_ptr_r <= next_ptr(wr_ptr_r);
       end
       if (pop) begin
-        rd_ptr_r <= next_ptr(rd_ptr_r);
+        rd_ptr_r <= rd_next;
       end
       if (push && !pop) begin
         count_r <= count_r + 1'b1;
