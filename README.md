@@ -220,8 +220,6 @@ The rows below are `make synth`, each with the revision it ran on and
 whether `syn/same_logic.sh` finds the unit's logic of the release the same as
 on that revision. Every row is timed with the SDC described above, and
 `syn/same_logic.sh` was run on every row against the release except
-`bmj_rx_place` and `bmj_tx_compute`, whose units have not changed since
-their runs, and
 `bmj_tx_build`, whose logic changed after its run. `bmj_tx_build` at 256 connections reached no netlist (known issue 8).
 The flow's own metrics reports are skipped (`syn/config.mk`), because the
 `bmj_ctx` placement spent over 20 minutes in them after its repair and was
