@@ -143,37 +143,6 @@ module bmj_fifo #(
     a_take_one :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(direct && fetch));
 `endif
-  end else if (HEAD_REG) begin : g_head
-    logic [WIDTH-1:0] mem_r[DEPTH];
-    logic [WIDTH-1:0] head_r;
-    logic push_to_head;
-    logic push_below_head;
-
-    assign push_to_head = push && (count_r == '0);
-    assign push_below_head = push && (count_r == COUNT_W'(1));
-
-    always_ff @(posedge i_clk) begin
-      if (push) begin
-        mem_r[wr_ptr_r] <= i_data;
-      end
-    end
-
-    // The word pushed is the head at once when the FIFO is empty, or next
-    // when the only word left is popped
-    always_ff @(posedge i_clk) begin
-      if (pop) begin
-        head_r <= push_below_head ? i_data : mem_r[rd_next];
-      end else if (push_to_head) begin
-        head_r <= i_data;
-      end
-    end
-
-    assign o_data = head_r;
-
-`ifndef SYNTHESIS
-    a_head_word :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (head_r == mem_r[rd_ptr_r]));
-`endif
   end else begin : g_array
     logic [WIDTH-1:0] mem_r[DEPTH];
 
@@ -183,7 +152,33 @@ module bmj_fifo #(
       end
     end
 
-    assign o_data = mem_r[rd_ptr_r];
+    if (HEAD_REG) begin : g_head
+      logic [WIDTH-1:0] head_r;
+      logic push_to_head;
+      logic push_below_head;
+
+      assign push_to_head = push && (count_r == '0);
+      assign push_below_head = push && (count_r == COUNT_W'(1));
+
+      // The word pushed is the head at once when the FIFO is empty, or next
+      // when the only word left is popped
+      always_ff @(posedge i_clk) begin
+        if (pop) begin
+          head_r <= push_below_head ? i_data : mem_r[rd_next];
+        end else if (push_to_head) begin
+          head_r <= i_data;
+        end
+      end
+
+      assign o_data = head_r;
+
+`ifndef SYNTHESIS
+      a_head_word :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (head_r == mem_r[rd_ptr_r]));
+`endif
+    end else begin : g_read
+      assign o_data = mem_r[rd_ptr_r];
+    end
   end
 
   always_ff @(posedge i_clk) begin
