@@ -339,7 +339,7 @@ on each routed unit is the only gate-level simulation.
 | `make elab` | Yosys with `read_slang`, whole design, both builds | no latch, loop, undriven or multiply driven net |
 | `make test` | 96 unit tests, 156 top-level tests (three of them constrained-random soak runs with bulk connections and passive opens) and 24 runs of the testbench against its behavioural stand-in, on fixed seeds, assertions on | 266 pass; 10 fail and are listed known issues (`throughput`, the top-level pacing tests `pace_q1`, `pace_q2`, `pace_q4`, `pace_1024`, `pace_jumbo`, `pace_jumbo_paced`, `pace_jumbo_paced_bulk` and `pace_beside_60_light`, and the scheduler's unit test `tx_sched_pace_jumbo`), in the 8-core `.ci/run` below. The runner stops a test after 1,800 s of wall time (`TEST_TIMEOUT`) and counts it as failed |
 | `make mutants` | 30 one-line mutants, deliberate test bugs applied to a copy of the RTL (`dv/mutants/mutants.tsv`), and eqy on the equivalent ones | 27 killed, 1 proved equivalent by eqy (M26), 2 waived (M30, M39, known issue 10) in the 8-core `.ci/run` below |
-| `.ci/run` | installs the tools, ccache among them, and runs `make ci` on a clean clone, printing each stage's and the whole run's wall time, the longest tests and builds with their processor seconds, and the free disk at the start and end | passed on 8 cores on a clean clone of 67acbe5 in 1,520 s (25.3 minutes), with nothing else running: lint and elab 272 s and formal 505 s beside the tests, `make test` 1,159 s (266 passed, 10 listed known issues failed), the coverage report 5 s and `make mutants` 356 s. The later commits change only the README and `syn/layout.md`. The 2-core run was not repeated on this revision |
+| `.ci/run` | installs the tools, ccache among them, and runs `make ci` on a clean clone, printing each stage's and the whole run's wall time, the longest tests and builds with their processor seconds, and the free disk at the start and end | passed on 8 cores on a clean clone of e036eb7 in 1,438 s (24.0 minutes), with nothing else running: lint and elab 240 s and formal 434 s beside the tests, `make test` 1,067 s (266 passed, 10 listed known issues failed), the coverage report 5 s and `make mutants` 366 s. The later commits change only the README. The 2-core run was not repeated on this revision |
 | `make soak` | the soak test on eight more seeds at 1,000,000 cycles and 800 connections, three of them bulk connections of 1 MB or more each way | not run in CI; on 3a0e2fb, before this release's RTL changes and without bulk connections, all eight seeds passed with 410 to 800 connections opened, and it was not run on this revision or with bulk connections |
 | `make model` | rumur: context pipeline (385,952 states), connection states from the open to TIME_WAIT and its reopening by a second incarnation of the peer, against a lossy, reordering peer (5,138,240 states), retransmission and close against that peer (711,081 states) | no error found in any model; on this revision with the machine at a load average of about 18, retransmission passed in 34 s, and connection states and the unchanged context pipeline ran past the 300-s limit (connection states took 241 s on two cores at lower load) |
 | `make coverage` | Verilator line and branch coverage of `rtl/` and the covergroups of `dv/coverage/bmj_cover.sv`, collected by the test runs of `make ci` and merged by `dv/coverage/report.py` | in the 8-core `.ci/run` on b6107d1, 262 runs left data (the 10 failing tests stop before writing theirs), and with the two elaboration-time function groups of `dv/coverage/exclude.tsv` left out every unit met 90% of its line and branch points (lowest `rx_tcp`, 95.8% of 168 line points and 96.5% of 282 branch points); Verilator counts a straight block of statements as one line point. Covergroup bins not hit are known issue 20 |
